@@ -1,0 +1,265 @@
+..
+   ===========================================================================
+   interface.rst : ports, formats and timing seen at the block's edge
+   ===========================================================================
+
+##########################
+Bhilai-PDC block interface
+##########################
+
+.. sectnum::
+
+Ports
+=====
+
+The block has two clock domains. Everything except the MAC streams and the
+shadow time counter runs on the core clock, including the APB port. Each
+domain has its own active-low asynchronous reset, which is released
+synchronously inside the block. The ports of ``bpdc_top`` are listed below.
+
+.. table:: Ports of bpdc_top
+
+   ================  =====  ======  ==============================================
+   Port              Dir    Width   Description
+   ================  =====  ======  ==============================================
+   clk_core_i        in     1       Core clock, 480 MHz
+   rst_core_n_i      in     1       Core reset, active low, asynchronous
+   clk_mac_i         in     1       MAC interface clock, 156.25 MHz
+   rst_mac_n_i       in     1       MAC reset, active low, asynchronous
+   rx_tvalid_i       in     1       Receive beat valid (no TREADY exists)
+   rx_tdata_i        in     64      Receive data, byte 0 in bits 7:0
+   rx_tkeep_i        in     8       Receive byte enables
+   rx_tlast_i        in     1       Last beat of a frame
+   rx_tuser_i        in     1       Frame error, meaningful on the last beat
+   tx_tvalid_o       out    1       Transmit beat valid
+   tx_tdata_o        out    64      Transmit data, byte 0 in bits 7:0
+   tx_tkeep_o        out    8       Transmit byte enables
+   tx_tlast_o        out    1       Last beat of a frame
+   tx_tuser_o        out    1       Abort, meaningful on the last beat
+   tx_tready_i       in     1       MAC accepts the beat
+   psel_i            in     1       APB select
+   penable_i         in     1       APB enable
+   pwrite_i          in     1       APB write
+   paddr_i           in     16      APB byte address
+   pwdata_i          in     32      APB write data
+   pstrb_i           in     4       APB write strobes
+   pprot_i           in     3       APB protection (ignored)
+   prdata_o          out    32      APB read data
+   pready_o          out    1       APB ready
+   pslverr_o         out    1       APB error
+   irq_o             out    1       Interrupt, level, core clock
+   pps_i             in     1       Pulse per second input, asynchronous
+   pps_o             out    1       Pulse per second output, core clock
+   ================  =====  ======  ==============================================
+
+Build parameters
+----------------
+
+The parameters below size the block. The default build uses the largest value
+of each. Every value inside a range is legal. The proof build uses 4 streams,
+a window of 8 and 16 records.
+
+.. table:: Parameters of bpdc_top
+
+   ===========  ==========  ================  ================================
+   Parameter    Default     Range             Meaning
+   ===========  ==========  ================  ================================
+   NUM_STREAMS  512         16 to 512         Input streams
+   WINDOW       64          16 to 128         Receive window in sequences
+   NUM_RECORDS  16384       1,024 to 16,384   Records in the record store
+   NUM_PHASORS  12          4 to 12           Phasors per record
+   RETX_BYTES   524288      65536 to 524288   Retransmit buffer per destination
+   TX_ENTRIES   1024        128 to 1024       Transmit descriptors per destination
+   ===========  ==========  ================  ================================
+
+Interface timing
+================
+
+MAC receive
+-----------
+
+The receive port is a 64-bit AXI4-Stream without TREADY, so the block can
+never push back on the MAC. Frames carry no preamble and no FCS. Byte 0 of a
+frame is in ``rx_tdata_i[7:0]``. On the last beat, ``rx_tkeep_i`` is
+contiguous from bit 0, and ``rx_tuser_i`` set marks the frame as bad. A bad
+frame is never delivered anywhere as good. Beats of one frame may have idle
+cycles between them.
+
+The block accepts every frame at the full rate of the port with the minimum
+inter-frame gap. A frame that starts while the core domain is in reset is
+dropped whole and counted. A frame that is cut by either reset is never
+delivered as good.
+
+MAC transmit
+------------
+
+The transmit port is a 64-bit AXI4-Stream with TREADY. A beat is held, with
+its data stable, until ``tx_tready_i`` accepts it. A frame that cannot be
+completed because the core domain enters reset ends with one beat that has
+both ``tx_tlast_o`` and ``tx_tuser_o`` set, and the MAC must discard it. No
+beat that has been presented is ever withdrawn. While the core domain is in
+reset, no new frame is started.
+
+APB
+---
+
+The APB4 port runs on the core clock. Ordinary registers answer with no wait
+state. A write that needs a multi-cycle check (the enable of the aligner)
+holds ``pready_o`` low for up to 40 cycles. While the core domain is in reset,
+``pready_o`` is low, so no transfer completes. An access to an unmapped
+address, a write to a read-only register, a write with ``pstrb_i`` other than
+``4'b1111`` and a write that breaks a configuration rule complete with
+``pslverr_o`` set and change nothing.
+
+Pulse per second
+----------------
+
+``pps_i`` is synchronized to the core clock. Its rising edge captures the PHC
+when capture is enabled. ``pps_o`` is high for the first 100 ms of every PHC
+second while the output is enabled.
+
+Transport header
+================
+
+Every transport packet starts with a 32-byte header, which is also the
+associated data of its seal. All fields are big-endian. The header layout is
+given below.
+
+.. table:: Transport header
+
+   ======  =====  ==========  ==========================================================
+   Offset  Bytes  Field       Meaning
+   ======  =====  ==========  ==========================================================
+   0       1      version     1
+   1       1      type        1 data, 2 ack, 3 NAK
+   2       2      stream      Stream number
+   4       1      flags       Bit 0 direction (1 from the block), bit 1 key phase,
+                              bit 2 tail NAK, bit 3 clear text, bits 7:4 zero
+   5       1      count       Records in a data packet, ranges in an ack or NAK
+   6       2      length      Bytes after the header, tag excluded
+   8       4      epoch       Sender's epoch
+   12      4      sequence    Data sequence, or the control sequence of an ack or NAK
+   16      4      ack epoch   Data epoch that an ack or NAK refers to, else 0
+   20      4      ack high    Highest data sequence accepted, else 0
+   24      8      ranges      Four ranges of (offset, length), one byte each
+   ======  =====  ==========  ==========================================================
+
+A data packet carries ``count`` records after the header (``length`` is
+128 times ``count``, from 1 to 69 records). An ack or NAK carries no payload
+(``length`` is 0). Every packet ends with a 16-byte tag. A range covers the
+sequences from ``ack high - offset - length + 1`` to ``ack high - offset``.
+In an ack the ranges list received sequences, and in a NAK they list missing
+ones. A NAK with the tail flag set also asks for every sequence after
+``ack high``.
+
+The 96-bit nonce of the seal is the stream number (16 bits), a direction
+byte padded to 16 bits (1 from the block), the epoch and the sequence, in
+that order. Packets with the clear-text flag carry a zero tag, and are
+accepted only while clear-text mode is on.
+
+Record format
+=============
+
+A record is 128 bytes, held as sixteen big-endian 64-bit words. The format
+is the same on input and output. On input, the flags and stream fields must
+be zero and are ignored. On output, the block writes them.
+
+.. table:: Record words
+
+   ======  ==========================================================================
+   Word    Contents
+   ======  ==========================================================================
+   0       station (16), status (16), phasor count (8), flags (8), stream (16)
+   1       timestamp seconds, low 32 bits of PTP seconds (32), nanoseconds (32)
+   2       frequency deviation from nominal in µHz, signed (32), ROCOF in µHz/s,
+           signed (32)
+   3..14   phasor 0 to 11, real part (32) and imaginary part (32), signed, full scale
+           is 2^31
+   15      zero
+   ======  ==========================================================================
+
+The flags byte describes how the record was made. Its fields are given below.
+
+.. table:: Record flags byte
+
+   ====  ===========  ===============================================================
+   Bits  Field        Meaning
+   ====  ===========  ===============================================================
+   7:5   code         0 measured, 1 held, 2 extrapolated, 3 interpolated, 4 no data
+   4     late         The real-time stream carried a substitute for this slot
+   3     off-nominal  The timestamp is further than the tolerance from the slot time
+   2:0   zero
+   ====  ===========  ===============================================================
+
+A substitute carries the slot time in word 1. A record with code 4 has
+station, status, phasor count, frequency, ROCOF and every phasor zero.
+
+Output streams
+==============
+
+Each slot closes twice, and each close produces one frame per enabled
+destination. The real-time frame is sent once at the real-time deadline. The
+settled frame is sent on the reliable transport at the settled horizon.
+Every enabled stream contributes exactly one record to each frame, in stream
+index order. A frame is split into segments, each a data packet of its own.
+
+Segment format
+--------------
+
+A segment is a data packet whose payload starts with a 16-byte segment header
+followed by its records. The transport header's ``count`` is the number of
+records and its ``length`` is 16 plus 128 per record. The segment header is
+given below.
+
+.. table:: Segment header
+
+   ======  =====  ============  ====================================================
+   Offset  Bytes  Field         Meaning
+   ======  =====  ============  ====================================================
+   0       4      slot seconds  Slot time, low 32 bits of PTP seconds
+   4       4      slot ns       Slot time nanoseconds, rounded down
+   8       2      segment       Segment index within the frame, from 0
+   10      2      first stream  Stream index of the first record
+   12      1      rate          Reports per second
+   13      1      flags         Bit 0 last segment of the frame
+   14      2      slot index    Slot number within its base period
+   ======  =====  ============  ====================================================
+
+A segment holds as many records as fit in an IP packet of the configured MTU,
+counting a 40-byte IP header, so that one segmentation serves IPv4 and IPv6
+destinations. The first real-time segment of a slot, the lead segment, holds
+at most the configured lead size (4 records by default). The lead segment is
+sent to the primary destination and then to the backup, before any other
+segment of the slot.
+
+Frames on the wire
+------------------
+
+Every packet that the block sends is Ethernet II without a VLAN tag, IPv4
+(IHL 5, DF set, TTL 64, header checksum filled in) or IPv6 (hop limit 64),
+and UDP with its checksum filled in. The destination's registers give the
+MAC and IP addresses and the ports. Data and control packets use the
+destination's own stream numbers, which differ between the real-time and the
+settled stream of one destination.
+
+Timing targets
+==============
+
+The figures below are met at the ports. Each is measured by a test named in
+the README.
+
+.. table:: Timing targets
+
+   =============================================  ==============================
+   Figure                                         Target
+   =============================================  ==============================
+   Receive rate                                   Full 10 Gb/s of minimum
+                                                  packets, no drop
+   Real-time deadline to the first beat of each   At most 1 µs (480 core cycles)
+   destination's lead segment at tx_t*
+   =============================================  ==============================
+
+Registers
+=========
+
+.. include:: interface_registers.rst

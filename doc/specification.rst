@@ -1,0 +1,234 @@
+..
+   ===========================================================================
+   specification.rst : functional specification of Bhilai-PDC
+   ===========================================================================
+
+###############################
+Bhilai-PDC functional behaviour
+###############################
+
+.. sectnum::
+
+Design
+======
+
+Bhilai-PDC concentrates synchrophasor records from up to 512 input streams
+that arrive on one 10GBASE-R port. Records arrive over a sealed
+selective-repeat transport, are stored once in a shared record store and are
+placed by timestamp into slots. Each slot closes twice. At the real-time
+deadline the slot is sent at once, with every missing record replaced by a
+flagged substitute. At the settled horizon the slot is sent again on a
+reliable transport, with late and recovered records in place and the
+remaining gaps interpolated. Both streams go to a primary and a backup
+control center. Frames are stamped against an IEEE 1588 hardware clock (the
+PHC).
+
+The receive path runs from the MAC through the receive parser, the crypto
+unit's hold buffer and the receive transport into the record store and the
+aligner. The output path runs from the aligner's slot closes through the
+record store's read side, the substitution datapath, the output builder and
+the transmit path back to the MAC. The timer wheel raises the slot closes
+from the PHC, and the control unit holds the registers.
+
+Transport protocol
+==================
+
+The same protocol runs in both directions. A sender numbers its data packets
+with a 32-bit sequence inside an epoch. A receiver accepts each sequence at
+most once, acknowledges what it received and asks for what it misses. The
+rules below bind both ends. The block is the receiver of the input streams
+and the sender of the settled streams, and the stations and control centers
+must follow the same rules.
+
+Sequences and epochs
+--------------------
+
+Sequences and epochs compare by serial-number arithmetic on 32 bits. A is
+newer than B when ``(A - B) mod 2^32`` is between 1 and 2^31 - 1. A sender may
+start an epoch at any sequence and sends at most 2^31 minus the window
+packets in one epoch, so that a replayed packet of the same epoch can never
+compare as newer than the receiver's highest sequence. A sender that
+restarts uses a newer epoch.
+
+Receiver rules
+--------------
+
+The receiver keeps, for each stream, a synchronized bit, the sender's epoch,
+the highest sequence accepted and a bitmap of the last W sequences. The
+synchronized bit is cleared by reset and when the stream is enabled. Each
+authentic data packet is handled by the first rule that applies.
+
+.. table:: Receiver rules for data packets
+
+   ==============================================  ==========================================
+   Case                                            Action
+   ==============================================  ==========================================
+   Stream not synchronized                         Load epoch and highest sequence from the
+                                                   packet, mark nothing missing, accept
+   Newer epoch                                     Reset the window to this packet, drop
+                                                   pending NAK state, accept
+   Older epoch                                     Reject, count as stale
+   Sequence above the highest                      Shift the bitmap, accept, sequences
+                                                   skipped over become missing
+   Sequence within the window, bit clear           Set the bit, accept
+   Sequence within the window, bit set             Reject, count as duplicate, arm the ack
+   Sequence below the window                       Reject, count as too old, arm the ack
+   ==============================================  ==========================================
+
+A duplicate or too-old packet of the current epoch arms the ack-delay timer
+but changes no other state. Without that, a lost ack would leave a sender
+with a full send window resending a packet that the receiver keeps
+rejecting, until its give-up count abandoned data that had in fact arrived.
+
+Control packets
+---------------
+
+Acks and NAKs carry a control sequence and an epoch of their own, taken from
+the sending end's control counter and the sending end's epoch. The receiver
+of control packets keeps, per peer, a synchronized bit, the control epoch and
+the last control sequence accepted. A peer that is not synchronized loads
+both from the first authentic control packet. A control packet with a newer
+epoch loads the epoch and the sequence. A control packet with an older epoch
+is rejected. Within one epoch, a control sequence that is not newer than the
+last one is rejected and counted as replayed. Comparing the epoch first
+lets a restarted peer be heard at once, because its control sequence starts
+again from 0.
+
+The block's outgoing control sequence for a stream is kept when the stream is
+disabled and enabled again, and restarts only when software writes a new
+block epoch. Restarting it on enable would seal a second ack under a nonce
+that was already used with the same key.
+
+Acks, NAKs and give-up
+----------------------
+
+After accepting data the receiver arms the stream's ack-delay timer if it is
+idle, and on expiry sends one ack that lists the highest sequence and up to
+four received ranges. When a sequence becomes missing, the stream's NAK timer
+is armed for the NAK delay. On expiry a NAK that lists up to four missing
+ranges is sent, and the timer is armed again with a delay that doubles up to
+the configured maximum. A new gap restores the initial delay. After the
+give-up count of NAKs without progress, the stream's missing sequences are
+abandoned and never asked for again. Each accepted packet also arms an
+arrival watchdog of one slot period plus an allowance. Its expiry sends a NAK
+with the tail flag, which asks for everything after the highest sequence, so
+a lost last packet is found at any report rate.
+
+Sealing rules
+=============
+
+Every packet is sealed with AES-256-GCM. The transport header is the
+associated data, and the nonce is the stream, the direction, the epoch and
+the sequence. No key and nonce pair may ever seal two different plaintexts,
+and the rules below follow from that.
+
+.. table:: Sealing rules
+
+   ==========================================================  ==========================================
+   Rule                                                        Reason
+   ==========================================================  ==========================================
+   Settled packets are stored sealed and resent byte for byte  A changed resend under the same nonce
+                                                               would expose the GHASH key
+   A data packet carries no field that changes on resend       Acks and NAKs travel in their own packets
+   Every packet carries its sender's epoch, and a control      The block's control sequences restart
+   packet names the data epoch that it acknowledges            after a reset, so its nonces need a new
+                                                               epoch
+   Nothing is sealed until software has written the block's    The block keeps no state across a reset
+   epoch after a core reset
+   The transmit side interrupts when a stream reaches 2^30     The stream would otherwise stop in the
+   packets in the current epoch, so that software can write    middle of protection traffic
+   a new epoch in good time
+   The transmit side stops its streams and interrupts when a   A replayed packet of the same epoch
+   stream reaches 2^31 minus the window, until software        would compare as newer past this count
+   writes a new epoch
+   The real-time and settled streams of a destination have     They share the destination's key without
+   their own stream numbers                                    sharing nonces
+   A key is written through a staging register and committed   A packet never sees half a key
+   whole
+   A packet reads its key once, at its start                   Rekeying during a packet is harmless
+   ==========================================================  ==========================================
+
+A settled packet of an old epoch that is still waiting for its ack must be
+resent unchanged, with the old epoch. A new epoch therefore takes effect for
+settled data only once every old-epoch entry has been acknowledged or
+abandoned, and the receiving control center keeps accepting resends of the
+previous epoch until then. The settled stream is not built yet, and this
+rule is recorded here for it.
+
+Resets
+======
+
+Each domain has its own reset, and either can be asserted alone. No port
+accepts a transfer while the logic behind it is in reset.
+
+.. table:: Effect of a reset of one domain
+
+   ==============  ================================================================
+   Reset           Effect
+   ==============  ================================================================
+   MAC alone       The MAC side of both FIFOs empties. The core side drops the
+                   frame in flight in either direction and counts it. The shadow
+                   counter restarts and locks to the PHC again. A real-time
+                   segment lost this way is counted, and a settled packet lost
+                   this way is resent by the transport.
+   Core alone      All transport, slot, record and key state is cleared. The MAC
+                   side drops received frames and, on transmit, finishes the beat
+                   it is presenting, ends an open frame with an abort beat and
+                   then holds ``tx_tvalid_o`` low. ``pready_o`` stays low.
+                   Software must write the block's epoch again before anything
+                   is sent.
+   ==============  ================================================================
+
+Clock steps
+===========
+
+A forward step of the PHC closes every slot whose deadline it passes, in slot
+order. A step that passes more slots than the slot ring holds closes the
+slots that can still hold records and then continues from the current slot.
+A record is accepted only if its slot is still open and less than 32 slots
+above the oldest slot that has not been released, so a record can never land
+in the ring entry of an older slot that has not closed yet. A backward step
+only delays closes and never reopens a closed slot. The NAK, ack-delay and
+retransmit timers count a free-running tick of the core clock, so a PHC step
+moves only the slot deadlines.
+
+Configuration rules
+===================
+
+Three rules tie the slot registers to the build. With P the slot period, H
+the settled horizon, F the future window and span the ceiling of
+``(H + F) / P``:
+
+* span must be below 32, the number of ring slots.
+* span must be below the window W, so that a lost sequence is still inside
+  the window when its resend arrives.
+* the enabled streams times ``(span + 2)`` must not exceed NUM_RECORDS, which
+  leaves room for the anchors.
+
+The rules are checked when the aligner is enabled and at each stream enable
+while it runs. A write that would break one completes with PSLVERR and
+changes nothing. Slot-shaping registers can be written only while the aligner
+is disabled.
+
+Disabling a stream while traffic runs puts it into a draining state. Its new
+records are dropped, and closes still release its slot entries and anchors
+but emit nothing for it. It can be enabled again only once it has drained,
+and an enable write before that completes with PSLVERR. Enabling a stream
+clears its receive state to unsynchronized.
+
+Units
+=====
+
+.. include:: spec/rx_parser.rst
+.. include:: spec/time.rst
+.. include:: spec/crypto.rst
+.. include:: spec/rx_transport.rst
+.. include:: spec/timer_wheel.rst
+.. include:: spec/record_store.rst
+.. include:: spec/aligner.rst
+.. include:: spec/subst.rst
+.. include:: spec/out_builder.rst
+.. include:: spec/tx_transport.rst
+.. include:: spec/tx_path.rst
+.. include:: spec/ctrl.rst
+.. include:: spec/protocol_models.rst
