@@ -1,0 +1,25 @@
+# =============================================================================
+# tools.mk : commands of the simulator, synthesis and layout tools
+# =============================================================================
+
+POPPY   ?= poppy
+GATESYN ?= gatesyn
+LAYPNR  ?= laypnr
+EQCHECK ?= eqcheck
+
+# ----------------------------------------------------------------------------
+# Simulation
+# ----------------------------------------------------------------------------
+
+# $(call sim_run,ARGS,TOP,SEED): compile and run in one step, exit 1 on $error
+sim_run = $(POPPY) sim $(1) --top $(2) --seed $(3)
+
+# $(call sim_run_rand,ARGS,TOP,SEED,MODULE): registers of MODULE start random
+sim_run_rand = $(POPPY) sim $(1) --top $(2) --seed $(3) --two-state=random:$(3) --two-state-module $(4)
+
+# ----------------------------------------------------------------------------
+# Elaboration check
+# ----------------------------------------------------------------------------
+
+# $(call elab_run,FILELIST,TOP): no latch, loop, undriven or multiply driven net
+elab_run = $(GATESYN) lint --top $(2) --rules chip --no-latches -f $(1)
