@@ -1,0 +1,41 @@
+# =============================================================================
+# unit.mk : receive transport unit test
+# =============================================================================
+
+UNIT_TESTS += test-rx_transport
+
+RXT_ROOT  := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
+RXT_OUT    = $(BUILD)/unit/rx_transport
+RXT_FILES := -I $(RXT_ROOT)/rtl/common $(RXT_ROOT)/rtl/pkg/bpdc_pkg.sv \
+             $(addprefix $(RXT_ROOT)/,rtl/common/bpdc_ram_1r1w.sv \
+             rtl/common/bpdc_fifo_sync.sv \
+             rtl/rx_transport/bpdc_rxt_pkg.sv \
+             rtl/rx_transport/bpdc_rxt_rules.sv \
+             rtl/rx_transport/bpdc_rxt_ctl_build.sv \
+             rtl/rx_transport/bpdc_rx_transport.sv \
+             dv/unit/rx_transport/bpdc_rx_transport_tb.sv)
+RXT_TB    := bpdc_rx_transport_tb
+RXT_LOGS  := w8_1.log w16_2.log w64_3.log w128_4.log s512_5.log rand_w64_6.log rand_w8_7.log
+
+# Every window end and the default, the largest stream count, then two runs
+# from a random register state
+.PHONY: test-rx_transport
+test-rx_transport:
+	@mkdir -p $(RXT_OUT) $(RESULTS)
+	@cd $(RXT_OUT) && status=0; \
+	$(call sim_run,$(RXT_FILES) -GWINDOW=8,$(RXT_TB),1) > w8_1.log 2>&1 || status=1; \
+	$(call sim_run,$(RXT_FILES) -GWINDOW=16,$(RXT_TB),2) > w16_2.log 2>&1 || status=1; \
+	$(call sim_run,$(RXT_FILES) -GWINDOW=64,$(RXT_TB),3) > w64_3.log 2>&1 || status=1; \
+	$(call sim_run,$(RXT_FILES) -GWINDOW=128,$(RXT_TB),4) > w128_4.log 2>&1 || status=1; \
+	$(call sim_run,$(RXT_FILES) -GWINDOW=64 -GNUM_STREAMS=512,$(RXT_TB),5) \
+	  > s512_5.log 2>&1 || status=1; \
+	$(call sim_run_rand,$(RXT_FILES) -GWINDOW=64,$(RXT_TB),6,bpdc_rx_transport) \
+	  > rand_w64_6.log 2>&1 || status=1; \
+	$(call sim_run_rand,$(RXT_FILES) -GWINDOW=8,$(RXT_TB),7,bpdc_rx_transport) \
+	  > rand_w8_7.log 2>&1 || status=1; \
+	awk '/^[0-9]+ passed, [0-9]+ failed/ { p += $$1; f += $$3; n++ } \
+	  END { if (n != 7) f += 7 - n; printf "%d passed, %d failed\n", p, f }' \
+	  $(RXT_LOGS) > $(RESULTS)/test-rx_transport.log; \
+	echo "exit $$status" >> $(RESULTS)/test-rx_transport.log; \
+	cat $(RESULTS)/test-rx_transport.log; \
+	exit $$status

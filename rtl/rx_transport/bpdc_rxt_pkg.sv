@@ -1,0 +1,72 @@
+// =============================================================================
+// bpdc_rxt_pkg.sv : receive transport state and pipeline types
+// =============================================================================
+
+package bpdc_rxt_pkg;
+
+  import bpdc_pkg::*;
+
+  // ===========================================================================
+  // Stream state
+  // ===========================================================================
+
+  // The bitmap is last so that the state RAM can store only WINDOW of its
+  // bits. Bit i stands for sequence high - i.
+  typedef struct packed {
+    logic                   sync;
+    logic [31:0]            epoch;
+    logic [31:0]            high;
+    logic [31:0]            nak_floor;
+    logic [7:0]             nak_count;
+    logic [TimerDelayW-1:0] nak_wait;
+    logic                   ack_armed;
+    logic                   nak_armed;
+    logic                   ack_pend;
+    logic                   nak_pend;
+    logic                   tail_pend;
+    logic                   ctl_valid;
+    logic [31:0]            ctl_epoch;
+    logic [31:0]            ctl_seq;
+    bpdc_peer_t             peer;
+    logic [MaxWindow-1:0]   bitmap;
+  } bpdc_rxt_state_t;
+
+  // ===========================================================================
+  // Pipeline operations
+  // ===========================================================================
+
+  typedef enum logic [1:0] {
+    OP_PKT   = 2'd0,
+    OP_EXP   = 2'd1,
+    OP_BUILD = 2'd2,
+    OP_RESET = 2'd3
+  } bpdc_rxt_op_e;
+
+  typedef struct packed {
+    bpdc_rxt_op_e       kind;
+    bpdc_tmr_kind_e     tmr;
+    logic [StreamW-1:0] stream;
+    bpdc_rx_pkt_t       pkt;
+  } bpdc_rxt_op_t;
+
+  typedef enum logic [2:0] {
+    CLS_NONE     = 3'd0,
+    CLS_ACCEPT   = 3'd1,
+    CLS_STALE    = 3'd2,
+    CLS_DUP      = 3'd3,
+    CLS_TOO_OLD  = 3'd4,
+    CLS_DISABLED = 3'd5
+  } bpdc_rxt_class_e;
+
+  // Timer arms of one update, indexed by kind
+  localparam int unsigned NumArm = 3;
+  localparam int unsigned ArmAck = 0;
+  localparam int unsigned ArmNak = 1;
+  localparam int unsigned ArmWatch = 2;
+
+  typedef struct packed {
+    logic [NumArm-1:0]                  valid;
+    logic [NumArm-1:0][TimerDelayW-1:0] delay;
+  } bpdc_rxt_arms_t;
+
+endpackage
