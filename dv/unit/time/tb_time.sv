@@ -1,0 +1,640 @@
+// =============================================================================
+// tb_time.sv : unit testbench of the time unit
+// =============================================================================
+
+`timescale 1ns / 1fs
+
+module tb_time;
+  import bpdc_pkg::*;
+
+  localparam real CorePeriod = 1000.0 / 480.0;
+  localparam real MacPeriod = 6.4;
+  localparam longint Billion = 64'd1_000_000_000;
+  localparam int ShadowBoundNs = 10;
+  localparam int RelockBoundMac = 96;
+  localparam longint Watchdog = 64'd8_000_000;
+
+  // ===========================================================================
+  // Clocks, resets and the unit
+  // ===========================================================================
+
+  logic            clk_core = 1'b0;
+  logic            clk_mac = 1'b0;
+  logic            rst_core_n = 1'b0;
+  logic            rst_mac_n = 1'b0;
+  logic            phc_cmd_valid = 1'b0;
+  bpdc_phc_cmd_t   phc_cmd = '0;
+  bpdc_phc_inc_t   phc_inc = '0;
+  bpdc_phc_t       phc;
+  logic            phc_step;
+  bpdc_tstamp_t    mac_time;
+  bpdc_cfg_pps_t   cfg_pps = '0;
+  logic            pps_in = 1'b0;
+  logic            pps_out;
+  logic            pps_cap_valid;
+  bpdc_tstamp_t    pps_cap;
+  logic            ets_valid = 1'b0;
+  bpdc_egress_ts_t ets = '0;
+  logic            ets_rd_valid;
+  bpdc_egress_ts_t ets_rd;
+  logic            ets_pop = 1'b0;
+
+  initial begin
+    #0.7;
+    forever #(CorePeriod / 2.0) clk_core = !clk_core;
+  end
+
+  initial begin
+    #1.3;
+    forever #(MacPeriod / 2.0) clk_mac = !clk_mac;
+  end
+
+  bpdc_time dut (
+      .clk_core_i     (clk_core),
+      .rst_core_n_i   (rst_core_n),
+      .clk_mac_i      (clk_mac),
+      .rst_mac_n_i    (rst_mac_n),
+      .phc_cmd_valid_i(phc_cmd_valid),
+      .phc_cmd_i      (phc_cmd),
+      .phc_inc_i      (phc_inc),
+      .phc_o          (phc),
+      .phc_step_o     (phc_step),
+      .mac_time_o     (mac_time),
+      .cfg_pps_i      (cfg_pps),
+      .pps_i          (pps_in),
+      .pps_o          (pps_out),
+      .pps_cap_valid_o(pps_cap_valid),
+      .pps_cap_o      (pps_cap),
+      .ets_valid_i    (ets_valid),
+      .ets_i          (ets),
+      .ets_rd_valid_o (ets_rd_valid),
+      .ets_rd_o       (ets_rd),
+      .ets_pop_i      (ets_pop)
+  );
+
+  // ===========================================================================
+  // Results
+  // ===========================================================================
+
+  int passed = 0;
+  int failed = 0;
+
+  task automatic check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $error("FAIL %s", what);
+    end
+  endtask
+
+  // ===========================================================================
+  // Reference arithmetic
+  // ===========================================================================
+
+  // Time in units of 2^-32 ns
+  function automatic logic [127:0] total(input bpdc_phc_t t);
+    return ((128'(t.sec) * 128'(Billion) + 128'(t.ns)) << 32) + 128'(t.frac);
+  endfunction
+
+  function automatic logic [127:0] inc_total(input bpdc_phc_inc_t i);
+    return (128'(i.ns) << 32) + 128'(i.frac);
+  endfunction
+
+  function automatic longint ns_of(input logic [47:0] sec, input logic [29:0] ns);
+    return longint'(sec) * Billion + longint'(ns);
+  endfunction
+
+  // ===========================================================================
+  // PHC monitor
+  // ===========================================================================
+
+  // Every cycle the PHC must advance by exactly the increment, except in a
+  // step cycle, where it must show the value that the reference computes
+  // from the previous value and the command. No other value may appear.
+  bpdc_phc_cmd_t pending             [$];
+  bpdc_phc_t     prev_phc;
+  bpdc_phc_inc_t prev_inc;
+  int            quiet = 0;
+  int            rate_checks = 0;
+  int            rate_errors = 0;
+  int            step_errors = 0;
+  int            steps_seen = 0;
+  int            range_errors = 0;
+  logic          pps_prev_expect;
+  int            pps_errors = 0;
+  int            pps_high_cycles = 0;
+
+  always @(negedge clk_core) begin
+    if (!rst_core_n) begin
+      quiet = 8;
+      pending.delete();
+    end else begin
+      logic [127:0] expect_total;
+      if (phc.ns >= 30'(Billion)) range_errors++;
+      if (pps_out !== pps_prev_expect) pps_errors++;
+      if (pps_out) pps_high_cycles++;
+      if (phc_step) begin
+        steps_seen++;
+        if (pending.size() == 0) begin
+          step_errors++;
+          $error("step without a command");
+        end else begin
+          bpdc_phc_cmd_t p;
+          p = pending.pop_front();
+          if (p.op == PHC_CMD_SET) begin
+            expect_total = ((128'(p.sec) * 128'(Billion) + 128'(p.ns)) << 32);
+          end else begin
+            logic [127:0] offset;
+            offset = (128'(p.sec) * 128'(Billion) + 128'(p.ns)) << 32;
+            expect_total = total(prev_phc) + inc_total(prev_inc);
+            expect_total = p.negative ? expect_total - offset : expect_total + offset;
+          end
+          if (total(phc) != expect_total) begin
+            step_errors++;
+            $error("step value %0d.%09d, expected %0h, got %0h, op %0d", phc.sec, phc.ns,
+                   expect_total, total(phc), p.op);
+          end
+        end
+      end else if (quiet == 0) begin
+        rate_checks++;
+        if (total(phc) != total(prev_phc) + inc_total(prev_inc)) begin
+          rate_errors++;
+          if (rate_errors < 5)
+            $error("rate: %0d.%09d after %0d.%09d", phc.sec, phc.ns, prev_phc.sec, prev_phc.ns);
+        end
+      end
+      if (quiet > 0) quiet--;
+      pps_prev_expect = cfg_pps.pps_out_en && (phc.ns < 30'd100_000_000);
+    end
+    prev_phc = phc;
+    prev_inc = phc_inc;
+  end
+
+  // ===========================================================================
+  // Shadow counter monitor
+  // ===========================================================================
+
+  longint shadow_err;
+  longint shadow_max = 0;
+  longint shadow_min = 0;
+  bit     shadow_track = 1'b0;
+  int     shadow_bad_run = 0;
+  int     since_event = 0;
+  int     last_bad = 0;
+
+  always @(posedge clk_mac) begin
+    #0.3;
+    shadow_err = ns_of(mac_time.sec, mac_time.ns) - ns_of(phc.sec, phc.ns);
+    since_event++;
+    if (shadow_err > ShadowBoundNs || shadow_err < -ShadowBoundNs) begin
+      last_bad = since_event;
+    end
+    if (shadow_track) begin
+      if (shadow_err > shadow_max) shadow_max = shadow_err;
+      if (shadow_err < shadow_min) shadow_min = shadow_err;
+    end
+  end
+
+  // Cycles from an event until the error last left the bound
+  task automatic measure_relock(input string what, output int cycles);
+    since_event = 0;
+    last_bad = 0;
+    repeat (RelockBoundMac * 3) @(posedge clk_mac);
+    cycles = last_bad;
+    $display("relock after %s: %0d MAC cycles", what, cycles);
+    check(cycles <= RelockBoundMac, {"relock after ", what});
+  endtask
+
+  // ===========================================================================
+  // Stimulus helpers
+  // ===========================================================================
+
+  task automatic core_cycles(input int n);
+    repeat (n) @(posedge clk_core);
+  endtask
+
+  task automatic send_cmd(input bpdc_phc_op_e op, input bit negative, input longint sec,
+                          input longint ns);
+    bpdc_phc_cmd_t cmd;
+    cmd.op = op;
+    cmd.negative = negative;
+    cmd.sec = 48'(sec);
+    cmd.ns = 30'(ns);
+    @(posedge clk_core);
+    #0.1;
+    phc_cmd_valid = 1'b1;
+    phc_cmd = cmd;
+    pending.push_back(cmd);
+    @(posedge clk_core);
+    #0.1;
+    phc_cmd_valid = 1'b0;
+    phc_cmd = '0;
+  endtask
+
+  task automatic set_inc(input int ns, input logic [31:0] frac);
+    @(posedge clk_core);
+    #0.1;
+    phc_inc.ns = 8'(ns);
+    phc_inc.frac = frac;
+    quiet = 8;
+  endtask
+
+  task automatic core_reset();
+    @(posedge clk_core);
+    #0.1;
+    rst_core_n = 1'b0;
+    core_cycles(5);
+    #0.1;
+    rst_core_n = 1'b1;
+  endtask
+
+  task automatic mac_reset();
+    @(posedge clk_mac);
+    #0.1;
+    rst_mac_n = 1'b0;
+    repeat (3) @(posedge clk_mac);
+    #0.1;
+    rst_mac_n = 1'b1;
+  endtask
+
+  // ===========================================================================
+  // Tests
+  // ===========================================================================
+
+  task automatic test_rate();
+    logic          [127:0] start;
+    logic          [127:0] stop;
+    int                    n;
+    bpdc_phc_inc_t         incs  [5];
+    incs[0] = '{ns: 8'd2, frac: 32'h1555_5555};
+    incs[1] = '{ns: 8'd4, frac: 32'h0000_0000};
+    incs[2] = '{ns: 8'd2, frac: 32'h0000_0001};
+    incs[3] = '{ns: 8'd255, frac: 32'hFFFF_FFFF};
+    incs[4] = '{ns: 8'd1, frac: 32'h8000_0000};
+    foreach (incs[i]) begin
+      int errors_before;
+      set_inc(incs[i].ns, incs[i].frac);
+      core_cycles(12);
+      @(negedge clk_core);
+      start = total(phc);
+      errors_before = rate_errors;
+      n = 5000;
+      repeat (n) @(negedge clk_core);
+      stop = total(phc);
+      check(stop - start == 128'(n) * inc_total(incs[i]) && rate_errors == errors_before, $sformatf(
+            "rate for increment %0d + %08h/2^32 ns", incs[i].ns, incs[i].frac));
+    end
+  endtask
+
+  task automatic test_commands();
+    int steps_before;
+    steps_before = steps_seen;
+    set_inc(2, 32'h1555_5555);
+    core_cycles(10);
+
+    // SET close to a second and 32-bit seconds boundary
+    send_cmd(PHC_CMD_SET, 1'b0, 64'h0_FFFF_FFFF, 999_999_990);
+    core_cycles(20);
+    check(phc.sec == 48'h1_0000_0000, "seconds carry into the upper field");
+
+    // ADD forward and backward with nanosecond wrap in both directions
+    send_cmd(PHC_CMD_ADD, 1'b0, 5, 999_999_999);
+    core_cycles(10);
+    send_cmd(PHC_CMD_ADD, 1'b1, 3, 999_999_999);
+    core_cycles(10);
+    send_cmd(PHC_CMD_SET, 1'b0, 1000, 5);
+    core_cycles(3);
+    send_cmd(PHC_CMD_ADD, 1'b1, 0, 7);
+    core_cycles(10);
+    send_cmd(PHC_CMD_ADD, 1'b0, 0, 0);
+    core_cycles(10);
+    send_cmd(PHC_CMD_SET, 1'b0, 1000, 999_999_999);
+    core_cycles(2);
+    send_cmd(PHC_CMD_ADD, 1'b1, 1001, 0);
+    core_cycles(10);
+
+    // Commands in consecutive cycles
+    @(posedge clk_core);
+    #0.1;
+    for (int i = 0; i < 4; i++) begin
+      bpdc_phc_cmd_t cmd;
+      cmd = '{
+          op: (i == 0) ? PHC_CMD_SET : PHC_CMD_ADD,
+          negative: i[0],
+          sec: 48'((i == 0) ? 1077 : i),
+          ns: 30'(999_999_000 + i * 300)
+      };
+      phc_cmd_valid = 1'b1;
+      phc_cmd = cmd;
+      pending.push_back(cmd);
+      @(posedge clk_core);
+      #0.1;
+    end
+    phc_cmd_valid = 1'b0;
+    phc_cmd = '0;
+    core_cycles(20);
+
+    // Random commands
+    for (int i = 0; i < 200; i++) begin
+      bit neg;
+      longint sec;
+      longint ns;
+      neg = $urandom_range(0, 1);
+      sec = $urandom_range(0, 3);
+      ns  = $urandom_range(0, 999_999_999);
+      if ($urandom_range(0, 3) == 0) begin
+        send_cmd(PHC_CMD_SET, 1'b0, 64'(sec) + 64'd100, ns);
+      end else begin
+        send_cmd(PHC_CMD_ADD, neg, sec, ns);
+      end
+      core_cycles($urandom_range(0, 6));
+    end
+    core_cycles(20);
+    check(steps_seen - steps_before == 212 && pending.size() == 0, "one step pulse per command");
+    check(step_errors == 0, "every step lands on the commanded value");
+  endtask
+
+  task automatic test_shadow();
+    int cycles;
+    set_inc(2, 32'h1555_5555);
+    send_cmd(PHC_CMD_SET, 1'b0, 5000, 0);
+    measure_relock("PHC SET", cycles);
+
+    // Steady state with several increments
+    shadow_track = 1'b1;
+    repeat (20000) @(posedge clk_mac);
+    set_inc(2, 32'h1560_0000);
+    repeat (20000) @(posedge clk_mac);
+    shadow_track = 1'b0;
+    $display("shadow counter error, steady state: %0d to %0d ns", shadow_min, shadow_max);
+    check(shadow_max <= ShadowBoundNs && shadow_min >= -ShadowBoundNs, "shadow counter bound");
+
+    send_cmd(PHC_CMD_ADD, 1'b1, 2, 123_456_789);
+    measure_relock("PHC ADD backward", cycles);
+    send_cmd(PHC_CMD_ADD, 1'b0, 0, 500);
+    measure_relock("PHC ADD forward 500 ns", cycles);
+
+    // Across second boundaries
+    // The offsets sweep the second boundary across one exchange period
+    shadow_min = 0;
+    shadow_max = 0;
+    for (int i = 0; i < 80; i++) begin
+      send_cmd(PHC_CMD_SET, 1'b0, 64'(20 + i), 999_999_000 + i * 2);
+      repeat (RelockBoundMac) @(posedge clk_mac);
+      shadow_track = 1'b1;
+      repeat (100) @(posedge clk_mac);
+      shadow_track = 1'b0;
+    end
+    $display("shadow counter error, across seconds: %0d to %0d ns", shadow_min, shadow_max);
+    check(shadow_max <= ShadowBoundNs && shadow_min >= -ShadowBoundNs,
+          "shadow counter bound across seconds");
+
+    mac_reset();
+    measure_relock("MAC reset", cycles);
+    core_reset();
+    measure_relock("core reset", cycles);
+
+    // A core reset long enough that a request goes unanswered
+    @(posedge clk_core);
+    #0.1;
+    rst_core_n = 1'b0;
+    core_cycles(300);
+    #0.1;
+    rst_core_n = 1'b1;
+    measure_relock("long core reset", cycles);
+    set_inc(2, 32'h1555_5555);
+  endtask
+
+  task automatic test_pps();
+    bpdc_phc_t at_rise;
+    int        caps;
+    cfg_pps = '{pps_out_en: 1'b1, pps_cap_en: 1'b1};
+    send_cmd(PHC_CMD_SET, 1'b0, 42, 999_999_000);
+    core_cycles(600);
+    check(pps_out === 1'b1 && phc.sec == 48'd43 && phc.ns < 30'd2000, "pulse rises at the second");
+    for (int i = 0; i < 20; i++) begin
+      core_cycles($urandom_range(20, 60));
+      #($urandom_range(50, 1900) / 1000.0);
+      pps_in  = 1'b1;
+      at_rise = phc;
+      fork
+        begin
+          @(posedge pps_cap_valid);
+          #0.1;
+          check(pps_cap.sec == at_rise.sec && pps_cap.ns == at_rise.ns, $sformatf(
+                "PPS capture %0d.%09d, PHC at the edge %0d.%09d",
+                pps_cap.sec,
+                pps_cap.ns,
+                at_rise.sec,
+                at_rise.ns
+                ));
+        end
+        begin
+          core_cycles(40);
+        end
+      join_any
+      disable fork;
+      core_cycles(10);
+      pps_in = 1'b0;
+    end
+
+    // Capture in the last cycle of a second, so the result borrows
+    for (int i = 0; i < 4; i++) begin
+      send_cmd(PHC_CMD_SET, 1'b0, 64'(60 + i), 999_999_950);
+      while (!(phc.sec == 48'(60 + i) && phc.ns > 30'(999_999_997 - 2 * i))) @(negedge clk_core);
+      #0.5;
+      pps_in  = 1'b1;
+      at_rise = phc;
+      fork
+        begin
+          @(posedge pps_cap_valid);
+          #0.1;
+          check(pps_cap.sec == at_rise.sec && pps_cap.ns == at_rise.ns, $sformatf(
+                "PPS capture across a second %0d.%09d, PHC at the edge %0d.%09d",
+                pps_cap.sec,
+                pps_cap.ns,
+                at_rise.sec,
+                at_rise.ns
+                ));
+        end
+        begin
+          core_cycles(40);
+        end
+      join_any
+      disable fork;
+      core_cycles(10);
+      pps_in = 1'b0;
+      core_cycles(10);
+    end
+
+    // Capture disabled
+    cfg_pps.pps_cap_en = 1'b0;
+    caps = 0;
+    fork
+      begin
+        forever begin
+          @(posedge pps_cap_valid);
+          caps++;
+        end
+      end
+      begin
+        core_cycles(10);
+        pps_in = 1'b1;
+        core_cycles(30);
+        pps_in = 1'b0;
+      end
+    join_any
+    disable fork;
+    check(caps == 0, "no capture while disabled");
+
+    // Pulse output length over a few seconds at a large increment
+    set_inc(255, 32'hFFFF_FFFF);
+    pps_high_cycles = 0;
+    fork
+      send_cmd(PHC_CMD_SET, 1'b0, 9, 0);
+      @(posedge phc_step);
+    join
+    @(negedge clk_core);
+    pps_high_cycles = 0;
+    core_cycles(800_000);
+    check(pps_high_cycles >= 390_624 && pps_high_cycles <= 390_627, $sformatf(
+          "pulse high for %0d cycles of 256 ns", pps_high_cycles));
+    cfg_pps.pps_out_en = 1'b0;
+    core_cycles(5);
+    check(pps_out === 1'b0, "pulse off when disabled");
+    set_inc(2, 32'h1555_5555);
+  endtask
+
+  task automatic push_ets(input int n, input int base);
+    for (int i = 0; i < n; i++) begin
+      @(posedge clk_mac);
+      #0.1;
+      ets_valid = 1'b1;
+      ets.msg_type = 4'(i);
+      ets.seq_id = 16'(base + i);
+      ets.stamp.sec = 48'(base);
+      ets.stamp.ns = 30'(i * 1000);
+    end
+    @(posedge clk_mac);
+    #0.1;
+    ets_valid = 1'b0;
+  endtask
+
+  task automatic pop_all_ets(output int count, output int order_errors, input int base);
+    count = 0;
+    order_errors = 0;
+    repeat (20) @(posedge clk_core);
+    while (ets_rd_valid) begin
+      if (ets_rd.seq_id != 16'(base + count) || ets_rd.stamp.ns != 30'(count * 1000)) begin
+        order_errors++;
+      end
+      count++;
+      @(posedge clk_core);
+      #0.1;
+      ets_pop = 1'b1;
+      @(posedge clk_core);
+      #0.1;
+      ets_pop = 1'b0;
+      repeat (2) @(posedge clk_core);
+    end
+  endtask
+
+  task automatic test_ets();
+    int count;
+    int errors;
+    push_ets(5, 100);
+    pop_all_ets(count, errors, 100);
+    check(count == 5 && errors == 0, "egress stamps in order");
+
+    push_ets(20, 200);
+    pop_all_ets(count, errors, 200);
+    check(count == 16 && errors == 0, $sformatf("full FIFO keeps the first 16 (%0d)", count));
+
+    // Pops every core cycle while pushes run
+    fork
+      push_ets(12, 300);
+      begin
+        int got;
+        got = 0;
+        repeat (400) begin
+          @(posedge clk_core);
+          #0.1;
+          if (ets_rd_valid) begin
+            if (ets_rd.seq_id != 16'(300 + got)) errors++;
+            got++;
+            ets_pop = 1'b1;
+          end else begin
+            ets_pop = 1'b0;
+          end
+        end
+        ets_pop = 1'b0;
+        count   = got;
+      end
+    join
+    check(count == 12 && errors == 0, "egress stamps with concurrent pops");
+
+    // A reset of either domain empties the FIFO
+    push_ets(6, 400);
+    repeat (10) @(posedge clk_mac);
+    mac_reset();
+    repeat (10) @(posedge clk_mac);
+    check(!ets_rd_valid, "MAC reset empties the egress FIFO");
+    push_ets(6, 500);
+    repeat (10) @(posedge clk_mac);
+    core_reset();
+    core_cycles(20);
+    check(!ets_rd_valid, "core reset empties the egress FIFO");
+
+    // First cycle after each reset
+    mac_reset();
+    push_ets(1, 600);
+    pop_all_ets(count, errors, 600);
+    check(count == 1 || count == 0,
+          "push in the first MAC cycle after reset is kept or dropped whole");
+  endtask
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
+
+  initial begin
+    pps_prev_expect = 1'b0;
+    phc_inc = '{ns: 8'd2, frac: 32'h1555_5555};
+    core_cycles(4);
+    fork
+      begin
+        @(posedge clk_core);
+        #0.1;
+        rst_core_n = 1'b1;
+      end
+      begin
+        @(posedge clk_mac);
+        #0.1;
+        rst_mac_n = 1'b1;
+      end
+    join
+    core_cycles(20);
+
+    test_rate();
+    test_commands();
+    test_shadow();
+    test_pps();
+    test_ets();
+
+    check(rate_errors == 0 && rate_checks > 10000, $sformatf(
+          "PHC advanced by the increment in %0d checked cycles", rate_checks));
+    check(range_errors == 0, "nanoseconds below 10^9");
+    check(pps_errors == 0, "pulse output follows the PHC");
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "time unit test failed");
+    $finish;
+  end
+
+  initial begin
+    #(Watchdog * 1.0 * CorePeriod);
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $fatal(1, "watchdog expired");
+  end
+
+endmodule

@@ -1,0 +1,75 @@
+// =============================================================================
+// bpdc_time_pkg.sv : time unit internal types
+// =============================================================================
+
+package bpdc_time_pkg;
+  import bpdc_pkg::*;
+
+  // ===========================================================================
+  // Sizes
+  // ===========================================================================
+
+  localparam int unsigned PhcSumW = 32;
+  localparam int unsigned SecLoW = 32;
+  localparam int unsigned SecHiW = SecW - SecLoW;
+  localparam int unsigned MacIncW = 32;
+  localparam int unsigned ShadowFracW = 22;
+  localparam int unsigned ShadowPosW = NsW + ShadowFracW;
+
+  // ===========================================================================
+  // PHC command pipeline
+  // ===========================================================================
+
+  typedef struct packed {
+    logic                      valid;
+    logic                      set;
+    logic signed [PhcSumW-1:0] ns;
+    logic [SecW-1:0]           sec;
+  } cmd_early_t;
+
+  typedef struct packed {
+    logic                      valid;
+    logic                      set;
+    logic signed [PhcSumW-1:0] ns_minus;
+    logic signed [PhcSumW-1:0] ns_zero;
+    logic signed [PhcSumW-1:0] ns_plus;
+    logic [SecW-1:0]           sec;
+    logic [SecW-1:0]           sec_minus;
+  } cmd_late_t;
+
+  typedef struct packed {
+    logic            valid;
+    logic            set;
+    logic [NsW-1:0]  ns;
+    logic [SecW-1:0] sec;
+    logic [SecW-1:0] sec_minus;
+  } wave_ns_t;
+
+  typedef struct packed {
+    logic            valid;
+    logic            set;
+    logic [SecW-1:0] sec;
+    logic [SecW-1:0] sec_minus;
+  } wave_sec_t;
+
+  // ===========================================================================
+  // Shadow counter
+  // ===========================================================================
+
+  // PHC snapshot with the MAC increment and the mean request delay, both in
+  // 10.22 ns
+  typedef struct packed {
+    logic [SecW-1:0]       sec;
+    logic [ShadowPosW-1:0] pos;
+    logic [MacIncW-1:0]    mac_inc;
+    logic [MacIncW-1:0]    comp;
+  } snap_t;
+
+  typedef enum logic [1:0] {
+    SHADOW_IDLE,
+    SHADOW_WAIT,
+    SHADOW_DIFF,
+    SHADOW_APPLY
+  } shadow_state_e;
+
+endpackage
