@@ -1,0 +1,37 @@
+# =============================================================================
+# unit.mk : common library unit tests
+# =============================================================================
+
+UNIT_TESTS += test-common
+
+COMMON_ROOT  := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
+COMMON_OUT    = $(BUILD)/unit/common
+COMMON_FLAGS := -I $(COMMON_ROOT)/rtl/common $(COMMON_ROOT)/rtl/pkg/bpdc_pkg.sv
+
+COMMON_ASYNC  := $(COMMON_FLAGS) $(addprefix $(COMMON_ROOT)/,rtl/common/bpdc_sync.sv \
+                 rtl/common/bpdc_fifo_async.sv dv/unit/common/bpdc_fifo_async_tb.sv)
+COMMON_SYNC   := $(COMMON_FLAGS) $(addprefix $(COMMON_ROOT)/,rtl/common/bpdc_ram_1r1w.sv \
+                 rtl/common/bpdc_fifo_sync.sv dv/unit/common/bpdc_fifo_sync_tb.sv)
+COMMON_SECDED := $(COMMON_FLAGS) $(addprefix $(COMMON_ROOT)/,rtl/common/bpdc_secded_enc.sv \
+                 rtl/common/bpdc_secded_dec.sv dv/unit/common/bpdc_secded_tb.sv)
+
+# Each run writes its own log, and the target log holds the totals
+.PHONY: test-common
+test-common:
+	@mkdir -p $(COMMON_OUT) $(RESULTS)
+	@cd $(COMMON_OUT) && status=0; \
+	$(call sim_run,$(COMMON_ASYNC),bpdc_fifo_async_tb,1) > async_1.log 2>&1 || status=1; \
+	$(call sim_run,$(COMMON_ASYNC),bpdc_fifo_async_tb,7) > async_7.log 2>&1 || status=1; \
+	$(call sim_run_rand,$(COMMON_ASYNC),bpdc_fifo_async_tb,3,bpdc_fifo_async) \
+	  > async_rand_3.log 2>&1 || status=1; \
+	$(call sim_run,$(COMMON_SYNC),bpdc_fifo_sync_tb,1) > sync_1.log 2>&1 || status=1; \
+	$(call sim_run_rand,$(COMMON_SYNC),bpdc_fifo_sync_tb,5,bpdc_fifo_sync) \
+	  > sync_rand_5.log 2>&1 || status=1; \
+	$(call sim_run,$(COMMON_SECDED),bpdc_secded_tb,1) > secded_1.log 2>&1 || status=1; \
+	$(call sim_run,$(COMMON_SECDED),bpdc_secded_tb,9) > secded_9.log 2>&1 || status=1; \
+	awk '/^[0-9]+ passed, [0-9]+ failed/ { p += $$1; f += $$3; n++ } \
+	  END { if (n != 7) f += 7 - n; printf "%d passed, %d failed\n", p, f }' \
+	  async_1.log async_7.log async_rand_3.log sync_1.log sync_rand_5.log \
+	  secded_1.log secded_9.log > $(RESULTS)/test-common.log; \
+	echo "exit $$status" >> $(RESULTS)/test-common.log; \
+	cat $(RESULTS)/test-common.log
