@@ -1,0 +1,196 @@
+// =============================================================================
+// bpdc_ctrl_stream.sv : stream enables and key staging
+// =============================================================================
+
+`include "bpdc_assert.svh"
+
+module bpdc_ctrl_stream
+  import bpdc_pkg::*;
+#(
+    parameter int unsigned NUM_STREAMS = 512,
+    parameter int unsigned NUM_RECORDS = 16384
+) (
+    input logic clk_i,
+    // The assertions' disable iff reads the reset as data
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_n_i,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // Register access
+    input  logic [ApbAddrW-1:0] addr_i,
+    input  logic                write_i,
+    input  logic [ApbDataW-1:0] wdata_i,
+    input  logic                commit_i,
+    output logic                hit_o,
+    output logic                wr_ok_o,
+    output logic [ApbDataW-1:0] rdata_o,
+
+    // Record rule inputs
+    input  logic             align_en_i,
+    input  logic [  RingW:0] span_i,
+    output logic [StreamW:0] streams_on_o,
+
+    // Streams
+    output logic [NUM_STREAMS-1:0] stream_en_o,
+    input  logic [NUM_STREAMS-1:0] stream_drained_i,
+    output logic                   stream_reset_valid_o,
+    output logic [    StreamW-1:0] stream_reset_o,
+
+    // Keys
+    output logic         key_wr_valid_o,
+    output bpdc_key_wr_t key_wr_o
+);
+
+  localparam int unsigned KeyWords = 8;
+  localparam int unsigned KeySlots = NUM_STREAMS + NumDest;
+  localparam int unsigned ProductW = StreamW + RingW + 3;
+  localparam int unsigned KeyCommit = 31;
+  localparam int unsigned KeyPhase = 16;
+  localparam int unsigned SelW = $clog2(NUM_STREAMS);
+
+  // ===========================================================================
+  // Registers
+  // ===========================================================================
+
+  logic         [    StreamW-1:0]       sel_q;
+  logic         [NUM_STREAMS-1:0]       enabled_q;
+  logic         [      StreamW:0]       streams_on_q;
+  logic                                 reset_valid_q;
+  logic         [    StreamW-1:0]       reset_stream_q;
+  logic         [   KeyWords-1:0][31:0] stage_q;
+  logic                                 key_valid_q;
+  bpdc_key_wr_t                         key_q;
+
+  // ===========================================================================
+  // Access rules
+  // ===========================================================================
+
+  logic                                 sel_enabled;
+  logic                                 sel_drained;
+  logic         [   ProductW-1:0]       records_needed;
+  logic                                 records_ok;
+  logic                                 in_stage;
+  logic                                 enable_req;
+  logic                                 disable_req;
+  logic         [   KeySlotW-1:0]       key_slot;
+  logic         [       SelW-1:0]       sel_index;
+
+  assign sel_index = sel_q[SelW-1:0];
+
+  assign sel_enabled = enabled_q[sel_index];
+  assign sel_drained = stream_drained_i[sel_index];
+  assign records_needed = ProductW'(streams_on_q + 1'b1) * ProductW'(span_i + 2'd2);
+  assign records_ok = !align_en_i || (32'(records_needed) <= NUM_RECORDS);
+  assign in_stage = (addr_i >= RegKeyStage) && (32'(addr_i) < 32'(RegKeyStage) + 4 * KeyWords)
+                  && (addr_i[1:0] == 2'b00);
+  assign enable_req = wdata_i[0] && !sel_enabled;
+  assign disable_req = !wdata_i[0] && sel_enabled;
+  assign key_slot = wdata_i[KeySlotW-1:0];
+
+  always_comb begin
+    hit_o   = 1'b1;
+    wr_ok_o = 1'b1;
+    rdata_o = '0;
+    if (in_stage) begin
+      rdata_o = '0;
+    end else begin
+      unique case (addr_i)
+        RegStreamSel: begin
+          rdata_o = {{(ApbDataW - StreamW) {1'b0}}, sel_q};
+          wr_ok_o = (32'(wdata_i) < NUM_STREAMS);
+        end
+        RegStreamCtrl: begin
+          rdata_o = {30'd0, sel_drained, sel_enabled};
+          wr_ok_o = !enable_req || (sel_drained && records_ok);
+        end
+        RegStreamsOn: begin
+          rdata_o = {{(ApbDataW - StreamW - 1) {1'b0}}, streams_on_q};
+          wr_ok_o = 1'b0;
+        end
+        RegKeyCmd: begin
+          wr_ok_o = !wdata_i[KeyCommit] || (32'(key_slot) < KeySlots);
+        end
+        default: hit_o = 1'b0;
+      endcase
+    end
+  end
+
+  // ===========================================================================
+  // Register writes
+  // ===========================================================================
+
+  logic wr;
+
+  assign wr = commit_i && write_i;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      sel_q          <= '0;
+      enabled_q      <= '0;
+      streams_on_q   <= '0;
+      reset_valid_q  <= 1'b0;
+      reset_stream_q <= '0;
+      stage_q        <= '0;
+      key_valid_q    <= 1'b0;
+      key_q          <= '0;
+    end else begin
+      reset_valid_q <= 1'b0;
+      key_valid_q   <= 1'b0;
+
+      // Key material leaves the bus after its one-cycle pulse
+      if (key_valid_q) begin
+        key_q <= '0;
+      end
+
+      if (wr && in_stage) begin
+        stage_q[KeyWords-1-32'(addr_i[4:2])] <= wdata_i;
+      end
+
+      if (wr) begin
+        unique case (addr_i)
+          RegStreamSel: sel_q <= wdata_i[StreamW-1:0];
+          RegStreamCtrl: begin
+            if (enable_req) begin
+              enabled_q[sel_index] <= 1'b1;
+              streams_on_q         <= streams_on_q + 1'b1;
+              reset_valid_q        <= 1'b1;
+              reset_stream_q       <= sel_q;
+            end else if (disable_req) begin
+              enabled_q[sel_index] <= 1'b0;
+              streams_on_q         <= streams_on_q - 1'b1;
+            end
+          end
+          RegKeyCmd: begin
+            if (wdata_i[KeyCommit]) begin
+              key_valid_q <= 1'b1;
+              key_q       <= '{slot: key_slot, phase: wdata_i[KeyPhase], key: stage_q};
+              stage_q     <= '0;
+            end
+          end
+          default:      ;
+        endcase
+      end
+    end
+  end
+
+  assign streams_on_o         = streams_on_q;
+  assign stream_en_o          = enabled_q;
+  assign stream_reset_valid_o = reset_valid_q;
+  assign stream_reset_o       = reset_stream_q;
+  assign key_wr_valid_o       = key_valid_q;
+  assign key_wr_o             = key_q;
+
+  // ===========================================================================
+  // Checks
+  // ===========================================================================
+
+  `BPDC_ASSERT(a_streams_on, 32'(streams_on_q) == $countones(enabled_q), clk_i, rst_n_i)
+  `BPDC_ASSERT(a_sel_range, 32'(sel_q) < NUM_STREAMS, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_reset_pulse, reset_valid_q |=> !reset_valid_q, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_key_pulse, key_valid_q |=> !key_valid_q, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_key_slot, key_valid_q |-> 32'(key_q.slot) < KeySlots, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_reset_enabled, reset_valid_q |-> enabled_q[reset_stream_q[SelW-1:0]], clk_i,
+               rst_n_i)
+  `BPDC_ASSERT_KNOWN(a_out_known, {enabled_q, reset_valid_q, key_valid_q}, clk_i, rst_n_i)
+
+endmodule
