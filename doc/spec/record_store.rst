@@ -1,0 +1,138 @@
+..
+   ===========================================================================
+   record_store.rst : record store
+   ===========================================================================
+
+Record store
+------------
+
+The record store (``bpdc_record_store``) holds NUM_RECORDS records of 16
+64-bit words. Every word is stored with 8 SECDED check bits (Hsiao 72,64).
+Two words share one 144-bit row, so the array has NUM_RECORDS x 8 rows in one
+single-port RAM. The receive side writes rows on even cycles and the output
+side reads rows on odd cycles, counted from the release of reset. Each side
+therefore moves one word per cycle whatever the other side does, which is
+2.6 times what line rate needs.
+
+A free list of record indices and a 3-bit reference count per record sit
+beside the array in two one-read-one-write RAMs. Nothing in the unit relies
+on initial RAM contents.
+
+Ports
+~~~~~
+
+The unit's ports are listed below. Every port runs on the core clock.
+
+.. table:: Record store ports
+
+   ==================================  =========  =========================================
+   Port                                Direction  Use
+   ==================================  =========  =========================================
+   resv_valid_i, resv_count_i          in         Reservation of 1 to 127 records
+   resv_ok_o                           out        Answer in the same cycle
+   rec_wr_valid_i, rec_wr_i            in         Record words (bpdc_rec_wr_t)
+   rec_wr_ready_o                      out        Word taken
+   arr_valid_o, arr_o                  out        Arrival of a complete record (bpdc_arrival_t)
+   arr_ready_i                         in         Arrival taken by the aligner
+   ref_valid_i, ref_i                  in         Reference count update (bpdc_ref_op_t)
+   ref_ready_o                         out        Update taken
+   job_valid_i, job_i                  in         Output job (bpdc_job_t)
+   job_ready_o                         out        Job taken
+   rd_valid_o, rd_o                    out        Words read for a job (bpdc_rec_rd_t)
+   rd_ready_i                          in         Word taken
+   cnt_evt_o, irq_evt_o                out        Counter and interrupt pulses
+   ==================================  =========  =========================================
+
+Reset and free list
+~~~~~~~~~~~~~~~~~~~
+
+After reset the unit writes every index into the free list, one per cycle,
+so the sweep takes NUM_RECORDS cycles. During the sweep resv_ok_o is low and
+rec_wr_ready_o, ref_ready_o and job_ready_o are deasserted. The free list is
+a FIFO. After reset it hands out indices from 0 upwards, and later it hands
+out records in the order their counts reached zero.
+
+Reservations
+~~~~~~~~~~~~
+
+resv_ok_o is asserted in the same cycle as the request when the free records
+not yet reserved number at least resv_count_i. It depends only on resv_count_i
+and internal state, so it can be sampled without resv_valid_i. When
+resv_valid_i and resv_ok_o are both high, the whole count is reserved at once.
+A refused request changes nothing. Reserved records leave the free list one
+at a time, each at the first word of a record. Records freed in the cycle of
+a request are counted from the next cycle.
+
+Writes and arrivals
+~~~~~~~~~~~~~~~~~~~
+
+Words of one record arrive in order, word 0 to 15, at up to one per cycle.
+Every record must be covered by an earlier reservation. The rules are:
+
+- Word 0 takes the next index from the free list and sets the record's count
+  to 1, which is the hold of the arrival.
+- Word 1 is the record's timestamp (bpdc_rec_time_t) and is copied into the
+  arrival.
+- The stream of word 0 is copied into the arrival.
+- The arrival is offered once row 7 is in the array. Two arrivals can wait,
+  and word 15 is not taken while both places are full.
+
+Reference counts
+~~~~~~~~~~~~~~~~
+
+Each update adds its delta (-1, +1 or +2) to the count of one record in a
+two-stage read-modify-write, so one update is taken per cycle. An update of
+the record written in the previous cycle sees that result. When a count
+reaches zero the index returns to the free list and becomes available to
+reservations two cycles after the update was taken. A count leaves the list
+at no other time. A count outside 0 to 7 is an assertion failure. ref_ready_o
+is deasserted for one or two cycles after each word 0, while the new
+record's count is written.
+
+Reads
+~~~~~
+
+One job waits in front of the reader while another is read. The source of a
+job's first record is chosen by the table below.
+
+.. table:: Read source
+
+   =============  ==================  ============  =================================
+   job.present    job.anchor_valid    Source        Words
+   =============  ==================  ============  =================================
+   1              any                 RSRC_RECORD   Record ``job.index``
+   0              1                   RSRC_ANCHOR   Record ``job.anchor``
+   0              0                   RSRC_NONE     16 zero words, no RAM read
+   =============  ==================  ============  =================================
+
+Every word carries its word index, its source and the job. Word 15 carries
+poison when any word of its record was uncorrectable, and job_last when the
+record ends the job. A RECORD read that is poisoned while job.anchor_valid is
+set does not end the job. The anchor follows at once in the same job, so the
+job has 32 words and job_last is set on the anchor's word 15. The next job
+starts only after that decision, and no read slot is lost either way. An
+uncorrectable word is delivered as stored. Every source uses the read slots
+at the same pace, so a job takes 16 cycles whatever its source. When the
+reader is idle and rd_ready_i is high, the first word of a job is taken 3 or
+4 cycles after the job, depending on the phase of the read slots.
+
+Errors and events
+~~~~~~~~~~~~~~~~~
+
+Each word is checked as it is read. The events below are single-cycle
+pulses. The two words of a row never pulse in the same cycle, so every word
+counts once.
+
+.. table:: Record store events
+
+   =================  ========================================================
+   Event              Pulse
+   =================  ========================================================
+   CNT_RS_CORRECTED   One per word with a corrected single-bit error (data or check bit)
+   CNT_RS_POISON      One per uncorrectable word
+   IRQ_POISON         With every CNT_RS_POISON pulse
+   =================  ========================================================
+
+The store keeps no poison state. A poisoned record is treated as missing by
+the substitution datapath, and it is freed by its reference count like any
+other record.

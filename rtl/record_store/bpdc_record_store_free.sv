@@ -1,0 +1,223 @@
+// =============================================================================
+// bpdc_record_store_free.sv : free list, reservations and reference counts
+// =============================================================================
+
+`include "bpdc_assert.svh"
+
+module bpdc_record_store_free
+  import bpdc_pkg::*;
+#(
+    parameter  int unsigned NUM_RECORDS = 16384,
+    localparam int unsigned IdxW        = $clog2(NUM_RECORDS)
+) (
+    input  logic clk_i,
+    // The assertions' disable iff reads the reset as data
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic rst_n_i,
+    /* verilator lint_on SYNCASYNCNET */
+    output logic init_done_o,
+
+    // Reservation
+    input  logic                 resv_valid_i,
+    input  logic [RecCountW-1:0] resv_count_i,
+    output logic                 resv_ok_o,
+
+    // Allocation for the write side
+    input  logic            pop_i,
+    output logic [IdxW-1:0] pop_index_o,
+
+    // Reference count updates
+    input  logic         ref_valid_i,
+    output logic         ref_ready_o,
+    input  bpdc_ref_op_t ref_i
+);
+
+  localparam int unsigned CountW = $clog2(NUM_RECORDS + 1);
+  localparam int unsigned RefW = 3;
+
+  function automatic logic [IdxW-1:0] next_index(input logic [IdxW-1:0] index);
+    return (32'(index) == NUM_RECORDS - 1) ? '0 : index + IdxW'(1);
+  endfunction
+
+  // ===========================================================================
+  // Free list
+  // ===========================================================================
+
+  logic              init_busy_q;
+  logic [  IdxW-1:0] init_index_q;
+  logic [  IdxW-1:0] head_q;
+  logic [  IdxW-1:0] tail_q;
+  logic [CountW-1:0] free_count_q;
+  logic [CountW-1:0] avail_q;
+  logic              pop_q;
+
+  logic              push;
+  logic [  IdxW-1:0] push_index;
+  logic              release_push;
+  logic [  IdxW-1:0] release_index;
+  logic              resv_take;
+
+  assign init_done_o = !init_busy_q;
+  assign resv_ok_o   = !init_busy_q && (32'(avail_q) >= 32'(resv_count_i));
+  assign resv_take   = resv_valid_i && resv_ok_o;
+
+  assign push        = init_busy_q || release_push;
+  assign push_index  = init_busy_q ? init_index_q : release_index;
+
+  bpdc_ram_1r1w #(
+      .DEPTH(NUM_RECORDS),
+      .WIDTH(IdxW)
+  ) u_free_ram (
+      .clk_i  (clk_i),
+      .we_i   (push),
+      .waddr_i(tail_q),
+      .wdata_i(push_index),
+      .re_i   (pop_i),
+      .raddr_i(head_q),
+      .rdata_o(pop_index_o)
+  );
+
+  // Every index is pushed once after reset, so the list needs no initial
+  // contents and a reservation waits for the sweep to end.
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      init_busy_q  <= 1'b1;
+      init_index_q <= '0;
+      head_q       <= '0;
+      tail_q       <= '0;
+      free_count_q <= '0;
+      avail_q      <= '0;
+      pop_q        <= 1'b0;
+    end else begin
+      pop_q <= pop_i;
+
+      if (init_busy_q) begin
+        init_index_q <= next_index(init_index_q);
+        if (32'(init_index_q) == NUM_RECORDS - 1) begin
+          init_busy_q <= 1'b0;
+        end
+      end
+
+      if (push) begin
+        tail_q <= next_index(tail_q);
+      end
+      if (pop_i) begin
+        head_q <= next_index(head_q);
+      end
+
+      free_count_q <= free_count_q + CountW'(push) - CountW'(pop_i);
+      avail_q      <= avail_q + CountW'(push) - (resv_take ? CountW'(resv_count_i) : '0);
+    end
+  end
+
+  // ===========================================================================
+  // Reference counts
+  // ===========================================================================
+
+  logic                   op_valid_q;
+  logic        [IdxW-1:0] op_index_q;
+  logic        [     2:0] op_delta_q;
+  logic                   set_pending_q;
+  logic        [IdxW-1:0] set_index_q;
+  logic                   last_valid_q;
+  logic        [IdxW-1:0] last_index_q;
+  logic        [RefW-1:0] last_count_q;
+
+  logic                   ref_take;
+  logic        [RefW-1:0] ram_count;
+  logic        [RefW-1:0] base_count;
+  logic signed [RefW+1:0] sum;
+  logic                   count_we;
+  logic        [IdxW-1:0] count_waddr;
+  logic        [RefW-1:0] count_wdata;
+
+  // A new record takes the write port only in a cycle with no update landing,
+  // so updates stall for the cycle after it is queued.
+  assign ref_ready_o = !init_busy_q && !set_pending_q;
+  assign ref_take    = ref_valid_i && ref_ready_o;
+
+  bpdc_ram_1r1w #(
+      .DEPTH(NUM_RECORDS),
+      .WIDTH(RefW)
+  ) u_count_ram (
+      .clk_i  (clk_i),
+      .we_i   (count_we),
+      .waddr_i(count_waddr),
+      .wdata_i(count_wdata),
+      .re_i   (ref_take),
+      .raddr_i(ref_i.index[IdxW-1:0]),
+      .rdata_o(ram_count)
+  );
+
+  // The RAM returns the old count when the previous cycle wrote the same
+  // record, so that write is forwarded.
+  assign base_count    = (last_valid_q && last_index_q == op_index_q) ? last_count_q : ram_count;
+  assign sum           = $signed({2'b00, base_count}) + $signed({{2{op_delta_q[2]}}, op_delta_q});
+
+  assign release_push  = op_valid_q && (sum == '0);
+  assign release_index = op_index_q;
+
+  always_comb begin
+    count_we    = 1'b0;
+    count_waddr = op_index_q;
+    count_wdata = sum[RefW-1:0];
+    if (op_valid_q) begin
+      count_we = 1'b1;
+    end else if (set_pending_q) begin
+      count_we    = 1'b1;
+      count_waddr = set_index_q;
+      count_wdata = RefW'(1);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      op_valid_q    <= 1'b0;
+      set_pending_q <= 1'b0;
+      last_valid_q  <= 1'b0;
+    end else begin
+      op_valid_q   <= ref_take;
+      last_valid_q <= count_we;
+
+      if (pop_q) begin
+        set_pending_q <= 1'b1;
+      end else if (!op_valid_q) begin
+        set_pending_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ref_take) begin
+      op_index_q <= ref_i.index[IdxW-1:0];
+      op_delta_q <= ref_i.delta;
+    end
+    if (pop_q) begin
+      set_index_q <= pop_index_o;
+    end
+    last_index_q <= count_waddr;
+    last_count_q <= count_wdata;
+  end
+
+  // ===========================================================================
+  // Checks
+  // ===========================================================================
+
+  `BPDC_ASSERT(a_ref_index_range, !ref_take || (32'(ref_i.index) < NUM_RECORDS), clk_i, rst_n_i)
+  `BPDC_ASSERT(a_ref_delta_range,
+               !ref_take || (ref_i.delta inside {3'b111, 3'b000, 3'b001, 3'b010}), clk_i, rst_n_i)
+  `BPDC_ASSERT(a_count_underflow, !op_valid_q || (sum >= 0), clk_i, rst_n_i)
+  `BPDC_ASSERT(a_count_overflow, !op_valid_q || (sum <= 7), clk_i, rst_n_i)
+  `BPDC_ASSERT(a_pop_reserved, !pop_i || (free_count_q > avail_q), clk_i, rst_n_i)
+  `BPDC_ASSERT(a_pop_init, !pop_i || !init_busy_q, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_push_room, !push || (32'(free_count_q) < NUM_RECORDS), clk_i, rst_n_i)
+  `BPDC_ASSERT(a_avail_le_free, avail_q <= free_count_q, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_no_set_collision, !(pop_q && set_pending_q), clk_i, rst_n_i)
+  `BPDC_ASSERT_KNOWN(a_ref_ready_known, ref_ready_o, clk_i, rst_n_i)
+  `BPDC_ASSERT_KNOWN(a_resv_ok_known, resv_ok_o, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_ref_known, !ref_valid_i || !$isunknown(ref_i), clk_i, rst_n_i)
+  `BPDC_COVER(c_forward, op_valid_q && last_valid_q && last_index_q == op_index_q, clk_i, rst_n_i)
+  `BPDC_COVER(c_release, release_push, clk_i, rst_n_i)
+  `BPDC_COVER(c_resv_refused, resv_valid_i && !resv_ok_o && !init_busy_q, clk_i, rst_n_i)
+
+endmodule
