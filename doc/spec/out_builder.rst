@@ -1,0 +1,116 @@
+..
+   ===========================================================================
+   out_builder.rst : output builder
+   ===========================================================================
+
+Output builder
+--------------
+
+The output builder (``bpdc_out_builder``) cuts each slot's frame into
+segments. A frame is the run of output records from the job with
+``job.first`` set to the job with ``job.last`` set. The builder passes the
+record words through unchanged, marks the first and last word of each
+segment, and gives the segment's description with its last word. The
+transmit path adds every header and the tag.
+
+Segment size
+~~~~~~~~~~~~
+
+A segment holds as many records as fit the MTU register (``cfg_out_i.mtu``,
+the IP packet size, so the Ethernet frame is MTU + 14 bytes). The IP packet
+of a segment is sized with the IPv6 header, which is the larger one, so one
+cut serves both destinations. Its parts are listed below.
+
+.. table:: IP packet of a segment
+
+   =================  ==============
+   Part               Bytes
+   =================  ==============
+   IPv6 header        40
+   UDP header         8
+   Transport header   32
+   Segment header     16
+   Records            128 each
+   Tag                16
+   =================  ==============
+
+A segment of n records is therefore 112 + 128 n bytes, and it holds the
+largest n that keeps this within the MTU. The builder counts bytes as records
+are appended. A segment always holds at least one record. The table below
+gives the size at some MTUs.
+
+.. table:: Records per segment
+
+   ======  ========
+   MTU     Records
+   ======  ========
+   240     1
+   576     3
+   1500    10
+   9000    69
+   ======  ========
+
+Lead segment
+~~~~~~~~~~~~
+
+The first segment of a real-time frame is the lead segment. It holds at most
+``cfg_out_i.lead_records`` records (4 by default), and never more than fit
+the MTU. A value of 0 acts as 1. Settled frames have no lead segment.
+
+Segment beats
+~~~~~~~~~~~~~
+
+Each record word becomes one beat on seg_beat_o. sop is set on the first
+word of a segment and eop on its last word. seg_meta_o is valid with the eop
+beat and reads zero on every other beat. Its fields are listed below.
+
+.. table:: Segment description
+
+   =============  ==============================================================
+   Field          Value
+   =============  ==============================================================
+   settled        ``job.settled``
+   lead           Set on the lead segment of a real-time frame
+   last           Set on the last segment of the frame
+   slot           ``job.slot``
+   seg_index      0 for the first segment of the frame, counting up by one
+   first_stream   ``job.stream`` of the segment's first record
+   records        Records in the segment
+   =============  ==============================================================
+
+A word leaves one cycle after it is taken, and two words can wait for
+seg_ready_i.
+
+Settled guard
+~~~~~~~~~~~~~
+
+A settled segment starts only if its build ends before the next real-time
+deadline. The first word of a settled segment is not taken while
+rt_slack_ns_i is below 4,800 ns, the time of the longest settled build
+(2,300 cycles). A segment already started is never held, and real-time
+segments do not wait.
+
+Late real-time frames
+~~~~~~~~~~~~~~~~~~~~~
+
+A real-time frame that is still being built when the next real-time deadline
+arrives (a pulse on rt_deadline_i) is cut short, so a late frame never delays
+the next slot. The segment in progress is finished and sent. Every later
+segment of that frame is taken from sub_i at full rate and discarded. A frame
+counts as being built from its first record to its last, and a pulse between
+frames drops nothing.
+
+Counters
+~~~~~~~~
+
+The builder's counters are listed below. Each pulses in the cycle after the
+segment's last word is taken.
+
+.. table:: Output builder counters
+
+   ===============  ====================================================
+   Counter          Pulse
+   ===============  ====================================================
+   CNT_OB_SEGMENTS  One per segment sent
+   CNT_OB_RT_DROP   One per segment discarded from a late frame
+   ===============  ====================================================

@@ -1,0 +1,31 @@
+# =============================================================================
+# unit.mk : substitution datapath and output builder unit test
+# =============================================================================
+
+UNIT_TESTS += test-subst
+
+SUBST_ROOT  := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
+SUBST_OUT    = $(BUILD)/unit/subst
+SUBST_FILES := -I $(SUBST_ROOT)/rtl/common $(SUBST_ROOT)/rtl/pkg/bpdc_pkg.sv \
+               $(addprefix $(SUBST_ROOT)/,rtl/common/bpdc_ram_1r1w.sv \
+               rtl/common/bpdc_fifo_sync.sv rtl/subst/bpdc_subst_fill.sv \
+               rtl/subst/bpdc_subst.sv rtl/out_builder/bpdc_out_builder.sv \
+               dv/unit/subst/bpdc_subst_tb.sv)
+
+# Two fixed seeds, then each unit from a random register state
+.PHONY: test-subst
+test-subst:
+	@mkdir -p $(SUBST_OUT) $(RESULTS)
+	@cd $(SUBST_OUT) && status=0; \
+	$(call sim_run,$(SUBST_FILES),bpdc_subst_tb,1) > seed_1.log 2>&1 || status=1; \
+	$(call sim_run,$(SUBST_FILES),bpdc_subst_tb,23) > seed_23.log 2>&1 || status=1; \
+	$(call sim_run_rand,$(SUBST_FILES),bpdc_subst_tb,6,bpdc_subst) \
+	  > rand_subst_6.log 2>&1 || status=1; \
+	$(call sim_run_rand,$(SUBST_FILES),bpdc_subst_tb,8,bpdc_out_builder) \
+	  > rand_builder_8.log 2>&1 || status=1; \
+	awk '/^[0-9]+ passed, [0-9]+ failed/ { p += $$1; f += $$3; n++ } \
+	  END { if (n != 4) f += 4 - n; printf "%d passed, %d failed\n", p, f }' \
+	  seed_1.log seed_23.log rand_subst_6.log rand_builder_8.log \
+	  > $(RESULTS)/test-subst.log; \
+	echo "exit $$status" >> $(RESULTS)/test-subst.log; \
+	cat $(RESULTS)/test-subst.log

@@ -1,0 +1,251 @@
+// =============================================================================
+// bpdc_out_builder.sv : slot frames cut into MTU-sized segments
+// =============================================================================
+
+`include "bpdc_assert.svh"
+
+module bpdc_out_builder
+  import bpdc_pkg::*;
+(
+    input logic                  clk_i,
+    // The assertions' disable iff reads the reset as data
+    /* verilator lint_off SYNCASYNCNET */
+    input logic                  rst_n_i,
+    /* verilator lint_on SYNCASYNCNET */
+    input bpdc_cfg_out_t         cfg_out_i,
+    // The report rate goes into the segment header, which the transmit path
+    // writes
+    /* verilator lint_off UNUSEDSIGNAL */
+    input bpdc_cfg_slot_t        cfg_slot_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                  rt_deadline_i,
+    input logic           [23:0] rt_slack_ns_i,
+
+    // Output records
+    input  logic           sub_valid_i,
+    output logic           sub_ready_o,
+    input  bpdc_sub_word_t sub_i,
+
+    // Segments to the transmit path
+    output logic           seg_valid_o,
+    input  logic           seg_ready_i,
+    output bpdc_seg_beat_t seg_beat_o,
+    output bpdc_seg_meta_t seg_meta_o,
+
+    output logic [NumCnt-1:0] cnt_evt_o
+);
+
+  // IP packet bytes around the records: IPv6 header, UDP header, transport
+  // header, segment header and tag. IPv6 is the larger header, so one cut
+  // suits both destinations.
+  localparam int unsigned SegOverhead = 40 + 8 + ThdrBytes + SegHdrBytes + TagBytes;
+  localparam int unsigned SegBytesW = MtuW + 1;
+  localparam logic [WordIdxW-1:0] LastWord = WordIdxW'(RecordWords - 1);
+
+  // A settled segment of up to 69 interpolated records takes at most 2,300
+  // cycles to build, which is 4,792 ns at 480 MHz.
+  localparam logic [23:0] SettledBuildNs = 24'd4800;
+
+  typedef struct packed {
+    bpdc_seg_beat_t beat;
+    bpdc_seg_meta_t meta;
+  } out_entry_t;
+
+  // ===========================================================================
+  // Segment state
+  // ===========================================================================
+
+  logic                       open_q;
+  logic       [SegBytesW-1:0] bytes_q;
+  logic       [RecCountW-1:0] records_q;
+  logic       [         15:0] seg_index_q;
+  logic       [         15:0] first_stream_q;
+  logic                       lead_q;
+
+  logic                       out_full;
+  logic                       out_empty;
+  logic                       sub_take;
+  logic                       record_start;
+  logic                       segment_start;
+  logic                       settled_wait;
+  logic                       next_fits;
+  logic                       lead_full;
+  logic                       segment_end;
+  logic       [         15:0] seg_index;
+  logic                       rt_open_q;
+  logic                       late_q;
+  logic                       drop_q;
+  logic                       late;
+  logic                       dropping;
+  logic                       push;
+  out_entry_t                 entry;
+
+  assign record_start  = (sub_i.word == '0);
+  assign segment_start = record_start && !open_q;
+
+  // A settled segment may start only if its build ends before the next
+  // real-time deadline.
+  assign settled_wait  = segment_start && sub_i.job.settled && (rt_slack_ns_i < SettledBuildNs);
+
+  // A real-time frame still open at the next real-time deadline finishes
+  // the segment in progress and discards the rest of its records.
+  assign late          = late_q || (rt_deadline_i && rt_open_q);
+  assign dropping      = segment_start ? late : drop_q;
+
+  assign sub_ready_o   = (dropping || !out_full) && !settled_wait;
+  assign sub_take      = sub_valid_i && sub_ready_o;
+  assign push          = sub_take && !dropping;
+
+  // The byte count includes the current record, and the next must fit the MTU
+  assign next_fits     = (bytes_q + SegBytesW'(RecordBytes)) <= SegBytesW'(cfg_out_i.mtu);
+  assign lead_full     = lead_q && (records_q >= cfg_out_i.lead_records);
+  assign segment_end   = (sub_i.word == LastWord) && (sub_i.job.last || !next_fits || lead_full);
+  assign seg_index     = sub_i.job.first ? 16'd0 : seg_index_q + 16'd1;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      open_q <= 1'b0;
+    end else if (sub_take) begin
+      if (segment_end) begin
+        open_q <= 1'b0;
+      end else if (segment_start) begin
+        open_q <= 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Late real-time frames
+  // ===========================================================================
+
+  logic rt_frame_start;
+  logic rt_frame_end;
+
+  assign rt_frame_start = sub_take && record_start && sub_i.job.first && !sub_i.job.settled;
+  assign rt_frame_end   = sub_take && (sub_i.word == LastWord) && sub_i.job.last
+      && !sub_i.job.settled;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      rt_open_q <= 1'b0;
+      late_q    <= 1'b0;
+      drop_q    <= 1'b0;
+    end else begin
+      if (rt_frame_end) begin
+        rt_open_q <= 1'b0;
+        late_q    <= 1'b0;
+      end else begin
+        if (rt_frame_start) begin
+          rt_open_q <= 1'b1;
+        end
+        if (rt_deadline_i && rt_open_q) begin
+          late_q <= 1'b1;
+        end
+      end
+
+      if (sub_take && segment_start) begin
+        drop_q <= late;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sub_take && segment_start) begin
+      bytes_q        <= SegBytesW'(SegOverhead + RecordBytes);
+      records_q      <= RecCountW'(1);
+      seg_index_q    <= seg_index;
+      first_stream_q <= 16'(sub_i.job.stream);
+      lead_q         <= !sub_i.job.settled && sub_i.job.first;
+    end else if (sub_take && record_start) begin
+      bytes_q   <= bytes_q + SegBytesW'(RecordBytes);
+      records_q <= records_q + RecCountW'(1);
+    end
+  end
+
+  // ===========================================================================
+  // Output queue
+  // ===========================================================================
+
+  // Meta is defined only with the last beat and reads zero elsewhere
+  always_comb begin
+    entry.beat.data = sub_i.data;
+    entry.beat.sop  = segment_start;
+    entry.beat.eop  = segment_end;
+    entry.meta      = '0;
+    if (segment_end) begin
+      entry.meta.settled      = sub_i.job.settled;
+      entry.meta.lead         = lead_q;
+      entry.meta.last         = sub_i.job.last;
+      entry.meta.slot         = sub_i.job.slot;
+      entry.meta.seg_index    = seg_index_q;
+      entry.meta.first_stream = first_stream_q;
+      entry.meta.records      = records_q;
+    end
+  end
+
+  out_entry_t out_entry;
+  // Occupancy is read through full_o
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [1:0] out_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  bpdc_fifo_sync #(
+      .WIDTH($bits(out_entry_t)),
+      .DEPTH(2)
+  ) u_out_fifo (
+      .clk_i  (clk_i),
+      .rst_n_i(rst_n_i),
+      .push_i (push),
+      .wdata_i(entry),
+      .full_o (out_full),
+      .pop_i  (seg_valid_o && seg_ready_i),
+      .rdata_o(out_entry),
+      .empty_o(out_empty),
+      .count_o(out_count)
+  );
+
+  assign seg_valid_o = !out_empty;
+  assign seg_beat_o  = out_entry.beat;
+  assign seg_meta_o  = out_entry.meta;
+
+  logic segment_done_q;
+  logic segment_drop_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      segment_done_q <= 1'b0;
+      segment_drop_q <= 1'b0;
+    end else begin
+      segment_done_q <= push && segment_end;
+      segment_drop_q <= sub_take && dropping && segment_end;
+    end
+  end
+
+  always_comb begin
+    cnt_evt_o                  = '0;
+    cnt_evt_o[CNT_OB_SEGMENTS] = segment_done_q;
+    cnt_evt_o[CNT_OB_RT_DROP]  = segment_drop_q;
+  end
+
+  // ===========================================================================
+  // Checks
+  // ===========================================================================
+
+  `BPDC_ASSERT_HANDSHAKE(a_seg_hs, seg_valid_o, seg_ready_i, {seg_beat_o, seg_meta_o}, clk_i,
+                         rst_n_i)
+  `BPDC_ASSERT_HANDSHAKE(a_sub_hs, sub_valid_i, sub_ready_o, sub_i, clk_i, rst_n_i)
+  `BPDC_ASSERT_NO_OVERFLOW(a_out_room, push, out_full, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_drop_real_time, !(sub_take && dropping) || !sub_i.job.settled, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_frame_starts_segment, !(sub_take && record_start && sub_i.job.first) || !open_q,
+               clk_i, rst_n_i)
+  `BPDC_ASSERT(
+      a_records_fit,
+      !(sub_take && segment_end) || 32'(cfg_out_i.mtu) > MtuMax || 32'(records_q) <= MaxSegRecords,
+      clk_i, rst_n_i)
+  `BPDC_ASSERT(a_sub_known, !sub_valid_i || !$isunknown(sub_i), clk_i, rst_n_i)
+  `BPDC_ASSERT_KNOWN(a_seg_valid_known, seg_valid_o, clk_i, rst_n_i)
+  `BPDC_COVER(c_settled_wait, sub_valid_i && settled_wait, clk_i, rst_n_i)
+  `BPDC_COVER(c_late_drop, sub_take && dropping && segment_start, clk_i, rst_n_i)
+  `BPDC_COVER(c_lead_cut, sub_take && segment_end && lead_full && !sub_i.job.last, clk_i, rst_n_i)
+
+endmodule
