@@ -1,0 +1,287 @@
+..
+   ===========================================================================
+   aligner.rst : aligner
+   ===========================================================================
+
+Aligner
+-------
+
+The aligner (``bpdc_aligner``) places each arriving record in the slot of
+its timestamp, closes slots when the timer wheel says so, and issues one job
+per enabled stream at each real-time close. It keeps the slot table, a
+presence bitmap per stream and two anchors per stream, and it sends each
+change of a record's holders to the record store as a reference operation.
+
+Arrivals, closes and completions share one table pipeline that takes one
+operation per cycle. A completion is taken before a walk step, and a walk
+step before an arrival. Before it reaches the table, each arrival and each
+close passes through the slot mapper, which adds a fixed 32 cycles.
+
+Ports
+~~~~~
+
+The unit's ports are listed below. Every port runs on the core clock.
+
+.. table:: Aligner ports
+
+   ==================================  =========  ==============================================
+   Port                                Direction  Use
+   ==================================  =========  ==============================================
+   cfg_glb_i, cfg_slot_i               in         align_en and the slot registers
+   phc_i                               in         PHC seconds, ns and fraction
+   stream_en_i                         in         One enable bit per stream
+   stream_drained_o                    out        Stream is disabled and holds nothing
+   arr_valid_i, arr_i                  in         Record written to the store (bpdc_arrival_t)
+   arr_ready_o                         out        Arrival taken
+   ref_valid_o, ref_o                  out        Reference operation (bpdc_ref_op_t)
+   ref_ready_i                         in         Operation taken
+   close_valid_i, close_i              in         Slot close from the timer wheel (bpdc_close_t)
+   close_ready_o                       out        Close taken
+   job_valid_o, job_o                  out        Output job (bpdc_job_t)
+   job_ready_i                         in         Job taken
+   anc_valid_i, anc_i                  in         Completion of a job (bpdc_anchor_upd_t)
+   anc_ready_o                         out        Completion taken
+   cnt_evt_o                           out        Counter pulses
+   ==================================  =========  ==============================================
+
+Slot mapping
+~~~~~~~~~~~~
+
+A slot is defined by the rate R (10 to 240 reports per second) and the base
+length L in ns. L must divide 10^9 and lie between 5,000 and 10^9 (10^9 in
+normal operation). A time T is split into whole base periods and a remainder,
+T = b x L + t with 0 <= t < L. Its slot is j = round(t x R / L), where a
+value exactly half-way between two slots goes to the later one. Slot j = R is
+slot 0 of base period b + 1. The slot time is b x L + j x P, where the period
+P is held as period_ns and a 32-bit fraction period_frac. Slot times restart
+from b x L in every base period, so rounding in P never builds up.
+
+Software computes the three derived registers from L and R as below. The
+fraction is rounded up, which keeps the whole ns of every slot time exact.
+The reciprocal fits 32 bits for every allowed L.
+
+.. table:: Derived slot registers
+
+   ===========  ========================================
+   Register     Value written by software
+   ===========  ========================================
+   recip        floor(2^44 / L)
+   period_ns    floor(L / R)
+   period_frac  ceil((L mod R) x 2^32 / R)
+   ===========  ========================================
+
+The mapper divides by L with two products by recip, each followed by one
+correcting compare against L. Each product is split into 16 x 16-bit partial
+products with one 32-bit add per stage. Inside the unit a slot is named by
+its number since the PHC epoch, modulo 2^16, which is seconds x (10^9 / L) x
+R plus the slot within the second. The mapper finds 10^9 / L itself by
+restoring division after any change of L, R or recip. This takes about 40
+cycles, and alignment does not start until it is done.
+
+A record carries the low 32 bits of its seconds. The aligner extends them
+with the upper 16 bits of the PHC to the value nearest the PHC. A record
+further than offnom_ns from its slot time is still placed in that slot and
+is flagged off-nominal. The distance is compared with the fraction of the
+slot time, so a record exactly offnom_ns before a slot time with a nonzero
+fraction is off-nominal.
+
+The ring
+~~~~~~~~
+
+The slot table is a ring of 32 positions. Slot n uses position n mod 32.
+Each position has a tag, the slot number that it serves, and a real-time
+closed bit, both in flops. The entries are a one-read-one-write RAM of
+32 x NUM_STREAMS words, each with the record index, a late bit and an
+off-nominal bit. The presence bitmap is a RAM of one 32-bit word per stream.
+A per-stream flag marks streams whose bitmap is not empty, and a stream
+without the flag reads as empty, so nothing depends on RAM contents after
+reset.
+
+When alignment starts, the aligner and the timer wheel both take the first
+slot whose real-time deadline is still ahead of the PHC, n0. The tags are
+set to the 32 slots from n0. A settled close of slot k retags its position
+to k + 32. A record is accepted only for the slot that its position serves,
+which is always less than 32 slots above the oldest slot not yet closed by
+its settled close. A record for a later slot is never placed over an older
+slot's entry, even after a long forward step of the PHC.
+
+Placement
+~~~~~~~~~
+
+Each arrival issues one reference operation. The first rule that
+applies in the table below decides the outcome.
+
+.. table:: Arrival outcomes
+
+   ========================================================  ===========  =====  ==================
+   Condition                                                 Outcome      Delta  Counter
+   ========================================================  ===========  =====  ==================
+   Stream not enabled, or alignment off or starting          Dropped      -1     CNT_AL_DRAIN_DROP
+   ns field of 10^9 or more, or T - PHC > future_ns          Dropped      -1     CNT_AL_FUTURE
+   PHC - slot time >= horizon_ns                             Dropped      -1     CNT_AL_PAST
+   Position under a settled close or a stale release         Dropped      -1     CNT_AL_PAST
+   Position holds stale records from before a restart        Dropped      -1     CNT_AL_FUTURE
+   Position serves a later slot                              Dropped      -1     CNT_AL_PAST
+   Position serves an earlier slot                           Dropped      -1     CNT_AL_FUTURE
+   Entry of this stream and slot already present             Dropped      -1     CNT_AL_DUPLICATE
+   Real-time close of the slot already taken                 Placed late  0      CNT_AL_LATE
+   Otherwise                                                 Placed       +1
+   ========================================================  ===========  =====  ==================
+
+CNT_AL_RECORDS counts placed records, late or not, and CNT_AL_OFFNOM the
+placed records flagged off-nominal. The future test uses the PHC of the
+cycle in which the arrival is taken. The horizon test uses the PHC 29 cycles
+later.
+
+While align_en is 0, arr_ready_o is high and all records are dropped as
+draining. From the rise of align_en until the start slot is known (about 35
+cycles), arr_ready_o is low.
+
+Closing
+~~~~~~~
+
+The aligner takes a real-time close only when all jobs of earlier closes
+have come back as completions. The anchor named in a job is then still held
+when the record store reads it. A settled close is taken whenever no other
+close is being handled. A close is mapped to its slot number, the table
+pipeline is left empty for one cycle, and the walk starts.
+
+The walk visits, in stream index order, the enabled streams and the
+disabled streams that still hold entries or anchors. It finds the next
+stream with a find-first over 64-stream groups, so streams that are not
+visited cost no cycles, and each visited group costs one extra cycle. At a
+real-time close each enabled stream gets one job. The job's fields are set
+as in the table below.
+
+.. table:: Real-time job fields
+
+   ===============  ===========================================================
+   Field            Value
+   ===============  ===========================================================
+   settled          0
+   slot             Slot of the close (seconds, ns rounded down, slot index j)
+   stream           Stream
+   present, index   Record placed on time in this slot, if any
+   offnom           Off-nominal flag of that record
+   late             0
+   anchor_valid     Real-time anchor of the stream exists
+   anchor           Real-time anchor, the substitute's source
+   first, last      First and last job of this close
+   ===============  ===========================================================
+
+A late entry is left for the settled close, and its real-time job is sent
+as missing. In the normal case the first job is offered 38 cycles after the
+close is taken.
+
+The settled close releases the settled hold of each present entry, clears
+the presence bits of its position and retags the position. The settled
+stream is not sent in this release, so a settled close issues no jobs.
+
+After a forward step of the PHC a close can find its position still serving
+an older slot. A real-time close then releases all entries of that position
+(both holds of an entry whose real-time close never came) and sends all
+jobs as missing. A close whose position already serves a later slot is
+counted and does nothing else. CNT_AL_RT_CLOSE and CNT_AL_ST_CLOSE count
+the closes taken.
+
+Anchors and reference counts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A record's count starts at 1 when the store writes it. The aligner's
+operations keep the count equal to the number of holders listed below.
+
+.. table:: Holders of a record
+
+   ==================  =================================  ==========================================
+   Holder              Taken                              Released
+   ==================  =================================  ==========================================
+   Real-time slot      Placement on time (+1)             Completion of its job, or the close of a
+                                                          draining stream
+   Settled slot        Arrival (the store's initial 1)    Settled close, or a stale release
+   Real-time anchor    Clean completion (from the slot)   Next clean completion, or a close that
+                                                          visits the stream while it drains
+   Settled anchor      Clean settled completion           As the real-time anchor
+   ==================  =================================  ==========================================
+
+A completion with present set and clean set, for a stream that is enabled,
+makes the record the anchor of its kind. The slot's hold passes to the
+anchor, so the only operation is -1 on the old anchor. Any other completion
+of a present record sends -1 for the record. An anchor moves only after a
+clean read. Every operation has a delta of -1, 0 or +1, so releasing two
+holds at once takes two operations. Operations leave in the order the table
+pipeline made them, and the +1 of a placement always leaves before any
+release of that record.
+
+Draining
+~~~~~~~~
+
+A stream whose enable is cleared while it holds entries or anchors drains.
+Its new records are dropped, and it gets no jobs. A real-time close releases
+the real-time hold of its on-time entry, and a settled close releases the
+settled hold and the presence bit. The first close that visits it releases
+both of its anchors. stream_drained_o is high when the stream is disabled,
+its bitmap is empty and it has no anchor. The register file refuses to
+enable a stream again until then. A completion that arrives for a stream
+after it was disabled releases the record and does not move the anchor.
+
+Events
+~~~~~~
+
+Each counter pulse of the table below lasts one cycle.
+
+.. table:: Aligner events
+
+   =================  ===============================================
+   Event              Pulse
+   =================  ===============================================
+   CNT_AL_RECORDS     Record placed, on time or late
+   CNT_AL_LATE        Record placed after its real-time close
+   CNT_AL_OFFNOM      Record placed with the off-nominal flag
+   CNT_AL_DUPLICATE   Second record of a stream for one slot
+   CNT_AL_FUTURE      Record too far ahead, or bad ns field
+   CNT_AL_PAST        Record past the horizon or for a closed slot
+   CNT_AL_DRAIN_DROP  Record of a disabled stream, or alignment off
+   CNT_AL_RT_CLOSE    Real-time close taken
+   CNT_AL_ST_CLOSE    Settled close taken
+   =================  ===============================================
+
+Verification
+~~~~~~~~~~~~
+
+The slot mapper has its own testbench, which compares every output with an
+integer model at 10, 25, 50, 60, 120 and 240 reports per second, with base
+lengths of 10^9 and 10^6 ns, and 8 x 10^6 ns at 60 per second. It drives
+random times and, for two base periods, each slot time, the ns either side
+of it, the half-way point and the ns either side of that, the last ns of
+each base period and the off-nominal tolerance minus one, exact and plus one
+on both sides.
+
+The aligner testbench drives the real timer wheel for its closes, a PHC that
+advances 2.083 ns a cycle, and a model of the record store that counts every
+record's holders. A gate holds closes back while a burst of arrivals is
+decided, so the model's prediction of each outcome is exact. The runs are
+listed below.
+
+.. table:: Aligner testbench runs
+
+   ==================================  ==================================================
+   Run                                 Contents
+   ==================================  ==================================================
+   16 streams, 50 per second, two      On-time, late, duplicate, future, past, bad-ns and
+   seeds                               draining records, a stream drained and enabled
+                                       again, forward steps of 3 and 100 slots, a
+                                       backward step of 2 slots, a core reset in
+                                       mid-traffic with an arrival in the first cycle
+                                       after it, wind-down to zero holds
+   4 and 512 streams                   The same at the ends of NUM_STREAMS
+   240 per second                      The same with a period that is not whole ns
+   10 per second, 64 streams           The same with the longest period
+   Random start state                  Flops of the aligner, then of its table, random
+   ==================================  ==================================================
+
+Each run checks the delta of every arrival's operation, every job against
+the model's, that no operation touches a free record and no count goes
+negative, that every record is free at the end, and every counter total.
+Concurrent assertions check the handshakes, the FIFOs, the close order of
+each kind and a count of outstanding holds, which must be zero whenever the
+aligner is idle and holds nothing.

@@ -1,0 +1,892 @@
+// =============================================================================
+// bpdc_aligner_tb.sv : placement, closes, draining and reference holds
+// =============================================================================
+
+module bpdc_aligner_tb;
+  import bpdc_pkg::*;
+
+  parameter int unsigned NumStreams = 16;
+  parameter longint unsigned BaseLen = 1_000_000;
+  parameter longint unsigned Rate = 50;
+  parameter longint unsigned Deadline = 5_000;
+  parameter longint unsigned Horizon = 45_000;
+  parameter longint unsigned Future = 25_000;
+  parameter longint unsigned Tolerance = 1_500;
+
+  localparam int unsigned NumRecords = 1024;
+  localparam int unsigned WatchdogCycles = 3_000_000;
+  localparam longint unsigned Billion = 64'd1_000_000_000;
+  localparam longint unsigned Period = BaseLen / Rate;
+  localparam longint unsigned Guard = 64'd600;
+  localparam int unsigned Enabled = NumStreams * 3 / 4;
+
+  int unsigned passed;
+  int unsigned failed;
+
+  logic clk;
+  logic rst_n;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  task automatic check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $error("%s", what);
+    end
+  endtask
+
+  // ===========================================================================
+  // Devices: the timer wheel raises the closes, the aligner is under test
+  // ===========================================================================
+
+  bpdc_cfg_glb_t                     cfg_glb;
+  bpdc_cfg_slot_t                    cfg_slot;
+  bpdc_cfg_tmr_t                     cfg_tmr;
+  bpdc_phc_t                         phc;
+  logic             [NumStreams-1:0] stream_en;
+  logic             [NumStreams-1:0] drained;
+  logic                              arr_valid;
+  logic                              arr_ready;
+  bpdc_arrival_t                     arr;
+  logic                              ref_valid;
+  logic                              ref_ready;
+  bpdc_ref_op_t                      ref_op;
+  logic                              wheel_valid;
+  logic                              wheel_ready;
+  logic                              close_valid;
+  logic                              close_ready;
+  bpdc_close_t                       close_evt;
+  logic                              gate;
+  logic                              job_valid;
+  logic                              job_ready;
+  bpdc_job_t                         job;
+  logic                              anc_valid;
+  logic                              anc_ready;
+  bpdc_anchor_upd_t                  anc;
+  logic             [    NumCnt-1:0] cnt_evt;
+  logic                              rt_deadline;
+  logic             [          23:0] rt_slack;
+  logic                              unused_ready;
+  logic                              unused_exp;
+  bpdc_tmr_exp_t                     unused_exp_word;
+  logic                              unused_ready_tx;
+  logic                              unused_exp_tx;
+  bpdc_tmr_exp_t                     unused_exp_word_tx;
+
+  // Closes pass only while the gate is open, so that arrivals and closes
+  // never meet inside the aligner and the model stays exact
+  assign close_valid = wheel_valid && gate;
+  assign wheel_ready = close_ready && gate;
+
+  bpdc_timer_wheel #(
+      .NUM_STREAMS(NumStreams)
+  ) u_wheel (
+      .clk_i             (clk),
+      .rst_n_i           (rst_n),
+      .cfg_glb_i         (cfg_glb),
+      .cfg_slot_i        (cfg_slot),
+      .cfg_tmr_i         (cfg_tmr),
+      .phc_i             (phc),
+      .close_valid_o     (wheel_valid),
+      .close_ready_i     (wheel_ready),
+      .close_o           (close_evt),
+      .rt_deadline_o     (rt_deadline),
+      .rt_slack_ns_o     (rt_slack),
+      .rx_tmr_arm_valid_i(1'b0),
+      .rx_tmr_arm_ready_o(unused_ready),
+      .rx_tmr_arm_i      ('0),
+      .rx_tmr_exp_valid_o(unused_exp),
+      .rx_tmr_exp_ready_i(1'b1),
+      .rx_tmr_exp_o      (unused_exp_word),
+      .tx_tmr_arm_valid_i(1'b0),
+      .tx_tmr_arm_ready_o(unused_ready_tx),
+      .tx_tmr_arm_i      ('0),
+      .tx_tmr_exp_valid_o(unused_exp_tx),
+      .tx_tmr_exp_ready_i(1'b1),
+      .tx_tmr_exp_o      (unused_exp_word_tx)
+  );
+
+  bpdc_aligner #(
+      .NUM_STREAMS(NumStreams),
+      .NUM_RECORDS(NumRecords)
+  ) u_dut (
+      .clk_i           (clk),
+      .rst_n_i         (rst_n),
+      .cfg_glb_i       (cfg_glb),
+      .cfg_slot_i      (cfg_slot),
+      .phc_i           (phc),
+      .stream_en_i     (stream_en),
+      .stream_drained_o(drained),
+      .arr_valid_i     (arr_valid),
+      .arr_ready_o     (arr_ready),
+      .arr_i           (arr),
+      .ref_valid_o     (ref_valid),
+      .ref_ready_i     (ref_ready),
+      .ref_o           (ref_op),
+      .close_valid_i   (close_valid),
+      .close_ready_o   (close_ready),
+      .close_i         (close_evt),
+      .job_valid_o     (job_valid),
+      .job_ready_i     (job_ready),
+      .job_o           (job),
+      .anc_valid_i     (anc_valid),
+      .anc_ready_o     (anc_ready),
+      .anc_i           (anc),
+      .cnt_evt_o       (cnt_evt)
+  );
+
+  // ===========================================================================
+  // PHC
+  // ===========================================================================
+
+  typedef struct {
+    longint unsigned ns;
+    longint unsigned frac;
+  } tb_time_t;
+
+  function automatic bit time_ge(input tb_time_t a, input tb_time_t b);
+    return (a.ns > b.ns) || (a.ns == b.ns && a.frac >= b.frac);
+  endfunction
+
+  tb_time_t    now;
+  int unsigned cycle;
+
+  always @(negedge clk) begin
+    cycle++;
+    phc.sec  = SecW'(now.ns / Billion);
+    phc.ns   = NsW'(now.ns % Billion);
+    phc.frac = FracW'(now.frac);
+    now.frac = now.frac + 64'h1555_5555;
+    now.ns   = now.ns + 2 + (now.frac >> 32);
+    now.frac = now.frac & 64'hFFFF_FFFF;
+  end
+
+  function automatic tb_time_t phc_now();
+    tb_time_t t;
+    t.ns   = longint'(phc.sec) * Billion + longint'(phc.ns);
+    t.frac = longint'(phc.frac);
+    return t;
+  endfunction
+
+  // ===========================================================================
+  // Slot model
+  // ===========================================================================
+
+  localparam longint unsigned PerSecond = (Billion / BaseLen) * Rate;
+
+  function automatic longint unsigned slot_of(input longint unsigned t);
+    longint unsigned ns;
+    ns = t % Billion;
+    return (t / Billion) * PerSecond + (2 * ns * Rate + BaseLen) / (2 * BaseLen);
+  endfunction
+
+  function automatic tb_time_t slot_time(input longint unsigned n);
+    tb_time_t        t;
+    longint unsigned in_second;
+    longint unsigned j;
+    longint unsigned fine;
+    in_second = n % PerSecond;
+    j = in_second % Rate;
+    fine = j * longint'(cfg_slot.period_frac);
+    t.ns      = (n / PerSecond) * Billion + (in_second / Rate) * BaseLen
+              + j * longint'(cfg_slot.period_ns) + (fine >> 32);
+    t.frac = fine & 64'hFFFF_FFFF;
+    return t;
+  endfunction
+
+  function automatic bit off_nominal(input longint unsigned t, input longint unsigned n);
+    tb_time_t      s;
+    longint signed distance;
+    s        = slot_time(n);
+    distance = ((longint'(t) - longint'(s.ns)) <<< 32) - longint'(s.frac);
+    return distance > longint'(Tolerance << 32) || distance < -longint'(Tolerance << 32);
+  endfunction
+
+  // ===========================================================================
+  // Aligner model
+  // ===========================================================================
+
+  typedef enum {
+    OUT_ON_TIME,
+    OUT_LATE,
+    OUT_DUPLICATE,
+    OUT_FUTURE,
+    OUT_PAST,
+    OUT_DRAIN
+  } outcome_e;
+
+  typedef struct {
+    int unsigned index;
+    bit          late;
+    bit          offnom;
+  } entry_t;
+
+  typedef struct {
+    bit          valid;
+    int unsigned index;
+  } anchor_t;
+
+  longint unsigned tag          [        32];
+  bit              rt_done      [        32];
+  entry_t          entries      [longint unsigned];
+  anchor_t         rt_anchor    [NumStreams];
+  anchor_t         st_anchor    [NumStreams];
+  int unsigned     want_cnt     [    NumCnt];
+  int unsigned     ring_futures;
+  longint unsigned last_close   [         2];
+  int unsigned     seen_cnt     [    NumCnt];
+
+  function automatic longint unsigned entry_key(input int unsigned s, input longint unsigned n);
+    return (n << 10) | longint'(s);
+  endfunction
+
+  function automatic bit has_content(input int unsigned s);
+    foreach (entries[k]) begin
+      if ((k & 64'h3FF) == longint'(s)) return 1'b1;
+    end
+    return rt_anchor[s].valid || st_anchor[s].valid;
+  endfunction
+
+  task automatic ring_start(input longint unsigned first);
+    for (int p = 0; p < 32; p++) begin
+      tag[p]     = first + ((64'(p) - (first % 32)) % 32);
+      rt_done[p] = 1'b0;
+    end
+  endtask
+
+  function automatic outcome_e decide(input int unsigned s, input longint unsigned t,
+                                      input tb_time_t at, input bit bad_ns,
+                                      output longint unsigned n);
+    int unsigned p;
+    n = 0;
+    if (!stream_en[s] || !cfg_glb.align_en) return OUT_DRAIN;
+    if (bad_ns) return OUT_FUTURE;
+    if (longint'(t) - longint'(at.ns) > longint'(Future)) return OUT_FUTURE;
+    n = slot_of(t);
+    if (time_ge(at, '{slot_time(n).ns + Horizon, slot_time(n).frac})) return OUT_PAST;
+    p = int'(n % 32);
+    if (tag[p] == n) begin
+      if (entries.exists(entry_key(s, n))) return OUT_DUPLICATE;
+      return rt_done[p] ? OUT_LATE : OUT_ON_TIME;
+    end
+    if (n > tag[p]) begin
+      ring_futures++;
+      return OUT_FUTURE;
+    end
+    return OUT_PAST;
+  endfunction
+
+  // ===========================================================================
+  // Record store model
+  // ===========================================================================
+
+  int          refs           [NumRecords];
+  int          arrival_delta  [NumRecords];
+  bit          awaiting       [NumRecords];
+  int unsigned free_pool      [         $];
+  int unsigned awaiting_count;
+
+  always @(posedge clk) begin
+    if (rst_n && ref_valid && ref_ready) begin
+      int unsigned idx;
+      idx = int'(ref_op.index);
+      check(refs[idx] > 0, $sformatf("reference op %0d on free record %0d", ref_op.delta, idx));
+      check(ref_op.delta inside {-3'sd1, 3'sd0, 3'sd1}, $sformatf("delta %0d", ref_op.delta));
+      if (awaiting[idx]) begin
+        check(int'(ref_op.delta) == arrival_delta[idx], $sformatf(
+              "record %0d: arrival op %0d, want %0d", idx, ref_op.delta, arrival_delta[idx]));
+        awaiting[idx] = 1'b0;
+        awaiting_count--;
+      end
+      refs[idx] = refs[idx] + int'(ref_op.delta);
+      check(refs[idx] >= 0, $sformatf("record %0d count went negative", idx));
+      if (refs[idx] == 0) free_pool.push_back(idx);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int c = 0; c < NumCnt; c++) begin
+        if (cnt_evt[c]) seen_cnt[c]++;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Jobs and completions
+  // ===========================================================================
+
+  typedef struct {
+    bpdc_slot_t  slot;
+    int unsigned stream;
+    bit          present;
+    int unsigned index;
+    bit          offnom;
+    bit          anchor_valid;
+    int unsigned anchor;
+    bit          first;
+    bit          last;
+  } want_job_t;
+
+  typedef struct {
+    int unsigned due;
+    int unsigned stream;
+    bit          present;
+    int unsigned index;
+    bit          clean;
+  } done_t;
+
+  want_job_t   want_jobs [$];
+  done_t       dones     [$];
+  int unsigned jobs_seen;
+  int unsigned rt_closes;
+  int unsigned st_closes;
+  bit          anc_busy;
+
+  always @(posedge clk) begin
+    if (rst_n && job_valid && job_ready) begin
+      want_job_t w;
+      done_t     d;
+      jobs_seen++;
+      if (want_jobs.size() == 0) begin
+        check(1'b0, $sformatf("unexpected job for stream %0d", job.stream));
+      end else begin
+        w = want_jobs.pop_front();
+        check(job.slot == w.slot && 32'(job.stream) == w.stream && !job.settled, $sformatf(
+              "job stream %0d slot %0d.%0d, want stream %0d slot %0d.%0d",
+              job.stream,
+              job.slot.sec,
+              job.slot.ns,
+              w.stream,
+              w.slot.sec,
+              w.slot.ns
+              ));
+        check(
+            job.present == w.present && (!w.present || 32'(job.index) == w.index)
+              && job.offnom == (w.present && w.offnom),
+            $sformatf(
+            "stream %0d job present %0b index %0d offnom %0b, want %0b %0d %0b",
+            w.stream,
+            job.present,
+            job.index,
+            job.offnom,
+            w.present,
+            w.index,
+            w.offnom
+            ));
+        check(
+            job.anchor_valid == w.anchor_valid && (!w.anchor_valid || 32'(job.anchor) == w.anchor),
+            $sformatf(
+            "stream %0d job anchor %0b/%0d, want %0b/%0d",
+            w.stream,
+            job.anchor_valid,
+            job.anchor,
+            w.anchor_valid,
+            w.anchor
+            ));
+        check(job.first == w.first && job.last == w.last, $sformatf(
+              "stream %0d first/last %0b%0b, want %0b%0b",
+              w.stream,
+              job.first,
+              job.last,
+              w.first,
+              w.last
+              ));
+      end
+      if (job.present) check(refs[job.index] > 0, "job names a freed record");
+      if (job.anchor_valid)
+        check(refs[job.anchor] > 0, $sformatf(
+              "job for stream %0d names freed anchor %0d", job.stream, job.anchor));
+      d.due     = cycle + $urandom_range(2, 40);
+      d.stream  = 32'(job.stream);
+      d.present = job.present;
+      d.index   = 32'(job.index);
+      d.clean   = ($urandom_range(0, 9) != 0);
+      dones.push_back(d);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && anc_valid && anc_ready) begin
+      done_t d;
+      d = dones.pop_front();
+      if (d.present) begin
+        check(refs[d.index] > 0, "completion for a freed record");
+        if (d.clean && stream_en[d.stream]) begin
+          rt_anchor[d.stream] = '{1'b1, d.index};
+        end
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    anc_valid = 1'b0;
+    anc       = '0;
+    if (dones.size() != 0 && cycle >= dones[0].due) begin
+      anc_valid   = 1'b1;
+      anc.settled = 1'b0;
+      anc.stream  = StreamW'(dones[0].stream);
+      anc.present = dones[0].present;
+      anc.index   = RecordW'(dones[0].index);
+      anc.clean   = dones[0].clean;
+    end
+    job_ready = ($urandom_range(0, 3) != 0);
+    ref_ready = ($urandom_range(0, 7) != 0);
+  end
+
+  // ===========================================================================
+  // Close model
+  // ===========================================================================
+
+  function automatic longint unsigned close_number(input bpdc_slot_t s);
+    longint unsigned t;
+    t = longint'(phc.sec[SecW-1:32]) << 32 | longint'(s.sec);
+    return slot_of(t * Billion + longint'(s.ns));
+  endfunction
+
+  task automatic release_position(input int unsigned p);
+    longint unsigned keys[$];
+    foreach (entries[k]) begin
+      if (((k >> 10) % 32) == p) keys.push_back(k);
+    end
+    foreach (keys[i]) entries.delete(keys[i]);
+  endtask
+
+  task automatic release_draining_anchors();
+    for (int s = 0; s < NumStreams; s++) begin
+      if (!stream_en[s]) begin
+        rt_anchor[s].valid = 1'b0;
+        st_anchor[s].valid = 1'b0;
+      end
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && close_valid && close_ready) begin
+      longint unsigned n;
+      int unsigned     p;
+      bit              stale;
+      bit              skip;
+      n = close_number(close_evt.slot);
+      p = int'(n % 32);
+      check(n > last_close[close_evt.settled], $sformatf(
+            "close of slot %0d after slot %0d", n, last_close[close_evt.settled]));
+      last_close[close_evt.settled] = n;
+      skip = tag[p] > n;
+      stale = tag[p] < n;
+      if (!close_evt.settled) begin
+        rt_closes++;
+        want_cnt[CNT_AL_RT_CLOSE]++;
+        if (!skip) begin
+          int unsigned last_stream;
+          bit          first;
+          last_stream = NumStreams;
+          for (int s = 0; s < NumStreams; s++) if (stream_en[s]) last_stream = s;
+          first = 1'b1;
+          if (stale) release_position(p);
+          for (int s = 0; s < NumStreams; s++) begin
+            if (stream_en[s]) begin
+              want_job_t w;
+              w.slot         = close_evt.slot;
+              w.stream       = s;
+              w.present      = entries.exists(entry_key(s, n)) && !entries[entry_key(s, n)].late;
+              w.index        = w.present ? entries[entry_key(s, n)].index : 0;
+              w.offnom       = w.present && entries[entry_key(s, n)].offnom;
+              w.anchor_valid = rt_anchor[s].valid;
+              w.anchor       = rt_anchor[s].index;
+              w.first        = first;
+              w.last         = (s == last_stream);
+              first          = 1'b0;
+              want_jobs.push_back(w);
+            end
+          end
+          release_draining_anchors();
+          tag[p]     = n;
+          rt_done[p] = 1'b1;
+        end
+      end else begin
+        st_closes++;
+        want_cnt[CNT_AL_ST_CLOSE]++;
+        if (!skip) begin
+          release_position(p);
+          release_draining_anchors();
+          tag[p]     = n + 32;
+          rt_done[p] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Stimulus
+  // ===========================================================================
+
+  task automatic run_cycles(input int unsigned n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  // Send one record and predict its outcome from the PHC at the handshake
+  task automatic send(input int unsigned s, input longint unsigned t, input bit bad_ns);
+    int unsigned     idx;
+    outcome_e        out;
+    longint unsigned n;
+    bit              offnom;
+    if (free_pool.size() == 0) begin
+      check(1'b0, "record pool empty");
+      return;
+    end
+    idx = free_pool.pop_front();
+    refs[idx] = 1;
+    @(negedge clk);
+    arr_valid  = 1'b1;
+    arr.stream = StreamW'(s);
+    arr.index  = RecordW'(idx);
+    arr.ts.sec = 32'(t / Billion);
+    arr.ts.ns  = bad_ns ? 32'(Billion + (t % Billion)) : 32'(t % Billion);
+    @(posedge clk);
+    while (!arr_ready) @(posedge clk);
+    out = decide(s, t, phc_now(), bad_ns, n);
+    @(negedge clk);
+    arr_valid = 1'b0;
+    offnom    = (out == OUT_ON_TIME || out == OUT_LATE) && off_nominal(t, n);
+    arrival_delta[idx] = (out == OUT_ON_TIME) ? 1 : (out == OUT_LATE) ? 0 : -1;
+    awaiting[idx] = 1'b1;
+    awaiting_count++;
+    unique case (out)
+      OUT_ON_TIME, OUT_LATE: begin
+        entries[entry_key(s, n)] = '{idx, out == OUT_LATE, offnom};
+        want_cnt[CNT_AL_RECORDS]++;
+        if (out == OUT_LATE) want_cnt[CNT_AL_LATE]++;
+        if (offnom) want_cnt[CNT_AL_OFFNOM]++;
+      end
+      OUT_DUPLICATE: want_cnt[CNT_AL_DUPLICATE]++;
+      OUT_FUTURE:    want_cnt[CNT_AL_FUTURE]++;
+      OUT_PAST:      want_cnt[CNT_AL_PAST]++;
+      OUT_DRAIN:     want_cnt[CNT_AL_DRAIN_DROP]++;
+      default:       ;
+    endcase
+  endtask
+
+  // Close the gate, let walks already started finish, send a burst, wait
+  // for every decision, then open the gate again
+  task automatic burst(input int unsigned count, input int unsigned mix);
+    tb_time_t        at;
+    longint unsigned n;
+    longint unsigned t;
+    longint unsigned pick;
+    int unsigned     s;
+    @(negedge clk);
+    gate = 1'b0;
+    run_cycles(120);
+    for (int i = 0; i < count; i++) begin
+      at   = phc_now();
+      s    = $urandom_range(0, NumStreams - 1);
+      pick = $urandom_range(0, 99);
+      n    = slot_of(at.ns);
+      if (pick < mix) begin
+        // On time, in a slot whose real-time close is still ahead
+        n = n + $urandom_range(0, 1);
+        if ($urandom_range(0, 1) == 0) begin
+          t = 64'(longint'(slot_time(n).ns) + longint'($urandom_range(0, 2 * Tolerance + 2)) -
+                  longint'(Tolerance) - 1);
+        end else begin
+          t = 64'(longint'(slot_time(n).ns) + longint'($urandom_range(0, Period - 2)) -
+                  longint'(Period / 2) + 1);
+        end
+        if (slot_time(n).ns + Deadline < at.ns + Guard || t > at.ns + Future - Guard) continue;
+      end else if (pick < mix + 10) begin
+        // Late: the real-time close has passed, the settled one has not
+        n = n - 1;
+        t = slot_time(n).ns + $urandom_range(0, 3000);
+        if (slot_time(n).ns + Deadline + Guard > at.ns || slot_time(n).ns + Horizon < at.ns + Guard)
+          continue;
+      end else if (pick < mix + 14) begin
+        // Past the settled horizon
+        t = at.ns - Horizon - Period - $urandom_range(0, 10 * Period);
+      end else if (pick < mix + 18) begin
+        // Beyond the future limit, at the limit, and one past it
+        unique case ($urandom_range(
+            0, 2
+        ))
+          0: t = at.ns + Future + 40 + $urandom_range(0, 2 * Period);
+          1: t = at.ns + Future - 200;
+          default: t = at.ns + Future + 200;
+        endcase
+      end else if (pick < mix + 20) begin
+        t = at.ns;
+        send(s, t, 1'b1);
+        continue;
+      end else begin
+        // Duplicate of a record already placed
+        t = at.ns - $urandom_range(0, 2 * Period);
+      end
+      n = slot_of(t);
+      if (slot_time(n).ns + Horizon < at.ns + Guard && slot_time(n).ns + Horizon + Guard > at.ns)
+        continue;
+      send(s, t, 1'b0);
+    end
+    while (awaiting_count != 0) @(posedge clk);
+    run_cycles(4);
+    @(negedge clk);
+    gate = 1'b1;
+  endtask
+
+  task automatic place_one(input int unsigned s);
+    tb_time_t at;
+    @(negedge clk);
+    gate = 1'b0;
+    run_cycles(120);
+    at = phc_now();
+    send(s, slot_time(slot_of(at.ns) + 1).ns, 1'b0);
+    while (awaiting_count != 0) @(posedge clk);
+    @(negedge clk);
+    gate = 1'b1;
+  endtask
+
+  task automatic traffic(input int unsigned rounds, input int unsigned mix);
+    for (int r = 0; r < rounds; r++) begin
+      burst($urandom_range(4, 20), mix);
+      run_cycles($urandom_range(400, 1500));
+    end
+  endtask
+
+  task automatic wait_quiet();
+    int unsigned idle;
+    idle = 0;
+    while (idle < 300) begin
+      @(posedge clk);
+      if (wheel_valid || job_valid || anc_valid || dones.size() != 0 || ref_valid) idle = 0;
+      else idle++;
+    end
+  endtask
+
+  // Start half-way between two real-time deadlines, so that the model's
+  // first slot cannot differ from the one the units find
+  task automatic start_alignment();
+    longint unsigned first;
+    while ((phc_now().ns + Period - Deadline) % Period < Period / 2 - 500
+           || (phc_now().ns + Period - Deadline) % Period > Period / 2 + 500)
+      @(posedge clk);
+    @(negedge clk);
+    cfg_glb.align_en = 1'b1;
+    @(posedge clk);
+    first = slot_of(phc_now().ns - Deadline);
+    if (slot_time(first).ns + Deadline <= phc_now().ns) first++;
+    ring_start(first);
+    run_cycles(200);
+  endtask
+
+  // Core reset in mid-traffic: the record store and the register file reset
+  // with the aligner, so the model starts again from nothing
+  task automatic core_reset();
+    @(negedge clk);
+    rst_n            = 1'b0;
+    cfg_glb.align_en = 1'b0;
+    stream_en        = '0;
+    arr_valid        = 1'b1;
+    arr              = '0;
+    dones.delete();
+    want_jobs.delete();
+    entries.delete();
+    free_pool.delete();
+    foreach (refs[i]) begin
+      refs[i]     = 0;
+      awaiting[i] = 1'b0;
+      free_pool.push_back(i);
+    end
+    awaiting_count = 0;
+    foreach (want_cnt[c]) begin
+      want_cnt[c] = 0;
+      seen_cnt[c] = 0;
+    end
+    foreach (rt_anchor[i]) begin
+      rt_anchor[i] = '{1'b0, 0};
+      st_anchor[i] = '{1'b0, 0};
+    end
+    last_close = '{0, 0};
+    repeat (6) begin
+      @(posedge clk);
+      check(!arr_ready && !close_ready && !anc_ready && !ref_valid && !job_valid,
+            "a port is active in reset");
+    end
+    @(negedge clk);
+    arr_valid = 1'b0;
+    rst_n     = 1'b1;
+    // An arrival in the first cycle after reset
+    send(0, phc_now().ns, 1'b0);
+    while (awaiting_count != 0) @(posedge clk);
+  endtask
+
+  // Enables change only while no close is on its way through the aligner
+  task automatic set_enables(input logic [NumStreams-1:0] value);
+    @(negedge clk);
+    gate = 1'b0;
+    run_cycles(120);
+    @(negedge clk);
+    stream_en = value;
+    run_cycles(2);
+    @(negedge clk);
+    gate = 1'b1;
+  endtask
+
+  task automatic phc_step(input longint signed delta);
+    @(posedge clk);
+    now.ns = 64'(longint'(now.ns) + delta);
+  endtask
+
+  // ===========================================================================
+  // Scenario
+  // ===========================================================================
+
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk);
+    $display("watchdog expired");
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $fatal(1, "watchdog");
+  end
+
+  initial begin
+    passed           = 0;
+    failed           = 0;
+    cycle            = 0;
+    awaiting_count   = 0;
+    ring_futures     = 0;
+    last_close       = '{0, 0};
+    jobs_seen        = 0;
+    rt_closes        = 0;
+    st_closes        = 0;
+    gate             = 1'b1;
+    arr_valid        = 1'b0;
+    arr              = '0;
+    anc_valid        = 1'b0;
+    anc              = '0;
+    job_ready        = 1'b1;
+    ref_ready        = 1'b1;
+    stream_en        = '0;
+    cfg_glb          = '0;
+    cfg_tmr          = '0;
+    cfg_tmr.tick_div = 16'd480;
+    now.ns           = 64'd200_000 * Billion + 64'd123_456;
+    now.frac         = 64'($urandom());
+    foreach (refs[i]) begin
+      refs[i]     = 0;
+      awaiting[i] = 1'b0;
+      free_pool.push_back(i);
+    end
+    foreach (want_cnt[c]) begin
+      want_cnt[c] = 0;
+      seen_cnt[c] = 0;
+    end
+    foreach (rt_anchor[s]) begin
+      rt_anchor[s] = '{1'b0, 0};
+      st_anchor[s] = '{1'b0, 0};
+    end
+    cfg_slot             = '0;
+    cfg_slot.rate        = 8'(Rate);
+    cfg_slot.base_ns     = NsW'(BaseLen);
+    cfg_slot.recip       = 32'((64'd1 << 44) / BaseLen);
+    cfg_slot.period_ns   = NsW'(Period);
+    cfg_slot.period_frac = 32'((((BaseLen % Rate) << 32) + Rate - 1) / Rate);
+    cfg_slot.deadline_ns = NsW'(Deadline);
+    cfg_slot.horizon_ns  = NsW'(Horizon);
+    cfg_slot.future_ns   = NsW'(Future);
+    cfg_slot.offnom_ns   = NsW'(Tolerance);
+    rst_n                = 1'b0;
+    run_cycles(5);
+    rst_n = 1'b1;
+    run_cycles(100);
+
+    // Records before alignment starts are drained
+    stream_en = NumStreams'((64'd1 << Enabled) - 1);
+    burst(4, 100);
+
+    start_alignment();
+
+    // Steady traffic with every kind of record
+    traffic(60, 60);
+    while (rt_closes < 6) traffic(4, 60);
+    check(rt_closes > 5 && st_closes > 3, $sformatf(
+          "%0d rt and %0d settled closes", rt_closes, st_closes));
+
+    // Draining: stream 2 stops while it still holds records
+    if (!has_content(2)) place_one(2);
+    set_enables(stream_en & ~(NumStreams'(1) << 2));
+    check(has_content(2), "model: stream 2 held nothing when it was disabled");
+    traffic(20, 70);
+    for (int i = 0; i < 40 && has_content(2); i++) traffic(1, 70);
+    check(!has_content(2), "model: stream 2 still holds records");
+    wait_quiet();
+    check(drained[2], "stream 2 not drained after its last close");
+    set_enables(stream_en | (NumStreams'(1) << 2) | (NumStreams'(1) << (NumStreams - 1)));
+    traffic(20, 70);
+
+    // Forward step of a few slots: every slot closes in order
+    @(negedge clk);
+    gate = 1'b0;
+    phc_step(64'sd3 * longint'(Period) + 64'sd700);
+    run_cycles(50);
+    @(negedge clk);
+    gate = 1'b1;
+    wait_quiet();
+    traffic(15, 70);
+
+    // Forward step past the ring: records wait for their position to close
+    @(negedge clk);
+    gate = 1'b0;
+    phc_step(64'sd100 * longint'(Period));
+    run_cycles(200);
+    ring_futures = 0;
+    burst(10, 90);
+    check(ring_futures > 0, "no record met a ring position still held by an older slot");
+    wait_quiet();
+    traffic(15, 70);
+
+    // Backward step: closed slots stay closed
+    @(negedge clk);
+    gate = 1'b0;
+    phc_step(-64'sd2 * longint'(Period));
+    run_cycles(50);
+    burst(12, 40);
+    traffic(20, 60);
+
+    // Reset in mid-traffic, then start again
+    fork
+      traffic(4, 60);
+      begin
+        run_cycles($urandom_range(200, 3000));
+        disable fork;
+      end
+    join
+    core_reset();
+    set_enables(NumStreams'((64'd1 << Enabled) - 1));
+    start_alignment();
+    traffic(30, 60);
+
+    // Wind down: every record must be freed
+    set_enables('0);
+    run_cycles(int'(4 * Period));
+    wait_quiet();
+    check(drained == '1, $sformatf("drained %h", drained));
+    check(free_pool.size() == NumRecords, $sformatf(
+          "%0d records still held", NumRecords - free_pool.size()));
+    check(want_jobs.size() == 0, $sformatf("%0d jobs never issued", want_jobs.size()));
+    for (int c = CNT_AL_RECORDS; c <= CNT_AL_ST_CLOSE; c++) begin
+      check(seen_cnt[c] == want_cnt[c], $sformatf(
+            "counter %0d: %0d, want %0d", c, seen_cnt[c], want_cnt[c]));
+    end
+    $display("records %0d late %0d offnom %0d dup %0d future %0d past %0d drain %0d",
+             seen_cnt[CNT_AL_RECORDS], seen_cnt[CNT_AL_LATE], seen_cnt[CNT_AL_OFFNOM],
+             seen_cnt[CNT_AL_DUPLICATE], seen_cnt[CNT_AL_FUTURE], seen_cnt[CNT_AL_PAST],
+             seen_cnt[CNT_AL_DRAIN_DROP]);
+    $display("closes rt %0d settled %0d, jobs %0d", rt_closes, st_closes, jobs_seen);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "failures");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,778 @@
+// =============================================================================
+// bpdc_aligner.sv : record placement, slot closes and reference holds
+// =============================================================================
+
+`include "bpdc_assert.svh"
+
+module bpdc_aligner
+  import bpdc_pkg::*;
+#(
+    parameter int unsigned NUM_STREAMS = 512,
+    parameter int unsigned NUM_RECORDS = 16384
+) (
+    input  logic                               clk_i,
+    // The assertions' disable iff reads the reset as data
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                               rst_n_i,
+    /* verilator lint_on SYNCASYNCNET */
+    // Only align_en and the slot fields that the aligner needs are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  bpdc_cfg_glb_t                      cfg_glb_i,
+    input  bpdc_cfg_slot_t                     cfg_slot_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  bpdc_phc_t                          phc_i,
+    input  logic             [NUM_STREAMS-1:0] stream_en_i,
+    output logic             [NUM_STREAMS-1:0] stream_drained_o,
+    input  logic                               arr_valid_i,
+    output logic                               arr_ready_o,
+    input  bpdc_arrival_t                      arr_i,
+    output logic                               ref_valid_o,
+    input  logic                               ref_ready_i,
+    output bpdc_ref_op_t                       ref_o,
+    input  logic                               close_valid_i,
+    output logic                               close_ready_o,
+    input  bpdc_close_t                        close_i,
+    output logic                               job_valid_o,
+    input  logic                               job_ready_i,
+    output bpdc_job_t                          job_o,
+    input  logic                               anc_valid_i,
+    output logic                               anc_ready_o,
+    input  bpdc_anchor_upd_t                   anc_i,
+    output logic             [     NumCnt-1:0] cnt_evt_o
+);
+
+  localparam int unsigned StreamIdW = (NUM_STREAMS > 1) ? $clog2(NUM_STREAMS) : 1;
+  localparam int unsigned ArrDepth = 64;
+  localparam int unsigned RefDepth = 8;
+  localparam int unsigned JobDepth = 4;
+
+  // ===========================================================================
+  // Enable and start
+  // ===========================================================================
+
+  // Alignment starts with the first slot whose real-time deadline is still
+  // ahead, found the same way as the timer wheel finds it
+  typedef enum logic [1:0] {
+    START_OFF  = 2'd0,
+    START_BACK = 2'd1,
+    START_MAP  = 2'd2,
+    START_ON   = 2'd3
+  } start_state_e;
+
+  start_state_e        start_q;
+  logic                map_ready;
+  logic                enabled;
+  logic                enabled_q;
+  logic                active;
+  logic                back_done;
+  bpdc_phc_t           back_time;
+  bpdc_phc_t           start_time_q;
+  logic                start_result;
+  logic         [15:0] start_number;
+  logic                ring_init;
+
+  assign enabled = cfg_glb_i.align_en && map_ready;
+  assign active  = (start_q == START_ON);
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      enabled_q <= 1'b0;
+      start_q   <= START_OFF;
+    end else begin
+      enabled_q <= enabled;
+      if (!enabled) begin
+        start_q <= START_OFF;
+      end else begin
+        unique case (start_q)
+          START_OFF:  if (!enabled_q) start_q <= START_BACK;
+          START_BACK: if (back_done) start_q <= START_MAP;
+          START_MAP:  if (start_result) start_q <= START_ON;
+          START_ON:   start_q <= START_ON;
+          default:    start_q <= START_OFF;
+        endcase
+      end
+    end
+  end
+
+  bpdc_slot_back u_back (
+      .clk_i      (clk_i),
+      .rst_n_i    (rst_n_i),
+      .cfg_slot_i (cfg_slot_i),
+      .start_i    (enabled && !enabled_q),
+      .phc_i      (phc_i),
+      .offset_ns_i(cfg_slot_i.deadline_ns),
+      .ring_back_i(1'b0),
+      .done_o     (back_done),
+      .time_o     (back_time)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (back_done) begin
+      start_time_q <= back_time;
+    end
+  end
+
+  assign ring_init = start_result && (start_q == START_MAP);
+
+  // No port takes a transfer before the first cycle after reset
+  logic live_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Intake, seconds extension and future limit
+  // ===========================================================================
+
+  typedef enum logic [1:0] {
+    EV_ARRIVAL = 2'd0,
+    EV_CLOSE   = 2'd1,
+    EV_START   = 2'd2
+  } event_e;
+
+  typedef struct packed {
+    event_e               kind;
+    logic [StreamIdW-1:0] stream;
+    logic [RecordW-1:0]   index;
+    logic                 drop;
+    logic                 future;
+  } event_tag_t;
+
+  logic                                 close_busy_q;
+  logic                                 take_arrival;
+  logic                                 take_close;
+  logic        [                   6:0] in_flight_q;
+  logic        [$clog2(ArrDepth+1)-1:0] arr_count;
+  logic        [                  15:0] jobs_out_q;
+  bpdc_close_t                          close_q;
+
+  assign take_arrival = arr_valid_i && arr_ready_o;
+  assign take_close = close_valid_i && close_ready_o;
+  // While alignment is off every record is taken and dropped as draining
+  assign arr_ready_o   = live_q && (active || !enabled) && !take_close
+                       && (32'(in_flight_q) + 32'(arr_count) < ArrDepth);
+  assign close_ready_o = active && !close_busy_q && (close_i.settled || jobs_out_q == '0);
+
+  logic                  e1_valid_q;
+  event_tag_t            e1_tag_q;
+  logic       [    31:0] e1_sec_q;
+  logic       [    31:0] e1_ns_q;
+  logic       [SecW-1:0] e1_phc_sec_q;
+  logic       [ NsW-1:0] e1_phc_ns_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      e1_valid_q <= 1'b0;
+    end else begin
+      e1_valid_q <= take_arrival || take_close;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    e1_phc_sec_q <= phc_i.sec;
+    e1_phc_ns_q  <= phc_i.ns;
+    e1_tag_q     <= '0;
+    if (take_close) begin
+      e1_tag_q.kind <= EV_CLOSE;
+      e1_sec_q      <= close_i.slot.sec;
+      e1_ns_q       <= 32'(close_i.slot.ns);
+      close_q       <= close_i;
+    end else begin
+      e1_tag_q.kind   <= EV_ARRIVAL;
+      e1_tag_q.stream <= StreamIdW'(arr_i.stream);
+      e1_tag_q.index  <= arr_i.index;
+      e1_sec_q        <= arr_i.ts.sec;
+      e1_ns_q         <= arr_i.ts.ns;
+    end
+  end
+
+  logic                  e2_valid_q;
+  event_tag_t            e2_tag_q;
+  logic        [   31:0] e2_sec_q;
+  logic        [   32:0] e2_diff_q;
+  logic        [   15:0] e2_high_q;
+  logic        [   15:0] e2_high_up_q;
+  logic        [   15:0] e2_high_down_q;
+  logic signed [   32:0] e2_dns_q;
+  logic        [NsW-1:0] e2_ns_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      e2_valid_q <= 1'b0;
+    end else begin
+      e2_valid_q <= e1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    e2_tag_q       <= e1_tag_q;
+    e2_sec_q       <= e1_sec_q;
+    e2_diff_q      <= {1'b0, e1_sec_q} - {1'b0, e1_phc_sec_q[31:0]};
+    e2_high_q      <= e1_phc_sec_q[SecW-1:32];
+    e2_high_up_q   <= e1_phc_sec_q[SecW-1:32] + 16'd1;
+    e2_high_down_q <= e1_phc_sec_q[SecW-1:32] - 16'd1;
+    e2_dns_q       <= signed'({1'b0, e1_ns_q}) - signed'(33'(e1_phc_ns_q));
+    e2_ns_q        <= e1_ns_q[NsW-1:0];
+    if (e1_ns_q >= NsPerSec) begin
+      e2_tag_q.drop <= 1'b1;
+      e2_ns_q       <= '0;
+    end
+  end
+
+  // The record's 32-bit seconds take the PHC's upper bits that put it
+  // nearest to the PHC
+  logic                   e3_valid_q;
+  event_tag_t             e3_tag_q;
+  logic        [SecW-1:0] e3_sec_q;
+  logic        [ NsW-1:0] e3_ns_q;
+  logic                   e3_ahead_far_q;
+  logic                   e3_behind_q;
+  logic signed [    33:0] e3_ahead_ns_q;
+  logic                   e2_borrow;
+  logic                   e2_behind;
+  logic        [    31:0] e2_diff;
+
+  assign e2_borrow = e2_diff_q[32];
+  assign e2_diff   = e2_diff_q[31:0];
+  assign e2_behind = e2_diff[31];
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      e3_valid_q <= 1'b0;
+    end else begin
+      e3_valid_q <= e2_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    e3_tag_q <= e2_tag_q;
+    e3_ns_q  <= e2_ns_q;
+    if (e2_behind && !e2_borrow) begin
+      e3_sec_q <= {e2_high_down_q, e2_sec_q};
+    end else if (!e2_behind && e2_borrow) begin
+      e3_sec_q <= {e2_high_up_q, e2_sec_q};
+    end else begin
+      e3_sec_q <= {e2_high_q, e2_sec_q};
+    end
+    e3_behind_q    <= e2_behind;
+    e3_ahead_far_q <= !e2_behind && (e2_diff > 32'd1);
+    e3_ahead_ns_q  <= 34'(e2_dns_q) + ((e2_diff == 32'd1) ? 34'sd1_000_000_000 : 34'sd0);
+  end
+
+  // Too far ahead when T - PHC > future_ns. The PHC fraction cannot change
+  // the outcome because T is a whole number of ns.
+  logic                  e4_valid_q;
+  event_tag_t            e4_tag_q;
+  logic       [SecW-1:0] e4_sec_q;
+  logic       [ NsW-1:0] e4_ns_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      e4_valid_q <= 1'b0;
+    end else begin
+      e4_valid_q <= e3_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    e4_tag_q <= e3_tag_q;
+    e4_sec_q <= e3_sec_q;
+    e4_ns_q <= e3_ns_q;
+    e4_tag_q.future <= (e3_tag_q.kind == EV_ARRIVAL) && (e3_ahead_far_q
+                     || (!e3_behind_q && e3_ahead_ns_q > signed'(34'(cfg_slot_i.future_ns))));
+  end
+
+  // ===========================================================================
+  // Slot mapping
+  // ===========================================================================
+
+  logic                       map_in_valid;
+  logic       [     SecW-1:0] map_in_sec;
+  logic       [      NsW-1:0] map_in_ns;
+  event_tag_t                 map_in_tag;
+  logic                       map_valid;
+  event_tag_t                 map_tag;
+  logic       [     SecW-1:0] map_sec;
+  logic       [      NsW-1:0] map_ns;
+  logic       [    FracW-1:0] map_frac;
+  logic       [         15:0] map_number;
+  logic                       map_offnom;
+  // The position of the slot inside its base period serves the timer wheel
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       [          7:0] map_j;
+  logic       [      NsW-1:0] map_base_ns;
+  logic       [NsW+FracW-1:0] map_offset;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    map_in_valid = e4_valid_q;
+    map_in_sec   = e4_sec_q;
+    map_in_ns    = e4_ns_q;
+    map_in_tag   = e4_tag_q;
+    if (back_done && start_q == START_BACK) begin
+      map_in_valid    = 1'b1;
+      map_in_sec      = back_time.sec;
+      map_in_ns       = back_time.ns;
+      map_in_tag      = '0;
+      map_in_tag.kind = EV_START;
+    end
+  end
+
+  bpdc_slot_map #(
+      .TAG_W($bits(event_tag_t))
+  ) u_map (
+      .clk_i        (clk_i),
+      .rst_n_i      (rst_n_i),
+      .cfg_slot_i   (cfg_slot_i),
+      .cfg_ready_o  (map_ready),
+      .in_valid_i   (map_in_valid),
+      .in_sec_i     (map_in_sec),
+      .in_ns_i      (map_in_ns),
+      .in_tag_i     (map_in_tag),
+      .out_valid_o  (map_valid),
+      .out_tag_o    (map_tag),
+      .out_sec_o    (map_sec),
+      .out_ns_o     (map_ns),
+      .out_frac_o   (map_frac),
+      .out_number_o (map_number),
+      .out_j_o      (map_j),
+      .out_base_ns_o(map_base_ns),
+      .out_offset_o (map_offset),
+      .out_offnom_o (map_offnom)
+  );
+
+  // ===========================================================================
+  // Past the settled horizon
+  // ===========================================================================
+
+  // Past when PHC - S >= horizon, with S the slot time
+  logic               p1_valid_q;
+  event_tag_t         p1_tag_q;
+  logic        [15:0] p1_number_q;
+  logic               p1_offnom_q;
+  logic               p1_high_gt_q;
+  logic               p1_high_lt_q;
+  logic signed [32:0] p1_dsec_q;
+  logic signed [31:0] p1_dns_q;
+  logic               p1_frac_ge_q;
+  logic               p1_start_after_q;
+
+  logic               start_sec_gt;
+  logic               start_sec_eq;
+  logic               start_ns_gt;
+  logic               start_ns_eq;
+  logic               start_frac_gt;
+
+  assign start_sec_gt  = map_sec > start_time_q.sec;
+  assign start_sec_eq  = map_sec == start_time_q.sec;
+  assign start_ns_gt   = map_ns > start_time_q.ns;
+  assign start_ns_eq   = map_ns == start_time_q.ns;
+  assign start_frac_gt = map_frac > start_time_q.frac;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      p1_valid_q <= 1'b0;
+    end else begin
+      p1_valid_q <= map_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    p1_tag_q <= map_tag;
+    p1_number_q <= map_number;
+    p1_offnom_q <= map_offnom;
+    p1_high_gt_q <= phc_i.sec[SecW-1:32] > map_sec[SecW-1:32];
+    p1_high_lt_q <= phc_i.sec[SecW-1:32] < map_sec[SecW-1:32];
+    p1_dsec_q <= signed'({1'b0, phc_i.sec[31:0]}) - signed'({1'b0, map_sec[31:0]});
+    p1_dns_q <= signed'(32'(phc_i.ns)) - signed'(32'(map_ns));
+    p1_frac_ge_q <= phc_i.frac >= map_frac;
+    p1_start_after_q <= start_sec_gt || (start_sec_eq && (start_ns_gt
+                        || (start_ns_eq && start_frac_gt)));
+  end
+
+  logic               p2_valid_q;
+  event_tag_t         p2_tag_q;
+  logic        [15:0] p2_number_q;
+  logic               p2_offnom_q;
+  logic               p2_far_q;
+  logic               p2_behind_q;
+  logic signed [33:0] p2_gap_q;
+  logic               p2_frac_ge_q;
+  logic               p2_start_after_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      p2_valid_q <= 1'b0;
+    end else begin
+      p2_valid_q <= p1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    p2_tag_q         <= p1_tag_q;
+    p2_number_q      <= p1_number_q;
+    p2_offnom_q      <= p1_offnom_q;
+    p2_far_q         <= p1_high_gt_q || (!p1_high_lt_q && p1_dsec_q > 33'sd1);
+    p2_behind_q      <= p1_high_lt_q || p1_dsec_q < 33'sd0;
+    p2_gap_q         <= 34'(p1_dns_q) + ((p1_dsec_q == 33'sd1) ? 34'sd1_000_000_000 : 34'sd0);
+    p2_frac_ge_q     <= p1_frac_ge_q;
+    p2_start_after_q <= p1_start_after_q;
+  end
+
+  logic               p3_valid_q;
+  event_tag_t         p3_tag_q;
+  logic        [15:0] p3_number_q;
+  logic               p3_offnom_q;
+  logic               p3_past_q;
+  logic               p3_start_after_q;
+  logic signed [33:0] horizon;
+
+  assign horizon = 34'(cfg_slot_i.horizon_ns);
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      p3_valid_q <= 1'b0;
+    end else begin
+      p3_valid_q <= p2_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    p3_tag_q <= p2_tag_q;
+    p3_number_q <= p2_number_q;
+    p3_offnom_q <= p2_offnom_q;
+    p3_past_q        <= p2_far_q || (!p2_behind_q && (p2_gap_q > horizon
+                        || (p2_gap_q == horizon && p2_frac_ge_q)));
+    p3_start_after_q <= p2_start_after_q;
+  end
+
+  // ===========================================================================
+  // Dispatch of mapped events
+  // ===========================================================================
+
+  logic push_arrival;
+  logic walk_valid_q;
+  logic [15:0] walk_number_q;
+  logic walk_ready;
+
+  assign push_arrival = p3_valid_q && (p3_tag_q.kind == EV_ARRIVAL);
+  assign start_result = p3_valid_q && (p3_tag_q.kind == EV_START);
+  assign start_number = p3_start_after_q ? p3_number_q : p3_number_q + 16'd1;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      in_flight_q  <= '0;
+      close_busy_q <= 1'b0;
+      walk_valid_q <= 1'b0;
+    end else begin
+      in_flight_q <= in_flight_q + 7'(take_arrival) - 7'(push_arrival);
+      if (take_close) begin
+        close_busy_q <= 1'b1;
+      end else if (walk_valid_q && walk_ready) begin
+        close_busy_q <= 1'b0;
+      end
+      if (p3_valid_q && p3_tag_q.kind == EV_CLOSE) begin
+        walk_valid_q <= 1'b1;
+      end else if (walk_ready) begin
+        walk_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (p3_valid_q && p3_tag_q.kind == EV_CLOSE) begin
+      walk_number_q <= p3_number_q;
+    end
+  end
+
+  typedef struct packed {
+    logic [StreamIdW-1:0] stream;
+    logic [RecordW-1:0]   index;
+    logic [15:0]          number;
+    logic                 offnom;
+    logic                 future;
+    logic                 past;
+  } arrival_t;
+
+  arrival_t arr_push;
+  arrival_t arr_head;
+  logic     arr_empty;
+  logic     arr_full;
+  logic     arr_pop;
+
+  always_comb begin
+    arr_push        = '0;
+    arr_push.stream = p3_tag_q.stream;
+    arr_push.index  = p3_tag_q.index;
+    arr_push.number = p3_number_q;
+    arr_push.offnom = p3_offnom_q;
+    arr_push.future = p3_tag_q.future || p3_tag_q.drop;
+    arr_push.past   = p3_past_q;
+  end
+
+  bpdc_fifo_sync #(
+      .WIDTH($bits(arrival_t)),
+      .DEPTH(ArrDepth)
+  ) u_arr_fifo (
+      .clk_i  (clk_i),
+      .rst_n_i(rst_n_i),
+      .push_i (push_arrival),
+      .wdata_i(arr_push),
+      .full_o (arr_full),
+      .pop_i  (arr_pop),
+      .rdata_o(arr_head),
+      .empty_o(arr_empty),
+      .count_o(arr_count)
+  );
+
+  // ===========================================================================
+  // Slot table
+  // ===========================================================================
+
+  logic                                  ref_space;
+  logic                                  ref_push;
+  logic         [                   3:0] ref_bundle_valid;
+  bpdc_ref_op_t [                   3:0] ref_bundle;
+  logic signed  [                   3:0] hold_change;
+  logic                                  job_space;
+  logic                                  job_push;
+  bpdc_job_t                             job_new;
+  logic         [            NumCnt-1:0] table_cnt;
+  logic         [       NUM_STREAMS-1:0] has_entries;
+  logic         [       NUM_STREAMS-1:0] has_anchor;
+  logic                                  table_busy;
+  logic         [$clog2(RefDepth+1)-1:0] ref_count;
+  logic         [$clog2(JobDepth+1)-1:0] job_count;
+
+  assign ref_space = 32'(ref_count) + 2 <= RefDepth;
+  assign job_space = 32'(job_count) + 2 <= JobDepth;
+
+  bpdc_aligner_table #(
+      .NUM_STREAMS(NUM_STREAMS)
+  ) u_table (
+      .clk_i             (clk_i),
+      .rst_n_i           (rst_n_i),
+      .stream_en_i       (stream_en_i),
+      .active_i          (active),
+      .ring_init_i       (ring_init),
+      .ring_init_number_i(start_number),
+      .arr_valid_i       (!arr_empty),
+      .arr_ready_o       (arr_pop),
+      .arr_stream_i      (arr_head.stream),
+      .arr_index_i       (arr_head.index),
+      .arr_number_i      (arr_head.number),
+      .arr_offnom_i      (arr_head.offnom),
+      .arr_future_i      (arr_head.future),
+      .arr_past_i        (arr_head.past),
+      .anc_valid_i       (anc_valid_i && live_q),
+      .anc_ready_o       (anc_ready_o),
+      .anc_i             (anc_i),
+      .walk_valid_i      (walk_valid_q),
+      .walk_ready_o      (walk_ready),
+      .walk_settled_i    (close_q.settled),
+      .walk_number_i     (walk_number_q),
+      .walk_slot_i       (close_q.slot),
+      .ref_space_i       (ref_space),
+      .ref_push_o        (ref_push),
+      .ref_valid_o       (ref_bundle_valid),
+      .ref_ops_o         (ref_bundle),
+      .hold_change_o     (hold_change),
+      .job_space_i       (job_space),
+      .job_push_o        (job_push),
+      .job_o             (job_new),
+      .cnt_o             (table_cnt),
+      .has_entries_o     (has_entries),
+      .has_anchor_o      (has_anchor),
+      .busy_o            (table_busy)
+  );
+
+  assign stream_drained_o = ~stream_en_i & ~has_entries & ~has_anchor;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      cnt_evt_o <= '0;
+    end else begin
+      cnt_evt_o <= table_cnt;
+    end
+  end
+
+  // ===========================================================================
+  // Reference operations, one bundle at a time
+  // ===========================================================================
+
+  typedef struct packed {
+    logic [3:0]         valid;
+    bpdc_ref_op_t [3:0] ops;
+  } ref_bundle_t;
+
+  ref_bundle_t       ref_head;
+  logic              ref_empty;
+  logic              ref_full;
+  logic              ref_pop;
+  logic        [3:0] ref_sent_q;
+  logic        [3:0] ref_left;
+  logic        [1:0] ref_pick;
+
+  bpdc_fifo_sync #(
+      .WIDTH($bits(ref_bundle_t)),
+      .DEPTH(RefDepth)
+  ) u_ref_fifo (
+      .clk_i  (clk_i),
+      .rst_n_i(rst_n_i),
+      .push_i (ref_push),
+      .wdata_i({ref_bundle_valid, ref_bundle}),
+      .full_o (ref_full),
+      .pop_i  (ref_pop),
+      .rdata_o(ref_head),
+      .empty_o(ref_empty),
+      .count_o(ref_count)
+  );
+
+  assign ref_left = ref_head.valid & ~ref_sent_q;
+
+  always_comb begin
+    ref_pick = 2'd0;
+    for (int i = 3; i >= 0; i--) begin
+      if (ref_left[i]) ref_pick = 2'(i);
+    end
+  end
+
+  assign ref_valid_o = !ref_empty;
+  assign ref_o       = ref_head.ops[ref_pick];
+  assign ref_pop     = ref_valid_o && ref_ready_i && ((ref_left & ~(4'd1 << ref_pick)) == '0);
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      ref_sent_q <= '0;
+    end else if (ref_pop) begin
+      ref_sent_q <= '0;
+    end else if (ref_valid_o && ref_ready_i) begin
+      ref_sent_q <= ref_sent_q | (4'd1 << ref_pick);
+    end
+  end
+
+  // ===========================================================================
+  // Jobs
+  // ===========================================================================
+
+  logic job_empty;
+  logic job_full;
+
+  bpdc_fifo_sync #(
+      .WIDTH($bits(bpdc_job_t)),
+      .DEPTH(JobDepth)
+  ) u_job_fifo (
+      .clk_i  (clk_i),
+      .rst_n_i(rst_n_i),
+      .push_i (job_push),
+      .wdata_i(job_new),
+      .full_o (job_full),
+      .pop_i  (job_valid_o && job_ready_i),
+      .rdata_o(job_o),
+      .empty_o(job_empty),
+      .count_o(job_count)
+  );
+
+  assign job_valid_o = !job_empty;
+
+  // Jobs out count from the push until their completion, so a real-time
+  // close can wait until every anchor named by earlier jobs has been read
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      jobs_out_q <= '0;
+    end else begin
+      jobs_out_q <= jobs_out_q + 16'(job_push) - 16'(anc_valid_i && anc_ready_o);
+    end
+  end
+
+  // ===========================================================================
+  // Reference holds
+  // ===========================================================================
+
+  localparam int unsigned HoldW = $clog2(4 * NUM_RECORDS + 1) + 1;
+
+  logic signed [HoldW-1:0] holds_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      holds_q <= '0;
+    end else begin
+      holds_q <= holds_q + HoldW'(hold_change);
+    end
+  end
+
+  // ===========================================================================
+  // Close order
+  // ===========================================================================
+
+  function automatic logic number_after(input logic [15:0] a, input logic [15:0] b);
+    logic [15:0] diff;
+    diff = a - b;
+    return (diff != '0) && !diff[15];
+  endfunction
+
+  logic        rt_seen_q;
+  logic        st_seen_q;
+  logic [15:0] rt_last_q;
+  logic [15:0] st_last_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      rt_seen_q <= 1'b0;
+      st_seen_q <= 1'b0;
+      rt_last_q <= '0;
+      st_last_q <= '0;
+    end else if (!active) begin
+      rt_seen_q <= 1'b0;
+      st_seen_q <= 1'b0;
+    end else if (walk_valid_q && walk_ready) begin
+      if (close_q.settled) begin
+        st_seen_q <= 1'b1;
+        st_last_q <= walk_number_q;
+      end else begin
+        rt_seen_q <= 1'b1;
+        rt_last_q <= walk_number_q;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Checks
+  // ===========================================================================
+
+  `BPDC_ASSERT_KNOWN(a_arr_ready_known, arr_ready_o, clk_i, rst_n_i)
+  `BPDC_ASSERT_KNOWN(a_ref_valid_known, ref_valid_o, clk_i, rst_n_i)
+  `BPDC_ASSERT_KNOWN(a_job_valid_known, job_valid_o, clk_i, rst_n_i)
+  `BPDC_ASSERT_HANDSHAKE(a_ref, ref_valid_o, ref_ready_i, ref_o, clk_i, rst_n_i)
+  `BPDC_ASSERT_HANDSHAKE(a_job, job_valid_o, job_ready_i, job_o, clk_i, rst_n_i)
+  `BPDC_ASSERT_NO_OVERFLOW(a_arr_fifo, push_arrival, arr_full, clk_i, rst_n_i)
+  `BPDC_ASSERT_NO_OVERFLOW(a_ref_fifo, ref_push, ref_full, clk_i, rst_n_i)
+  `BPDC_ASSERT_NO_OVERFLOW(a_job_fifo, job_push, job_full, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_arr_index_range, !arr_valid_i || 32'(arr_i.index) < NUM_RECORDS, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_arr_stream_range, !arr_valid_i || 32'(arr_i.stream) < NUM_STREAMS, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_ref_delta_range, !ref_valid_o || (ref_o.delta >= -3'sd1 && ref_o.delta <= 3'sd1),
+               clk_i, rst_n_i)
+  `BPDC_ASSERT(a_holds_positive, holds_q >= 0, clk_i, rst_n_i)
+  `BPDC_ASSERT(
+      a_holds_drained,
+      table_busy || jobs_out_q != '0 || in_flight_q != '0 || !arr_empty || has_entries != '0 || has_anchor != '0 || holds_q == 0,
+      clk_i, rst_n_i)
+  `BPDC_ASSERT(a_completion_expected, !(anc_valid_i && anc_ready_o) || jobs_out_q != '0, clk_i,
+               rst_n_i)
+  `BPDC_ASSERT(a_start_inject_free, !(back_done && start_q == START_BACK) || !e4_valid_q, clk_i,
+               rst_n_i)
+  `BPDC_ASSERT(a_rt_close_order,
+               !(walk_valid_q && walk_ready && !close_q.settled && rt_seen_q) || number_after(
+               walk_number_q, rt_last_q), clk_i, rst_n_i)
+  `BPDC_ASSERT(a_st_close_order,
+               !(walk_valid_q && walk_ready && close_q.settled && st_seen_q) || number_after(
+               walk_number_q, st_last_q), clk_i, rst_n_i)
+  `BPDC_COVER(c_close_waits_for_jobs, close_valid_i && !close_i.settled && jobs_out_q != '0, clk_i,
+              rst_n_i)
+
+endmodule

@@ -1,0 +1,162 @@
+// =============================================================================
+// bpdc_aligner_walk.sv : stream walk of one slot close
+// =============================================================================
+
+`include "bpdc_assert.svh"
+
+module bpdc_aligner_walk #(
+    parameter  int unsigned NUM_STREAMS = 512,
+    localparam int unsigned StreamIdW   = (NUM_STREAMS > 1) ? $clog2(NUM_STREAMS) : 1
+) (
+    input  logic                   clk_i,
+    // The assertions' disable iff reads the reset as data
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                   rst_n_i,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic                   start_i,
+    input  logic [NUM_STREAMS-1:0] visit_mask_i,
+    input  logic [NUM_STREAMS-1:0] job_mask_i,
+    output logic                   busy_o,
+    output logic                   step_valid_o,
+    input  logic                   step_ready_i,
+    output logic [  StreamIdW-1:0] step_stream_o,
+    output logic                   step_job_o,
+    output logic                   step_first_job_o,
+    output logic                   step_last_job_o
+);
+
+  // ===========================================================================
+  // Groups of 64 streams
+  // ===========================================================================
+
+  localparam int unsigned GroupW = (NUM_STREAMS < 64) ? NUM_STREAMS : 64;
+  localparam int unsigned Groups = (NUM_STREAMS + GroupW - 1) / GroupW;
+  localparam int unsigned GroupIdW = (Groups > 1) ? $clog2(Groups) : 1;
+  localparam int unsigned LocalW = (GroupW > 1) ? $clog2(GroupW) : 1;
+  localparam int unsigned PaddedW = Groups * GroupW;
+
+  logic [PaddedW-1:0] visit_q;
+  logic [PaddedW-1:0] job_q;
+  logic [ Groups-1:0] pending_q;
+  logic [ Groups-1:0] group_jobs_q;
+  logic [ Groups-1:0] start_any;
+  logic [ Groups-1:0] start_jobs;
+  logic [PaddedW-1:0] visit_padded;
+  logic [PaddedW-1:0] job_padded;
+
+  assign visit_padded = PaddedW'(visit_mask_i);
+  assign job_padded   = PaddedW'(job_mask_i);
+
+  always_comb begin
+    for (int g = 0; g < Groups; g++) begin
+      start_any[g]  = |visit_padded[g*GroupW+:GroupW];
+      start_jobs[g] = |(visit_padded[g*GroupW+:GroupW] & job_padded[g*GroupW+:GroupW]);
+    end
+  end
+
+  // ===========================================================================
+  // Current group
+  // ===========================================================================
+
+  logic [GroupIdW-1:0] group_q;
+  logic [  GroupW-1:0] cur_visit_q;
+  logic [  GroupW-1:0] cur_job_q;
+  logic [  LocalW-1:0] local_index;
+  logic                local_found;
+  logic [GroupIdW-1:0] next_group;
+  logic                next_found;
+  logic [  GroupW-1:0] step_bit;
+  logic [  GroupW-1:0] higher_bits;
+  logic                job_issued_q;
+  logic                load;
+
+  always_comb begin
+    local_index = '0;
+    local_found = 1'b0;
+    for (int i = GroupW - 1; i >= 0; i--) begin
+      if (cur_visit_q[i]) begin
+        local_index = LocalW'(i);
+        local_found = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    next_group = '0;
+    next_found = 1'b0;
+    for (int g = Groups - 1; g >= 0; g--) begin
+      if (pending_q[g]) begin
+        next_group = GroupIdW'(g);
+        next_found = 1'b1;
+      end
+    end
+  end
+
+  assign step_bit = GroupW'(1) << local_index;
+  always_comb begin
+    for (int i = 0; i < GroupW; i++) begin
+      higher_bits[i] = (LocalW'(i) > local_index);
+    end
+  end
+
+  assign load = !local_found && next_found;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      pending_q    <= '0;
+      group_jobs_q <= '0;
+      group_q      <= '0;
+      cur_visit_q  <= '0;
+      cur_job_q    <= '0;
+      job_issued_q <= 1'b0;
+    end else if (start_i) begin
+      pending_q    <= start_any;
+      group_jobs_q <= start_jobs;
+      cur_visit_q  <= '0;
+      cur_job_q    <= '0;
+      job_issued_q <= 1'b0;
+    end else if (load) begin
+      group_q <= next_group;
+      cur_visit_q <= visit_q[next_group*GroupW+:GroupW];
+      cur_job_q <= job_q[next_group*GroupW+:GroupW] & visit_q[next_group*GroupW+:GroupW];
+      pending_q[next_group] <= 1'b0;
+      group_jobs_q[next_group] <= 1'b0;
+    end else if (step_valid_o && step_ready_i) begin
+      cur_visit_q <= cur_visit_q & ~step_bit;
+      cur_job_q   <= cur_job_q & ~step_bit;
+      if (step_job_o) begin
+        job_issued_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      visit_q <= visit_padded;
+      job_q   <= job_padded;
+    end
+  end
+
+  // ===========================================================================
+  // Step
+  // ===========================================================================
+
+  assign busy_o = local_found || (pending_q != '0);
+  assign step_valid_o = local_found;
+  assign step_stream_o = StreamIdW'(group_q * GroupW + 32'(local_index));
+  assign step_job_o = |(cur_job_q & step_bit);
+  assign step_first_job_o = step_job_o && !job_issued_q;
+  assign step_last_job_o  = step_job_o && ((cur_job_q & higher_bits) == '0)
+                          && ((pending_q & group_jobs_q) == '0);
+
+  // ===========================================================================
+  // Checks
+  // ===========================================================================
+
+  `BPDC_ASSERT_KNOWN(a_start_known, start_i, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_start_idle, !start_i || !busy_o, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_stream_range, !step_valid_o || (32'(step_stream_o) < NUM_STREAMS), clk_i, rst_n_i)
+  `BPDC_ASSERT(a_job_visited, !step_valid_o || !step_job_o || cur_visit_q[local_index], clk_i,
+               rst_n_i)
+
+endmodule
