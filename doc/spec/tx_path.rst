@@ -1,0 +1,498 @@
+Transmit path
+=============
+
+The transmit path turns real-time segments from the output builder, control
+packets from the receive transport and frames from the host queue into
+Ethernet frames on the MAC transmit port. Real-time segments are stored in a
+double segment buffer, sealed once for each destination through the crypto
+unit's sealing service, and kept sealed in a second double buffer until they
+are framed. The framer adds the Ethernet, IP and UDP headers with both
+checksums. A scheduler chooses the next frame, and an asynchronous FIFO of 16
+beats carries the frames to the MAC clock domain, where the egress stamp is
+taken.
+
+Internal words are big-endian (byte 0 in bits 63:56) and become the MAC's
+lane order (byte 0 in bits 7:0) at the FIFO. Host frames arrive and leave in
+lane order unchanged.
+
+Real-time segments
+------------------
+
+Segments arrive as record words with start and end markers, and the segment
+description (``seg_meta_i``) is valid with the last word. A real-time segment
+is written into the half of the segment buffer (2 × 9,216 bytes) that is not
+being read, so the builder can fill one half while the other is sealed.
+``seg_ready_o`` is low only while both halves hold segments that are still to
+be sealed. Settled segments are accepted and discarded in this release.
+
+When a segment is complete it is sealed once for each destination *d* with
+``enable`` and ``rt_en`` set, destination 0 first. For each copy the path
+requests a sequence {d, real-time}, then streams the transport header (four
+words, marked as associated data), the segment header (two words) and the
+records into the sealing service. The sealing context of the copy is given
+below.
+
+.. list-table:: Sealing context
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``key_slot``
+     - 512 + d
+   * - ``nonce``
+     - {stream (16 bits), 15 zero bits, 1 (outbound), epoch (32 bits), seq (32 bits)}
+   * - ``clear``
+     - 1
+
+A copy is sealed only when a slot of the sealed buffer (2 × 9,216 bytes) is
+free, so the sealing service is never held by the path. The sealed words and
+the two tag words are written into that slot, and the UDP checksum of the
+payload is summed as they arrive. The packet may be framed once the tag has
+arrived, because the UDP checksum covers it.
+
+Frame formats
+-------------
+
+Every frame from this path starts with the Ethernet header below. No VLAN tag
+is added.
+
+.. list-table:: Ethernet header
+   :header-rows: 1
+
+   * - Offset
+     - Bytes
+     - Field
+     - Value
+   * - 0
+     - 6
+     - Destination MAC
+     - ``peer.mac`` of the destination or of the control packet
+   * - 6
+     - 6
+     - Source MAC
+     - ``cfg_net.mac``
+   * - 12
+     - 2
+     - EtherType
+     - 0x0800 (IPv4) or 0x86DD (IPv6), from ``peer.ipv6``
+
+An IPv4 header follows at offset 14 as shown below. Options are never sent.
+
+.. list-table:: IPv4 header
+   :header-rows: 1
+
+   * - Offset
+     - Bytes
+     - Field
+     - Value
+   * - 14
+     - 2
+     - Version, IHL, TOS
+     - 0x4500
+   * - 16
+     - 2
+     - Total length
+     - Frame length − 14
+   * - 18
+     - 4
+     - Identification, flags, fragment offset
+     - 0x0000, DF set (0x4000)
+   * - 22
+     - 2
+     - TTL, protocol
+     - 64, 17
+   * - 24
+     - 2
+     - Header checksum
+     - Ones' complement of the header sum
+   * - 26
+     - 4
+     - Source
+     - ``cfg_net.ip4``
+   * - 30
+     - 4
+     - Destination
+     - ``peer.ip[31:0]``
+
+An IPv6 header takes its place for an IPv6 peer, as shown below.
+
+.. list-table:: IPv6 header
+   :header-rows: 1
+
+   * - Offset
+     - Bytes
+     - Field
+     - Value
+   * - 14
+     - 4
+     - Version, traffic class, flow label
+     - 0x6000_0000
+   * - 18
+     - 2
+     - Payload length
+     - UDP length
+   * - 20
+     - 2
+     - Next header, hop limit
+     - 17, 64
+   * - 22
+     - 16
+     - Source
+     - ``cfg_net.ip6``
+   * - 38
+     - 16
+     - Destination
+     - ``peer.ip``
+
+The UDP header follows at offset 34 (IPv4) or 54 (IPv6) and is described in
+the next table. The checksum covers the pseudo-header, the UDP header and the
+whole payload including the tag. A computed value of 0 is sent as 0xFFFF.
+
+.. list-table:: UDP header
+   :header-rows: 1
+
+   * - Offset
+     - Bytes
+     - Field
+     - Value
+   * - +0
+     - 2
+     - Source port
+     - ``src_port`` of the destination, or ``cfg_net.port`` for control packets
+   * - +2
+     - 2
+     - Destination port
+     - ``peer.port``
+   * - +4
+     - 2
+     - Length
+     - 8 + payload bytes
+   * - +6
+     - 2
+     - Checksum
+     - Always present
+
+The payload of a real-time packet is listed below, with offsets from the start
+of the UDP payload. It holds 72 + 128 × records bytes including the UDP
+header, so a 4-record lead is a 618-byte frame over IPv4 and a 638-byte frame
+over IPv6.
+
+.. list-table:: Real-time payload
+   :header-rows: 1
+
+   * - Offset
+     - Bytes
+     - Field
+     - Value
+   * - 0
+     - 1
+     - version
+     - ``ThdrVersion``
+   * - 1
+     - 1
+     - ptype
+     - ``PTYPE_DATA``
+   * - 2
+     - 2
+     - stream
+     - From the sequence response
+   * - 4
+     - 1
+     - flags
+     - 0x09 (``clear`` and ``dir_out``)
+   * - 5
+     - 1
+     - count
+     - Records in the segment
+   * - 6
+     - 2
+     - length
+     - 16 + 128 × records
+   * - 8
+     - 4
+     - epoch
+     - From the sequence response
+   * - 12
+     - 4
+     - seq
+     - From the sequence response
+   * - 16
+     - 16
+     - ack_epoch, ack_high, ranges
+     - 0
+   * - 32
+     - 4
+     - Slot seconds
+     - ``slot.sec``
+   * - 36
+     - 4
+     - Slot nanoseconds
+     - ``slot.ns``
+   * - 40
+     - 2
+     - Segment index
+     - ``seg_index``
+   * - 42
+     - 2
+     - First stream
+     - ``first_stream``
+   * - 44
+     - 1
+     - Rate
+     - 0 (the slot rate is not known to this unit)
+   * - 45
+     - 1
+     - Reserved and last
+     - ``last`` in bit 0
+   * - 46
+     - 2
+     - Slot index
+     - ``slot.index``
+   * - 48
+     - 128 × records
+     - Records
+     - Sealed record words
+   * - 48 + 128 × records
+     - 16
+     - Tag
+     - From the sealing service
+
+A control packet from the receive transport carries its 32-byte transport
+header (``ctl_pkt.hdr``) as it was handed over, followed by a 16-byte zero
+tag. Its destination is ``ctl_pkt.peer``, and its frame is 90 bytes over IPv4
+or 110 bytes over IPv6.
+
+Scheduler
+---------
+
+A new frame starts only when the previous one has been pushed into the FIFO.
+The scheduler then picks the first eligible class in the order of the table
+below.
+
+.. list-table:: Priority
+   :header-rows: 1
+
+   * - Order
+     - Class
+     - Condition
+   * - 1
+     - Lead copies
+     - Only class allowed while the lead hold is set
+   * - 2
+     - PTP or host frame whose share is due
+     - 15 frames have started since the last frame of its class
+   * - 3
+     - Control packets
+     - Wire guard passed
+   * - 4
+     - Real-time copies
+     - Lead copy, or wire guard passed
+   * - 5
+     - PTP and host frames
+     - Wire guard passed
+
+PTP and host frames share one input and leave in the order of the host queue.
+The class in the first beat decides which share applies, so each class gets at
+least one frame in every sixteen while it has a frame waiting. Real-time copies
+leave in the order they were sealed, so a segment goes to the primary and then
+to the backup before the next segment.
+
+Lead hold
+---------
+
+A real-time deadline sets the lead hold when at least one destination has
+``enable`` and ``rt_en`` set. While the hold is set only copies of a lead
+segment may start. It clears when the last lead copy starts, or 1,024 cycles
+after the deadline if none does. This keeps every other frame off the wire
+between the deadline and the two leads, and between the primary's lead and
+the backup's.
+
+Wire guard
+----------
+
+Before a real-time deadline no frame starts whose time on the wire could
+overlap the lead segments of that slot. With ``S`` the slack in ns
+(``rt_slack_ns_i``) and ``L`` the frame length in bytes without FCS, a frame
+may start when
+
+   L + 24 + B ≤ 1.25 × S
+
+The 24 bytes are the FCS, preamble and gap. ``B`` is 200 bytes, the FIFO and
+MAC output register backlog with a margin for the guard's three-cycle
+pipeline. Host and PTP frames carry no length ahead of their data, so ``L`` is
+taken as 9,018 bytes for them. Lead copies are not guarded. A drop of the
+slack by more than 8 ns from one cycle to the next (a new deadline or a clock
+step) holds every start for three cycles.
+
+Deadline drops
+--------------
+
+At each real-time deadline every copy of a real-time segment that has not
+started on the way to the FIFO is dropped. This covers segments in the
+segment buffer, copies waiting in the sealed buffer and copies that are still
+being sealed, which are dropped when their tag arrives. A segment still being
+written by the builder at the deadline is dropped when it is complete. Each
+dropped copy adds one to ``CNT_OB_RT_DROP``, and ``IRQ_RT_DROP`` pulses in
+every cycle in which copies are dropped. A copy already being framed is sent
+whole.
+
+MAC side
+--------
+
+The MAC side presents the FIFO's beats on the AXI4-Stream port and keeps a
+beat until ``tx_tready_i`` accepts it. The core side pushes a frame at one
+beat per core cycle, three times the port rate, so the FIFO does not run dry
+in the middle of a frame unless the host queue pauses.
+
+The shadow time (``mac_time_i``) is captured when the first beat of a frame
+is accepted. When the frame is a PTP event message, one stamp {msg_type,
+seq_id, stamp} is pushed on ``ets_valid_o`` and ``ets_o`` in the MAC clock
+domain after the last beat is accepted. The recognized forms are listed below.
+VLAN-tagged frames and IPv4 headers with options are not recognized.
+
+.. list-table:: PTP event messages
+   :header-rows: 1
+
+   * - Form
+     - Match
+     - messageType at
+     - sequenceId at
+   * - Layer 2
+     - EtherType 0x88F7
+     - 14
+     - 44
+   * - IPv4
+     - 0x0800, IHL 5, protocol 17, UDP destination port 319
+     - 42
+     - 72
+   * - IPv6
+     - 0x86DD, next header 17, UDP destination port 319
+     - 62
+     - 92
+
+Only messageType values 0 to 3 are stamped.
+
+Resets
+------
+
+A MAC reset alone empties the MAC side and the FIFO, and ``tx_tvalid_o`` is
+low while it lasts. The core side sees it through the FIFO's reset flag. A
+frame that is being pushed while the flag is set is dropped whole and counted
+in ``CNT_TX_RESET_DROP``, and no new frame starts until the flag clears.
+Frames that were already complete in the FIFO are lost without a count. After
+the reset the MAC side skips beats up to the next start of frame.
+
+A core reset alone clears every core-side buffer, and ``seg_ready_o``,
+``ctl_ready_o``, ``htx_ready_o`` and ``seal_out_ready_o`` are low from the
+reset until the first cycle after it. The MAC side is not in reset and
+behaves as follows.
+
+* A beat that is being presented stays until it is accepted.
+* If a frame is open, it is then ended with one beat that has ``tx_tlast_o``
+  and ``tx_tuser_o`` set (abort), ``tx_tkeep_o`` of 0x01 and zero data.
+* ``tx_tvalid_o`` then stays low for the rest of the reset, and no new frame
+  is presented.
+
+The abort is counted in ``CNT_TX_ABORT`` once the core side leaves reset.
+Aborts that follow each other before the count is taken are counted once.
+
+Latency
+-------
+
+The latency from ``rt_deadline_i`` to the first beat of each destination's
+lead at the MAC port was measured in the unit testbench. Its builder model
+delivers the lead 120 cycles after the deadline at one word per cycle, its
+sealing model adds two cycles, and the MAC accepts every beat. The results are
+given below in core cycles, against a budget of 480.
+
+.. list-table:: Lead latency
+   :header-rows: 1
+
+   * - Lead records
+     - Primary, backup
+     - Primary
+     - Backup
+   * - 4
+     - IPv6, IPv4
+     - 280
+     - 526
+   * - 4
+     - IPv4, IPv6
+     - 282
+     - 522
+   * - 3
+     - IPv4, IPv4
+     - 248
+     - 438
+
+The primary's lead can leave only after its tag, so the path adds the lead's
+own length (8 + 16 × records cycles) and about 25 cycles of fixed latency to
+the builder's time. The backup's lead follows the primary's on the wire. With
+4-record leads the backup misses the budget by about 40 cycles, and the real
+crypto unit's pipeline adds its own latency.
+
+Counters and interrupts
+-----------------------
+
+The path drives the events below. Each is a one-cycle pulse in the core clock
+domain.
+
+.. list-table:: Events
+   :header-rows: 1
+
+   * - Event
+     - Pulsed when
+   * - ``CNT_TX_FRAMES``
+     - A frame has been pushed whole into the FIFO
+   * - ``CNT_TX_RT``, ``CNT_TX_CONTROL``, ``CNT_TX_PTP``, ``CNT_TX_HOST``
+     - The same, by class
+   * - ``CNT_TX_RESET_DROP``
+     - A frame was dropped by a MAC reset
+   * - ``CNT_TX_ABORT``
+     - The MAC side aborted a frame during a core reset
+   * - ``CNT_OB_RT_DROP``
+     - Once for each real-time copy dropped at a deadline
+   * - ``IRQ_RT_DROP``
+     - Copies were dropped in that cycle
+
+Ports
+-----
+
+The ports are listed below. Ports in the MAC clock domain are marked.
+
+.. list-table:: Ports
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - ``cfg_glb_i``, ``cfg_net_i``, ``cfg_dest_i``
+     - in
+     - Configuration (``tx_en`` gates sealing)
+   * - ``rt_deadline_i``, ``rt_slack_ns_i``
+     - in
+     - Real-time deadline pulse and ns to the next deadline
+   * - ``seg_valid_i``, ``seg_ready_o``, ``seg_beat_i``, ``seg_meta_i``
+     - in, out, in, in
+     - Segments from the output builder
+   * - ``seq_req_valid_o``, ``seq_req_o``, ``seq_gnt_i``, ``seq_rsp_i``
+     - out, out, in, in
+     - Sequence requests, held until granted
+   * - ``ctl_valid_i``, ``ctl_ready_o``, ``ctl_pkt_i``
+     - in, out, in
+     - Control packets from the receive transport
+   * - ``htx_valid_i``, ``htx_ready_o``, ``htx_beat_i``
+     - in, out, in
+     - Host and PTP frames in lane order
+   * - ``seal_in_*``, ``seal_out_*``
+     - out, in
+     - Sealing service of the crypto unit
+   * - ``mac_time_i``, ``ets_valid_o``, ``ets_o``
+     - in, out (MAC)
+     - Shadow time and egress stamps
+   * - ``tx_t*``
+     - out, in (MAC)
+     - AXI4-Stream to the MAC, ``tx_tuser_o`` marks an abort
+   * - ``cnt_evt_o``, ``irq_evt_o``
+     - out
+     - Counter and interrupt events

@@ -1,0 +1,1176 @@
+// =============================================================================
+// tb_tx_path.sv : unit testbench of the transmit path
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_tx_path;
+  import bpdc_pkg::*;
+
+  localparam realtime CorePeriod = 2.0833;
+  localparam realtime MacPeriod = 6.4;
+  localparam int unsigned LeadBudget = 480;
+  localparam int unsigned BuilderFixed = 120;
+  localparam int unsigned WatchdogCycles = 2_000_000;
+  localparam logic [31:0] Epoch = 32'hA5A5_0001;
+
+  // ===========================================================================
+  // Clocks, resets and the unit
+  // ===========================================================================
+
+  logic clk_core = 1'b0;
+  logic clk_mac = 1'b0;
+  logic rst_core_n = 1'b1;
+  logic rst_mac_n = 1'b1;
+
+  initial begin
+    #0.1;
+    rst_core_n = 1'b0;
+    rst_mac_n  = 1'b0;
+  end
+
+  always #(CorePeriod / 2) clk_core = ~clk_core;
+  always #(MacPeriod / 2) clk_mac = ~clk_mac;
+
+  bpdc_cfg_glb_t                    cfg_glb;
+  bpdc_cfg_net_t                    cfg_net;
+  bpdc_cfg_dest_t     [NumDest-1:0] cfg_dest;
+  logic                             rt_deadline = 1'b0;
+  logic               [       23:0] rt_slack_ns = '1;
+  logic                             seg_valid = 1'b0;
+  logic                             seg_ready;
+  bpdc_seg_beat_t                   seg_beat = '0;
+  bpdc_seg_meta_t                   seg_meta = '0;
+  logic                             seq_req_valid;
+  bpdc_seq_req_t                    seq_req;
+  logic                             seq_gnt;
+  bpdc_seq_rsp_t                    seq_rsp;
+  logic                             ctl_valid = 1'b0;
+  logic                             ctl_ready;
+  bpdc_ctl_pkt_t                    ctl_pkt = '0;
+  logic                             htx_valid = 1'b0;
+  logic                             htx_ready;
+  bpdc_host_tx_beat_t               htx_beat = '0;
+  logic                             seal_in_valid;
+  logic                             seal_in_ready = 1'b1;
+  bpdc_seal_beat_t                  seal_in_beat;
+  bpdc_seal_ctx_t                   seal_in_ctx;
+  logic                             seal_out_valid = 1'b0;
+  logic                             seal_out_ready;
+  bpdc_seal_beat_t                  seal_out_beat = '0;
+  bpdc_tstamp_t                     mac_time = '0;
+  logic                             ets_valid;
+  bpdc_egress_ts_t                  ets;
+  logic                             tx_tvalid;
+  logic               [  DataW-1:0] tx_tdata;
+  logic               [  KeepW-1:0] tx_tkeep;
+  logic                             tx_tlast;
+  logic                             tx_tuser;
+  logic                             tx_tready = 1'b1;
+  logic               [ NumCnt-1:0] cnt_evt;
+  logic               [ NumIrq-1:0] irq_evt;
+
+  bpdc_tx_path dut (
+      .clk_core_i      (clk_core),
+      .rst_core_n_i    (rst_core_n),
+      .clk_mac_i       (clk_mac),
+      .rst_mac_n_i     (rst_mac_n),
+      .cfg_glb_i       (cfg_glb),
+      .cfg_net_i       (cfg_net),
+      .cfg_dest_i      (cfg_dest),
+      .rt_deadline_i   (rt_deadline),
+      .rt_slack_ns_i   (rt_slack_ns),
+      .seg_valid_i     (seg_valid),
+      .seg_ready_o     (seg_ready),
+      .seg_beat_i      (seg_beat),
+      .seg_meta_i      (seg_meta),
+      .seq_req_valid_o (seq_req_valid),
+      .seq_req_o       (seq_req),
+      .seq_gnt_i       (seq_gnt),
+      .seq_rsp_i       (seq_rsp),
+      .ctl_valid_i     (ctl_valid),
+      .ctl_ready_o     (ctl_ready),
+      .ctl_pkt_i       (ctl_pkt),
+      .htx_valid_i     (htx_valid),
+      .htx_ready_o     (htx_ready),
+      .htx_beat_i      (htx_beat),
+      .seal_in_valid_o (seal_in_valid),
+      .seal_in_ready_i (seal_in_ready),
+      .seal_in_beat_o  (seal_in_beat),
+      .seal_in_ctx_o   (seal_in_ctx),
+      .seal_out_valid_i(seal_out_valid),
+      .seal_out_ready_o(seal_out_ready),
+      .seal_out_beat_i (seal_out_beat),
+      .mac_time_i      (mac_time),
+      .ets_valid_o     (ets_valid),
+      .ets_o           (ets),
+      .tx_tvalid_o     (tx_tvalid),
+      .tx_tdata_o      (tx_tdata),
+      .tx_tkeep_o      (tx_tkeep),
+      .tx_tlast_o      (tx_tlast),
+      .tx_tuser_o      (tx_tuser),
+      .tx_tready_i     (tx_tready),
+      .cnt_evt_o       (cnt_evt),
+      .irq_evt_o       (irq_evt)
+  );
+
+  // ===========================================================================
+  // Scoreboard
+  // ===========================================================================
+
+  int passed = 0;
+  int failed = 0;
+  string phase = "reset";
+  longint core_cycle = 0;
+  int cnt[NumCnt];
+  int irq[NumIrq];
+
+  task automatic check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $error("FAIL %s", what);
+    end
+  endtask
+
+  always @(posedge clk_core) begin
+    core_cycle++;
+    if (rst_core_n) begin
+      for (int i = 0; i < NumCnt; i++) cnt[i] += int'(cnt_evt[i]);
+      for (int i = 0; i < NumIrq; i++) irq[i] += int'(irq_evt[i]);
+    end
+    if (core_cycle > WatchdogCycles) begin
+      $error("FAIL watchdog in %s", phase);
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "tb_tx_path watchdog");
+    end
+  end
+
+  // ===========================================================================
+  // Deadline model
+  // ===========================================================================
+
+  realtime next_deadline = 1.0e9;
+  realtime last_deadline = 0.0;
+  longint  deadline_cycle = 0;
+
+  always @(negedge clk_core) begin
+    realtime slack;
+    rt_deadline = 1'b0;
+    if ($realtime >= next_deadline) begin
+      rt_deadline    = 1'b1;
+      last_deadline  = next_deadline;
+      deadline_cycle = core_cycle;
+      next_deadline  = 1.0e9;
+    end
+    slack       = next_deadline - $realtime;
+    rt_slack_ns = (slack > 16.0e6) ? 24'hFF_FFFF : 24'(int'(slack));
+  end
+
+  // ===========================================================================
+  // Sequence allocation model
+  // ===========================================================================
+
+  logic [NumDest-1:0][31:0] seq_next;
+  bit seq_enable = 1'b1;
+
+  assign seq_gnt        = seq_req_valid && seq_enable && rst_core_n;
+  assign seq_rsp.stream = cfg_dest[seq_req.dest].rt_stream;
+  assign seq_rsp.epoch  = Epoch;
+  assign seq_rsp.seq    = seq_next[seq_req.dest];
+
+  always @(posedge clk_core) begin
+    if (seq_gnt) begin
+      if (seq_req.settled) begin
+        failed++;
+        $error("FAIL settled sequence requested");
+      end
+      seq_next[seq_req.dest] <= seq_next[seq_req.dest] + 1;
+    end
+  end
+
+  // ===========================================================================
+  // Sealing model: words pass through, then a 16-byte zero tag
+  // ===========================================================================
+
+  bpdc_seal_beat_t        seal_q             [$];
+  int                     seal_in_index = 0;
+  logic            [15:0] seal_stream;
+  bit                     seal_random = 1'b0;
+
+  always @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      seal_q.delete();
+      seal_out_valid <= 1'b0;
+      seal_in_index = 0;
+    end else begin
+      if (!seal_out_valid || seal_out_ready) begin
+        if (seal_q.size() != 0) begin
+          bpdc_seal_beat_t next_beat;
+          next_beat = seal_q.pop_front();
+          seal_out_beat  <= next_beat;
+          seal_out_valid <= 1'b1;
+        end else begin
+          seal_out_valid <= 1'b0;
+        end
+      end
+      if (seal_in_valid && seal_in_ready) begin
+        automatic bpdc_seal_beat_t beat = seal_in_beat;
+        if (seal_in_index == 0) seal_stream = beat.data[47:32];
+        if (beat.sop != (seal_in_index == 0) || beat.aad != (seal_in_index < 4)) begin
+          failed++;
+          $error("FAIL seal beat flags at word %0d", seal_in_index);
+        end
+        if (!seal_in_ctx.clear || seal_in_ctx.nonce[95:80] != seal_stream
+            || seal_in_ctx.nonce[63:0] != {Epoch, seq_next[seal_in_ctx.key_slot[0]] - 32'd1}
+            || seal_in_ctx.key_slot[9:1] != 9'd256) begin
+          failed++;
+          $error("FAIL seal context");
+        end
+        seal_in_index++;
+        if (beat.eop) begin
+          beat.eop = 1'b0;
+          seal_q.push_back(beat);
+          seal_q.push_back('{data: 64'd0, sop: 1'b0, eop: 1'b0, aad: 1'b0});
+          seal_q.push_back('{data: 64'd0, sop: 1'b0, eop: 1'b1, aad: 1'b0});
+          seal_in_index = 0;
+        end else begin
+          seal_q.push_back(beat);
+        end
+      end
+      seal_in_ready <= seal_random ? 1'($urandom_range(0, 3) != 0) : 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // MAC side model
+  // ===========================================================================
+
+  typedef struct {
+    byte unsigned data[$];
+    bit           user;
+    realtime      t_first;
+    realtime      t_end;
+    longint       first_cycle;
+    bpdc_tstamp_t stamp;
+  } mac_frame_t;
+
+  mac_frame_t                   frames                   [$];
+  mac_frame_t                   cur;
+  bit                           cur_open = 1'b0;
+  int                           ready_mode = 0;
+  bit                           prev_stall = 1'b0;
+  logic       [DataW+KeepW+1:0] prev_beat;
+  int                           aborts_seen = 0;
+  int                           starts_in_core_reset = 0;
+  int                           valid_in_mac_reset = 0;
+  bit                           abort_done = 1'b0;
+  int                           valid_after_abort = 0;
+
+  always @(posedge clk_mac) begin
+    mac_time.ns <= mac_time.ns + 30'd6;
+    if (!rst_mac_n) begin
+      cur_open   = 1'b0;
+      prev_stall = 1'b0;
+      if (tx_tvalid) valid_in_mac_reset++;
+    end else begin
+      if (prev_stall && (!tx_tvalid || {tx_tdata, tx_tkeep, tx_tlast, tx_tuser} != prev_beat)) begin
+        failed++;
+        $error("FAIL beat withdrawn or changed under backpressure");
+      end
+      if (!rst_core_n && abort_done && tx_tvalid) valid_after_abort++;
+      if (tx_tvalid && tx_tready) begin
+        if (!cur_open) begin
+          cur.data.delete();
+          cur.user        = 1'b0;
+          cur.t_end       = 0.0;
+          cur.t_first     = $realtime;
+          cur.first_cycle = core_cycle;
+          cur.stamp       = mac_time;
+          cur_open        = 1'b1;
+          if (!rst_core_n && !tx_tuser) starts_in_core_reset++;
+        end
+        for (int b = 0; b < KeepW; b++) begin
+          if (tx_tkeep[b]) cur.data.push_back(tx_tdata[8*b+:8]);
+        end
+        if (tx_tlast) begin
+          cur.user  = tx_tuser;
+          cur.t_end = $realtime + MacPeriod;
+          if (tx_tuser) begin
+            aborts_seen++;
+            if (!rst_core_n) abort_done = 1'b1;
+          end
+          frames.push_back(cur);
+          cur_open = 1'b0;
+        end
+      end
+      prev_stall = tx_tvalid && !tx_tready;
+      prev_beat  = {tx_tdata, tx_tkeep, tx_tlast, tx_tuser};
+    end
+    case (ready_mode)
+      0:       tx_tready <= 1'b1;
+      1:       tx_tready <= 1'b0;
+      default: tx_tready <= 1'($urandom_range(0, 1));
+    endcase
+  end
+
+  // Egress stamps
+  bpdc_egress_ts_t ets_q[$];
+
+  always @(posedge clk_mac) begin
+    if (rst_mac_n && ets_valid) ets_q.push_back(ets);
+  end
+
+  // ===========================================================================
+  // Handshake monitors
+  // ===========================================================================
+
+  bit seg_fired = 1'b0;
+  bit ctl_fired = 1'b0;
+  bit htx_fired = 1'b0;
+
+  always @(posedge clk_core) begin
+    seg_fired <= seg_valid && seg_ready;
+    ctl_fired <= ctl_valid && ctl_ready;
+    htx_fired <= htx_valid && htx_ready;
+    if (!rst_core_n && (seg_ready || ctl_ready || htx_ready || seal_out_ready)) begin
+      failed++;
+      $error("FAIL ready asserted in core reset");
+    end
+  end
+
+  // ===========================================================================
+  // Expected traffic
+  // ===========================================================================
+
+  typedef struct {
+    int          records;
+    bit          lead;
+    bit          last;
+    bit          settled;
+    logic [15:0] first_stream;
+  } seg_info_t;
+
+  seg_info_t     seg_db         [int];
+  bpdc_ctl_pkt_t ctl_db         [int];
+  int            ctl_serial = 0;
+  typedef byte unsigned bytes_t[$];
+  bytes_t        htx_expect     [      $];
+  bit            htx_expect_user[      $];
+  logic   [31:0] last_seq       [NumDest];
+  bit            seen_seq       [NumDest];
+
+  function automatic logic [63:0] rec_word(input int slot, input int seg, input int i);
+    return {16'(slot), 16'(seg), 16'(i), 16'hA55A ^ 16'(i * 7)};
+  endfunction
+
+  function automatic int seg_key(input int slot, input int seg);
+    return slot * 256 + seg;
+  endfunction
+
+  // ===========================================================================
+  // Drivers
+  // ===========================================================================
+
+  task automatic send_segment(input int slot, input int seg, input int records, input bit lead,
+                              input bit last, input bit settled = 1'b0);
+    int words = 16 * records;
+    seg_db[seg_key(slot, seg)] = '{records, lead, last, settled, 16'(seg * 3)};
+    for (int i = 0; i < words; i++) begin
+      seg_valid     = 1'b1;
+      seg_beat.data = rec_word(slot, seg, i);
+      seg_beat.sop  = (i == 0);
+      seg_beat.eop  = (i == words - 1);
+      seg_meta      = '0;
+      if (i == words - 1) begin
+        seg_meta.settled      = settled;
+        seg_meta.lead         = lead;
+        seg_meta.last         = last;
+        seg_meta.slot.sec     = 32'h5000 + 32'(slot);
+        seg_meta.slot.ns      = NsW'(slot * 1000 + 7);
+        seg_meta.slot.index   = 16'(slot);
+        seg_meta.seg_index    = 16'(seg);
+        seg_meta.first_stream = 16'(seg * 3);
+        seg_meta.records      = RecCountW'(records);
+      end
+      do @(negedge clk_core); while (!seg_fired);
+    end
+    seg_valid = 1'b0;
+  endtask
+
+  task automatic send_ctl(input bit ipv6, input bpdc_ptype_e ptype = PTYPE_ACK);
+    bpdc_ctl_pkt_t pkt = '0;
+    ctl_serial++;
+    pkt.hdr.version = ThdrVersion;
+    pkt.hdr.ptype = ptype;
+    pkt.hdr.stream = 16'(ctl_serial % 300);
+    pkt.hdr.count = 8'd0;
+    pkt.hdr.epoch = Epoch;
+    pkt.hdr.seq = 32'(ctl_serial);
+    pkt.hdr.ack_epoch = 32'h1357_9BDF;
+    pkt.hdr.ack_high = 32'(ctl_serial * 1000);
+    pkt.hdr.ranges = {$urandom, $urandom};
+    pkt.peer.ipv6 = ipv6;
+    pkt.peer.mac = 48'h0200_0000_1000 + 48'(ctl_serial);
+    pkt.peer.ip       = ipv6 ? {96'hfd00_0000_0000_0000_0000_0000, 32'(ctl_serial)}
+                             : {96'd0, 32'h0A01_0000 + 32'(ctl_serial)};
+    pkt.peer.port = 16'h7000 + 16'(ctl_serial);
+    ctl_db[ctl_serial] = pkt;
+    ctl_valid = 1'b1;
+    ctl_pkt = pkt;
+    do @(negedge clk_core); while (!ctl_fired);
+    ctl_valid = 1'b0;
+  endtask
+
+  // Host frame in the MAC's lane order
+  task automatic send_htx(input bytes_t frame, input bpdc_hclass_e hclass);
+    int beats = (frame.size() + 7) / 8;
+    htx_expect.push_back(frame);
+    for (int i = 0; i < beats; i++) begin
+      htx_valid       = 1'b1;
+      htx_beat.data   = '0;
+      htx_beat.keep   = '0;
+      htx_beat.hclass = hclass;
+      htx_beat.last   = (i == beats - 1);
+      for (int b = 0; b < 8; b++) begin
+        if (8 * i + b < frame.size()) begin
+          htx_beat.data[8*b+:8] = frame[8*i+b];
+          htx_beat.keep[b]      = 1'b1;
+        end
+      end
+      do @(negedge clk_core); while (!htx_fired);
+    end
+    htx_valid = 1'b0;
+  endtask
+
+  function automatic bytes_t host_frame(input int id, input int length);
+    bytes_t f;
+    for (int i = 0; i < 6; i++) f.push_back(8'hFF);
+    for (int i = 0; i < 6; i++) f.push_back(8'h02 + 8'(i));
+    f.push_back(8'h88);
+    f.push_back(8'hB5);
+    f.push_back(8'(id >> 8));
+    f.push_back(8'(id));
+    while (f.size() < length) f.push_back(8'(f.size() * 13 + id));
+    return f;
+  endfunction
+
+  // PTP frame: kind 0 layer 2, 4 over IPv4, 6 over IPv6
+  function automatic bytes_t ptp_frame(input int kind, input int msg_type, input int seq_id,
+                                       input int dport = 319);
+    bytes_t f;
+    int ptp_at;
+    for (int i = 0; i < 6; i++) f.push_back(8'h01);
+    for (int i = 0; i < 6; i++) f.push_back(8'h02);
+    if (kind == 0) begin
+      f.push_back(8'h88);
+      f.push_back(8'hF7);
+    end else if (kind == 4) begin
+      f.push_back(8'h08);
+      f.push_back(8'h00);
+      f.push_back(8'h45);
+      repeat (8) f.push_back(8'h00);
+      f.push_back(8'd17);
+      repeat (10) f.push_back(8'h00);
+      f.push_back(8'h01);
+      f.push_back(8'h3F);
+      f.push_back(8'(dport >> 8));
+      f.push_back(8'(dport));
+      repeat (4) f.push_back(8'h00);
+    end else begin
+      f.push_back(8'h86);
+      f.push_back(8'hDD);
+      f.push_back(8'h60);
+      repeat (5) f.push_back(8'h00);
+      f.push_back(8'd17);
+      f.push_back(8'd1);
+      repeat (32) f.push_back(8'h00);
+      f.push_back(8'h01);
+      f.push_back(8'h3F);
+      f.push_back(8'(dport >> 8));
+      f.push_back(8'(dport));
+      repeat (4) f.push_back(8'h00);
+    end
+    ptp_at = f.size();
+    for (int i = 0; i < 44; i++) f.push_back(8'h00);
+    f[ptp_at]    = 8'(msg_type);
+    f[ptp_at+1]  = 8'h02;
+    f[ptp_at+30] = 8'(seq_id >> 8);
+    f[ptp_at+31] = 8'(seq_id);
+    return f;
+  endfunction
+
+  // ===========================================================================
+  // Frame checker, written from the frame format
+  // ===========================================================================
+
+  function automatic int sum16(input bytes_t b, input int from, input int len);
+    int sum = 0;
+    for (int i = 0; i < len; i += 2) begin
+      sum += (int'(b[from+i]) << 8) | ((i + 1 < len) ? int'(b[from+i+1]) : 0);
+    end
+    return sum;
+  endfunction
+
+  function automatic int fold(input int sum);
+    while (sum > 16'hFFFF) sum = (sum & 16'hFFFF) + (sum >> 16);
+    return sum;
+  endfunction
+
+  function automatic int field(input bytes_t b, input int at, input int len);
+    int v = 0;
+    for (int i = 0; i < len; i++) v = (v << 8) | int'(b[at+i]);
+    return v;
+  endfunction
+
+  function automatic bit same_bytes(input bytes_t b, input int at, input logic [127:0] value,
+                                    input int len);
+    for (int i = 0; i < len; i++) begin
+      if (b[at+i] != value[8*(len-1-i)+:8]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  typedef struct {
+    int kind;  // 0 real-time, 1 control, 2 host or PTP
+    int dest;
+    int key;
+    bit lead;
+    realtime t_first;
+  } frame_id_t;
+
+  // Checks the Ethernet, IP and UDP layers against the sender and peer;
+  // returns the UDP payload offset
+  task automatic check_ip_udp(input bytes_t b, input bpdc_peer_t peer, input logic [15:0] sport,
+                              input string tag, output int pay_at);
+    int ip_at = 14;
+    int udp_at;
+    int udp_len;
+    int sum;
+    check(same_bytes(b, 0, 128'(peer.mac), 6), {tag, " destination MAC"});
+    check(same_bytes(b, 6, 128'(cfg_net.mac), 6), {tag, " source MAC"});
+    if (!peer.ipv6) begin
+      check(field(b, 12, 2) == 16'h0800, {tag, " EtherType IPv4"});
+      check(b[14] == 8'h45 && b[15] == 8'h00, {tag, " IPv4 version, IHL, TOS"});
+      check(field(b, 16, 2) == b.size() - 14, {tag, " IPv4 total length"});
+      check(field(b, 18, 4) == 32'h0000_4000, {tag, " IPv4 identification and DF"});
+      check(b[22] == 8'd64 && b[23] == 8'd17, {tag, " IPv4 TTL and protocol"});
+      check(fold(sum16(b, 14, 20)) == 16'hFFFF, {tag, " IPv4 header checksum"});
+      check(same_bytes(b, 26, 128'(cfg_net.ip4), 4), {tag, " IPv4 source"});
+      check(same_bytes(b, 30, 128'(peer.ip[31:0]), 4), {tag, " IPv4 destination"});
+      udp_at = 34;
+    end else begin
+      check(field(b, 12, 2) == 16'h86DD, {tag, " EtherType IPv6"});
+      check(field(b, 14, 4) == 32'h6000_0000, {tag, " IPv6 version and flow"});
+      check(field(b, 18, 2) == b.size() - 54, {tag, " IPv6 payload length"});
+      check(b[20] == 8'd17 && b[21] == 8'd64, {tag, " IPv6 next header and hop limit"});
+      check(same_bytes(b, 22, cfg_net.ip6, 16), {tag, " IPv6 source"});
+      check(same_bytes(b, 38, peer.ip, 16), {tag, " IPv6 destination"});
+      udp_at = 54;
+    end
+    udp_len = b.size() - udp_at;
+    check(field(b, udp_at, 2) == sport, {tag, " UDP source port"});
+    check(field(b, udp_at + 2, 2) == peer.port, {tag, " UDP destination port"});
+    check(field(b, udp_at + 4, 2) == udp_len, {tag, " UDP length"});
+    check(field(b, udp_at + 6, 2) != 0, {tag, " UDP checksum present"});
+    if (!peer.ipv6) begin
+      sum = sum16(b, 26, 8);
+    end else begin
+      sum = sum16(b, 22, 32);
+    end
+    sum += 17 + udp_len + sum16(b, udp_at, udp_len);
+    check(fold(sum) == 16'hFFFF, {tag, " UDP checksum"});
+    pay_at = udp_at + 8;
+  endtask
+
+  task automatic check_frame(input mac_frame_t f, output frame_id_t id);
+    bytes_t b = f.data;
+    int     sport;
+    int     pay_at;
+    string  tag;
+    bit     is_udp;
+    id = '{kind: 2, dest: 0, key: 0, lead: 0, t_first: 0.0};
+    is_udp = (b.size() > 42) && ((field(b, 12, 2) == 16'h0800 && b[23] == 8'd17) ||
+                                 (field(b, 12, 2) == 16'h86DD && b[20] == 8'd17));
+    if (is_udp) begin
+      automatic int udp_at = (field(b, 12, 2) == 16'h0800) ? 34 : 54;
+      sport = field(b, udp_at, 2);
+      if (sport == cfg_net.port) id.kind = 1;
+      for (int d = 0; d < NumDest; d++) begin
+        if (sport == cfg_dest[d].src_port) begin
+          id.kind = 0;
+          id.dest = d;
+        end
+      end
+    end
+
+    if (id.kind == 2) begin
+      bytes_t want;
+      if (htx_expect.size() == 0) begin
+        check(1'b0, "unexpected host frame");
+        return;
+      end
+      want = htx_expect.pop_front();
+      check(b == want, $sformatf("host frame bytes (%0d vs %0d)", b.size(), want.size()));
+      id.key = (field(b, 12, 2) == 16'h88B5) ? field(b, 14, 2) : -1;
+      return;
+    end
+
+    if (id.kind == 1) begin
+      bpdc_ctl_pkt_t pkt;
+      int key;
+      key    = field(b, (field(b, 12, 2) == 16'h0800 ? 42 : 62) + 12, 4);
+      id.key = key;
+      if (!ctl_db.exists(key)) begin
+        check(1'b0, "unknown control packet");
+        return;
+      end
+      pkt = ctl_db[key];
+      tag = $sformatf("control %0d", key);
+      check_ip_udp(b, pkt.peer, cfg_net.port, tag, pay_at);
+      check(b.size() == pay_at + 48, {tag, " length"});
+      check(same_bytes(b, pay_at, pkt.hdr[255:128], 16) && same_bytes(
+            b, pay_at + 16, pkt.hdr[127:0], 16), {tag, " header"});
+      check(same_bytes(b, pay_at + 32, 128'd0, 16), {tag, " zero tag"});
+      ctl_db.delete(key);
+      return;
+    end
+
+    begin
+      automatic int d = id.dest;
+      int slot;
+      int seg;
+      int records;
+      int seq;
+      seg_info_t info;
+      tag = $sformatf("real-time d%0d", d);
+      check_ip_udp(b, cfg_dest[d].peer, cfg_dest[d].src_port, tag, pay_at);
+      slot   = field(b, pay_at + 46, 2);
+      seg    = field(b, pay_at + 40, 2);
+      id.key = seg_key(slot, seg);
+      if (!seg_db.exists(id.key)) begin
+        check(1'b0, {tag, " unknown segment"});
+        return;
+      end
+      info    = seg_db[id.key];
+      id.lead = info.lead;
+      records = info.records;
+      tag     = $sformatf("real-time d%0d slot %0d seg %0d", d, slot, seg);
+      check(!info.settled, {tag, " settled segment sent"});
+      check(b.size() == pay_at + 32 + 16 + 128 * records + 16, {tag, " length"});
+      check(b[pay_at] == ThdrVersion && b[pay_at+1] == PTYPE_DATA, {tag, " version and type"});
+      check(field(b, pay_at + 2, 2) == cfg_dest[d].rt_stream, {tag, " stream"});
+      check(b[pay_at+4] == 8'h09, {tag, " flags clear and outbound"});
+      check(b[pay_at+5] == 8'(records), {tag, " count"});
+      check(field(b, pay_at + 6, 2) == 16 + 128 * records, {tag, " transport length"});
+      check(field(b, pay_at + 8, 4) == Epoch, {tag, " epoch"});
+      seq = field(b, pay_at + 12, 4);
+      check(!seen_seq[d] || (32'(seq) - last_seq[d]) inside {[1 : 32'h7FFF_FFFF]}, {
+            tag, " sequence increases"});
+      check(32'(seq) < seq_next[d], {tag, " sequence was granted"});
+      seen_seq[d] = 1'b1;
+      last_seq[d] = 32'(seq);
+      check(same_bytes(b, pay_at + 16, 128'd0, 16), {tag, " ack fields zero"});
+      check(field(b, pay_at + 32, 4) == 32'h5000 + slot, {tag, " slot seconds"});
+      check(field(b, pay_at + 36, 4) == slot * 1000 + 7, {tag, " slot nanoseconds"});
+      check(field(b, pay_at + 42, 2) == info.first_stream, {tag, " first stream"});
+      check(b[pay_at+44] == 8'd0, {tag, " rate"});
+      check(b[pay_at+45] == 8'(info.last), {tag, " last flag"});
+      for (int i = 0; i < 16 * records; i++) begin
+        if (!same_bytes(b, pay_at + 48 + 8 * i, 128'(rec_word(slot, seg, i)), 8)) begin
+          check(1'b0, $sformatf("%s record word %0d", tag, i));
+          break;
+        end
+        if (i == 16 * records - 1) passed++;
+      end
+      check(same_bytes(b, b.size() - 16, 128'd0, 16), {tag, " tag"});
+    end
+  endtask
+
+  // Frames that left while the wire guard applied must end before the deadline
+  bit guard_check = 1'b0;
+  int guard_errors = 0;
+  realtime guard_latest = 0.0;
+  int guard_count = 0;
+  realtime host_start = 0.0;
+  realtime guard_deadline = 1.0e9;
+
+  task automatic wait_frames(input int count, input string what, input int limit = 200000);
+    int waited = 0;
+    // Drivers change inputs on the falling edge only
+    while (frames.size() < count && waited < limit) begin
+      @(negedge clk_core);
+      waited++;
+    end
+    @(negedge clk_core);
+    check(frames.size() >= count, $sformatf("%s: %0d of %0d frames", what, frames.size(), count));
+  endtask
+
+  task automatic take_frames(input int count, input string what, output frame_id_t ids[$]);
+    ids.delete();
+    wait_frames(count, what);
+    for (int i = 0; i < count && frames.size() != 0; i++) begin
+      automatic mac_frame_t f = frames.pop_front();
+      frame_id_t id;
+      if (f.user) begin
+        check(1'b0, {what, ": aborted frame"});
+        continue;
+      end
+      check_frame(f, id);
+      id.t_first = f.t_first;
+      if ($test$plusargs("trace")) begin
+        $display("%s: frame kind %0d dest %0d key %0d, %0d bytes, %0t to %0t", what, id.kind,
+                 id.dest, id.key, f.data.size(), f.t_first, f.t_end);
+      end
+      if (id.kind == 2) host_start = f.t_first;
+      if (guard_check && f.t_first < guard_deadline && f.t_first > guard_latest) begin
+        guard_latest = f.t_first;
+      end
+      if (guard_check && f.t_first < guard_deadline && !(id.kind == 0 && id.lead)) begin
+        if (f.t_end + 24 * 0.8 > guard_deadline) begin
+          guard_errors++;
+          $display("guard: kind %0d key %0d from %0t to %0t, deadline %0t", id.kind, id.key,
+                   f.t_first, f.t_end, guard_deadline);
+        end
+      end
+      ids.push_back(id);
+    end
+  endtask
+
+  task automatic idle_core(input int cycles);
+    repeat (cycles) @(negedge clk_core);
+  endtask
+
+  // ===========================================================================
+  // Configuration
+  // ===========================================================================
+
+  task automatic configure(input bit dest0_ipv6, input bit dest1_ipv6);
+    cfg_glb       = '0;
+    cfg_glb.tx_en = 1'b1;
+    cfg_net.mac   = 48'h0200_0000_0001;
+    cfg_net.ip4   = 32'h0A00_0001;
+    cfg_net.ip6   = 128'hfd00_0000_0000_0000_0000_0000_0000_0001;
+    cfg_net.port  = 16'h5000;
+    for (int d = 0; d < NumDest; d++) begin
+      cfg_dest[d] = '0;
+      cfg_dest[d].enable = 1'b1;
+      cfg_dest[d].rt_en = 1'b1;
+      cfg_dest[d].settled_en = 1'b1;
+      cfg_dest[d].peer.ipv6 = (d == 0) ? dest0_ipv6 : dest1_ipv6;
+      cfg_dest[d].peer.mac = 48'h0200_0000_00A0 + 48'(16 * d);
+      cfg_dest[d].peer.ip        = cfg_dest[d].peer.ipv6
+                                 ? 128'hfd00_0000_0000_0000_0000_0000_0000_00A0 + 128'(16 * d)
+                                 : 128'h0A00_00A0 + 128'(16 * d);
+      cfg_dest[d].peer.port = 16'h6000 + 16'(d);
+      cfg_dest[d].src_port = 16'h5100 + 16'(d);
+      cfg_dest[d].rt_stream = 16'h0010 + 16'(2 * d);
+      cfg_dest[d].settled_stream = 16'h0011 + 16'(2 * d);
+    end
+  endtask
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
+
+  initial begin
+    frame_id_t ids  [     $];
+    int        prior[NumCnt];
+    longint    lat0;
+    longint    lat1;
+    int        slot;
+
+    configure(1'b0, 1'b1);
+    seq_next = '0;
+    for (int d = 0; d < NumDest; d++) seen_seq[d] = 1'b0;
+
+    // -------------------------------------------------------------------------
+    // Reset, and an access in the first cycle after it
+    // -------------------------------------------------------------------------
+    phase = "reset, and an access in the first cycle after it";
+    repeat (10) @(negedge clk_core);
+    rst_mac_n = 1'b1;
+    repeat (4) @(negedge clk_core);
+    rst_core_n = 1'b1;
+    fork
+      send_ctl(1'b0);
+      send_segment(1, 0, 2, 1'b0, 1'b0);
+      send_htx(host_frame(1, 64), HCLASS_HOST);
+    join
+    take_frames(4, "first cycle after reset", ids);
+    check(ids.size() == 4, "frames after reset");
+
+    // -------------------------------------------------------------------------
+    // Lead segments after a deadline, IPv4 primary and IPv6 backup
+    // -------------------------------------------------------------------------
+    phase = "lead segments after a deadline, ipv4 primary and ipv6 backup";
+    guard_check    = 1'b1;
+    next_deadline  = $realtime + 2000.0;
+    guard_deadline = next_deadline;
+    @(posedge rt_deadline);
+    repeat (BuilderFixed) @(negedge clk_core);
+    send_segment(2, 0, 4, 1'b1, 1'b0);
+    send_segment(2, 1, 10, 1'b0, 1'b0);
+    send_segment(2, 2, 69, 1'b0, 1'b1);
+    take_frames(6, "lead", ids);
+    if (ids.size() == 6) begin
+      check(ids[0].kind == 0 && ids[0].dest == 0 && ids[0].key == seg_key(2, 0),
+            "lead to primary first");
+      check(ids[1].kind == 0 && ids[1].dest == 1 && ids[1].key == seg_key(2, 0),
+            "lead to backup second");
+      check(ids[2].key == seg_key(2, 1) && ids[3].key == seg_key(2, 1),
+            "second segment after leads");
+      check(ids[4].key == seg_key(2, 2) && ids[5].key == seg_key(2, 2), "third segment");
+    end
+
+    // Latency of each lead, repeated with the families swapped
+    for (int round = 0; round < 3; round++) begin
+      automatic longint first0 = 0;
+      automatic longint first1 = 0;
+      automatic int lead_records = (round == 2) ? 3 : 4;
+      configure(round == 0, round == 1);
+      idle_core(40);
+      next_deadline  = $realtime + 1000.0;
+      guard_deadline = next_deadline;
+      @(posedge rt_deadline);
+      repeat (BuilderFixed) @(negedge clk_core);
+      send_segment(3 + round, 0, lead_records, 1'b1, 1'b1);
+      wait_frames(2, "lead latency");
+      if (frames.size() >= 2) begin
+        first0 = frames[0].first_cycle;
+        first1 = frames[1].first_cycle;
+      end
+      take_frames(2, "lead latency", ids);
+      lat0 = first0 - deadline_cycle;
+      lat1 = first1 - deadline_cycle;
+      $display("lead latency, %0d records, round %0d: primary %0d, backup %0d core cycles",
+               lead_records, round, lat0, lat1);
+      check(lat0 <= LeadBudget, $sformatf("primary lead within %0d cycles (%0d)", LeadBudget, lat0
+            ));
+      check(lat1 <= LeadBudget, $sformatf("backup lead within %0d cycles (%0d)", LeadBudget, lat1));
+    end
+    configure(1'b0, 1'b1);
+
+    // -------------------------------------------------------------------------
+    // Scheduler priorities
+    // -------------------------------------------------------------------------
+    phase = "scheduler priorities";
+    guard_check = 1'b0;
+    send_htx(ptp_frame(0, 2, 7), HCLASS_PTP);
+    send_htx(host_frame(2, 80), HCLASS_HOST);
+    take_frames(2, "share reset", ids);
+    ready_mode = 1;
+    fork
+      begin
+        send_htx(host_frame(3, 400), HCLASS_HOST);
+        send_htx(host_frame(4, 100), HCLASS_HOST);
+      end
+    join_none
+    idle_core(50);
+    fork
+      send_segment(6, 9, 3, 1'b0, 1'b0);
+      send_ctl(1'b1);
+    join
+    idle_core(300);
+    ready_mode = 0;
+    wait fork;
+    take_frames(5, "priorities", ids);
+    if (ids.size() == 5) begin
+      check(ids[0].kind == 2, "stalled host frame first");
+      check(ids[1].kind == 1, "control before real-time");
+      check(ids[2].kind == 0 && ids[3].kind == 0, "real-time before host");
+      check(ids[4].kind == 2, "host frame last");
+    end
+
+    // -------------------------------------------------------------------------
+    // One frame in sixteen for PTP and for host frames
+    // -------------------------------------------------------------------------
+    phase = "one frame in sixteen for ptp and for host frames";
+    begin
+      int ptp_at[$];
+      int host_at[$];
+      automatic int total = 0;
+      fork
+        begin
+          for (int i = 0; i < 60; i++) send_ctl(1'(i % 2));
+        end
+        begin
+          idle_core(30);
+          for (int i = 0; i < 3; i++) begin
+            send_htx(ptp_frame(0, 9, 100 + i), HCLASS_PTP);
+            send_htx(host_frame(10 + i, 70), HCLASS_HOST);
+          end
+        end
+      join
+      take_frames(66, "shares", ids);
+      foreach (ids[i]) begin
+        if (ids[i].kind == 2 && ids[i].key >= 0) host_at.push_back(i);
+        else if (ids[i].kind == 2) ptp_at.push_back(i);
+      end
+      check(ptp_at.size() == 3 && host_at.size() == 3, "all shared frames sent");
+      for (int i = 1; i < ptp_at.size(); i++) begin
+        check(ptp_at[i] - ptp_at[i-1] <= 16, $sformatf("PTP gap %0d", ptp_at[i] - ptp_at[i-1]));
+      end
+      for (int i = 1; i < host_at.size(); i++) begin
+        check(host_at[i] - host_at[i-1] <= 16, $sformatf("host gap %0d", host_at[i] - host_at[i-1]
+              ));
+      end
+      check(ptp_at.size() != 0 && ptp_at[0] <= 16, "first PTP frame within sixteen");
+    end
+
+    // -------------------------------------------------------------------------
+    // Wire guard
+    // -------------------------------------------------------------------------
+    phase = "wire guard";
+    begin
+      guard_check    = 1'b1;
+      guard_errors   = 0;
+      guard_latest   = 0.0;
+      next_deadline  = $realtime + 5000.0;
+      guard_deadline = next_deadline;
+      guard_count = 0;
+      fork
+        while ($realtime < guard_deadline + 300.0) begin
+          send_ctl(1'(guard_count % 3 == 0));
+          guard_count++;
+          idle_core(40);
+        end
+        send_htx(host_frame(20, 1500), HCLASS_HOST);
+        begin
+          @(posedge rt_deadline);
+          repeat (BuilderFixed) @(negedge clk_core);
+          send_segment(12, 0, 4, 1'b1, 1'b0);
+        end
+      join
+      take_frames(guard_count + 3, "guard", ids);
+      begin
+        automatic int after = 0;
+        foreach (ids[i]) begin
+          if (ids[i].t_first >= guard_deadline) begin
+            if (after < 2) begin
+              check(ids[i].kind == 0 && ids[i].lead && ids[i].dest == after, $sformatf(
+                    "frame %0d after the deadline is the lead to destination %0d", after, after));
+            end
+            after++;
+          end
+        end
+      end
+      check(guard_errors == 0, $sformatf("no frame overlaps the deadline (%0d did)", guard_errors));
+      check(last_deadline == guard_deadline, "deadline passed during the guard test");
+      check(host_start >= guard_deadline, "long host frame held until the deadline");
+      check(guard_latest > guard_deadline - 600.0, $sformatf(
+            "control frames kept flowing up to %0.0f ns before the deadline",
+            guard_deadline - guard_latest
+            ));
+    end
+
+    // -------------------------------------------------------------------------
+    // Unsent real-time segments dropped at the deadline
+    // -------------------------------------------------------------------------
+    phase = "unsent real-time segments dropped at the deadline";
+    begin
+      automatic int sent = 0;
+      int drops;
+      guard_check = 1'b0;
+      prior       = cnt;
+      ready_mode  = 1;
+      fork
+        for (int i = 0; i < 4; i++) send_segment(6, i, 8, 1'b0, i == 3);
+      join_none
+      idle_core(600);
+      next_deadline = $realtime + 100.0;
+      @(posedge rt_deadline);
+      idle_core(20);
+      ready_mode = 0;
+      wait fork;
+      idle_core(4000);
+      drops = cnt[CNT_OB_RT_DROP] - prior[CNT_OB_RT_DROP];
+      sent  = frames.size();
+      take_frames(sent, "drop", ids);
+      $display("deadline drop: %0d copies sent, %0d dropped", sent, drops);
+      check(drops > 0, "copies dropped at the deadline");
+      check(sent + drops == 8, $sformatf("sent %0d plus dropped %0d is 8", sent, drops));
+      check(irq[IRQ_RT_DROP] > 0, "drop interrupt");
+      check(cnt[CNT_TX_RT] - prior[CNT_TX_RT] == sent, "real-time frames counted");
+
+      // Deadline while the primary copy is being sealed
+      prior = cnt;
+      send_segment(11, 0, 69, 1'b0, 1'b0);
+      idle_core(30);
+      next_deadline = $realtime + 1.0;
+      @(posedge rt_deadline);
+      idle_core(3000);
+      check(cnt[CNT_OB_RT_DROP] - prior[CNT_OB_RT_DROP] == 2, "both copies dropped while sealing");
+      check(frames.size() == 0, "no copy of a segment sealed across the deadline");
+
+      // Deadline while the builder is still writing the segment
+      prior = cnt;
+      fork
+        send_segment(11, 1, 20, 1'b0, 1'b0);
+        begin
+          idle_core(100);
+          next_deadline = $realtime + 1.0;
+        end
+      join
+      idle_core(600);
+      check(cnt[CNT_OB_RT_DROP] - prior[CNT_OB_RT_DROP] == 2,
+            "segment written across the deadline dropped");
+      check(frames.size() == 0, "no copy of a segment written across the deadline");
+      idle_core(1100);
+    end
+
+    // -------------------------------------------------------------------------
+    // Backpressure from the MAC and the sealer
+    // -------------------------------------------------------------------------
+    phase = "backpressure from the mac and the sealer";
+    ready_mode = 2;
+    seal_random = 1'b1;
+    fork
+      begin
+        send_segment(7, 0, 5, 1'b0, 1'b0);
+        send_segment(7, 1, 12, 1'b0, 1'b1);
+      end
+      for (int i = 0; i < 4; i++) send_ctl(1'(i % 2));
+      begin
+        send_htx(host_frame(30, 333), HCLASS_HOST);
+        send_htx(host_frame(31, 61), HCLASS_HOST);
+      end
+    join
+    take_frames(10, "backpressure", ids);
+    seal_random = 1'b0;
+    ready_mode = 0;
+
+    // -------------------------------------------------------------------------
+    // Egress stamps of PTP event messages
+    // -------------------------------------------------------------------------
+    phase = "egress stamps of ptp event messages";
+    begin
+      mac_frame_t   f;
+      bpdc_tstamp_t stamps[$];
+      ets_q.delete();
+      send_htx(ptp_frame(0, 0, 16'h1234), HCLASS_PTP);
+      send_htx(ptp_frame(4, 1, 16'h2345), HCLASS_PTP);
+      send_htx(ptp_frame(6, 3, 16'h3456), HCLASS_PTP);
+      send_htx(ptp_frame(0, 8, 16'h4567), HCLASS_PTP);
+      send_htx(ptp_frame(4, 0, 16'h5678, 320), HCLASS_PTP);
+      send_htx(host_frame(40, 120), HCLASS_HOST);
+      wait_frames(6, "stamps");
+      for (int i = 0; i < 6 && i < frames.size(); i++) stamps.push_back(frames[i].stamp);
+      take_frames(6, "stamps", ids);
+      idle_core(20);
+      check(ets_q.size() == 3, $sformatf("three event stamps (%0d)", ets_q.size()));
+      if (ets_q.size() == 3 && stamps.size() == 6) begin
+        check(ets_q[0].msg_type == 0 && ets_q[0].seq_id == 16'h1234, "layer-2 Sync stamp");
+        check(ets_q[1].msg_type == 1 && ets_q[1].seq_id == 16'h2345, "IPv4 Delay_Req stamp");
+        check(ets_q[2].msg_type == 3 && ets_q[2].seq_id == 16'h3456, "IPv6 Pdelay_Resp stamp");
+        check(ets_q[0].stamp == stamps[0], "stamp of the first frame");
+        check(ets_q[1].stamp == stamps[1], "stamp of the second frame");
+        check(ets_q[2].stamp == stamps[2], "stamp of the third frame");
+      end
+    end
+
+    // -------------------------------------------------------------------------
+    // MAC reset alone in mid-frame
+    // -------------------------------------------------------------------------
+    phase = "mac reset alone in mid-frame";
+    begin
+      prior = cnt;
+      fork
+        send_segment(8, 0, 69, 1'b0, 1'b0);
+        begin
+          wait (cur_open && cur.data.size() > 2000);
+          @(negedge clk_mac);
+          rst_mac_n = 1'b0;
+          repeat (20) @(negedge clk_mac);
+          rst_mac_n = 1'b1;
+        end
+      join
+      idle_core(6000);
+      check(cnt[CNT_TX_RESET_DROP] - prior[CNT_TX_RESET_DROP] >= 1,
+            "frame in flight dropped and counted");
+      check(valid_in_mac_reset == 0, "no valid during the MAC reset");
+      // Whatever survived of the segment must be whole
+      take_frames(frames.size(), "after MAC reset", ids);
+      send_segment(8, 1, 3, 1'b0, 1'b1);
+      send_ctl(1'b1);
+      take_frames(3, "traffic after MAC reset", ids);
+      check(ids.size() == 3, "three frames after the MAC reset");
+    end
+
+    // -------------------------------------------------------------------------
+    // Core reset alone in mid-frame
+    // -------------------------------------------------------------------------
+    phase = "core reset alone in mid-frame";
+    begin
+      automatic int aborts = aborts_seen;
+      automatic int abort_count = cnt[CNT_TX_ABORT];
+      ready_mode = 2;
+      fork
+        begin : host_sender
+          send_htx(host_frame(50, 3000), HCLASS_HOST);
+        end
+        begin
+          wait (cur_open && cur.data.size() > 800);
+          @(negedge clk_core);
+          disable host_sender;
+          htx_valid  = 1'b0;
+          ready_mode = 1;
+          repeat (3) @(negedge clk_mac);
+          @(negedge clk_core);
+          check(tx_tvalid && !tx_tuser, "data beat presented when the core reset starts");
+          rst_core_n = 1'b0;
+          void'(htx_expect.pop_back());
+        end
+      join
+      repeat (10) @(negedge clk_mac);
+      check(tx_tvalid && !tx_tuser, "presented beat held through the core reset");
+      ready_mode = 2;
+      repeat (150) @(negedge clk_core);
+      check(aborts_seen == aborts + 1, "open frame ended with one aborted beat");
+      check(valid_after_abort == 0, "no valid after the abort in core reset");
+      check(starts_in_core_reset == 0, "no new frame during core reset");
+      ready_mode = 0;
+      if (frames.size() != 0 && frames[frames.size()-1].user) void'(frames.pop_back());
+      frames.delete();
+      seq_next = '0;
+      for (int d = 0; d < NumDest; d++) seen_seq[d] = 1'b0;
+      rst_core_n = 1'b1;
+      abort_done = 1'b0;
+      send_ctl(1'b0);
+      idle_core(20);
+      check(cnt[CNT_TX_ABORT] == abort_count + 1, "abort counted after the core reset");
+      send_segment(9, 0, 2, 1'b0, 1'b1);
+      take_frames(3, "after core reset", ids);
+      check(ids.size() == 3 && ids[0].kind == 1, "control sent first after core reset");
+    end
+
+    // -------------------------------------------------------------------------
+    // Settled segments are not sent by this path
+    // -------------------------------------------------------------------------
+    phase = "settled segments are not sent by this path";
+    send_segment(10, 0, 2, 1'b0, 1'b1, 1'b1);
+    idle_core(400);
+    check(frames.size() == 0, "settled segment not sent");
+
+    // -------------------------------------------------------------------------
+    // Counters
+    // -------------------------------------------------------------------------
+    phase = "counters";
+    check(
+        cnt[CNT_TX_FRAMES] == cnt[CNT_TX_RT] + cnt[CNT_TX_CONTROL] + cnt[CNT_TX_PTP]
+          + cnt[CNT_TX_HOST],
+        "frame counter is the sum of the classes");
+    check(cnt[CNT_TX_PTP] > 0 && cnt[CNT_TX_HOST] > 0 && cnt[CNT_TX_CONTROL] > 0, "class counters");
+    check(ctl_db.size() == 0, "every control packet sent");
+    check(htx_expect.size() == 0, "every host frame sent");
+
+    idle_core(10);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) begin
+      $fatal(1, "tb_tx_path failed");
+    end
+    $finish;
+  end
+
+endmodule

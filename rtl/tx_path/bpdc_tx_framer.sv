@@ -1,0 +1,474 @@
+// =============================================================================
+// bpdc_tx_framer.sv : Ethernet, IP and UDP framing with checksums
+// =============================================================================
+
+`include "bpdc_assert.svh"
+
+module bpdc_tx_framer
+  import bpdc_pkg::*;
+#(
+    localparam int unsigned FifoW = DataW + KeepW + 2
+) (
+    input logic                         clk_i,
+    // The assertions' disable iff reads the reset as data
+    /* verilator lint_off SYNCASYNCNET */
+    input logic                         rst_n_i,
+    /* verilator lint_on SYNCASYNCNET */
+    input bpdc_cfg_net_t                cfg_net_i,
+    input bpdc_cfg_dest_t [NumDest-1:0] cfg_dest_i,
+
+    // Frame starts from the scheduler
+    input  logic start_rt_i,
+    input  logic start_ctl_i,
+    input  logic start_htx_i,
+    output logic idle_o,
+
+    // Sealed real-time packet
+    input  logic [DestW-1:0] rt_dest_i,
+    input  logic [     11:0] rt_words_i,
+    input  logic [     31:0] rt_sum_i,
+    input  logic             rt_pay_valid_i,
+    output logic             rt_pay_ready_o,
+    input  logic [DataW-1:0] rt_pay_data_i,
+    input  logic             rt_pay_last_i,
+
+    // Control packet
+    input bpdc_ctl_pkt_t        ctl_pkt_i,
+    input logic          [31:0] ctl_sum_i,
+
+    // Host and PTP frames
+    input  logic               htx_valid_i,
+    output logic               htx_ready_o,
+    input  bpdc_host_tx_beat_t htx_beat_i,
+
+    // Clock-crossing FIFO
+    output logic             push_o,
+    output logic [FifoW-1:0] push_data_o,
+    input  logic             fifo_full_i,
+    input  logic             mac_rst_i,
+
+    // Frame finished
+    output logic done_o,
+    output logic done_dropped_o,
+    output logic done_rt_o,
+    output logic done_ctl_o,
+    output logic done_ptp_o
+);
+
+  // ===========================================================================
+  // Address sums
+  // ===========================================================================
+
+  // Addresses are summed continuously, so a register write reaches the
+  // checksums a few cycles later
+  logic                     cfg_step_q;
+  logic [       31:0]       src6_sum;
+  logic [       31:0]       src6_sum_q;
+  logic [       16:0]       src4_sum_q;
+  logic                     src6_valid;
+  logic [NumDest-1:0]       dst_valid;
+  logic [NumDest-1:0][31:0] dst_sum;
+  logic [NumDest-1:0][31:0] dst_sum_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      cfg_step_q <= 1'b0;
+    end else begin
+      cfg_step_q <= !cfg_step_q;
+    end
+  end
+
+  bpdc_tx_csum_acc u_src6_sum (
+      .clk_i      (clk_i),
+      .rst_n_i    (rst_n_i),
+      .valid_i    (1'b1),
+      .first_i    (!cfg_step_q),
+      .last_i     (cfg_step_q),
+      .data_i     (cfg_step_q ? cfg_net_i.ip6[63:0] : cfg_net_i.ip6[127:64]),
+      .sum_valid_o(src6_valid),
+      .sum_o      (src6_sum)
+  );
+
+  for (genvar d = 0; d < NumDest; d++) begin : g_dst_sum
+    logic [63:0] high;
+    logic [63:0] low;
+
+    assign high = cfg_dest_i[d].peer.ipv6 ? cfg_dest_i[d].peer.ip[127:64] : 64'd0;
+    assign low  = cfg_dest_i[d].peer.ipv6 ? cfg_dest_i[d].peer.ip[63:0]
+                                          : {32'd0, cfg_dest_i[d].peer.ip[31:0]};
+
+    bpdc_tx_csum_acc u_sum (
+        .clk_i      (clk_i),
+        .rst_n_i    (rst_n_i),
+        .valid_i    (1'b1),
+        .first_i    (!cfg_step_q),
+        .last_i     (cfg_step_q),
+        .data_i     (cfg_step_q ? low : high),
+        .sum_valid_o(dst_valid[d]),
+        .sum_o      (dst_sum[d])
+    );
+
+    always_ff @(posedge clk_i) begin
+      if (dst_valid[d]) begin
+        dst_sum_q[d] <= dst_sum[d];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    src4_sum_q <= {1'b0, cfg_net_i.ip4[31:16]} + {1'b0, cfg_net_i.ip4[15:0]};
+    if (src6_valid) begin
+      src6_sum_q <= src6_sum;
+    end
+  end
+
+  // ===========================================================================
+  // Frame state
+  // ===========================================================================
+
+  typedef enum logic [2:0] {
+    FR_IDLE,
+    FR_PREP,
+    FR_HDR,
+    FR_PAY,
+    FR_TAIL,
+    FR_HTX
+  } frame_state_e;
+
+  localparam int unsigned PrepCycles = 6;
+  localparam logic [15:0] Ip4Fixed = 16'hC511;
+
+  frame_state_e         state_q;
+  logic                 is_rt_q;
+  logic                 is_ptp_q;
+  logic                 dropped_q;
+  logic         [  2:0] prep_q;
+  logic         [  2:0] hdr_index_q;
+  logic         [  2:0] ctl_index_q;
+  logic         [ 47:0] carry_q;
+
+  // Fields latched at the start
+  logic                 ipv6_q;
+  logic         [ 47:0] dst_mac_q;
+  logic         [127:0] dst_ip_q;
+  logic         [ 15:0] src_port_q;
+  logic         [ 15:0] dst_port_q;
+  logic         [ 15:0] udp_len_q;
+  logic         [ 31:0] src_sum_q;
+  logic         [ 31:0] var_sum_q;
+  logic         [ 31:0] pay_sum_q;
+  logic         [255:0] ctl_hdr_q;
+
+  logic                 start;
+  logic         [ 11:0] words;
+
+  assign start = start_rt_i || start_ctl_i;
+  assign words = start_rt_i ? rt_words_i : 12'd6;
+
+  always_ff @(posedge clk_i) begin
+    if (start) begin
+      if (start_rt_i) begin
+        ipv6_q     <= cfg_dest_i[rt_dest_i].peer.ipv6;
+        dst_mac_q  <= cfg_dest_i[rt_dest_i].peer.mac;
+        dst_ip_q   <= cfg_dest_i[rt_dest_i].peer.ip;
+        src_port_q <= cfg_dest_i[rt_dest_i].src_port;
+        dst_port_q <= cfg_dest_i[rt_dest_i].peer.port;
+        var_sum_q  <= dst_sum_q[rt_dest_i];
+        pay_sum_q  <= rt_sum_i;
+      end else begin
+        ipv6_q     <= ctl_pkt_i.peer.ipv6;
+        dst_mac_q  <= ctl_pkt_i.peer.mac;
+        dst_ip_q   <= ctl_pkt_i.peer.ip;
+        src_port_q <= cfg_net_i.port;
+        dst_port_q <= ctl_pkt_i.peer.port;
+        var_sum_q  <= ctl_sum_i;
+        pay_sum_q  <= 32'd0;
+      end
+      src_sum_q <= (start_rt_i ? cfg_dest_i[rt_dest_i].peer.ipv6 : ctl_pkt_i.peer.ipv6)
+                 ? src6_sum_q : {15'd0, src4_sum_q};
+      udp_len_q <= {1'b0, words, 3'd0} + 16'd8;
+      ctl_hdr_q <= ctl_pkt_i.hdr;
+    end
+  end
+
+  // ===========================================================================
+  // Checksum pipeline
+  // ===========================================================================
+
+  // UDP covers both addresses, the ports, the protocol, the length twice
+  // and the sealed payload; IPv4 covers its fixed fields, length and addresses
+  logic [31:0] udp_v_q;
+  logic [31:0] udp_a_q;
+  logic [16:0] udp_b_q;
+  logic [16:0] udp_c_q;
+  logic [31:0] udp_ab_q;
+  logic [16:0] udp_c2_q;
+  logic [31:0] udp_s_q;
+  logic [16:0] udp_f_q;
+  logic [15:0] udp_g_q;
+  logic [16:0] ip_dst_q;
+  logic [15:0] ip_len_q;
+  logic [17:0] ip_h_q;
+  logic [16:0] ip_k_q;
+  logic [18:0] ip_s_q;
+  logic [16:0] ip_f_q;
+  logic [15:0] ip_g_q;
+  logic [15:0] udp_csum;
+  logic [15:0] ip_csum;
+
+  always_ff @(posedge clk_i) begin
+    udp_v_q  <= var_sum_q + pay_sum_q;
+    udp_a_q  <= src_sum_q + udp_v_q;
+    udp_b_q  <= {1'b0, src_port_q} + {1'b0, dst_port_q};
+    udp_c_q  <= {udp_len_q, 1'b0} + 17'd17;
+    ip_dst_q <= {1'b0, dst_ip_q[31:16]} + {1'b0, dst_ip_q[15:0]};
+    ip_len_q <= udp_len_q + 16'd20;
+
+    udp_ab_q <= udp_a_q + {15'd0, udp_b_q};
+    udp_c2_q <= udp_c_q;
+    ip_h_q   <= {1'b0, src4_sum_q} + {1'b0, ip_dst_q};
+    ip_k_q   <= {1'b0, Ip4Fixed} + {1'b0, ip_len_q};
+
+    udp_s_q  <= udp_ab_q + {15'd0, udp_c2_q};
+    ip_s_q   <= {1'b0, ip_h_q} + {2'b0, ip_k_q};
+
+    udp_f_q  <= {1'b0, udp_s_q[31:16]} + {1'b0, udp_s_q[15:0]};
+    ip_f_q   <= {1'b0, 13'd0, ip_s_q[18:16]} + {1'b0, ip_s_q[15:0]};
+
+    udp_g_q  <= udp_f_q[15:0] + {15'd0, udp_f_q[16]};
+    ip_g_q   <= ip_f_q[15:0] + {15'd0, ip_f_q[16]};
+  end
+
+  // A computed UDP checksum of zero is sent as all ones
+  assign udp_csum = (udp_g_q == 16'hFFFF) ? 16'hFFFF : ~udp_g_q;
+  assign ip_csum  = ~ip_g_q;
+
+  // ===========================================================================
+  // Header bytes
+  // ===========================================================================
+
+  logic [511:0] hdr;
+  logic [  2:0] hdr_last;
+  logic [ 47:0] hdr_carry;
+  logic [ 63:0] hdr_word;
+
+  always_comb begin
+    if (ipv6_q) begin
+      hdr = {
+        dst_mac_q,
+        cfg_net_i.mac,
+        16'h86DD,
+        32'h6000_0000,
+        udp_len_q,
+        8'd17,
+        8'd64,
+        cfg_net_i.ip6,
+        dst_ip_q,
+        src_port_q,
+        dst_port_q,
+        udp_len_q,
+        udp_csum,
+        16'd0
+      };
+    end else begin
+      hdr = {
+        dst_mac_q,
+        cfg_net_i.mac,
+        16'h0800,
+        8'h45,
+        8'h00,
+        ip_len_q,
+        16'h0000,
+        16'h4000,
+        8'd64,
+        8'd17,
+        ip_csum,
+        cfg_net_i.ip4,
+        dst_ip_q[31:0],
+        src_port_q,
+        dst_port_q,
+        udp_len_q,
+        udp_csum,
+        176'd0
+      };
+    end
+  end
+
+  assign hdr_last  = ipv6_q ? 3'd6 : 3'd4;
+  assign hdr_carry = ipv6_q ? hdr[63:16] : {32'd0, hdr[191:176]};
+  assign hdr_word  = hdr[511-64*hdr_index_q-:64];
+
+  // ===========================================================================
+  // Payload
+  // ===========================================================================
+
+  logic        pay_valid;
+  logic [63:0] pay_data;
+  logic        pay_last;
+  logic [63:0] ctl_word;
+  logic [63:0] pay_out;
+  logic [47:0] pay_carry;
+  logic [63:0] tail_out;
+  logic [ 7:0] tail_keep;
+
+  always_comb begin
+    case (ctl_index_q)
+      3'd0:    ctl_word = ctl_hdr_q[255:192];
+      3'd1:    ctl_word = ctl_hdr_q[191:128];
+      3'd2:    ctl_word = ctl_hdr_q[127:64];
+      3'd3:    ctl_word = ctl_hdr_q[63:0];
+      default: ctl_word = 64'd0;
+    endcase
+  end
+
+  assign pay_valid = is_rt_q ? rt_pay_valid_i : 1'b1;
+  assign pay_data  = is_rt_q ? rt_pay_data_i : ctl_word;
+  assign pay_last  = is_rt_q ? rt_pay_last_i : (ctl_index_q == 3'd5);
+
+  // The header leaves 2 (IPv4) or 6 (IPv6) bytes in the last word, so
+  // every payload word is split across two output words
+  assign pay_out   = ipv6_q ? {carry_q, pay_data[63:48]} : {carry_q[15:0], pay_data[63:16]};
+  assign pay_carry = ipv6_q ? pay_data[47:0] : {32'd0, pay_data[15:0]};
+  assign tail_out  = ipv6_q ? {carry_q, 16'd0} : {carry_q[15:0], 48'd0};
+  assign tail_keep = ipv6_q ? 8'h3F : 8'h03;
+
+  // ===========================================================================
+  // Output
+  // ===========================================================================
+
+  logic [63:0] out_data;
+  logic [ 7:0] out_keep;
+  logic        out_sop;
+  logic        out_last;
+  logic        pay_fire;
+  logic        htx_fire;
+
+  assign rt_pay_ready_o = (state_q == FR_PAY) && is_rt_q && !fifo_full_i;
+  assign htx_ready_o    = (state_q == FR_HTX) && !fifo_full_i;
+  assign pay_fire       = (state_q == FR_PAY) && pay_valid && !fifo_full_i;
+  assign htx_fire       = htx_valid_i && htx_ready_o;
+
+  always_comb begin
+    push_o   = 1'b0;
+    out_data = bpdc_lane_swap(hdr_word);
+    out_keep = 8'hFF;
+    out_sop  = 1'b0;
+    out_last = 1'b0;
+    case (state_q)
+      FR_HDR: begin
+        push_o  = !fifo_full_i;
+        out_sop = (hdr_index_q == 3'd0);
+      end
+      FR_PAY: begin
+        push_o   = pay_fire;
+        out_data = bpdc_lane_swap(pay_out);
+      end
+      FR_TAIL: begin
+        push_o   = !fifo_full_i;
+        out_data = bpdc_lane_swap(tail_out);
+        out_keep = tail_keep;
+        out_last = 1'b1;
+      end
+      FR_HTX: begin
+        push_o   = htx_fire;
+        out_data = htx_beat_i.data;
+        out_keep = htx_beat_i.keep;
+        out_sop  = (hdr_index_q == 3'd0);
+        out_last = htx_beat_i.last;
+      end
+      default: ;
+    endcase
+  end
+
+  assign push_data_o = {out_sop, out_last, out_keep, out_data};
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      state_q     <= FR_IDLE;
+      is_rt_q     <= 1'b0;
+      is_ptp_q    <= 1'b0;
+      dropped_q   <= 1'b0;
+      prep_q      <= '0;
+      hdr_index_q <= '0;
+      ctl_index_q <= '0;
+    end else begin
+      if (push_o && mac_rst_i) begin
+        dropped_q <= 1'b1;
+      end
+      case (state_q)
+        FR_IDLE: begin
+          dropped_q   <= 1'b0;
+          prep_q      <= '0;
+          hdr_index_q <= '0;
+          ctl_index_q <= '0;
+          if (start) begin
+            state_q <= FR_PREP;
+            is_rt_q <= start_rt_i;
+          end else if (start_htx_i) begin
+            state_q  <= FR_HTX;
+            is_ptp_q <= (htx_beat_i.hclass == HCLASS_PTP);
+          end
+        end
+        FR_PREP: begin
+          prep_q <= prep_q + 3'd1;
+          if (prep_q == 3'(PrepCycles - 1)) begin
+            state_q <= FR_HDR;
+          end
+        end
+        FR_HDR: begin
+          if (!fifo_full_i) begin
+            hdr_index_q <= hdr_index_q + 3'd1;
+            if (hdr_index_q == hdr_last) begin
+              state_q <= FR_PAY;
+              carry_q <= hdr_carry;
+            end
+          end
+        end
+        FR_PAY: begin
+          if (pay_fire) begin
+            carry_q     <= pay_carry;
+            ctl_index_q <= ctl_index_q + 3'd1;
+            if (pay_last) begin
+              state_q <= FR_TAIL;
+            end
+          end
+        end
+        FR_TAIL: begin
+          if (!fifo_full_i) begin
+            state_q <= FR_IDLE;
+          end
+        end
+        default: begin
+          if (htx_fire) begin
+            hdr_index_q <= 3'd1;
+            if (htx_beat_i.last) begin
+              state_q <= FR_IDLE;
+            end
+          end
+        end
+      endcase
+    end
+  end
+
+  assign idle_o         = (state_q == FR_IDLE);
+  assign done_o         = push_o && out_last;
+  assign done_dropped_o = dropped_q || mac_rst_i;
+  assign done_rt_o      = (state_q == FR_TAIL) && is_rt_q;
+  assign done_ctl_o     = (state_q == FR_TAIL) && !is_rt_q;
+  assign done_ptp_o     = (state_q == FR_HTX) && is_ptp_q;
+
+  // ===========================================================================
+  // Checks
+  // ===========================================================================
+
+  `BPDC_ASSERT_KNOWN(a_push_known, push_o, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_start_idle, !(start_rt_i || start_ctl_i || start_htx_i) || idle_o, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_start_one, $onehot0({start_rt_i, start_ctl_i, start_htx_i}), clk_i, rst_n_i)
+  `BPDC_ASSERT(a_htx_start_valid, !start_htx_i || htx_valid_i, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_rt_words, !start_rt_i || (rt_words_i >= 12'd8), clk_i, rst_n_i)
+  `BPDC_ASSERT_HANDSHAKE(a_htx_in, htx_valid_i, htx_ready_o, htx_beat_i, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_keep_last, !push_o || out_last || out_keep == 8'hFF, clk_i, rst_n_i)
+  `BPDC_COVER(c_pay_stall, (state_q == FR_PAY) && fifo_full_i, clk_i, rst_n_i)
+  `BPDC_COVER(c_drop_in_frame, push_o && mac_rst_i, clk_i, rst_n_i)
+
+endmodule

@@ -1,0 +1,256 @@
+// =============================================================================
+// bpdc_tx_sched.sv : frame scheduler with deadline guard and shares
+// =============================================================================
+
+`include "bpdc_assert.svh"
+
+module bpdc_tx_sched
+  import bpdc_pkg::*;
+#(
+    parameter int unsigned FIFO_DEPTH = 16
+) (
+    input logic               clk_i,
+    // The assertions' disable iff reads the reset as data
+    /* verilator lint_off SYNCASYNCNET */
+    input logic               rst_n_i,
+    /* verilator lint_on SYNCASYNCNET */
+    input logic [NumDest-1:0] rt_dest_en_i,
+    input logic               rt_deadline_i,
+    input logic [       23:0] rt_slack_ns_i,
+    input logic               mac_rst_i,
+    input logic               framer_idle_i,
+
+    // Candidates
+    input logic                rt_ready_i,
+    input logic                rt_slot_i,
+    input logic                rt_lead_i,
+    input logic                rt_last_copy_i,
+    input logic         [11:0] rt_words_i,
+    input logic                rt_ipv6_i,
+    input logic                ctl_ready_i,
+    input logic                ctl_ipv6_i,
+    input logic                htx_valid_i,
+    input bpdc_hclass_e        htx_hclass_i,
+
+    // Decision
+    output logic start_rt_o,
+    output logic start_ctl_o,
+    output logic start_htx_o,
+    output logic hold_o
+);
+
+  // ===========================================================================
+  // Constants
+  // ===========================================================================
+
+  // Bytes on the wire beyond the frame itself: FCS, preamble and gap
+  localparam int unsigned WireExtra = 24;
+
+  // What may still sit ahead of a new frame (FIFO and output register), plus
+  // a margin for the three cycles the guard's inputs are old
+  localparam int unsigned Backlog = 8 * (FIFO_DEPTH + 1) + 2 * WireExtra + 16;
+  localparam int unsigned GuardFixed = WireExtra + Backlog;
+
+  // Host frames carry no length ahead of their data, so the guard assumes
+  // the longest one
+  localparam int unsigned HostMaxBytes = MtuMax + 18;
+  localparam int unsigned Ctl4Bytes = 42 + ThdrBytes + TagBytes;
+  localparam int unsigned Ctl6Bytes = 62 + ThdrBytes + TagBytes;
+
+  localparam int unsigned LeadHoldCycles = 1024;
+  localparam int unsigned ShareFrames = 16;
+
+  // ===========================================================================
+  // Wire guard
+  // ===========================================================================
+
+  logic        [25:0] slack_bytes_q;
+  logic signed [26:0] room_q;
+  logic        [15:0] rt_len_q;
+  logic               ok_rt_q;
+  logic               ok_ctl4_q;
+  logic               ok_ctl6_q;
+  logic               ok_htx_q;
+  logic               ok_ctl;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      slack_bytes_q <= '0;
+      room_q        <= '0;
+      rt_len_q      <= '0;
+      ok_rt_q       <= 1'b0;
+      ok_ctl4_q     <= 1'b0;
+      ok_ctl6_q     <= 1'b0;
+      ok_htx_q      <= 1'b0;
+    end else begin
+      // 1.25 bytes per ns at 10 Gb/s
+      slack_bytes_q <= {2'd0, rt_slack_ns_i} + {4'd0, rt_slack_ns_i[23:2]};
+      room_q        <= $signed({1'b0, slack_bytes_q}) - 27'(GuardFixed);
+      rt_len_q      <= (rt_ipv6_i ? 16'd62 : 16'd42) + {1'b0, rt_words_i, 3'd0};
+      ok_rt_q       <= (room_q >= $signed({11'd0, rt_len_q}));
+      ok_ctl4_q     <= (room_q >= $signed(27'(Ctl4Bytes)));
+      ok_ctl6_q     <= (room_q >= $signed(27'(Ctl6Bytes)));
+      ok_htx_q      <= (room_q >= $signed(27'(HostMaxBytes)));
+    end
+  end
+
+  assign ok_ctl = ctl_ipv6_i ? ok_ctl6_q : ok_ctl4_q;
+
+  // The guard's verdicts are three cycles old, which the margin covers while
+  // the slack counts down. A sudden drop (a new deadline, a clock step) holds
+  // every start until the verdicts have caught up.
+  logic [23:0] slack_floor_q;
+  logic [ 1:0] settle_q;
+  logic        slack_drop;
+
+  assign slack_drop = (rt_slack_ns_i < slack_floor_q);
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      slack_floor_q <= '0;
+      settle_q      <= 2'd3;
+    end else begin
+      slack_floor_q <= (rt_slack_ns_i > 24'd8) ? rt_slack_ns_i - 24'd8 : 24'd0;
+      if (slack_drop) begin
+        settle_q <= 2'd3;
+      end else if (settle_q != 2'd0) begin
+        settle_q <= settle_q - 2'd1;
+      end
+    end
+  end
+
+  // The guard's length is ready two cycles after the head settles
+  logic       rt_slot_q;
+  logic [1:0] rt_age_q;
+  logic       rt_aged;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      rt_slot_q <= 1'b0;
+      rt_age_q  <= '0;
+    end else begin
+      rt_slot_q <= rt_slot_i;
+      if (!rt_ready_i || rt_slot_i != rt_slot_q) begin
+        rt_age_q <= '0;
+      end else if (rt_age_q != 2'd3) begin
+        rt_age_q <= rt_age_q + 2'd1;
+      end
+    end
+  end
+
+  assign rt_aged = rt_ready_i && (rt_slot_i == rt_slot_q) && (rt_age_q == 2'd3);
+
+  // ===========================================================================
+  // Lead hold
+  // ===========================================================================
+
+  // From the deadline until the last lead copy starts, only lead segments
+  // may start, so nothing slips in ahead of or between the leads
+  logic        hold_q;
+  logic [10:0] hold_count_q;
+  logic        hold_end;
+
+  assign hold_end = start_rt_o && rt_lead_i && rt_last_copy_i;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      hold_q       <= 1'b0;
+      hold_count_q <= '0;
+    end else if (rt_deadline_i) begin
+      hold_q       <= (rt_dest_en_i != '0);
+      hold_count_q <= '0;
+    end else if (hold_q) begin
+      hold_count_q <= hold_count_q + 11'd1;
+      if (hold_end || hold_count_q == 11'(LeadHoldCycles - 1)) begin
+        hold_q <= 1'b0;
+      end
+    end
+  end
+
+  assign hold_o = hold_q;
+
+  // ===========================================================================
+  // Shares of PTP and host frames
+  // ===========================================================================
+
+  logic [3:0] since_ptp_q;
+  logic [3:0] since_host_q;
+  logic       htx_is_ptp;
+  logic       promoted;
+  logic       any_start;
+
+  assign htx_is_ptp = (htx_hclass_i == HCLASS_PTP);
+  assign promoted   = htx_valid_i && (htx_is_ptp ? (since_ptp_q == 4'(ShareFrames - 1))
+                                                 : (since_host_q == 4'(ShareFrames - 1)));
+  assign any_start = start_rt_o || start_ctl_o || start_htx_o;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      since_ptp_q  <= '0;
+      since_host_q <= '0;
+    end else if (any_start) begin
+      if (start_htx_o && htx_is_ptp) begin
+        since_ptp_q <= '0;
+      end else if (since_ptp_q != 4'(ShareFrames - 1)) begin
+        since_ptp_q <= since_ptp_q + 4'd1;
+      end
+      if (start_htx_o && !htx_is_ptp) begin
+        since_host_q <= '0;
+      end else if (since_host_q != 4'(ShareFrames - 1)) begin
+        since_host_q <= since_host_q + 4'd1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Decision
+  // ===========================================================================
+
+  logic alive_q;
+  logic can_start;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      alive_q <= 1'b0;
+    end else begin
+      alive_q <= 1'b1;
+    end
+  end
+
+  assign can_start = alive_q && framer_idle_i && !mac_rst_i && !rt_deadline_i && !slack_drop
+                   && (settle_q == 2'd0);
+
+  always_comb begin
+    start_rt_o  = 1'b0;
+    start_ctl_o = 1'b0;
+    start_htx_o = 1'b0;
+    if (can_start) begin
+      if (hold_q) begin
+        start_rt_o = rt_ready_i && rt_lead_i;
+      end else if (promoted && ok_htx_q) begin
+        start_htx_o = 1'b1;
+      end else if (ctl_ready_i && ok_ctl) begin
+        start_ctl_o = 1'b1;
+      end else if (rt_ready_i && (rt_lead_i || (rt_aged && ok_rt_q))) begin
+        start_rt_o = 1'b1;
+      end else if (rt_ready_i && !rt_aged) begin
+        // A new head waits for its guard verdict rather than yield its turn
+        start_rt_o = 1'b0;
+      end else if (htx_valid_i && ok_htx_q) begin
+        start_htx_o = 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Checks
+  // ===========================================================================
+
+  `BPDC_ASSERT_KNOWN(a_start_known, {start_rt_o, start_ctl_o, start_htx_o}, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_one_start, $onehot0({start_rt_o, start_ctl_o, start_htx_o}), clk_i, rst_n_i)
+  `BPDC_ASSERT(a_hold_leads_only, !hold_q || !(start_ctl_o || start_htx_o), clk_i, rst_n_i)
+  `BPDC_COVER(c_promoted, promoted && start_htx_o && ctl_ready_i, clk_i, rst_n_i)
+  `BPDC_COVER(c_guard_blocks, ctl_ready_i && !ok_ctl && can_start && !hold_q, clk_i, rst_n_i)
+  `BPDC_COVER(c_hold_timeout, hold_q && hold_count_q == 11'(LeadHoldCycles - 1), clk_i, rst_n_i)
+
+endmodule
