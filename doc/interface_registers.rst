@@ -360,6 +360,11 @@ event meet on one register in the same cycle.
    commits                                 setup cycle
    ETS_POP then an ETS read                The next transfer already shows the next
                                            entry
+   HRX_DATA or HRX_POP while a frame       The access acts on the queue as it was in
+   commits                                 the setup cycle, so a read of an empty
+                                           queue returns 0 and removes nothing
+   ETS_POP while an entry arrives          Only an entry present in the setup cycle
+                                           is removed
    Stream enable while the aligner         The enable is refused if the stream was not
    reports the stream draining             drained in the setup cycle
    ======================================  ============================================

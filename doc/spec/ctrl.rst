@@ -60,7 +60,9 @@ frame is committed at its last beat if the parser marks it good. A frame that
 is marked bad, or that is cut by a new start of frame, is discarded by
 rewinding the write pointer, and no counter changes. A good frame is dropped
 whole and counted on CNT_RX_HOST_DROP when it needs more beats than are free,
-when it is longer than 16,376 bytes, or when 32 frames already wait.
+when it is longer than 16,376 bytes, or when 32 frames already wait. A
+drop in the same cycle as another pulse of CNT_RX_HOST_DROP counts as a
+second event.
 
 Software reads the head frame one 32-bit word per HRX_DATA read, in lane
 order. The word of the following read is fetched from the data RAM in the

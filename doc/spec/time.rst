@@ -106,10 +106,11 @@ Pulse per second
 ~~~~~~~~~~~~~~~~
 
 ``pps_i`` passes through a two-flop synchronizer. On its rising edge, when
-``cfg_pps_i.pps_cap_en`` is set, ``pps_cap_o`` is loaded with the PHC minus
-two increments, which is the value that ``phc_o`` showed when ``pps_i``
-rose. The result is exact when the edge meets the setup time of the first
-flop, and one increment later otherwise. ``pps_cap_valid_o`` is high for
+``cfg_pps_i.pps_cap_en`` is set, ``pps_cap_o`` is loaded with the value that
+``phc_o`` showed two cycles earlier, which is the value it showed when
+``pps_i`` rose. The result is exact when the edge meets the setup time of the
+first flop, and one increment later otherwise. Because the earlier value is
+taken, a PHC step that lands just after the edge does not move the capture. ``pps_cap_valid_o`` is high for
 one cycle, four cycles after the cycle in which the synchronized edge is
 seen. ``pps_i`` must stay high and low for at least two core cycles each.
 
@@ -125,7 +126,14 @@ the core domain through an asynchronous FIFO of 16 entries. The oldest entry
 is shown on ``ets_rd_o`` while ``ets_rd_valid_o`` is high, and
 ``ets_pop_i`` removes it. A pop while the FIFO is empty is ignored. A
 timestamp written while the FIFO is full is dropped, and the entries already
-in the FIFO are kept. Entries leave in the order they were written.
+in the FIFO are kept. Entries leave in the order they were written. After
+either reset ends, the FIFO takes no entry until its reset handshake has
+crossed, which takes at most three MAC cycles, and a timestamp written in
+that time is dropped. The transmit path cannot start a frame so soon after a
+reset, so no stamp of a frame on the wire is lost this way.
+
+The seconds count wraps from 2^48 - 1 to 0, the same modulo rule that an
+``ADD`` with a negative offset follows.
 
 Resets
 ~~~~~~

@@ -262,8 +262,10 @@ module bpdc_ctrl_cfg
   assign records_needed = (StreamW + RingW + 3)'(streams_on_i) * (StreamW + RingW + 3)'(
                           span_count_q + 2'd2);
   assign span_done_o = (span_state_q == SPAN_CHECK);
+  // A period of 0 is refused even when horizon and future are 0 and the
+  // adder stops at once with a span of 0
   assign span_err_o     = (32'(span_count_q) >= RingSlots) || (32'(span_count_q) >= WINDOW)
-                       || (32'(records_needed) > NUM_RECORDS);
+                       || (32'(records_needed) > NUM_RECORDS) || (slot_q.period_ns == '0);
 
   // ===========================================================================
   // Register writes

@@ -44,6 +44,7 @@ module bpdc_ctrl_events
   // ===========================================================================
 
   logic [NumCnt-1:0]       count_evt_q;
+  logic                    drop_evt_q;
   logic [NumCnt-1:0][15:0] count_low_q;
   logic [NumCnt-1:0][15:0] count_high_q;
   logic [NumCnt-1:0]       carry_q;
@@ -54,16 +55,24 @@ module bpdc_ctrl_events
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       count_evt_q  <= '0;
+      drop_evt_q   <= 1'b0;
       count_low_q  <= '0;
       count_high_q <= '0;
       carry_q      <= '0;
     end else begin
-      count_evt_q                   <= cnt_evt_i;
-      count_evt_q[CNT_RX_HOST_DROP] <= cnt_evt_i[CNT_RX_HOST_DROP] || hrx_drop_i;
+      count_evt_q <= cnt_evt_i;
+      drop_evt_q  <= hrx_drop_i;
       for (int i = 0; i < NumCnt; i++) begin
-        carry_q[i] <= count_evt_q[i] && (count_low_q[i] == 16'hFFFF);
-        if (count_evt_q[i]) begin
-          count_low_q[i] <= count_low_q[i] + 16'd1;
+        // The host queue's own drops share a counter with an input bit, and
+        // both can pulse in one cycle
+        if (i == int'(CNT_RX_HOST_DROP)) begin
+          {carry_q[i], count_low_q[i]} <= {1'b0, count_low_q[i]} + 17'(count_evt_q[i])
+              + 17'(drop_evt_q);
+        end else begin
+          carry_q[i] <= count_evt_q[i] && (count_low_q[i] == 16'hFFFF);
+          if (count_evt_q[i]) begin
+            count_low_q[i] <= count_low_q[i] + 16'd1;
+          end
         end
         if (carry_q[i]) begin
           count_high_q[i] <= count_high_q[i] + 16'd1;

@@ -16,6 +16,7 @@ module bpdc_ctrl_host_rx
     // Register access
     input  logic [ApbAddrW-1:0] addr_i,
     input  logic                write_i,
+    input  logic                check_i,
     input  logic                commit_i,
     output logic                hit_o,
     output logic                wr_ok_o,
@@ -222,12 +223,31 @@ module bpdc_ctrl_host_rx
   logic [  PtrW-1:0] next_base;
   logic              word_ok;
   logic              data_read;
+  logic              seen_avail_q;
+  logic              seen_word_ok_q;
+  logic              bypass_q;
+  logic [ DataW-1:0] bypass_beat_q;
+  logic [ DataW-1:0] head_beat;
 
   assign avail_o   = !desc_empty;
   assign word_ok   = avail_o && (word_q < desc_head.words);
-  assign data_read = commit_i && !write_i && (addr_i == RegHrxData) && word_ok;
-  assign desc_pop  = commit_i && write_i && (addr_i == RegHrxPop) && avail_o;
   assign next_base = rd_base_q + desc_head.beats;
+
+  // A frame can commit between the setup and access cycles. The advance and
+  // the pop follow what the setup cycle saw, so a read that returned 0 never
+  // skips a word and a pop of an empty queue never takes the new frame.
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      seen_avail_q   <= 1'b0;
+      seen_word_ok_q <= 1'b0;
+    end else if (check_i) begin
+      seen_avail_q   <= avail_o;
+      seen_word_ok_q <= word_ok;
+    end
+  end
+
+  assign data_read = commit_i && !write_i && (addr_i == RegHrxData) && seen_word_ok_q;
+  assign desc_pop  = commit_i && write_i && (addr_i == RegHrxPop) && seen_avail_q;
 
   // The RAM is read every cycle at the beat of the next word, so the word is
   // ready for the setup cycle that follows any access.
@@ -239,6 +259,23 @@ module bpdc_ctrl_host_rx
       read_addr_next = read_addr_q + 1'b1;
     end
   end
+
+  // The RAM returns the old beat when it writes the address it reads, which
+  // happens when a one-beat frame lands where the next read points, so the
+  // written beat is forwarded for that one cycle.
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      bypass_q <= 1'b0;
+    end else begin
+      bypass_q <= beat_write && (beat_ptr[BeatW-1:0] == read_addr_next);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    bypass_beat_q <= beat_data;
+  end
+
+  assign head_beat = bypass_q ? bypass_beat_q : read_beat;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -269,7 +306,7 @@ module bpdc_ctrl_host_rx
       end
       RegHrxData: begin
         if (word_ok) begin
-          rdata_o = word_q[0] ? read_beat[63:32] : read_beat[31:0];
+          rdata_o = word_q[0] ? head_beat[63:32] : head_beat[31:0];
         end
       end
       RegHrxSecHi: if (avail_o) rdata_o = {16'd0, desc_head.stamp.sec[47:32]};

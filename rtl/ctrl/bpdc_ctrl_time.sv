@@ -17,6 +17,7 @@ module bpdc_ctrl_time
     input  logic [ApbAddrW-1:0] addr_i,
     input  logic                write_i,
     input  logic [ApbDataW-1:0] wdata_i,
+    input  logic                check_i,
     input  logic                commit_i,
     output logic                hit_o,
     output logic                wr_ok_o,
@@ -175,9 +176,21 @@ module bpdc_ctrl_time
     end
   end
 
+  // An entry can arrive between the setup and access cycles of ETS_POP, and
+  // only one that the setup cycle saw is removed
+  logic ets_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      ets_seen_q <= 1'b0;
+    end else if (check_i) begin
+      ets_seen_q <= ets_rd_valid_i;
+    end
+  end
+
   // The pop leaves in the completing cycle, so the next access already sees
   // the following entry.
-  assign ets_pop_o       = commit_i && write_i && (addr_i == RegEtsPop) && ets_rd_valid_i;
+  assign ets_pop_o       = commit_i && write_i && (addr_i == RegEtsPop) && ets_seen_q;
   assign phc_cmd_valid_o = cmd_valid_q;
   assign phc_cmd_o       = cmd_q;
   assign phc_inc_o       = inc_q;

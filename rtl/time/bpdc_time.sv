@@ -110,16 +110,14 @@ module bpdc_time
   // Pulse per second
   // ===========================================================================
 
-  logic                     pps_sync;
-  logic                     pps_prev_q;
-  logic                     pps_out_q;
-  logic         [      3:0] cap_stage_q;
-  bpdc_phc_t                cap_phc_q;
-  logic         [      8:0] cap_lat_ns_q;
-  logic         [FracW-1:0] cap_lat_frac_q;
-  logic                     cap_borrow_q;
-  logic signed  [  NsW+1:0] cap_ns_q;
-  bpdc_tstamp_t             pps_cap_q;
+  logic               pps_sync;
+  logic               pps_prev_q;
+  logic               pps_out_q;
+  logic         [3:0] cap_stage_q;
+  bpdc_tstamp_t       phc_d1_q;
+  bpdc_tstamp_t       phc_d2_q;
+  bpdc_tstamp_t       cap_phc_q;
+  bpdc_tstamp_t       pps_cap_q;
 
   bpdc_sync #(
       .WIDTH (1),
@@ -143,29 +141,18 @@ module bpdc_time
     end
   end
 
-  // The edge is seen two PHC increments after the PHC value shown when
-  // pps_i rose, so the capture subtracts two increments
+  // The edge is seen two cycles after pps_i rose, so the capture takes the
+  // PHC from two cycles back. A step or an increment change in between does
+  // not move the captured value.
   always_ff @(posedge clk_core_i) begin
-    if (pps_sync && !pps_prev_q) begin
-      cap_phc_q      <= phc;
-      cap_lat_ns_q   <= {phc_inc_i.ns, phc_inc_i.frac[FracW-1]};
-      cap_lat_frac_q <= {phc_inc_i.frac[FracW-2:0], 1'b0};
-    end
+    phc_d1_q <= '{sec: phc.sec, ns: phc.ns};
+    phc_d2_q <= phc_d1_q;
 
-    if (cap_stage_q[0]) begin
-      cap_borrow_q <= cap_phc_q.frac < cap_lat_frac_q;
-    end
-    if (cap_stage_q[1]) begin
-      cap_ns_q <= (NsW + 2)'(cap_phc_q.ns) - (NsW + 2)'(cap_lat_ns_q) - (NsW + 2)'(cap_borrow_q);
+    if (pps_sync && !pps_prev_q) begin
+      cap_phc_q <= phc_d2_q;
     end
     if (cap_stage_q[2]) begin
-      if (cap_ns_q[NsW+1]) begin
-        pps_cap_q.ns  <= NsW'(cap_ns_q + (NsW + 2)'(NsPerSec));
-        pps_cap_q.sec <= cap_phc_q.sec - SecW'(1);
-      end else begin
-        pps_cap_q.ns  <= NsW'(cap_ns_q);
-        pps_cap_q.sec <= cap_phc_q.sec;
-      end
+      pps_cap_q <= cap_phc_q;
     end
   end
 

@@ -258,7 +258,9 @@ module bpdc_time_phc
   // ===========================================================================
 
   `BPDC_ASSERT_KNOWN(a_phc_known, {phc_o, step_o}, clk_i, rst_n_i)
-  `BPDC_ASSERT(a_phc_monotonic, step_o || (phc_o >= $past(phc_o)), clk_i, rst_n_i)
+  // The seconds wrap modulo 2^48, as a subtraction below zero does
+  `BPDC_ASSERT(a_phc_monotonic, step_o || (phc_o >= $past(phc_o)) || (phc_o.sec == '0 && $past
+               (phc_o.sec) == '1), clk_i, rst_n_i)
   `BPDC_COVER(c_step, step_o, clk_i, rst_n_i)
   `BPDC_COVER(c_second, carry_up_q, clk_i, rst_n_i)
 

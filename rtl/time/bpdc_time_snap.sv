@@ -24,19 +24,23 @@ module bpdc_time_snap
   // The MAC period is 3.072 core periods. With x the increment in 8.24 format,
   // x * 0.768 is the MAC increment in 10.22 format, written as
   // 1 - 2^-2 + 2^-6 + 2^-9 + 2^-11 - 2^-14 (relative error 5e-6).
-  logic [MacIncW-1:0] inc_x;
-  logic [MacIncW-1:0] part_a_q;
-  logic [MacIncW-1:0] part_b_q;
-  logic [MacIncW-1:0] part_c_q;
-  logic [MacIncW-1:0] part_ab_q;
-  logic [MacIncW-1:0] part_c_d_q;
-  logic [MacIncW-1:0] mac_inc_q;
-  logic [MacIncW-1:0] comp_q;
+  bpdc_phc_inc_t               inc_q;
+  logic          [MacIncW-1:0] inc_x;
+  logic          [MacIncW-1:0] part_a_q;
+  logic          [MacIncW-1:0] part_b_q;
+  logic          [MacIncW-1:0] part_c_q;
+  logic          [MacIncW-1:0] part_ab_q;
+  logic          [MacIncW-1:0] part_c_d_q;
+  logic          [MacIncW-1:0] mac_inc_q;
+  logic          [MacIncW-1:0] comp_q;
 
-  assign inc_x = {inc_i.ns, inc_i.frac[FracW-1:FracW-(MacIncW-8)]};
+  // The increment comes straight from the register file, so it is
+  // registered here before the first adder
+  assign inc_x = {inc_q.ns, inc_q.frac[FracW-1:FracW-(MacIncW-8)]};
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
+      inc_q      <= '0;
       part_a_q   <= '0;
       part_b_q   <= '0;
       part_c_q   <= '0;
@@ -45,6 +49,7 @@ module bpdc_time_snap
       mac_inc_q  <= '0;
       comp_q     <= '0;
     end else begin
+      inc_q      <= inc_i;
       part_a_q   <= inc_x - (inc_x >> 2);
       part_b_q   <= (inc_x >> 6) + (inc_x >> 9);
       part_c_q   <= (inc_x >> 11) - (inc_x >> 14);

@@ -14,6 +14,8 @@ COMMON_SYNC   := $(COMMON_FLAGS) $(addprefix $(COMMON_ROOT)/,rtl/common/bpdc_ram
                  rtl/common/bpdc_fifo_sync.sv dv/unit/common/bpdc_fifo_sync_tb.sv)
 COMMON_SECDED := $(COMMON_FLAGS) $(addprefix $(COMMON_ROOT)/,rtl/common/bpdc_secded_enc.sv \
                  rtl/common/bpdc_secded_dec.sv dv/unit/common/bpdc_secded_tb.sv)
+COMMON_PROBE  := $(COMMON_FLAGS) $(addprefix $(COMMON_ROOT)/,rtl/common/bpdc_sync.sv \
+                 rtl/common/bpdc_fifo_async.sv dv/unit/common/bpdc_common_probe_tb.sv)
 
 # Each run writes its own log, and the target log holds the totals
 .PHONY: test-common
@@ -29,9 +31,14 @@ test-common:
 	  > sync_rand_5.log 2>&1 || status=1; \
 	$(call sim_run,$(COMMON_SECDED),bpdc_secded_tb,1) > secded_1.log 2>&1 || status=1; \
 	$(call sim_run,$(COMMON_SECDED),bpdc_secded_tb,9) > secded_9.log 2>&1 || status=1; \
+	$(call sim_run,$(COMMON_PROBE),bpdc_common_probe_tb,1) > probe_1.log 2>&1 || status=1; \
+	$(call sim_run,$(COMMON_PROBE),bpdc_common_probe_tb,2) > probe_2.log 2>&1 || status=1; \
+	$(call sim_run_rand,$(COMMON_PROBE),bpdc_common_probe_tb,4,bpdc_fifo_async) \
+	  > probe_rand_4.log 2>&1 || status=1; \
 	awk '/^[0-9]+ passed, [0-9]+ failed/ { p += $$1; f += $$3; n++ } \
-	  END { if (n != 7) f += 7 - n; printf "%d passed, %d failed\n", p, f }' \
+	  END { if (n != 10) f += 10 - n; printf "%d passed, %d failed\n", p, f }' \
 	  async_1.log async_7.log async_rand_3.log sync_1.log sync_rand_5.log \
-	  secded_1.log secded_9.log > $(RESULTS)/test-common.log; \
+	  secded_1.log secded_9.log probe_1.log probe_2.log probe_rand_4.log \
+	  > $(RESULTS)/test-common.log; \
 	echo "exit $$status" >> $(RESULTS)/test-common.log; \
 	cat $(RESULTS)/test-common.log
