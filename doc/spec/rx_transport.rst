@@ -72,7 +72,13 @@ accepting rule changes state, apart from the ack timer noted below.
 
 A sequence ``s`` is within the window when ``high - s`` is less than W. The
 synchronized bit is cleared by reset and by ``stream_reset_valid_i``, which
-the control unit raises when a stream is enabled. A stream first seen at any
+the control unit raises when a stream is enabled. The enable wins over a
+packet that meets it: a packet is not issued while a stream reset is pending
+or arriving, and the enable bit is the one seen in the packet's issue cycle,
+so a packet taken before the enable is rejected as disabled and one taken
+after it meets a cleared stream. A reset arms no timer and never waits for
+room in the timer-arm queue. Enable pulses during the clearing sweep after a
+core reset are not queued, because the sweep clears every stream. A stream first seen at any
 epoch and sequence, including values at or above 2^31, is loaded as it is.
 Sequences below the first one seen are not marked missing, because the NAK
 floor starts at the first sequence. If one of them arrives later inside the

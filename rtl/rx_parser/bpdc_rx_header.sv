@@ -360,13 +360,21 @@ module bpdc_rx_header
       && etype != EtypePtp));
   assign payload_pos = l4_pos + PosW'(8);
 
+  // A UDP length can end past the widest frame position, where the end wraps
+  // in PosW bits. The carry marks such a length as too long.
+  logic [1:0] udp_end_carry;
+  logic       udp_end_far;
+
+  assign udp_end_carry = 2'(((PosW + 2)'(l4_pos) + (PosW + 2)'(udp_len)) >> PosW);
+  assign udp_end_far   = (udp_end_carry != '0);
+
   always_comb begin
     if (decide) begin
       frame_class = rclass;
       frame_check_udp = udp_checked;
       frame_check_ip4 = is_ip4 && (ip4_ver_ihl == 8'h45) && (frame_len >= l3_pos + PosW'(20))
           && (rclass != RCLASS_DROP);
-      frame_malformed = (udp_checked && bad_lengths) || (rclass == RCLASS_TRANSPORT
+      frame_malformed = (udp_checked && (bad_lengths || udp_end_far)) || (rclass == RCLASS_TRANSPORT
           && ((payload_len[2:0] != '0) || (payload_len < 16'(MinTransportPayload))));
       frame_udp_end = l4_pos + PosW'(udp_len);
       frame_udp_len = udp_len;

@@ -105,6 +105,7 @@ module bpdc_rx_transport
 
   logic                                       s1_valid_q;
   op_t                                        s1_op_q;
+  logic          [NUM_STREAMS-1:0]            stream_en_q;
   logic          [   RamW-1:0]                ram_rdata;
   state_t                                     s1_state;
 
@@ -184,14 +185,16 @@ module bpdc_rx_transport
   // Request queues
   // ===========================================================================
 
-  // Enable pulses have no ready, so they wait here for a free issue slot
+  // Enable pulses have no ready, so they wait here for a free issue slot.
+  // Pulses during the sweep are not queued, since the sweep clears every
+  // stream and the queue would overflow before it ends.
   bpdc_fifo_sync #(
       .WIDTH(StreamW),
       .DEPTH(4)
   ) u_reset_fifo (
       .clk_i  (clk_i),
       .rst_n_i(rst_n_i),
-      .push_i (stream_reset_valid_i),
+      .push_i (stream_reset_valid_i && !init_q),
       .wdata_i(stream_reset_i),
       .full_o (reset_full),
       .pop_i  (sel_reset),
@@ -239,22 +242,27 @@ module bpdc_rx_transport
 
   // Reset requests first, then expiries, packets and control builds. A request
   // whose stream is still in stages 1 to 3 waits, and a later one may pass it.
+  // A reset arms no timer, so it does not wait for arm room. Otherwise a
+  // stalled timer wheel would let enable pulses overflow their queue.
   always_comb begin
     sel_reset = 1'b0;
     sel_exp   = 1'b0;
     sel_pkt   = 1'b0;
     sel_build = 1'b0;
-    if (!init_q && arm_room) begin
+    if (!init_q) begin
       if (!reset_empty && !hazard(reset_head)) begin
         sel_reset = 1'b1;
-      end else if (tmr_exp_valid_i && !hazard(StreamW'(tmr_exp_i.id))) begin
-        sel_exp = 1'b1;
-      end else if (rxd_valid_i && !hazard(StreamW'(rxd_pkt_i.hdr.stream))) begin
-        sel_pkt = 1'b1;
-      end else if (!ctl_req_empty && !build_busy_q && cfg_epoch_i.epoch_valid && !hazard(
-              ctl_req_head[StreamW:1]
-          )) begin
-        sel_build = 1'b1;
+      end else if (arm_room) begin
+        if (tmr_exp_valid_i && !hazard(StreamW'(tmr_exp_i.id))) begin
+          sel_exp = 1'b1;
+        end else if (rxd_valid_i && reset_empty && !stream_reset_valid_i
+                     && !hazard(StreamW'(rxd_pkt_i.hdr.stream))) begin
+          sel_pkt = 1'b1;
+        end else if (!ctl_req_empty && !build_busy_q && cfg_epoch_i.epoch_valid && !hazard(
+                ctl_req_head[StreamW:1]
+            )) begin
+          sel_build = 1'b1;
+        end
       end
     end
   end
@@ -307,6 +315,14 @@ module bpdc_rx_transport
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
+      stream_en_q <= '0;
+    end else begin
+      stream_en_q <= stream_en_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
       s1_valid_q <= 1'b0;
       s2_valid_q <= 1'b0;
       s3_valid_q <= 1'b0;
@@ -323,7 +339,7 @@ module bpdc_rx_transport
     s1_op_q    <= issue_op;
     s2_op_q    <= s1_op_q;
     s2_state_q <= s1_state;
-    s2_en_q    <= stream_en_i[AddrW'(s1_op_q.stream)];
+    s2_en_q    <= stream_en_q[AddrW'(s1_op_q.stream)];
   end
 
   // ===========================================================================
