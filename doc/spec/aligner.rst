@@ -167,7 +167,14 @@ as in the table below.
    anchor_valid     Real-time anchor of the stream exists
    anchor           Real-time anchor, the substitute's source
    first, last      First and last job of this close
+   frame_records    Number of jobs of this close, the same in every job
    ===============  ===========================================================
+
+The job count is taken from the same stream masks as the walk, when the walk
+starts, in a three-stage population count that is ready before the first job
+leaves. It therefore equals the number of jobs issued even when an enable
+changes during the walk, and the output builder can size every segment from
+the first job of the frame.
 
 A late entry is left for the settled close, and its real-time job is sent
 as missing. In the normal case the first job is offered 38 cycles after the
@@ -280,7 +287,8 @@ listed below.
    ==================================  ==================================================
 
 Each run checks the delta of every arrival's operation, every job against
-the model's, that no operation touches a free record and no count goes
+the model's (frame_records included), that the jobs from first to last number
+exactly frame_records, that no operation touches a free record and no count goes
 negative, that every record is free at the end, and every counter total.
 Concurrent assertions check the handshakes, the FIFOs, the close order of
 each kind and a count of outstanding holds, which must be zero whenever the

@@ -10,8 +10,9 @@ The output builder (``bpdc_out_builder``) cuts each slot's frame into
 segments. A frame is the run of output records from the job with
 ``job.first`` set to the job with ``job.last`` set. The builder passes the
 record words through unchanged, marks the first and last word of each
-segment, and gives the segment's description with its last word. The
-transmit path adds every header and the tag.
+segment, and gives the segment's description from its first word. The
+transmit path adds every header and the tag, and it starts sealing from that
+first word.
 
 Segment size
 ~~~~~~~~~~~~
@@ -35,9 +36,9 @@ cut serves both destinations. Its parts are listed below.
    =================  ==============
 
 A segment of n records is therefore 112 + 128 n bytes, and it holds the
-largest n that keeps this within the MTU. The builder counts bytes as records
-are appended. A segment always holds at least one record. The table below
-gives the size at some MTUs.
+largest n that keeps this within the MTU, but never more than the records
+left in the frame. A segment always holds at least one record. The table
+below gives the size at some MTUs.
 
 .. table:: Records per segment
 
@@ -57,12 +58,24 @@ The first segment of a real-time frame is the lead segment. It holds at most
 ``cfg_out_i.lead_records`` records (4 by default), and never more than fit
 the MTU. A value of 0 acts as 1. Settled frames have no lead segment.
 
+Segment count
+~~~~~~~~~~~~~
+
+Every job of a frame carries ``job.frame_records``, the number of records in
+the frame. At the first word of each segment the builder takes the records
+left in the frame (``frame_records`` at the frame's first job), limits them
+to the segment size above, and so fixes the segment's record count and its
+last flag before the segment's words leave. The segment ends after that many
+records. A job with ``job.last`` set also ends the segment, and an assertion
+reports any job whose last flag disagrees with the count. A write to the MTU
+or lead size register takes effect at the next segment.
+
 Segment beats
 ~~~~~~~~~~~~~
 
 Each record word becomes one beat on seg_beat_o. sop is set on the first
-word of a segment and eop on its last word. seg_meta_o is valid with the eop
-beat and reads zero on every other beat. Its fields are listed below.
+word of a segment and eop on its last word. seg_meta_o is valid on every beat
+and holds the same value from sop to eop. Its fields are listed below.
 
 .. table:: Segment description
 
@@ -72,6 +85,7 @@ beat and reads zero on every other beat. Its fields are listed below.
    settled        ``job.settled``
    lead           Set on the lead segment of a real-time frame
    last           Set on the last segment of the frame
+   rate           ``cfg_slot_i.rate`` at the segment's first word
    slot           ``job.slot``
    seg_index      0 for the first segment of the frame, counting up by one
    first_stream   ``job.stream`` of the segment's first record

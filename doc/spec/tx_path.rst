@@ -18,19 +18,25 @@ lane order unchanged.
 Real-time segments
 ------------------
 
-Segments arrive as record words with start and end markers, and the segment
-description (``seg_meta_i``) is valid with the last word. A real-time segment
-is written into the half of the segment buffer (2 × 9,216 bytes) that is not
-being read, so the builder can fill one half while the other is sealed.
-``seg_ready_o`` is low only while both halves hold segments that are still to
-be sealed. Settled segments are accepted and discarded in this release.
+Segments arrive as record words with start and end markers. The segment
+description (``seg_meta_i``) is valid from the first word and must hold the
+same value up to the last. A real-time segment is written into the next half
+of the segment buffer (2 × 9,216 bytes), so the builder can fill one half
+while the other is sealed. ``seg_ready_o`` is low only while both halves hold
+segments that are still to be sealed. Settled segments are accepted and
+discarded in this release.
 
-When a segment is complete it is sealed once for each destination *d* with
-``enable`` and ``rt_en`` set, destination 0 first. For each copy the path
-requests a sequence {d, real-time}, then streams the transport header (four
-words, marked as associated data), the segment header (two words) and the
-records into the sealing service. The sealing context of the copy is given
-below.
+A segment is sealed once for each destination *d* that has ``enable`` and
+``rt_en`` set at its first word, destination 0 first. Sealing does not wait
+for the last word. For each copy the path requests a sequence {d, real-time},
+then streams the transport header (four words, marked as associated data),
+the segment header (two words) and the records into the sealing service.
+When both halves are free, the request for the first copy is made in the
+cycle of the segment's first word. Record words are read back from the
+segment buffer only once they have been written, so the first copy follows
+the builder seven words behind, and the sealing service sees idle cycles
+within a packet whenever the builder pauses. The sealing context of the copy
+is given below.
 
 .. list-table:: Sealing context
    :header-rows: 1
@@ -239,7 +245,7 @@ over IPv6.
    * - 44
      - 1
      - Rate
-     - 0 (the slot rate is not known to this unit)
+     - ``rate`` (reports per second)
    * - 45
      - 1
      - Reserved and last
@@ -331,7 +337,9 @@ At each real-time deadline every copy of a real-time segment that has not
 started on the way to the FIFO is dropped. This covers segments in the
 segment buffer, copies waiting in the sealed buffer and copies that are still
 being sealed, which are dropped when their tag arrives. A segment still being
-written by the builder at the deadline is dropped when it is complete. Each
+written by the builder at the deadline is dropped when it is complete. If its
+first copy was already being sealed, that copy is sealed to the end and
+dropped when its tag arrives. Each
 dropped copy adds one to ``CNT_OB_RT_DROP``, and ``IRQ_RT_DROP`` pulses in
 every cycle in which copies are dropped. A copy already being framed is sent
 whole.
@@ -399,11 +407,21 @@ Aborts that follow each other before the count is taken are counted once.
 Latency
 -------
 
+A lead copy leaves once its last sealed word and its UDP checksum exist. The
+payload sum is formed as the sealed words arrive and is ready two cycles after
+the last tag word. The first header word enters the FIFO in the cycle the
+frame is chosen, and the words from the fourth on wait until both checksums
+are through their pipeline. A real-time frame takes the rest of both
+checksums from sums kept for each destination, so they are ready four cycles
+after it is chosen, which is before the MAC needs them. The backup's lead
+leaves right behind the primary's on the wire.
+
 The latency from ``rt_deadline_i`` to the first beat of each destination's
 lead at the MAC port was measured in the unit testbench. Its builder model
 delivers the lead 120 cycles after the deadline at one word per cycle, its
-sealing model adds two cycles, and the MAC accepts every beat. The results are
-given below in core cycles, against a budget of 480.
+sealing model returns the last tag word four cycles after the last word in,
+and the MAC accepts every beat. The results are given below in core cycles,
+against a budget of 480.
 
 .. list-table:: Lead latency
    :header-rows: 1
@@ -414,22 +432,53 @@ given below in core cycles, against a budget of 480.
      - Backup
    * - 4
      - IPv6, IPv4
-     - 280
-     - 526
+     - 207
+     - 452
    * - 4
      - IPv4, IPv6
-     - 282
-     - 522
+     - 209
+     - 448
    * - 3
      - IPv4, IPv4
-     - 248
-     - 438
+     - 190
+     - 381
 
-The primary's lead can leave only after its tag, so the path adds the lead's
-own length (8 + 16 × records cycles) and about 25 cycles of fixed latency to
-the builder's time. The backup's lead follows the primary's on the wire. With
-4-record leads the backup misses the budget by about 40 cycles, and the real
-crypto unit's pipeline adds its own latency.
+The steps of the 4-record lead with an IPv4 primary are listed below.
+
+.. list-table:: Lead timeline
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - 120
+     - First word from the builder, sequence granted
+   * - 183
+     - Last word from the builder
+   * - 190
+     - Last word into the sealing service
+   * - 194
+     - Last tag word back from the sealing model
+   * - 196
+     - UDP sum ready, frame chosen, first beat into the clock-crossing FIFO
+   * - 209
+     - First beat of the primary accepted by the MAC
+   * - 448
+     - First beat of the backup, after the primary's 78 beats
+
+The path adds about 22 cycles to the builder's last word, plus the sealing
+service's own latency. Of these, 7 are the header words ahead of the records,
+2 the payload sum and about 13 the clock crossing and the MAC side's output
+register, which move in steps of one MAC cycle (3.07 core cycles). The
+primary's lead then holds the port for 78 beats (IPv4) or 80 beats (IPv6)
+before the backup's.
+
+The worst case measured leaves 28 cycles of the budget. The sealing service
+may therefore take up to 32 cycles from the last word in to the last tag word
+before the backup lead behind an IPv6 primary misses 480 cycles, or 36 cycles
+behind an IPv4 primary. An AES-GCM pipeline that returns its tag about 30
+cycles after the last word leaves about 2 cycles behind an IPv6 primary, less
+than one MAC cycle, so any further latency there must come out of the cycles
+before the builder's first word.
 
 Counters and interrupts
 -----------------------

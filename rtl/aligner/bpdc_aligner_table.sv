@@ -136,28 +136,29 @@ module bpdc_aligner_table
     WCTL_WALK  = 2'd2
   } walk_ctl_e;
 
-  walk_ctl_e                    wctl_q;
-  logic                         walk_settled_q;
-  logic       [           15:0] walk_number_q;
-  bpdc_slot_t                   walk_slot_q;
-  walk_mode_e                   walk_mode_q;
-  logic                         walk_rt_done_q;
-  logic       [      RingW-1:0] walk_pos_q;
-  logic                         walk_start;
-  walk_mode_e                   start_mode;
-  logic       [      RingW-1:0] start_pos;
-  logic                         walk_busy;
-  logic                         step_valid;
-  logic                         step_ready;
-  logic       [  StreamIdW-1:0] step_stream;
-  logic                         step_job;
-  logic                         step_first;
-  logic                         step_last;
-  logic       [NUM_STREAMS-1:0] visit_mask;
-  logic       [NUM_STREAMS-1:0] job_mask;
-  logic                         t1_valid_q;
-  op_t                          t1_q;
-  logic                         walk_finish;
+  walk_ctl_e                              wctl_q;
+  logic                                   walk_settled_q;
+  logic       [                     15:0] walk_number_q;
+  bpdc_slot_t                             walk_slot_q;
+  walk_mode_e                             walk_mode_q;
+  logic                                   walk_rt_done_q;
+  logic       [                RingW-1:0] walk_pos_q;
+  logic                                   walk_start;
+  walk_mode_e                             start_mode;
+  logic       [                RingW-1:0] start_pos;
+  logic                                   walk_busy;
+  logic                                   step_valid;
+  logic                                   step_ready;
+  logic       [            StreamIdW-1:0] step_stream;
+  logic                                   step_job;
+  logic                                   step_first;
+  logic                                   step_last;
+  logic       [$clog2(NUM_STREAMS+1)-1:0] walk_jobs;
+  logic       [          NUM_STREAMS-1:0] visit_mask;
+  logic       [          NUM_STREAMS-1:0] job_mask;
+  logic                                   t1_valid_q;
+  op_t                                    t1_q;
+  logic                                   walk_finish;
 
   assign start_pos    = walk_number_q[RingW-1:0];
   assign walk_ready_o = (wctl_q == WCTL_IDLE);
@@ -199,7 +200,8 @@ module bpdc_aligner_table
       .step_stream_o   (step_stream),
       .step_job_o      (step_job),
       .step_first_job_o(step_first),
-      .step_last_job_o (step_last)
+      .step_last_job_o (step_last),
+      .jobs_o          (walk_jobs)
   );
 
   // The walk ends once the walker is empty and its last step has left T1
@@ -593,18 +595,19 @@ module bpdc_aligner_table
 
           // Real-time job
           if (t1_q.job && !walk_settled_q) begin
-            job_here           = here && !entry.late && (walk_mode_q == WALK_NORMAL);
-            job_push_o         = 1'b1;
-            job_o.settled      = walk_settled_q;
-            job_o.slot         = walk_slot_q;
-            job_o.stream       = StreamW'(t1_q.stream);
-            job_o.present      = job_here;
-            job_o.index        = job_here ? entry.index : '0;
-            job_o.offnom       = job_here && entry.offnom;
-            job_o.anchor_valid = anchors.rt.valid;
-            job_o.anchor       = anchors.rt.index;
-            job_o.first        = t1_q.first;
-            job_o.last         = t1_q.last;
+            job_here            = here && !entry.late && (walk_mode_q == WALK_NORMAL);
+            job_push_o          = 1'b1;
+            job_o.settled       = walk_settled_q;
+            job_o.slot          = walk_slot_q;
+            job_o.stream        = StreamW'(t1_q.stream);
+            job_o.present       = job_here;
+            job_o.index         = job_here ? entry.index : '0;
+            job_o.offnom        = job_here && entry.offnom;
+            job_o.anchor_valid  = anchors.rt.valid;
+            job_o.anchor        = anchors.rt.index;
+            job_o.first         = t1_q.first;
+            job_o.last          = t1_q.last;
+            job_o.frame_records = (StreamW + 1)'(walk_jobs);
           end
 
           for (int i = 0; i < 4; i++) begin

@@ -6,7 +6,8 @@
 
 module bpdc_aligner_walk #(
     parameter  int unsigned NUM_STREAMS = 512,
-    localparam int unsigned StreamIdW   = (NUM_STREAMS > 1) ? $clog2(NUM_STREAMS) : 1
+    localparam int unsigned StreamIdW   = (NUM_STREAMS > 1) ? $clog2(NUM_STREAMS) : 1,
+    localparam int unsigned JobCountW   = $clog2(NUM_STREAMS + 1)
 ) (
     input  logic                   clk_i,
     // The assertions' disable iff reads the reset as data
@@ -22,7 +23,8 @@ module bpdc_aligner_walk #(
     output logic [  StreamIdW-1:0] step_stream_o,
     output logic                   step_job_o,
     output logic                   step_first_job_o,
-    output logic                   step_last_job_o
+    output logic                   step_last_job_o,
+    output logic [  JobCountW-1:0] jobs_o
 );
 
   // ===========================================================================
@@ -150,12 +152,68 @@ module bpdc_aligner_walk #(
                           && ((pending_q & group_jobs_q) == '0);
 
   // ===========================================================================
+  // Job count
+  // ===========================================================================
+
+  // The count is taken from the same masks as the walk, three stages deep,
+  // and is ready in the cycle the first step reaches the table's second stage
+  localparam int unsigned ChunkW = 16;
+  localparam int unsigned Chunks = (NUM_STREAMS + ChunkW - 1) / ChunkW;
+  localparam int unsigned ChunksPerPart = 8;
+  localparam int unsigned Parts = (Chunks + ChunksPerPart - 1) / ChunksPerPart;
+  localparam int unsigned ChunkCountW = $clog2(ChunkW + 1);
+  localparam int unsigned PartCountW = $clog2(ChunkW * ChunksPerPart + 1);
+
+  logic [Chunks*ChunkW-1:0]                  count_bits;
+  logic [       Chunks-1:0][ChunkCountW-1:0] chunk_count_q;
+  logic [        Parts-1:0][ PartCountW-1:0] part_count_q;
+  logic [              1:0]                  count_busy_q;
+
+  assign count_bits = (Chunks * ChunkW)'(visit_mask_i & job_mask_i);
+
+  always_ff @(posedge clk_i) begin
+    for (int c = 0; c < Chunks; c++) begin
+      chunk_count_q[c] <= ChunkCountW'($countones(count_bits[c*ChunkW+:ChunkW]));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < Parts; p++) begin
+      automatic logic [PartCountW-1:0] sum = '0;
+      for (int c = p * ChunksPerPart; c < (p + 1) * ChunksPerPart && c < Chunks; c++) begin
+        sum = sum + PartCountW'(chunk_count_q[c]);
+      end
+      part_count_q[p] <= sum;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      count_busy_q <= '0;
+    end else begin
+      count_busy_q <= {count_busy_q[0], start_i};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (count_busy_q[1]) begin
+      automatic logic [JobCountW-1:0] sum = '0;
+      for (int p = 0; p < Parts; p++) begin
+        sum = sum + JobCountW'(part_count_q[p]);
+      end
+      jobs_o <= sum;
+    end
+  end
+
+  // ===========================================================================
   // Checks
   // ===========================================================================
 
   `BPDC_ASSERT_KNOWN(a_start_known, start_i, clk_i, rst_n_i)
   `BPDC_ASSERT(a_start_idle, !start_i || !busy_o, clk_i, rst_n_i)
   `BPDC_ASSERT(a_stream_range, !step_valid_o || (32'(step_stream_o) < NUM_STREAMS), clk_i, rst_n_i)
+  `BPDC_ASSERT(a_count_ready, !(step_valid_o && step_ready_i) || !start_i && !count_busy_q[0],
+               clk_i, rst_n_i)
   `BPDC_ASSERT(a_job_visited, !step_valid_o || !step_job_o || cur_visit_q[local_index], clk_i,
                rst_n_i)
 

@@ -13,8 +13,7 @@ module bpdc_out_builder
     input logic                  rst_n_i,
     /* verilator lint_on SYNCASYNCNET */
     input bpdc_cfg_out_t         cfg_out_i,
-    // The report rate goes into the segment header, which the transmit path
-    // writes
+    // Only the report rate is used, for the segment header
     /* verilator lint_off UNUSEDSIGNAL */
     input bpdc_cfg_slot_t        cfg_slot_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -39,7 +38,7 @@ module bpdc_out_builder
   // header, segment header and tag. IPv6 is the larger header, so one cut
   // suits both destinations.
   localparam int unsigned SegOverhead = 40 + 8 + ThdrBytes + SegHdrBytes + TagBytes;
-  localparam int unsigned SegBytesW = MtuW + 1;
+  localparam int unsigned FrameCountW = StreamW + 1;
   localparam logic [WordIdxW-1:0] LastWord = WordIdxW'(RecordWords - 1);
 
   // A settled segment of up to 69 interpolated records takes at most 2,300
@@ -55,52 +54,68 @@ module bpdc_out_builder
   // Segment state
   // ===========================================================================
 
-  logic                       open_q;
-  logic       [SegBytesW-1:0] bytes_q;
-  logic       [RecCountW-1:0] records_q;
-  logic       [         15:0] seg_index_q;
-  logic       [         15:0] first_stream_q;
-  logic                       lead_q;
+  logic                         open_q;
+  logic       [  RecCountW-1:0] records_q;
+  logic       [  RecCountW-1:0] seg_records_q;
+  logic                         seg_last_q;
+  logic       [FrameCountW-1:0] frame_left_q;
+  logic       [            7:0] rate_q;
+  logic       [           15:0] seg_index_q;
+  logic       [           15:0] first_stream_q;
+  logic                         lead_q;
 
-  logic                       out_full;
-  logic                       out_empty;
-  logic                       sub_take;
-  logic                       record_start;
-  logic                       segment_start;
-  logic                       settled_wait;
-  logic                       next_fits;
-  logic                       lead_full;
-  logic                       segment_end;
-  logic       [         15:0] seg_index;
-  logic                       rt_open_q;
-  logic                       late_q;
-  logic                       drop_q;
-  logic                       late;
-  logic                       dropping;
-  logic                       push;
-  out_entry_t                 entry;
+  logic                         out_full;
+  logic                         out_empty;
+  logic                         sub_take;
+  logic                         record_start;
+  logic                         segment_start;
+  logic                         settled_wait;
+  logic       [  RecCountW-1:0] mtu_fit;
+  logic       [  RecCountW-1:0] lead_limit;
+  logic       [  RecCountW-1:0] seg_cap;
+  logic       [FrameCountW-1:0] frame_left;
+  logic                         seg_last;
+  logic       [  RecCountW-1:0] seg_records;
+  logic                         segment_end;
+  logic       [           15:0] seg_index;
+  logic                         rt_open_q;
+  logic                         late_q;
+  logic                         drop_q;
+  logic                         late;
+  logic                         dropping;
+  logic                         push;
+  out_entry_t                   entry;
 
-  assign record_start  = (sub_i.word == '0);
+  assign record_start = (sub_i.word == '0);
   assign segment_start = record_start && !open_q;
 
   // A settled segment may start only if its build ends before the next
   // real-time deadline.
-  assign settled_wait  = segment_start && sub_i.job.settled && (rt_slack_ns_i < SettledBuildNs);
+  assign settled_wait = segment_start && sub_i.job.settled && (rt_slack_ns_i < SettledBuildNs);
 
   // A real-time frame still open at the next real-time deadline finishes
   // the segment in progress and discards the rest of its records.
-  assign late          = late_q || (rt_deadline_i && rt_open_q);
-  assign dropping      = segment_start ? late : drop_q;
+  assign late = late_q || (rt_deadline_i && rt_open_q);
+  assign dropping = segment_start ? late : drop_q;
 
-  assign sub_ready_o   = (dropping || !out_full) && !settled_wait;
-  assign sub_take      = sub_valid_i && sub_ready_o;
-  assign push          = sub_take && !dropping;
+  assign sub_ready_o = (dropping || !out_full) && !settled_wait;
+  assign sub_take = sub_valid_i && sub_ready_o;
+  assign push = sub_take && !dropping;
 
-  // The byte count includes the current record, and the next must fit the MTU
-  assign next_fits     = (bytes_q + SegBytesW'(RecordBytes)) <= SegBytesW'(cfg_out_i.mtu);
-  assign lead_full     = lead_q && (records_q >= cfg_out_i.lead_records);
-  assign segment_end   = (sub_i.word == LastWord) && (sub_i.job.last || !next_fits || lead_full);
-  assign seg_index     = sub_i.job.first ? 16'd0 : seg_index_q + 16'd1;
+  // Segment size, fixed at its first word
+  assign mtu_fit = (cfg_out_i.mtu < MtuW'(SegOverhead + RecordBytes)) ? RecCountW'(1)
+                 : RecCountW'((cfg_out_i.mtu - MtuW'(SegOverhead)) >> 7);
+  assign lead_limit = (cfg_out_i.lead_records == '0) ? RecCountW'(1) : cfg_out_i.lead_records;
+  assign seg_cap = (!sub_i.job.settled && sub_i.job.first && lead_limit < mtu_fit) ? lead_limit
+                 : mtu_fit;
+  assign frame_left = sub_i.job.first ? sub_i.job.frame_records : frame_left_q;
+  assign seg_last = (frame_left <= FrameCountW'(seg_cap));
+  assign seg_records = seg_last ? RecCountW'(frame_left) : seg_cap;
+
+  // A job marked last also ends the segment, so a wrong frame count cannot
+  // merge two frames; the assertions below report it
+  assign segment_end = (sub_i.word == LastWord) && (records_q == seg_records_q || sub_i.job.last);
+  assign seg_index = sub_i.job.first ? 16'd0 : seg_index_q + 16'd1;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -151,13 +166,15 @@ module bpdc_out_builder
 
   always_ff @(posedge clk_i) begin
     if (sub_take && segment_start) begin
-      bytes_q        <= SegBytesW'(SegOverhead + RecordBytes);
       records_q      <= RecCountW'(1);
+      seg_records_q  <= seg_records;
+      seg_last_q     <= seg_last;
+      frame_left_q   <= frame_left - FrameCountW'(seg_records);
+      rate_q         <= cfg_slot_i.rate;
       seg_index_q    <= seg_index;
       first_stream_q <= 16'(sub_i.job.stream);
       lead_q         <= !sub_i.job.settled && sub_i.job.first;
     end else if (sub_take && record_start) begin
-      bytes_q   <= bytes_q + SegBytesW'(RecordBytes);
       records_q <= records_q + RecCountW'(1);
     end
   end
@@ -166,20 +183,28 @@ module bpdc_out_builder
   // Output queue
   // ===========================================================================
 
-  // Meta is defined only with the last beat and reads zero elsewhere
+  // Meta goes with every beat of the segment
   always_comb begin
-    entry.beat.data = sub_i.data;
-    entry.beat.sop  = segment_start;
-    entry.beat.eop  = segment_end;
-    entry.meta      = '0;
-    if (segment_end) begin
-      entry.meta.settled      = sub_i.job.settled;
+    entry.beat.data    = sub_i.data;
+    entry.beat.sop     = segment_start;
+    entry.beat.eop     = segment_end;
+    entry.meta         = '0;
+    entry.meta.settled = sub_i.job.settled;
+    entry.meta.slot    = sub_i.job.slot;
+    if (segment_start) begin
+      entry.meta.lead         = !sub_i.job.settled && sub_i.job.first;
+      entry.meta.last         = seg_last;
+      entry.meta.rate         = cfg_slot_i.rate;
+      entry.meta.seg_index    = seg_index;
+      entry.meta.first_stream = 16'(sub_i.job.stream);
+      entry.meta.records      = seg_records;
+    end else begin
       entry.meta.lead         = lead_q;
-      entry.meta.last         = sub_i.job.last;
-      entry.meta.slot         = sub_i.job.slot;
+      entry.meta.last         = seg_last_q;
+      entry.meta.rate         = rate_q;
       entry.meta.seg_index    = seg_index_q;
       entry.meta.first_stream = first_stream_q;
-      entry.meta.records      = records_q;
+      entry.meta.records      = seg_records_q;
     end
   end
 
@@ -242,10 +267,16 @@ module bpdc_out_builder
       a_records_fit,
       !(sub_take && segment_end) || 32'(cfg_out_i.mtu) > MtuMax || 32'(records_q) <= MaxSegRecords,
       clk_i, rst_n_i)
+  `BPDC_ASSERT(
+      a_frame_count_end,
+      !(sub_take && sub_i.word == LastWord) || sub_i.job.last == (records_q == seg_records_q && seg_last_q),
+      clk_i, rst_n_i)
+  `BPDC_ASSERT(a_frame_count_start, !(sub_take && segment_start) || seg_records != '0, clk_i,
+               rst_n_i)
   `BPDC_ASSERT(a_sub_known, !sub_valid_i || !$isunknown(sub_i), clk_i, rst_n_i)
   `BPDC_ASSERT_KNOWN(a_seg_valid_known, seg_valid_o, clk_i, rst_n_i)
   `BPDC_COVER(c_settled_wait, sub_valid_i && settled_wait, clk_i, rst_n_i)
   `BPDC_COVER(c_late_drop, sub_take && dropping && segment_start, clk_i, rst_n_i)
-  `BPDC_COVER(c_lead_cut, sub_take && segment_end && lead_full && !sub_i.job.last, clk_i, rst_n_i)
+  `BPDC_COVER(c_lead_cut, sub_take && segment_end && lead_q && !sub_i.job.last, clk_i, rst_n_i)
 
 endmodule

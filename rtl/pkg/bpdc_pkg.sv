@@ -296,6 +296,7 @@ package bpdc_pkg;
     logic [RecordW-1:0] anchor;
     logic               first;
     logic               last;
+    logic [StreamW:0]   frame_records;
   } bpdc_job_t;
 
   typedef enum logic [1:0] {
@@ -338,12 +339,13 @@ package bpdc_pkg;
     logic             eop;
   } bpdc_seg_beat_t;
 
-  // Segment description, valid with the last word; the transmit path
-  // writes the transport and segment headers from it
+  // Segment description, valid from the first word and held to the last;
+  // the transmit path writes the transport and segment headers from it
   typedef struct packed {
     logic                 settled;
     logic                 lead;
     logic                 last;
+    logic [7:0]           rate;
     bpdc_slot_t           slot;
     logic [15:0]          seg_index;
     logic [15:0]          first_stream;
@@ -544,7 +546,8 @@ package bpdc_pkg;
     CNT_TX_ABORT         = 48,
     CNT_TT_LIMIT_STOP    = 49,
     CNT_TT_ABANDON       = 50,
-    CNT_TX_RESET_DROP    = 51
+    CNT_TX_RESET_DROP    = 51,
+    CNT_TT_CTL_REPLAY    = 52
   } bpdc_cnt_e;
 
   localparam int unsigned NumCnt = 64;

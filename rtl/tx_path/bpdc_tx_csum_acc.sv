@@ -24,38 +24,11 @@ module bpdc_tx_csum_acc
   // most 1,125 chunks of under 2^18, so it never carries out.
 
   // ===========================================================================
-  // Pair sums
-  // ===========================================================================
-
-  logic        pair_valid_q;
-  logic        pair_first_q;
-  logic        pair_last_q;
-  logic [16:0] pair_high_q;
-  logic [16:0] pair_low_q;
-
-  always_ff @(posedge clk_i or negedge rst_n_i) begin
-    if (!rst_n_i) begin
-      pair_valid_q <= 1'b0;
-      pair_first_q <= 1'b0;
-      pair_last_q  <= 1'b0;
-    end else begin
-      pair_valid_q <= valid_i;
-      pair_first_q <= valid_i && first_i;
-      pair_last_q  <= valid_i && last_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (valid_i) begin
-      pair_high_q <= {1'b0, data_i[63:48]} + {1'b0, data_i[47:32]};
-      pair_low_q  <= {1'b0, data_i[31:16]} + {1'b0, data_i[15:0]};
-    end
-  end
-
-  // ===========================================================================
   // Chunk sum
   // ===========================================================================
 
+  // The four halves are added in one stage. As a 4:2 compressor and an
+  // 18-bit adder this is shorter than one 32-bit add.
   logic        chunk_valid_q;
   logic        chunk_first_q;
   logic        chunk_last_q;
@@ -67,15 +40,16 @@ module bpdc_tx_csum_acc
       chunk_first_q <= 1'b0;
       chunk_last_q  <= 1'b0;
     end else begin
-      chunk_valid_q <= pair_valid_q;
-      chunk_first_q <= pair_first_q;
-      chunk_last_q  <= pair_last_q;
+      chunk_valid_q <= valid_i;
+      chunk_first_q <= valid_i && first_i;
+      chunk_last_q  <= valid_i && last_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (pair_valid_q) begin
-      chunk_q <= {1'b0, pair_high_q} + {1'b0, pair_low_q};
+    if (valid_i) begin
+      chunk_q <= {2'b0, data_i[63:48]} + {2'b0, data_i[47:32]} + {2'b0, data_i[31:16]}
+               + {2'b0, data_i[15:0]};
     end
   end
 

@@ -59,6 +59,8 @@ module bpdc_tx_framer
   // Address sums
   // ===========================================================================
 
+  localparam logic [15:0] Ip4Fixed = 16'hC511;
+
   // Addresses are summed continuously, so a register write reaches the
   // checksums a few cycles later
   logic                     cfg_step_q;
@@ -122,27 +124,40 @@ module bpdc_tx_framer
     end
   end
 
+  // Per destination, the UDP sum without payload and length, and the IPv4
+  // header sum without length
+  logic [NumDest-1:0][31:0] rt_pair_q;
+  logic [NumDest-1:0][17:0] rt_ports_q;
+  logic [NumDest-1:0][31:0] rt_udp_base_q;
+  logic [NumDest-1:0][16:0] rt_dst4_q;
+  logic [NumDest-1:0][18:0] rt_ip_base_q;
+
+  for (genvar d = 0; d < NumDest; d++) begin : g_rt_base
+    always_ff @(posedge clk_i) begin
+      rt_pair_q[d] <= (cfg_dest_i[d].peer.ipv6 ? src6_sum_q : {15'd0, src4_sum_q}) + dst_sum_q[d];
+      rt_ports_q[d] <= {2'b0, cfg_dest_i[d].src_port} + {2'b0, cfg_dest_i[d].peer.port} + 18'd17;
+      rt_udp_base_q[d] <= rt_pair_q[d] + {14'd0, rt_ports_q[d]};
+      rt_dst4_q[d] <= {1'b0, cfg_dest_i[d].peer.ip[31:16]} + {1'b0, cfg_dest_i[d].peer.ip[15:0]};
+      rt_ip_base_q[d] <= {2'b0, src4_sum_q} + {2'b0, rt_dst4_q[d]} + {3'b0, Ip4Fixed};
+    end
+  end
+
   // ===========================================================================
   // Frame state
   // ===========================================================================
 
   typedef enum logic [2:0] {
     FR_IDLE,
-    FR_PREP,
     FR_HDR,
     FR_PAY,
     FR_TAIL,
     FR_HTX
   } frame_state_e;
 
-  localparam int unsigned PrepCycles = 6;
-  localparam logic [15:0] Ip4Fixed = 16'hC511;
-
   frame_state_e         state_q;
   logic                 is_rt_q;
   logic                 is_ptp_q;
   logic                 dropped_q;
-  logic         [  2:0] prep_q;
   logic         [  2:0] hdr_index_q;
   logic         [  2:0] ctl_index_q;
   logic         [ 47:0] carry_q;
@@ -156,14 +171,33 @@ module bpdc_tx_framer
   logic         [ 15:0] udp_len_q;
   logic         [ 31:0] src_sum_q;
   logic         [ 31:0] var_sum_q;
-  logic         [ 31:0] pay_sum_q;
   logic         [255:0] ctl_hdr_q;
 
   logic                 start;
   logic         [ 11:0] words;
+  logic         [ 15:0] start_sport;
+  logic         [ 15:0] start_dport;
+  logic         [ 31:0] start_dst4;
 
   assign start = start_rt_i || start_ctl_i;
   assign words = start_rt_i ? rt_words_i : 12'd6;
+  assign start_sport = start_rt_i ? cfg_dest_i[rt_dest_i].src_port : cfg_net_i.port;
+  assign start_dport = start_rt_i ? cfg_dest_i[rt_dest_i].peer.port : ctl_pkt_i.peer.port;
+  assign start_dst4 = start_rt_i ? cfg_dest_i[rt_dest_i].peer.ip[31:0] : ctl_pkt_i.peer.ip[31:0];
+
+  // The first header word holds only MAC addresses, so it leaves in the
+  // cycle the frame is chosen
+  logic [63:0] start_word;
+
+  assign start_word = {
+    start_rt_i ? cfg_dest_i[rt_dest_i].peer.mac : ctl_pkt_i.peer.mac, cfg_net_i.mac[47:32]
+  };
+
+  // Checksum terms
+  logic [17:0] ctl_ports_q;
+  logic [16:0] ip_dst_q;
+  logic [16:0] udp_len2_q;
+  logic [15:0] ip_len_q;
 
   always_ff @(posedge clk_i) begin
     if (start) begin
@@ -173,8 +207,6 @@ module bpdc_tx_framer
         dst_ip_q   <= cfg_dest_i[rt_dest_i].peer.ip;
         src_port_q <= cfg_dest_i[rt_dest_i].src_port;
         dst_port_q <= cfg_dest_i[rt_dest_i].peer.port;
-        var_sum_q  <= dst_sum_q[rt_dest_i];
-        pay_sum_q  <= rt_sum_i;
       end else begin
         ipv6_q     <= ctl_pkt_i.peer.ipv6;
         dst_mac_q  <= ctl_pkt_i.peer.mac;
@@ -182,12 +214,16 @@ module bpdc_tx_framer
         src_port_q <= cfg_net_i.port;
         dst_port_q <= ctl_pkt_i.peer.port;
         var_sum_q  <= ctl_sum_i;
-        pay_sum_q  <= 32'd0;
       end
       src_sum_q <= (start_rt_i ? cfg_dest_i[rt_dest_i].peer.ipv6 : ctl_pkt_i.peer.ipv6)
                  ? src6_sum_q : {15'd0, src4_sum_q};
       udp_len_q <= {1'b0, words, 3'd0} + 16'd8;
       ctl_hdr_q <= ctl_pkt_i.hdr;
+
+      ctl_ports_q <= {2'b0, start_sport} + {2'b0, start_dport} + 18'd17;
+      ip_dst_q <= {1'b0, start_dst4[31:16]} + {1'b0, start_dst4[15:0]};
+      udp_len2_q <= {{1'b0, words} + 13'd1, 4'd0};
+      ip_len_q <= {1'b0, words, 3'd0} + 16'd28;
     end
   end
 
@@ -196,47 +232,74 @@ module bpdc_tx_framer
   // ===========================================================================
 
   // UDP covers both addresses, the ports, the protocol, the length twice
-  // and the sealed payload; IPv4 covers its fixed fields, length and addresses
-  logic [31:0] udp_v_q;
-  logic [31:0] udp_a_q;
-  logic [16:0] udp_b_q;
-  logic [16:0] udp_c_q;
-  logic [31:0] udp_ab_q;
-  logic [16:0] udp_c2_q;
+  // and the sealed payload; IPv4 covers its fixed fields, length and addresses.
+  // A real-time frame takes its base sums from the destination, so both
+  // checksums are ready four cycles after its start. A control frame builds
+  // its base sums in two more cycles. Header words from 3 on wait for the
+  // sums. The MAC takes word 3 some nine cycles after word 0, so the wait
+  // cannot starve it.
+  logic [ 1:0] ctl_step_q;
+  logic [31:0] ctl_udp_q;
+  logic [18:0] ctl_ip_q;
+  logic [31:0] udp_base_q;
+  logic [18:0] ip_base_q;
   logic [31:0] udp_s_q;
   logic [16:0] udp_f_q;
   logic [15:0] udp_g_q;
-  logic [16:0] ip_dst_q;
-  logic [15:0] ip_len_q;
-  logic [17:0] ip_h_q;
-  logic [16:0] ip_k_q;
   logic [18:0] ip_s_q;
   logic [16:0] ip_f_q;
   logic [15:0] ip_g_q;
   logic [15:0] udp_csum;
   logic [15:0] ip_csum;
 
+  // Cycles since the base sums were loaded
+  logic [ 1:0] base_age_q;
+  logic        sums_ready;
+
+  assign sums_ready = (base_age_q == 2'd3);
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      ctl_step_q <= '0;
+      base_age_q <= '0;
+    end else begin
+      ctl_step_q <= {ctl_step_q[0], start_ctl_i};
+      if (start || ctl_step_q[1]) begin
+        base_age_q <= '0;
+      end else if (base_age_q != 2'd3) begin
+        base_age_q <= base_age_q + 2'd1;
+      end
+    end
+  end
+
+  // Control base sums
   always_ff @(posedge clk_i) begin
-    udp_v_q  <= var_sum_q + pay_sum_q;
-    udp_a_q  <= src_sum_q + udp_v_q;
-    udp_b_q  <= {1'b0, src_port_q} + {1'b0, dst_port_q};
-    udp_c_q  <= {udp_len_q, 1'b0} + 17'd17;
-    ip_dst_q <= {1'b0, dst_ip_q[31:16]} + {1'b0, dst_ip_q[15:0]};
-    ip_len_q <= udp_len_q + 16'd20;
+    if (ctl_step_q[0]) begin
+      ctl_udp_q <= src_sum_q + var_sum_q;
+      ctl_ip_q  <= {2'b0, src4_sum_q} + {2'b0, ip_dst_q} + {3'b0, Ip4Fixed};
+    end
+  end
 
-    udp_ab_q <= udp_a_q + {15'd0, udp_b_q};
-    udp_c2_q <= udp_c_q;
-    ip_h_q   <= {1'b0, src4_sum_q} + {1'b0, ip_dst_q};
-    ip_k_q   <= {1'b0, Ip4Fixed} + {1'b0, ip_len_q};
+  always_ff @(posedge clk_i) begin
+    if (start_rt_i) begin
+      udp_base_q <= rt_sum_i + rt_udp_base_q[rt_dest_i];
+      ip_base_q  <= rt_ip_base_q[rt_dest_i];
+    end else if (ctl_step_q[1]) begin
+      udp_base_q <= ctl_udp_q + {14'd0, ctl_ports_q};
+      ip_base_q  <= ctl_ip_q;
+    end
+  end
 
-    udp_s_q  <= udp_ab_q + {15'd0, udp_c2_q};
-    ip_s_q   <= {1'b0, ip_h_q} + {2'b0, ip_k_q};
+  // Length and fold
+  always_ff @(posedge clk_i) begin
+    udp_s_q <= udp_base_q + {15'd0, udp_len2_q};
+    ip_s_q  <= ip_base_q + {3'd0, ip_len_q};
 
-    udp_f_q  <= {1'b0, udp_s_q[31:16]} + {1'b0, udp_s_q[15:0]};
-    ip_f_q   <= {1'b0, 13'd0, ip_s_q[18:16]} + {1'b0, ip_s_q[15:0]};
+    udp_f_q <= {1'b0, udp_s_q[31:16]} + {1'b0, udp_s_q[15:0]};
+    ip_f_q  <= {1'b0, 13'd0, ip_s_q[18:16]} + {1'b0, ip_s_q[15:0]};
 
-    udp_g_q  <= udp_f_q[15:0] + {15'd0, udp_f_q[16]};
-    ip_g_q   <= ip_f_q[15:0] + {15'd0, ip_f_q[16]};
+    udp_g_q <= udp_f_q[15:0] + {15'd0, udp_f_q[16]};
+    ip_g_q  <= ip_f_q[15:0] + {15'd0, ip_f_q[16]};
   end
 
   // A computed UDP checksum of zero is sent as all ones
@@ -342,11 +405,15 @@ module bpdc_tx_framer
   logic        out_last;
   logic        pay_fire;
   logic        htx_fire;
+  logic        hdr_go;
+  logic        start_push;
 
   assign rt_pay_ready_o = (state_q == FR_PAY) && is_rt_q && !fifo_full_i;
   assign htx_ready_o    = (state_q == FR_HTX) && !fifo_full_i;
   assign pay_fire       = (state_q == FR_PAY) && pay_valid && !fifo_full_i;
   assign htx_fire       = htx_valid_i && htx_ready_o;
+  assign hdr_go         = !fifo_full_i && (hdr_index_q < 3'd3 || sums_ready);
+  assign start_push     = start && !fifo_full_i;
 
   always_comb begin
     push_o   = 1'b0;
@@ -355,8 +422,13 @@ module bpdc_tx_framer
     out_sop  = 1'b0;
     out_last = 1'b0;
     case (state_q)
+      FR_IDLE: begin
+        push_o   = start_push;
+        out_data = bpdc_lane_swap(start_word);
+        out_sop  = 1'b1;
+      end
       FR_HDR: begin
-        push_o  = !fifo_full_i;
+        push_o  = hdr_go;
         out_sop = (hdr_index_q == 3'd0);
       end
       FR_PAY: begin
@@ -388,7 +460,6 @@ module bpdc_tx_framer
       is_rt_q     <= 1'b0;
       is_ptp_q    <= 1'b0;
       dropped_q   <= 1'b0;
-      prep_q      <= '0;
       hdr_index_q <= '0;
       ctl_index_q <= '0;
     end else begin
@@ -397,26 +468,19 @@ module bpdc_tx_framer
       end
       case (state_q)
         FR_IDLE: begin
-          dropped_q   <= 1'b0;
-          prep_q      <= '0;
-          hdr_index_q <= '0;
+          dropped_q   <= push_o && mac_rst_i;
+          hdr_index_q <= start_push ? 3'd1 : 3'd0;
           ctl_index_q <= '0;
           if (start) begin
-            state_q <= FR_PREP;
+            state_q <= FR_HDR;
             is_rt_q <= start_rt_i;
           end else if (start_htx_i) begin
             state_q  <= FR_HTX;
             is_ptp_q <= (htx_beat_i.hclass == HCLASS_PTP);
           end
         end
-        FR_PREP: begin
-          prep_q <= prep_q + 3'd1;
-          if (prep_q == 3'(PrepCycles - 1)) begin
-            state_q <= FR_HDR;
-          end
-        end
         FR_HDR: begin
-          if (!fifo_full_i) begin
+          if (hdr_go) begin
             hdr_index_q <= hdr_index_q + 3'd1;
             if (hdr_index_q == hdr_last) begin
               state_q <= FR_PAY;
@@ -466,6 +530,9 @@ module bpdc_tx_framer
   `BPDC_ASSERT(a_start_one, $onehot0({start_rt_i, start_ctl_i, start_htx_i}), clk_i, rst_n_i)
   `BPDC_ASSERT(a_htx_start_valid, !start_htx_i || htx_valid_i, clk_i, rst_n_i)
   `BPDC_ASSERT(a_rt_words, !start_rt_i || (rt_words_i >= 12'd8), clk_i, rst_n_i)
+  `BPDC_ASSERT(a_sums_ready,
+               !(push_o && state_q == FR_HDR && hdr_index_q >= 3'd3) || base_age_q == 2'd3, clk_i,
+               rst_n_i)
   `BPDC_ASSERT_HANDSHAKE(a_htx_in, htx_valid_i, htx_ready_o, htx_beat_i, clk_i, rst_n_i)
   `BPDC_ASSERT(a_keep_last, !push_o || out_last || out_keep == 8'hFF, clk_i, rst_n_i)
   `BPDC_COVER(c_pay_stall, (state_q == FR_PAY) && fifo_full_i, clk_i, rst_n_i)

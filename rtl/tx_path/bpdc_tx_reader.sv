@@ -18,6 +18,7 @@ module bpdc_tx_reader
     input  logic             start_i,
     input  logic [AddrW-1:0] base_i,
     input  logic [     11:0] words_i,
+    input  logic [     11:0] avail_i,
     output logic             idle_o,
     output logic             re_o,
     output logic [AddrW-1:0] raddr_o,
@@ -32,6 +33,7 @@ module bpdc_tx_reader
   localparam int unsigned CountW = $clog2(BufDepth + 1);
 
   logic [      11:0] remaining_q;
+  logic [      11:0] issued_q;
   logic [ AddrW-1:0] addr_q;
   logic              landing_q;
   logic              landing_last_q;
@@ -40,15 +42,18 @@ module bpdc_tx_reader
   logic              full;
   logic              issue;
 
-  // Issue a read only while the buffer will have room when it lands
-  assign issue   = (remaining_q != 12'd0) && (count + CountW'(landing_q) < CountW'(BufDepth));
-  assign re_o    = issue;
+  // Issue a read only while the buffer will have room when it lands, and
+  // only for words the writer has already put down
+  assign issue   = (remaining_q != 12'd0) && (issued_q < avail_i)
+                 && (count + CountW'(landing_q) < CountW'(BufDepth));
+  assign re_o = issue;
   assign raddr_o = addr_q;
-  assign idle_o  = (remaining_q == 12'd0) && !landing_q && empty;
+  assign idle_o = (remaining_q == 12'd0) && !landing_q && empty;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       remaining_q    <= '0;
+      issued_q       <= '0;
       addr_q         <= '0;
       landing_q      <= 1'b0;
       landing_last_q <= 1'b0;
@@ -57,9 +62,11 @@ module bpdc_tx_reader
       landing_last_q <= issue && (remaining_q == 12'd1);
       if (start_i) begin
         remaining_q <= words_i;
+        issued_q    <= '0;
         addr_q      <= base_i;
       end else if (issue) begin
         remaining_q <= remaining_q - 12'd1;
+        issued_q    <= issued_q + 12'd1;
         addr_q      <= addr_q + AddrW'(1);
       end
     end

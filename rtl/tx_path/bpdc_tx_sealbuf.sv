@@ -152,9 +152,6 @@ module bpdc_tx_sealbuf
     if (pay_done) begin
       state_d[head_q] = SLOT_FREE;
     end
-    if (take_i) begin
-      state_d[head_q] = SLOT_SEND;
-    end
     if (sum_valid) begin
       if (stale_d[sum_slot_q]) begin
         state_d[sum_slot_q] = SLOT_FREE;
@@ -162,6 +159,9 @@ module bpdc_tx_sealbuf
       end else begin
         state_d[sum_slot_q] = SLOT_READY;
       end
+    end
+    if (take_i) begin
+      state_d[head_q] = SLOT_SEND;
     end
 
     // Real-time deadline
@@ -217,14 +217,20 @@ module bpdc_tx_sealbuf
     end
   end
 
+  // The head is offered in the cycle its sum lands, one cycle before the
+  // slot state shows it
+  logic sum_at_head;
+
+  assign sum_at_head      = sum_valid && (sum_slot_q == head_q) && !stale_q[head_q];
+
   assign slot_free_o      = alive_q && (state_q[alloc_slot_q] == SLOT_FREE);
-  assign head_ready_o     = (state_q[head_q] == SLOT_READY);
+  assign head_ready_o     = (state_q[head_q] == SLOT_READY) || sum_at_head;
   assign head_slot_o      = head_q;
   assign head_dest_o      = dest_q[head_q];
   assign head_lead_o      = lead_q[head_q];
   assign head_last_copy_o = last_copy_q[head_q];
   assign head_words_o     = words_q[head_q];
-  assign head_sum_o       = sum_q[head_q];
+  assign head_sum_o       = sum_at_head ? sum : sum_q[head_q];
   assign drop_o           = drop_sealed + drop_deadline;
 
   // ===========================================================================
@@ -257,6 +263,7 @@ module bpdc_tx_sealbuf
       .start_i(take_i),
       .base_i (slot_base(head_q)),
       .words_i(words_q[head_q]),
+      .avail_i('1),
       .idle_o (reader_idle),
       .re_o   (re),
       .raddr_o(raddr),
@@ -276,6 +283,7 @@ module bpdc_tx_sealbuf
   `BPDC_ASSERT_KNOWN(a_ready_known, seal_out_ready_o, clk_i, rst_n_i)
   `BPDC_ASSERT(a_alloc_free, !alloc_i || slot_free_o, clk_i, rst_n_i)
   `BPDC_ASSERT(a_take_ready, !take_i || head_ready_o && reader_idle, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_take_not_deadline, !take_i || !rt_deadline_i, clk_i, rst_n_i)
   `BPDC_ASSERT(a_fill_sealing, !out_fire || state_q[fill_slot_q] == SLOT_SEAL, clk_i, rst_n_i)
   `BPDC_ASSERT(a_aad_header, !out_fire || !seal_out_beat_i.aad || word_index < 12'(ThdrWords),
                clk_i, rst_n_i)

@@ -109,17 +109,22 @@ module bpdc_tx_segbuf
   logic                                        sealing;
   logic                                        push_done;
   logic           [    DestW-1:0]              cur_dest_q;
+  logic           [    DestW-1:0]              req_dest;
   logic           [  NumDest-1:0]              remaining;
+  logic           [  NumDest-1:0]              seg_dests;
+  logic                                        sealing_write_half;
   logic           [          1:0]              drop_write;
   logic           [          2:0]              drop_deadline;
   logic           [          1:0]              drop_seal;
 
-  assign seg_ready_o = alive_q && (state_q[write_half_q] != HALF_FULL);
-  assign seg_fire    = seg_valid_i && seg_ready_o;
-  assign word_index  = seg_beat_i.sop ? 12'd0 : write_index_q;
-  assign waddr       = half_base(write_half_q) + RamAddrW'(word_index);
-  assign sealing     = (seal_state_q != SEAL_IDLE);
-  assign remaining   = pending_q[read_half_q] & ~(NumDest'(1) << cur_dest_q);
+  assign seg_ready_o        = alive_q && (state_q[write_half_q] != HALF_FULL);
+  assign seg_fire           = seg_valid_i && seg_ready_o;
+  assign word_index         = seg_beat_i.sop ? 12'd0 : write_index_q;
+  assign waddr              = half_base(write_half_q) + RamAddrW'(word_index);
+  assign sealing            = (seal_state_q != SEAL_IDLE);
+  assign remaining          = pending_q[read_half_q] & ~(NumDest'(1) << cur_dest_q);
+  assign seg_dests          = seg_meta_i.settled ? '0 : rt_dest_en_i;
+  assign sealing_write_half = sealing && (read_half_q == write_half_q);
 
   always_comb begin
     state_d       = state_q;
@@ -141,20 +146,22 @@ module bpdc_tx_segbuf
       end
     end
 
-    // Builder writes
+    // Builder writes. The copies are fixed at the first word, and sealing
+    // may start from there; a half being sealed is freed by the sealer.
     if (seg_fire && seg_beat_i.sop) begin
-      state_d[write_half_q] = HALF_FILL;
-      stale_d[write_half_q] = 1'b0;
+      state_d[write_half_q]   = HALF_FILL;
+      stale_d[write_half_q]   = 1'b0;
+      pending_d[write_half_q] = seg_dests;
     end
     if (seg_fire && seg_beat_i.eop) begin
-      if (seg_meta_i.settled || rt_dest_en_i == '0) begin
+      if (pending_d[write_half_q] == '0) begin
         state_d[write_half_q] = HALF_FREE;
-      end else if (stale_d[write_half_q]) begin
-        state_d[write_half_q] = HALF_FREE;
-        drop_write            = copies(rt_dest_en_i);
+      end else if (stale_d[write_half_q] && !sealing_write_half) begin
+        state_d[write_half_q]   = HALF_FREE;
+        drop_write              = copies(pending_d[write_half_q]);
+        pending_d[write_half_q] = '0;
       end else begin
-        state_d[write_half_q]   = HALF_FULL;
-        pending_d[write_half_q] = rt_dest_en_i;
+        state_d[write_half_q] = HALF_FULL;
       end
     end
 
@@ -207,7 +214,7 @@ module bpdc_tx_segbuf
   end
 
   always_ff @(posedge clk_i) begin
-    if (seg_fire && seg_beat_i.eop) begin
+    if (seg_fire && seg_beat_i.sop) begin
       meta_q[write_half_q] <= seg_meta_i;
     end
   end
@@ -239,31 +246,47 @@ module bpdc_tx_segbuf
   // Sealer
   // ===========================================================================
 
-  bpdc_seg_meta_t             head_meta;
-  bpdc_thdr_t                 thdr;
-  bpdc_thdr_t                 thdr_q;
-  bpdc_seg_hdr_t              seg_hdr;
-  logic           [DestW-1:0] next_dest;
-  logic                       can_request;
-  logic                       grant;
-  logic           [      2:0] hdr_index_q;
-  logic                       rec_valid;
-  logic           [DataW-1:0] rec_data;
-  logic                       rec_last;
-  logic                       rec_ready;
-  logic                       reader_idle;
-  logic                       in_fire;
-  logic           [DataW-1:0] hdr_word;
+  bpdc_seg_meta_t               head_meta;
+  bpdc_thdr_t                   thdr;
+  bpdc_thdr_t                   thdr_q;
+  bpdc_seg_hdr_t                seg_hdr;
+  logic           [  DestW-1:0] next_dest;
+  logic                         can_request;
+  logic                         grant;
+  logic           [        2:0] hdr_index_q;
+  logic                         rec_valid;
+  logic           [  DataW-1:0] rec_data;
+  logic                         rec_last;
+  logic                         rec_ready;
+  logic                         reader_idle;
+  logic                         in_fire;
+  logic           [  DataW-1:0] hdr_word;
 
-  assign head_meta = meta_q[read_half_q];
-  assign next_dest = pending_q[read_half_q][0] ? DestW'(0) : DestW'(1);
+  // A segment that arrives with both halves free is taken from the input
+  // in its first cycle, before its description is stored
+  logic                         direct;
+  logic           [NumDest-1:0] head_pending;
+
+  assign direct = seg_fire && seg_beat_i.sop && (read_half_q == write_half_q)
+                && (state_q[read_half_q] == HALF_FREE);
+  assign head_meta = direct ? seg_meta_i : meta_q[read_half_q];
+  assign head_pending = direct ? seg_dests : pending_q[read_half_q];
+  assign next_dest = head_pending[0] ? DestW'(0) : DestW'(1);
   assign can_request = alive_q && tx_en_i && slot_free_i && reader_idle && !rt_deadline_i
-                     && state_q[read_half_q] == HALF_FULL && !stale_q[read_half_q];
-  assign grant = (seal_state_q == SEAL_REQ) && seq_gnt_i;
+                     && (direct || state_q[read_half_q] != HALF_FREE && !stale_q[read_half_q])
+                     && head_pending != '0;
 
-  assign seq_req_valid_o = (seal_state_q == SEAL_REQ);
-  assign seq_req_o.dest = cur_dest_q;
+  // The first request goes out from idle, so a grant in that cycle saves one
+  assign req_dest = (seal_state_q == SEAL_IDLE) ? next_dest : cur_dest_q;
+  assign seq_req_valid_o = (seal_state_q == SEAL_IDLE && can_request) || seal_state_q == SEAL_REQ;
+  assign grant = seq_req_valid_o && seq_gnt_i;
+  assign seq_req_o.dest = req_dest;
   assign seq_req_o.settled = 1'b0;
+
+  // Words the reader may take while the builder is still writing
+  logic [11:0] avail;
+
+  assign avail = (state_q[read_half_q] == HALF_FILL) ? write_index_q : '1;
 
   // Transport header of this copy
   always_comb begin
@@ -279,9 +302,9 @@ module bpdc_tx_segbuf
     thdr.seq           = seq_rsp_i.seq;
   end
 
-  // The slot rate is not known to this unit, so the field is sent as zero
   always_comb begin
     seg_hdr              = '0;
+    seg_hdr.rate         = head_meta.rate;
     seg_hdr.slot_sec     = head_meta.slot.sec;
     seg_hdr.slot_ns      = 32'(head_meta.slot.ns);
     seg_hdr.seg_index    = head_meta.seg_index;
@@ -304,7 +327,7 @@ module bpdc_tx_segbuf
   always_comb begin
     seal_state_d = seal_state_q;
     case (seal_state_q)
-      SEAL_IDLE: if (can_request) seal_state_d = SEAL_REQ;
+      SEAL_IDLE: if (can_request) seal_state_d = seq_gnt_i ? SEAL_PUSH : SEAL_REQ;
       SEAL_REQ:  if (seq_gnt_i) seal_state_d = SEAL_PUSH;
       default:   if (push_done) seal_state_d = SEAL_IDLE;
     endcase
@@ -331,7 +354,7 @@ module bpdc_tx_segbuf
   always_ff @(posedge clk_i) begin
     if (grant) begin
       thdr_q                 <= thdr;
-      seal_in_ctx_o.key_slot <= KeySlotW'(MaxStreams) + KeySlotW'(cur_dest_q);
+      seal_in_ctx_o.key_slot <= KeySlotW'(MaxStreams) + KeySlotW'(req_dest);
       seal_in_ctx_o.nonce    <= {seq_rsp_i.stream, 15'd0, 1'b1, seq_rsp_i.epoch, seq_rsp_i.seq};
       seal_in_ctx_o.clear    <= 1'b1;
     end
@@ -356,6 +379,7 @@ module bpdc_tx_segbuf
       .start_i(grant),
       .base_i (half_base(read_half_q)),
       .words_i({1'b0, head_meta.records, 4'd0}),
+      .avail_i(avail),
       .idle_o (reader_idle),
       .re_o   (re),
       .raddr_o(raddr),
@@ -367,10 +391,10 @@ module bpdc_tx_segbuf
   );
 
   assign alloc_o           = grant;
-  assign alloc_dest_o      = cur_dest_q;
+  assign alloc_dest_o      = req_dest;
   assign alloc_lead_o      = head_meta.lead;
-  assign alloc_last_copy_o = (remaining == '0);
-  assign alloc_stale_o     = stale_q[read_half_q];
+  assign alloc_last_copy_o = (head_pending & ~(NumDest'(1) << req_dest)) == '0;
+  assign alloc_stale_o     = !direct && stale_q[read_half_q];
 
   // ===========================================================================
   // Checks
@@ -393,9 +417,17 @@ module bpdc_tx_segbuf
       a_length,
       !(seg_fire && seg_beat_i.eop) || seg_meta_i.settled || word_index == {1'b0, seg_meta_i.records, 4'd0} - 12'd1,
       clk_i, rst_n_i)
-  `BPDC_ASSERT(a_sealing_full, !sealing || state_q[read_half_q] == HALF_FULL && !head_meta.settled,
+  `BPDC_ASSERT(a_sealing_held, !sealing || state_q[read_half_q] != HALF_FREE && !head_meta.settled,
                clk_i, rst_n_i)
+  `BPDC_ASSERT(a_meta_held, !(seg_fire && !seg_beat_i.sop) || seg_meta_i == meta_q[write_half_q],
+               clk_i, rst_n_i)
+  `BPDC_ASSERT(a_push_after_write, !push_done || state_q[read_half_q] == HALF_FULL, clk_i, rst_n_i)
   `BPDC_COVER(c_deadline_while_sealing, rt_deadline_i && sealing, clk_i, rst_n_i)
+  `BPDC_COVER(
+      c_seal_waits_for_builder,
+      seal_state_q == SEAL_PUSH && hdr_index_q == 3'(HdrWords) && !rec_valid && state_q[read_half_q] == HALF_FILL,
+      clk_i, rst_n_i)
+  `BPDC_COVER(c_direct_start, direct && grant, clk_i, rst_n_i)
   `BPDC_COVER(c_both_full, state_q == {HALF_FULL, HALF_FULL}, clk_i, rst_n_i)
 
 endmodule

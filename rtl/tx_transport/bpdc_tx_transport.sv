@@ -211,11 +211,11 @@ module bpdc_tx_transport
   // ===========================================================================
 
   always_comb begin
-    cnt_evt_o                     = '0;
-    cnt_evt_o[CNT_TT_LIMIT_STOP]  = hit_limit;
-    cnt_evt_o[CNT_RXT_CTL_REPLAY] = ctl_reject;
-    irq_evt_o                     = '0;
-    irq_evt_o[IRQ_EPOCH_LIMIT]    = hit_limit || hit_warn;
+    cnt_evt_o                    = '0;
+    cnt_evt_o[CNT_TT_LIMIT_STOP] = hit_limit;
+    cnt_evt_o[CNT_TT_CTL_REPLAY] = ctl_reject;
+    irq_evt_o                    = '0;
+    irq_evt_o[IRQ_EPOCH_LIMIT]   = hit_limit || hit_warn;
   end
 
   // ===========================================================================

@@ -331,6 +331,7 @@ module bpdc_aligner_tb;
     int unsigned anchor;
     bit          first;
     bit          last;
+    int unsigned frame_records;
   } want_job_t;
 
   typedef struct {
@@ -341,9 +342,11 @@ module bpdc_aligner_tb;
     bit          clean;
   } done_t;
 
-  want_job_t   want_jobs [$];
-  done_t       dones     [$];
+  want_job_t   want_jobs  [$];
+  done_t       dones      [$];
   int unsigned jobs_seen;
+  int unsigned frame_jobs;
+  int unsigned frame_size;
   int unsigned rt_closes;
   int unsigned st_closes;
   bit          anc_busy;
@@ -389,6 +392,9 @@ module bpdc_aligner_tb;
             w.anchor_valid,
             w.anchor
             ));
+        check(32'(job.frame_records) == w.frame_records, $sformatf(
+              "stream %0d frame records %0d, want %0d", w.stream, job.frame_records, w.frame_records
+              ));
         check(job.first == w.first && job.last == w.last, $sformatf(
               "stream %0d first/last %0b%0b, want %0b%0b",
               w.stream,
@@ -397,6 +403,17 @@ module bpdc_aligner_tb;
               w.first,
               w.last
               ));
+      end
+      // Jobs counted from first to last must match the count every job carries
+      if (job.first) begin
+        frame_jobs = 0;
+        frame_size = 32'(job.frame_records);
+      end
+      frame_jobs++;
+      check(32'(job.frame_records) == frame_size, "frame records constant over the frame");
+      if (job.last) begin
+        check(frame_jobs == frame_size, $sformatf(
+              "frame of %0d jobs carried frame records %0d", frame_jobs, frame_size));
       end
       if (job.present) check(refs[job.index] > 0, "job names a freed record");
       if (job.anchor_valid)
@@ -484,24 +501,32 @@ module bpdc_aligner_tb;
         want_cnt[CNT_AL_RT_CLOSE]++;
         if (!skip) begin
           int unsigned last_stream;
+          int unsigned enabled;
           bit          first;
           last_stream = NumStreams;
-          for (int s = 0; s < NumStreams; s++) if (stream_en[s]) last_stream = s;
+          enabled     = 0;
+          for (int s = 0; s < NumStreams; s++) begin
+            if (stream_en[s]) begin
+              last_stream = s;
+              enabled++;
+            end
+          end
           first = 1'b1;
           if (stale) release_position(p);
           for (int s = 0; s < NumStreams; s++) begin
             if (stream_en[s]) begin
               want_job_t w;
-              w.slot         = close_evt.slot;
-              w.stream       = s;
-              w.present      = entries.exists(entry_key(s, n)) && !entries[entry_key(s, n)].late;
-              w.index        = w.present ? entries[entry_key(s, n)].index : 0;
-              w.offnom       = w.present && entries[entry_key(s, n)].offnom;
-              w.anchor_valid = rt_anchor[s].valid;
-              w.anchor       = rt_anchor[s].index;
-              w.first        = first;
-              w.last         = (s == last_stream);
-              first          = 1'b0;
+              w.slot          = close_evt.slot;
+              w.stream        = s;
+              w.present       = entries.exists(entry_key(s, n)) && !entries[entry_key(s, n)].late;
+              w.index         = w.present ? entries[entry_key(s, n)].index : 0;
+              w.offnom        = w.present && entries[entry_key(s, n)].offnom;
+              w.anchor_valid  = rt_anchor[s].valid;
+              w.anchor        = rt_anchor[s].index;
+              w.first         = first;
+              w.last          = (s == last_stream);
+              w.frame_records = enabled;
+              first           = 1'b0;
               want_jobs.push_back(w);
             end
           end

@@ -231,7 +231,7 @@ module bpdc_subst_tb;
           error($sformatf(
                 {
                   "segment meta settled %0d lead %0d last %0d seg %0d first %0d ",
-                  "records %0d, want %0d %0d %0d %0d %0d %0d"
+                  "records %0d rate %0d, want %0d %0d %0d %0d %0d %0d %0d"
                 },
                 seg_meta.settled,
                 seg_meta.lead,
@@ -239,12 +239,14 @@ module bpdc_subst_tb;
                 seg_meta.seg_index,
                 seg_meta.first_stream,
                 seg_meta.records,
+                seg_meta.rate,
                 want.meta.settled,
                 want.meta.lead,
                 want.meta.last,
                 want.meta.seg_index,
                 want.meta.first_stream,
-                want.meta.records
+                want.meta.records,
+                want.meta.rate
                 ));
         end
       end
@@ -453,6 +455,7 @@ module bpdc_subst_tb;
     int             seg_size;
     int             seg_index;
     int             first_stream;
+    int             seg_first;
     int             remaining;
     seg_expect_t    e;
     bpdc_sub_word_t w;
@@ -470,12 +473,13 @@ module bpdc_subst_tb;
     remaining   = records;
 
     for (int r = 0; r < records; r++) begin
-      j         = random_job(1'b1, 1'b0);
-      j.settled = settled;
-      j.slot    = slot;
-      j.stream  = StreamW'(seg_base_stream + r);
-      j.first   = (r == 0);
-      j.last    = (r == records - 1);
+      j               = random_job(1'b1, 1'b0);
+      j.settled       = settled;
+      j.slot          = slot;
+      j.stream        = StreamW'(seg_base_stream + r);
+      j.first         = (r == 0);
+      j.last          = (r == records - 1);
+      j.frame_records = (StreamW + 1)'(records);
 
       if (in_seg == 0) begin
         limit = fit;
@@ -485,6 +489,7 @@ module bpdc_subst_tb;
         end
         seg_size     = (remaining < limit) ? remaining : limit;
         first_stream = seg_base_stream + r;
+        seg_first    = r;
         seg_dropped  = late;
       end
 
@@ -498,12 +503,12 @@ module bpdc_subst_tb;
         e.beat.eop          = (in_seg == seg_size - 1) && (i == RecordWords - 1);
         e.meta.settled      = settled;
         e.meta.lead         = !settled && (seg_index == 0);
-        e.meta.last         = (r == records - 1);
+        e.meta.last         = (seg_first + seg_size == records);
+        e.meta.rate         = cfg_slot.rate;
         e.meta.slot         = slot;
         e.meta.seg_index    = 16'(seg_index);
         e.meta.first_stream = 16'(first_stream);
         e.meta.records      = RecCountW'(seg_size);
-        if (!e.beat.eop) e.meta = '0;
         if (!seg_dropped) expect_seg.push_back(e);
 
         if (r == late_record && i == 5) begin
@@ -659,6 +664,7 @@ module bpdc_subst_tb;
     foreach (mtus[m]) begin
       cfg_out.mtu          = MtuW'(mtus[m]);
       cfg_out.lead_records = RecCountW'(4);
+      cfg_slot.rate        = 8'(10 + 50 * m);
       send_frame(100, 1'b0, 0, 0);
       send_frame(37, 1'b1, 0, 100);
       send_frame(3, 1'b0, 0, 200);

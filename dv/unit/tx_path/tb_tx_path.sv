@@ -365,6 +365,10 @@ module tb_tx_path;
     return {16'(slot), 16'(seg), 16'(i), 16'hA55A ^ 16'(i * 7)};
   endfunction
 
+  function automatic logic [7:0] seg_rate(input int slot);
+    return 8'(10 + 7 * slot);
+  endfunction
+
   function automatic int seg_key(input int slot, input int seg);
     return slot * 256 + seg;
   endfunction
@@ -373,27 +377,33 @@ module tb_tx_path;
   // Drivers
   // ===========================================================================
 
+  // A gap percentage above zero leaves idle cycles between words, so the
+  // sealer catches up with the builder
   task automatic send_segment(input int slot, input int seg, input int records, input bit lead,
-                              input bit last, input bit settled = 1'b0);
+                              input bit last, input bit settled = 1'b0, input int gap_pct = 0);
     int words = 16 * records;
     seg_db[seg_key(slot, seg)] = '{records, lead, last, settled, 16'(seg * 3)};
     for (int i = 0; i < words; i++) begin
-      seg_valid     = 1'b1;
-      seg_beat.data = rec_word(slot, seg, i);
-      seg_beat.sop  = (i == 0);
-      seg_beat.eop  = (i == words - 1);
-      seg_meta      = '0;
-      if (i == words - 1) begin
-        seg_meta.settled      = settled;
-        seg_meta.lead         = lead;
-        seg_meta.last         = last;
-        seg_meta.slot.sec     = 32'h5000 + 32'(slot);
-        seg_meta.slot.ns      = NsW'(slot * 1000 + 7);
-        seg_meta.slot.index   = 16'(slot);
-        seg_meta.seg_index    = 16'(seg);
-        seg_meta.first_stream = 16'(seg * 3);
-        seg_meta.records      = RecCountW'(records);
+      while (i != 0 && int'($urandom % 100) < gap_pct) begin
+        seg_valid = 1'b0;
+        @(negedge clk_core);
       end
+      seg_valid             = 1'b1;
+      seg_beat.data         = rec_word(slot, seg, i);
+      seg_beat.sop          = (i == 0);
+      seg_beat.eop          = (i == words - 1);
+      // The description holds from the first word to the last
+      seg_meta              = '0;
+      seg_meta.settled      = settled;
+      seg_meta.lead         = lead;
+      seg_meta.last         = last;
+      seg_meta.slot.sec     = 32'h5000 + 32'(slot);
+      seg_meta.slot.ns      = NsW'(slot * 1000 + 7);
+      seg_meta.slot.index   = 16'(slot);
+      seg_meta.seg_index    = 16'(seg);
+      seg_meta.first_stream = 16'(seg * 3);
+      seg_meta.records      = RecCountW'(records);
+      seg_meta.rate         = seg_rate(slot);
       do @(negedge clk_core); while (!seg_fired);
     end
     seg_valid = 1'b0;
@@ -675,7 +685,7 @@ module tb_tx_path;
       check(field(b, pay_at + 32, 4) == 32'h5000 + slot, {tag, " slot seconds"});
       check(field(b, pay_at + 36, 4) == slot * 1000 + 7, {tag, " slot nanoseconds"});
       check(field(b, pay_at + 42, 2) == info.first_stream, {tag, " first stream"});
-      check(b[pay_at+44] == 8'd0, {tag, " rate"});
+      check(b[pay_at+44] == seg_rate(slot), {tag, " rate"});
       check(b[pay_at+45] == 8'(info.last), {tag, " last flag"});
       for (int i = 0; i < 16 * records; i++) begin
         if (!same_bytes(b, pay_at + 48 + 8 * i, 128'(rec_word(slot, seg, i)), 8)) begin
@@ -994,10 +1004,11 @@ module tb_tx_path;
       check(irq[IRQ_RT_DROP] > 0, "drop interrupt");
       check(cnt[CNT_TX_RT] - prior[CNT_TX_RT] == sent, "real-time frames counted");
 
-      // Deadline while the primary copy is being sealed
+      // Deadline while the primary copy is being sealed. Sealing follows the
+      // builder a few words behind, so the deadline comes just after the last word.
       prior = cnt;
       send_segment(11, 0, 69, 1'b0, 1'b0);
-      idle_core(30);
+      idle_core(2);
       next_deadline = $realtime + 1.0;
       @(posedge rt_deadline);
       idle_core(3000);
@@ -1029,7 +1040,8 @@ module tb_tx_path;
     fork
       begin
         send_segment(7, 0, 5, 1'b0, 1'b0);
-        send_segment(7, 1, 12, 1'b0, 1'b1);
+        send_segment(7, 1, 12, 1'b0, 1'b0, 1'b0, 40);
+        send_segment(7, 2, 3, 1'b0, 1'b1, 1'b0, 80);
       end
       for (int i = 0; i < 4; i++) send_ctl(1'(i % 2));
       begin
@@ -1037,7 +1049,7 @@ module tb_tx_path;
         send_htx(host_frame(31, 61), HCLASS_HOST);
       end
     join
-    take_frames(10, "backpressure", ids);
+    take_frames(12, "backpressure", ids);
     seal_random = 1'b0;
     ready_mode = 0;
 
@@ -1113,13 +1125,15 @@ module tb_tx_path;
         begin
           wait (cur_open && cur.data.size() > 800);
           @(negedge clk_core);
+          // The host beat stays offered until the reset, as the queue behind it
+          // is reset with the core
           disable host_sender;
-          htx_valid  = 1'b0;
           ready_mode = 1;
           repeat (3) @(negedge clk_mac);
           @(negedge clk_core);
           check(tx_tvalid && !tx_tuser, "data beat presented when the core reset starts");
           rst_core_n = 1'b0;
+          htx_valid  = 1'b0;
           void'(htx_expect.pop_back());
         end
       join

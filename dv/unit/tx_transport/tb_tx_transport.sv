@@ -93,7 +93,11 @@ module tb_tx_transport
     cycles++;
     if (rst_n) begin
       limit_stops += int'(cnt_evt[CNT_TT_LIMIT_STOP]);
-      ctl_rejects += int'(cnt_evt[CNT_RXT_CTL_REPLAY]);
+      ctl_rejects += int'(cnt_evt[CNT_TT_CTL_REPLAY]);
+      if (cnt_evt[CNT_RXT_CTL_REPLAY] !== 1'b0) begin
+        failed++;
+        $error("FAIL receive transport replay counter pulsed");
+      end
       epoch_irqs += int'(irq_evt[IRQ_EPOCH_LIMIT]);
       if (tmr_arm_valid !== 1'b0) begin
         failed++;
