@@ -45,16 +45,21 @@ PHC
 The PHC holds 48-bit seconds, 30-bit nanoseconds and a 32-bit fraction in
 units of 2^-32 ns. In every core cycle it advances by ``phc_inc_i``, and the
 nanoseconds roll over into the seconds at 10^9. A new increment shows in
-``phc_o`` five cycles after it is presented. The fraction, nanosecond and
+``phc_o`` six cycles after it is presented. The fraction, nanosecond and
 seconds fields are updated in successive pipeline stages, each with one
-adder, and are delayed so that ``phc_o`` always shows one instant. The PHC
-never decreases except on a command, and it is 0 after a core reset.
+adder, and are delayed so that ``phc_o`` always shows one instant. The
+nanoseconds are split into a low part of nine bits and a high part, updated
+in successive cycles, because 10^9 is a multiple of 2^9 and only the high
+part takes part in the rollover. The PHC never decreases except on a
+command, and it is 0 after a core reset.
 
 A command is given by a one-cycle ``phc_cmd_valid_i``. It takes effect
 exactly seven cycles later, in the cycle where ``phc_step_o`` is high. No
-value between the old and the new time is ever shown. The two commands are
-listed below. Commands may be given in consecutive cycles, and each takes
-effect in its own cycle, in order.
+value between the old and the new time is ever shown. The fields of
+``phc_cmd_i`` are read only in the cycle of the strobe, so the register file
+may leave the last command on them. The two commands are listed below.
+Commands may be given in consecutive cycles, and each takes effect in its
+own cycle, in order.
 
 .. table:: PHC commands
 
@@ -80,9 +85,11 @@ two-flop synchronizer and saves its own value, so an exchange takes about
 24 MAC cycles. The core side takes the PHC when it sees the pulse and
 returns it, with the new MAC increment, through an asynchronous FIFO. The
 shadow subtracts the mean synchronizer delay (1.5 PHC increments) and its
-saved value, and adds the difference to its counter. A response that
-arrives after 40 MAC cycles is discarded and the request is repeated. The
-bounds in the next table hold with no PHC command in progress.
+saved value, and adds the difference to its counter. The counter adds the
+nanoseconds in one cycle and the seconds in the next, and ``mac_time_o``
+shows both for the same cycle. A response that arrives after 40 MAC cycles
+is discarded and the request is repeated. The bounds in the next table hold
+with no PHC command in progress.
 
 .. table:: Shadow counter bounds
 
@@ -90,8 +97,8 @@ bounds in the next table hold with no PHC command in progress.
    Quantity                                       Bound           Measured
    =============================================  ==============  ==========
    mac_time_o minus phc_o, steady state           -10 to +10 ns   -2 to +3 ns
-   Relock after a PHC step                        96 MAC cycles   29
-   Relock after a MAC reset alone                 96 MAC cycles   45
+   Relock after a PHC step                        96 MAC cycles   25
+   Relock after a MAC reset alone                 96 MAC cycles   46
    Relock after a core reset alone                96 MAC cycles   33
    =============================================  ==============  ==========
 

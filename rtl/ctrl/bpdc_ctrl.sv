@@ -111,6 +111,8 @@ module bpdc_ctrl
   assign req_hit = |hit;
   assign req_err = !req_hit || (pwrite_i && ((pstrb_i != 4'b1111) || !(|(hit & wr_ok))));
   assign span_start = check && !busy_q && span_slow && !req_err;
+  // A write reads as 0, so only a miss clears the read data, which keeps the
+  // write checks off this path
   assign req_rdata = pwrite_i ? '0 : rdata[0] | rdata[1] | rdata[2] | rdata[3] | rdata[4]
                                     | rdata[5];
 
@@ -127,7 +129,7 @@ module bpdc_ctrl
         pslverr_q <= span_err;
       end
     end else if (check) begin
-      prdata_q  <= req_err ? '0 : req_rdata;
+      prdata_q  <= req_hit ? req_rdata : '0;
       pslverr_q <= req_err;
       if (span_start) begin
         busy_q   <= 1'b1;
@@ -279,6 +281,7 @@ module bpdc_ctrl
       .addr_i     (paddr_i),
       .write_i    (pwrite_i),
       .wdata_i    (pwdata_i),
+      .check_i    (check),
       .commit_i   (commit),
       .hit_o      (hit[5]),
       .wr_ok_o    (wr_ok[5]),

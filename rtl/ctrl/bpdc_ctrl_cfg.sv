@@ -77,7 +77,23 @@ module bpdc_ctrl_cfg
 
   localparam int unsigned DestShift = $clog2(RegDestStride);
   localparam int unsigned SpanSteps = RingSlots;
-  localparam int unsigned AccW = NsW + RingW + 1;
+  localparam int unsigned AccW = NsW + 2;
+
+  // Streams whose records fit at each span, NUM_RECORDS / (span + 2) capped
+  // at NUM_STREAMS. The record rule then needs a table read and a compare
+  // in place of a product in the access check.
+  localparam int unsigned SpanValues = 2 ** (RingW + 1);
+
+  function automatic logic [SpanValues-1:0][StreamW:0] stream_limits();
+    logic [SpanValues-1:0][StreamW:0] limits;
+    for (int unsigned span = 0; span < SpanValues; span++) begin
+      limits[span] = (StreamW + 1)'((NUM_RECORDS / (span + 2) > NUM_STREAMS) ? NUM_STREAMS
+                                    : NUM_RECORDS / (span + 2));
+    end
+    return limits;
+  endfunction
+
+  localparam logic [SpanValues-1:0][StreamW:0] StreamLimit = stream_limits();
 
   localparam logic [ApbDataW-1:0] Build0 = {8'(WINDOW), 7'd0, 10'(NUM_STREAMS), 7'(NumCnt)};
   localparam logic [ApbDataW-1:0] Build1 = {8'(NUM_PHASORS), 8'(NumIrq), 16'(NUM_RECORDS)};
@@ -219,11 +235,10 @@ module bpdc_ctrl_cfg
     SPAN_CHECK = 2'd2
   } span_state_e;
 
-  span_state_e                     span_state_q;
-  logic        [         AccW-1:0] span_sum_q;
-  logic        [         AccW-1:0] span_acc_q;
-  logic        [          RingW:0] span_count_q;
-  logic        [StreamW+RingW+2:0] records_needed;
+  span_state_e            span_state_q;
+  logic        [AccW-1:0] span_sum_q;
+  logic        [AccW-1:0] span_acc_q;
+  logic        [ RingW:0] span_count_q;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -250,8 +265,12 @@ module bpdc_ctrl_cfg
     end
   end
 
+  // The target is below 2^31 and the period below 2^30, and the run stops
+  // one add after the total reaches the target, so 32 bits cannot overflow.
+  // The operands are loaded in every idle cycle to keep span_start_i, which
+  // comes late from the access checks, off the adder.
   always_ff @(posedge clk_i) begin
-    if (span_start_i) begin
+    if (span_state_q == SPAN_IDLE) begin
       span_sum_q <= AccW'(slot_q.horizon_ns) + AccW'(slot_q.future_ns);
       span_acc_q <= '0;
     end else if (span_state_q == SPAN_RUN) begin
@@ -259,13 +278,11 @@ module bpdc_ctrl_cfg
     end
   end
 
-  assign records_needed = (StreamW + RingW + 3)'(streams_on_i) * (StreamW + RingW + 3)'(
-                          span_count_q + 2'd2);
   assign span_done_o = (span_state_q == SPAN_CHECK);
   // A period of 0 is refused even when horizon and future are 0 and the
   // adder stops at once with a span of 0
   assign span_err_o     = (32'(span_count_q) >= RingSlots) || (32'(span_count_q) >= WINDOW)
-                       || (32'(records_needed) > NUM_RECORDS) || (slot_q.period_ns == '0);
+                       || (streams_on_i > StreamLimit[span_count_q]) || (slot_q.period_ns == '0);
 
   // ===========================================================================
   // Register writes
@@ -446,6 +463,8 @@ module bpdc_ctrl_cfg
 
   `BPDC_ASSERT(a_span_start_idle, span_start_i |-> span_state_q == SPAN_IDLE, clk_i, rst_n_i)
   `BPDC_ASSERT(a_span_bounded, 32'(span_count_q) <= SpanSteps, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_span_no_wrap, span_state_q != SPAN_RUN || span_acc_q[AccW-1-:2] != 2'b11, clk_i,
+               rst_n_i)
   `BPDC_ASSERT(a_slot_frozen, glb_q.align_en && $past(glb_q.align_en) |-> $stable
                               ({slot_q.period_ns, slot_q.horizon_ns, slot_q.future_ns, slot_q.span}
                                   ), clk_i, rst_n_i)

@@ -47,34 +47,39 @@ module bpdc_ctrl_events
   logic                    drop_evt_q;
   logic [NumCnt-1:0][15:0] count_low_q;
   logic [NumCnt-1:0][15:0] count_high_q;
-  logic [NumCnt-1:0]       carry_q;
+  logic [NumCnt-1:0]       low_wrap;
 
-  // Events are registered before the incrementers, and each counter is two
-  // 16-bit halves with a registered carry, so no 32-bit carry chain has to
-  // fit in one cycle. A read adds a carry still in flight to the high half.
+  // Events are registered before the incrementers. Each counter is two
+  // 16-bit halves, and the high half steps in the same cycle as the low half
+  // wraps, so no 32-bit carry chain is built and a read needs no adder.
+  always_comb begin
+    for (int i = 0; i < NumCnt; i++) begin
+      // The host queue's own drops share a counter with an input bit, and
+      // both can pulse in one cycle
+      if (i == int'(CNT_RX_HOST_DROP)) begin
+        low_wrap[i] = (17'(count_low_q[i]) + 17'(count_evt_q[i]) + 17'(drop_evt_q)) > 17'hFFFF;
+      end else begin
+        low_wrap[i] = count_evt_q[i] && (count_low_q[i] == 16'hFFFF);
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       count_evt_q  <= '0;
       drop_evt_q   <= 1'b0;
       count_low_q  <= '0;
       count_high_q <= '0;
-      carry_q      <= '0;
     end else begin
       count_evt_q <= cnt_evt_i;
       drop_evt_q  <= hrx_drop_i;
       for (int i = 0; i < NumCnt; i++) begin
-        // The host queue's own drops share a counter with an input bit, and
-        // both can pulse in one cycle
         if (i == int'(CNT_RX_HOST_DROP)) begin
-          {carry_q[i], count_low_q[i]} <= {1'b0, count_low_q[i]} + 17'(count_evt_q[i])
-              + 17'(drop_evt_q);
-        end else begin
-          carry_q[i] <= count_evt_q[i] && (count_low_q[i] == 16'hFFFF);
-          if (count_evt_q[i]) begin
-            count_low_q[i] <= count_low_q[i] + 16'd1;
-          end
+          count_low_q[i] <= count_low_q[i] + 16'(count_evt_q[i]) + 16'(drop_evt_q);
+        end else if (count_evt_q[i]) begin
+          count_low_q[i] <= count_low_q[i] + 16'd1;
         end
-        if (carry_q[i]) begin
+        if (low_wrap[i]) begin
           count_high_q[i] <= count_high_q[i] + 16'd1;
         end
       end
@@ -141,7 +146,7 @@ module bpdc_ctrl_events
     wr_ok_o = 1'b1;
     rdata_o = '0;
     if (in_cnt) begin
-      rdata_o = {count_high_q[cnt_index] + 16'(carry_q[cnt_index]), count_low_q[cnt_index]};
+      rdata_o = {count_high_q[cnt_index], count_low_q[cnt_index]};
       wr_ok_o = 1'b0;
     end else begin
       unique case (addr_i)
@@ -159,7 +164,7 @@ module bpdc_ctrl_events
   `BPDC_ASSERT(a_irq_level, irq_q == $past(|(status_q & enable_q)), clk_i, rst_n_i)
   `BPDC_ASSERT(a_set_wins, $past(irq_set[IRQ_PPS]) |-> status_q[IRQ_PPS], clk_i, rst_n_i)
   for (genvar i = 0; i < NumCnt; i++) begin : g_count_checks
-    `BPDC_ASSERT(a_carry_wrap, carry_q[i] |-> count_low_q[i] <= 16'd1, clk_i, rst_n_i)
+    `BPDC_ASSERT(a_carry_wrap, $past(low_wrap[i]) |-> count_low_q[i] <= 16'd1, clk_i, rst_n_i)
   end
   `BPDC_ASSERT_KNOWN(a_evt_known, {cnt_evt_i, irq_evt_i, hrx_drop_i}, clk_i, rst_n_i)
   `BPDC_ASSERT_KNOWN(a_irq_known, irq_o, clk_i, rst_n_i)

@@ -220,41 +220,55 @@ module bpdc_ctrl_host_rx
   // ===========================================================================
 
   logic [WordsW-1:0] word_q;
-  logic [  PtrW-1:0] next_base;
+  logic [  PtrW-1:0] next_base_q;
   logic              word_ok;
   logic              data_read;
   logic              seen_avail_q;
   logic              seen_word_ok_q;
+  logic              seen_data_q;
+  logic              seen_pop_q;
   logic              bypass_q;
   logic [ DataW-1:0] bypass_beat_q;
   logic [ DataW-1:0] head_beat;
 
-  assign avail_o   = !desc_empty;
-  assign word_ok   = avail_o && (word_q < desc_head.words);
-  assign next_base = rd_base_q + desc_head.beats;
+  assign avail_o = !desc_empty;
+  assign word_ok = avail_o && (word_q < desc_head.words);
 
   // A frame can commit between the setup and access cycles. The advance and
   // the pop follow what the setup cycle saw, so a read that returned 0 never
-  // skips a word and a pop of an empty queue never takes the new frame.
+  // skips a word and a pop of an empty queue never takes the new frame. The
+  // address is decoded there too, which keeps it off the RAM address.
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       seen_avail_q   <= 1'b0;
       seen_word_ok_q <= 1'b0;
+      seen_data_q    <= 1'b0;
+      seen_pop_q     <= 1'b0;
     end else if (check_i) begin
       seen_avail_q   <= avail_o;
       seen_word_ok_q <= word_ok;
+      seen_data_q    <= !write_i && (addr_i == RegHrxData);
+      seen_pop_q     <= write_i && (addr_i == RegHrxPop);
     end
   end
 
-  assign data_read = commit_i && !write_i && (addr_i == RegHrxData) && seen_word_ok_q;
-  assign desc_pop  = commit_i && write_i && (addr_i == RegHrxPop) && seen_avail_q;
+  assign data_read = commit_i && seen_data_q && seen_word_ok_q;
+  assign desc_pop  = commit_i && seen_pop_q && seen_avail_q;
+
+  // The base of the frame after the head is kept a cycle ahead, off the RAM
+  // address path. The head changes only after a pop or when a frame enters
+  // an empty queue, and a pop comes at least a cycle after either, so the
+  // value is current at every pop.
+  always_ff @(posedge clk_i) begin
+    next_base_q <= rd_base_q + desc_head.beats;
+  end
 
   // The RAM is read every cycle at the beat of the next word, so the word is
   // ready for the setup cycle that follows any access.
   always_comb begin
     read_addr_next = read_addr_q;
     if (desc_pop) begin
-      read_addr_next = next_base[BeatW-1:0];
+      read_addr_next = next_base_q[BeatW-1:0];
     end else if (data_read && word_q[0]) begin
       read_addr_next = read_addr_q + 1'b1;
     end
@@ -285,7 +299,7 @@ module bpdc_ctrl_host_rx
     end else begin
       read_addr_q <= read_addr_next;
       if (desc_pop) begin
-        rd_base_q <= next_base;
+        rd_base_q <= next_base_q;
         word_q    <= '0;
       end else if (data_read) begin
         word_q <= word_q + 1'b1;
@@ -328,6 +342,11 @@ module bpdc_ctrl_host_rx
                clk_i, rst_n_i)
   `BPDC_ASSERT(a_desc_count, desc_empty == (desc_count == '0), clk_i, rst_n_i)
   `BPDC_ASSERT(a_empty_base, desc_empty |-> rd_base_q == commit_ptr_q, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_seen_data, commit_i |-> seen_data_q == (!write_i && addr_i == RegHrxData), clk_i,
+               rst_n_i)
+  `BPDC_ASSERT(a_seen_pop, commit_i |-> seen_pop_q == (write_i && addr_i == RegHrxPop), clk_i,
+               rst_n_i)
+  `BPDC_ASSERT(a_next_base, desc_pop |-> next_base_q == rd_base_q + desc_head.beats, clk_i, rst_n_i)
   `BPDC_ASSERT(a_read_addr, read_addr_q == BeatW'(rd_base_q + PtrW'(word_q >> 1)), clk_i, rst_n_i)
   `BPDC_ASSERT(
       a_head_words,

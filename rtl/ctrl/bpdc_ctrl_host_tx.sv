@@ -17,6 +17,7 @@ module bpdc_ctrl_host_tx
     input  logic [ApbAddrW-1:0] addr_i,
     input  logic                write_i,
     input  logic [ApbDataW-1:0] wdata_i,
+    input  logic                check_i,
     input  logic                commit_i,
     output logic                hit_o,
     output logic                wr_ok_o,
@@ -63,11 +64,14 @@ module bpdc_ctrl_host_tx
   logic  [               LenW-1:0] send_length;
   logic                            push_ok;
   logic                            send_ok;
+  logic                            seen_data_q;
+  logic                            seen_send_q;
   logic                            push;
   logic                            send;
   logic                            ram_we;
   logic  [              DataW-1:0] ram_wdata;
   logic  [               PtrW-1:0] wr_ptr_next;
+  logic  [               PtrW-1:0] flush_ptr;
   desc_t                           desc_in;
   desc_t                           desc_head;
   logic                            desc_full;
@@ -80,17 +84,33 @@ module bpdc_ctrl_host_tx
   assign push_ok = (free_bytes >= FreeW'(4));
   assign send_ok     = (32'(send_length) >= MinLength)
                     && ((WordsW + 2)'(send_length) <= {frame_words_q, 2'b00}) && !desc_full;
-  assign push = commit_i && write_i && (addr_i == RegHtxData);
-  assign send = commit_i && write_i && (addr_i == RegHtxSend);
+  // The address is decoded in the setup cycle, where it already holds, to
+  // keep it off the RAM write port
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      seen_data_q <= 1'b0;
+      seen_send_q <= 1'b0;
+    end else if (check_i) begin
+      seen_data_q <= write_i && (addr_i == RegHtxData);
+      seen_send_q <= write_i && (addr_i == RegHtxSend);
+    end
+  end
+
+  assign push = commit_i && seen_data_q;
+  assign send = commit_i && seen_send_q;
 
   // A word completes a beat, and a send flushes a pending half beat
   assign ram_we = (push && half_q) || (send && half_q);
-  assign ram_wdata = push ? {wdata_i, low_q} : {32'd0, low_q};
+  assign ram_wdata = seen_send_q ? {32'd0, low_q} : {wdata_i, low_q};
   assign wr_ptr_next = wr_ptr_q + PtrW'(ram_we);
+
+  // Pointer after a send, taken without the address decode so that the
+  // descriptor arithmetic starts from registers
+  assign flush_ptr = wr_ptr_q + PtrW'(half_q);
   assign desc_in = '{
           length: send_length,
           ptp: wdata_i[SendPtp],
-          beats: wr_ptr_next - frame_start_q,
+          beats: flush_ptr - frame_start_q,
           last_beat: PtrW'(((LenW + 1)'(send_length) + (LenW + 1)'(7)) >> 3) - 1'b1
       };
 
@@ -111,7 +131,7 @@ module bpdc_ctrl_host_tx
       if (send) begin
         half_q        <= 1'b0;
         frame_words_q <= '0;
-        frame_start_q <= wr_ptr_next;
+        frame_start_q <= flush_ptr;
       end
     end
   end
@@ -242,6 +262,11 @@ module bpdc_ctrl_host_tx
   // Checks
   // ===========================================================================
 
+  `BPDC_ASSERT(a_seen_data, commit_i |-> seen_data_q == (write_i && addr_i == RegHtxData), clk_i,
+               rst_n_i)
+  `BPDC_ASSERT(a_seen_send, commit_i |-> seen_send_q == (write_i && addr_i == RegHtxSend), clk_i,
+               rst_n_i)
+  `BPDC_ASSERT(a_flush_ptr, send |-> flush_ptr == wr_ptr_next, clk_i, rst_n_i)
   `BPDC_ASSERT(a_desc_count, desc_empty == (desc_count == '0), clk_i, rst_n_i)
   `BPDC_ASSERT_NO_OVERFLOW(a_out_room, in_flight_q, out_full, clk_i, rst_n_i)
   `BPDC_ASSERT(a_used_range, 32'(PtrW'(wr_ptr_q - free_ptr_q)) <= Beats, clk_i, rst_n_i)

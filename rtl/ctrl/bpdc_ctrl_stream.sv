@@ -43,10 +43,25 @@ module bpdc_ctrl_stream
 
   localparam int unsigned KeyWords = 8;
   localparam int unsigned KeySlots = NUM_STREAMS + NumDest;
-  localparam int unsigned ProductW = StreamW + RingW + 3;
   localparam int unsigned KeyCommit = 31;
   localparam int unsigned KeyPhase = 16;
   localparam int unsigned SelW = $clog2(NUM_STREAMS);
+
+  // Streams whose records fit at each span, NUM_RECORDS / (span + 2) capped
+  // at NUM_STREAMS. The record rule then needs a table read and a compare
+  // in place of a product in the access check.
+  localparam int unsigned SpanValues = 2 ** (RingW + 1);
+
+  function automatic logic [SpanValues-1:0][StreamW:0] stream_limits();
+    logic [SpanValues-1:0][StreamW:0] limits;
+    for (int unsigned span = 0; span < SpanValues; span++) begin
+      limits[span] = (StreamW + 1)'((NUM_RECORDS / (span + 2) > NUM_STREAMS) ? NUM_STREAMS
+                                    : NUM_RECORDS / (span + 2));
+    end
+    return limits;
+  endfunction
+
+  localparam logic [SpanValues-1:0][StreamW:0] StreamLimit = stream_limits();
 
   // ===========================================================================
   // Registers
@@ -67,7 +82,6 @@ module bpdc_ctrl_stream
 
   logic                                 sel_enabled;
   logic                                 sel_drained;
-  logic         [   ProductW-1:0]       records_needed;
   logic                                 records_ok;
   logic                                 in_stage;
   logic                                 enable_req;
@@ -79,8 +93,7 @@ module bpdc_ctrl_stream
 
   assign sel_enabled = enabled_q[sel_index];
   assign sel_drained = stream_drained_i[sel_index];
-  assign records_needed = ProductW'(streams_on_q + 1'b1) * ProductW'(span_i + 2'd2);
-  assign records_ok = !align_en_i || (32'(records_needed) <= NUM_RECORDS);
+  assign records_ok = !align_en_i || (streams_on_q < StreamLimit[span_i]);
   assign in_stage = (addr_i >= RegKeyStage) && (32'(addr_i) < 32'(RegKeyStage) + 4 * KeyWords)
                   && (addr_i[1:0] == 2'b00);
   assign enable_req = wdata_i[0] && !sel_enabled;

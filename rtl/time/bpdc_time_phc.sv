@@ -21,8 +21,9 @@ module bpdc_time_phc
 );
 
   localparam logic signed [PhcSumW-1:0] Billion = PhcSumW'(NsPerSec);
+  localparam logic signed [NsHiOpW-1:0] HiBillion = NsHiOpW'(NsPerSec >> NsLoW);
 
-  // The seconds, nanoseconds and fraction fields are updated in successive
+  // The fraction, nanosecond and seconds fields are updated in successive
   // cycles, each with one adder, and the carry between them is registered.
   // Each field is then delayed so that phc_o shows one instant. A command
   // travels with its instant through the same stages, so no mixed value is
@@ -32,74 +33,92 @@ module bpdc_time_phc
   // Increment and command preparation
   // ===========================================================================
 
-  bpdc_phc_inc_t inc_q;
-  logic          cmd_valid_q;
-  bpdc_phc_cmd_t cmd_q;
-  cmd_early_t    early_q;
-  cmd_late_t     late_q;
+  bpdc_phc_inc_t               inc_q;
+  logic                        cmd_take;
+  logic                        cmd_set;
+  logic                        cmd_negate;
+  logic          [    NsW-1:0] cmd_ns;
+  logic          [   SecW-1:0] cmd_sec;
+  cmd_early_t                  early_q;
+  cmd_late_t                   late_q;
+  logic signed   [PhcSumW-1:0] early_bias;
+
+  // A positive offset is applied as sec + 1 and ns - 10^9, and a negative
+  // one as -sec and -ns, so the nanosecond sum always lies in
+  // [-10^9, 10^9 + increment) and needs at most one correction. The
+  // negation is an inversion here and the missing one enters as the bias.
+  // The register file keeps the last command on cmd_i after its strobe, so
+  // a cycle without a command enters as a negative offset of 0, which gives
+  // the plain wrap corrections and leaves the next stages without a select.
+  assign cmd_take   = cmd_valid_i && (cmd_i.op != PHC_CMD_NONE);
+  assign cmd_set    = (cmd_i.op == PHC_CMD_SET);
+  assign cmd_negate = !cmd_take || (!cmd_set && cmd_i.negative);
+  assign cmd_ns     = cmd_take ? cmd_i.ns : '0;
+  assign cmd_sec    = cmd_take ? cmd_i.sec : '0;
+  assign early_bias = early_q.set ? '0 : early_q.negate ? PhcSumW'(1) : -Billion;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      inc_q       <= '0;
-      cmd_valid_q <= 1'b0;
-      early_q     <= '0;
-      late_q      <= '0;
+      inc_q <= '0;
+      early_q <= '{valid: 1'b0, set: 1'b0, negate: 1'b1, ns: '1, sec: '1};
+      late_q <= '{
+          valid: 1'b0,
+          set: 1'b0,
+          ns_minus: -Billion,
+          ns_zero: '0,
+          ns_plus: Billion,
+          sec_carry: 1'b0,
+          sec: '0,
+          sec_minus: '1
+      };
     end else begin
-      inc_q         <= inc_i;
-      cmd_valid_q   <= cmd_valid_i && (cmd_i.op != PHC_CMD_NONE);
+      inc_q <= inc_i;
 
-      // A positive offset is applied as sec + 1 and ns - 10^9, and a negative
-      // one as -sec and -ns, so the nanosecond sum always lies in
-      // [-10^9, 10^9 + increment) and needs at most one correction.
-      early_q.valid <= cmd_valid_q;
-      early_q.set   <= (cmd_q.op == PHC_CMD_SET);
-      if (cmd_q.op == PHC_CMD_SET) begin
-        early_q.ns  <= PhcSumW'(cmd_q.ns);
-        early_q.sec <= cmd_q.sec;
-      end else if (cmd_q.negative) begin
-        early_q.ns  <= -PhcSumW'(cmd_q.ns);
-        early_q.sec <= ~cmd_q.sec;
-      end else begin
-        early_q.ns  <= PhcSumW'(cmd_q.ns) - Billion;
-        early_q.sec <= cmd_q.sec;
-      end
+      early_q <= '{
+          valid: cmd_take,
+          set: cmd_take && cmd_set,
+          negate: cmd_negate,
+          ns: cmd_negate ? ~PhcSumW'(cmd_ns) : PhcSumW'(cmd_ns),
+          sec: cmd_negate ? ~cmd_sec : cmd_sec
+      };
 
-      // Seconds operand and its value minus one
-      late_q.valid     <= early_q.valid;
-      late_q.set       <= early_q.set;
-      late_q.ns_minus  <= early_q.ns - Billion;
-      late_q.ns_zero   <= early_q.ns;
-      late_q.ns_plus   <= early_q.ns + Billion;
-      late_q.sec       <= early_q.set ? early_q.sec : early_q.sec + SecW'(1);
+      // Nanosecond operand with its versions one second lower and higher,
+      // seconds operand and its value minus one. The increment of the
+      // seconds carries into the upper bits in the next stage.
+      late_q.valid <= early_q.valid;
+      late_q.set <= early_q.set;
+      late_q.ns_minus <= early_q.ns + (early_bias - Billion);
+      late_q.ns_zero <= early_q.ns + early_bias;
+      late_q.ns_plus <= early_q.ns + (early_bias + Billion);
+      {late_q.sec_carry, late_q.sec[SecLoW-1:0]} <= {1'b0, early_q.sec[SecLoW-1:0]}
+          + (SecLoW + 1)'(!early_q.set);
+      late_q.sec[SecW-1:SecLoW] <= early_q.sec[SecW-1:SecLoW];
       late_q.sec_minus <= early_q.sec;
     end
-  end
-
-  always_ff @(posedge clk_i) begin
-    cmd_q <= cmd_i;
   end
 
   // ===========================================================================
   // Fraction stage
   // ===========================================================================
 
-  logic                      add_cmd;
   logic        [  FracW-1:0] frac_q;
   logic                      frac_carry_q;
-  logic signed [PhcSumW-1:0] op_minus_q;
   logic signed [PhcSumW-1:0] op_zero_q;
+  // The low bits of these two equal those of op_zero_q, since they differ
+  // from it by 10^9
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic signed [PhcSumW-1:0] op_minus_q;
   logic signed [PhcSumW-1:0] op_plus_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   wave_ns_t                  wave_ns_q;
-
-  assign add_cmd = late_q.valid && !late_q.set;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       frac_q       <= '0;
       frac_carry_q <= 1'b0;
-      op_minus_q   <= '0;
+      op_minus_q   <= -Billion;
       op_zero_q    <= '0;
-      op_plus_q    <= '0;
+      op_plus_q    <= Billion;
       wave_ns_q    <= '0;
     end else begin
       if (late_q.valid && late_q.set) begin
@@ -108,66 +127,114 @@ module bpdc_time_phc
         {frac_carry_q, frac_q} <= {1'b0, frac_q} + {1'b0, inc_q.frac};
       end
 
-      op_minus_q          <= PhcSumW'(inc_q.ns) + (add_cmd ? late_q.ns_minus : -Billion);
-      op_zero_q           <= PhcSumW'(inc_q.ns) + (add_cmd ? late_q.ns_zero : '0);
-      op_plus_q           <= PhcSumW'(inc_q.ns) + (add_cmd ? late_q.ns_plus : Billion);
+      // A SET leaves these unused
+      op_minus_q <= PhcSumW'(inc_q.ns) + late_q.ns_minus;
+      op_zero_q <= PhcSumW'(inc_q.ns) + late_q.ns_zero;
+      op_plus_q <= PhcSumW'(inc_q.ns) + late_q.ns_plus;
 
-      wave_ns_q.valid     <= late_q.valid;
-      wave_ns_q.set       <= late_q.set;
-      wave_ns_q.ns        <= late_q.ns_zero[NsW-1:0];
-      wave_ns_q.sec       <= add_cmd || late_q.set ? late_q.sec : '0;
-      wave_ns_q.sec_minus <= add_cmd ? late_q.sec_minus : '1;
+      wave_ns_q.valid <= late_q.valid;
+      wave_ns_q.set <= late_q.set;
+      wave_ns_q.ns <= late_q.ns_zero[NsW-1:0];
+      wave_ns_q.sec <= {
+        late_q.sec[SecW-1:SecLoW] + SecHiW'(late_q.sec_carry), late_q.sec[SecLoW-1:0]
+      };
+      wave_ns_q.sec_minus <= late_q.sec_minus;
     end
   end
 
   // ===========================================================================
-  // Nanosecond stage
+  // Nanosecond low stage
   // ===========================================================================
 
-  logic signed [PhcSumW-1:0] sum_minus;
-  logic signed [PhcSumW-1:0] sum_zero;
-  // Only the low bits of the selected sum are kept, since it lies in [0, 10^9)
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic signed [PhcSumW-1:0] sum_plus;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic        [    NsW-1:0] ns_q;
-  logic                      carry_up_q;
-  logic                      carry_down_q;
-  wave_sec_t                 wave_sec_q;
-
-  assign sum_minus = PhcSumW'(ns_q) + op_minus_q + PhcSumW'(frac_carry_q);
-  assign sum_zero  = PhcSumW'(ns_q) + op_zero_q + PhcSumW'(frac_carry_q);
-  assign sum_plus  = PhcSumW'(ns_q) + op_plus_q + PhcSumW'(frac_carry_q);
+  // 10^9 is 1953125 * 2^9, so the nanoseconds are kept as a binary low part
+  // of NsLoW bits and a high part that alone decides the wrap at one second.
+  // The low part adds a cycle ahead of the high part and passes its carry
+  // through a register, which keeps the wrap adder short.
+  logic        [  NsLoW-1:0] ns_lo_q;
+  logic                      ns_lo_carry_q;
+  logic signed [NsHiOpW-1:0] hi_op_minus_q;
+  logic signed [NsHiOpW-1:0] hi_op_zero_q;
+  logic signed [NsHiOpW-1:0] hi_op_plus_q;
+  wave_hi_t                  wave_hi_q;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      ns_q         <= '0;
-      carry_up_q   <= 1'b0;
-      carry_down_q <= 1'b0;
-      wave_sec_q   <= '0;
+      ns_lo_q       <= '0;
+      ns_lo_carry_q <= 1'b0;
+      hi_op_minus_q <= -HiBillion;
+      hi_op_zero_q  <= '0;
+      hi_op_plus_q  <= HiBillion;
+      wave_hi_q     <= '0;
     end else begin
       if (wave_ns_q.valid && wave_ns_q.set) begin
-        ns_q         <= wave_ns_q.ns;
-        carry_up_q   <= 1'b0;
-        carry_down_q <= 1'b0;
-      end else if (!sum_minus[PhcSumW-1]) begin
-        ns_q         <= sum_minus[NsW-1:0];
-        carry_up_q   <= 1'b1;
-        carry_down_q <= 1'b0;
-      end else if (!sum_zero[PhcSumW-1]) begin
-        ns_q         <= sum_zero[NsW-1:0];
-        carry_up_q   <= 1'b0;
-        carry_down_q <= 1'b0;
+        {ns_lo_carry_q, ns_lo_q} <= {1'b0, wave_ns_q.ns[NsLoW-1:0]};
       end else begin
-        ns_q         <= sum_plus[NsW-1:0];
-        carry_up_q   <= 1'b0;
-        carry_down_q <= 1'b1;
+        {ns_lo_carry_q, ns_lo_q} <= {1'b0, ns_lo_q} + {1'b0, op_zero_q[NsLoW-1:0]}
+            + (NsLoW + 1)'(frac_carry_q);
       end
-      wave_sec_q <= '{
+
+      // The three operands share their low bits, since they differ by 10^9
+      hi_op_minus_q <= op_minus_q[PhcSumW-1:NsLoW];
+      hi_op_zero_q <= op_zero_q[PhcSumW-1:NsLoW];
+      hi_op_plus_q <= op_plus_q[PhcSumW-1:NsLoW];
+
+      wave_hi_q <= '{
           valid: wave_ns_q.valid,
           set: wave_ns_q.set,
+          ns_hi: wave_ns_q.ns[NsW-1:NsLoW],
           sec: wave_ns_q.sec,
           sec_minus: wave_ns_q.sec_minus
+      };
+    end
+  end
+
+  // ===========================================================================
+  // Nanosecond high stage
+  // ===========================================================================
+
+  logic signed [NsHiOpW-1:0] sum_minus;
+  logic signed [NsHiOpW-1:0] sum_zero;
+  // Only the low bits of the selected sum are kept, since it lies in
+  // [0, 1953125)
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic signed [NsHiOpW-1:0] sum_plus;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [  NsHiW-1:0] ns_hi_q;
+  logic                      carry_up_q;
+  logic                      hi_load;
+  logic                      wrap_down;
+  wave_sec_t                 wave_sec_q;
+
+  assign sum_minus = NsHiOpW'(ns_hi_q) + hi_op_minus_q + NsHiOpW'(ns_lo_carry_q);
+  assign sum_zero  = NsHiOpW'(ns_hi_q) + hi_op_zero_q + NsHiOpW'(ns_lo_carry_q);
+  assign sum_plus  = NsHiOpW'(ns_hi_q) + hi_op_plus_q + NsHiOpW'(ns_lo_carry_q);
+  assign hi_load   = wave_hi_q.valid && wave_hi_q.set;
+  assign wrap_down = !hi_load && sum_minus[NsHiOpW-1] && sum_zero[NsHiOpW-1];
+
+  // The seconds operand is chosen here, so the seconds adder has no select
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      ns_hi_q    <= '0;
+      carry_up_q <= 1'b0;
+      wave_sec_q <= '0;
+    end else begin
+      if (hi_load) begin
+        ns_hi_q    <= wave_hi_q.ns_hi;
+        carry_up_q <= 1'b0;
+      end else if (!sum_minus[NsHiOpW-1]) begin
+        ns_hi_q    <= sum_minus[NsHiW-1:0];
+        carry_up_q <= 1'b1;
+      end else if (!sum_zero[NsHiOpW-1]) begin
+        ns_hi_q    <= sum_zero[NsHiW-1:0];
+        carry_up_q <= 1'b0;
+      end else begin
+        ns_hi_q    <= sum_plus[NsHiW-1:0];
+        carry_up_q <= 1'b0;
+      end
+      wave_sec_q <= '{
+          valid: wave_hi_q.valid,
+          set: wave_hi_q.set,
+          sec: wrap_down ? wave_hi_q.sec_minus : wave_hi_q.sec
       };
     end
   end
@@ -176,16 +243,12 @@ module bpdc_time_phc
   // Seconds stages
   // ===========================================================================
 
-  logic [  SecW-1:0] sec_op;
   logic [SecLoW-1:0] sec_lo_q;
   logic              sec_lo_carry_q;
   logic [SecHiW-1:0] sec_hi_op_q;
   logic [SecHiW-1:0] sec_hi_q;
   logic              hi_valid_q;
   logic              hi_set_q;
-  logic [SecHiW-1:0] hi_sec_q;
-
-  assign sec_op = carry_down_q ? wave_sec_q.sec_minus : wave_sec_q.sec;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -195,21 +258,19 @@ module bpdc_time_phc
       sec_hi_q       <= '0;
       hi_valid_q     <= 1'b0;
       hi_set_q       <= 1'b0;
-      hi_sec_q       <= '0;
     end else begin
       if (wave_sec_q.valid && wave_sec_q.set) begin
         {sec_lo_carry_q, sec_lo_q} <= {1'b0, wave_sec_q.sec[SecLoW-1:0]};
       end else begin
-        {sec_lo_carry_q, sec_lo_q} <= {1'b0, sec_lo_q} + {1'b0, sec_op[SecLoW-1:0]}
+        {sec_lo_carry_q, sec_lo_q} <= {1'b0, sec_lo_q} + {1'b0, wave_sec_q.sec[SecLoW-1:0]}
             + (SecLoW + 1)'(carry_up_q);
       end
-      sec_hi_op_q <= sec_op[SecW-1:SecLoW];
+      sec_hi_op_q <= wave_sec_q.sec[SecW-1:SecLoW];
       hi_valid_q  <= wave_sec_q.valid;
       hi_set_q    <= wave_sec_q.set;
-      hi_sec_q    <= wave_sec_q.sec[SecW-1:SecLoW];
 
       if (hi_valid_q && hi_set_q) begin
-        sec_hi_q <= hi_sec_q;
+        sec_hi_q <= sec_hi_op_q;
       end else begin
         sec_hi_q <= sec_hi_q + sec_hi_op_q + SecHiW'(sec_lo_carry_q);
       end
@@ -223,8 +284,12 @@ module bpdc_time_phc
   logic [ FracW-1:0] frac_d1_q;
   logic [ FracW-1:0] frac_d2_q;
   logic [ FracW-1:0] frac_d3_q;
-  logic [   NsW-1:0] ns_d1_q;
-  logic [   NsW-1:0] ns_d2_q;
+  logic [ FracW-1:0] frac_d4_q;
+  logic [ NsLoW-1:0] ns_lo_d1_q;
+  logic [ NsLoW-1:0] ns_lo_d2_q;
+  logic [ NsLoW-1:0] ns_lo_d3_q;
+  logic [ NsHiW-1:0] ns_hi_d1_q;
+  logic [ NsHiW-1:0] ns_hi_d2_q;
   logic [SecLoW-1:0] sec_lo_d1_q;
   logic              step_q;
 
@@ -233,24 +298,32 @@ module bpdc_time_phc
       frac_d1_q   <= '0;
       frac_d2_q   <= '0;
       frac_d3_q   <= '0;
-      ns_d1_q     <= '0;
-      ns_d2_q     <= '0;
+      frac_d4_q   <= '0;
+      ns_lo_d1_q  <= '0;
+      ns_lo_d2_q  <= '0;
+      ns_lo_d3_q  <= '0;
+      ns_hi_d1_q  <= '0;
+      ns_hi_d2_q  <= '0;
       sec_lo_d1_q <= '0;
       step_q      <= 1'b0;
     end else begin
       frac_d1_q   <= frac_q;
       frac_d2_q   <= frac_d1_q;
       frac_d3_q   <= frac_d2_q;
-      ns_d1_q     <= ns_q;
-      ns_d2_q     <= ns_d1_q;
+      frac_d4_q   <= frac_d3_q;
+      ns_lo_d1_q  <= ns_lo_q;
+      ns_lo_d2_q  <= ns_lo_d1_q;
+      ns_lo_d3_q  <= ns_lo_d2_q;
+      ns_hi_d1_q  <= ns_hi_q;
+      ns_hi_d2_q  <= ns_hi_d1_q;
       sec_lo_d1_q <= sec_lo_q;
       step_q      <= hi_valid_q;
     end
   end
 
   assign phc_o.sec  = {sec_hi_q, sec_lo_d1_q};
-  assign phc_o.ns   = ns_d2_q;
-  assign phc_o.frac = frac_d3_q;
+  assign phc_o.ns   = {ns_hi_d2_q, ns_lo_d3_q};
+  assign phc_o.frac = frac_d4_q;
   assign step_o     = step_q;
 
   // ===========================================================================
@@ -261,7 +334,9 @@ module bpdc_time_phc
   // The seconds wrap modulo 2^48, as a subtraction below zero does
   `BPDC_ASSERT(a_phc_monotonic, step_o || (phc_o >= $past(phc_o)) || (phc_o.sec == '0 && $past
                (phc_o.sec) == '1), clk_i, rst_n_i)
+  `BPDC_ASSERT(a_ns_hi_range, NsHiOpW'(ns_hi_q) < HiBillion, clk_i, rst_n_i)
   `BPDC_COVER(c_step, step_o, clk_i, rst_n_i)
   `BPDC_COVER(c_second, carry_up_q, clk_i, rst_n_i)
+  `BPDC_COVER(c_second_back, wrap_down, clk_i, rst_n_i)
 
 endmodule

@@ -9,6 +9,8 @@ package bpdc_time_pkg;
   // Sizes
   // ===========================================================================
 
+  // Each constant serves some of the submodules, not all of them
+  /* verilator lint_off UNUSEDPARAM */
   localparam int unsigned PhcSumW = 32;
   localparam int unsigned SecLoW = 32;
   localparam int unsigned SecHiW = SecW - SecLoW;
@@ -16,13 +18,22 @@ package bpdc_time_pkg;
   localparam int unsigned ShadowFracW = 22;
   localparam int unsigned ShadowPosW = NsW + ShadowFracW;
 
+  // 10^9 has the factor 2^9, so the low nine bits of the nanoseconds never
+  // take part in the wrap
+  localparam int unsigned NsLoW = 9;
+  localparam int unsigned NsHiW = NsW - NsLoW;
+  localparam int unsigned NsHiOpW = PhcSumW - NsLoW;
+  /* verilator lint_on UNUSEDPARAM */
+
   // ===========================================================================
   // PHC command pipeline
   // ===========================================================================
 
+  // Command with a negative offset already inverted
   typedef struct packed {
     logic                      valid;
     logic                      set;
+    logic                      negate;
     logic signed [PhcSumW-1:0] ns;
     logic [SecW-1:0]           sec;
   } cmd_early_t;
@@ -33,6 +44,7 @@ package bpdc_time_pkg;
     logic signed [PhcSumW-1:0] ns_minus;
     logic signed [PhcSumW-1:0] ns_zero;
     logic signed [PhcSumW-1:0] ns_plus;
+    logic                      sec_carry;
     logic [SecW-1:0]           sec;
     logic [SecW-1:0]           sec_minus;
   } cmd_late_t;
@@ -46,10 +58,18 @@ package bpdc_time_pkg;
   } wave_ns_t;
 
   typedef struct packed {
+    logic             valid;
+    logic             set;
+    logic [NsHiW-1:0] ns_hi;
+    logic [SecW-1:0]  sec;
+    logic [SecW-1:0]  sec_minus;
+  } wave_hi_t;
+
+  // Seconds operand of the accumulator, or the value of a SET
+  typedef struct packed {
     logic            valid;
     logic            set;
     logic [SecW-1:0] sec;
-    logic [SecW-1:0] sec_minus;
   } wave_sec_t;
 
   // ===========================================================================

@@ -43,4 +43,5 @@ test-ctrl:
 	  END { if (n != 9) f += 9 - n; printf "%d passed, %d failed\n", p, f }' \
 	  $(CTRL_LOGS) > $(RESULTS)/test-ctrl.log; \
 	echo "exit $$status" >> $(RESULTS)/test-ctrl.log; \
-	cat $(RESULTS)/test-ctrl.log
+	cat $(RESULTS)/test-ctrl.log; \
+	exit $$status

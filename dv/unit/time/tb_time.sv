@@ -12,6 +12,7 @@ module tb_time;
   localparam longint Billion = 64'd1_000_000_000;
   localparam int ShadowBoundNs = 10;
   localparam int RelockBoundMac = 96;
+  localparam int IncLatency = 6;
   localparam longint Watchdog = 64'd8_000_000;
 
   // ===========================================================================
@@ -214,6 +215,9 @@ module tb_time;
     repeat (n) @(posedge clk_core);
   endtask
 
+  // The register file keeps the last command on phc_cmd_i after the strobe
+  bit hold_cmd = 1'b0;
+
   task automatic send_cmd(input bpdc_phc_op_e op, input bit negative, input longint sec,
                           input longint ns);
     bpdc_phc_cmd_t cmd;
@@ -229,7 +233,7 @@ module tb_time;
     @(posedge clk_core);
     #0.1;
     phc_cmd_valid = 1'b0;
-    phc_cmd = '0;
+    if (!hold_cmd) phc_cmd = '0;
   endtask
 
   task automatic set_inc(input int ns, input logic [31:0] frac);
@@ -353,6 +357,54 @@ module tb_time;
     core_cycles(20);
     check(steps_seen - steps_before == 212 && pending.size() == 0, "one step pulse per command");
     check(step_errors == 0, "every step lands on the commanded value");
+  endtask
+
+  task automatic test_start_and_latency();
+    bpdc_phc_inc_t         next_inc;
+    logic          [127:0] last_total;
+    int                    cycles;
+    int                    rate_before;
+    int                    step_before;
+
+    core_reset();
+    core_cycles(20);
+    check(phc.sec == 48'd0 && phc.ns < 30'd100, $sformatf(
+          "PHC starts from 0 after a core reset (%0d.%09d)", phc.sec, phc.ns));
+
+    // Cycle 0 is the one in which the new increment is presented
+    set_inc(2, 32'h0);
+    core_cycles(12);
+    next_inc = '{ns: 8'd4, frac: 32'h0};
+    @(posedge clk_core);
+    #0.1;
+    phc_inc = next_inc;
+    quiet   = 12;
+    @(negedge clk_core);
+    last_total = total(phc);
+    cycles = -1;
+    for (int k = 1; k <= 12 && cycles < 0; k++) begin
+      @(negedge clk_core);
+      if (total(phc) - last_total == inc_total(next_inc)) cycles = k;
+      last_total = total(phc);
+    end
+    check(cycles == IncLatency, $sformatf("new increment shows after %0d cycles", cycles));
+
+    // Command fields that stay after the strobe must not act again
+    set_inc(2, 32'h1555_5555);
+    core_cycles(12);
+    rate_before = rate_errors;
+    step_before = step_errors;
+    hold_cmd = 1'b1;
+    send_cmd(PHC_CMD_SET, 1'b0, 64'h1234_5678_9ABC, 999_999_000);
+    core_cycles(40);
+    send_cmd(PHC_CMD_ADD, 1'b1, 64'h0000_0001_0000, 999_999_999);
+    core_cycles(40);
+    send_cmd(PHC_CMD_ADD, 1'b0, 64'h0000_0001_0000, 999_999_999);
+    core_cycles(40);
+    hold_cmd = 1'b0;
+    phc_cmd  = '0;
+    check(rate_errors == rate_before && step_errors == step_before,
+          "held command fields leave the PHC alone between strobes");
   endtask
 
   task automatic test_shadow();
@@ -617,6 +669,7 @@ module tb_time;
     core_cycles(20);
 
     test_rate();
+    test_start_and_latency();
     test_commands();
     test_shadow();
     test_pps();
