@@ -1,0 +1,16 @@
+#!/bin/sh
+# =============================================================================
+# synth_summary.sh : one line of cells, slack and worst path
+# =============================================================================
+
+dir=$1
+log=$dir/synth.log
+
+# Cells and slack by the layout estimate, worst path ends from the same run
+cells=$(sed -n 's/.*\[FLOW-040\] \([0-9]*\) cells.*/\1/p' "$log" | tail -n 1)
+estimate=$(sed -n 's/.*\[FLOW-040\].* \(met\|missed\) \(with\|by\) \([-0-9.]*\) ps.*/\1 \3/p' "$log" | tail -n 1)
+path=$(sed -n 's/.*\[FLOW-046\] the latest path runs from \([^ ]*\) to \([^;]*\);.*/\1 -> \2/p' "$log" | tail -n 1)
+sta=$(sed -n 's/^worst slack \([-0-9.]*\)/\1/p' "$dir/slack.rpt" | head -n 1)
+
+printf '%s: cells %s, clock %s ps (estimate), worst slack %s ps (ideal clocks), path %s\n' \
+  "$(basename "$dir")" "${cells:-?}" "${estimate:-?}" "${sta:-?}" "${path:-?}"
