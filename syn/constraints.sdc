@@ -1,0 +1,111 @@
+# =============================================================================
+# constraints.sdc : clocks and port timing of Bhilai-PDC
+# =============================================================================
+
+# The ASAP7 Liberty files count time in picoseconds, and so does this file.
+# The same file serves the top level and a unit synthesized alone, so the
+# clock ports are looked up by both spellings.
+
+# -----------------------------------------------------------------------------
+# Clocks
+# -----------------------------------------------------------------------------
+
+set core_period 2083
+set mac_period  6400
+
+set core_clock_port [get_ports -quiet clk_core_i]
+if {[llength $core_clock_port] == 0} {
+  set core_clock_port [get_ports -quiet clk_i]
+}
+set mac_clock_port [get_ports -quiet clk_mac_i]
+
+create_clock -name clk_core -period $core_period $core_clock_port
+
+if {[llength $mac_clock_port] > 0} {
+  create_clock -name clk_mac -period $mac_period $mac_clock_port
+
+  # Every crossing between the two domains goes through bpdc_sync or
+  # bpdc_fifo_async, so no path between the clocks is timed.
+  set_clock_groups -asynchronous -group {clk_core} -group {clk_mac}
+}
+
+# -----------------------------------------------------------------------------
+# Port delays
+# -----------------------------------------------------------------------------
+
+# External delays, about a fifth of each period
+set core_in_max   420
+set core_in_min    40
+set core_out_max  420
+set core_out_min   40
+set mac_in_max   1300
+set mac_in_min    100
+set mac_out_max  1300
+set mac_out_min   100
+
+set mac_port_names {
+  rx_tvalid_i rx_tdata_i rx_tkeep_i rx_tlast_i rx_tuser_i
+  tx_tvalid_o tx_tdata_o tx_tkeep_o tx_tlast_o tx_tuser_o tx_tready_i
+  mac_time_i mac_time_o ets_valid_i ets_valid_o ets_i ets_o
+}
+
+# Ports are sorted by their name without the bit index, so the same code
+# works where a query returns whole buses and where it returns bits.
+set clock_names {clk_core_i clk_i clk_mac_i}
+set core_inputs  {}
+set core_outputs {}
+set mac_inputs   {}
+set mac_outputs  {}
+
+foreach port [all_inputs] {
+  set name [get_full_name $port]
+  regsub {\[.*$} $name {} base
+  if {[lsearch -exact $clock_names $base] >= 0} {
+    continue
+  } elseif {[lsearch -exact $mac_port_names $base] >= 0} {
+    lappend mac_inputs $port
+  } else {
+    lappend core_inputs $port
+  }
+}
+foreach port [all_outputs] {
+  set name [get_full_name $port]
+  regsub {\[.*$} $name {} base
+  if {[lsearch -exact $mac_port_names $base] >= 0} {
+    lappend mac_outputs $port
+  } else {
+    lappend core_outputs $port
+  }
+}
+
+set_input_delay  -clock clk_core -max $core_in_max  $core_inputs
+set_input_delay  -clock clk_core -min $core_in_min  $core_inputs
+set_output_delay -clock clk_core -max $core_out_max $core_outputs
+set_output_delay -clock clk_core -min $core_out_min $core_outputs
+
+if {[llength $mac_clock_port] > 0 && [llength $mac_inputs] > 0} {
+  set_input_delay  -clock clk_mac -max $mac_in_max  $mac_inputs
+  set_input_delay  -clock clk_mac -min $mac_in_min  $mac_inputs
+}
+if {[llength $mac_clock_port] > 0 && [llength $mac_outputs] > 0} {
+  set_output_delay -clock clk_mac -max $mac_out_max $mac_outputs
+  set_output_delay -clock clk_mac -min $mac_out_min $mac_outputs
+}
+
+# -----------------------------------------------------------------------------
+# Asynchronous inputs
+# -----------------------------------------------------------------------------
+
+# Resets assert asynchronously and are released through bpdc_rst_sync in
+# their own domain, and a unit's rst_n_i already comes from that synchronizer.
+# Recovery paths from the synchronizer flops stay timed.
+set reset_ports [get_ports -quiet {rst_core_n_i rst_mac_n_i rst_n_i}]
+if {[llength $reset_ports] > 0} {
+  set_false_path -from $reset_ports
+}
+
+# The PPS input has no relation to either clock and is sampled by bpdc_sync
+set pps_port [get_ports -quiet pps_i]
+if {[llength $pps_port] > 0} {
+  set_false_path -from $pps_port
+}

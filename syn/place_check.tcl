@@ -1,0 +1,88 @@
+# =============================================================================
+# place_check.tcl : placed timing of a synthesized netlist
+# =============================================================================
+
+# Global placement and design repair only, under ideal clocks, so that wire
+# and fan-out delays are seen before the full layout flow is run.
+
+# -----------------------------------------------------------------------------
+# Design
+# -----------------------------------------------------------------------------
+
+read_lef $::env(TECH_LEF)
+read_lef $::env(SC_LEF)
+foreach lef $::env(ADDITIONAL_LEFS) {
+  read_lef $lef
+}
+foreach lib $::env(LIB_FILES) {
+  read_liberty $lib
+}
+read_verilog $::env(SYNTH_NETLIST_FILES)
+link_design $::env(DESIGN_NAME)
+read_sdc $::env(SDC_FILE)
+source $::env(PLATFORM_DIR)/setRC.tcl
+set_dont_use $::env(DONT_USE_CELLS)
+
+# -----------------------------------------------------------------------------
+# Floorplan and placement
+# -----------------------------------------------------------------------------
+
+initialize_floorplan -utilization $::env(CORE_UTILIZATION) -aspect_ratio 1 \
+  -core_space 2 -site $::env(PLACE_SITE)
+source $::env(PLATFORM_DIR)/openRoad/make_tracks.tcl
+place_pins -hor_layers $::env(IO_PLACER_H) -ver_layers $::env(IO_PLACER_V)
+
+set macro_count 0
+foreach inst [[ord::get_db_block] getInsts] {
+  if {[[$inst getMaster] isBlock]} {
+    incr macro_count
+  }
+}
+if {$macro_count > 0} {
+  rtl_macro_placer -halo_width $::env(MACRO_PLACE_HALO)
+}
+
+global_placement -timing_driven -density $::env(PLACE_DENSITY)
+
+# -----------------------------------------------------------------------------
+# Repair and reports
+# -----------------------------------------------------------------------------
+
+estimate_parasitics -placement
+repair_design
+
+set reports $::env(REPORTS_DIR)
+report_worst_slack -max > $reports/place_slack.rpt
+report_tns >> $reports/place_slack.rpt
+report_checks -path_delay max -format full > $reports/place_timing.rpt
+report_design_area >> $reports/place_slack.rpt
+
+# Worst end in each unit, or in each block of a unit synthesized alone
+set units {}
+foreach cell [get_cells -quiet u_*] {
+  if {[regexp {^(u_[a-z0-9_]+)\.} [get_full_name $cell] -> unit]} {
+    dict set units $unit 1
+  }
+}
+
+set ends {}
+set channel [open $reports/place_units.rpt w]
+foreach unit [lsort [dict keys $units]] {
+  set worst ""
+  foreach path [find_timing_paths -to [get_cells $unit.*] -group_path_count 1] {
+    if {$worst eq "" || [get_property $path slack] < [get_property $worst slack]} {
+      set worst $path
+    }
+  }
+  if {$worst ne ""} {
+    set end [get_property $worst endpoint]
+    lappend ends $end
+    puts $channel [format "%-20s %10.2f  %s" $unit [get_property $worst slack] \
+      [get_full_name $end]]
+  }
+}
+close $channel
+
+foreach end $ends {
+  report_checks -to $end -format full >> $reports/place_units.rpt
+}
