@@ -317,9 +317,12 @@ module bpdc_aligner_table
   logic                   pos_closing;
   placement_e             arr_placement;
 
-  assign issue_ok = ref_space_i && job_space_i && (wctl_q != WCTL_DRAIN);
+  // Only walk steps wait for job room. Arrivals and completions issue ref
+  // ops alone, so a walk paced by the wire never holds back arrivals.
+  assign issue_ok = ref_space_i && (wctl_q != WCTL_DRAIN);
   assign take_done = issue_ok && anc_valid_i;
-  assign take_step = issue_ok && !anc_valid_i && (wctl_q == WCTL_WALK) && step_valid;
+  assign take_step = issue_ok && job_space_i && !anc_valid_i && (wctl_q == WCTL_WALK)
+                   && step_valid;
   assign take_arrival = issue_ok && !anc_valid_i && !take_step && arr_valid_i;
   assign anc_ready_o = take_done;
   assign step_ready = take_step;
