@@ -23,4 +23,9 @@ test-tx_path:
 	grep -E '^[0-9]+ passed' $(TX_PATH_OUT)/sim.log || echo 'no result'; \
 	$(call sim_run_rand,$(TX_PATH_SRCS),tb_tx_path,5,bpdc_tx_path) > $(TX_PATH_OUT)/sim_rand.log 2>&1 || status=1; \
 	grep -E '^[0-9]+ passed' $(TX_PATH_OUT)/sim_rand.log || echo 'no result'; \
+	mkdir -p $(RESULTS); \
+	cd $(TX_PATH_OUT) && awk '/^[0-9]+ passed, [0-9]+ failed/ { p += $$1; f += $$3; n++ } \
+	  END { if (n != 2) f += 2 - n; printf "%d passed, %d failed\n", p, f }' \
+	  sim.log sim_rand.log > $(RESULTS)/test-tx_path.log; \
+	echo "exit $$status" >> $(RESULTS)/test-tx_path.log; \
 	exit $$status

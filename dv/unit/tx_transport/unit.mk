@@ -20,4 +20,9 @@ test-tx_transport:
 	grep -E '^[0-9]+ passed' $(TX_TRANSPORT_OUT)/sim_rand.log || echo 'no result'; \
 	$(call sim_run,$(TX_TRANSPORT_SRCS) -GWINDOW=8,tb_tx_transport,3) > $(TX_TRANSPORT_OUT)/sim_w8.log 2>&1 || status=1; \
 	grep -E '^[0-9]+ passed' $(TX_TRANSPORT_OUT)/sim_w8.log || echo 'no result'; \
+	mkdir -p $(RESULTS); \
+	cd $(TX_TRANSPORT_OUT) && awk '/^[0-9]+ passed, [0-9]+ failed/ { p += $$1; f += $$3; n++ } \
+	  END { if (n != 3) f += 3 - n; printf "%d passed, %d failed\n", p, f }' \
+	  sim.log sim_rand.log sim_w8.log > $(RESULTS)/test-tx_transport.log; \
+	echo "exit $$status" >> $(RESULTS)/test-tx_transport.log; \
 	exit $$status

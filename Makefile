@@ -1,0 +1,73 @@
+# =============================================================================
+# Makefile : lint, test, elaboration and sign-off targets
+# =============================================================================
+
+SHELL        := /bin/bash
+.SHELLFLAGS  := -o pipefail -c
+.DEFAULT_GOAL := all
+
+ROOT   := $(abspath .)
+BUILD  ?= $(ROOT)/build
+PYTHON ?= python3
+
+include tools/tools.mk
+include syn/synth.mk
+
+# -----------------------------------------------------------------------------
+# Builds
+# -----------------------------------------------------------------------------
+
+# default: largest sizes, min: smallest legal sizes, proof: formal sizes,
+# layout: the sizes that make pnr places and routes
+BUILDS := default min proof layout
+
+VERILATOR ?= verilator
+SLANG     ?= slang
+
+LINT_FLAGS := --lint-only -Wall -Irtl/common rtl/lint/waivers.vlt
+
+# -----------------------------------------------------------------------------
+# Tests
+# -----------------------------------------------------------------------------
+
+UNIT_TESTS :=
+TOP_TESTS  :=
+RESULTS    := $(BUILD)/results
+
+UNIT_FRAGMENTS := $(sort $(wildcard dv/unit/*/unit.mk))
+include $(UNIT_FRAGMENTS)
+include dv/tb/top.mk
+
+.PHONY: all lint elab test clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+
+all: lint elab test
+
+lint: $(addprefix lint-,$(BUILDS))
+
+define lint_rule
+lint-$(1):
+	$$(VERILATOR) $$(LINT_FLAGS) -f rtl/bpdc_$(1).f --top-module bpdc_top
+	$$(SLANG) -q -Irtl/common -f rtl/bpdc_$(1).f --top bpdc_top
+endef
+$(foreach build,$(BUILDS),$(eval $(call lint_rule,$(build))))
+
+elab: $(addprefix elab-,$(BUILDS))
+
+define elab_rule
+elab-$(1):
+	@mkdir -p $$(BUILD)/elab
+	$$(call elab_run,rtl/bpdc_$(1).f,bpdc_top) > $$(BUILD)/elab/$(1).log 2>&1 \
+	  || { cat $$(BUILD)/elab/$(1).log; exit 1; }
+	@echo "elab $(1): no latch, loop, undriven or multiply driven net"
+endef
+$(foreach build,$(BUILDS),$(eval $(call elab_rule,$(build))))
+
+# Every test target leaves its log in $(RESULTS), so one failing target does
+# not hide the others; the summary judges them all
+test:
+	@mkdir -p $(RESULTS)
+	-@$(MAKE) --no-print-directory -k $(UNIT_TESTS) $(TOP_TESTS)
+	@$(PYTHON) scripts/summarize.py $(RESULTS) $(UNIT_TESTS) $(TOP_TESTS)
+
+clean:
+	rm -rf $(BUILD)

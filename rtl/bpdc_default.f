@@ -1,0 +1,1 @@
+-f rtl/bpdc_src.f

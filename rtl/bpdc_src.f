@@ -1,0 +1,66 @@
++incdir+rtl/common
+rtl/pkg/bpdc_pkg.sv
+rtl/rx_parser/bpdc_rx_pkg.sv
+rtl/rx_transport/bpdc_rxt_pkg.sv
+rtl/time/bpdc_time_pkg.sv
+rtl/common/bpdc_fifo_async.sv
+rtl/common/bpdc_fifo_sync.sv
+rtl/common/bpdc_ram_1r1w.sv
+rtl/common/bpdc_ram_macro_1r1w.sv
+rtl/common/bpdc_ram_macro_sp.sv
+rtl/common/bpdc_ram_sp.sv
+rtl/common/bpdc_rst_sync.sv
+rtl/common/bpdc_secded_dec.sv
+rtl/common/bpdc_secded_enc.sv
+rtl/common/bpdc_sync.sv
+rtl/rx_parser/bpdc_rx_align.sv
+rtl/rx_parser/bpdc_rx_csum.sv
+rtl/rx_parser/bpdc_rx_header.sv
+rtl/rx_parser/bpdc_rx_mac_side.sv
+rtl/rx_parser/bpdc_rx_parser.sv
+rtl/time/bpdc_time.sv
+rtl/time/bpdc_time_phc.sv
+rtl/time/bpdc_time_shadow.sv
+rtl/time/bpdc_time_snap.sv
+rtl/crypto/bpdc_crypto.sv
+rtl/crypto/bpdc_crypto_drain.sv
+rtl/crypto/bpdc_crypto_keys.sv
+rtl/crypto/bpdc_crypto_rx.sv
+rtl/crypto/bpdc_crypto_seal.sv
+rtl/rx_transport/bpdc_rx_transport.sv
+rtl/rx_transport/bpdc_rxt_ctl_build.sv
+rtl/rx_transport/bpdc_rxt_rules.sv
+rtl/timer_wheel/bpdc_close_track.sv
+rtl/timer_wheel/bpdc_timer_wheel.sv
+rtl/timer_wheel/bpdc_tmr_buckets.sv
+rtl/record_store/bpdc_record_store.sv
+rtl/record_store/bpdc_record_store_free.sv
+rtl/record_store/bpdc_record_store_read.sv
+rtl/aligner/bpdc_aligner.sv
+rtl/aligner/bpdc_aligner_table.sv
+rtl/aligner/bpdc_aligner_walk.sv
+rtl/aligner/bpdc_slot_back.sv
+rtl/aligner/bpdc_slot_delay.sv
+rtl/aligner/bpdc_slot_map.sv
+rtl/aligner/bpdc_slot_mul.sv
+rtl/subst/bpdc_subst.sv
+rtl/subst/bpdc_subst_fill.sv
+rtl/out_builder/bpdc_out_builder.sv
+rtl/tx_transport/bpdc_tx_transport.sv
+rtl/tx_path/bpdc_tx_csum_acc.sv
+rtl/tx_path/bpdc_tx_ctlbuf.sv
+rtl/tx_path/bpdc_tx_framer.sv
+rtl/tx_path/bpdc_tx_mac_side.sv
+rtl/tx_path/bpdc_tx_path.sv
+rtl/tx_path/bpdc_tx_reader.sv
+rtl/tx_path/bpdc_tx_sched.sv
+rtl/tx_path/bpdc_tx_sealbuf.sv
+rtl/tx_path/bpdc_tx_segbuf.sv
+rtl/ctrl/bpdc_ctrl.sv
+rtl/ctrl/bpdc_ctrl_cfg.sv
+rtl/ctrl/bpdc_ctrl_events.sv
+rtl/ctrl/bpdc_ctrl_host_rx.sv
+rtl/ctrl/bpdc_ctrl_host_tx.sv
+rtl/ctrl/bpdc_ctrl_stream.sv
+rtl/ctrl/bpdc_ctrl_time.sv
+rtl/top/bpdc_top.sv

@@ -1,0 +1,12 @@
+// =============================================================================
+// waivers.vlt : lint waivers of the whole design, each with its reason
+// =============================================================================
+
+`verilator_config
+
+// Package constants are used by the units, not inside the package
+lint_off -rule UNUSEDPARAM -file "*bpdc_pkg.sv"
+
+// The released reset drives the asynchronous resets of its domain and is also
+// sampled as data by the peer-reset synchronizers of the asynchronous FIFOs
+lint_off -rule SYNCASYNCNET -file "*bpdc_rst_sync.sv"
