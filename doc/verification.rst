@@ -1,0 +1,375 @@
+..
+   ===========================================================================
+   verification.rst : top-level testbench and test plan
+   ===========================================================================
+
+#######################
+Bhilai-PDC verification
+#######################
+
+.. sectnum::
+
+Testbench
+=========
+
+The top-level testbench ``bpdc_tb`` drives every port of ``bpdc_top`` with
+tasks and is directed by a Python process. The Python side holds the network
+peers and the one transaction-level reference model of the block. A DPI-C
+bridge starts it as a child process and exchanges one line per message with
+it, so the peers react to the block's acks, NAKs and frames in simulated
+time. The same testbench runs in the simulator for the tests and under
+Verilator for line and branch coverage.
+
+The parts of the environment are listed below.
+
+.. table:: Parts of the top-level environment
+
+   ==========================  ===================================================
+   File                        Contents
+   ==========================  ===================================================
+   dv/tb/bpdc_tb.sv            Clocks, resets, APB master, MAC receive and transmit
+                               models, port checks, monitors, director loop
+   dv/tb/bpdc_bridge.c         Child process, line protocol, egress capture file
+   dv/model/bpdc_model.py      Formats, sealing, slot arithmetic, reference model
+   dv/model/bpdc_peer.py       Bridge client, stations, lossy channel, control
+                               centers, capture decode
+   dv/tests/bpdc_tests.py      Top-level tests and the bench they share
+   dv/tests/bpdc_selftest.py   Checks of the model's formats and arithmetic
+   dv/tests/cases/             Slot mapping vectors and record time offsets
+   dv/tb/top.mk                Test targets in the simulator
+   dv/tb/verilator.mk          Coverage build and runs
+   ==========================  ===================================================
+
+Clocks and resets
+-----------------
+
+The core clock runs at 480 MHz (periods of 2,083 ps, as alternating halves
+of 1,042 and 1,041 ps) and the MAC clock at 156.25 MHz. Each starts at a
+phase taken from the seed, so the two are unrelated. Both resets are held
+for 16 core cycles at time zero. A reset of the core domain, the MAC domain
+or both can be asserted at any time for a chosen number of core cycles. It
+runs beside the director loop, so an APB access can wait through the reset,
+and a receive frame queued during a MAC reset starts in the first MAC cycle
+after it.
+
+The DUT starts from a random state. In the simulator every register of
+``bpdc_top`` starts at a random two-state value taken from the seed. Under
+Verilator the run uses ``+verilator+rand+reset+2``.
+
+Port models
+-----------
+
+The models attached to the ports are described below.
+
+.. table:: Port models
+
+   ===============  ===========================================================
+   Model            Behaviour
+   ===============  ===========================================================
+   APB master       Setup and access phases on the core clock, ``pstrb_i`` of
+                    ``4'b1111`` unless a test gives other strobes. Returns the
+                    read data, PSLVERR and the completing cycle. An access that
+                    waits more than 4,096 cycles fails the test.
+   MAC receive      Frames in lane order at one beat per MAC cycle, never
+                    faster than 10 Gb/s. Each frame occupies its length plus
+                    24 bytes (FCS, preamble and 12 bytes of idle) on the wire,
+                    so queued frames arrive at exactly the line rate with the
+                    minimum gap. A chosen gap in beats can replace this.
+                    ``rx_tuser_i`` can be set on the last beat. A MAC reset
+                    cuts the frame in progress.
+   MAC transmit     ``tx_tready_i`` always high, high with a chosen
+                    percentage, or low for a chosen number of MAC cycles.
+                    Each frame is captured with the core cycle of its first
+                    accepted beat.
+   Port checks      ``tx_tvalid_o`` known outside MAC reset, no X on kept
+                    bytes, no beat withdrawn or changed while stalled, no APB
+                    transfer completed during core reset, no X read data.
+   Monitors         Every change of ``irq_o`` and every rising edge of
+                    ``pps_o`` are reported with their cycle.
+   Watchdog         The test fails at ``+max_cycles`` core cycles (20,000,000
+                    unless given).
+   ===============  ===========================================================
+
+Bridge protocol
+---------------
+
+Python directs the test and the testbench executes. Each message is one line
+of words separated by spaces. Addresses and data are hexadecimal, every other
+number is decimal. The messages from Python are given below.
+
+.. table:: Messages from the Python side
+
+   ==================================  ============================================
+   Message                             Action of the testbench
+   ==================================  ============================================
+   ``WAIT n``                          Run n core cycles, then answer ``NOW``
+   ``RX hex [err [gap]]``              Queue a receive frame. err sets
+                                       ``rx_tuser_i`` on its last beat, gap gives
+                                       the idle beats after it
+   ``APBW addr data [strb]``           APB write, answered by ``APBW``
+   ``APBR addr``                       APB read, answered by ``APBR``
+   ``RESET core|mac|both cycles``      Assert the reset for that many core cycles
+   ``TREADY always|random P|stall N``  Ready always, P percent of MAC cycles, or
+                                       low for N MAC cycles and then as before
+   ``DONE pass|fail text``             Print text as the final line and end
+   ==================================  ============================================
+
+The messages to Python are given below. ``TX``, ``IRQ`` and ``PPS`` can
+arrive at any time, and the Python side reads them on a thread of their own
+so that the testbench never blocks on a full pipe.
+
+.. table:: Messages to the Python side
+
+   ==================================  ============================================
+   Message                             Meaning
+   ==================================  ============================================
+   ``NOW cycle``                       Answer to ``WAIT``
+   ``TX cycle hex abort``              Transmit frame, core cycle of its first
+                                       beat, abort set by ``tx_tuser_o``
+   ``APBR addr data err cycle``        Read result and the completing cycle
+   ``APBW addr err cycle``             Write result and the completing cycle
+   ``IRQ level cycle``                 ``irq_o`` changed
+   ``PPS cycle``                       ``pps_o`` rose
+   ==================================  ============================================
+
+The bridge also writes every frame that is not aborted into a pcap file with
+nanosecond stamps of simulated time.
+
+Reference model
+===============
+
+The model follows the block through the same register writes and input
+packets, and through every slot close that the PHC passes. It predicts the
+receive verdict of each packet, the placement of each record, each real-time
+frame with its segments, sequence numbers and records, the PSLVERR of each
+write and the counters. It is written from the specification and reads
+nothing from the RTL.
+
+The model covers the parts listed below.
+
+.. table:: Coverage of the model
+
+   ======================  ====================================================
+   Part                    Rules modelled
+   ======================  ====================================================
+   Receive checks          Direction, count and length, clear-text mode,
+                           sealed packets refused in this release
+   Receive transport       Synchronized bit, epochs, serial-number window,
+                           duplicates, too-old packets, disabled streams,
+                           record reservation
+   Slot mapping            Base periods, rounding half-way to the later slot,
+                           period with a rounded-up fraction, off-nominal flag
+   Aligner                 Future, past and ring limits, duplicates, late
+                           records, close order with the real-time close first
+                           on a tie, draining
+   Substitution            Measured, held and no-data records with their words
+                           and flags
+   Output builder          Segment size from the MTU with the IPv6 header, lead
+                           size, segment headers, copies per destination
+   Transmit                Destination stream numbers, sequences restarting at
+                           each epoch write, IPv4 and IPv6 headers, checksums
+   Registers               Slot rules, shaping writes while aligned, stream
+                           enable rules, read-only and unmapped addresses
+   ======================  ====================================================
+
+The model also holds the PHC as seen from the testbench. Every test sets the
+PHC 20 µs before a second and takes the rising edge of ``pps_o`` as the
+exact cycle of the next second. Deadlines, ingress stamps and egress stamps
+are then predicted in core cycles. The tests set the PHC to second 0 unless
+the environment variable ``BPDC_PHC_SEC`` gives another, and ptp_time covers
+the seconds of a real PTP time.
+
+Where the specification leaves a choice, the model takes the reading that a
+user of the block would expect and marks it in the source as a model reading.
+The readings are listed below.
+
+.. table:: Readings of the specification in the model
+
+   ==============================  ==================================================
+   Question                        Reading
+   ==============================  ==================================================
+   Rate field of the segment       Reports per second, as the block interface states
+   header
+   Direction field of the nonce    The 16-bit field holds 1 for the block's packets
+   Anchors when ALIGN_EN falls     Kept, since only the events of the holder table
+                                   release them
+   Slot entries when ALIGN_EN      Released. Tests let every slot pass its horizon
+   falls                           before a restart, so no stale entry is left
+   ==============================  ==================================================
+
+Peers
+-----
+
+A station sends its records in clear packets with its own epoch and
+sequence, keeps every packet it sent, and answers each NAK at once by
+resending the sequences it lists, and with the tail flag every sequence
+after ack high. A channel between the stations and the port can drop,
+duplicate and reorder packets with seeded probabilities. Resends go straight
+to the port. Every intact packet that reaches the port, resends included, is
+also handed to the model at that moment. A control center collects the
+block's packets addressed to it.
+
+The bench advances simulated time in steps that end at each slot close the
+model predicts, so every packet sent before a deadline reaches the model
+before the close. Tests keep a margin of at least 1 µs between a packet's
+arrival and a deadline.
+
+Comparison
+----------
+
+Egress frames are compared as tshark decodes them from the capture file
+(``-T fields`` with the UDP payload and the checksum status), never from the
+bytes the testbench saw. The transport header, segment header and records
+are parsed from the payload in Python and compared field by field with the
+model's prediction. Register readbacks and counters are compared with the
+model's values through APB.
+
+Test plan
+=========
+
+Each top-level test is one simulation with one seed. The tests below form
+the default set of ``make test-top``. The status gives the last result
+against the RTL. Section Results gives the measured figures and the reason
+of each failure.
+
+.. table:: Top-level tests
+
+   ====================  =======================  ==============================================  ==========
+   Feature               Test                     Checked                                         Status
+   ====================  =======================  ==============================================  ==========
+   Model arithmetic      model                    Header, record and segment layouts, sealing     passes
+                                                  helpers, slot vectors, receive rules
+   Registers             bringup                  Build and reset values, PSLVERR cases, span,    passes
+                                                  PHC set and snapshot, W1C bits, readbacks
+   Alignment, hold-last  align_hold               Eight slots, 16 streams, missing records held   passes
+                                                  or no data, every record and counter
+   Ingress framing       ingress_ip               IPv4, IPv6 and VLAN-tagged stations             passes
+   Checksums             checksums                Bad IPv4 header and UDP checksums dropped and   passes
+                                                  counted
+   MAC errors            mac_errors               ``rx_tuser_i`` frames dropped and counted       passes
+   Clear-text mode       clear_refused            Clear packets refused while the mode is off     passes
+   Sealed packets        sealed                   Refused without a key (CNT_CR_NO_KEY) and on    passes
+                                                  the tag with one (CNT_CR_AUTH_FAIL)
+   Recovery              nak_resend               NAK for a lost packet, its ranges and flags,    passes
+                                                  resend in time for the deadline, ack
+   Lossy channel         lossy                    8 % loss, 5 % duplicates, reordering, resends   passes
+                                                  on NAK, every record of eight slots
+   Host receive          host_rx                  Host and PTP frames, contents, class, ingress   passes
+                                                  stamps within -10 to +23 ns, interrupt
+   Host transmit         host_tx                  Host frames on the wire, egress stamps within   passes
+                                                  12 ns, sequence ID and message type
+   Slot mapping          slot_map                 10, 25, 50, 60, 120 and 240 per 1 ms base,      passes
+                                                  off-nominal offsets, base period ends
+   Late records          late_past                Late, past-horizon and future records           passes
+   Duplicates            duplicates               Transport and aligner duplicates                passes
+   Draining              stream_drain             Disable in traffic, early enable refused,       passes
+                                                  enable after drain with a new epoch
+   Slot rules            slot_rules               Span 32, span at W, record rule, period 0,      passes
+                                                  shaping writes while aligned
+   Destinations          dest_ip6                 IPv6 and IPv4 destinations, swapped in traffic  passes
+   Backpressure          backpressure             Random ready and a 300-cycle stall              passes
+   Core reset            reset_core               Reset in traffic with a read set up during it   fails
+                                                  and one set up in the first cycle after, a
+                                                  frame during a reset dropped and counted,
+                                                  abort beat and its counter, bring-up after
+   MAC reset             reset_mac                Reset in traffic, frame in the first cycle      passes
+                                                  after it dropped, later frames received
+   PHC steps             phc_step                 Forward by 5 slots and back by 2, slots once    passes
+                                                  and in order
+   Sequence wrap         seq_wrap                 Wrap through 0 with reordering                  passes
+   Epoch change          epoch_change             Newer epoch mid-window, older epoch stale       passes
+   Replay                replay                   Replay inside and below the window              passes
+   Latency               latency                  Deadline to each lead at the port, both         passes
+                                                  destinations, acks and a host frame waiting
+   PTP time              ptp_time                 Alignment and PHC snapshot at 1,767,225,600 s   passes
+                                                  and past 2^32 s
+   ====================  =======================  ==============================================  ==========
+
+The longer tests below run with ``make test-top-long``.
+
+.. table:: Long tests
+
+   ===============  ===========================================================  ==========
+   Test             Checked                                                      Status
+   ===============  ===========================================================  ==========
+   line_rate        One-record packets back to back at 10 Gb/s over every        fails
+                    stream with 64 minimum control packets, only the primary's
+                    real-time stream enabled, no FIFO or hold buffer drop
+   slot_map_full    slot_map with eight slots at each rate                       passes
+   ===============  ===========================================================  ==========
+
+The latency test prints the range of the lead latency of each destination,
+and the line-rate test prints the outputs that it enabled.
+
+Results
+=======
+
+The figures below were measured by the default set and the long set, in
+the simulator unless the table names Verilator, with the build of section
+Running. The line-rate test runs with 512 streams and 16,384 records.
+
+.. table:: Measured figures
+
+   ==============================================  ===============================
+   Figure                                          Result
+   ==============================================  ===============================
+   Lead latency, primary (IPv4, 4 records)         154 to 156 core cycles
+   Lead latency, backup (IPv4, 4 records)          394 to 395 core cycles
+   Ingress stamp minus PHC at the first beat       0.6 to 5.1 ns
+   Egress stamp minus PHC at the first beat        -7.4 to -6.9 ns
+   Default set, six jobs in parallel               65 s, 198 s of processor time
+   Line coverage of the default set (Verilator)    93.1 %
+   Branch coverage of the default set (Verilator)  94.6 %
+   ==============================================  ===============================
+
+The failing tests are listed below with what they observed.
+
+.. table:: Failures
+
+   ==========  ==========================================================================
+   Test        Observed
+   ==========  ==========================================================================
+   reset_core  CNT_TX_ABORT reads 0 after a core reset that ended a frame with an abort
+               beat
+   line_rate   346 of 1,024 one-record packets are dropped with CNT_CR_HOLD_FULL, and the
+               52 segments of each 512-record frame leave as 0, 1, 2, 3, 5, 4, 6, 8, 7 and
+               so on, with sequence numbers in the order sent
+   ==========  ==========================================================================
+
+Running
+=======
+
+The targets below are included from the top-level Makefile. Each test writes
+its log and capture under ``$(BUILD)/top`` and ends with the line
+``N passed, M failed``.
+
+.. table:: Make targets
+
+   ==================  ============================================================
+   Target              Action
+   ==================  ============================================================
+   ``test-top``        Model checks and every test of the default set, seed 1
+   ``test-top-long``   The long tests
+   ``top-NAME``        One test
+   ``coverage-top``    The default set under Verilator with ``--coverage`` and
+                       ``--assert``, then the coverage totals and annotation
+   ==================  ============================================================
+
+The build is the one below unless ``TOP_PARAMS`` is given.
+
+.. table:: Parameters of the top-level build
+
+   ===========  ======
+   Parameter    Value
+   ===========  ======
+   NUM_STREAMS  16
+   WINDOW       64
+   NUM_RECORDS  1,024
+   NUM_PHASORS  12
+   RETX_BYTES   65,536
+   TX_ENTRIES   128
+   ===========  ======
+
+The slot period is scaled through a base length of 1 ms, so 50 reports per
+second gives a 20 µs slot. The tests use a 10 µs real-time deadline, a 40 µs
+settled horizon and a 10 µs future window unless they say otherwise.

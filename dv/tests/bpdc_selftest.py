@@ -1,0 +1,174 @@
+#!/usr/bin/env python3
+# =============================================================================
+# bpdc_selftest.py : checks of the model's formats and arithmetic
+# =============================================================================
+
+import json
+import os
+import pathlib
+import sys
+
+HERE = pathlib.Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE.parent / "model"))
+
+import bpdc_model as bm  # noqa: E402
+
+passed = 0
+failed = 0
+
+
+def check(condition, text):
+    global passed, failed
+    if condition:
+        passed += 1
+    else:
+        failed += 1
+        print(f"FAIL {text}")
+
+
+# =============================================================================
+# Formats
+# =============================================================================
+
+header = bm.TransportHeader(ptype=bm.PTYPE_NAK, stream=0x0123, flags=bm.FLAG_TAIL | bm.FLAG_DIR_OUT,
+                            count=2, length=0, epoch=0x11223344, seq=0x55667788,
+                            ack_epoch=0x99AABBCC, ack_high=0xDDEEFF00,
+                            ranges=[(1, 2), (5, 1), (0, 0), (0, 0)])
+raw = header.pack()
+check(len(raw) == 32, "header is 32 bytes")
+check(raw[0] == 1 and raw[1] == 3, "version and type at bytes 0 and 1")
+check(raw[2:4] == b"\x01\x23" and raw[4] == 0x05 and raw[5] == 2, "stream, flags and count")
+check(raw[8:12] == bytes.fromhex("11223344") and raw[20:24] == bytes.fromhex("ddeeff00"),
+      "epoch at 8 and ack high at 20")
+check(raw[24:28] == bytes([1, 2, 5, 1]), "ranges at 24")
+check(bm.TransportHeader.unpack(raw) == header, "header round trip")
+check(header.sequences() == [0xDDEEFEFF, 0xDDEEFEFE, 0xDDEEFEFB], "NAK range sequences")
+
+record = bm.Record(station=0xBEEF, status=0x0102, code=bm.CODE_HELD, late=True, offnom=True,
+                   stream=7, sec=1000, ns=999_999_999, freq=-1500, rocof=20,
+                   phasors=[(-(2**31), 2**31 - 1)] + [(k, -k) for k in range(1, 12)])
+raw = record.pack()
+check(len(raw) == 128, "record is 128 bytes")
+check(raw[4] == 12 and raw[5] == 0x38 and raw[6:8] == b"\x00\x07", "count, flags and stream")
+check(raw[120:] == bytes(8), "word 15 zero")
+back = bm.Record.unpack(raw)
+check((back.code, back.late, back.offnom, back.freq, back.phasors[0]) ==
+      (bm.CODE_HELD, True, True, -1500, (-(2**31), 2**31 - 1)), "record round trip")
+
+segment = bm.SegmentHeader(slot_sec=1000, slot_ns=16_666_666, seg_index=3, first_stream=8,
+                           rate=60, last=True, slot_index=1)
+raw = segment.pack()
+check(len(raw) == 16 and raw[13] == 1 and raw[12] == 60, "segment header layout")
+check(bm.SegmentHeader.unpack(raw).slot_ns == 16_666_666, "segment header round trip")
+
+# =============================================================================
+# Sealing
+# =============================================================================
+
+key = bytes(range(32))
+data = bm.TransportHeader(stream=5, count=1, length=128, epoch=7, seq=0xFFFFFFFF)
+payload = bm.Record(station=1, phasors=[(1, 2)] * 12, sec=1, ns=2).pack()
+sealed = bm.seal(data, payload, key=key, direction=0)
+check(len(sealed) == 32 + 128 + 16, "sealed length")
+check(sealed[32:160] != payload, "payload encrypted")
+opened = bm.unseal(sealed, key=key, direction=0)
+check(opened[1] == payload, "seal and open round trip")
+tampered = bytearray(sealed)
+tampered[40] ^= 1
+check(bm.unseal(bytes(tampered), key=key, direction=0)[1] is None, "tampered payload refused")
+tampered = bytearray(sealed)
+tampered[13] ^= 1
+check(bm.unseal(bytes(tampered), key=key, direction=0)[1] is None, "tampered header refused")
+check(bm.unseal(sealed, key=key, direction=1)[1] is None, "wrong direction refused")
+check(bm.nonce(0x0102, 1, 0x0A0B0C0D, 0x01020304) == bytes.fromhex("010200010a0b0c0d01020304"),
+      "nonce layout")
+clear = bm.seal(bm.TransportHeader(flags=bm.FLAG_CLEAR, count=1, length=128), payload)
+check(clear[-16:] == bytes(16) and clear[32:160] == payload, "clear packet has a zero tag")
+
+# =============================================================================
+# Slot mapping
+# =============================================================================
+
+for case in json.loads((HERE / "cases" / "slot_map.json").read_text()):
+    mapping = bm.SlotMap(case["rate"], case["base_ns"])
+    slot = mapping.slot_of(case["time_ns"])
+    check(slot == case["slot"], f"slot of {case}: {slot}")
+    check(int(mapping.slot_time(slot)) == case["slot_ns_floor"], f"slot time of {case}")
+    check(mapping.slot_index(slot) == case["index"], f"slot index of {case}")
+
+# Seconds extension of a record's low 32 bits
+check(bm.extend_seconds(101, ((1 << 32) + 101) * 10**9) == (1 << 32) + 101, "extension past 2^32")
+check(bm.extend_seconds(0xFFFFFFFF, (1 << 32) * 10**9 + 5) == 0xFFFFFFFF,
+      "extension just before a 2^32 boundary")
+check(bm.extend_seconds(3, 0xFFFFFFFE * 10**9) == (1 << 32) + 3, "extension just after the boundary")
+
+# =============================================================================
+# Receive rules
+# =============================================================================
+
+model = bm.Model({"NUM_STREAMS": 16, "WINDOW": 16, "NUM_RECORDS": 1024})
+model.stream_ctrl(0, True)
+model.clear_en = True
+
+
+def verdict(epoch, seq, flags=bm.FLAG_CLEAR):
+    header = bm.TransportHeader(stream=0, epoch=epoch, seq=seq, count=1, length=128, flags=flags)
+    return model.receive_data(header, [])
+
+
+check(verdict(0x90000000, 0x80000100) == "accept", "first packet accepted at any epoch and sequence")
+check(verdict(0x90000000, 0x80000100) == "duplicate", "same sequence is a duplicate")
+check(verdict(0x90000000, 0x80000103) == "accept", "gap jumps ahead")
+check(verdict(0x90000000, 0x80000101) == "accept", "skipped sequence filled")
+check(verdict(0x90000000, 0x80000103 - 16) == "too_old", "below the window")
+check(verdict(0x8FFFFFFF, 0x80000104) == "stale", "older epoch stale")
+check(verdict(0x90000001, 0x00000005) == "accept", "newer epoch resets the window")
+check(verdict(0x90000001, 0x00000004) == "accept", "inside the new window")
+model.streams[0].high = 0xFFFFFFFE
+model.streams[0].bitmap = {0xFFFFFFFE}
+check(verdict(0x90000001, 0x00000001) == "accept", "wrap through zero")
+check(verdict(0x90000001, 0xFFFFFFFF) == "accept", "old side of the wrap inside the window")
+check(verdict(0x90000001, 0x00000001) == "duplicate", "duplicate after the wrap")
+
+# Clear packets refused while clear mode is off
+check(verdict(0x90000001, 9, flags=0) == "no_key", "sealed packet without a key refused")
+model.keys.add((0, 0))
+check(verdict(0x90000001, 9, flags=0) == "auth_fail", "sealed packet fails its tag in this release")
+check(verdict(0x90000001, 9, flags=bm.FLAG_CLEAR | bm.FLAG_DIR_OUT) == "bad_frame",
+      "outbound direction refused")
+model.clear_en = False
+check(verdict(0x90000001, 9) == "clear_refused", "clear packet refused")
+
+# =============================================================================
+# Segmenting and slot rules
+# =============================================================================
+
+model.mtu = 9000
+check(model.records_per_segment() == 69, "69 records per 9000-byte segment")
+model.mtu = 1500
+check(model.records_per_segment() == 10, "10 records per 1500-byte segment")
+model.lead_records = 4
+segments = model.segments([bm.Record(stream=s) for s in range(16)])
+check([len(c) for _, c, _ in segments] == [4, 10, 2], "lead of 4, then 10 and 2")
+check([f for f, _, _ in segments] == [0, 4, 14] and segments[-1][2], "first streams and last flag")
+
+model.rate, model.base_ns, model.period_ns = 50, 1_000_000, 20_000
+model.horizon_ns, model.future_ns = 40_000, 10_000
+check(model.span() == 3, "span of 50 us over 20 us periods is 3")
+model.horizon_ns = 620_000
+check(model.span() == 32 and not model.slot_rules_hold(), "span 32 breaks the ring rule")
+model.period_ns = 0
+check(not model.slot_rules_hold(), "period 0 breaks the ring rule")
+
+# Derived registers and fractional slot times
+check(bm.derived_slot_registers(50, 10**9) == ((1 << 44) // 10**9, 20_000_000, 0),
+      "derived registers at 50 per second")
+recip, period_ns, period_frac = bm.derived_slot_registers(60, 10**6)
+check((period_ns, period_frac) == (16_666, 0xAAAAAAAB), "period of 60 per ms rounds up")
+mapping = bm.SlotMap(60, 10**6)
+check(mapping.slot_ns(59) == (0, 983_333) and mapping.slot_ns(60) == (0, 1_000_000),
+      "slot times restart at each base period")
+check(mapping.slot_time(3) > bm.Fraction(50_000), "rounded-up period lies above the exact one")
+
+print(f"{passed} passed, {failed} failed")
+sys.exit(1 if failed else 0)
