@@ -226,6 +226,7 @@ stage a 256-bit key and commit it whole into a key slot.
    ================  ============  ======  ============  ==================================
 
 STREAM_CTRL reads the enable and the drained flag of the selected stream.
+DRAINED reads 0 while the stream is enabled.
 Writing ENABLE = 1 to a disabled stream enables it, unless the control unit's
 configuration checks refuse the write. A successful enable gives the receive
 transport a one-cycle ``stream_reset`` pulse naming the stream. Writing

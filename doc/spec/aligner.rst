@@ -130,12 +130,21 @@ applies in the table below decides the outcome.
 
 CNT_AL_RECORDS counts placed records, late or not, and CNT_AL_OFFNOM the
 placed records flagged off-nominal. The future test uses the PHC of the
-cycle in which the arrival is taken. The horizon test uses the PHC 29 cycles
-later.
+cycle in which the arrival is taken. The horizon test uses the PHC 28 cycles
+later, as phc_i passes an input register on its way to that test. The slot
+registers (cfg_slot_i) pass the same kind of register, so a change of them
+takes effect in the aligner one cycle after it reaches the port.
 
 While align_en is 0, arr_ready_o is high and all records are dropped as
 draining. From the rise of align_en until the start slot is known (about 35
 cycles), arr_ready_o is low.
+
+Clearing align_en stops the closes. Records already in the ring keep their
+holds, and the anchors are kept. When align_en rises again, a ring position
+that still holds records of a slot before the new start slot is stale. Its
+records are released by a stale walk before the position is used again, and
+arrivals for it are dropped until then. The anchors stay in place, so the
+first substitutes after a restart can come from records held before it.
 
 Closing
 ~~~~~~~
