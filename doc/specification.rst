@@ -174,9 +174,10 @@ accepts a transfer while the logic behind it is in reset.
    Core alone      All transport, slot, record and key state is cleared. The MAC
                    side drops received frames and, on transmit, finishes the beat
                    it is presenting, ends an open frame with an abort beat and
-                   then holds ``tx_tvalid_o`` low. ``pready_o`` stays low.
-                   Software must write the block's epoch again before anything
-                   is sent.
+                   then holds ``tx_tvalid_o`` low. The abort is counted in
+                   ``CNT_TX_ABORT`` once the core side runs again.
+                   ``pready_o`` stays low. Software must write the block's
+                   epoch again before anything is sent.
    ==============  ================================================================
 
 Clock steps

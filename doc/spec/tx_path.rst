@@ -27,16 +27,17 @@ segments that are still to be sealed. Settled segments are accepted and
 discarded in this release.
 
 A segment is sealed once for each destination *d* that has ``enable`` and
-``rt_en`` set at its first word, destination 0 first. Sealing does not wait
-for the last word. For each copy the path requests a sequence {d, real-time},
-then streams the transport header (four words, marked as associated data),
-the segment header (two words) and the records into the sealing service.
-When both halves are free, the request for the first copy is made in the
-cycle of the segment's first word. Record words are read back from the
-segment buffer only once they have been written, so the first copy follows
-the builder seven words behind, and the sealing service sees idle cycles
-within a packet whenever the builder pauses. The sealing context of the copy
-is given below.
+``rt_en`` set at its first word, destination 0 first. Segments are sealed in
+the order they arrive, so the copies to a destination carry consecutive
+sequence numbers in segment order. Sealing does not wait for the last word.
+For each copy the path requests a sequence {d, real-time}, then streams the
+transport header (four words, marked as associated data), the segment header
+(two words) and the records into the sealing service. When both halves are
+free, the request for the first copy is made in the cycle of the segment's
+first word. Record words are read back from the segment buffer only once they
+have been written, so the first copy follows the builder seven words behind,
+and the sealing service sees idle cycles within a packet whenever the builder
+pauses. The sealing context of the copy is given below.
 
 .. list-table:: Sealing context
    :header-rows: 1
@@ -401,8 +402,13 @@ behaves as follows.
 * ``tx_tvalid_o`` then stays low for the rest of the reset, and no new frame
   is presented.
 
-The abort is counted in ``CNT_TX_ABORT`` once the core side leaves reset.
-Aborts that follow each other before the count is taken are counted once.
+The MAC side keeps each abort until the clock-crossing FIFO shows the core
+side out of reset, and then reports it across the clock domains. Each aborted
+frame adds one to ``CNT_TX_ABORT``, about 12 core cycles after the core reset
+ends. A core reset that starts before the report is taken withdraws it, and
+the report is made again after that reset. A count already taken is cleared
+by a later core reset like every other counter. Up to three aborts can wait
+for the core side.
 
 Latency
 -------
@@ -498,7 +504,7 @@ domain.
    * - ``CNT_TX_RESET_DROP``
      - A frame was dropped by a MAC reset
    * - ``CNT_TX_ABORT``
-     - The MAC side aborted a frame during a core reset
+     - The MAC side reports a frame it aborted during a core reset
    * - ``CNT_OB_RT_DROP``
      - Once for each real-time copy dropped at a deadline
    * - ``IRQ_RT_DROP``

@@ -112,13 +112,33 @@ module bpdc_tx_mac_side
   // Abort report
   // ===========================================================================
 
+  // Aborts wait here until the FIFO shows the core side running, then go
+  // over one at a time by a four-phase handshake. A core reset withdraws an
+  // unanswered request, and it is made again once the core side runs.
+  logic [1:0] abort_pending_q;
+  logic [1:0] abort_pending_d;
+  logic       abort_taken;
+
+  assign abort_taken = abort_req_o && abort_ack_i;
+
+  always_comb begin
+    abort_pending_d = abort_pending_q - 2'(abort_taken);
+    if (abort_now && abort_pending_d != 2'd3) begin
+      abort_pending_d = abort_pending_d + 2'd1;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      abort_req_o <= 1'b0;
-    end else if (abort_now) begin
-      abort_req_o <= 1'b1;
-    end else if (abort_ack_i) begin
-      abort_req_o <= 1'b0;
+      abort_pending_q <= '0;
+      abort_req_o     <= 1'b0;
+    end else begin
+      abort_pending_q <= abort_pending_d;
+      if (abort_taken || core_rst_i) begin
+        abort_req_o <= 1'b0;
+      end else if (!abort_ack_i && abort_pending_q != 2'd0) begin
+        abort_req_o <= 1'b1;
+      end
     end
   end
 
@@ -240,7 +260,11 @@ module bpdc_tx_mac_side
   `BPDC_ASSERT(a_keep_nonzero, !tx_tvalid_o || tx_tkeep_o != '0, clk_i, rst_n_i)
   `BPDC_ASSERT(a_user_last, !tx_tvalid_o || !tx_tuser_o || tx_tlast_o, clk_i, rst_n_i)
   `BPDC_ASSERT(a_no_start_in_core_reset, !(core_rst_i && take_head), clk_i, rst_n_i)
+  `BPDC_ASSERT(a_abort_req_held, abort_req_o && !abort_ack_i && !core_rst_i |=> abort_req_o, clk_i,
+               rst_n_i)
+  `BPDC_ASSERT(a_abort_req_pending, !abort_req_o || abort_pending_q != 2'd0, clk_i, rst_n_i)
   `BPDC_COVER(c_abort, abort_now, clk_i, rst_n_i)
+  `BPDC_COVER(c_abort_withdrawn, abort_req_o && core_rst_i, clk_i, rst_n_i)
   `BPDC_COVER(c_ets, ets_valid_o, clk_i, rst_n_i)
 
 endmodule

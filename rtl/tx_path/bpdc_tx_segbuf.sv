@@ -179,11 +179,14 @@ module bpdc_tx_segbuf
     end
   end
 
-  // Follow the halves in the order they were filled
+  // Follow the halves in the order they were filled. A half that was free
+  // stays younger than the other half when the builder starts a segment in
+  // it, so the old state is tested as well as the new.
   always_comb begin
     read_half_d = read_half_q;
     if (!sealing) begin
-      if (state_d[read_half_q] == HALF_FREE && state_d[!read_half_q] != HALF_FREE) begin
+      if ((state_q[read_half_q] == HALF_FREE || state_d[read_half_q] == HALF_FREE)
+          && state_d[!read_half_q] != HALF_FREE) begin
         read_half_d = !read_half_q;
       end else if (state_d == {HALF_FREE, HALF_FREE}) begin
         read_half_d = (seg_fire && seg_beat_i.eop) ? !write_half_q : write_half_q;
@@ -216,6 +219,23 @@ module bpdc_tx_segbuf
   always_ff @(posedge clk_i) begin
     if (seg_fire && seg_beat_i.sop) begin
       meta_q[write_half_q] <= seg_meta_i;
+    end
+  end
+
+  // Fill order, for the checks only
+  logic [NumHalves-1:0] younger_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      younger_q <= '0;
+    end else begin
+      for (int h = 0; h < NumHalves; h++) begin
+        if (state_d[!1'(h)] == HALF_FREE) begin
+          younger_q[h] <= 1'b0;
+        end else if (seg_fire && seg_beat_i.sop && write_half_q == 1'(h)) begin
+          younger_q[h] <= 1'b1;
+        end
+      end
     end
   end
 
@@ -268,7 +288,7 @@ module bpdc_tx_segbuf
   logic           [NumDest-1:0] head_pending;
 
   assign direct = seg_fire && seg_beat_i.sop && (read_half_q == write_half_q)
-                && (state_q[read_half_q] == HALF_FREE);
+                && (state_q == {HALF_FREE, HALF_FREE});
   assign head_meta = direct ? seg_meta_i : meta_q[read_half_q];
   assign head_pending = direct ? seg_dests : pending_q[read_half_q];
   assign next_dest = head_pending[0] ? DestW'(0) : DestW'(1);
@@ -421,6 +441,7 @@ module bpdc_tx_segbuf
                clk_i, rst_n_i)
   `BPDC_ASSERT(a_meta_held, !(seg_fire && !seg_beat_i.sop) || seg_meta_i == meta_q[write_half_q],
                clk_i, rst_n_i)
+  `BPDC_ASSERT(a_oldest_first, !grant || direct || !younger_q[read_half_q], clk_i, rst_n_i)
   `BPDC_ASSERT(a_push_after_write, !push_done || state_q[read_half_q] == HALF_FULL, clk_i, rst_n_i)
   `BPDC_COVER(c_deadline_while_sealing, rt_deadline_i && sealing, clk_i, rst_n_i)
   `BPDC_COVER(

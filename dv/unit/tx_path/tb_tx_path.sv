@@ -547,6 +547,7 @@ module tb_tx_path;
     int dest;
     int key;
     bit lead;
+    int seq;
     realtime t_first;
   } frame_id_t;
 
@@ -600,7 +601,7 @@ module tb_tx_path;
     int     pay_at;
     string  tag;
     bit     is_udp;
-    id = '{kind: 2, dest: 0, key: 0, lead: 0, t_first: 0.0};
+    id = '{kind: 2, dest: 0, key: 0, lead: 0, seq: 0, t_first: 0.0};
     is_udp = (b.size() > 42) && ((field(b, 12, 2) == 16'h0800 && b[23] == 8'd17) ||
                                  (field(b, 12, 2) == 16'h86DD && b[20] == 8'd17));
     if (is_udp) begin
@@ -676,6 +677,7 @@ module tb_tx_path;
       check(field(b, pay_at + 6, 2) == 16 + 128 * records, {tag, " transport length"});
       check(field(b, pay_at + 8, 4) == Epoch, {tag, " epoch"});
       seq = field(b, pay_at + 12, 4);
+      id.seq = seq;
       check(!seen_seq[d] || (32'(seq) - last_seq[d]) inside {[1 : 32'h7FFF_FFFF]}, {
             tag, " sequence increases"});
       check(32'(seq) < seq_next[d], {tag, " sequence was granted"});
@@ -1054,6 +1056,72 @@ module tb_tx_path;
     ready_mode = 0;
 
     // -------------------------------------------------------------------------
+    // Segment order over long frames
+    // -------------------------------------------------------------------------
+    phase = "segment order over long frames";
+    for (int round = 0; round < 3; round++) begin
+      automatic int dests = (round == 1) ? 2 : 1;
+      automatic int segments = (round == 0) ? 52 : 40;
+      automatic int order_slot = 20 + round;
+      automatic int index_errors = 0;
+      automatic int seq_errors = 0;
+      int next_index[NumDest];
+      int seq_of[NumDest][int];
+
+      // Round 0 runs at full rate, rounds 1 and 2 add builder gaps, sealer
+      // stalls and MAC backpressure
+      configure(1'b0, 1'b1);
+      cfg_dest[1].rt_en = (dests == 2);
+      seal_random = (round != 0);
+      ready_mode = (round != 0) ? 2 : 0;
+      idle_core(20);
+      fork
+        for (int seg = 0; seg < segments; seg++) begin
+          automatic int records;
+          if (seg == 0) records = 4;
+          else if (round == 0) records = (seg % 6 == 5) ? 69 : 1 + seg % 3;
+          else records = (seg % 7 == 3) ? 40 : 1 + (seg * 5) % 4;
+          send_segment(order_slot, seg, records, seg == 0, seg == segments - 1, 1'b0,
+                       (round == 0 || seg % 3 == 0) ? 0 : 30);
+        end
+      join_none
+      take_frames(segments * dests, "segment order", ids);
+      wait fork;
+
+      for (int d = 0; d < NumDest; d++) next_index[d] = 0;
+      foreach (ids[i]) begin
+        automatic int d = ids[i].dest;
+        if (ids[i].kind != 0 || ids[i].key / 256 != order_slot) continue;
+        seq_of[d][ids[i].key%256] = ids[i].seq;
+        if (ids[i].key % 256 != next_index[d]) begin
+          index_errors++;
+          if (index_errors <= 4) begin
+            $display("order: d%0d copy %0d carries segment %0d", d, next_index[d],
+                     ids[i].key % 256);
+          end
+        end
+        next_index[d]++;
+      end
+      for (int d = 0; d < dests; d++) begin
+        for (int seg = 1; seg < segments; seg++) begin
+          automatic bit both = seq_of[d].exists(seg) && seq_of[d].exists(seg - 1);
+          if (!both || seq_of[d][seg] != seq_of[d][seg-1] + 1) seq_errors++;
+        end
+      end
+      for (int d = 0; d < dests; d++) begin
+        check(next_index[d] == segments, $sformatf(
+              "round %0d: %0d of %0d segments to d%0d", round, next_index[d], segments, d));
+      end
+      check(index_errors == 0, $sformatf(
+            "round %0d: segments leave in index order (%0d out of place)", round, index_errors));
+      check(seq_errors == 0, $sformatf(
+            "round %0d: sequence numbers follow the index (%0d out of place)", round, seq_errors));
+    end
+    seal_random = 1'b0;
+    ready_mode  = 0;
+    configure(1'b0, 1'b1);
+
+    // -------------------------------------------------------------------------
     // Egress stamps of PTP event messages
     // -------------------------------------------------------------------------
     phase = "egress stamps of ptp event messages";
@@ -1114,13 +1182,13 @@ module tb_tx_path;
     // Core reset alone in mid-frame
     // -------------------------------------------------------------------------
     phase = "core reset alone in mid-frame";
-    begin
+    for (int round = 0; round < 2; round++) begin
       automatic int aborts = aborts_seen;
       automatic int abort_count = cnt[CNT_TX_ABORT];
       ready_mode = 2;
       fork
         begin : host_sender
-          send_htx(host_frame(50, 3000), HCLASS_HOST);
+          send_htx(host_frame(50 + round, 3000), HCLASS_HOST);
         end
         begin
           wait (cur_open && cur.data.size() > 800);
@@ -1149,11 +1217,22 @@ module tb_tx_path;
       frames.delete();
       seq_next = '0;
       for (int d = 0; d < NumDest; d++) seen_seq[d] = 1'b0;
+
+      // The first round leaves reset for three cycles only, which is shorter
+      // than the FIFO's reset handshake, so the abort waits for the next release
+      if (round == 0) begin
+        rst_core_n = 1'b1;
+        idle_core(3);
+        rst_core_n = 1'b0;
+        check(cnt[CNT_TX_ABORT] == abort_count, "abort not reported in a short release");
+        idle_core(30);
+      end
       rst_core_n = 1'b1;
       abort_done = 1'b0;
       send_ctl(1'b0);
       idle_core(20);
-      check(cnt[CNT_TX_ABORT] == abort_count + 1, "abort counted after the core reset");
+      check(cnt[CNT_TX_ABORT] == abort_count + 1, $sformatf(
+            "round %0d: abort counted once after the core reset", round));
       send_segment(9, 0, 2, 1'b0, 1'b1);
       take_frames(3, "after core reset", ids);
       check(ids.size() == 3 && ids[0].kind == 1, "control sent first after core reset");
