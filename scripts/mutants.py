@@ -1,0 +1,288 @@
+#!/usr/bin/env python3
+# =============================================================================
+# mutants.py : draw and run one-line RTL mutants
+# =============================================================================
+
+import argparse
+import csv
+import hashlib
+import os
+import re
+import shutil
+import subprocess
+import sys
+import tempfile
+import threading
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+TABLE = ROOT / "doc" / "mutants.rst"
+EXCLUDED = {"pkg", "top", "common"}
+TOTAL = 30
+SEED = b"bpdc mutants"
+
+# -----------------------------------------------------------------------------
+# Fault operators, tried in this order
+# -----------------------------------------------------------------------------
+
+OPERATORS = [
+    (re.compile(r" == "), " != "),
+    (re.compile(r" != "), " == "),
+    (re.compile(r" < "), " <= "),
+    (re.compile(r" > "), " >= "),
+    (re.compile(r" >= "), " > "),
+    (re.compile(r" \+ (?![^()]*\)')"), " - "),
+    (re.compile(r" - (?![^()]*\)')"), " + "),
+    (re.compile(r" & "), " | "),
+    (re.compile(r" \| "), " & "),
+    (re.compile(r" && "), " || "),
+    (re.compile(r" \|\| "), " && "),
+    (re.compile(r"1'b1"), "1'b0"),
+    (re.compile(r"1'b0"), "1'b1"),
+    (re.compile(r"!(?=[A-Za-z_(])"), ""),
+]
+
+CONTROL = re.compile(
+    r"\b(if|else|case|unique|priority)\b|state|valid|ready|_en\b|_en_|enable|"
+    r"_we\b|busy|full|empty|pend|sync"
+)
+SKIP = re.compile(
+    r"^\s*(//|`|import|module|endmodule|parameter|localparam|typedef|input|output|"
+    r"function|endfunction|task|endtask|package|endpackage|genvar)"
+)
+HEADER = ["No.", "Unit", "Line", "Old text", "New text", "Test", "Result"]
+
+# -----------------------------------------------------------------------------
+# Table
+# -----------------------------------------------------------------------------
+
+def read_table():
+    if not TABLE.exists():
+        return []
+    lines = [line.strip() for line in TABLE.read_text().splitlines()
+             if re.match(r"^   \d+, ", line)]
+    return [dict(zip(HEADER, fields))
+            for fields in csv.reader(lines, skipinitialspace=True)]
+
+
+def quote(text):
+    return '"' + text.replace('"', '""') + '"'
+
+
+def write_table(rows):
+    lines = [
+        "Mutants",
+        "=======",
+        "",
+        "The rows below are deliberate test bugs. Each is a one-line change to",
+        "the RTL that scripts/mutants.py applies to a copy of the tree, never to",
+        "the product, and runs against the named unit test. A row is killed when",
+        "that test fails, including by its cycle watchdog. A build error or a",
+        "wall-clock time-out is not a kill. Rows are drawn once with shuf, half",
+        "of them on control lines, and a row leaves the table only when it no",
+        "longer builds or its line is gone. Later draws only add rows. A",
+        "survivor gets a new test, or its result names the equivalence proof",
+        "(equivalent) or the reason for one of at most two waivers (waived).",
+        "",
+        "The table lists every drawn mutant and its last result.",
+        "",
+        ".. csv-table:: Drawn mutants",
+        "   :header: " + ", ".join(quote(h) for h in HEADER),
+        "   :widths: 4, 10, 24, 28, 28, 12, 10",
+        "",
+    ]
+    for row in rows:
+        lines.append("   " + ", ".join(
+            row[h] if h == "No." else quote(row[h]) for h in HEADER))
+    TABLE.write_text("\n".join(lines) + "\n")
+
+# -----------------------------------------------------------------------------
+# Draw
+# -----------------------------------------------------------------------------
+
+def random_source(path):
+    with open(path, "wb") as out:
+        block = SEED
+        for _ in range(4096):
+            block = hashlib.sha256(block).digest()
+            out.write(block)
+
+
+def unit_tests():
+    tests = {}
+    for fragment in sorted((ROOT / "dv" / "unit").glob("*/unit.mk")):
+        text = fragment.read_text()
+        for target in re.findall(r"^UNIT_TESTS\s*\+=\s*(\S+)", text, re.M):
+            for unit in re.findall(r"rtl/([a-z_]+)/", text):
+                tests.setdefault(unit, target)
+            tests[target.removeprefix("test-")] = target
+    return tests
+
+
+def candidates():
+    found = []
+    for unit_dir in sorted((ROOT / "rtl").iterdir()):
+        if not unit_dir.is_dir() or unit_dir.name in EXCLUDED:
+            continue
+        for source in sorted(unit_dir.glob("*.sv")):
+            lines = source.read_text().splitlines()
+            depth = 0
+            for number, line in enumerate(lines, 1):
+                code = line.split("//")[0]
+
+                # assertion macros and their continuation lines
+                if "`BPDC_" in code or depth > 0:
+                    depth = max(0, depth + code.count("(") - code.count(")"))
+                    continue
+                if SKIP.match(code) or "rst_n" in code or not code.strip():
+                    continue
+                usable = [op for op in OPERATORS if op[0].search(code)]
+                if not usable:
+                    continue
+                pattern, replacement = usable[number % len(usable)]
+                new = pattern.sub(replacement, code, count=1) + line[len(code):]
+                kind = "control" if CONTROL.search(code) else "data"
+                found.append((f"{source.relative_to(ROOT)}:{number}", unit_dir.name,
+                              line.strip(), new.strip(), kind))
+    return found
+
+
+def shuffled(items, source):
+    keys = "\n".join(item[0] for item in items) + "\n"
+    result = subprocess.run(["shuf", f"--random-source={source}"], input=keys,
+                            capture_output=True, text=True, check=True)
+    index = {item[0]: item for item in items}
+    return [index[key] for key in result.stdout.splitlines()]
+
+
+def draw(args):
+    rows = read_table()
+    used = {row["Line"] for row in rows}
+    wanted = args.total - len(rows)
+    if wanted <= 0:
+        print(f"table already holds {len(rows)} rows")
+        return 0
+
+    tests = unit_tests()
+    pool = [c for c in candidates() if c[0] not in used]
+    with tempfile.TemporaryDirectory() as scratch:
+        source = Path(scratch) / "random"
+        random_source(source)
+        control = shuffled([c for c in pool if c[4] == "control"], source)
+        data = shuffled([c for c in pool if c[4] == "data"], source)
+
+    picks = control[:(wanted + 1) // 2] + data[:wanted // 2]
+    number = max((int(r["No."]) for r in rows), default=0)
+    for line, unit, old, new, _kind in picks:
+        number += 1
+        rows.append({"No.": str(number), "Unit": unit, "Line": line, "Old text": old,
+                     "New text": new, "Test": tests.get(unit, "none"),
+                     "Result": "not run"})
+    write_table(rows)
+    print(f"added {len(picks)} rows, table holds {len(rows)}")
+    return 0
+
+# -----------------------------------------------------------------------------
+# Run
+# -----------------------------------------------------------------------------
+
+SUMMARY = re.compile(r"^(\d+) passed, (\d+) failed", re.M)
+
+
+def classify(status, timed_out, logs):
+    if timed_out:
+        return "time-out"
+    if status == 0:
+        return "survived"
+    summaries = [m for log in logs for m in SUMMARY.finditer(log)]
+    if not summaries:
+        return "build error"
+    return "killed"
+
+
+def apply(tree, row):
+    path_text, number = row["Line"].rsplit(":", 1)
+    path = tree / path_text
+    if not path.exists():
+        return False
+    lines = path.read_text().splitlines(keepends=True)
+    index = int(number) - 1
+    if index >= len(lines) or lines[index].strip() != row["Old text"]:
+        return False
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["New text"] + "\n"
+    path.write_text("".join(lines))
+    return True
+
+
+def run_row(row, args):
+    with tempfile.TemporaryDirectory(dir=args.scratch) as scratch:
+        tree = Path(scratch) / "tree"
+        shutil.copytree(ROOT, tree, ignore=shutil.ignore_patterns(".git", "build"))
+        if not apply(tree, row):
+            return "line gone"
+        build = tree / "build"
+        timed_out = False
+        try:
+            result = subprocess.run(
+                ["make", "-C", str(tree), row["Test"], f"BUILD={build}"],
+                capture_output=True, text=True, timeout=args.timeout)
+            status = result.returncode
+        except subprocess.TimeoutExpired:
+            status, timed_out = 1, True
+        logs = [p.read_text(errors="replace") for p in build.glob("unit/**/*.log")]
+        return classify(status, timed_out, logs)
+
+
+def run(args):
+    rows = read_table()
+    targets = set(unit_tests().values())
+    todo = []
+    for row in rows:
+        if args.only and row["No."] not in args.only:
+            continue
+        if row["Result"].startswith(("equivalent", "waived")):
+            continue
+        if row["Test"] not in targets:
+            print(f"{row['No.']:>3} {row['Line']}: no test yet")
+            continue
+        todo.append(row)
+
+    lock = threading.Lock()
+
+    def one(row):
+        outcome = run_row(row, args)
+        with lock:
+            row["Result"] = outcome
+            write_table(rows)
+            print(f"{row['No.']:>3} {row['Line']}: {outcome}", flush=True)
+
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        list(pool.map(one, todo))
+
+    # A survivor needs a new test, an equivalence proof or one of two waivers.
+    open_rows = [r for r in rows if r["Result"] in ("survived", "time-out", "build error")]
+    return 1 if open_rows else 0
+
+
+# -----------------------------------------------------------------------------
+# Command line
+# -----------------------------------------------------------------------------
+
+def main():
+    parser = argparse.ArgumentParser(description="One-line RTL mutants")
+    commands = parser.add_subparsers(dest="command", required=True)
+    draw_cmd = commands.add_parser("draw", help="add drawn rows to the table")
+    draw_cmd.add_argument("--total", type=int, default=TOTAL)
+    run_cmd = commands.add_parser("run", help="run every row against its test")
+    run_cmd.add_argument("--timeout", type=int, default=1200)
+    run_cmd.add_argument("--jobs", type=int, default=1)
+    run_cmd.add_argument("--scratch", default=os.environ.get("TMPDIR", "/tmp"))
+    run_cmd.add_argument("only", nargs="*", help="row numbers, all when empty")
+    args = parser.parse_args()
+    return draw(args) if args.command == "draw" else run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
