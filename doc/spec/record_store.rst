@@ -12,7 +12,9 @@ Two words share one 144-bit row, so the array has NUM_RECORDS x 8 rows in one
 single-port RAM. The receive side writes rows on even cycles and the output
 side reads rows on odd cycles, counted from the release of reset. Each side
 therefore moves one word per cycle whatever the other side does, which is
-2.6 times what line rate needs.
+2.6 times what line rate needs. A read of the array takes four cycles,
+because the array is built from tiles spread over much of the die and is
+registered at its inputs, after each group of tile rows and at its output.
 
 A free list of record indices and a 3-bit reference count per record sit
 beside the array in two one-read-one-write RAMs. Nothing in the unit relies
@@ -107,14 +109,21 @@ job's first record is chosen by the table below.
 
 Every word carries its word index, its source and the job. Word 15 carries
 poison when any word of its record was uncorrectable, and job_last when the
-record ends the job. A RECORD read that is poisoned while job.anchor_valid is
-set does not end the job. The anchor follows at once in the same job, so the
-job has 32 words and job_last is set on the anchor's word 15. The next job
-starts only after that decision, and no read slot is lost either way. An
-uncorrectable word is delivered as stored. Every source uses the read slots
-at the same pace, so a job takes 16 cycles whatever its source. When the
-reader is idle and rd_ready_i is high, the first word of a job is taken 3 or
-4 cycles after the job, depending on the phase of the read slots.
+record ends the job. An uncorrectable word is delivered as stored. Every
+source uses the read slots at the same pace, so a job takes 16 cycles
+whatever its source, and jobs follow each other without a lost slot. When
+the reader is idle and rd_ready_i is high, the first word of a job is taken
+7 or 8 cycles after the job, depending on the phase of the read slots.
+
+A RECORD read that is poisoned while job.anchor_valid is set does not end
+the job. The anchor follows in the same job, so the job has 32 words and
+job_last is set on the anchor's word 15. The reader starts the next job
+before the poison of the record is known. When the record turns out
+poisoned, the rows already read for the next job are discarded and that job
+is read again after the anchor. Two read slots are lost in that case, so
+the anchor's word 0 is taken 5 cycles after word 15 of the poisoned record.
+A clean record loses no slot. While such a check is pending and the next
+job has started, job_ready_o is deasserted for up to 4 cycles.
 
 Errors and events
 ~~~~~~~~~~~~~~~~~

@@ -47,6 +47,22 @@ module bpdc_aligner
   localparam int unsigned JobDepth = 4;
 
   // ===========================================================================
+  // Input registers
+  // ===========================================================================
+
+  // The PHC and the slot settings come from registers across the die. They
+  // are registered once more here so that the horizon subtraction and the
+  // slot mapper start from a flop. A settings change reaches the mapper a
+  // cycle later, which its own change detection absorbs.
+  bpdc_phc_t      phc_q;
+  bpdc_cfg_slot_t cfg_slot_q;
+
+  always_ff @(posedge clk_i) begin
+    phc_q      <= phc_i;
+    cfg_slot_q <= cfg_slot_i;
+  end
+
+  // ===========================================================================
   // Enable and start
   // ===========================================================================
 
@@ -97,10 +113,10 @@ module bpdc_aligner
   bpdc_slot_back u_back (
       .clk_i      (clk_i),
       .rst_n_i    (rst_n_i),
-      .cfg_slot_i (cfg_slot_i),
+      .cfg_slot_i (cfg_slot_q),
       .start_i    (enabled && !enabled_q),
       .phc_i      (phc_i),
-      .offset_ns_i(cfg_slot_i.deadline_ns),
+      .offset_ns_i(cfg_slot_q.deadline_ns),
       .ring_back_i(1'b0),
       .done_o     (back_done),
       .time_o     (back_time)
@@ -284,7 +300,7 @@ module bpdc_aligner
     e4_sec_q <= e3_sec_q;
     e4_ns_q <= e3_ns_q;
     e4_tag_q.future <= (e3_tag_q.kind == EV_ARRIVAL) && (e3_ahead_far_q
-                     || (!e3_behind_q && e3_ahead_ns_q > signed'(34'(cfg_slot_i.future_ns))));
+                     || (!e3_behind_q && e3_ahead_ns_q > signed'(34'(cfg_slot_q.future_ns))));
   end
 
   // ===========================================================================
@@ -328,7 +344,7 @@ module bpdc_aligner
   ) u_map (
       .clk_i        (clk_i),
       .rst_n_i      (rst_n_i),
-      .cfg_slot_i   (cfg_slot_i),
+      .cfg_slot_i   (cfg_slot_q),
       .cfg_ready_o  (map_ready),
       .in_valid_i   (map_in_valid),
       .in_sec_i     (map_in_sec),
@@ -386,11 +402,11 @@ module bpdc_aligner
     p1_tag_q <= map_tag;
     p1_number_q <= map_number;
     p1_offnom_q <= map_offnom;
-    p1_high_gt_q <= phc_i.sec[SecW-1:32] > map_sec[SecW-1:32];
-    p1_high_lt_q <= phc_i.sec[SecW-1:32] < map_sec[SecW-1:32];
-    p1_dsec_q <= signed'({1'b0, phc_i.sec[31:0]}) - signed'({1'b0, map_sec[31:0]});
-    p1_dns_q <= signed'(32'(phc_i.ns)) - signed'(32'(map_ns));
-    p1_frac_ge_q <= phc_i.frac >= map_frac;
+    p1_high_gt_q <= phc_q.sec[SecW-1:32] > map_sec[SecW-1:32];
+    p1_high_lt_q <= phc_q.sec[SecW-1:32] < map_sec[SecW-1:32];
+    p1_dsec_q <= signed'({1'b0, phc_q.sec[31:0]}) - signed'({1'b0, map_sec[31:0]});
+    p1_dns_q <= signed'(32'(phc_q.ns)) - signed'(32'(map_ns));
+    p1_frac_ge_q <= phc_q.frac >= map_frac;
     p1_start_after_q <= start_sec_gt || (start_sec_eq && (start_ns_gt
                         || (start_ns_eq && start_frac_gt)));
   end
@@ -432,7 +448,7 @@ module bpdc_aligner
   logic               p3_start_after_q;
   logic signed [33:0] horizon;
 
-  assign horizon = 34'(cfg_slot_i.horizon_ns);
+  assign horizon = 34'(cfg_slot_q.horizon_ns);
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin

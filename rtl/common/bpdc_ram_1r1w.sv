@@ -5,9 +5,11 @@
 `include "bpdc_assert.svh"
 
 module bpdc_ram_1r1w #(
-    parameter  int unsigned DEPTH = 256,
-    parameter  int unsigned WIDTH = 64,
-    localparam int unsigned AddrW = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int unsigned DEPTH        = 256,
+    parameter  int unsigned WIDTH        = 64,
+    // 1 to 4 cycles from re_i to rdata_o
+    parameter  int unsigned READ_LATENCY = 1,
+    localparam int unsigned AddrW        = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic             clk_i,
     input  logic             we_i,
@@ -18,24 +20,127 @@ module bpdc_ram_1r1w #(
     output logic [WIDTH-1:0] rdata_o
 );
 
-  // ===========================================================================
-  // Behavioural array
-  // ===========================================================================
-
   localparam int unsigned BitW = (WIDTH > 1) ? $clog2(WIDTH) : 1;
 
-  logic [WIDTH-1:0] mem_q[DEPTH];
-
-  always_ff @(posedge clk_i) begin
-    if (we_i) begin
-      mem_q[waddr_i] <= wdata_i;
-    end
+  if (READ_LATENCY < 1 || READ_LATENCY > 4) begin : g_bad_latency
+    $error("READ_LATENCY out of range");
   end
 
-  // Read before write on a shared address
-  always_ff @(posedge clk_i) begin
-    if (re_i) begin
-      rdata_o <= mem_q[raddr_i];
+`ifdef BPDC_MACROS
+  localparam bit UseMacro = (DEPTH * WIDTH > 4096);
+`else
+  localparam bit UseMacro = 1'b0;
+`endif
+
+  // ===========================================================================
+  // Array
+  // ===========================================================================
+
+  // The behavioural array stays at module level for flip_bit, even when the
+  // macro branch is built.
+  logic [WIDTH-1:0] mem_q[DEPTH];
+
+  if (UseMacro) begin : g_macro
+`ifdef BPDC_MACROS
+    bpdc_ram_macro_1r1w #(
+        .DEPTH       (DEPTH),
+        .WIDTH       (WIDTH),
+        .READ_LATENCY(READ_LATENCY)
+    ) u_macro (
+        .clk_i  (clk_i),
+        .we_i   (we_i),
+        .waddr_i(waddr_i),
+        .wdata_i(wdata_i),
+        .re_i   (re_i),
+        .raddr_i(raddr_i),
+        .rdata_o(rdata_o)
+    );
+`endif
+  end else begin : g_array
+    // Input stage
+    logic             array_we;
+    logic [AddrW-1:0] array_waddr;
+    logic [WIDTH-1:0] array_wdata;
+    logic             array_re;
+    logic [AddrW-1:0] array_raddr;
+
+    // Both ports take the same delay, so a read still sees the array as it was
+    // before a write issued in the same cycle.
+    if (READ_LATENCY >= 2) begin : g_in_stage
+      logic             we_q;
+      logic [AddrW-1:0] waddr_q;
+      logic [WIDTH-1:0] wdata_q;
+      logic             re_q;
+      logic [AddrW-1:0] raddr_q;
+
+      // No reset on we_q and re_q: the enables are low while the caller is in
+      // reset, so the flops are cleared by the first edge of reset.
+      always_ff @(posedge clk_i) begin
+        we_q <= we_i;
+        re_q <= re_i;
+        if (we_i) begin
+          waddr_q <= waddr_i;
+          wdata_q <= wdata_i;
+        end
+        if (re_i) begin
+          raddr_q <= raddr_i;
+        end
+      end
+
+      assign array_we    = we_q;
+      assign array_waddr = waddr_q;
+      assign array_wdata = wdata_q;
+      assign array_re    = re_q;
+      assign array_raddr = raddr_q;
+    end else begin : g_in_direct
+      assign array_we    = we_i;
+      assign array_waddr = waddr_i;
+      assign array_wdata = wdata_i;
+      assign array_re    = re_i;
+      assign array_raddr = raddr_i;
+    end
+
+    logic [WIDTH-1:0] array_rdata;
+
+    always_ff @(posedge clk_i) begin
+      if (array_we) begin
+        mem_q[array_waddr] <= array_wdata;
+      end
+    end
+
+    // Read before write on a shared address
+    always_ff @(posedge clk_i) begin
+      if (array_re) begin
+        array_rdata <= mem_q[array_raddr];
+      end
+    end
+
+    // Output stages
+    if (READ_LATENCY >= 3) begin : g_out_stage
+      logic             read_q;
+      logic [WIDTH-1:0] rdata_q;
+
+      always_ff @(posedge clk_i) begin
+        read_q <= array_re;
+        if (read_q) begin
+          rdata_q <= array_rdata;
+        end
+      end
+
+      if (READ_LATENCY >= 4) begin : g_last_stage
+        logic last_read_q;
+
+        always_ff @(posedge clk_i) begin
+          last_read_q <= read_q;
+          if (last_read_q) begin
+            rdata_o <= rdata_q;
+          end
+        end
+      end else begin : g_last_direct
+        assign rdata_o = rdata_q;
+      end
+    end else begin : g_out_direct
+      assign rdata_o = array_rdata;
     end
   end
 

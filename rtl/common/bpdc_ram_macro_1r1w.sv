@@ -7,11 +7,13 @@
 `ifdef BPDC_MACROS
 
 module bpdc_ram_macro_1r1w #(
-    parameter  int unsigned DEPTH = 16384,
-    parameter  int unsigned WIDTH = 14,
+    parameter  int unsigned DEPTH        = 16384,
+    parameter  int unsigned WIDTH        = 14,
     // 0 picks the cheapest tile, 1 to NumKinds force one entry of the table
-    parameter  int unsigned MACRO = 0,
-    localparam int unsigned AddrW = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int unsigned MACRO        = 0,
+    // 1 to 4 cycles from re_i to rdata_o
+    parameter  int unsigned READ_LATENCY = 1,
+    localparam int unsigned AddrW        = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic             clk_i,
     input  logic             we_i,
@@ -88,6 +90,58 @@ module bpdc_ram_macro_1r1w #(
   end
 
   // ===========================================================================
+  // Input stage
+  // ===========================================================================
+
+  localparam bit InStage = (READ_LATENCY >= 2);
+  localparam bit MuxStage = (READ_LATENCY >= 3);
+  localparam bit OutStage = (READ_LATENCY >= 4);
+
+  if (READ_LATENCY < 1 || READ_LATENCY > 4) begin : g_bad_latency
+    $error("READ_LATENCY out of range");
+  end
+
+  logic             tile_we;
+  logic [AddrW-1:0] tile_waddr;
+  logic [WIDTH-1:0] tile_wdata_in;
+  logic             tile_re;
+  logic [AddrW-1:0] tile_raddr;
+
+  if (InStage) begin : g_in_stage
+    logic             we_q;
+    logic [AddrW-1:0] waddr_q;
+    logic [WIDTH-1:0] wdata_q;
+    logic             re_q;
+    logic [AddrW-1:0] raddr_q;
+
+    // The enables need no reset because they are low while the caller is in
+    // reset.
+    always_ff @(posedge clk_i) begin
+      we_q <= we_i;
+      re_q <= re_i;
+      if (we_i) begin
+        waddr_q <= waddr_i;
+        wdata_q <= wdata_i;
+      end
+      if (re_i) begin
+        raddr_q <= raddr_i;
+      end
+    end
+
+    assign tile_we       = we_q;
+    assign tile_waddr    = waddr_q;
+    assign tile_wdata_in = wdata_q;
+    assign tile_re       = re_q;
+    assign tile_raddr    = raddr_q;
+  end else begin : g_in_direct
+    assign tile_we       = we_i;
+    assign tile_waddr    = waddr_i;
+    assign tile_wdata_in = wdata_i;
+    assign tile_re       = re_i;
+    assign tile_raddr    = raddr_i;
+  end
+
+  // ===========================================================================
   // Address split
   // ===========================================================================
 
@@ -98,24 +152,20 @@ module bpdc_ram_macro_1r1w #(
   logic [     RowW-1:0] write_row;
   logic [     RowW-1:0] read_row;
   logic [    SlotW-1:0] write_slot;
-  logic [    SlotW-1:0] read_slot;
   logic [     RowW-1:0] read_row_q;
-  logic [    SlotW-1:0] read_slot_q;
 
-  assign waddr_full      = FullAddrW'(waddr_i);
-  assign raddr_full      = FullAddrW'(raddr_i);
+  assign waddr_full      = FullAddrW'(tile_waddr);
+  assign raddr_full      = FullAddrW'(tile_raddr);
   assign write_tile_addr = TileAddrW'(waddr_full >> PackW);
   assign read_tile_addr  = TileAddrW'(raddr_full >> PackW);
   assign write_row       = RowW'(waddr_full >> (PackW + TileAddrW));
   assign read_row        = RowW'(raddr_full >> (PackW + TileAddrW));
   assign write_slot      = (Pack > 1) ? SlotW'(waddr_full) : '0;
-  assign read_slot       = (Pack > 1) ? SlotW'(raddr_full) : '0;
 
-  // Row and slot of the read in flight, for the output mux
+  // Row of the read in flight, for the output mux
   always_ff @(posedge clk_i) begin
-    if (re_i) begin
-      read_row_q  <= read_row;
-      read_slot_q <= read_slot;
+    if (tile_re) begin
+      read_row_q <= read_row;
     end
   end
 
@@ -130,7 +180,7 @@ module bpdc_ram_macro_1r1w #(
     wdata_full = '0;
     wmask_full = '0;
     for (int unsigned slot = 0; slot < Pack; slot++) begin
-      wdata_full[slot*WIDTH+:WIDTH] = wdata_i;
+      wdata_full[slot*WIDTH+:WIDTH] = tile_wdata_in;
       if (write_slot == SlotW'(slot)) begin
         wmask_full[slot*WIDTH+:WIDTH] = '1;
       end
@@ -151,8 +201,8 @@ module bpdc_ram_macro_1r1w #(
   for (genvar r = 0; r < Rows; r++) begin : g_row
     logic row_we;
     logic row_re;
-    assign row_we = we_i && (write_row == RowW'(r));
-    assign row_re = re_i && (read_row == RowW'(r));
+    assign row_we = tile_we && (write_row == RowW'(r));
+    assign row_re = tile_re && (read_row == RowW'(r));
 
     for (genvar c = 0; c < Cols; c++) begin : g_col
       logic [TileWidth-1:0] tile_wdata;
@@ -212,18 +262,77 @@ module bpdc_ram_macro_1r1w #(
   // Read mux
   // ===========================================================================
 
-  logic [WordW-1:0] read_word;
-
   // A tile holds rdata_out while it is not read, so rdata_o keeps the last
   // read entry as the behavioural model does.
-  assign read_word = row_rdata[read_row_q];
+  logic [Pack*WIDTH-1:0] read_word;
+  logic [WIDTH-1:0] read_entry;
+
+  if (MuxStage) begin : g_mux_stage
+    localparam int unsigned LowW = (RowW > 3) ? 3 : RowW;
+    localparam int unsigned GroupW = (RowW > 3) ? RowW - 3 : 1;
+    localparam int unsigned Groups = 2 ** (RowW - LowW);
+
+    logic              read_q;
+    logic [GroupW-1:0] group_q;
+    logic [ WordW-1:0] group_rdata_q[Groups];
+
+    always_ff @(posedge clk_i) begin
+      read_q <= tile_re;
+      if (read_q) begin
+        for (int unsigned g = 0; g < Groups; g++) begin
+          group_rdata_q[g] <= row_rdata[g*(2**LowW)+32'(read_row_q[LowW-1:0])];
+        end
+        group_q <= GroupW'(read_row_q >> LowW);
+      end
+    end
+
+    assign read_word = group_rdata_q[group_q][Pack*WIDTH-1:0];
+  end else begin : g_mux_direct
+    assign read_word = row_rdata[read_row_q][Pack*WIDTH-1:0];
+  end
 
   if (Pack > 1) begin : g_unpack
+    logic [SlotW-1:0] read_slot_q;
+    logic [SlotW-1:0] out_slot;
     logic [Pack-1:0][WIDTH-1:0] read_entries;
-    assign read_entries = read_word[Pack*WIDTH-1:0];
-    assign rdata_o = read_entries[read_slot_q];
+
+    always_ff @(posedge clk_i) begin
+      if (tile_re) begin
+        read_slot_q <= SlotW'(raddr_full);
+      end
+    end
+
+    if (MuxStage) begin : g_slot_stage
+      logic [SlotW-1:0] slot_q;
+
+      // read_slot_q only moves with a read, so this copy follows the groups
+      always_ff @(posedge clk_i) begin
+        slot_q <= read_slot_q;
+      end
+
+      assign out_slot = slot_q;
+    end else begin : g_slot_direct
+      assign out_slot = read_slot_q;
+    end
+
+    assign read_entries = read_word;
+    assign read_entry   = read_entries[out_slot];
   end else begin : g_whole
-    assign rdata_o = read_word[WIDTH-1:0];
+    assign read_entry = read_word;
+  end
+
+  // The stages before hold their words between reads, so the output
+  // register needs no load enable.
+  if (OutStage) begin : g_out_stage
+    logic [WIDTH-1:0] rdata_q;
+
+    always_ff @(posedge clk_i) begin
+      rdata_q <= read_entry;
+    end
+
+    assign rdata_o = rdata_q;
+  end else begin : g_out_direct
+    assign rdata_o = read_entry;
   end
 
   // ===========================================================================

@@ -5,9 +5,11 @@
 `include "bpdc_assert.svh"
 
 module bpdc_ram_sp #(
-    parameter  int unsigned DEPTH = 256,
-    parameter  int unsigned WIDTH = 64,
-    localparam int unsigned AddrW = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int unsigned DEPTH        = 256,
+    parameter  int unsigned WIDTH        = 64,
+    // 1 to 4 cycles from en_i to rdata_o
+    parameter  int unsigned READ_LATENCY = 1,
+    localparam int unsigned AddrW        = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic             clk_i,
     input  logic             en_i,
@@ -17,21 +19,114 @@ module bpdc_ram_sp #(
     output logic [WIDTH-1:0] rdata_o
 );
 
-  // ===========================================================================
-  // Behavioural array
-  // ===========================================================================
-
   localparam int unsigned BitW = (WIDTH > 1) ? $clog2(WIDTH) : 1;
 
+  if (READ_LATENCY < 1 || READ_LATENCY > 4) begin : g_bad_latency
+    $error("READ_LATENCY out of range");
+  end
+
+`ifdef BPDC_MACROS
+  localparam bit UseMacro = (DEPTH * WIDTH > 4096);
+`else
+  localparam bit UseMacro = 1'b0;
+`endif
+
+  // ===========================================================================
+  // Array
+  // ===========================================================================
+
+  // The behavioural array stays at module level for flip_bit, even when the
+  // macro branch is built.
   logic [WIDTH-1:0] mem_q[DEPTH];
 
-  always_ff @(posedge clk_i) begin
-    if (en_i) begin
-      if (we_i) begin
-        mem_q[addr_i] <= wdata_i;
-      end else begin
-        rdata_o <= mem_q[addr_i];
+  if (UseMacro) begin : g_macro
+`ifdef BPDC_MACROS
+    bpdc_ram_macro_sp #(
+        .DEPTH       (DEPTH),
+        .WIDTH       (WIDTH),
+        .READ_LATENCY(READ_LATENCY)
+    ) u_macro (
+        .clk_i  (clk_i),
+        .en_i   (en_i),
+        .we_i   (we_i),
+        .addr_i (addr_i),
+        .wdata_i(wdata_i),
+        .rdata_o(rdata_o)
+    );
+`endif
+  end else begin : g_array
+    // Input stage
+    logic             array_en;
+    logic             array_we;
+    logic [AddrW-1:0] array_addr;
+    logic [WIDTH-1:0] array_wdata;
+
+    if (READ_LATENCY >= 2) begin : g_in_stage
+      logic             en_q;
+      logic             we_q;
+      logic [AddrW-1:0] addr_q;
+      logic [WIDTH-1:0] wdata_q;
+
+      // No reset on en_q: en_i is low while the caller is in reset, so the
+      // flop is cleared by the first edge of reset.
+      always_ff @(posedge clk_i) begin
+        en_q <= en_i;
+        if (en_i) begin
+          we_q    <= we_i;
+          addr_q  <= addr_i;
+          wdata_q <= wdata_i;
+        end
       end
+
+      assign array_en    = en_q;
+      assign array_we    = we_q;
+      assign array_addr  = addr_q;
+      assign array_wdata = wdata_q;
+    end else begin : g_in_direct
+      assign array_en    = en_i;
+      assign array_we    = we_i;
+      assign array_addr  = addr_i;
+      assign array_wdata = wdata_i;
+    end
+
+    logic [WIDTH-1:0] array_rdata;
+
+    always_ff @(posedge clk_i) begin
+      if (array_en) begin
+        if (array_we) begin
+          mem_q[array_addr] <= array_wdata;
+        end else begin
+          array_rdata <= mem_q[array_addr];
+        end
+      end
+    end
+
+    // Output stages
+    if (READ_LATENCY >= 3) begin : g_out_stage
+      logic             read_q;
+      logic [WIDTH-1:0] rdata_q;
+
+      always_ff @(posedge clk_i) begin
+        read_q <= array_en && !array_we;
+        if (read_q) begin
+          rdata_q <= array_rdata;
+        end
+      end
+
+      if (READ_LATENCY >= 4) begin : g_last_stage
+        logic last_read_q;
+
+        always_ff @(posedge clk_i) begin
+          last_read_q <= read_q;
+          if (last_read_q) begin
+            rdata_o <= rdata_q;
+          end
+        end
+      end else begin : g_last_direct
+        assign rdata_o = rdata_q;
+      end
+    end else begin : g_out_direct
+      assign rdata_o = array_rdata;
     end
   end
 

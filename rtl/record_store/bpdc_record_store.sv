@@ -52,6 +52,7 @@ module bpdc_record_store
   localparam int unsigned RowAddrW = IdxW + 3;
   localparam int unsigned RowW = 2 * CodeW;
   localparam int unsigned ArrFifoDepth = 2;
+  localparam int unsigned RamLatency = 4;
   localparam logic [WordIdxW-1:0] LastWord = WordIdxW'(RecordWords - 1);
 
   if (NUM_RECORDS < 16 || NUM_RECORDS > MaxRecords) begin : g_bad_records
@@ -148,7 +149,8 @@ module bpdc_record_store
       && (!wr_odd || !row_valid_q || row_write)
       && (!wr_last || !arr_full);
   assign wr_take = rec_wr_valid_i && rec_wr_ready_o;
-  assign pop = wr_take && (rec_wr_i.word == '0);
+  // Word 0 is always taken once the sweep is done
+  assign pop = rec_wr_valid_i && init_done && (rec_wr_i.word == '0);
 
   // The free list answers a cycle after the pop
   assign wr_index = pop_q ? pop_index : index_q;
@@ -181,13 +183,15 @@ module bpdc_record_store
     if (pop_q) begin
       index_q <= pop_index;
     end
-    if (pop) begin
+    // A word offered but not taken is offered again unchanged, so these
+    // copies need no ready and stay off the long input paths.
+    if (rec_wr_valid_i && rec_wr_i.word == '0) begin
       stream_q <= rec_wr_i.stream;
     end
-    if (wr_take && rec_wr_i.word == WordIdxW'(RecWordTime)) begin
+    if (rec_wr_valid_i && rec_wr_i.word == WordIdxW'(RecWordTime)) begin
       time_q <= rec_wr_i.data;
     end
-    if (wr_take && !wr_odd) begin
+    if (rec_wr_valid_i && !wr_odd) begin
       half_q <= wr_code;
     end
     if (wr_take && wr_odd) begin
@@ -231,7 +235,8 @@ module bpdc_record_store
   logic                poisoned;
 
   bpdc_record_store_read #(
-      .NUM_RECORDS(NUM_RECORDS)
+      .NUM_RECORDS (NUM_RECORDS),
+      .READ_LATENCY(RamLatency)
   ) u_read (
       .clk_i      (clk_i),
       .rst_n_i    (rst_n_i),
@@ -254,9 +259,13 @@ module bpdc_record_store
   // Record array
   // ===========================================================================
 
+  // The array spans most of the die at the largest size. Its inputs are
+  // registered at each group of rows, its read mux after each group and
+  // again after the last mux.
   bpdc_ram_sp #(
-      .DEPTH(NUM_RECORDS * 8),
-      .WIDTH(RowW)
+      .DEPTH       (NUM_RECORDS * 8),
+      .WIDTH       (RowW),
+      .READ_LATENCY(RamLatency)
   ) u_record_ram (
       .clk_i  (clk_i),
       .en_i   (row_write || rd_re),

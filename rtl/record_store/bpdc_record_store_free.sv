@@ -34,6 +34,7 @@ module bpdc_record_store_free
 
   localparam int unsigned CountW = $clog2(NUM_RECORDS + 1);
   localparam int unsigned RefW = 3;
+  localparam int unsigned DiffW = ((CountW > RecCountW) ? CountW : RecCountW) + 1;
 
   function automatic logic [IdxW-1:0] next_index(input logic [IdxW-1:0] index);
     return (32'(index) == NUM_RECORDS - 1) ? '0 : index + IdxW'(1);
@@ -46,9 +47,12 @@ module bpdc_record_store_free
   logic              init_busy_q;
   logic [  IdxW-1:0] init_index_q;
   logic [  IdxW-1:0] head_q;
+  logic [  IdxW-1:0] head_next_q;
   logic [  IdxW-1:0] tail_q;
+  logic [  IdxW-1:0] tail_next_q;
   logic [CountW-1:0] free_count_q;
   logic [CountW-1:0] avail_q;
+  logic [CountW-1:0] avail_up_q;
   logic              pop_q;
 
   logic              push;
@@ -56,9 +60,18 @@ module bpdc_record_store_free
   logic              release_push;
   logic [  IdxW-1:0] release_index;
   logic              resv_take;
+  logic [CountW-1:0] free_up;
+  logic [CountW-1:0] free_down;
+  logic [ DiffW-1:0] avail_diff;
+  logic [CountW-1:0] avail_same;
+  logic [CountW-1:0] avail_one;
+  logic [CountW-1:0] avail_two;
 
   assign init_done_o = !init_busy_q;
-  assign resv_ok_o   = !init_busy_q && (32'(avail_q) >= 32'(resv_count_i));
+  // The reservation check and the new count come from one subtraction. The
+  // difference fits the count exactly when the request fits.
+  assign avail_diff  = DiffW'(avail_q) - DiffW'(resv_count_i);
+  assign resv_ok_o   = !init_busy_q && (avail_diff[DiffW-1:CountW] == '0);
   assign resv_take   = resv_valid_i && resv_ok_o;
 
   assign push        = init_busy_q || release_push;
@@ -77,6 +90,20 @@ module bpdc_record_store_free
       .rdata_o(pop_index_o)
   );
 
+  // A release comes late in the cycle from the count RAM and a pop from the
+  // write port, so both only select between sums formed without them. The
+  // next head and tail are kept in registers for the same reason.
+  assign free_up = free_count_q + CountW'(1);
+  assign free_down = free_count_q - CountW'(1);
+
+  // avail_up_q always holds avail_q + 1. Both are kept so that the three
+  // candidates are formed from registers and synthesis cannot fold the
+  // release back into the adders.
+  assign avail_same = resv_take ? avail_diff[CountW-1:0] : avail_q;
+  assign avail_one = resv_take ? avail_up_q - CountW'(resv_count_i) : avail_up_q;
+  assign avail_two  = resv_take ? avail_up_q + CountW'(1) - CountW'(resv_count_i)
+                                : avail_up_q + CountW'(1);
+
   // Every index is pushed once after reset, so the list needs no initial
   // contents and a reservation waits for the sweep to end.
   always_ff @(posedge clk_i or negedge rst_n_i) begin
@@ -84,9 +111,12 @@ module bpdc_record_store_free
       init_busy_q  <= 1'b1;
       init_index_q <= '0;
       head_q       <= '0;
+      head_next_q  <= IdxW'(1);
       tail_q       <= '0;
+      tail_next_q  <= IdxW'(1);
       free_count_q <= '0;
       avail_q      <= '0;
+      avail_up_q   <= CountW'(1);
       pop_q        <= 1'b0;
     end else begin
       pop_q <= pop_i;
@@ -99,14 +129,21 @@ module bpdc_record_store_free
       end
 
       if (push) begin
-        tail_q <= next_index(tail_q);
+        tail_q      <= tail_next_q;
+        tail_next_q <= next_index(tail_next_q);
       end
       if (pop_i) begin
-        head_q <= next_index(head_q);
+        head_q      <= head_next_q;
+        head_next_q <= next_index(head_next_q);
       end
 
-      free_count_q <= free_count_q + CountW'(push) - CountW'(pop_i);
-      avail_q      <= avail_q + CountW'(push) - (resv_take ? CountW'(resv_count_i) : '0);
+      if (push && !pop_i) begin
+        free_count_q <= free_up;
+      end else if (pop_i && !push) begin
+        free_count_q <= free_down;
+      end
+      avail_q    <= push ? avail_one : avail_same;
+      avail_up_q <= push ? avail_two : avail_one;
     end
   end
 
@@ -120,6 +157,7 @@ module bpdc_record_store_free
   logic                   set_pending_q;
   logic        [IdxW-1:0] set_index_q;
   logic                   last_valid_q;
+  logic                   forward_q;
   logic        [IdxW-1:0] last_index_q;
   logic        [RefW-1:0] last_count_q;
 
@@ -150,8 +188,9 @@ module bpdc_record_store_free
   );
 
   // The RAM returns the old count when the previous cycle wrote the same
-  // record, so that write is forwarded.
-  assign base_count    = (last_valid_q && last_index_q == op_index_q) ? last_count_q : ram_count;
+  // record, so that write is forwarded. The index match is taken a cycle
+  // early (forward_q) to keep it off the path into avail_q.
+  assign base_count    = forward_q ? last_count_q : ram_count;
   assign sum           = $signed({2'b00, base_count}) + $signed({{2{op_delta_q[2]}}, op_delta_q});
 
   assign release_push  = op_valid_q && (sum == '0);
@@ -175,9 +214,11 @@ module bpdc_record_store_free
       op_valid_q    <= 1'b0;
       set_pending_q <= 1'b0;
       last_valid_q  <= 1'b0;
+      forward_q     <= 1'b0;
     end else begin
       op_valid_q   <= ref_take;
       last_valid_q <= count_we;
+      forward_q    <= ref_take && count_we && (count_waddr == ref_i.index[IdxW-1:0]);
 
       if (pop_q) begin
         set_pending_q <= 1'b1;
@@ -212,6 +253,7 @@ module bpdc_record_store_free
   `BPDC_ASSERT(a_pop_init, !pop_i || !init_busy_q, clk_i, rst_n_i)
   `BPDC_ASSERT(a_push_room, !push || (32'(free_count_q) < NUM_RECORDS), clk_i, rst_n_i)
   `BPDC_ASSERT(a_avail_le_free, avail_q <= free_count_q, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_avail_up, avail_up_q == avail_q + CountW'(1), clk_i, rst_n_i)
   `BPDC_ASSERT(a_no_set_collision, !(pop_q && set_pending_q), clk_i, rst_n_i)
   `BPDC_ASSERT_KNOWN(a_ref_ready_known, ref_ready_o, clk_i, rst_n_i)
   `BPDC_ASSERT_KNOWN(a_resv_ok_known, resv_ok_o, clk_i, rst_n_i)

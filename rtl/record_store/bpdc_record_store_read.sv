@@ -7,9 +7,11 @@
 module bpdc_record_store_read
   import bpdc_pkg::*;
 #(
-    parameter  int unsigned NUM_RECORDS = 16384,
-    localparam int unsigned IdxW        = $clog2(NUM_RECORDS),
-    localparam int unsigned RowAddrW    = IdxW + 3
+    parameter  int unsigned NUM_RECORDS  = 16384,
+    // Cycles from ram_re_o to ram_rdata_i
+    parameter  int unsigned READ_LATENCY = 1,
+    localparam int unsigned IdxW         = $clog2(NUM_RECORDS),
+    localparam int unsigned RowAddrW     = IdxW + 3
 ) (
     input logic clk_i,
     // The assertions' disable iff reads the reset as data
@@ -41,7 +43,14 @@ module bpdc_record_store_read
 
   localparam int unsigned RowFifoDepth = 4;
   localparam int unsigned RowFifoCntW = $clog2(RowFifoDepth + 1);
+  // The RAM data is registered once more before the decoders
+  localparam int unsigned FlightLen = READ_LATENCY + 1;
+  localparam int unsigned FlightCntW = $clog2(FlightLen + 1);
   localparam logic [2:0] LastRow = 3'd7;
+
+  if (READ_LATENCY < 1 || READ_LATENCY > 7) begin : g_bad_latency
+    $error("READ_LATENCY out of range");
+  end
 
   typedef struct packed {
     logic [DataW-1:0] data_hi;
@@ -53,6 +62,13 @@ module bpdc_record_store_read
     bpdc_job_t        job;
   } row_entry_t;
 
+  typedef struct packed {
+    logic [2:0] row;
+    bpdc_rsrc_e src;
+    logic       check;
+    bpdc_job_t  job;
+  } flight_t;
+
   // ===========================================================================
   // Job queue
   // ===========================================================================
@@ -60,22 +76,24 @@ module bpdc_record_store_read
   logic      next_valid_q;
   bpdc_job_t next_job_q;
   logic      start_job;
+  logic      redo;
+  logic      redo_q;
+  bpdc_job_t redo_job_q;
+  logic      requeue;
+  logic      hold_queue;
+  logic      check_in_flight;
+  flight_t   decode;
+  logic      decode_valid;
 
-  assign job_ready_o = enable_i && !next_valid_q;
+  assign job_ready_o = enable_i && !next_valid_q && !hold_queue;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       next_valid_q <= 1'b0;
-    end else if (job_valid_i && job_ready_o) begin
+    end else if (requeue || (job_valid_i && job_ready_o)) begin
       next_valid_q <= 1'b1;
     end else if (start_job) begin
       next_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (job_valid_i && job_ready_o) begin
-      next_job_q <= job_i;
     end
   end
 
@@ -84,22 +102,26 @@ module bpdc_record_store_read
   // ===========================================================================
 
   logic                         active_q;
-  logic                         check_q;
   logic       [            2:0] row_q;
   bpdc_rsrc_e                   src_q;
   bpdc_job_t                    job_q;
-  logic                         poison_q;
-  logic                         in_flight_q;
-  logic       [            2:0] flight_row_q;
+
+  logic                         cur_active;
+  logic       [            2:0] cur_row;
+  bpdc_rsrc_e                   cur_src;
+  bpdc_job_t                    cur_job;
 
   logic       [RowFifoCntW-1:0] fifo_count;
+  logic       [ FlightCntW-1:0] flight_count;
   logic                         credit;
   logic                         issue;
-  logic                         start_anchor;
+  logic       [            2:0] issue_row;
+  bpdc_rsrc_e                   issue_src;
+  bpdc_job_t                    issue_job;
   logic       [       IdxW-1:0] row_index;
   bpdc_rsrc_e                   next_src;
 
-  assign credit = slot_i && (32'(fifo_count) + 32'(in_flight_q) < RowFifoDepth);
+  assign credit = slot_i && (32'(fifo_count) + 32'(flight_count) < RowFifoDepth);
 
   always_comb begin
     if (next_job_q.present) begin
@@ -111,106 +133,139 @@ module bpdc_record_store_read
     end
   end
 
-  // The poison of the record just read is known by the next read slot, which
-  // decides between its anchor and the next job.
-  always_comb begin
-    issue        = 1'b0;
-    start_anchor = 1'b0;
-    start_job    = 1'b0;
-    if (credit) begin
-      if (active_q && !check_q) begin
-        issue = 1'b1;
-      end else if (active_q && check_q && poison_q) begin
-        issue        = 1'b1;
-        start_anchor = 1'b1;
-      end else if (next_valid_q) begin
-        issue     = 1'b1;
-        start_job = 1'b1;
-      end
-    end
-  end
+  // The next job starts as soon as the last row of a record is issued, before
+  // that record is checked. A poisoned record with an anchor then squashes
+  // the reads issued after it, sends the started job back to the queue and
+  // reads the anchor in the next read slot. The decision is registered
+  // (redo_q) to keep the decoders out of the sequencer's path.
+  assign cur_active = redo_q || active_q;
+  assign cur_row    = redo_q ? 3'd0 : row_q;
+  assign cur_src    = redo_q ? RSRC_ANCHOR : src_q;
+  assign cur_job    = redo_q ? redo_job_q : job_q;
+
+  assign issue      = credit && (cur_active || next_valid_q);
+  assign start_job  = credit && !cur_active && next_valid_q;
+  assign issue_row  = cur_active ? cur_row : 3'd0;
+  assign issue_src  = cur_active ? cur_src : next_src;
+  assign issue_job  = cur_active ? cur_job : next_job_q;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      active_q    <= 1'b0;
-      check_q     <= 1'b0;
-      row_q       <= '0;
-      src_q       <= RSRC_NONE;
-      in_flight_q <= 1'b0;
-    end else begin
-      in_flight_q <= issue;
-
-      if (start_job) begin
-        active_q <= 1'b1;
-        check_q  <= 1'b0;
-        src_q    <= next_src;
-        row_q    <= 3'd1;
-      end else if (start_anchor) begin
-        check_q <= 1'b0;
-        src_q   <= RSRC_ANCHOR;
-        row_q   <= 3'd1;
-      end else if (issue) begin
-        row_q <= row_q + 3'd1;
-        if (row_q == LastRow) begin
-          if (src_q == RSRC_RECORD && job_q.anchor_valid) begin
-            check_q <= 1'b1;
-          end else begin
-            active_q <= 1'b0;
-          end
-        end
-      end else if (credit && check_q) begin
-        active_q <= 1'b0;
-        check_q  <= 1'b0;
-      end
+      active_q <= 1'b0;
+      row_q    <= '0;
+      src_q    <= RSRC_NONE;
+    end else if (issue) begin
+      active_q <= (issue_row != LastRow);
+      row_q    <= issue_row + 3'd1;
+      src_q    <= issue_src;
+    end else if (redo_q) begin
+      active_q <= 1'b1;
+      row_q    <= '0;
+      src_q    <= RSRC_ANCHOR;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (start_job) begin
-      job_q <= next_job_q;
+    if (job_valid_i && job_ready_o) begin
+      next_job_q <= job_i;
+    end else if (requeue) begin
+      next_job_q <= job_q;
     end
-    if (issue) begin
-      flight_row_q <= (start_job || start_anchor) ? 3'd0 : row_q;
+    if (redo_q) begin
+      job_q <= redo_job_q;
+    end else if (start_job) begin
+      job_q <= next_job_q;
     end
   end
 
   always_comb begin
-    if (start_job) begin
-      row_index = next_job_q.present ? next_job_q.index[IdxW-1:0] : next_job_q.anchor[IdxW-1:0];
-    end else if (start_anchor || src_q == RSRC_ANCHOR) begin
-      row_index = job_q.anchor[IdxW-1:0];
+    if (issue_src == RSRC_ANCHOR) begin
+      row_index = issue_job.anchor[IdxW-1:0];
     end else begin
-      row_index = job_q.index[IdxW-1:0];
+      row_index = issue_job.index[IdxW-1:0];
     end
   end
 
-  assign ram_re_o   = issue && (start_job ? (next_src != RSRC_NONE) : (src_q != RSRC_NONE));
-  assign ram_addr_o = {row_index, (start_job || start_anchor) ? 3'd0 : row_q};
+  assign ram_re_o   = issue && (issue_src != RSRC_NONE);
+  assign ram_addr_o = {row_index, issue_row};
+
+  // ===========================================================================
+  // Reads in flight
+  // ===========================================================================
+
+  logic    [FlightLen-1:0] flight_valid_q;
+  flight_t                 flight_q       [FlightLen];
+  flight_t                 issue_flight;
+
+  always_comb begin
+    issue_flight.row = issue_row;
+    issue_flight.src = issue_src;
+    issue_flight.check = (issue_row == LastRow) && (issue_src == RSRC_RECORD)
+        && issue_job.anchor_valid;
+    issue_flight.job = issue_job;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      flight_valid_q <= '0;
+    end else if (redo_q) begin
+      flight_valid_q <= FlightLen'(issue);
+    end else begin
+      flight_valid_q <= (flight_valid_q << 1) | FlightLen'(issue);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    flight_q[0] <= issue_flight;
+    for (int unsigned stage = 1; stage < FlightLen; stage++) begin
+      flight_q[stage] <= flight_q[stage-1];
+    end
+  end
+
+  // A job taken while a checked record is in flight could meet a requeue
+  always_comb begin
+    flight_count    = '0;
+    check_in_flight = 1'b0;
+    for (int unsigned stage = 0; stage < FlightLen; stage++) begin
+      flight_count    = flight_count + FlightCntW'(flight_valid_q[stage]);
+      check_in_flight = check_in_flight || (flight_valid_q[stage] && flight_q[stage].check);
+    end
+  end
+
+  assign decode       = flight_q[FlightLen-1];
+  assign decode_valid = flight_valid_q[FlightLen-1];
 
   // ===========================================================================
   // Decode
   // ===========================================================================
 
-  logic       [DataW-1:0] data_lo;
-  logic       [DataW-1:0] data_hi;
-  logic                   single_lo;
-  logic                   single_hi;
-  logic                   double_lo;
-  logic                   double_hi;
-  logic                   read_row;
-  logic                   row_double;
-  logic                   record_poison;
-  row_entry_t             entry_in;
+  logic       [  DataW-1:0] data_lo;
+  logic       [  DataW-1:0] data_hi;
+  logic                     single_lo;
+  logic                     single_hi;
+  logic                     double_lo;
+  logic                     double_hi;
+  logic                     read_row;
+  logic                     row_double;
+  logic                     poison_q;
+  logic                     record_poison;
+  row_entry_t               entry_in;
+
+  logic       [2*CodeW-1:0] ram_rdata_q;
+
+  always_ff @(posedge clk_i) begin
+    ram_rdata_q <= ram_rdata_i;
+  end
 
   bpdc_secded_dec u_dec_lo (
-      .code_i  (ram_rdata_i[CodeW-1:0]),
+      .code_i  (ram_rdata_q[CodeW-1:0]),
       .data_o  (data_lo),
       .single_o(single_lo),
       .double_o(double_lo)
   );
 
   bpdc_secded_dec u_dec_hi (
-      .code_i  (ram_rdata_i[2*CodeW-1:CodeW]),
+      .code_i  (ram_rdata_q[2*CodeW-1:CodeW]),
       .data_o  (data_hi),
       .single_o(single_hi),
       .double_o(double_hi)
@@ -218,30 +273,45 @@ module bpdc_record_store_read
 
   // Rows of the no-data source are never read, so their stale RAM output
   // must not reach the words or the error counts.
-  assign read_row      = in_flight_q && (src_q != RSRC_NONE);
+  assign read_row      = decode_valid && (decode.src != RSRC_NONE);
   assign row_double    = read_row && (double_lo || double_hi);
-  assign record_poison = poison_q || row_double;
+  assign record_poison = ((decode.row != '0) && poison_q) || row_double;
+
+  // Squash and anchor
+  assign redo          = decode_valid && decode.check && record_poison;
+  assign requeue       = redo_q && active_q;
+  assign hold_queue    = active_q && (redo_q || check_in_flight);
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      redo_q <= 1'b0;
+    end else begin
+      redo_q <= redo;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (decode_valid && decode.check) begin
+      redo_job_q <= decode.job;
+    end
+  end
 
   always_comb begin
     entry_in.data_lo = read_row ? data_lo : '0;
     entry_in.data_hi = read_row ? data_hi : '0;
-    entry_in.row = flight_row_q;
-    entry_in.src = src_q;
-    entry_in.poison = (flight_row_q == LastRow) && record_poison;
-    entry_in.job_last = (flight_row_q == LastRow)
-        && !(src_q == RSRC_RECORD && job_q.anchor_valid && record_poison);
-    entry_in.job = job_q;
+    entry_in.row = decode.row;
+    entry_in.src = decode.src;
+    entry_in.poison = (decode.row == LastRow) && record_poison;
+    entry_in.job_last = (decode.row == LastRow) && !(decode.check && record_poison);
+    entry_in.job = decode.job;
   end
 
-  // Poison collects over one record and clears with the issue of its row 0.
-  // Issues fall on read slots and decodes between them, so the two never meet.
+  // Poison collects over the rows of one record as they are decoded
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       poison_q <= 1'b0;
-    end else if (issue && (start_job || start_anchor)) begin
-      poison_q <= 1'b0;
-    end else if (row_double) begin
-      poison_q <= 1'b1;
+    end else if (decode_valid) begin
+      poison_q <= record_poison;
     end
   end
 
@@ -261,7 +331,7 @@ module bpdc_record_store_read
   ) u_row_fifo (
       .clk_i  (clk_i),
       .rst_n_i(rst_n_i),
-      .push_i (in_flight_q),
+      .push_i (decode_valid),
       .wdata_i(entry_in),
       .full_o (fifo_full),
       .pop_i  (fifo_pop),
@@ -329,9 +399,9 @@ module bpdc_record_store_read
   // ===========================================================================
 
   `BPDC_ASSERT_HANDSHAKE(a_rd_hs, rd_valid_o, rd_ready_i, rd_o, clk_i, rst_n_i)
-  `BPDC_ASSERT_NO_OVERFLOW(a_row_fifo, in_flight_q, fifo_full, clk_i, rst_n_i)
+  `BPDC_ASSERT_NO_OVERFLOW(a_row_fifo, decode_valid, fifo_full, clk_i, rst_n_i)
   `BPDC_ASSERT(a_issue_on_slot, !issue || slot_i, clk_i, rst_n_i)
-  `BPDC_ASSERT(a_decode_off_slot, !in_flight_q || !slot_i, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_requeue_room, !requeue || !next_valid_q, clk_i, rst_n_i)
   `BPDC_ASSERT(a_job_index_range,
                !(job_valid_i && job_ready_o) || !job_i.present || (32'(job_i.index) < NUM_RECORDS),
                clk_i, rst_n_i)
@@ -343,7 +413,8 @@ module bpdc_record_store_read
   `BPDC_ASSERT_KNOWN(a_rd_valid_known, rd_valid_o, clk_i, rst_n_i)
   `BPDC_ASSERT(a_single_event, !(single_lo_q && single_hi_qq), clk_i, rst_n_i)
   `BPDC_ASSERT(a_double_event, !(double_lo_q && double_hi_qq), clk_i, rst_n_i)
-  `BPDC_COVER(c_anchor_reread, start_anchor, clk_i, rst_n_i)
-  `BPDC_COVER(c_back_to_back, start_job && check_q, clk_i, rst_n_i)
+  `BPDC_COVER(c_anchor_reread, redo, clk_i, rst_n_i)
+  `BPDC_COVER(c_requeue, requeue, clk_i, rst_n_i)
+  `BPDC_COVER(c_back_to_back, decode_valid && decode.check && !redo && active_q, clk_i, rst_n_i)
 
 endmodule

@@ -494,8 +494,8 @@ module bpdc_record_store_tb
       wait_reads_done();
     end
     foreach (read_latency[n]) begin
-      if (read_latency[n] < 3 || read_latency[n] > 4) begin
-        error($sformatf("first word taken %0d cycles after the job, want 3 or 4", read_latency[n]));
+      if (read_latency[n] < 7 || read_latency[n] > 8) begin
+        error($sformatf("first word taken %0d cycles after the job, want 7 or 8", read_latency[n]));
       end
     end
     if (read_latency.size() != 8) error("first words of the jobs missing");
@@ -626,8 +626,16 @@ module bpdc_record_store_tb
         wr_count = wr_words - wr_start;
       end
       begin
+        // The read window opens at the first word, because the job-to-word
+        // latency is checked on its own and would dominate a short burst.
         rd_start = rd_words;
         rd_begin = cycle;
+        fork
+          begin
+            while (rd_words == rd_start) @(negedge clk);
+            rd_begin = cycle - 1;
+          end
+        join_none
         for (int n = 0; n < Burst; n++) begin
           issue_job(make_job(1'b1, bw_present[n], 1'b1, bw_anchor[n]), 1'b0, 1'b0);
         end
