@@ -37,6 +37,9 @@ RESULTS    := $(BUILD)/results
 UNIT_FRAGMENTS := $(sort $(wildcard dv/unit/*/unit.mk))
 include $(UNIT_FRAGMENTS)
 include dv/tb/top.mk
+include dv/formal/sby/formal.mk
+include dv/formal/murphi/model.mk
+include scripts/mutants.mk
 
 .PHONY: all lint elab test clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 

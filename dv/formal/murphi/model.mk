@@ -1,0 +1,50 @@
+# =============================================================================
+# model.mk : Murphi protocol models, run outside CI
+# =============================================================================
+
+MODEL_DIR   := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+MODEL_OUT    = $(BUILD)/model
+RUMUR       ?= rumur
+MODEL_CC    ?= cc
+MODEL_LIMIT ?= 300
+
+MODEL_CFLAGS := -O2 -mcx16
+
+# transport_restart is the messages model with a receiver restart and two
+# packets per epoch, derived from the main model by its constants.
+MODELS := transport transport_restart rxt_pipe
+
+.PHONY: model
+model: $(addprefix model-,$(MODELS))
+	@cat $(addprefix $(MODEL_OUT)/,$(addsuffix .summary,$(MODELS)))
+
+$(MODEL_OUT)/transport.m: $(MODEL_DIR)/bpdc_transport.m
+	@mkdir -p $(MODEL_OUT)
+	cp $< $@
+
+$(MODEL_OUT)/transport_restart.m: $(MODEL_DIR)/bpdc_transport.m
+	@mkdir -p $(MODEL_OUT)
+	sed -e 's/^\(  PER_EPOCH *: \)3;/\12;/' -e 's/^\(  RX_EPOCHS *: \)1;/\12;/' $< > $@
+	grep -q 'RX_EPOCHS     : 2;' $@
+
+$(MODEL_OUT)/rxt_pipe.m: $(MODEL_DIR)/bpdc_rxt_pipe.m
+	@mkdir -p $(MODEL_OUT)
+	cp $< $@
+
+$(MODEL_OUT)/%.c: $(MODEL_OUT)/%.m
+	$(RUMUR) --deadlock-detection stuck --output $@ $<
+
+$(MODEL_OUT)/%.bin: $(MODEL_OUT)/%.c
+	$(MODEL_CC) $(MODEL_CFLAGS) -o $@ $< -lpthread
+
+# A run fails on any error, on a missing summary and on the time limit.
+.PHONY: $(addprefix model-,$(MODELS))
+$(addprefix model-,$(MODELS)): model-%: $(MODEL_OUT)/%.bin
+	@cd $(MODEL_OUT) && start=$$(date +%s); \
+	timeout $(MODEL_LIMIT) ./$*.bin > $*.log 2>&1; status=$$?; \
+	end=$$(date +%s); \
+	states=$$(grep -E '^[[:space:]]*[0-9]+ states, [0-9]+ rules fired' $*.log | tail -1); \
+	printf '%-18s %-8s %4ss %s\n' $* $$( [ $$status -eq 0 ] && echo pass || echo FAIL ) \
+	  $$((end - start)) "$$states" > $*.summary; \
+	cat $*.summary; \
+	[ $$status -eq 0 ] && grep -q 'No error found' $*.log

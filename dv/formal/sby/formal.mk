@@ -1,0 +1,26 @@
+# =============================================================================
+# formal.mk : SymbiYosys proofs at the proof sizes
+# =============================================================================
+
+FORMAL_DIR   := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+FORMAL_OUT    = $(BUILD)/formal
+SBY          ?= sby
+FORMAL_LIMIT ?= 2400
+
+PROOFS := rx_transport timer_wheel record_store
+TASKS  := bmc cover
+
+FORMAL_RUNS := $(foreach p,$(PROOFS),$(foreach t,$(TASKS),formal-$(p)-$(t)))
+
+.PHONY: formal $(FORMAL_RUNS)
+formal: $(FORMAL_RUNS)
+
+# A failed, undecided or timed-out run fails the target, and so does a cover
+# that is never reached, because the bounded proof would then be empty.
+$(FORMAL_RUNS): formal-%:
+	@mkdir -p $(FORMAL_OUT)
+	@run=$*; proof=$${run%-*}; task=$${run##*-}; \
+	cd $(FORMAL_DIR) && timeout $(FORMAL_LIMIT) $(SBY) -f -d $(FORMAL_OUT)/$$run \
+	  bpdc_$$proof.sby $$task > $(FORMAL_OUT)/$$run.log 2>&1; status=$$?; \
+	grep -E 'DONE|summary' $(FORMAL_OUT)/$$run.log | tail -4; \
+	[ $$status -eq 0 ] && grep -q 'DONE (PASS' $(FORMAL_OUT)/$$run.log
