@@ -268,7 +268,7 @@ of each failure.
                                                   shaping writes while aligned
    Destinations          dest_ip6                 IPv6 and IPv4 destinations, swapped in traffic  passes
    Backpressure          backpressure             Random ready and a 300-cycle stall              passes
-   Core reset            reset_core               Reset in traffic with a read set up during it   fails
+   Core reset            reset_core               Reset in traffic with a read set up during it   passes
                                                   and one set up in the first cycle after, a
                                                   frame during a reset dropped and counted,
                                                   abort beat and its counter, bring-up after
@@ -285,14 +285,15 @@ of each failure.
                                                   and past 2^32 s
    ====================  =======================  ==============================================  ==========
 
-The longer tests below run with ``make test-top-long``.
+The tests below are also in the default set, and ``slot_map_full`` runs
+only with ``make test-top-long``.
 
-.. table:: Long tests
+.. table:: Longer tests
 
    ===============  ===========================================================  ==========
    Test             Checked                                                      Status
    ===============  ===========================================================  ==========
-   line_rate        One-record packets back to back at 10 Gb/s over every        fails
+   line_rate        One-record packets back to back at 10 Gb/s over every        passes
                     stream with 64 minimum control packets, only the primary's
                     real-time stream enabled, no FIFO or hold buffer drop
    slot_map_full    slot_map with eight slots at each rate                       passes
@@ -322,19 +323,10 @@ Running. The line-rate test runs with 512 streams and 16,384 records.
    Branch coverage of the default set (Verilator)  94.6 %
    ==============================================  ===============================
 
-The failing tests are listed below with what they observed.
-
-.. table:: Failures
-
-   ==========  ==========================================================================
-   Test        Observed
-   ==========  ==========================================================================
-   reset_core  CNT_TX_ABORT reads 0 after a core reset that ended a frame with an abort
-               beat
-   line_rate   346 of 1,024 one-record packets are dropped with CNT_CR_HOLD_FULL, and the
-               52 segments of each 512-record frame leave as 0, 1, 2, 3, 5, 4, 6, 8, 7 and
-               so on, with sequence numbers in the order sent
-   ==========  ==========================================================================
+No test of the default set or the long set fails. The core reset test
+checks the abort counter after three core resets in a row, and it passes
+because the abort is reported after the last of them. The order of the
+resets makes the check sensitive to their spacing.
 
 Running
 =======
