@@ -41,7 +41,7 @@ include dv/formal/sby/formal.mk
 include dv/formal/murphi/model.mk
 include scripts/mutants.mk
 
-.PHONY: all lint elab test clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all lint elab test coverage clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
 
@@ -71,6 +71,10 @@ test:
 	@mkdir -p $(RESULTS)
 	-@$(MAKE) --no-print-directory -k $(UNIT_TESTS) $(TOP_TESTS)
 	@$(PYTHON) scripts/summarize.py $(RESULTS) $(UNIT_TESTS) $(TOP_TESTS)
+
+# Top-level tests under Verilator, then the line and branch targets
+coverage: coverage-top
+	@$(PYTHON) scripts/coverage_check.py $(RESULTS)/coverage-top.log
 
 clean:
 	rm -rf $(BUILD)

@@ -267,12 +267,14 @@ use are listed below, and the others read 0.
    13     CNT_CR_AUTH_FAIL      31     CNT_AL_OFFNOM         49     CNT_TT_LIMIT_STOP
    14     CNT_CR_NO_KEY         32     CNT_AL_DRAIN_DROP     50     CNT_TT_ABANDON
    15     CNT_CR_HOLD_FULL      33     CNT_AL_RT_CLOSE       51     CNT_TX_RESET_DROP
-   16     CNT_CR_BAD_FRAME      34     CNT_AL_ST_CLOSE
+   16     CNT_CR_BAD_FRAME      34     CNT_AL_ST_CLOSE       52     CNT_TT_CTL_REPLAY
    17     CNT_RXT_ACCEPT        35     CNT_SB_HELD
    =====  ====================  =====  ====================  =====  ====================
 
 CNT_RX_HOST_DROP also counts every frame that the host receive queue drops
-because it does not fit.
+because it does not fit. CNT_RXT_CTL_REPLAY stays 0, because control packets
+reach the block only from the control centers, and their replays count on
+CNT_TT_CTL_REPLAY.
 
 Interrupts
 ----------

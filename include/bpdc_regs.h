@@ -278,6 +278,7 @@
 #define BPDC_CNT_TT_LIMIT_STOP     49u
 #define BPDC_CNT_TT_ABANDON        50u
 #define BPDC_CNT_TX_RESET_DROP     51u
+#define BPDC_CNT_TT_CTL_REPLAY     52u
 
 /* --------------------------------------------------------------------------
  * Interrupts

@@ -209,7 +209,12 @@ def apply(tree, row):
     lines = path.read_text().splitlines(keepends=True)
     index = int(number) - 1
     if index >= len(lines) or lines[index].strip() != row["Old text"]:
-        return False
+        # The line may have moved since the draw; it is still there if its
+        # text stands exactly once in the file
+        matches = [i for i, line in enumerate(lines) if line.strip() == row["Old text"]]
+        if len(matches) != 1:
+            return False
+        index = matches[0]
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["New text"] + "\n"
     path.write_text("".join(lines))
@@ -267,6 +272,51 @@ def run(args):
 
 
 # -----------------------------------------------------------------------------
+# Mark
+# -----------------------------------------------------------------------------
+
+WAIVERS = 2
+
+
+def mark(args):
+    rows = read_table()
+    row = next((r for r in rows if r["No."] == args.row), None)
+    if row is None:
+        print(f"no row {args.row}")
+        return 1
+    waived = [r for r in rows if r["Result"].startswith("waived") and r is not row]
+    if args.kind == "waived" and len(waived) >= WAIVERS:
+        print(f"at most {WAIVERS} rows may be waived")
+        return 1
+    row["Result"] = f"{args.kind}: {args.reason}"
+    write_table(rows)
+    print(f"{row['No.']:>3} {row['Line']}: {row['Result']}")
+    return 0
+
+# -----------------------------------------------------------------------------
+# Mutate
+# -----------------------------------------------------------------------------
+
+def mutate(args):
+    rows = read_table()
+    row = next((r for r in rows if r["No."] == args.row), None)
+    if row is None:
+        print(f"no row {args.row}")
+        return 1
+    with tempfile.TemporaryDirectory() as scratch:
+        tree = Path(scratch)
+        source = row["Line"].rsplit(":", 1)[0]
+        (tree / source).parent.mkdir(parents=True)
+        shutil.copy(ROOT / source, tree / source)
+        if not apply(tree, row):
+            print(f"{row['No.']:>3} {row['Line']}: line gone")
+            return 1
+        out = Path(args.out)
+        out.mkdir(parents=True, exist_ok=True)
+        shutil.copy(tree / source, out / Path(source).name)
+    return 0
+
+# -----------------------------------------------------------------------------
 # Command line
 # -----------------------------------------------------------------------------
 
@@ -280,8 +330,16 @@ def main():
     run_cmd.add_argument("--jobs", type=int, default=1)
     run_cmd.add_argument("--scratch", default=os.environ.get("TMPDIR", "/tmp"))
     run_cmd.add_argument("only", nargs="*", help="row numbers, all when empty")
+    mark_cmd = commands.add_parser("mark", help="record an equivalence proof or a waiver")
+    mark_cmd.add_argument("row", help="row number")
+    mark_cmd.add_argument("kind", choices=["equivalent", "waived"])
+    mark_cmd.add_argument("reason", help="the proof, or why the row is waived")
+    mutate_cmd = commands.add_parser("mutate", help="write one row's mutated file")
+    mutate_cmd.add_argument("row", help="row number")
+    mutate_cmd.add_argument("out", help="folder for the mutated copy")
     args = parser.parse_args()
-    return draw(args) if args.command == "draw" else run(args)
+    commands = {"draw": draw, "run": run, "mark": mark, "mutate": mutate}
+    return commands[args.command](args)
 
 
 if __name__ == "__main__":

@@ -234,33 +234,44 @@ gives what the model found in each case.
 Directed tests
 ~~~~~~~~~~~~~~
 
-Each counterexample is a directed test case of the receive transport's
-testbench, described below.
+Each counterexample is a directed test case of a unit testbench. The cases
+are described below, each with the testbench and case that run it.
 
 * M1, load marks nothing received. Send sequences S and S+1 of a new epoch,
   drop S, deliver S+1 first, and let the ack-delay timer expire. The ack
   must name S+1 with no received range below it, and a later S inside the
-  window must be accepted once.
+  window must be accepted once. It runs as ``case_m1_load_marks_nothing`` in
+  ``bpdc_rx_transport_model_tb``.
 * M2, give-up keeps the bitmap. Open a gap of one sequence, let the NAK timer
   expire past the give-up count, then expire the ack timer. The ack must not
   list the abandoned sequence, no further NAK may name it, and a late resend
-  of it must be accepted once.
+  of it must be accepted once. It runs as ``case_m2_giveup_keeps_bitmap`` in
+  ``bpdc_rx_transport_model_tb``.
 * M3, control epoch first. This case belongs to the transmit transport,
   which receives control packets. Accept acks at control sequences 5 and 6
   of one epoch, then one at sequence 0 of a newer epoch, then replay the ack
   at sequence 6 of the old epoch and the ack at sequence 0 of the new one.
   Both replays must be rejected, the second counted as replayed control, and
-  neither may free a descriptor.
+  neither may free a descriptor. It runs as ``case_m3_control_epoch_first``
+  in ``tb_tx_transport_model``. The retransmit buffer is not built yet, so
+  the descriptor check is not made.
 * M4, per-epoch limit. Accept sequences 0 and 2^31 - W of one epoch, then
   replay sequence 0 and an ack or NAK whose ack high is 0. Both must be
-  rejected (too old at the receiver, ignored at the sender).
+  rejected (too old at the receiver, ignored at the sender). It runs as
+  ``case_m4_epoch_limit`` in ``bpdc_rx_transport_model_tb``, which checks the
+  receiver. The sender's half needs the retransmit buffer, which is not
+  built yet.
 * P1, forwarding at distance four. Drive a packet and then a NAK expiry of
   the same stream so that the expiry issues exactly four cycles after the
-  packet, with no other traffic. The expiry must see the packet's gap.
+  packet, with no other traffic. The expiry must see the packet's gap. It
+  runs as ``case_p1_forward_distance_four`` in
+  ``bpdc_rx_transport_model_tb``.
 * P2, adjacent packet and expiry. Present a packet that opens a gap and, one
   cycle later, a NAK expiry of the same stream whose NAK count has reached
-  the give-up count. The gap must be NAKed and not abandoned.
+  the give-up count. The gap must be NAKed and not abandoned. It runs as
+  ``case_p2_adjacent_packet_expiry`` in ``bpdc_rx_transport_model_tb``.
 * P3, tail after a queued NAK. Hold the control build off with
   ``cfg_epoch_i.epoch_valid`` low, raise a NAK expiry and then an arrival
   expiry on one stream, and release the build. Exactly one NAK must leave,
-  and it must carry the tail flag.
+  and it must carry the tail flag. It runs as
+  ``case_p3_tail_after_queued_nak`` in ``bpdc_rx_transport_model_tb``.

@@ -195,8 +195,9 @@ Counters
 
 The unit raises one pulse per data packet on one of CNT_RXT_ACCEPT,
 CNT_RXT_STALE, CNT_RXT_DUPLICATE, CNT_RXT_TOO_OLD, CNT_RXT_NO_RECORDS and
-CNT_RXT_DISABLED, one cycle after stage 4. CNT_RXT_CTL_REPLAY belongs to the
-transmit transport.
+CNT_RXT_DISABLED, one cycle after stage 4. The unit takes no control
+packets, so it never pulses CNT_RXT_CTL_REPLAY. Replayed control packets of
+the control centers count on CNT_TT_CTL_REPLAY in the transmit transport.
 
 Cycle model of the pipeline
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

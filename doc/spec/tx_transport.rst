@@ -103,7 +103,7 @@ arithmetic on 32 bits. The rule is applied in the order of the table below.
    * - Same epoch, sequence equal or older
      - Reject and count
 
-A rejected packet pulses ``CNT_RXT_CTL_REPLAY``. Clearing ``enable`` of a
+A rejected packet pulses ``CNT_TT_CTL_REPLAY``. Clearing ``enable`` of a
 destination clears its synchronized bit, so the next control packet after the
 destination is enabled again is loaded. Back-to-back packets of one
 destination see each other's updates. The ack and NAK contents of accepted
@@ -130,7 +130,7 @@ The unit drives the events below. Each is a one-cycle pulse.
      - Pulsed when
    * - ``CNT_TT_LIMIT_STOP``
      - A stream reaches 2^31 − WINDOW packets and the transmit side stops
-   * - ``CNT_RXT_CTL_REPLAY``
+   * - ``CNT_TT_CTL_REPLAY``
      - A control packet is rejected by the replay rule
    * - ``IRQ_EPOCH_LIMIT``
      - A stream reaches 2^30 packets, or the stop above
