@@ -83,24 +83,25 @@ module bpdc_ctrl
   // APB front end
   // ===========================================================================
 
-  // Every access is checked in its setup cycle, where the read data, the
-  // error and the need for the span engine are registered. A normal access
-  // therefore completes in its first access cycle, and its side effects are
-  // applied in the cycle it completes.
+  // Every access is checked in its setup cycle, where the read data of each
+  // block, the error and the need for the span engine are registered. A
+  // normal access therefore completes in its first access cycle, and its side
+  // effects are applied in the cycle it completes.
   logic                               pready_q;
   logic                               pslverr_q;
-  logic [ ApbDataW-1:0]               prdata_q;
+  logic [NumBlocks-1:0]               read_hit_q;
+  logic [NumBlocks-1:0][ApbDataW-1:0] rdata_q;
   logic                               busy_q;
   logic                               check;
   logic                               commit;
   logic                               req_hit;
   logic                               req_err;
-  logic [ ApbDataW-1:0]               req_rdata;
   logic [NumBlocks-1:0]               hit;
   logic [NumBlocks-1:0]               wr_ok;
   logic [NumBlocks-1:0][ApbDataW-1:0] rdata;
   logic                               span_slow;
   logic                               span_start;
+  logic                               span_start_q;
   logic                               span_done;
   logic                               span_err;
 
@@ -111,17 +112,13 @@ module bpdc_ctrl
   assign req_hit = |hit;
   assign req_err = !req_hit || (pwrite_i && ((pstrb_i != 4'b1111) || !(|(hit & wr_ok))));
   assign span_start = check && !busy_q && span_slow && !req_err;
-  // A write reads as 0, so only a miss clears the read data, which keeps the
-  // write checks off this path
-  assign req_rdata = pwrite_i ? '0 : rdata[0] | rdata[1] | rdata[2] | rdata[3] | rdata[4]
-                                    | rdata[5];
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      pready_q  <= 1'b0;
-      pslverr_q <= 1'b0;
-      prdata_q  <= '0;
-      busy_q    <= 1'b0;
+      pready_q   <= 1'b0;
+      pslverr_q  <= 1'b0;
+      read_hit_q <= '0;
+      busy_q     <= 1'b0;
     end else if (busy_q) begin
       if (span_done) begin
         busy_q    <= 1'b0;
@@ -129,8 +126,8 @@ module bpdc_ctrl
         pslverr_q <= span_err;
       end
     end else if (check) begin
-      prdata_q  <= req_hit ? req_rdata : '0;
-      pslverr_q <= req_err;
+      read_hit_q <= pwrite_i ? '0 : hit;
+      pslverr_q  <= req_err;
       if (span_start) begin
         busy_q   <= 1'b1;
         pready_q <= 1'b0;
@@ -142,9 +139,35 @@ module bpdc_ctrl
     end
   end
 
+  // The span engine starts one cycle after the check, so the late write
+  // checks reach only the busy and error flags.
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      span_start_q <= 1'b0;
+    end else begin
+      span_start_q <= span_start;
+    end
+  end
+
   assign pready_o  = pready_q;
   assign pslverr_o = pslverr_q;
-  assign prdata_o  = prdata_q;
+
+  // Each block's read value is registered in the setup cycle, and only the
+  // final select of a read hit runs in the access cycle. This keeps the
+  // address ports off the last mux, at the cost of an unregistered prdata_o.
+  // A write or a miss reads as 0.
+  always_ff @(posedge clk_i) begin
+    if (check && !busy_q) begin
+      rdata_q <= rdata;
+    end
+  end
+
+  always_comb begin
+    prdata_o = '0;
+    for (int b = 0; b < NumBlocks; b++) begin
+      prdata_o |= rdata_q[b] & {ApbDataW{read_hit_q[b]}};
+    end
+  end
 
   // ===========================================================================
   // Register blocks
@@ -168,7 +191,7 @@ module bpdc_ctrl
       .addr_i      (paddr_i),
       .write_i     (pwrite_i),
       .wdata_i     (pwdata_i),
-      .span_start_i(span_start),
+      .span_start_i(span_start_q),
       .commit_i    (commit),
       .hit_o       (hit[0]),
       .wr_ok_o     (wr_ok[0]),

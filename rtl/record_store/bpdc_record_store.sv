@@ -128,6 +128,7 @@ module bpdc_record_store
   /* verilator lint_on UNUSEDSIGNAL */
   logic                          row_write;
   logic                          wr_take;
+  logic                          row_load;
   logic                          wr_odd;
   logic                          wr_last;
   logic           [    IdxW-1:0] wr_index;
@@ -149,6 +150,7 @@ module bpdc_record_store
       && (!wr_odd || !row_valid_q || row_write)
       && (!wr_last || !arr_full);
   assign wr_take = rec_wr_valid_i && rec_wr_ready_o;
+  assign row_load = rec_wr_valid_i && wr_odd && (!row_valid_q || row_write);
   // Word 0 is always taken once the sweep is done
   assign pop = rec_wr_valid_i && init_done && (rec_wr_i.word == '0);
 
@@ -194,7 +196,10 @@ module bpdc_record_store
     if (rec_wr_valid_i && !wr_odd) begin
       half_q <= wr_code;
     end
-    if (wr_take && wr_odd) begin
+    // The row copies load whenever the row register is free, which keeps the
+    // sweep and the arrival FIFO off their wide enable. Only a taken word sets
+    // row_valid_q, and the last load before the take holds its values.
+    if (row_load) begin
       row_addr_q    <= {wr_index, rec_wr_i.word[WordIdxW-1:1]};
       row_data_q    <= {wr_code, half_q};
       row_last_q    <= wr_last;

@@ -54,6 +54,7 @@ module bpdc_record_store_free
   logic [CountW-1:0] avail_q;
   logic [CountW-1:0] avail_up_q;
   logic              pop_q;
+  logic              push_q;
 
   logic              push;
   logic [  IdxW-1:0] push_index;
@@ -62,20 +63,25 @@ module bpdc_record_store_free
   logic              resv_take;
   logic [CountW-1:0] free_up;
   logic [CountW-1:0] free_down;
+  logic [CountW-1:0] avail_now;
+  logic [CountW-1:0] avail_now_up;
   logic [ DiffW-1:0] avail_diff;
-  logic [CountW-1:0] avail_same;
-  logic [CountW-1:0] avail_one;
-  logic [CountW-1:0] avail_two;
 
-  assign init_done_o = !init_busy_q;
+  assign init_done_o  = !init_busy_q;
+  // A push is added to the free count one cycle late (push_q), so that a
+  // release from the count RAM never reaches the carry chains. avail_now is
+  // the count as seen by a reservation, so the late add is not visible.
+  assign avail_now    = push_q ? avail_up_q : avail_q;
+  assign avail_now_up = push_q ? avail_up_q + CountW'(1) : avail_up_q;
+
   // The reservation check and the new count come from one subtraction. The
   // difference fits the count exactly when the request fits.
-  assign avail_diff  = DiffW'(avail_q) - DiffW'(resv_count_i);
-  assign resv_ok_o   = !init_busy_q && (avail_diff[DiffW-1:CountW] == '0);
-  assign resv_take   = resv_valid_i && resv_ok_o;
+  assign avail_diff   = DiffW'(avail_now) - DiffW'(resv_count_i);
+  assign resv_ok_o    = !init_busy_q && (avail_diff[DiffW-1:CountW] == '0);
+  assign resv_take    = resv_valid_i && resv_ok_o;
 
-  assign push        = init_busy_q || release_push;
-  assign push_index  = init_busy_q ? init_index_q : release_index;
+  assign push         = init_busy_q || release_push;
+  assign push_index   = init_busy_q ? init_index_q : release_index;
 
   bpdc_ram_1r1w #(
       .DEPTH(NUM_RECORDS),
@@ -93,16 +99,8 @@ module bpdc_record_store_free
   // A release comes late in the cycle from the count RAM and a pop from the
   // write port, so both only select between sums formed without them. The
   // next head and tail are kept in registers for the same reason.
-  assign free_up = free_count_q + CountW'(1);
+  assign free_up   = free_count_q + CountW'(1);
   assign free_down = free_count_q - CountW'(1);
-
-  // avail_up_q always holds avail_q + 1. Both are kept so that the three
-  // candidates are formed from registers and synthesis cannot fold the
-  // release back into the adders.
-  assign avail_same = resv_take ? avail_diff[CountW-1:0] : avail_q;
-  assign avail_one = resv_take ? avail_up_q - CountW'(resv_count_i) : avail_up_q;
-  assign avail_two  = resv_take ? avail_up_q + CountW'(1) - CountW'(resv_count_i)
-                                : avail_up_q + CountW'(1);
 
   // Every index is pushed once after reset, so the list needs no initial
   // contents and a reservation waits for the sweep to end.
@@ -118,8 +116,10 @@ module bpdc_record_store_free
       avail_q      <= '0;
       avail_up_q   <= CountW'(1);
       pop_q        <= 1'b0;
+      push_q       <= 1'b0;
     end else begin
-      pop_q <= pop_i;
+      pop_q  <= pop_i;
+      push_q <= push;
 
       if (init_busy_q) begin
         init_index_q <= next_index(init_index_q);
@@ -142,8 +142,8 @@ module bpdc_record_store_free
       end else if (pop_i && !push) begin
         free_count_q <= free_down;
       end
-      avail_q    <= push ? avail_one : avail_same;
-      avail_up_q <= push ? avail_two : avail_one;
+      avail_q    <= resv_take ? avail_diff[CountW-1:0] : avail_now;
+      avail_up_q <= resv_take ? avail_now_up - CountW'(resv_count_i) : avail_now_up;
     end
   end
 
@@ -249,10 +249,10 @@ module bpdc_record_store_free
                !ref_take || (ref_i.delta inside {3'b111, 3'b000, 3'b001, 3'b010}), clk_i, rst_n_i)
   `BPDC_ASSERT(a_count_underflow, !op_valid_q || (sum >= 0), clk_i, rst_n_i)
   `BPDC_ASSERT(a_count_overflow, !op_valid_q || (sum <= 7), clk_i, rst_n_i)
-  `BPDC_ASSERT(a_pop_reserved, !pop_i || (free_count_q > avail_q), clk_i, rst_n_i)
+  `BPDC_ASSERT(a_pop_reserved, !pop_i || (free_count_q > avail_now), clk_i, rst_n_i)
   `BPDC_ASSERT(a_pop_init, !pop_i || !init_busy_q, clk_i, rst_n_i)
   `BPDC_ASSERT(a_push_room, !push || (32'(free_count_q) < NUM_RECORDS), clk_i, rst_n_i)
-  `BPDC_ASSERT(a_avail_le_free, avail_q <= free_count_q, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_avail_le_free, avail_now <= free_count_q, clk_i, rst_n_i)
   `BPDC_ASSERT(a_avail_up, avail_up_q == avail_q + CountW'(1), clk_i, rst_n_i)
   `BPDC_ASSERT(a_no_set_collision, !(pop_q && set_pending_q), clk_i, rst_n_i)
   `BPDC_ASSERT_KNOWN(a_ref_ready_known, ref_ready_o, clk_i, rst_n_i)
