@@ -40,6 +40,7 @@ include dv/tb/top.mk
 include dv/formal/sby/formal.mk
 include dv/formal/murphi/model.mk
 include scripts/mutants.mk
+include dv/formal/eqy/eqy.mk
 
 .PHONY: all lint elab test coverage clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 

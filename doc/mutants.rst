@@ -17,33 +17,33 @@ The table lists every drawn mutant and its last result.
    :header: "No.", "Unit", "Line", "Old text", "New text", "Test", "Result"
    :widths: 4, 10, 24, 28, 28, 12, 10
 
-   1, "record_store", "rtl/record_store/bpdc_record_store.sv:194", "if (rec_wr_valid_i && !wr_odd) begin", "if (rec_wr_valid_i || !wr_odd) begin", "test-record_store", "not run"
-   2, "rx_transport", "rtl/rx_transport/bpdc_rxt_rules.sv:127", "state_o.tail_pend = 1'b0;", "state_o.tail_pend = 1'b1;", "test-rx_transport", "not run"
-   3, "timer_wheel", "rtl/timer_wheel/bpdc_timer_wheel.sv:346", "st_loading_q <= enabled && (st_load || (st_loading_q && !st_ready));", "st_loading_q <= enabled && (st_load && (st_loading_q && !st_ready));", "test-timer_wheel", "not run"
-   4, "rx_parser", "rtl/rx_parser/bpdc_rx_mac_side.sv:49", "assign push_marker = !rx_tvalid_i && !in_frame_q && (drop_cnt_q != '0) && !peer_rst_i;", "assign push_marker = !rx_tvalid_i || !in_frame_q && (drop_cnt_q != '0) && !peer_rst_i;", "test-rx_parser", "not run"
-   5, "aligner", "rtl/aligner/bpdc_slot_map.sv:119", "end else if (derive_step_q == 6'(DivSteps)) begin", "end else if (derive_step_q != 6'(DivSteps)) begin", "test-aligner", "not run"
-   6, "record_store", "rtl/record_store/bpdc_record_store.sv:151", "assign wr_take = rec_wr_valid_i && rec_wr_ready_o;", "assign wr_take = rec_wr_valid_i || rec_wr_ready_o;", "test-record_store", "not run"
-   7, "time", "rtl/time/bpdc_time_phc.sv:65", "valid: 1'b0,", "valid: 1'b1,", "test-time", "not run"
-   8, "rx_parser", "rtl/rx_parser/bpdc_rx_csum.sv:189", "if (fold2_done_q && !fin.cut) begin", "if (fold2_done_q && fin.cut) begin", "test-rx_parser", "not run"
-   9, "record_store", "rtl/record_store/bpdc_record_store.sv:174", "row_valid_q <= 1'b0;", "row_valid_q <= 1'b1;", "test-record_store", "not run"
-   10, "timer_wheel", "rtl/timer_wheel/bpdc_tmr_buckets.sv:363", "info_we     = (32'(sweep_q) < Entries);", "info_we     = (32'(sweep_q) <= Entries);", "test-timer_wheel", "not run"
-   11, "rx_parser", "rtl/rx_parser/bpdc_rx_header.sv:323", "end else if ((ip4_udp || ip6_udp) && (ip_local || ip_mcast) && ptp_port) begin", "end else if ((ip4_udp && ip6_udp) && (ip_local || ip_mcast) && ptp_port) begin", "test-rx_parser", "not run"
-   12, "tx_path", "rtl/tx_path/bpdc_tx_segbuf.sv:156", "if (seg_fire && seg_beat_i.eop) begin", "if (seg_fire || seg_beat_i.eop) begin", "test-tx_path", "not run"
-   13, "tx_path", "rtl/tx_path/bpdc_tx_framer.sv:521", "assign done_ctl_o     = (state_q == FR_TAIL) && !is_rt_q;", "assign done_ctl_o     = (state_q == FR_TAIL) && is_rt_q;", "test-tx_path", "not run"
-   14, "out_builder", "rtl/out_builder/bpdc_out_builder.sv:161", "if (sub_take && segment_start) begin", "if (sub_take || segment_start) begin", "test-subst", "not run"
-   15, "tx_path", "rtl/tx_path/bpdc_tx_framer.sv:267", "if (start || ctl_step_q[1]) begin", "if (start && ctl_step_q[1]) begin", "test-tx_path", "not run"
-   16, "tx_path", "rtl/tx_path/bpdc_tx_sched.sv:233", "start_ctl_o = 1'b1;", "start_ctl_o = 1'b0;", "test-tx_path", "not run"
-   17, "rx_transport", "rtl/rx_transport/bpdc_rx_transport.sv:476", "assign arm_data[k].cancel = 1'b0;", "assign arm_data[k].cancel = 1'b1;", "test-rx_transport", "not run"
-   18, "ctrl", "rtl/ctrl/bpdc_ctrl_host_tx.sv:129", "frame_words_q <= frame_words_q + 1'b1;", "frame_words_q <= frame_words_q + 1'b0;", "test-ctrl", "not run"
-   19, "ctrl", "rtl/ctrl/bpdc_ctrl_host_rx.sv:131", "for (int b = 0; b < KeepW; b++) begin", "for (int b = 0; b <= KeepW; b++) begin", "test-ctrl", "not run"
-   20, "time", "rtl/time/bpdc_time_phc.sv:232", "carry_up_q <= 1'b0;", "carry_up_q <= 1'b1;", "test-time", "not run"
-   21, "rx_parser", "rtl/rx_parser/bpdc_rx_csum.sv:110", "udp_acc_a_q <= (pair_first_q ? '0 : udp_acc_a_q) + AccW'(udp_pair_a_q);", "udp_acc_a_q <= (pair_first_q ? '0 : udp_acc_a_q) - AccW'(udp_pair_a_q);", "test-rx_parser", "not run"
-   22, "aligner", "rtl/aligner/bpdc_aligner.sv:405", "p1_high_gt_q <= phc_q.sec[SecW-1:32] > map_sec[SecW-1:32];", "p1_high_gt_q <= phc_q.sec[SecW-1:32] >= map_sec[SecW-1:32];", "test-aligner", "not run"
-   23, "tx_path", "rtl/tx_path/bpdc_tx_mac_side.sv:223", "frame_end_q <= 1'b0;", "frame_end_q <= 1'b1;", "test-tx_path", "not run"
-   24, "ctrl", "rtl/ctrl/bpdc_ctrl_host_rx.sv:138", "ptp: in_beat_q.sop ? (in_beat_q.hclass == HCLASS_PTP) : ptp_q,", "ptp: in_beat_q.sop ? (in_beat_q.hclass != HCLASS_PTP) : ptp_q,", "test-ctrl", "not run"
-   25, "rx_transport", "rtl/rx_transport/bpdc_rxt_rules.sv:64", "assign behind_in  = behind_i < 32'(WINDOW);", "assign behind_in  = behind_i <= 32'(WINDOW);", "test-rx_transport", "not run"
-   26, "rx_parser", "rtl/rx_parser/bpdc_rx_header.sv:378", "&& ((payload_len[2:0] != '0) || (payload_len < 16'(MinTransportPayload))));", "|| ((payload_len[2:0] != '0) || (payload_len < 16'(MinTransportPayload))));", "test-rx_parser", "not run"
-   27, "timer_wheel", "rtl/timer_wheel/bpdc_timer_wheel.sv:235", "assign found_skip = !(found_sec_gt_q || (found_sec_eq_q", "assign found_skip = (found_sec_gt_q || (found_sec_eq_q", "test-timer_wheel", "not run"
-   28, "record_store", "rtl/record_store/bpdc_record_store_read.sv:380", "double_lo_q  <= read_row && double_lo;", "double_lo_q  <= read_row || double_lo;", "test-record_store", "not run"
-   29, "rx_transport", "rtl/rx_transport/bpdc_rx_transport.sv:449", "verdict_o.accept <= (s4_class_q == CLS_ACCEPT) && s4_granted;", "verdict_o.accept <= (s4_class_q == CLS_ACCEPT) || s4_granted;", "test-rx_transport", "not run"
-   30, "rx_transport", "rtl/rx_transport/bpdc_rx_transport.sv:177", "init_addr_q <= init_addr_q + AddrW'(1);", "init_addr_q <= init_addr_q - AddrW'(1);", "test-rx_transport", "not run"
+   1, "record_store", "rtl/record_store/bpdc_record_store.sv:194", "if (rec_wr_valid_i && !wr_odd) begin", "if (rec_wr_valid_i || !wr_odd) begin", "test-record_store", "killed"
+   2, "rx_transport", "rtl/rx_transport/bpdc_rxt_rules.sv:127", "state_o.tail_pend = 1'b0;", "state_o.tail_pend = 1'b1;", "test-rx_transport", "killed"
+   3, "timer_wheel", "rtl/timer_wheel/bpdc_timer_wheel.sv:346", "st_loading_q <= enabled && (st_load || (st_loading_q && !st_ready));", "st_loading_q <= enabled && (st_load && (st_loading_q && !st_ready));", "test-timer_wheel", "killed"
+   4, "rx_parser", "rtl/rx_parser/bpdc_rx_mac_side.sv:49", "assign push_marker = !rx_tvalid_i && !in_frame_q && (drop_cnt_q != '0) && !peer_rst_i;", "assign push_marker = !rx_tvalid_i || !in_frame_q && (drop_cnt_q != '0) && !peer_rst_i;", "test-rx_parser", "killed"
+   5, "aligner", "rtl/aligner/bpdc_slot_map.sv:119", "end else if (derive_step_q == 6'(DivSteps)) begin", "end else if (derive_step_q != 6'(DivSteps)) begin", "test-aligner", "waived: the slot mapper reports ready 8 cycles sooner after a slot register change, and the start-up time is specified only as about 35 cycles. Every mapped value is unchanged, because the per-second product settles before a query reaches the stage that reads it"
+   6, "record_store", "rtl/record_store/bpdc_record_store.sv:151", "assign wr_take = rec_wr_valid_i && rec_wr_ready_o;", "assign wr_take = rec_wr_valid_i || rec_wr_ready_o;", "test-record_store", "killed"
+   7, "time", "rtl/time/bpdc_time_phc.sv:65", "valid: 1'b0,", "valid: 1'b1,", "test-time", "killed"
+   8, "rx_parser", "rtl/rx_parser/bpdc_rx_csum.sv:189", "if (fold2_done_q && !fin.cut) begin", "if (fold2_done_q && fin.cut) begin", "test-rx_parser", "killed"
+   9, "record_store", "rtl/record_store/bpdc_record_store.sv:174", "row_valid_q <= 1'b0;", "row_valid_q <= 1'b1;", "test-record_store", "killed"
+   10, "timer_wheel", "rtl/timer_wheel/bpdc_tmr_buckets.sv:363", "info_we     = (32'(sweep_q) < Entries);", "info_we     = (32'(sweep_q) <= Entries);", "test-timer_wheel", "equivalent: eqy proof eqy-tmr_buckets_10 (dv/formal/eqy/bpdc_tmr_buckets.eqy) at 512 streams, where sweep_q never reaches Entries. At 256 streams and below the extra write puts zero into entry 0 during the clear, which already holds zero, and no arm is taken until the clear ends"
+   11, "rx_parser", "rtl/rx_parser/bpdc_rx_header.sv:323", "end else if ((ip4_udp || ip6_udp) && (ip_local || ip_mcast) && ptp_port) begin", "end else if ((ip4_udp && ip6_udp) && (ip_local || ip_mcast) && ptp_port) begin", "test-rx_parser", "killed"
+   12, "tx_path", "rtl/tx_path/bpdc_tx_segbuf.sv:156", "if (seg_fire && seg_beat_i.eop) begin", "if (seg_fire || seg_beat_i.eop) begin", "test-tx_path", "killed"
+   13, "tx_path", "rtl/tx_path/bpdc_tx_framer.sv:521", "assign done_ctl_o     = (state_q == FR_TAIL) && !is_rt_q;", "assign done_ctl_o     = (state_q == FR_TAIL) && is_rt_q;", "test-tx_path", "killed"
+   14, "out_builder", "rtl/out_builder/bpdc_out_builder.sv:161", "if (sub_take && segment_start) begin", "if (sub_take || segment_start) begin", "test-subst", "killed"
+   15, "tx_path", "rtl/tx_path/bpdc_tx_framer.sv:267", "if (start || ctl_step_q[1]) begin", "if (start && ctl_step_q[1]) begin", "test-tx_path", "killed"
+   16, "tx_path", "rtl/tx_path/bpdc_tx_sched.sv:233", "start_ctl_o = 1'b1;", "start_ctl_o = 1'b0;", "test-tx_path", "killed"
+   17, "rx_transport", "rtl/rx_transport/bpdc_rx_transport.sv:476", "assign arm_data[k].cancel = 1'b0;", "assign arm_data[k].cancel = 1'b1;", "test-rx_transport", "killed"
+   18, "ctrl", "rtl/ctrl/bpdc_ctrl_host_tx.sv:129", "frame_words_q <= frame_words_q + 1'b1;", "frame_words_q <= frame_words_q + 1'b0;", "test-ctrl", "killed"
+   19, "ctrl", "rtl/ctrl/bpdc_ctrl_host_rx.sv:131", "for (int b = 0; b < KeepW; b++) begin", "for (int b = 0; b <= KeepW; b++) begin", "test-ctrl", "equivalent: eqy proof eqy-host_rx_19 (dv/formal/eqy/bpdc_ctrl_host_rx.eqy): the extra pass writes past beat_data and reads past keep, which changes no bit"
+   20, "time", "rtl/time/bpdc_time_phc.sv:232", "carry_up_q <= 1'b0;", "carry_up_q <= 1'b1;", "test-time", "killed"
+   21, "rx_parser", "rtl/rx_parser/bpdc_rx_csum.sv:110", "udp_acc_a_q <= (pair_first_q ? '0 : udp_acc_a_q) + AccW'(udp_pair_a_q);", "udp_acc_a_q <= (pair_first_q ? '0 : udp_acc_a_q) - AccW'(udp_pair_a_q);", "test-rx_parser", "killed"
+   22, "aligner", "rtl/aligner/bpdc_aligner.sv:405", "p1_high_gt_q <= phc_q.sec[SecW-1:32] > map_sec[SecW-1:32];", "p1_high_gt_q <= phc_q.sec[SecW-1:32] >= map_sec[SecW-1:32];", "test-aligner", "killed"
+   23, "tx_path", "rtl/tx_path/bpdc_tx_mac_side.sv:223", "frame_end_q <= 1'b0;", "frame_end_q <= 1'b1;", "test-tx_path", "waived: frame_end_q differs only in the first cycle after reset, when end_beat_q is 0, so no stamp can be valid. The equivalence checker starts both copies from any state rather than from reset, so no proof was run"
+   24, "ctrl", "rtl/ctrl/bpdc_ctrl_host_rx.sv:138", "ptp: in_beat_q.sop ? (in_beat_q.hclass == HCLASS_PTP) : ptp_q,", "ptp: in_beat_q.sop ? (in_beat_q.hclass != HCLASS_PTP) : ptp_q,", "test-ctrl", "killed"
+   25, "rx_transport", "rtl/rx_transport/bpdc_rxt_rules.sv:64", "assign behind_in  = behind_i < 32'(WINDOW);", "assign behind_in  = behind_i <= 32'(WINDOW);", "test-rx_transport", "killed"
+   26, "rx_parser", "rtl/rx_parser/bpdc_rx_header.sv:378", "&& ((payload_len[2:0] != '0) || (payload_len < 16'(MinTransportPayload))));", "|| ((payload_len[2:0] != '0) || (payload_len < 16'(MinTransportPayload))));", "test-rx_parser", "killed"
+   27, "timer_wheel", "rtl/timer_wheel/bpdc_timer_wheel.sv:235", "assign found_skip = !(found_sec_gt_q || (found_sec_eq_q", "assign found_skip = (found_sec_gt_q || (found_sec_eq_q", "test-timer_wheel", "killed"
+   28, "record_store", "rtl/record_store/bpdc_record_store_read.sv:380", "double_lo_q  <= read_row && double_lo;", "double_lo_q  <= read_row || double_lo;", "test-record_store", "killed"
+   29, "rx_transport", "rtl/rx_transport/bpdc_rx_transport.sv:449", "verdict_o.accept <= (s4_class_q == CLS_ACCEPT) && s4_granted;", "verdict_o.accept <= (s4_class_q == CLS_ACCEPT) || s4_granted;", "test-rx_transport", "killed"
+   30, "rx_transport", "rtl/rx_transport/bpdc_rx_transport.sv:177", "init_addr_q <= init_addr_q + AddrW'(1);", "init_addr_q <= init_addr_q - AddrW'(1);", "test-rx_transport", "killed"

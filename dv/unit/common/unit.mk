@@ -47,4 +47,5 @@ test-common:
 	  probe_1.log probe_2.log probe_rand_4.log \
 	  > $(RESULTS)/test-common.log; \
 	echo "exit $$status" >> $(RESULTS)/test-common.log; \
-	cat $(RESULTS)/test-common.log
+	cat $(RESULTS)/test-common.log; \
+	exit $$status

@@ -416,6 +416,61 @@ module bpdc_record_store_probe_tb
         "three arrivals in order with stream and time");
   endtask
 
+  // While rec_wr_valid_i is low the bus carries another even word with other
+  // data, which must not reach the row being assembled
+  task automatic case_idle_bus_inside_record();
+    int               index;
+    int               arrivals_before;
+    bpdc_job_t        read_job;
+    bit               data_ok;
+    logic      [63:0] want;
+    start();
+    arrivals_before = arrivals.size();
+    reserve(1);
+    for (int unsigned w = 0; w < RecordWords; w++) begin
+      @(negedge clk);
+      rec_wr_valid  = 1'b1;
+      rec_wr.word   = WordIdxW'(w);
+      rec_wr.stream = StreamW'(7);
+      rec_wr.data   = (w == RecWordTime) ? {32'd77, 32'd1077} : word_data(77, w);
+      @(posedge clk);
+      while (!rec_wr_ready) @(posedge clk);
+
+      @(negedge clk);
+      rec_wr_valid = 1'b0;
+      rec_wr.word  = WordIdxW'((w + 4) & 14);
+      rec_wr.data  = {$urandom, $urandom};
+      @(posedge clk);
+    end
+    @(negedge clk);
+    rec_wr_valid = 1'b0;
+    for (int i = 0; i < 20 && arrivals.size() == arrivals_before; i++) @(posedge clk);
+    index = (arrivals.size() > arrivals_before) ? int'(arrivals[$].index) : -1;
+    check(index >= 0, "arrival for a record written with idle cycles");
+
+    read_job         = '0;
+    read_job.present = 1'b1;
+    read_job.index   = RecordW'(index);
+    read_job.stream  = 9'd7;
+    words.delete();
+    @(negedge clk);
+    job_valid = 1'b1;
+    job       = read_job;
+    @(posedge clk);
+    while (!job_ready) @(posedge clk);
+    @(negedge clk);
+    job_valid = 1'b0;
+    repeat (40) @(negedge clk);
+
+    data_ok = (words.size() == RecordWords);
+    for (int i = 0; i < words.size(); i++) begin
+      want = (i == RecWordTime) ? {32'd77, 32'd1077} : word_data(77, i);
+      if (words[i].word.data != want || words[i].word.poison) data_ok = 1'b0;
+    end
+    check(data_ok, $sformatf(
+          "record read back as written, idle bus ignored (%0d words)", words.size()));
+  endtask
+
   // ===========================================================================
   // Run
   // ===========================================================================
@@ -426,6 +481,7 @@ module bpdc_record_store_probe_tb
     case_count_chain();
     case_poison_anchor_back_to_back();
     case_arrival_backpressure();
+    case_idle_bus_inside_record();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "probe failed");
     $finish;

@@ -13,6 +13,7 @@ RSTORE_FILES := -I $(RSTORE_ROOT)/rtl/common $(RSTORE_ROOT)/rtl/pkg/bpdc_pkg.sv 
                 rtl/record_store/bpdc_record_store_free.sv \
                 rtl/record_store/bpdc_record_store_read.sv \
                 rtl/record_store/bpdc_record_store.sv \
+                dv/formal/sby/bpdc_record_store_sva.sv \
                 dv/unit/record_store/bpdc_record_store_tb.sv \
                 dv/unit/record_store/bpdc_record_store_probe_tb.sv)
 RSTORE_PROBE := bpdc_record_store_probe_tb

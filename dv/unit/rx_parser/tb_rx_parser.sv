@@ -936,6 +936,7 @@ module tb_rx_parser;
   task automatic resets();
     int tp_before;
     int hrx_before;
+    int drop_before;
 
     // MAC reset in mid-frame, traffic continues right after the release. The
     // frame in delivery must be closed with a bad eop.
@@ -1013,6 +1014,35 @@ module tb_rx_parser;
     drain();
     check(exp_tp.size() == 0 && tp_errors == 0 && hrx_frames == hrx_before,
           "frame in the first cycle after a core reset");
+
+    // Three frames with idle cycles between them, all inside a long core
+    // reset, are reported as three drops once the core side is back
+    drain();
+    drop_before = cnt_seen[CNT_RX_FIFO_DROP];
+    @(posedge clk_core);
+    #0.2;
+    rst_core_n = 1'b0;
+    fork
+      begin
+        repeat (400) @(posedge clk_core);
+        #0.2;
+        rst_core_n = 1'b1;
+      end
+      begin
+        repeat (40) @(posedge clk_mac);
+        optional_window = 1;
+        repeat (3) send(build(transport_desc(0, 0, 64)), 0, 3);
+        optional_window = 0;
+      end
+    join
+    repeat (20) @(posedge clk_mac);
+    send(build(transport_desc(0, 0, 64)), 0, 1);
+    drain();
+    check(exp_tp.size() == 0 && tp_errors == 0, "frame after the long core reset");
+    check(cnt_seen[CNT_RX_FIFO_DROP] == drop_before + 3, $sformatf(
+          "three frames dropped inside a core reset, %0d counted",
+          cnt_seen[CNT_RX_FIFO_DROP] - drop_before
+          ));
   endtask
 
   // ===========================================================================

@@ -39,4 +39,5 @@ test-subst:
 	  probe_subst_rand_2.log probe_builder_1.log probe_builder_rand_3.log \
 	  > $(RESULTS)/test-subst.log; \
 	echo "exit $$status" >> $(RESULTS)/test-subst.log; \
-	cat $(RESULTS)/test-subst.log
+	cat $(RESULTS)/test-subst.log; \
+	exit $$status

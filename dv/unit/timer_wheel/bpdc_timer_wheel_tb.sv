@@ -198,6 +198,7 @@ module bpdc_timer_wheel_tb;
   bit              was_valid;
   bit              expect_jump        [2];
   longint unsigned jump_first         [2];
+  int unsigned     jump_orders;
 
   function automatic bit slot_matches(input bpdc_slot_t s, input longint unsigned n);
     tb_time_t t;
@@ -218,6 +219,15 @@ module bpdc_timer_wheel_tb;
         started[kind] = 1'b1;
       end else begin
         n = next_slot[kind];
+      end
+      // Both restarts end before the first close, so the earlier of the two
+      // first closes goes out first, real-time on a tie
+      if (expect_jump[0] && expect_jump[1]) begin
+        bit settled_first;
+        settled_first = !time_ge(close_time(jump_first[1], 1'b1), close_time(jump_first[0], 1'b0));
+        jump_orders++;
+        check(kind == settled_first, $sformatf(
+              "first close after a ring jump is %s", kind ? "settled" : "rt"));
       end
       if (expect_jump[kind]) begin
         n = jump_first[kind];
@@ -347,6 +357,7 @@ module bpdc_timer_wheel_tb;
     cycle            = 0;
     slack_checks     = 0;
     inversions       = 0;
+    jump_orders      = 0;
     closes           = '{0, 0};
     started          = '{0, 0};
     expect_jump      = '{0, 0};
@@ -391,6 +402,36 @@ module bpdc_timer_wheel_tb;
       check(!expect_jump[0] && !expect_jump[1], "no close after the ring jump");
       run_cycles(40000);
     end
+
+    // Ring jumps a quarter period apart, so that each kind comes first
+    for (int k = 1; k <= 4; k++) begin
+      tb_time_t after;
+      tb_time_t soon;
+      // Step only while no close is due in the next 100 ns, because a close
+      // already due would still go out after the step
+      soon    = history[cycle];
+      soon.ns = soon.ns + 100;
+      while (!time_ge(
+          close_time(next_slot[0], 1'b0), soon
+      ) || !time_ge(
+          close_time(next_slot[1], 1'b1), soon
+      )) begin
+        run_cycles(1);
+        soon    = history[cycle];
+        soon.ns = soon.ns + 100;
+      end
+      phc_step(64'sd500 * 64'sd16_666 + 64'(k) * 64'sd4_166);
+      run_cycles(1);
+      after = history[cycle];
+      jump_first[0] = last_due(after, 1'b0) - 31;
+      jump_first[1] = last_due(after, 1'b1) - 31;
+      expect_jump[0] = 1'b1;
+      expect_jump[1] = 1'b1;
+      run_cycles(4000);
+      check(!expect_jump[0] && !expect_jump[1], "no close after a ring jump");
+      run_cycles(8000);
+    end
+    check(jump_orders == 5, $sformatf("%0d of 5 ring jumps checked for order", jump_orders));
 
     // Backward step: closes pause and resume with the next slot
     begin
