@@ -19,12 +19,10 @@ wrapper (``dv/formal/sby/<unit>_fv.sv``) that instantiates the unit and
 constrains its inputs. The same property is written as concurrent SVA in a
 bind file (``dv/formal/sby/<unit>_sva.sv``), which a simulation adds to its
 file list to check it on every run. ``make formal`` runs every proof and
-fails on a failed, undecided or timed-out proof. Each proof file also has a
-cover task, which shows that the situations its assertions look for are
-reachable within the proof's depth, so that a bounded proof is not empty.
+fails on a failed, undecided or timed-out proof.
 
-Every proof starts with one reset in the first cycle, and every other input
-is free in every cycle unless the table of assumptions below limits it.
+Every proof starts with one reset in the first cycle. Every other input is
+free in every cycle unless the table below limits or ties it.
 
 .. list-table:: Assumptions of the proofs
    :header-rows: 1
@@ -45,63 +43,84 @@ is free in every cycle unless the table of assumptions below limits it.
        of -1, +1 and +2, keep the count within 0 to 7, and never meet the
        allocation of their own record.
    * - Timer wheel
-     - The global and slot registers hold still after reset, because
-       software writes the slot registers only while the aligner is
-       disabled. The rate is 10 to 240 and the period is not zero. The PHC
-       is free within a second, so forward and backward steps are covered.
+     - The global, slot and timer registers are tied to one configuration
+       (L = 5,000 ns, R = 10, P = 500 ns, deadline_ns = 20, horizon_ns =
+       100, align_en set from reset). The PHC fraction is zero. The PHC
+       holds one value for the first 56 cycles, which covers the start
+       search, and then takes any value in a window of 2^17 ns that spans
+       the start of second 2. Each cycle may therefore step it forward or
+       backward by up to eight ring spans. The transport timers are idle.
 
 Properties
 ----------
 
-The properties are listed below with the unit, the proof and the result.
-A bounded proof holds for every trace of the stated number of cycles from
-reset.
+The proved properties are listed below. Each is a bounded proof, which
+holds for every trace of the stated number of cycles from reset. Run times
+are wall-clock times of one run on a shared machine, and each proof runs
+with ``make formal`` or with its own target.
 
-.. list-table:: Proofs
+.. list-table:: Proved properties
    :header-rows: 1
-   :widths: 28 14 12 14 32
+   :widths: 30 12 11 9 9 9 20
 
    * - Property
      - Unit
      - Size
-     - Proof
+     - Depth
      - Result
+     - Run time
+     - Make target
    * - Each sequence is delivered at most once between resets of its stream
        (``a_once``)
      - Receive transport
      - 4 streams, window 8
-     - Bounded, 21 cycles
-     - See the run table
+     - 21 cycles
+     - Pass
+     - 264 s
+     - ``formal-rx_transport-bmc``
    * - A sequence is never delivered once a sequence W or more above it was
        delivered in the same epoch (``a_in_window``)
      - Receive transport
      - 4 streams, window 8
-     - Bounded, 21 cycles
-     - See the run table
+     - 21 cycles
+     - Pass
+     - 264 s
+     - ``formal-rx_transport-bmc``
    * - Every data packet gets one verdict, five cycles after its handshake,
        for its own stream (``a_verdict_per_packet``, ``a_verdict_stream``)
      - Receive transport
      - 4 streams, window 8
-     - Bounded, 21 cycles
-     - See the run table
+     - 21 cycles
+     - Pass
+     - 264 s
+     - ``formal-rx_transport-bmc``
    * - Real-time and settled closes each leave in increasing slot time
        (``a_close_order``)
      - Timer wheel
      - 4 streams
-     - Bounded, 64 cycles
-     - Empty so far, see the run table
+     - 110 cycles
+     - Pass
+     - 207 s
+     - ``formal-timer_wheel-bmc``
    * - A record leaves the free list only when no holder has it, so its
        reference count starts from its own allocation (``a_exclusive``)
      - Record store free list
      - 16 records
-     - Bounded, 33 cycles
-     - See the run table
+     - 33 cycles
+     - Pass
+     - 757 s
+     - ``formal-record_store-bmc``
    * - A granted reservation never exceeds the records that no holder has
        and no earlier reservation claims (``a_reserve_covered``)
      - Record store free list
      - 16 records
-     - Bounded, 33 cycles
-     - See the run table
+     - 33 cycles
+     - Pass
+     - 757 s
+     - ``formal-record_store-bmc``
+
+The three receive transport properties are checked in one run, and so are
+the two of the record store.
 
 A watched stream, epoch and sequence are chosen by the solver and held for
 the whole trace, so the receive transport's properties cover every stream
@@ -110,45 +129,45 @@ accept the same packet again. A reset request can wait behind three others
 for up to four cycles each, so the verdicts of packets of that stream taken
 before the request or within 16 cycles after it do not count.
 
-Runs
-----
+The timer wheel's slot mapper needs about 40 cycles after reset for its
+derived constants. The start search and the first steps of the trackers
+take about 45 cycles more, so the first close leaves near cycle 88. A depth
+of 110 leaves room for a second close of each kind after PHC steps in both
+directions. The mapper's products on a free PHC sample are too hard for the
+solver at this depth, which is why the PHC holds still until the start
+search has sampled it.
 
-The last runs of each proof are given below. Times are on a shared machine.
+Covers
+------
 
-.. list-table:: Proof runs
+Every proof has a cover task, which shows that the situations its
+assertions look for are reachable within the proof's depth. A cover that
+is not reached fails ``make formal``, because the bounded proof would then
+be empty. The cover runs are listed below.
+
+.. list-table:: Cover runs
    :header-rows: 1
-   :widths: 26 14 60
+   :widths: 40 12 48
 
-   * - Run
-     - Time
+   * - Make target
+     - Run time
      - Result
-   * - rx_transport bmc
-     - 376 s
-     - Pass, 21 cycles
-   * - rx_transport cover
-     - 42 s
+   * - ``formal-rx_transport-cover``
+     - 24 s
      - Pass, both covers reached at cycle 14
-   * - timer_wheel bmc
-     - 1,411 s
-     - Pass at 64 cycles with the bitwuzla engine, but empty (see the
-       cover run)
-   * - timer_wheel cover
-     - 573 s
-     - Failed, no second close of one kind in 90 cycles (run at depth 90
-       with the yices engine)
-   * - record_store bmc
-     - 212 s
-     - Pass, 33 cycles
-   * - record_store cover
-     - 3 s
+   * - ``formal-timer_wheel-cover``
+     - 341 s
+     - Pass. A second real-time close after a backward and after a forward
+       PHC step is reached at cycle 101, and the same for a settled close at
+       cycle 103.
+   * - ``formal-record_store-cover``
+     - 6 s
      - Pass, covers reached at cycles 20 and 21
 
-The timer wheel proof is not yet a proof. A further cover run found no
-close of either kind in the first 77 cycles after reset. After reset the
-slot mapping derives its constants in a 30-step divider, and the close
-trackers are then loaded, so the first closes come later than the deepest
-cycle reached so far. The proof needs a depth that covers them, or a start
-from loaded trackers, and a cover that is reached.
+A forward step counts when the PHC moves by more than one period in one
+cycle. The first runs of the timer wheel proof left the configuration and
+the PHC free and stopped at 64 cycles, before any close, so they checked
+nothing.
 
 The first runs of the receive transport proof failed on the wrapper, not on
 the unit. A stream reset wider than the build's stream count reset a stream
@@ -158,33 +177,35 @@ was counted after the reset. Both were fixed in the wrapper.
 Bind files in simulation
 ------------------------
 
-The bind files were run with the unit testbenches in the simulator, with no
-assertion failure in any run. The runs are listed below.
+The unit test targets compile each unit's bind file with its testbench, so
+every run of ``test-rx_transport``, ``test-timer_wheel`` and
+``test-record_store`` checks the concurrent form of the properties. A
+failed assertion fails the run. The results of the targets with the bind
+files are given below.
 
-.. list-table:: Simulation runs with the bind files
+.. list-table:: Unit test targets with the bind files
    :header-rows: 1
-   :widths: 30 40 30
+   :widths: 30 20 50
 
-   * - Bind file
-     - Testbench and build
-     - Testbench result
-   * - Receive transport
-     - Unit testbench, window 8, seed 1
-     - 7053 passed, 0 failed
-   * - Receive transport
-     - Unit testbench, window 64, seed 3
-     - 7329 passed, 0 failed
-   * - Receive transport
-     - Corner-case testbench, 4 streams, window 8, seed 8
-     - 38 passed, 0 failed
-   * - Timer wheel
-     - Unit testbench, seed 1
-     - 811138 passed, 0 failed
-   * - Record store free list
-     - Unit testbench, seed 1
-     - 11 passed, 0 failed
+   * - Make target
+     - Runs
+     - Result
+   * - ``test-rx_transport``
+     - 13
+     - 51390 passed, 0 failed
+   * - ``test-timer_wheel``
+     - 8
+     - 3461788 passed, 0 failed
+   * - ``test-record_store``
+     - 7
+     - 98 passed, 0 failed
 
-The unit test targets do not list the bind files yet.
+The close order in the bind file restarts while align_en is 0. When
+alignment is switched on again, the trackers start at the first slot whose
+real-time close time is later than the PHC, and after a change of the slot
+registers that slot can lie before the last slot closed earlier. The timer
+wheel testbench does this with seed 2. The proof holds align_en set, so
+its property is the same.
 
 Not proved
 ----------
@@ -204,3 +225,8 @@ The properties below are required at the proof sizes and are not yet in
   brings its count to zero.
 * A NAK leaves within a stated bound (receive transport with the timer
   wheel).
+* Close order across a ring jump. The jump search reloads the trackers
+  about 35 cycles after it starts, beyond the timer wheel proof's depth.
+  The proof also starts from one PHC value and one slot configuration.
+  Ring jumps, other configurations and other start values are checked only
+  in simulation, by the timer wheel testbench with the bind file.

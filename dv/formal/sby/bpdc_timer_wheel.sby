@@ -9,7 +9,7 @@ cover
 [options]
 bmc: mode bmc
 cover: mode cover
-depth 64
+depth 110
 
 [engines]
 smtbmc yices
