@@ -319,8 +319,8 @@ Running. The line-rate test runs with 512 streams and 16,384 records.
    Ingress stamp minus PHC at the first beat       0.6 to 5.1 ns
    Egress stamp minus PHC at the first beat        -7.4 to -6.9 ns
    Default set, six jobs in parallel               65 s, 198 s of processor time
-   Line coverage of the default set (Verilator)    93.1 %
-   Branch coverage of the default set (Verilator)  94.6 %
+   Line coverage of the default set (Verilator)    93.5 %
+   Branch coverage of the default set (Verilator)  94.7 %
    ==============================================  ===============================
 
 No test of the default set or the long set fails. The core reset test
