@@ -34,8 +34,10 @@ UNIT_TESTS :=
 TOP_TESTS  :=
 RESULTS    := $(BUILD)/results
 
-UNIT_FRAGMENTS := $(sort $(wildcard dv/unit/*/unit.mk))
-include $(UNIT_FRAGMENTS)
+# The output builder is tested beside the substitution datapath
+UNIT_DIRS := common rx_parser time crypto rx_transport timer_wheel record_store aligner \
+             subst tx_transport tx_path ctrl
+include $(addprefix dv/unit/,$(addsuffix /unit.mk,$(UNIT_DIRS)))
 include dv/tb/top.mk
 include dv/formal/sby/formal.mk
 include dv/formal/murphi/model.mk
