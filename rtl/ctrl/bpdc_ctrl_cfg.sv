@@ -442,7 +442,8 @@ module bpdc_ctrl_cfg
           },
           src_port: dest_src_port_q[d],
           rt_stream: dest_rt_stream_q[d],
-          settled_stream: dest_settled_stream_q[d]
+          settled_stream: dest_settled_stream_q[d],
+          key_phase: 1'b0
       };
     end
   end

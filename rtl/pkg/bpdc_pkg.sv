@@ -38,6 +38,10 @@ package bpdc_pkg;
 
   localparam int unsigned KeySlotW    = 10;
 
+  // Settled gaps up to eight slots: anchor to later end at most 9 slots
+  localparam int unsigned MaxGap      = 9;
+  localparam int unsigned GapW        = 4;
+
   localparam int unsigned ApbAddrW    = 16;
   localparam int unsigned ApbDataW    = 32;
 
@@ -297,12 +301,19 @@ package bpdc_pkg;
     logic               first;
     logic               last;
     logic [StreamW:0]   frame_records;
+    // Later end of a settled gap, gap_pos slots after the anchor and
+    // gap_len slots from anchor to it
+    logic               next_valid;
+    logic [RecordW-1:0] next_index;
+    logic [GapW-1:0]    gap_pos;
+    logic [GapW-1:0]    gap_len;
   } bpdc_job_t;
 
   typedef enum logic [1:0] {
     RSRC_RECORD = 2'd0,
     RSRC_ANCHOR = 2'd1,
-    RSRC_NONE   = 2'd2
+    RSRC_NONE   = 2'd2,
+    RSRC_NEXT   = 2'd3
   } bpdc_rsrc_e;
 
   // Record words read for a job
@@ -355,6 +366,7 @@ package bpdc_pkg;
   // Sealing service of the crypto unit
   typedef struct packed {
     logic [KeySlotW-1:0] key_slot;
+    logic                phase;
     logic [95:0]         nonce;
     logic                clear;
   } bpdc_seal_ctx_t;
@@ -473,6 +485,7 @@ package bpdc_pkg;
     logic [15:0] src_port;
     logic [15:0] rt_stream;
     logic [15:0] settled_stream;
+    logic        key_phase;
   } bpdc_cfg_dest_t;
 
   typedef struct packed {

@@ -376,6 +376,7 @@ module bpdc_tx_segbuf
       thdr_q                 <= thdr;
       seal_in_ctx_o.key_slot <= KeySlotW'(MaxStreams) + KeySlotW'(req_dest);
       seal_in_ctx_o.nonce    <= {seq_rsp_i.stream, 15'd0, 1'b1, seq_rsp_i.epoch, seq_rsp_i.seq};
+      seal_in_ctx_o.phase    <= 1'b0;
       seal_in_ctx_o.clear    <= 1'b1;
     end
   end
