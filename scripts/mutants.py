@@ -159,13 +159,20 @@ def shuffled(items, source):
 def draw(args):
     rows = read_table()
     used = {row["Line"] for row in rows}
-    wanted = args.total - len(rows)
+    used_text = {(row["Line"].rsplit(":", 1)[0], row["Old text"]) for row in rows}
+    if args.units:
+        # Rows for units built after the first draw: added beyond the total
+        wanted = args.count
+    else:
+        wanted = args.total - len(rows)
     if wanted <= 0:
         print(f"table already holds {len(rows)} rows")
         return 0
 
     tests = unit_tests()
-    pool = [c for c in candidates() if c[0] not in used]
+    pool = [c for c in candidates()
+            if c[0] not in used and (c[0].rsplit(":", 1)[0], c[2]) not in used_text
+            and (not args.units or c[1] in args.units)]
     with tempfile.TemporaryDirectory() as scratch:
         source = Path(scratch) / "random"
         random_source(source)
@@ -325,6 +332,10 @@ def main():
     commands = parser.add_subparsers(dest="command", required=True)
     draw_cmd = commands.add_parser("draw", help="add drawn rows to the table")
     draw_cmd.add_argument("--total", type=int, default=TOTAL)
+    draw_cmd.add_argument("--units", nargs="+", default=[],
+                          help="draw only on these units, beyond the total")
+    draw_cmd.add_argument("--count", type=int, default=6,
+                          help="rows to add with --units")
     run_cmd = commands.add_parser("run", help="run every row against its test")
     run_cmd.add_argument("--timeout", type=int, default=1200)
     run_cmd.add_argument("--jobs", type=int, default=1)
