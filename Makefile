@@ -23,6 +23,7 @@ BUILDS := default min proof layout
 
 VERILATOR ?= verilator
 SLANG     ?= slang
+VERIBLE   ?= verible-verilog-format
 
 LINT_FLAGS := --lint-only -Wall -Irtl/common rtl/lint/waivers.vlt
 
@@ -44,11 +45,25 @@ include dv/formal/murphi/model.mk
 include scripts/mutants.mk
 include dv/formal/eqy/eqy.mk
 
-.PHONY: all lint elab test coverage clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all lint lint-format elab test coverage clean $(addprefix lint-,$(BUILDS)) \
+        $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
 
-lint: $(addprefix lint-,$(BUILDS))
+lint: lint-format $(addprefix lint-,$(BUILDS))
+
+# Every RTL source in the formatter's default settings, so a file that would
+# change fails and is listed
+RTL_SOURCES := $(sort $(shell find rtl -name '*.sv' -o -name '*.svh'))
+
+lint-format:
+	@status=0; \
+	for file in $(RTL_SOURCES); do \
+	  $(VERIBLE) --failsafe_success=false $$file | cmp -s - $$file \
+	    || { echo "not formatted: $$file"; status=1; }; \
+	done; \
+	[ $$status -eq 0 ] && echo "format: $(words $(RTL_SOURCES)) files formatted"; \
+	exit $$status
 
 define lint_rule
 lint-$(1):

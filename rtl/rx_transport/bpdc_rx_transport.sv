@@ -69,96 +69,96 @@ module bpdc_rx_transport
   // Signals
   // ===========================================================================
 
-  logic                                       init_q;
-  logic          [  AddrW-1:0]                init_addr_q;
+  logic                                           init_q;
+  logic          [      AddrW-1:0]                init_addr_q;
 
-  logic                                       reset_empty;
-  logic          [StreamW-1:0]                reset_head;
-  logic                                       reset_full;
+  logic                                           reset_empty;
+  logic          [    StreamW-1:0]                reset_head;
+  logic                                           reset_full;
 
-  logic                                       ctl_req_empty;
-  logic          [  StreamW:0]                ctl_req_head;
-  logic                                       ctl_req_full;
-  logic                                       ctl_req_push;
-  logic          [  StreamW:0]                ctl_req_data;
-  logic                                       build_busy_q;
-  logic                                       builder_busy;
+  logic                                           ctl_req_empty;
+  logic          [      StreamW:0]                ctl_req_head;
+  logic                                           ctl_req_full;
+  logic                                           ctl_req_push;
+  logic          [      StreamW:0]                ctl_req_data;
+  logic                                           build_busy_q;
+  logic                                           builder_busy;
 
-  logic          [ NumArm-1:0]                arm_push;
-  logic          [ NumArm-1:0]                arm_empty;
-  logic          [ NumArm-1:0]                arm_full;
-  logic          [ NumArm-1:0]                arm_pop;
-  bpdc_tmr_arm_t [ NumArm-1:0]                arm_head;
-  bpdc_tmr_arm_t [ NumArm-1:0]                arm_data;
-  logic          [ NumArm-1:0][ArmCountW-1:0] arm_count;
-  logic                                       arm_room;
-  logic                                       arm_out_valid_q;
-  bpdc_tmr_arm_t                              arm_out_q;
+  logic          [     NumArm-1:0]                arm_push;
+  logic          [     NumArm-1:0]                arm_empty;
+  logic          [     NumArm-1:0]                arm_full;
+  logic          [     NumArm-1:0]                arm_pop;
+  bpdc_tmr_arm_t [     NumArm-1:0]                arm_head;
+  bpdc_tmr_arm_t [     NumArm-1:0]                arm_data;
+  logic          [     NumArm-1:0][ArmCountW-1:0] arm_count;
+  logic                                           arm_room;
+  logic                                           arm_out_valid_q;
+  bpdc_tmr_arm_t                                  arm_out_q;
 
-  logic                                       issue;
-  op_t                                        issue_op;
-  logic                                       sel_reset;
-  logic                                       sel_exp;
-  logic                                       sel_pkt;
-  logic                                       sel_build;
-  logic          [        2:0]                in_flight;
+  logic                                           issue;
+  op_t                                            issue_op;
+  logic                                           sel_reset;
+  logic                                           sel_exp;
+  logic                                           sel_pkt;
+  logic                                           sel_build;
+  logic          [            2:0]                in_flight;
 
-  logic                                       s1_valid_q;
-  op_t                                        s1_op_q;
-  logic          [NUM_STREAMS-1:0]            stream_en_q;
-  logic          [   RamW-1:0]                ram_rdata;
-  state_t                                     s1_state;
+  logic                                           s1_valid_q;
+  op_t                                            s1_op_q;
+  logic          [NUM_STREAMS-1:0]                stream_en_q;
+  logic          [       RamW-1:0]                ram_rdata;
+  state_t                                         s1_state;
 
-  logic                                       s2_valid_q;
-  op_t                                        s2_op_q;
-  state_t                                     s2_state_q;
-  logic                                       s2_en_q;
+  logic                                           s2_valid_q;
+  op_t                                            s2_op_q;
+  state_t                                         s2_state_q;
+  logic                                           s2_en_q;
 
-  logic                                       s3_valid_q;
-  op_t                                        s3_op_q;
-  state_t                                     s3_state_q;
-  logic                                       s3_en_q;
-  logic                                       s3_ep_newer_q;
-  logic                                       s3_ep_older_q;
-  logic          [       31:0]                s3_ahead_q;
-  logic          [       31:0]                s3_behind_q;
-  logic          [       31:0]                s3_span_q;
-  logic          [       31:0]                s3_ctl_seq_q;
-  logic          [       31:0]                s3_epoch_now_q;
-  logic                                       s3_epoch_ok_q;
+  logic                                           s3_valid_q;
+  op_t                                            s3_op_q;
+  state_t                                         s3_state_q;
+  logic                                           s3_en_q;
+  logic                                           s3_ep_newer_q;
+  logic                                           s3_ep_older_q;
+  logic          [           31:0]                s3_ahead_q;
+  logic          [           31:0]                s3_behind_q;
+  logic          [           31:0]                s3_span_q;
+  logic          [           31:0]                s3_ctl_seq_q;
+  logic          [           31:0]                s3_epoch_now_q;
+  logic                                           s3_epoch_ok_q;
 
-  state_t                                     s3_next;
-  class_e                                     s3_class;
-  arms_t                                      s3_arms;
-  logic                                       s3_we;
-  logic                                       s3_req;
-  logic                                       s3_req_nak;
-  logic                                       s3_send;
-  logic          [ WINDOW-1:0]                s3_vec;
-  bpdc_thdr_t                                 s3_hdr;
+  state_t                                         s3_next;
+  class_e                                         s3_class;
+  arms_t                                          s3_arms;
+  logic                                           s3_we;
+  logic                                           s3_req;
+  logic                                           s3_req_nak;
+  logic                                           s3_send;
+  logic          [     WINDOW-1:0]                s3_vec;
+  bpdc_thdr_t                                     s3_hdr;
 
-  logic                                       s4_valid_q;
-  op_t                                        s4_op_q;
-  state_t                                     s4_old_q;
-  state_t                                     s4_new_q;
-  class_e                                     s4_class_q;
-  arms_t                                      s4_arms_q;
-  logic                                       s4_we_q;
-  logic                                       s4_req_q;
-  logic                                       s4_req_nak_q;
-  logic                                       s4_send_q;
-  logic          [ WINDOW-1:0]                s4_vec_q;
-  bpdc_thdr_t                                 s4_hdr_q;
-  logic                                       s4_granted;
-  logic                                       s4_write;
+  logic                                           s4_valid_q;
+  op_t                                            s4_op_q;
+  state_t                                         s4_old_q;
+  state_t                                         s4_new_q;
+  class_e                                         s4_class_q;
+  arms_t                                          s4_arms_q;
+  logic                                           s4_we_q;
+  logic                                           s4_req_q;
+  logic                                           s4_req_nak_q;
+  logic                                           s4_send_q;
+  logic          [     WINDOW-1:0]                s4_vec_q;
+  bpdc_thdr_t                                     s4_hdr_q;
+  logic                                           s4_granted;
+  logic                                           s4_write;
 
-  logic                                       wb_valid_q;
-  logic          [StreamW-1:0]                wb_stream_q;
-  state_t                                     wb_state_q;
+  logic                                           wb_valid_q;
+  logic          [    StreamW-1:0]                wb_stream_q;
+  state_t                                         wb_state_q;
 
-  logic                                       ram_we;
-  logic          [  AddrW-1:0]                ram_waddr;
-  logic          [   RamW-1:0]                ram_wdata;
+  logic                                           ram_we;
+  logic          [      AddrW-1:0]                ram_waddr;
+  logic          [       RamW-1:0]                ram_wdata;
 
   function automatic logic hazard(input logic [StreamW-1:0] stream);
     return (s1_valid_q && s1_op_q.stream == stream) || (s2_valid_q && s2_op_q.stream == stream)
@@ -255,8 +255,9 @@ module bpdc_rx_transport
       end else if (arm_room) begin
         if (tmr_exp_valid_i && !hazard(StreamW'(tmr_exp_i.id))) begin
           sel_exp = 1'b1;
-        end else if (rxd_valid_i && reset_empty && !stream_reset_valid_i
-                     && !hazard(StreamW'(rxd_pkt_i.hdr.stream))) begin
+        end else if (rxd_valid_i && reset_empty && !stream_reset_valid_i && !hazard(
+                StreamW'(rxd_pkt_i.hdr.stream)
+            )) begin
           sel_pkt = 1'b1;
         end else if (!ctl_req_empty && !build_busy_q && cfg_epoch_i.epoch_valid && !hazard(
                 ctl_req_head[StreamW:1]

@@ -7,50 +7,50 @@
 module bpdc_top
   import bpdc_pkg::*;
 #(
-  parameter int unsigned NUM_STREAMS = 512,
-  parameter int unsigned WINDOW      = 64,
-  parameter int unsigned NUM_RECORDS = 16384,
-  parameter int unsigned NUM_PHASORS = 12,
-  parameter int unsigned RETX_BYTES  = 524288,
-  parameter int unsigned TX_ENTRIES  = 1024
+    parameter int unsigned NUM_STREAMS = 512,
+    parameter int unsigned WINDOW      = 64,
+    parameter int unsigned NUM_RECORDS = 16384,
+    parameter int unsigned NUM_PHASORS = 12,
+    parameter int unsigned RETX_BYTES  = 524288,
+    parameter int unsigned TX_ENTRIES  = 1024
 ) (
-  // Clocks and resets
-  input  logic                clk_core_i,
-  input  logic                rst_core_n_i,
-  input  logic                clk_mac_i,
-  input  logic                rst_mac_n_i,
+    // Clocks and resets
+    input logic clk_core_i,
+    input logic rst_core_n_i,
+    input logic clk_mac_i,
+    input logic rst_mac_n_i,
 
-  // MAC receive
-  input  logic                rx_tvalid_i,
-  input  logic [DataW-1:0]    rx_tdata_i,
-  input  logic [KeepW-1:0]    rx_tkeep_i,
-  input  logic                rx_tlast_i,
-  input  logic                rx_tuser_i,
+    // MAC receive
+    input logic             rx_tvalid_i,
+    input logic [DataW-1:0] rx_tdata_i,
+    input logic [KeepW-1:0] rx_tkeep_i,
+    input logic             rx_tlast_i,
+    input logic             rx_tuser_i,
 
-  // MAC transmit
-  output logic                tx_tvalid_o,
-  output logic [DataW-1:0]    tx_tdata_o,
-  output logic [KeepW-1:0]    tx_tkeep_o,
-  output logic                tx_tlast_o,
-  output logic                tx_tuser_o,
-  input  logic                tx_tready_i,
+    // MAC transmit
+    output logic             tx_tvalid_o,
+    output logic [DataW-1:0] tx_tdata_o,
+    output logic [KeepW-1:0] tx_tkeep_o,
+    output logic             tx_tlast_o,
+    output logic             tx_tuser_o,
+    input  logic             tx_tready_i,
 
-  // APB4 slave
-  input  logic                psel_i,
-  input  logic                penable_i,
-  input  logic                pwrite_i,
-  input  logic [ApbAddrW-1:0] paddr_i,
-  input  logic [ApbDataW-1:0] pwdata_i,
-  input  logic [3:0]          pstrb_i,
-  input  logic [2:0]          pprot_i,
-  output logic [ApbDataW-1:0] prdata_o,
-  output logic                pready_o,
-  output logic                pslverr_o,
+    // APB4 slave
+    input  logic                psel_i,
+    input  logic                penable_i,
+    input  logic                pwrite_i,
+    input  logic [ApbAddrW-1:0] paddr_i,
+    input  logic [ApbDataW-1:0] pwdata_i,
+    input  logic [         3:0] pstrb_i,
+    input  logic [         2:0] pprot_i,
+    output logic [ApbDataW-1:0] prdata_o,
+    output logic                pready_o,
+    output logic                pslverr_o,
 
-  // Interrupt and pulse per second
-  output logic                irq_o,
-  input  logic                pps_i,
-  output logic                pps_o
+    // Interrupt and pulse per second
+    output logic irq_o,
+    input  logic pps_i,
+    output logic pps_o
 );
 
   // ===========================================================================
@@ -78,46 +78,46 @@ module bpdc_top
   logic rst_mac_n;
 
   bpdc_rst_sync u_rst_sync_core (
-    .clk_i      (clk_core_i),
-    .rst_n_i    (rst_core_n_i),
-    .rst_n_o    (rst_core_n)
+      .clk_i  (clk_core_i),
+      .rst_n_i(rst_core_n_i),
+      .rst_n_o(rst_core_n)
   );
 
   bpdc_rst_sync u_rst_sync_mac (
-    .clk_i      (clk_mac_i),
-    .rst_n_i    (rst_mac_n_i),
-    .rst_n_o    (rst_mac_n)
+      .clk_i  (clk_mac_i),
+      .rst_n_i(rst_mac_n_i),
+      .rst_n_o(rst_mac_n)
   );
 
   // ===========================================================================
   // Configuration and events
   // ===========================================================================
 
-  bpdc_cfg_glb_t                  cfg_glb;
-  bpdc_cfg_net_t                  cfg_net;
-  bpdc_cfg_slot_t                 cfg_slot;
-  bpdc_cfg_tmr_t                  cfg_tmr;
-  bpdc_cfg_out_t                  cfg_out;
-  bpdc_cfg_epoch_t                cfg_epoch;
-  bpdc_cfg_pps_t                  cfg_pps;
-  bpdc_cfg_dest_t [NumDest-1:0]   cfg_dest;
-  logic                           epoch_wr;
+  bpdc_cfg_glb_t                 cfg_glb;
+  bpdc_cfg_net_t                 cfg_net;
+  bpdc_cfg_slot_t                cfg_slot;
+  bpdc_cfg_tmr_t                 cfg_tmr;
+  bpdc_cfg_out_t                 cfg_out;
+  bpdc_cfg_epoch_t               cfg_epoch;
+  bpdc_cfg_pps_t                 cfg_pps;
+  bpdc_cfg_dest_t  [NumDest-1:0] cfg_dest;
+  logic                          epoch_wr;
 
-  logic [NumCnt-1:0]              cnt_rx_parser;
-  logic [NumCnt-1:0]              cnt_crypto;
-  logic [NumCnt-1:0]              cnt_rx_transport;
-  logic [NumCnt-1:0]              cnt_record_store;
-  logic [NumCnt-1:0]              cnt_aligner;
-  logic [NumCnt-1:0]              cnt_subst;
-  logic [NumCnt-1:0]              cnt_out_builder;
-  logic [NumCnt-1:0]              cnt_tx_transport;
-  logic [NumCnt-1:0]              cnt_tx_path;
-  logic [NumCnt-1:0]              cnt_evt;
+  logic            [ NumCnt-1:0] cnt_rx_parser;
+  logic            [ NumCnt-1:0] cnt_crypto;
+  logic            [ NumCnt-1:0] cnt_rx_transport;
+  logic            [ NumCnt-1:0] cnt_record_store;
+  logic            [ NumCnt-1:0] cnt_aligner;
+  logic            [ NumCnt-1:0] cnt_subst;
+  logic            [ NumCnt-1:0] cnt_out_builder;
+  logic            [ NumCnt-1:0] cnt_tx_transport;
+  logic            [ NumCnt-1:0] cnt_tx_path;
+  logic            [ NumCnt-1:0] cnt_evt;
 
-  logic [NumIrq-1:0]              irq_record_store;
-  logic [NumIrq-1:0]              irq_tx_transport;
-  logic [NumIrq-1:0]              irq_tx_path;
-  logic [NumIrq-1:0]              irq_evt;
+  logic            [ NumIrq-1:0] irq_record_store;
+  logic            [ NumIrq-1:0] irq_tx_transport;
+  logic            [ NumIrq-1:0] irq_tx_path;
+  logic            [ NumIrq-1:0] irq_evt;
 
   // Every unit drives only its own counter and interrupt bits
   assign cnt_evt = cnt_rx_parser | cnt_crypto | cnt_rx_transport | cnt_record_store
@@ -129,396 +129,396 @@ module bpdc_top
   // Time
   // ===========================================================================
 
-  logic              phc_cmd_valid;
-  bpdc_phc_cmd_t     phc_cmd;
-  bpdc_phc_inc_t     phc_inc;
-  bpdc_phc_t         phc;
-  logic              phc_step;
-  bpdc_tstamp_t      mac_time;
-  logic              pps_cap_valid;
-  bpdc_tstamp_t      pps_cap;
-  logic              ets_valid;
-  bpdc_egress_ts_t   ets;
-  logic              ets_rd_valid;
-  bpdc_egress_ts_t   ets_rd;
-  logic              ets_pop;
+  logic            phc_cmd_valid;
+  bpdc_phc_cmd_t   phc_cmd;
+  bpdc_phc_inc_t   phc_inc;
+  bpdc_phc_t       phc;
+  logic            phc_step;
+  bpdc_tstamp_t    mac_time;
+  logic            pps_cap_valid;
+  bpdc_tstamp_t    pps_cap;
+  logic            ets_valid;
+  bpdc_egress_ts_t ets;
+  logic            ets_rd_valid;
+  bpdc_egress_ts_t ets_rd;
+  logic            ets_pop;
 
   bpdc_time u_time (
-    .clk_core_i      (clk_core_i),
-    .rst_core_n_i    (rst_core_n),
-    .clk_mac_i       (clk_mac_i),
-    .rst_mac_n_i     (rst_mac_n),
-    .phc_cmd_valid_i (phc_cmd_valid),
-    .phc_cmd_i       (phc_cmd),
-    .phc_inc_i       (phc_inc),
-    .phc_o           (phc),
-    .phc_step_o      (phc_step),
-    .mac_time_o      (mac_time),
-    .cfg_pps_i       (cfg_pps),
-    .pps_i           (pps_i),
-    .pps_o           (pps_o),
-    .pps_cap_valid_o (pps_cap_valid),
-    .pps_cap_o       (pps_cap),
-    .ets_valid_i     (ets_valid),
-    .ets_i           (ets),
-    .ets_rd_valid_o  (ets_rd_valid),
-    .ets_rd_o        (ets_rd),
-    .ets_pop_i       (ets_pop)
+      .clk_core_i     (clk_core_i),
+      .rst_core_n_i   (rst_core_n),
+      .clk_mac_i      (clk_mac_i),
+      .rst_mac_n_i    (rst_mac_n),
+      .phc_cmd_valid_i(phc_cmd_valid),
+      .phc_cmd_i      (phc_cmd),
+      .phc_inc_i      (phc_inc),
+      .phc_o          (phc),
+      .phc_step_o     (phc_step),
+      .mac_time_o     (mac_time),
+      .cfg_pps_i      (cfg_pps),
+      .pps_i          (pps_i),
+      .pps_o          (pps_o),
+      .pps_cap_valid_o(pps_cap_valid),
+      .pps_cap_o      (pps_cap),
+      .ets_valid_i    (ets_valid),
+      .ets_i          (ets),
+      .ets_rd_valid_o (ets_rd_valid),
+      .ets_rd_o       (ets_rd),
+      .ets_pop_i      (ets_pop)
   );
 
   // ===========================================================================
   // Receive parser
   // ===========================================================================
 
-  logic              tp_valid;
-  bpdc_tp_beat_t     tp_beat;
-  bpdc_peer_t        tp_peer;
-  logic              hrx_valid;
-  bpdc_host_beat_t   hrx_beat;
+  logic            tp_valid;
+  bpdc_tp_beat_t   tp_beat;
+  bpdc_peer_t      tp_peer;
+  logic            hrx_valid;
+  bpdc_host_beat_t hrx_beat;
 
   bpdc_rx_parser u_rx_parser (
-    .clk_mac_i    (clk_mac_i),
-    .rst_mac_n_i  (rst_mac_n),
-    .clk_core_i   (clk_core_i),
-    .rst_core_n_i (rst_core_n),
-    .rx_tvalid_i  (rx_tvalid_i),
-    .rx_tdata_i   (rx_tdata_i),
-    .rx_tkeep_i   (rx_tkeep_i),
-    .rx_tlast_i   (rx_tlast_i),
-    .rx_tuser_i   (rx_tuser_i),
-    .mac_time_i   (mac_time),
-    .cfg_net_i    (cfg_net),
-    .tp_valid_o   (tp_valid),
-    .tp_beat_o    (tp_beat),
-    .tp_peer_o    (tp_peer),
-    .hrx_valid_o  (hrx_valid),
-    .hrx_beat_o   (hrx_beat),
-    .cnt_evt_o    (cnt_rx_parser)
+      .clk_mac_i   (clk_mac_i),
+      .rst_mac_n_i (rst_mac_n),
+      .clk_core_i  (clk_core_i),
+      .rst_core_n_i(rst_core_n),
+      .rx_tvalid_i (rx_tvalid_i),
+      .rx_tdata_i  (rx_tdata_i),
+      .rx_tkeep_i  (rx_tkeep_i),
+      .rx_tlast_i  (rx_tlast_i),
+      .rx_tuser_i  (rx_tuser_i),
+      .mac_time_i  (mac_time),
+      .cfg_net_i   (cfg_net),
+      .tp_valid_o  (tp_valid),
+      .tp_beat_o   (tp_beat),
+      .tp_peer_o   (tp_peer),
+      .hrx_valid_o (hrx_valid),
+      .hrx_beat_o  (hrx_beat),
+      .cnt_evt_o   (cnt_rx_parser)
   );
 
   // ===========================================================================
   // Crypto
   // ===========================================================================
 
-  logic              key_wr_valid;
-  bpdc_key_wr_t      key_wr;
-  logic              rxd_valid;
-  logic              rxd_ready;
-  bpdc_rx_pkt_t      rxd_pkt;
-  logic              verdict_valid;
-  bpdc_rx_verdict_t  verdict;
-  logic              rec_wr_valid;
-  logic              rec_wr_ready;
-  bpdc_rec_wr_t      rec_wr;
-  logic              rxc_valid;
-  logic              rxc_ready;
-  bpdc_rx_pkt_t      rxc_pkt;
-  logic              seal_in_valid;
-  logic              seal_in_ready;
-  bpdc_seal_beat_t   seal_in_beat;
-  bpdc_seal_ctx_t    seal_in_ctx;
-  logic              seal_out_valid;
-  logic              seal_out_ready;
-  bpdc_seal_beat_t   seal_out_beat;
+  logic             key_wr_valid;
+  bpdc_key_wr_t     key_wr;
+  logic             rxd_valid;
+  logic             rxd_ready;
+  bpdc_rx_pkt_t     rxd_pkt;
+  logic             verdict_valid;
+  bpdc_rx_verdict_t verdict;
+  logic             rec_wr_valid;
+  logic             rec_wr_ready;
+  bpdc_rec_wr_t     rec_wr;
+  logic             rxc_valid;
+  logic             rxc_ready;
+  bpdc_rx_pkt_t     rxc_pkt;
+  logic             seal_in_valid;
+  logic             seal_in_ready;
+  bpdc_seal_beat_t  seal_in_beat;
+  bpdc_seal_ctx_t   seal_in_ctx;
+  logic             seal_out_valid;
+  logic             seal_out_ready;
+  bpdc_seal_beat_t  seal_out_beat;
 
   bpdc_crypto #(
-    .NUM_STREAMS (NUM_STREAMS)
+      .NUM_STREAMS(NUM_STREAMS)
   ) u_crypto (
-    .clk_i            (clk_core_i),
-    .rst_n_i          (rst_core_n),
-    .cfg_glb_i        (cfg_glb),
-    .cfg_dest_i       (cfg_dest),
-    .key_wr_valid_i   (key_wr_valid),
-    .key_wr_i         (key_wr),
-    .tp_valid_i       (tp_valid),
-    .tp_beat_i        (tp_beat),
-    .tp_peer_i        (tp_peer),
-    .rxd_valid_o      (rxd_valid),
-    .rxd_ready_i      (rxd_ready),
-    .rxd_pkt_o        (rxd_pkt),
-    .verdict_valid_i  (verdict_valid),
-    .verdict_i        (verdict),
-    .rec_wr_valid_o   (rec_wr_valid),
-    .rec_wr_ready_i   (rec_wr_ready),
-    .rec_wr_o         (rec_wr),
-    .rxc_valid_o      (rxc_valid),
-    .rxc_ready_i      (rxc_ready),
-    .rxc_pkt_o        (rxc_pkt),
-    .seal_in_valid_i  (seal_in_valid),
-    .seal_in_ready_o  (seal_in_ready),
-    .seal_in_beat_i   (seal_in_beat),
-    .seal_in_ctx_i    (seal_in_ctx),
-    .seal_out_valid_o (seal_out_valid),
-    .seal_out_ready_i (seal_out_ready),
-    .seal_out_beat_o  (seal_out_beat),
-    .cnt_evt_o        (cnt_crypto)
+      .clk_i           (clk_core_i),
+      .rst_n_i         (rst_core_n),
+      .cfg_glb_i       (cfg_glb),
+      .cfg_dest_i      (cfg_dest),
+      .key_wr_valid_i  (key_wr_valid),
+      .key_wr_i        (key_wr),
+      .tp_valid_i      (tp_valid),
+      .tp_beat_i       (tp_beat),
+      .tp_peer_i       (tp_peer),
+      .rxd_valid_o     (rxd_valid),
+      .rxd_ready_i     (rxd_ready),
+      .rxd_pkt_o       (rxd_pkt),
+      .verdict_valid_i (verdict_valid),
+      .verdict_i       (verdict),
+      .rec_wr_valid_o  (rec_wr_valid),
+      .rec_wr_ready_i  (rec_wr_ready),
+      .rec_wr_o        (rec_wr),
+      .rxc_valid_o     (rxc_valid),
+      .rxc_ready_i     (rxc_ready),
+      .rxc_pkt_o       (rxc_pkt),
+      .seal_in_valid_i (seal_in_valid),
+      .seal_in_ready_o (seal_in_ready),
+      .seal_in_beat_i  (seal_in_beat),
+      .seal_in_ctx_i   (seal_in_ctx),
+      .seal_out_valid_o(seal_out_valid),
+      .seal_out_ready_i(seal_out_ready),
+      .seal_out_beat_o (seal_out_beat),
+      .cnt_evt_o       (cnt_crypto)
   );
 
   // ===========================================================================
   // Timer wheel
   // ===========================================================================
 
-  logic              close_valid;
-  logic              close_ready;
-  bpdc_close_t       close_evt;
-  logic              rt_deadline;
-  logic [23:0]       rt_slack_ns;
-  logic              rx_tmr_arm_valid;
-  logic              rx_tmr_arm_ready;
-  bpdc_tmr_arm_t     rx_tmr_arm;
-  logic              rx_tmr_exp_valid;
-  logic              rx_tmr_exp_ready;
-  bpdc_tmr_exp_t     rx_tmr_exp;
-  logic              tx_tmr_arm_valid;
-  logic              tx_tmr_arm_ready;
-  bpdc_tmr_arm_t     tx_tmr_arm;
-  logic              tx_tmr_exp_valid;
-  logic              tx_tmr_exp_ready;
-  bpdc_tmr_exp_t     tx_tmr_exp;
+  logic                 close_valid;
+  logic                 close_ready;
+  bpdc_close_t          close_evt;
+  logic                 rt_deadline;
+  logic          [23:0] rt_slack_ns;
+  logic                 rx_tmr_arm_valid;
+  logic                 rx_tmr_arm_ready;
+  bpdc_tmr_arm_t        rx_tmr_arm;
+  logic                 rx_tmr_exp_valid;
+  logic                 rx_tmr_exp_ready;
+  bpdc_tmr_exp_t        rx_tmr_exp;
+  logic                 tx_tmr_arm_valid;
+  logic                 tx_tmr_arm_ready;
+  bpdc_tmr_arm_t        tx_tmr_arm;
+  logic                 tx_tmr_exp_valid;
+  logic                 tx_tmr_exp_ready;
+  bpdc_tmr_exp_t        tx_tmr_exp;
 
   bpdc_timer_wheel #(
-    .NUM_STREAMS (NUM_STREAMS)
+      .NUM_STREAMS(NUM_STREAMS)
   ) u_timer_wheel (
-    .clk_i              (clk_core_i),
-    .rst_n_i            (rst_core_n),
-    .cfg_glb_i          (cfg_glb),
-    .cfg_slot_i         (cfg_slot),
-    .cfg_tmr_i          (cfg_tmr),
-    .phc_i              (phc),
-    .close_valid_o      (close_valid),
-    .close_ready_i      (close_ready),
-    .close_o            (close_evt),
-    .rt_deadline_o      (rt_deadline),
-    .rt_slack_ns_o      (rt_slack_ns),
-    .rx_tmr_arm_valid_i (rx_tmr_arm_valid),
-    .rx_tmr_arm_ready_o (rx_tmr_arm_ready),
-    .rx_tmr_arm_i       (rx_tmr_arm),
-    .rx_tmr_exp_valid_o (rx_tmr_exp_valid),
-    .rx_tmr_exp_ready_i (rx_tmr_exp_ready),
-    .rx_tmr_exp_o       (rx_tmr_exp),
-    .tx_tmr_arm_valid_i (tx_tmr_arm_valid),
-    .tx_tmr_arm_ready_o (tx_tmr_arm_ready),
-    .tx_tmr_arm_i       (tx_tmr_arm),
-    .tx_tmr_exp_valid_o (tx_tmr_exp_valid),
-    .tx_tmr_exp_ready_i (tx_tmr_exp_ready),
-    .tx_tmr_exp_o       (tx_tmr_exp)
+      .clk_i             (clk_core_i),
+      .rst_n_i           (rst_core_n),
+      .cfg_glb_i         (cfg_glb),
+      .cfg_slot_i        (cfg_slot),
+      .cfg_tmr_i         (cfg_tmr),
+      .phc_i             (phc),
+      .close_valid_o     (close_valid),
+      .close_ready_i     (close_ready),
+      .close_o           (close_evt),
+      .rt_deadline_o     (rt_deadline),
+      .rt_slack_ns_o     (rt_slack_ns),
+      .rx_tmr_arm_valid_i(rx_tmr_arm_valid),
+      .rx_tmr_arm_ready_o(rx_tmr_arm_ready),
+      .rx_tmr_arm_i      (rx_tmr_arm),
+      .rx_tmr_exp_valid_o(rx_tmr_exp_valid),
+      .rx_tmr_exp_ready_i(rx_tmr_exp_ready),
+      .rx_tmr_exp_o      (rx_tmr_exp),
+      .tx_tmr_arm_valid_i(tx_tmr_arm_valid),
+      .tx_tmr_arm_ready_o(tx_tmr_arm_ready),
+      .tx_tmr_arm_i      (tx_tmr_arm),
+      .tx_tmr_exp_valid_o(tx_tmr_exp_valid),
+      .tx_tmr_exp_ready_i(tx_tmr_exp_ready),
+      .tx_tmr_exp_o      (tx_tmr_exp)
   );
 
   // ===========================================================================
   // Receive transport
   // ===========================================================================
 
-  logic [NUM_STREAMS-1:0] stream_en;
-  logic [NUM_STREAMS-1:0] stream_drained;
-  logic                   stream_reset_valid;
-  logic [StreamW-1:0]     stream_reset;
-  logic                   resv_valid;
-  logic [RecCountW-1:0]   resv_count;
-  logic                   resv_ok;
-  logic                   ctl_valid;
-  logic                   ctl_ready;
-  bpdc_ctl_pkt_t          ctl_pkt;
+  logic          [NUM_STREAMS-1:0] stream_en;
+  logic          [NUM_STREAMS-1:0] stream_drained;
+  logic                            stream_reset_valid;
+  logic          [    StreamW-1:0] stream_reset;
+  logic                            resv_valid;
+  logic          [  RecCountW-1:0] resv_count;
+  logic                            resv_ok;
+  logic                            ctl_valid;
+  logic                            ctl_ready;
+  bpdc_ctl_pkt_t                   ctl_pkt;
 
   bpdc_rx_transport #(
-    .NUM_STREAMS (NUM_STREAMS),
-    .WINDOW      (WINDOW)
+      .NUM_STREAMS(NUM_STREAMS),
+      .WINDOW     (WINDOW)
   ) u_rx_transport (
-    .clk_i                (clk_core_i),
-    .rst_n_i              (rst_core_n),
-    .cfg_tmr_i            (cfg_tmr),
-    .cfg_epoch_i          (cfg_epoch),
-    .stream_en_i          (stream_en),
-    .stream_reset_valid_i (stream_reset_valid),
-    .stream_reset_i       (stream_reset),
-    .rxd_valid_i          (rxd_valid),
-    .rxd_ready_o          (rxd_ready),
-    .rxd_pkt_i            (rxd_pkt),
-    .verdict_valid_o      (verdict_valid),
-    .verdict_o            (verdict),
-    .resv_valid_o         (resv_valid),
-    .resv_count_o         (resv_count),
-    .resv_ok_i            (resv_ok),
-    .tmr_arm_valid_o      (rx_tmr_arm_valid),
-    .tmr_arm_ready_i      (rx_tmr_arm_ready),
-    .tmr_arm_o            (rx_tmr_arm),
-    .tmr_exp_valid_i      (rx_tmr_exp_valid),
-    .tmr_exp_ready_o      (rx_tmr_exp_ready),
-    .tmr_exp_i            (rx_tmr_exp),
-    .ctl_valid_o          (ctl_valid),
-    .ctl_ready_i          (ctl_ready),
-    .ctl_pkt_o            (ctl_pkt),
-    .cnt_evt_o            (cnt_rx_transport)
+      .clk_i               (clk_core_i),
+      .rst_n_i             (rst_core_n),
+      .cfg_tmr_i           (cfg_tmr),
+      .cfg_epoch_i         (cfg_epoch),
+      .stream_en_i         (stream_en),
+      .stream_reset_valid_i(stream_reset_valid),
+      .stream_reset_i      (stream_reset),
+      .rxd_valid_i         (rxd_valid),
+      .rxd_ready_o         (rxd_ready),
+      .rxd_pkt_i           (rxd_pkt),
+      .verdict_valid_o     (verdict_valid),
+      .verdict_o           (verdict),
+      .resv_valid_o        (resv_valid),
+      .resv_count_o        (resv_count),
+      .resv_ok_i           (resv_ok),
+      .tmr_arm_valid_o     (rx_tmr_arm_valid),
+      .tmr_arm_ready_i     (rx_tmr_arm_ready),
+      .tmr_arm_o           (rx_tmr_arm),
+      .tmr_exp_valid_i     (rx_tmr_exp_valid),
+      .tmr_exp_ready_o     (rx_tmr_exp_ready),
+      .tmr_exp_i           (rx_tmr_exp),
+      .ctl_valid_o         (ctl_valid),
+      .ctl_ready_i         (ctl_ready),
+      .ctl_pkt_o           (ctl_pkt),
+      .cnt_evt_o           (cnt_rx_transport)
   );
 
   // ===========================================================================
   // Record store
   // ===========================================================================
 
-  logic              arr_valid;
-  logic              arr_ready;
-  bpdc_arrival_t     arr;
-  logic              ref_valid;
-  logic              ref_ready;
-  bpdc_ref_op_t      ref_op;
-  logic              job_valid;
-  logic              job_ready;
-  bpdc_job_t         job;
-  logic              rd_valid;
-  logic              rd_ready;
-  bpdc_rec_rd_t      rd;
+  logic          arr_valid;
+  logic          arr_ready;
+  bpdc_arrival_t arr;
+  logic          ref_valid;
+  logic          ref_ready;
+  bpdc_ref_op_t  ref_op;
+  logic          job_valid;
+  logic          job_ready;
+  bpdc_job_t     job;
+  logic          rd_valid;
+  logic          rd_ready;
+  bpdc_rec_rd_t  rd;
 
   bpdc_record_store #(
-    .NUM_RECORDS (NUM_RECORDS)
+      .NUM_RECORDS(NUM_RECORDS)
   ) u_record_store (
-    .clk_i          (clk_core_i),
-    .rst_n_i        (rst_core_n),
-    .resv_valid_i   (resv_valid),
-    .resv_count_i   (resv_count),
-    .resv_ok_o      (resv_ok),
-    .rec_wr_valid_i (rec_wr_valid),
-    .rec_wr_ready_o (rec_wr_ready),
-    .rec_wr_i       (rec_wr),
-    .arr_valid_o    (arr_valid),
-    .arr_ready_i    (arr_ready),
-    .arr_o          (arr),
-    .ref_valid_i    (ref_valid),
-    .ref_ready_o    (ref_ready),
-    .ref_i          (ref_op),
-    .job_valid_i    (job_valid),
-    .job_ready_o    (job_ready),
-    .job_i          (job),
-    .rd_valid_o     (rd_valid),
-    .rd_ready_i     (rd_ready),
-    .rd_o           (rd),
-    .cnt_evt_o      (cnt_record_store),
-    .irq_evt_o      (irq_record_store)
+      .clk_i         (clk_core_i),
+      .rst_n_i       (rst_core_n),
+      .resv_valid_i  (resv_valid),
+      .resv_count_i  (resv_count),
+      .resv_ok_o     (resv_ok),
+      .rec_wr_valid_i(rec_wr_valid),
+      .rec_wr_ready_o(rec_wr_ready),
+      .rec_wr_i      (rec_wr),
+      .arr_valid_o   (arr_valid),
+      .arr_ready_i   (arr_ready),
+      .arr_o         (arr),
+      .ref_valid_i   (ref_valid),
+      .ref_ready_o   (ref_ready),
+      .ref_i         (ref_op),
+      .job_valid_i   (job_valid),
+      .job_ready_o   (job_ready),
+      .job_i         (job),
+      .rd_valid_o    (rd_valid),
+      .rd_ready_i    (rd_ready),
+      .rd_o          (rd),
+      .cnt_evt_o     (cnt_record_store),
+      .irq_evt_o     (irq_record_store)
   );
 
   // ===========================================================================
   // Aligner
   // ===========================================================================
 
-  logic              anc_valid;
-  logic              anc_ready;
-  bpdc_anchor_upd_t  anc;
+  logic             anc_valid;
+  logic             anc_ready;
+  bpdc_anchor_upd_t anc;
 
   bpdc_aligner #(
-    .NUM_STREAMS (NUM_STREAMS),
-    .NUM_RECORDS (NUM_RECORDS)
+      .NUM_STREAMS(NUM_STREAMS),
+      .NUM_RECORDS(NUM_RECORDS)
   ) u_aligner (
-    .clk_i            (clk_core_i),
-    .rst_n_i          (rst_core_n),
-    .cfg_glb_i        (cfg_glb),
-    .cfg_slot_i       (cfg_slot),
-    .phc_i            (phc),
-    .stream_en_i      (stream_en),
-    .stream_drained_o (stream_drained),
-    .arr_valid_i      (arr_valid),
-    .arr_ready_o      (arr_ready),
-    .arr_i            (arr),
-    .ref_valid_o      (ref_valid),
-    .ref_ready_i      (ref_ready),
-    .ref_o            (ref_op),
-    .close_valid_i    (close_valid),
-    .close_ready_o    (close_ready),
-    .close_i          (close_evt),
-    .job_valid_o      (job_valid),
-    .job_ready_i      (job_ready),
-    .job_o            (job),
-    .anc_valid_i      (anc_valid),
-    .anc_ready_o      (anc_ready),
-    .anc_i            (anc),
-    .cnt_evt_o        (cnt_aligner)
+      .clk_i           (clk_core_i),
+      .rst_n_i         (rst_core_n),
+      .cfg_glb_i       (cfg_glb),
+      .cfg_slot_i      (cfg_slot),
+      .phc_i           (phc),
+      .stream_en_i     (stream_en),
+      .stream_drained_o(stream_drained),
+      .arr_valid_i     (arr_valid),
+      .arr_ready_o     (arr_ready),
+      .arr_i           (arr),
+      .ref_valid_o     (ref_valid),
+      .ref_ready_i     (ref_ready),
+      .ref_o           (ref_op),
+      .close_valid_i   (close_valid),
+      .close_ready_o   (close_ready),
+      .close_i         (close_evt),
+      .job_valid_o     (job_valid),
+      .job_ready_i     (job_ready),
+      .job_o           (job),
+      .anc_valid_i     (anc_valid),
+      .anc_ready_o     (anc_ready),
+      .anc_i           (anc),
+      .cnt_evt_o       (cnt_aligner)
   );
 
   // ===========================================================================
   // Substitution datapath
   // ===========================================================================
 
-  logic              sub_valid;
-  logic              sub_ready;
-  bpdc_sub_word_t    sub_word;
+  logic           sub_valid;
+  logic           sub_ready;
+  bpdc_sub_word_t sub_word;
 
   bpdc_subst #(
-    .NUM_PHASORS (NUM_PHASORS)
+      .NUM_PHASORS(NUM_PHASORS)
   ) u_subst (
-    .clk_i       (clk_core_i),
-    .rst_n_i     (rst_core_n),
-    .cfg_glb_i   (cfg_glb),
-    .rd_valid_i  (rd_valid),
-    .rd_ready_o  (rd_ready),
-    .rd_i        (rd),
-    .sub_valid_o (sub_valid),
-    .sub_ready_i (sub_ready),
-    .sub_o       (sub_word),
-    .anc_valid_o (anc_valid),
-    .anc_ready_i (anc_ready),
-    .anc_o       (anc),
-    .cnt_evt_o   (cnt_subst)
+      .clk_i      (clk_core_i),
+      .rst_n_i    (rst_core_n),
+      .cfg_glb_i  (cfg_glb),
+      .rd_valid_i (rd_valid),
+      .rd_ready_o (rd_ready),
+      .rd_i       (rd),
+      .sub_valid_o(sub_valid),
+      .sub_ready_i(sub_ready),
+      .sub_o      (sub_word),
+      .anc_valid_o(anc_valid),
+      .anc_ready_i(anc_ready),
+      .anc_o      (anc),
+      .cnt_evt_o  (cnt_subst)
   );
 
   // ===========================================================================
   // Output builder
   // ===========================================================================
 
-  logic              seg_valid;
-  logic              seg_ready;
-  bpdc_seg_beat_t    seg_beat;
-  bpdc_seg_meta_t    seg_meta;
+  logic           seg_valid;
+  logic           seg_ready;
+  bpdc_seg_beat_t seg_beat;
+  bpdc_seg_meta_t seg_meta;
 
   bpdc_out_builder u_out_builder (
-    .clk_i         (clk_core_i),
-    .rst_n_i       (rst_core_n),
-    .cfg_out_i     (cfg_out),
-    .cfg_slot_i    (cfg_slot),
-    .rt_deadline_i (rt_deadline),
-    .rt_slack_ns_i (rt_slack_ns),
-    .sub_valid_i   (sub_valid),
-    .sub_ready_o   (sub_ready),
-    .sub_i         (sub_word),
-    .seg_valid_o   (seg_valid),
-    .seg_ready_i   (seg_ready),
-    .seg_beat_o    (seg_beat),
-    .seg_meta_o    (seg_meta),
-    .cnt_evt_o     (cnt_out_builder)
+      .clk_i        (clk_core_i),
+      .rst_n_i      (rst_core_n),
+      .cfg_out_i    (cfg_out),
+      .cfg_slot_i   (cfg_slot),
+      .rt_deadline_i(rt_deadline),
+      .rt_slack_ns_i(rt_slack_ns),
+      .sub_valid_i  (sub_valid),
+      .sub_ready_o  (sub_ready),
+      .sub_i        (sub_word),
+      .seg_valid_o  (seg_valid),
+      .seg_ready_i  (seg_ready),
+      .seg_beat_o   (seg_beat),
+      .seg_meta_o   (seg_meta),
+      .cnt_evt_o    (cnt_out_builder)
   );
 
   // ===========================================================================
   // Transmit transport
   // ===========================================================================
 
-  logic              seq_req_valid;
-  bpdc_seq_req_t     seq_req;
-  logic              seq_gnt;
-  bpdc_seq_rsp_t     seq_rsp;
+  logic          seq_req_valid;
+  bpdc_seq_req_t seq_req;
+  logic          seq_gnt;
+  bpdc_seq_rsp_t seq_rsp;
 
   bpdc_tx_transport #(
-    .WINDOW     (WINDOW),
-    .RETX_BYTES (RETX_BYTES),
-    .TX_ENTRIES (TX_ENTRIES)
+      .WINDOW    (WINDOW),
+      .RETX_BYTES(RETX_BYTES),
+      .TX_ENTRIES(TX_ENTRIES)
   ) u_tx_transport (
-    .clk_i           (clk_core_i),
-    .rst_n_i         (rst_core_n),
-    .cfg_glb_i       (cfg_glb),
-    .cfg_dest_i      (cfg_dest),
-    .cfg_epoch_i     (cfg_epoch),
-    .cfg_tmr_i       (cfg_tmr),
-    .epoch_wr_i      (epoch_wr),
-    .seq_req_valid_i (seq_req_valid),
-    .seq_req_i       (seq_req),
-    .seq_gnt_o       (seq_gnt),
-    .seq_rsp_o       (seq_rsp),
-    .rxc_valid_i     (rxc_valid),
-    .rxc_ready_o     (rxc_ready),
-    .rxc_pkt_i       (rxc_pkt),
-    .tmr_arm_valid_o (tx_tmr_arm_valid),
-    .tmr_arm_ready_i (tx_tmr_arm_ready),
-    .tmr_arm_o       (tx_tmr_arm),
-    .tmr_exp_valid_i (tx_tmr_exp_valid),
-    .tmr_exp_ready_o (tx_tmr_exp_ready),
-    .tmr_exp_i       (tx_tmr_exp),
-    .cnt_evt_o       (cnt_tx_transport),
-    .irq_evt_o       (irq_tx_transport)
+      .clk_i          (clk_core_i),
+      .rst_n_i        (rst_core_n),
+      .cfg_glb_i      (cfg_glb),
+      .cfg_dest_i     (cfg_dest),
+      .cfg_epoch_i    (cfg_epoch),
+      .cfg_tmr_i      (cfg_tmr),
+      .epoch_wr_i     (epoch_wr),
+      .seq_req_valid_i(seq_req_valid),
+      .seq_req_i      (seq_req),
+      .seq_gnt_o      (seq_gnt),
+      .seq_rsp_o      (seq_rsp),
+      .rxc_valid_i    (rxc_valid),
+      .rxc_ready_o    (rxc_ready),
+      .rxc_pkt_i      (rxc_pkt),
+      .tmr_arm_valid_o(tx_tmr_arm_valid),
+      .tmr_arm_ready_i(tx_tmr_arm_ready),
+      .tmr_arm_o      (tx_tmr_arm),
+      .tmr_exp_valid_i(tx_tmr_exp_valid),
+      .tmr_exp_ready_o(tx_tmr_exp_ready),
+      .tmr_exp_i      (tx_tmr_exp),
+      .cnt_evt_o      (cnt_tx_transport),
+      .irq_evt_o      (irq_tx_transport)
   );
 
   // ===========================================================================
@@ -530,47 +530,47 @@ module bpdc_top
   bpdc_host_tx_beat_t htx_beat;
 
   bpdc_tx_path u_tx_path (
-    .clk_core_i       (clk_core_i),
-    .rst_core_n_i     (rst_core_n),
-    .clk_mac_i        (clk_mac_i),
-    .rst_mac_n_i      (rst_mac_n),
-    .cfg_glb_i        (cfg_glb),
-    .cfg_net_i        (cfg_net),
-    .cfg_dest_i       (cfg_dest),
-    .rt_deadline_i    (rt_deadline),
-    .rt_slack_ns_i    (rt_slack_ns),
-    .seg_valid_i      (seg_valid),
-    .seg_ready_o      (seg_ready),
-    .seg_beat_i       (seg_beat),
-    .seg_meta_i       (seg_meta),
-    .seq_req_valid_o  (seq_req_valid),
-    .seq_req_o        (seq_req),
-    .seq_gnt_i        (seq_gnt),
-    .seq_rsp_i        (seq_rsp),
-    .ctl_valid_i      (ctl_valid),
-    .ctl_ready_o      (ctl_ready),
-    .ctl_pkt_i        (ctl_pkt),
-    .htx_valid_i      (htx_valid),
-    .htx_ready_o      (htx_ready),
-    .htx_beat_i       (htx_beat),
-    .seal_in_valid_o  (seal_in_valid),
-    .seal_in_ready_i  (seal_in_ready),
-    .seal_in_beat_o   (seal_in_beat),
-    .seal_in_ctx_o    (seal_in_ctx),
-    .seal_out_valid_i (seal_out_valid),
-    .seal_out_ready_o (seal_out_ready),
-    .seal_out_beat_i  (seal_out_beat),
-    .mac_time_i       (mac_time),
-    .ets_valid_o      (ets_valid),
-    .ets_o            (ets),
-    .tx_tvalid_o      (tx_tvalid_o),
-    .tx_tdata_o       (tx_tdata_o),
-    .tx_tkeep_o       (tx_tkeep_o),
-    .tx_tlast_o       (tx_tlast_o),
-    .tx_tuser_o       (tx_tuser_o),
-    .tx_tready_i      (tx_tready_i),
-    .cnt_evt_o        (cnt_tx_path),
-    .irq_evt_o        (irq_tx_path)
+      .clk_core_i      (clk_core_i),
+      .rst_core_n_i    (rst_core_n),
+      .clk_mac_i       (clk_mac_i),
+      .rst_mac_n_i     (rst_mac_n),
+      .cfg_glb_i       (cfg_glb),
+      .cfg_net_i       (cfg_net),
+      .cfg_dest_i      (cfg_dest),
+      .rt_deadline_i   (rt_deadline),
+      .rt_slack_ns_i   (rt_slack_ns),
+      .seg_valid_i     (seg_valid),
+      .seg_ready_o     (seg_ready),
+      .seg_beat_i      (seg_beat),
+      .seg_meta_i      (seg_meta),
+      .seq_req_valid_o (seq_req_valid),
+      .seq_req_o       (seq_req),
+      .seq_gnt_i       (seq_gnt),
+      .seq_rsp_i       (seq_rsp),
+      .ctl_valid_i     (ctl_valid),
+      .ctl_ready_o     (ctl_ready),
+      .ctl_pkt_i       (ctl_pkt),
+      .htx_valid_i     (htx_valid),
+      .htx_ready_o     (htx_ready),
+      .htx_beat_i      (htx_beat),
+      .seal_in_valid_o (seal_in_valid),
+      .seal_in_ready_i (seal_in_ready),
+      .seal_in_beat_o  (seal_in_beat),
+      .seal_in_ctx_o   (seal_in_ctx),
+      .seal_out_valid_i(seal_out_valid),
+      .seal_out_ready_o(seal_out_ready),
+      .seal_out_beat_i (seal_out_beat),
+      .mac_time_i      (mac_time),
+      .ets_valid_o     (ets_valid),
+      .ets_o           (ets),
+      .tx_tvalid_o     (tx_tvalid_o),
+      .tx_tdata_o      (tx_tdata_o),
+      .tx_tkeep_o      (tx_tkeep_o),
+      .tx_tlast_o      (tx_tlast_o),
+      .tx_tuser_o      (tx_tuser_o),
+      .tx_tready_i     (tx_tready_i),
+      .cnt_evt_o       (cnt_tx_path),
+      .irq_evt_o       (irq_tx_path)
   );
 
   // ===========================================================================
@@ -578,56 +578,56 @@ module bpdc_top
   // ===========================================================================
 
   bpdc_ctrl #(
-    .NUM_STREAMS (NUM_STREAMS),
-    .WINDOW      (WINDOW),
-    .NUM_RECORDS (NUM_RECORDS),
-    .NUM_PHASORS (NUM_PHASORS)
+      .NUM_STREAMS(NUM_STREAMS),
+      .WINDOW     (WINDOW),
+      .NUM_RECORDS(NUM_RECORDS),
+      .NUM_PHASORS(NUM_PHASORS)
   ) u_ctrl (
-    .clk_i                (clk_core_i),
-    .rst_n_i              (rst_core_n),
-    .psel_i               (psel_i),
-    .penable_i            (penable_i),
-    .pwrite_i             (pwrite_i),
-    .paddr_i              (paddr_i),
-    .pwdata_i             (pwdata_i),
-    .pstrb_i              (pstrb_i),
-    .pprot_i              (pprot_i),
-    .prdata_o             (prdata_o),
-    .pready_o             (pready_o),
-    .pslverr_o            (pslverr_o),
-    .irq_o                (irq_o),
-    .cfg_glb_o            (cfg_glb),
-    .cfg_net_o            (cfg_net),
-    .cfg_slot_o           (cfg_slot),
-    .cfg_tmr_o            (cfg_tmr),
-    .cfg_out_o            (cfg_out),
-    .cfg_epoch_o          (cfg_epoch),
-    .cfg_pps_o            (cfg_pps),
-    .cfg_dest_o           (cfg_dest),
-    .epoch_wr_o           (epoch_wr),
-    .phc_cmd_valid_o      (phc_cmd_valid),
-    .phc_cmd_o            (phc_cmd),
-    .phc_inc_o            (phc_inc),
-    .phc_i                (phc),
-    .phc_step_i           (phc_step),
-    .pps_cap_valid_i      (pps_cap_valid),
-    .pps_cap_i            (pps_cap),
-    .ets_rd_valid_i       (ets_rd_valid),
-    .ets_rd_i             (ets_rd),
-    .ets_pop_o            (ets_pop),
-    .stream_en_o          (stream_en),
-    .stream_drained_i     (stream_drained),
-    .stream_reset_valid_o (stream_reset_valid),
-    .stream_reset_o       (stream_reset),
-    .key_wr_valid_o       (key_wr_valid),
-    .key_wr_o             (key_wr),
-    .hrx_valid_i          (hrx_valid),
-    .hrx_beat_i           (hrx_beat),
-    .htx_valid_o          (htx_valid),
-    .htx_ready_i          (htx_ready),
-    .htx_beat_o           (htx_beat),
-    .cnt_evt_i            (cnt_evt),
-    .irq_evt_i            (irq_evt)
+      .clk_i               (clk_core_i),
+      .rst_n_i             (rst_core_n),
+      .psel_i              (psel_i),
+      .penable_i           (penable_i),
+      .pwrite_i            (pwrite_i),
+      .paddr_i             (paddr_i),
+      .pwdata_i            (pwdata_i),
+      .pstrb_i             (pstrb_i),
+      .pprot_i             (pprot_i),
+      .prdata_o            (prdata_o),
+      .pready_o            (pready_o),
+      .pslverr_o           (pslverr_o),
+      .irq_o               (irq_o),
+      .cfg_glb_o           (cfg_glb),
+      .cfg_net_o           (cfg_net),
+      .cfg_slot_o          (cfg_slot),
+      .cfg_tmr_o           (cfg_tmr),
+      .cfg_out_o           (cfg_out),
+      .cfg_epoch_o         (cfg_epoch),
+      .cfg_pps_o           (cfg_pps),
+      .cfg_dest_o          (cfg_dest),
+      .epoch_wr_o          (epoch_wr),
+      .phc_cmd_valid_o     (phc_cmd_valid),
+      .phc_cmd_o           (phc_cmd),
+      .phc_inc_o           (phc_inc),
+      .phc_i               (phc),
+      .phc_step_i          (phc_step),
+      .pps_cap_valid_i     (pps_cap_valid),
+      .pps_cap_i           (pps_cap),
+      .ets_rd_valid_i      (ets_rd_valid),
+      .ets_rd_i            (ets_rd),
+      .ets_pop_o           (ets_pop),
+      .stream_en_o         (stream_en),
+      .stream_drained_i    (stream_drained),
+      .stream_reset_valid_o(stream_reset_valid),
+      .stream_reset_o      (stream_reset),
+      .key_wr_valid_o      (key_wr_valid),
+      .key_wr_o            (key_wr),
+      .hrx_valid_i         (hrx_valid),
+      .hrx_beat_i          (hrx_beat),
+      .htx_valid_o         (htx_valid),
+      .htx_ready_i         (htx_ready),
+      .htx_beat_o          (htx_beat),
+      .cnt_evt_i           (cnt_evt),
+      .irq_evt_i           (irq_evt)
   );
 
 endmodule
