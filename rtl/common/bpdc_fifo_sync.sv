@@ -106,6 +106,7 @@ module bpdc_fifo_sync #(
         .WIDTH(WIDTH)
     ) u_ram (
         .clk_i  (clk_i),
+        .rst_n_i(rst_n_i),
         .we_i   (do_push),
         .waddr_i(wr_addr_q),
         .wdata_i(wdata_i),

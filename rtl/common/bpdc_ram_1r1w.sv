@@ -12,6 +12,8 @@ module bpdc_ram_1r1w #(
     localparam int unsigned AddrW        = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic             clk_i,
+    // Needed for READ_LATENCY 2 and above, where the enables are registered
+    input  logic             rst_n_i = 1'b1,
     input  logic             we_i,
     input  logic [AddrW-1:0] waddr_i,
     input  logic [WIDTH-1:0] wdata_i,
@@ -48,6 +50,7 @@ module bpdc_ram_1r1w #(
         .READ_LATENCY(READ_LATENCY)
     ) u_macro (
         .clk_i  (clk_i),
+        .rst_n_i(rst_n_i),
         .we_i   (we_i),
         .waddr_i(waddr_i),
         .wdata_i(wdata_i),
@@ -73,11 +76,17 @@ module bpdc_ram_1r1w #(
       logic             re_q;
       logic [AddrW-1:0] raddr_q;
 
-      // No reset on we_q and re_q: the enables are low while the caller is in
-      // reset, so the flops are cleared by the first edge of reset.
+      always_ff @(posedge clk_i or negedge rst_n_i) begin
+        if (!rst_n_i) begin
+          we_q <= 1'b0;
+          re_q <= 1'b0;
+        end else begin
+          we_q <= we_i;
+          re_q <= re_i;
+        end
+      end
+
       always_ff @(posedge clk_i) begin
-        we_q <= we_i;
-        re_q <= re_i;
         if (we_i) begin
           waddr_q <= waddr_i;
           wdata_q <= wdata_i;
@@ -117,28 +126,16 @@ module bpdc_ram_1r1w #(
 
     // Output stages
     if (READ_LATENCY >= 3) begin : g_out_stage
-      logic             read_q;
-      logic [WIDTH-1:0] rdata_q;
-
-      always_ff @(posedge clk_i) begin
-        read_q <= array_re;
-        if (read_q) begin
-          rdata_q <= array_rdata;
-        end
-      end
-
-      if (READ_LATENCY >= 4) begin : g_last_stage
-        logic last_read_q;
-
-        always_ff @(posedge clk_i) begin
-          last_read_q <= read_q;
-          if (last_read_q) begin
-            rdata_o <= rdata_q;
-          end
-        end
-      end else begin : g_last_direct
-        assign rdata_o = rdata_q;
-      end
+      bpdc_ram_read_stage #(
+          .WIDTH (WIDTH),
+          .STAGES(READ_LATENCY - 2)
+      ) u_read_stage (
+          .clk_i  (clk_i),
+          .rst_n_i(rst_n_i),
+          .read_i (array_re),
+          .rdata_i(array_rdata),
+          .rdata_o(rdata_o)
+      );
     end else begin : g_out_direct
       assign rdata_o = array_rdata;
     end

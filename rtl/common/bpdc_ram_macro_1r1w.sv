@@ -16,6 +16,7 @@ module bpdc_ram_macro_1r1w #(
     localparam int unsigned AddrW        = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic             clk_i,
+    input  logic             rst_n_i,
     input  logic             we_i,
     input  logic [AddrW-1:0] waddr_i,
     input  logic [WIDTH-1:0] wdata_i,
@@ -114,11 +115,17 @@ module bpdc_ram_macro_1r1w #(
     logic             re_q;
     logic [AddrW-1:0] raddr_q;
 
-    // The enables need no reset because they are low while the caller is in
-    // reset.
+    always_ff @(posedge clk_i or negedge rst_n_i) begin
+      if (!rst_n_i) begin
+        we_q <= 1'b0;
+        re_q <= 1'b0;
+      end else begin
+        we_q <= we_i;
+        re_q <= re_i;
+      end
+    end
+
     always_ff @(posedge clk_i) begin
-      we_q <= we_i;
-      re_q <= re_i;
       if (we_i) begin
         waddr_q <= waddr_i;
         wdata_q <= wdata_i;
@@ -276,8 +283,15 @@ module bpdc_ram_macro_1r1w #(
     logic [GroupW-1:0] group_q;
     logic [ WordW-1:0] group_rdata_q[Groups];
 
+    always_ff @(posedge clk_i or negedge rst_n_i) begin
+      if (!rst_n_i) begin
+        read_q <= 1'b0;
+      end else begin
+        read_q <= tile_re;
+      end
+    end
+
     always_ff @(posedge clk_i) begin
-      read_q <= tile_re;
       if (read_q) begin
         for (int unsigned g = 0; g < Groups; g++) begin
           group_rdata_q[g] <= row_rdata[g*(2**LowW)+32'(read_row_q[LowW-1:0])];

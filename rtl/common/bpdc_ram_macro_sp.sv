@@ -16,6 +16,7 @@ module bpdc_ram_macro_sp #(
     localparam int unsigned AddrW        = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic             clk_i,
+    input  logic             rst_n_i,
     input  logic             en_i,
     input  logic             we_i,
     input  logic [AddrW-1:0] addr_i,
@@ -109,13 +110,15 @@ module bpdc_ram_macro_sp #(
 
   logic tile_read;
 
-  // The read flag needs no reset because en_i is low while the caller is in
-  // reset.
   if (InStage) begin : g_track_in
     logic read_q;
 
-    always_ff @(posedge clk_i) begin
-      read_q <= en_i && !we_i;
+    always_ff @(posedge clk_i or negedge rst_n_i) begin
+      if (!rst_n_i) begin
+        read_q <= 1'b0;
+      end else begin
+        read_q <= en_i && !we_i;
+      end
     end
 
     assign tile_read = read_q;
@@ -145,11 +148,18 @@ module bpdc_ram_macro_sp #(
       logic [     LowW-1:0] low_q;
       logic [    WordW-1:0] wdata_q;
 
+      always_ff @(posedge clk_i or negedge rst_n_i) begin
+        if (!rst_n_i) begin
+          en_q <= 1'b0;
+        end else begin
+          en_q <= en_i && (row_group == GroupW'(g));
+        end
+      end
+
       // Each copy loads only for its own group. A shared load enable would
       // let synthesis merge the copies back into one. Write data loads only
       // on writes, which keeps the read address path off its wide enable.
       always_ff @(posedge clk_i) begin
-        en_q <= en_i && (row_group == GroupW'(g));
         if (en_i && (row_group == GroupW'(g))) begin
           we_q   <= we_i;
           addr_q <= tile_addr;
@@ -276,8 +286,15 @@ module bpdc_ram_macro_sp #(
       logic             any_read_q;
       logic [WordW-1:0] rdata_q;
 
+      always_ff @(posedge clk_i or negedge rst_n_i) begin
+        if (!rst_n_i) begin
+          any_read_q <= 1'b0;
+        end else begin
+          any_read_q <= tile_read;
+        end
+      end
+
       always_ff @(posedge clk_i) begin
-        any_read_q <= tile_read;
         if (any_read_q) begin
           rdata_q <= own_read_q ? row_rdata[read_low_q] : '0;
         end

@@ -12,6 +12,8 @@ module bpdc_ram_sp #(
     localparam int unsigned AddrW        = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic             clk_i,
+    // Needed for READ_LATENCY 2 and above, where the enable is registered
+    input  logic             rst_n_i = 1'b1,
     input  logic             en_i,
     input  logic             we_i,
     input  logic [AddrW-1:0] addr_i,
@@ -47,6 +49,7 @@ module bpdc_ram_sp #(
         .READ_LATENCY(READ_LATENCY)
     ) u_macro (
         .clk_i  (clk_i),
+        .rst_n_i(rst_n_i),
         .en_i   (en_i),
         .we_i   (we_i),
         .addr_i (addr_i),
@@ -67,10 +70,15 @@ module bpdc_ram_sp #(
       logic [AddrW-1:0] addr_q;
       logic [WIDTH-1:0] wdata_q;
 
-      // No reset on en_q: en_i is low while the caller is in reset, so the
-      // flop is cleared by the first edge of reset.
+      always_ff @(posedge clk_i or negedge rst_n_i) begin
+        if (!rst_n_i) begin
+          en_q <= 1'b0;
+        end else begin
+          en_q <= en_i;
+        end
+      end
+
       always_ff @(posedge clk_i) begin
-        en_q <= en_i;
         if (en_i) begin
           we_q    <= we_i;
           addr_q  <= addr_i;
@@ -103,28 +111,16 @@ module bpdc_ram_sp #(
 
     // Output stages
     if (READ_LATENCY >= 3) begin : g_out_stage
-      logic             read_q;
-      logic [WIDTH-1:0] rdata_q;
-
-      always_ff @(posedge clk_i) begin
-        read_q <= array_en && !array_we;
-        if (read_q) begin
-          rdata_q <= array_rdata;
-        end
-      end
-
-      if (READ_LATENCY >= 4) begin : g_last_stage
-        logic last_read_q;
-
-        always_ff @(posedge clk_i) begin
-          last_read_q <= read_q;
-          if (last_read_q) begin
-            rdata_o <= rdata_q;
-          end
-        end
-      end else begin : g_last_direct
-        assign rdata_o = rdata_q;
-      end
+      bpdc_ram_read_stage #(
+          .WIDTH (WIDTH),
+          .STAGES(READ_LATENCY - 2)
+      ) u_read_stage (
+          .clk_i  (clk_i),
+          .rst_n_i(rst_n_i),
+          .read_i (array_en && !array_we),
+          .rdata_i(array_rdata),
+          .rdata_o(rdata_o)
+      );
     end else begin : g_out_direct
       assign rdata_o = array_rdata;
     end

@@ -273,6 +273,7 @@ module bpdc_record_store
       .READ_LATENCY(RamLatency)
   ) u_record_ram (
       .clk_i  (clk_i),
+      .rst_n_i(rst_n_i),
       .en_i   (row_write || rd_re),
       .we_i   (row_write),
       .addr_i (row_write ? row_addr_q : rd_addr),

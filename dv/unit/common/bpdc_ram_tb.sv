@@ -15,6 +15,7 @@ module bpdc_ram_tb #(
   int unsigned failed;
 
   logic        clk;
+  logic        rst_n;
 
   initial begin
     clk = 1'b0;
@@ -53,6 +54,7 @@ module bpdc_ram_tb #(
       .READ_LATENCY(READ_LATENCY)
   ) u_sp (
       .clk_i  (clk),
+      .rst_n_i(rst_n),
       .en_i   (sp_en),
       .we_i   (sp_we),
       .addr_i (sp_addr),
@@ -66,6 +68,7 @@ module bpdc_ram_tb #(
       .READ_LATENCY(READ_LATENCY)
   ) u_dp (
       .clk_i  (clk),
+      .rst_n_i(rst_n),
       .we_i   (dp_we),
       .waddr_i(dp_waddr),
       .wdata_i(dp_wdata),
@@ -152,6 +155,58 @@ module bpdc_ram_tb #(
   endtask
 
   // ===========================================================================
+  // Reset case
+  // ===========================================================================
+
+  // A write taken into the input stage when reset starts is dropped, and a
+  // read in the first cycle after reset returns the word as it was before.
+  // At latency 1 the write has reached the array by then.
+  task automatic reset_case();
+    int unsigned      addr;
+    logic [Width-1:0] sp_expect;
+    logic [Width-1:0] dp_expect;
+
+    addr = 0;
+    while (addr < Depth - 1 && !(sp_known[addr] && dp_known[addr])) begin
+      addr++;
+    end
+    check(sp_known[addr] && dp_known[addr], "no word written by both ports");
+
+    @(negedge clk);
+    sp_en    = 1'b1;
+    sp_we    = 1'b1;
+    sp_addr  = AddrW'(addr);
+    sp_wdata = ~sp_model[addr];
+    dp_we    = 1'b1;
+    dp_re    = 1'b0;
+    dp_waddr = AddrW'(addr);
+    dp_wdata = ~dp_model[addr];
+    sp_expect = (READ_LATENCY >= 2) ? sp_model[addr] : sp_wdata;
+    dp_expect = (READ_LATENCY >= 2) ? dp_model[addr] : dp_wdata;
+
+    @(negedge clk);
+    sp_en = 1'b0;
+    sp_we = 1'b0;
+    dp_we = 1'b0;
+    rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+
+    sp_en    = 1'b1;
+    sp_addr  = AddrW'(addr);
+    dp_re    = 1'b1;
+    dp_raddr = AddrW'(addr);
+    @(negedge clk);
+    sp_en = 1'b0;
+    dp_re = 1'b0;
+    repeat (READ_LATENCY - 1) @(negedge clk);
+    check(sp_rdata === sp_expect, $sformatf(
+          "single port read %h after reset, expected %h", sp_rdata, sp_expect));
+    check(dp_rdata === dp_expect, $sformatf("1R1W read %h after reset, expected %h", dp_rdata,
+                                            dp_expect));
+  endtask
+
+  // ===========================================================================
   // Stimulus
   // ===========================================================================
 
@@ -166,7 +221,10 @@ module bpdc_ram_tb #(
     sp_we      = 1'b0;
     dp_we      = 1'b0;
     dp_re      = 1'b0;
-    repeat (4) @(posedge clk);
+    rst_n      = 1'b0;
+    repeat (2) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(posedge clk);
 
     // Fill, then mixed traffic with phases of reads on every cycle
     for (int c = 0; c < Cycles; c++) begin
@@ -190,6 +248,8 @@ module bpdc_ram_tb #(
     check(sp_checked > Cycles / 4, $sformatf("only %0d single port reads checked", sp_checked));
     check(dp_checked > Cycles / 4, $sformatf("only %0d 1R1W reads checked", dp_checked));
     check(dp_same > 100, $sformatf("only %0d reads of the word being written", dp_same));
+
+    reset_case();
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin

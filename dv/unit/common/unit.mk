@@ -15,7 +15,8 @@ COMMON_SYNC   := $(COMMON_FLAGS) $(addprefix $(COMMON_ROOT)/,rtl/common/bpdc_ram
 COMMON_SECDED := $(COMMON_FLAGS) $(addprefix $(COMMON_ROOT)/,rtl/common/bpdc_secded_enc.sv \
                  rtl/common/bpdc_secded_dec.sv dv/unit/common/bpdc_secded_tb.sv)
 COMMON_RAM    := $(COMMON_FLAGS) $(addprefix $(COMMON_ROOT)/,rtl/common/bpdc_ram_sp.sv \
-                 rtl/common/bpdc_ram_1r1w.sv dv/unit/common/bpdc_ram_tb.sv)
+                 rtl/common/bpdc_ram_1r1w.sv rtl/common/bpdc_ram_read_stage.sv \
+                 dv/unit/common/bpdc_ram_tb.sv)
 COMMON_PROBE  := $(COMMON_FLAGS) $(addprefix $(COMMON_ROOT)/,rtl/common/bpdc_sync.sv \
                  rtl/common/bpdc_fifo_async.sv dv/unit/common/bpdc_common_probe_tb.sv)
 

@@ -7,7 +7,7 @@ UNIT_TESTS += test-record_store
 RSTORE_ROOT  := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
 RSTORE_OUT    = $(BUILD)/unit/record_store
 RSTORE_FILES := -I $(RSTORE_ROOT)/rtl/common $(RSTORE_ROOT)/rtl/pkg/bpdc_pkg.sv \
-                $(addprefix $(RSTORE_ROOT)/,rtl/common/bpdc_ram_sp.sv \
+                $(addprefix $(RSTORE_ROOT)/,rtl/common/bpdc_ram_sp.sv rtl/common/bpdc_ram_read_stage.sv \
                 rtl/common/bpdc_ram_1r1w.sv rtl/common/bpdc_fifo_sync.sv \
                 rtl/common/bpdc_secded_enc.sv rtl/common/bpdc_secded_dec.sv \
                 rtl/record_store/bpdc_record_store_free.sv \
