@@ -4,8 +4,9 @@
    ===========================================================================
 
 Every register is 32 bits wide and sits at a word-aligned byte address on the
-APB port. The read value of a register is taken in the setup cycle of the
-transfer, and a write takes effect in the cycle the transfer completes. Bits
+APB port. A read takes one wait state, and its value is taken in the first
+access cycle of the transfer. A write takes effect in the cycle the transfer
+completes. Bits
 that are not listed read as 0 and are ignored on write. The access types used
 in the tables are listed below.
 
@@ -175,8 +176,7 @@ bits wide and are split into a high and a low register.
    0x0204   PHC_SEC_HI       ST      0x0000_0000   [15:0] seconds bits 47:32
    0x0208   PHC_SEC_LO       ST      0x0000_0000   [31:0] seconds bits 31:0
    0x020C   PHC_NS           ST      0x0000_0000   [29:0] nanoseconds
-   0x0210   PHC_FRAC         ST      0x0000_0000   [31:0] fraction of a ns (read only
-                                                   in effect, a write is ignored)
+   0x0210   PHC_FRAC         ST      0x0000_0000   [31:0] fraction of a ns, in 2^-32 ns
    0x0214   PHC_INC_NS       RW      0x0000_0002   [7:0] increment per cycle, whole ns
    0x0218   PHC_INC_FRAC     RW      0x1555_5555   [31:0] increment per cycle, fraction
    0x0220   PPS_CTRL         RW      0x0000_0000   [0] OUT_EN, [1] CAP_EN
@@ -194,8 +194,10 @@ bits wide and are split into a high and a low register.
 
 A PHC_CMD write with SNAPSHOT copies the PHC, as it is in the cycle the write
 completes, into the registers that PHC_SEC_HI to PHC_FRAC read. SET loads the
-staged time into the PHC, and ADD adds it, or subtracts it when NEGATIVE is
-also 1. The write completes with PSLVERR and changes nothing if SET and ADD
+staged seconds, nanoseconds and fraction into the PHC together, and ADD adds
+the staged seconds and nanoseconds, or subtracts them when NEGATIVE is also 1.
+ADD leaves the fraction of the PHC as it is. The staging registers keep their
+values after a command. The write completes with PSLVERR and changes nothing if SET and ADD
 are both 1, or if either is 1 while the staged nanoseconds are 10^9 or more.
 SNAPSHOT may be combined with SET or ADD and then reads the PHC before the
 step. The reset increment is 2.0833 ns, one cycle at 480 MHz.
@@ -268,7 +270,7 @@ use are listed below, and the others read 0.
    14     CNT_CR_NO_KEY         32     CNT_AL_DRAIN_DROP     50     CNT_TT_ABANDON
    15     CNT_CR_HOLD_FULL      33     CNT_AL_RT_CLOSE       51     CNT_TX_RESET_DROP
    16     CNT_CR_BAD_FRAME      34     CNT_AL_ST_CLOSE       52     CNT_TT_CTL_REPLAY
-   17     CNT_RXT_ACCEPT        35     CNT_SB_HELD
+   17     CNT_RXT_ACCEPT        35     CNT_SB_HELD           55     CNT_RX_RESET_DROP
    =====  ====================  =====  ====================  =====  ====================
 
 CNT_RX_HOST_DROP also counts every frame that the host receive queue drops
@@ -349,9 +351,9 @@ event meet on one register in the same cycle.
    ======================================  ============================================
    Case                                    Outcome
    ======================================  ============================================
-   Counter read while its event pulses     The value read excludes pulses in the
-                                           cycle before the setup cycle and in the
-                                           setup and access cycles
+   Counter read while its event pulses     The value read includes pulses up to the
+                                           cycle before the setup cycle and excludes
+                                           those in the setup and access cycles
    IRQ_STATUS W1C in the cycle a source    The bit stays set
    sets the same bit
    STATUS write of PHC_STEP in the cycle   The bit stays set
@@ -360,12 +362,14 @@ event meet on one register in the same cycle.
    PPS capture during a read of the        The read may mix the old and the new
    PPS_CAP registers                       capture across registers
    HRX_STATUS read while a frame           The read shows the queue as it was in the
-   commits                                 setup cycle
+   commits                                 first access cycle
    ETS_POP then an ETS read                The next transfer already shows the next
                                            entry
    HRX_DATA or HRX_POP while a frame       The access acts on the queue as it was in
    commits                                 the setup cycle, so a read of an empty
-                                           queue returns 0 and removes nothing
+                                           queue returns 0 and removes nothing, even
+                                           if the frame is there in the first access
+                                           cycle
    ETS_POP while an entry arrives          Only an entry present in the setup cycle
                                            is removed
    Stream enable while the aligner         The enable is refused if the stream was not

@@ -279,6 +279,7 @@
 #define BPDC_CNT_TT_ABANDON        50u
 #define BPDC_CNT_TX_RESET_DROP     51u
 #define BPDC_CNT_TT_CTL_REPLAY     52u
+#define BPDC_CNT_RX_RESET_DROP     55u
 
 /* --------------------------------------------------------------------------
  * Interrupts

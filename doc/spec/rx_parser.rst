@@ -157,20 +157,22 @@ The parser raises the counter events below, each once per frame.
 
 .. table:: Receive parser counters
 
-   ================  ==============================================================
-   Counter           Frame counted
-   ================  ==============================================================
-   CNT_RX_FRAMES     Every frame that reaches the core side whole
-   CNT_RX_FIFO_DROP  Dropped by the MAC side while the core side was in reset, or
-                     cut by a MAC reset after its first beat reached the core side
-   CNT_RX_MAC_ERROR  rx_tuser_i set
-   CNT_RX_IP4_CSUM   IPv4 header checksum wrong
-   CNT_RX_UDP_CSUM   UDP checksum wrong
-   CNT_RX_MALFORMED  Dropped by classification rule 1, or a length check failed
-   CNT_RX_OTHER      Dropped by classification rule 2 or 7
-   CNT_RX_HOST       Delivered as a host frame
-   CNT_RX_PTP        Delivered as a PTP frame
-   ================  ==============================================================
+   ==================  ==============================================================
+   Counter             Frame counted
+   ==================  ==============================================================
+   CNT_RX_FRAMES       Every frame that reaches the core side whole
+   CNT_RX_FIFO_DROP    Dropped by the MAC side while the core side was in reset, or
+                       cut by a MAC reset after its first beat reached the core side
+   CNT_RX_RESET_DROP   Dropped by the MAC side after its reset, before the first idle
+                       cycle or last beat
+   CNT_RX_MAC_ERROR    rx_tuser_i set
+   CNT_RX_IP4_CSUM     IPv4 header checksum wrong
+   CNT_RX_UDP_CSUM     UDP checksum wrong
+   CNT_RX_MALFORMED    Dropped by classification rule 1, or a length check failed
+   CNT_RX_OTHER        Dropped by classification rule 2 or 7
+   CNT_RX_HOST         Delivered as a host frame
+   CNT_RX_PTP          Delivered as a PTP frame
+   ==================  ==============================================================
 
 Resets
 ~~~~~~
@@ -192,12 +194,22 @@ outcomes of a reset of one domain are given below.
    MAC alone      The FIFO empties. A frame in progress on the core side is
                   closed with an eop beat that has the good bit clear (on the
                   host output, with no byte kept), or is dropped if it is not
-                  yet classified, and counts CNT_RX_FIFO_DROP. After its reset the MAC side drops beats up
-                  to the first idle cycle or last beat, since it cannot tell the
-                  middle of a frame from its start. A frame whose first beat is
-                  in the first cycle after the reset is therefore dropped whole,
-                  and it is not counted.
+                  yet classified, and counts CNT_RX_FIFO_DROP. After its reset
+                  the MAC side drops beats up to the first idle cycle or last
+                  beat, since it cannot tell the middle of a frame from its
+                  start. A frame whose first beat is in the first cycle after
+                  the reset is therefore dropped whole. The beats dropped this
+                  way up to a last beat count once on CNT_RX_RESET_DROP, which
+                  the MAC side reports in its next drop marker.
    =============  ===============================================================
+
+A MAC reset also clears the FIFO. Every frame whose first beat has reached
+the core side is closed and counted as above. A frame that lies whole in the
+FIFO when the reset starts, which only a runt of one or two beats can do
+because the core side reads three entries per MAC cycle, is lost without a
+count, and so is a drop marker waiting in the FIFO with its count. The reset
+clears the write pointer before the core side can read those entries, so
+they cannot be counted.
 
 A start of frame that arrives on the core side inside an open frame, which a
 correct MAC side never sends, closes that frame in the same way and drops the

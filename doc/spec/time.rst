@@ -23,7 +23,7 @@ in the table, except ``pps_i``.
    Port                 Dir    Clock             Function
    ===================  =====  ================  =========================================
    phc_cmd_valid_i      in     clk_core          Command strobe, one cycle
-   phc_cmd_i            in     clk_core          SET or ADD, sign, seconds, nanoseconds
+   phc_cmd_i            in     clk_core          SET or ADD, sign, seconds, ns, fraction
    phc_inc_i            in     clk_core          Increment per core cycle, 8.32 ns
    phc_o                out    clk_core          PHC seconds, nanoseconds and fraction
    phc_step_o           out    clk_core          High in the cycle a command shows
@@ -66,12 +66,13 @@ own cycle, in order.
    ============  =============================================================
    Command       Value shown with phc_step_o
    ============  =============================================================
-   PHC_CMD_SET   ``sec`` and ``ns`` of the command, fraction 0
+   PHC_CMD_SET   ``sec``, ``ns`` and ``frac`` of the command
    PHC_CMD_ADD   Previous value plus the increment, plus or minus (``negative``)
                  the command's ``sec`` and ``ns``
    ============  =============================================================
 
-The nanosecond field of a command must be below 10^9. A subtraction that
+ADD does not use the fraction of the command. The nanosecond field of a
+command must be below 10^9. A subtraction that
 would take the PHC below zero wraps modulo 2^48 seconds.
 
 Shadow counter

@@ -83,14 +83,18 @@ module bpdc_ctrl
   // APB front end
   // ===========================================================================
 
-  // Every access is checked in its setup cycle, where the read data of each
-  // block, the error and the need for the span engine are registered. A
-  // normal access therefore completes in its first access cycle, and its side
-  // effects are applied in the cycle it completes.
+  // Every access is checked in its setup cycle, where the error, the decoded
+  // block of a read and the need for the span engine are registered. A write
+  // completes in its first access cycle and applies its side effects there.
+  // A read takes one wait state: the blocks' read muxes run from the address
+  // registered at setup, and prdata_o is driven from a flop in the completing
+  // cycle.
   logic                               pready_q;
   logic                               pslverr_q;
+  logic                               read_wait_q;
   logic [NumBlocks-1:0]               read_hit_q;
-  logic [NumBlocks-1:0][ApbDataW-1:0] rdata_q;
+  logic [ ApbAddrW-1:0]               read_addr_q;
+  logic [ ApbDataW-1:0]               prdata_q;
   logic                               busy_q;
   logic                               check;
   logic                               commit;
@@ -99,6 +103,7 @@ module bpdc_ctrl
   logic [NumBlocks-1:0]               hit;
   logic [NumBlocks-1:0]               wr_ok;
   logic [NumBlocks-1:0][ApbDataW-1:0] rdata;
+  logic [ ApbDataW-1:0]               rdata_sel;
   logic                               span_slow;
   logic                               span_start;
   logic                               span_start_q;
@@ -106,7 +111,7 @@ module bpdc_ctrl
   logic                               span_err;
 
   // A setup cycle, or an access cycle whose setup fell inside reset
-  assign check = psel_i && (!penable_i || (!pready_q && !busy_q));
+  assign check = psel_i && (!penable_i || (!pready_q && !busy_q && !read_wait_q));
   assign commit = psel_i && penable_i && pready_q && !pslverr_q;
 
   assign req_hit = |hit;
@@ -115,20 +120,27 @@ module bpdc_ctrl
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      pready_q   <= 1'b0;
-      pslverr_q  <= 1'b0;
-      read_hit_q <= '0;
-      busy_q     <= 1'b0;
+      pready_q    <= 1'b0;
+      pslverr_q   <= 1'b0;
+      read_wait_q <= 1'b0;
+      read_hit_q  <= '0;
+      busy_q      <= 1'b0;
     end else if (busy_q) begin
       if (span_done) begin
         busy_q    <= 1'b0;
         pready_q  <= 1'b1;
         pslverr_q <= span_err;
       end
+    end else if (read_wait_q) begin
+      read_wait_q <= 1'b0;
+      pready_q    <= 1'b1;
     end else if (check) begin
       read_hit_q <= pwrite_i ? '0 : hit;
       pslverr_q  <= req_err;
-      if (span_start) begin
+      if (!pwrite_i) begin
+        read_wait_q <= 1'b1;
+        pready_q    <= 1'b0;
+      end else if (span_start) begin
         busy_q   <= 1'b1;
         pready_q <= 1'b0;
       end else begin
@@ -152,22 +164,32 @@ module bpdc_ctrl
   assign pready_o  = pready_q;
   assign pslverr_o = pslverr_q;
 
-  // Each block's read value is registered in the setup cycle, and only the
-  // final select of a read hit runs in the access cycle. This keeps the
-  // address ports off the last mux, at the cost of an unregistered prdata_o.
-  // A write or a miss reads as 0.
+  // Read address and data
   always_ff @(posedge clk_i) begin
     if (check && !busy_q) begin
-      rdata_q <= rdata;
+      read_addr_q <= paddr_i;
     end
   end
 
   always_comb begin
-    prdata_o = '0;
+    rdata_sel = '0;
     for (int b = 0; b < NumBlocks; b++) begin
-      prdata_o |= rdata_q[b] & {ApbDataW{read_hit_q[b]}};
+      rdata_sel |= rdata[b] & {ApbDataW{read_hit_q[b]}};
     end
   end
+
+  // A write or a miss reads as 0
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      prdata_q <= '0;
+    end else if (read_wait_q) begin
+      prdata_q <= rdata_sel;
+    end else if (check && !busy_q) begin
+      prdata_q <= '0;
+    end
+  end
+
+  assign prdata_o = prdata_q;
 
   // ===========================================================================
   // Register blocks
@@ -189,6 +211,7 @@ module bpdc_ctrl
       .clk_i       (clk_i),
       .rst_n_i     (rst_n_i),
       .addr_i      (paddr_i),
+      .raddr_i     (read_addr_q),
       .write_i     (pwrite_i),
       .wdata_i     (pwdata_i),
       .span_start_i(span_start_q),
@@ -223,6 +246,7 @@ module bpdc_ctrl
       .clk_i               (clk_i),
       .rst_n_i             (rst_n_i),
       .addr_i              (paddr_i),
+      .raddr_i             (read_addr_q),
       .write_i             (pwrite_i),
       .wdata_i             (pwdata_i),
       .commit_i            (commit),
@@ -244,6 +268,7 @@ module bpdc_ctrl
       .clk_i          (clk_i),
       .rst_n_i        (rst_n_i),
       .addr_i         (paddr_i),
+      .raddr_i        (read_addr_q),
       .write_i        (pwrite_i),
       .wdata_i        (pwdata_i),
       .check_i        (check),
@@ -267,6 +292,7 @@ module bpdc_ctrl
       .clk_i          (clk_i),
       .rst_n_i        (rst_n_i),
       .addr_i         (paddr_i),
+      .raddr_i        (read_addr_q),
       .write_i        (pwrite_i),
       .wdata_i        (pwdata_i),
       .commit_i       (commit),
@@ -286,6 +312,7 @@ module bpdc_ctrl
       .clk_i      (clk_i),
       .rst_n_i    (rst_n_i),
       .addr_i     (paddr_i),
+      .raddr_i    (read_addr_q),
       .write_i    (pwrite_i),
       .check_i    (check),
       .commit_i   (commit),
@@ -302,6 +329,7 @@ module bpdc_ctrl
       .clk_i      (clk_i),
       .rst_n_i    (rst_n_i),
       .addr_i     (paddr_i),
+      .raddr_i    (read_addr_q),
       .write_i    (pwrite_i),
       .wdata_i    (pwdata_i),
       .check_i    (check),
@@ -333,6 +361,11 @@ module bpdc_ctrl
                                       key_wr_valid_o, htx_valid_o}, clk_i, rst_n_i)
   `BPDC_ASSERT_HANDSHAKE(a_htx, htx_valid_o, htx_ready_i, htx_beat_o, clk_i, rst_n_i)
   `BPDC_ASSERT(a_ets_pop_valid, ets_pop_o |-> ets_rd_valid_i, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_read_waits, psel_i && !penable_i && !pwrite_i && !busy_q |=> !pready_o, clk_i,
+               rst_n_i)
+  // The edge that ends reset starts attempts before the flops leave reset
+  `BPDC_ASSERT(a_write_no_wait, $past(rst_n_i) && check && pwrite_i && !span_start |=> pready_o,
+               clk_i, rst_n_i)
   `BPDC_COVER(c_wait_state, psel_i && penable_i && !pready_o, clk_i, rst_n_i)
   `BPDC_COVER(c_slverr, psel_i && penable_i && pready_o && pslverr_o, clk_i, rst_n_i)
 

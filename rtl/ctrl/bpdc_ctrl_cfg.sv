@@ -20,6 +20,7 @@ module bpdc_ctrl_cfg
 
     // Register access
     input  logic [ApbAddrW-1:0] addr_i,
+    input  logic [ApbAddrW-1:0] raddr_i,
     input  logic                write_i,
     input  logic [ApbDataW-1:0] wdata_i,
     input  logic                commit_i,
@@ -143,43 +144,75 @@ module bpdc_ctrl_cfg
 
   assign span_slow_o  = write_i && (addr_i == RegCtrl) && align_rise;
 
-  // Read data and access rules
+  logic                read_in_dest;
+  logic [   DestW-1:0] read_dest;
+  logic [ApbAddrW-1:0] read_dest_offset;
+  logic [ApbAddrW-1:0] read_dest_rel;
+
+  assign read_dest_rel = raddr_i - RegDestBase;
+  assign read_in_dest     = (raddr_i >= RegDestBase)
+                         && (32'(read_dest_rel) < NumDest * 32'(RegDestStride));
+  assign read_dest = DestW'(read_dest_rel >> DestShift);
+  assign read_dest_offset = read_dest_rel & (RegDestStride - 1'b1);
+
+  // Access rules
   always_comb begin
     hit_o   = 1'b1;
     wr_ok_o = 1'b1;
-    rdata_o = '0;
     if (in_dest) begin
       unique case (dest_offset)
-        DestCtrl:
-        rdata_o = {
-          28'd0, dest_settled_en_q[dest], dest_rt_en_q[dest], dest_ipv6_q[dest], dest_en_q[dest]
-        };
-        DestMacLo: rdata_o = dest_mac_q[dest][31:0];
-        DestMacHi: rdata_o = {16'd0, dest_mac_q[dest][47:32]};
-        DestIp4: rdata_o = dest_ip4_q[dest];
-        DestIp6Base: rdata_o = dest_ip6_q[dest][127:96];
-        DestIp6Base + 4: rdata_o = dest_ip6_q[dest][95:64];
-        DestIp6Base + 8: rdata_o = dest_ip6_q[dest][63:32];
-        DestIp6Base + 12: rdata_o = dest_ip6_q[dest][31:0];
-        DestPorts: rdata_o = {dest_port_q[dest], dest_src_port_q[dest]};
-        DestStreams: rdata_o = {dest_settled_stream_q[dest], dest_rt_stream_q[dest]};
+        DestCtrl, DestMacLo, DestMacHi, DestIp4, DestIp6Base, DestIp6Base + 4, DestIp6Base + 8,
+            DestIp6Base + 12, DestPorts, DestStreams: begin
+        end
         DestTxCount: wr_ok_o = 1'b0;
         default: hit_o = 1'b0;
       endcase
     end else begin
       unique case (addr_i)
-        RegId: begin
-          rdata_o = BlockId;
-          wr_ok_o = 1'b0;
+        RegId, RegBuild0, RegBuild1, RegSlotSpan: wr_ok_o = 1'b0;
+        RegCtrl, RegStatus, RegEpoch, RegMacLo, RegMacHi, RegIp4, RegUdpPort, RegIp6Base,
+            RegIp6Base + 4, RegIp6Base + 8, RegIp6Base + 12, RegSlotRate, RegSlotBase,
+            RegSlotRecip, RegSlotPeriod, RegSlotFrac, RegDeadline, RegHorizon, RegFuture,
+            RegOffnomTol, RegTickDiv, RegAckDelay, RegNakDelay, RegNakBackoff, RegGiveup,
+            RegArrivalAllow, RegRetxTimeout, RegSendWindow, RegMtu, RegLeadRecords: begin
         end
-        RegBuild0: begin
-          rdata_o = Build0;
-          wr_ok_o = 1'b0;
-        end
-        RegBuild1: begin
-          rdata_o = Build1;
-          wr_ok_o = 1'b0;
-        end
+        default: hit_o = 1'b0;
+      endcase
+      if (slot_shaping && glb_q.align_en) begin
+        wr_ok_o = 1'b0;
+      end
+    end
+  end
+
+  // Read data, from the address registered in the setup cycle
+  always_comb begin
+    rdata_o = '0;
+    if (read_in_dest) begin
+      unique case (read_dest_offset)
+        DestCtrl:
+        rdata_o = {
+          28'd0,
+          dest_settled_en_q[read_dest],
+          dest_rt_en_q[read_dest],
+          dest_ipv6_q[read_dest],
+          dest_en_q[read_dest]
+        };
+        DestMacLo: rdata_o = dest_mac_q[read_dest][31:0];
+        DestMacHi: rdata_o = {16'd0, dest_mac_q[read_dest][47:32]};
+        DestIp4: rdata_o = dest_ip4_q[read_dest];
+        DestIp6Base: rdata_o = dest_ip6_q[read_dest][127:96];
+        DestIp6Base + 4: rdata_o = dest_ip6_q[read_dest][95:64];
+        DestIp6Base + 8: rdata_o = dest_ip6_q[read_dest][63:32];
+        DestIp6Base + 12: rdata_o = dest_ip6_q[read_dest][31:0];
+        DestPorts: rdata_o = {dest_port_q[read_dest], dest_src_port_q[read_dest]};
+        DestStreams: rdata_o = {dest_settled_stream_q[read_dest], dest_rt_stream_q[read_dest]};
+        default: ;
+      endcase
+    end else begin
+      unique case (raddr_i)
+        RegId: rdata_o = BlockId;
+        RegBuild0: rdata_o = Build0;
+        RegBuild1: rdata_o = Build1;
         RegCtrl: rdata_o = {28'd0, glb_q.hold_mode, glb_q.tx_en, glb_q.align_en, glb_q.clear_en};
         RegStatus:
         rdata_o = {27'd0, epoch_q.epoch_valid, phc_stepped_q, htx_busy_i, ets_avail_i, hrx_avail_i};
@@ -201,10 +234,7 @@ module bpdc_ctrl_cfg
         RegHorizon: rdata_o = {2'd0, slot_q.horizon_ns};
         RegFuture: rdata_o = {2'd0, slot_q.future_ns};
         RegOffnomTol: rdata_o = {2'd0, slot_q.offnom_ns};
-        RegSlotSpan: begin
-          rdata_o = {26'd0, slot_q.span};
-          wr_ok_o = 1'b0;
-        end
+        RegSlotSpan: rdata_o = {26'd0, slot_q.span};
         RegTickDiv: rdata_o = {16'd0, tmr_q.tick_div};
         RegAckDelay: rdata_o = {8'd0, tmr_q.ack_delay};
         RegNakDelay: rdata_o = {8'd0, tmr_q.nak_delay};
@@ -215,11 +245,8 @@ module bpdc_ctrl_cfg
         RegSendWindow: rdata_o = {16'd0, tmr_q.send_window};
         RegMtu: rdata_o = {18'd0, out_q.mtu};
         RegLeadRecords: rdata_o = {25'd0, out_q.lead_records};
-        default: hit_o = 1'b0;
+        default: ;
       endcase
-      if (slot_shaping && glb_q.align_en) begin
-        wr_ok_o = 1'b0;
-      end
     end
   end
 

@@ -15,6 +15,7 @@ module bpdc_ctrl_events
 
     // Register access
     input  logic [ApbAddrW-1:0] addr_i,
+    input  logic [ApbAddrW-1:0] raddr_i,
     input  logic                write_i,
     // Only the low bits carry interrupt flags
     /* verilator lint_off UNUSEDSIGNAL */
@@ -135,24 +136,36 @@ module bpdc_ctrl_events
   // ===========================================================================
 
   logic            in_cnt;
-  logic [CntW-1:0] cnt_index;
+  logic            read_in_cnt;
+  logic [CntW-1:0] read_index;
 
-  assign in_cnt    = (addr_i >= RegCntBase) && (32'(addr_i) < 32'(RegCntBase) + 4 * NumCnt)
-                   && (addr_i[1:0] == 2'b00);
-  assign cnt_index = addr_i[2+:CntW];
+  assign in_cnt      = (addr_i >= RegCntBase) && (32'(addr_i) < 32'(RegCntBase) + 4 * NumCnt)
+                     && (addr_i[1:0] == 2'b00);
+  assign read_in_cnt = (raddr_i >= RegCntBase) && (32'(raddr_i) < 32'(RegCntBase) + 4 * NumCnt)
+                     && (raddr_i[1:0] == 2'b00);
+  assign read_index = raddr_i[2+:CntW];
 
+  // Access rules
   always_comb begin
     hit_o   = 1'b1;
     wr_ok_o = 1'b1;
-    rdata_o = '0;
     if (in_cnt) begin
-      rdata_o = {count_high_q[cnt_index], count_low_q[cnt_index]};
       wr_ok_o = 1'b0;
+    end else if (addr_i != RegIrqStatus && addr_i != RegIrqEnable) begin
+      hit_o = 1'b0;
+    end
+  end
+
+  // Read data, from the address registered in the setup cycle
+  always_comb begin
+    rdata_o = '0;
+    if (read_in_cnt) begin
+      rdata_o = {count_high_q[read_index], count_low_q[read_index]};
     end else begin
-      unique case (addr_i)
+      unique case (raddr_i)
         RegIrqStatus: rdata_o = {{(ApbDataW - NumIrq) {1'b0}}, status_q};
         RegIrqEnable: rdata_o = {{(ApbDataW - NumIrq) {1'b0}}, enable_q};
-        default:      hit_o = 1'b0;
+        default:      ;
       endcase
     end
   end

@@ -15,6 +15,7 @@ module bpdc_ctrl_host_rx
 
     // Register access
     input  logic [ApbAddrW-1:0] addr_i,
+    input  logic [ApbAddrW-1:0] raddr_i,
     input  logic                write_i,
     input  logic                check_i,
     input  logic                commit_i,
@@ -192,6 +193,7 @@ module bpdc_ctrl_host_rx
       .WIDTH(DataW)
   ) u_data (
       .clk_i  (clk_i),
+      .rst_n_i(rst_n_i),
       .we_i   (beat_write),
       .waddr_i(beat_ptr[BeatW-1:0]),
       .wdata_i(beat_data),
@@ -234,10 +236,11 @@ module bpdc_ctrl_host_rx
   assign avail_o = !desc_empty;
   assign word_ok = avail_o && (word_q < desc_head.words);
 
-  // A frame can commit between the setup and access cycles. The advance and
-  // the pop follow what the setup cycle saw, so a read that returned 0 never
-  // skips a word and a pop of an empty queue never takes the new frame. The
-  // address is decoded there too, which keeps it off the RAM address.
+  // A frame can commit between the setup and access cycles. The word read,
+  // the advance and the pop follow what the setup cycle saw, so a read that
+  // returned 0 never skips a word and a pop of an empty queue never takes the
+  // new frame. The address is decoded there too, which keeps it off the RAM
+  // address.
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       seen_avail_q   <= 1'b0;
@@ -307,27 +310,35 @@ module bpdc_ctrl_host_rx
     end
   end
 
-  // Read data and access rules
+  // Access rules
   always_comb begin
     hit_o   = 1'b1;
     wr_ok_o = 1'b0;
-    rdata_o = '0;
     unique case (addr_i)
+      RegHrxStatus, RegHrxData, RegHrxSecHi, RegHrxSecLo, RegHrxNs: ;
+      RegHrxPop: wr_ok_o = 1'b1;
+      default: hit_o = 1'b0;
+    endcase
+  end
+
+  // Read data, from the address registered in the setup cycle
+  always_comb begin
+    rdata_o = '0;
+    unique case (raddr_i)
       RegHrxStatus: begin
         if (avail_o) begin
           rdata_o = {desc_head.ptp, 1'b0, desc_head.length, 15'd0, 1'b1};
         end
       end
       RegHrxData: begin
-        if (word_ok) begin
+        if (seen_word_ok_q) begin
           rdata_o = word_q[0] ? head_beat[63:32] : head_beat[31:0];
         end
       end
       RegHrxSecHi: if (avail_o) rdata_o = {16'd0, desc_head.stamp.sec[47:32]};
       RegHrxSecLo: if (avail_o) rdata_o = desc_head.stamp.sec[31:0];
       RegHrxNs:    if (avail_o) rdata_o = {2'd0, desc_head.stamp.ns};
-      RegHrxPop:   wr_ok_o = 1'b1;
-      default:     hit_o = 1'b0;
+      default:     ;
     endcase
   end
 

@@ -15,6 +15,7 @@ module bpdc_ctrl_host_tx
 
     // Register access
     input  logic [ApbAddrW-1:0] addr_i,
+    input  logic [ApbAddrW-1:0] raddr_i,
     input  logic                write_i,
     input  logic [ApbDataW-1:0] wdata_i,
     input  logic                check_i,
@@ -208,6 +209,7 @@ module bpdc_ctrl_host_tx
       .WIDTH(DataW)
   ) u_data (
       .clk_i  (clk_i),
+      .rst_n_i(rst_n_i),
       .we_i   (ram_we),
       .waddr_i(wr_ptr_q[BeatW-1:0]),
       .wdata_i(ram_wdata),
@@ -246,17 +248,16 @@ module bpdc_ctrl_host_tx
   always_comb begin
     hit_o   = 1'b1;
     wr_ok_o = 1'b1;
-    rdata_o = '0;
     unique case (addr_i)
-      RegHtxData: wr_ok_o = push_ok;
-      RegHtxSend: wr_ok_o = send_ok;
-      RegHtxStatus: begin
-        rdata_o = {{(ApbDataW - FreeW) {1'b0}}, free_bytes};
-        wr_ok_o = 1'b0;
-      end
-      default:    hit_o = 1'b0;
+      RegHtxData:   wr_ok_o = push_ok;
+      RegHtxSend:   wr_ok_o = send_ok;
+      RegHtxStatus: wr_ok_o = 1'b0;
+      default:      hit_o = 1'b0;
     endcase
   end
+
+  // Read data, from the address registered in the setup cycle
+  assign rdata_o = (raddr_i == RegHtxStatus) ? {{(ApbDataW - FreeW) {1'b0}}, free_bytes} : '0;
 
   // ===========================================================================
   // Checks

@@ -18,6 +18,7 @@ module bpdc_ctrl_stream
 
     // Register access
     input  logic [ApbAddrW-1:0] addr_i,
+    input  logic [ApbAddrW-1:0] raddr_i,
     input  logic                write_i,
     input  logic [ApbDataW-1:0] wdata_i,
     input  logic                commit_i,
@@ -100,32 +101,31 @@ module bpdc_ctrl_stream
   assign disable_req = !wdata_i[0] && sel_enabled;
   assign key_slot = wdata_i[KeySlotW-1:0];
 
+  // Access rules
   always_comb begin
     hit_o   = 1'b1;
     wr_ok_o = 1'b1;
-    rdata_o = '0;
-    if (in_stage) begin
-      rdata_o = '0;
-    end else begin
+    if (!in_stage) begin
       unique case (addr_i)
-        RegStreamSel: begin
-          rdata_o = {{(ApbDataW - StreamW) {1'b0}}, sel_q};
-          wr_ok_o = (32'(wdata_i) < NUM_STREAMS);
-        end
-        RegStreamCtrl: begin
-          rdata_o = {30'd0, sel_drained, sel_enabled};
-          wr_ok_o = !enable_req || (sel_drained && records_ok);
-        end
-        RegStreamsOn: begin
-          rdata_o = {{(ApbDataW - StreamW - 1) {1'b0}}, streams_on_q};
-          wr_ok_o = 1'b0;
-        end
-        RegKeyCmd: begin
-          wr_ok_o = !wdata_i[KeyCommit] || (32'(key_slot) < KeySlots);
-        end
-        default: hit_o = 1'b0;
+        RegStreamSel:  wr_ok_o = (32'(wdata_i) < NUM_STREAMS);
+        RegStreamCtrl: wr_ok_o = !enable_req || (sel_drained && records_ok);
+        RegStreamsOn:  wr_ok_o = 1'b0;
+        RegKeyCmd:     wr_ok_o = !wdata_i[KeyCommit] || (32'(key_slot) < KeySlots);
+        default:       hit_o = 1'b0;
       endcase
     end
+  end
+
+  // Read data, from the address registered in the setup cycle. The key
+  // staging registers read 0.
+  always_comb begin
+    rdata_o = '0;
+    unique case (raddr_i)
+      RegStreamSel:  rdata_o = {{(ApbDataW - StreamW) {1'b0}}, sel_q};
+      RegStreamCtrl: rdata_o = {30'd0, sel_drained, sel_enabled};
+      RegStreamsOn:  rdata_o = {{(ApbDataW - StreamW - 1) {1'b0}}, streams_on_q};
+      default:       ;
+    endcase
   end
 
   // ===========================================================================

@@ -15,6 +15,7 @@ module bpdc_ctrl_time
 
     // Register access
     input  logic [ApbAddrW-1:0] addr_i,
+    input  logic [ApbAddrW-1:0] raddr_i,
     input  logic                write_i,
     input  logic [ApbDataW-1:0] wdata_i,
     input  logic                check_i,
@@ -52,74 +53,67 @@ module bpdc_ctrl_time
   // Registers
   // ===========================================================================
 
-  logic          [SecW-1:0] stage_sec_q;
-  logic          [ NsW-1:0] stage_ns_q;
-  bpdc_phc_t                snapshot_q;
-  bpdc_phc_inc_t            inc_q;
-  logic                     cmd_valid_q;
-  bpdc_phc_cmd_t            cmd_q;
-  bpdc_cfg_pps_t            pps_q;
-  bpdc_tstamp_t             pps_cap_q;
+  logic          [ SecW-1:0] stage_sec_q;
+  logic          [  NsW-1:0] stage_ns_q;
+  logic          [FracW-1:0] stage_frac_q;
+  bpdc_phc_t                 snapshot_q;
+  bpdc_phc_inc_t             inc_q;
+  logic                      cmd_valid_q;
+  bpdc_phc_cmd_t             cmd_q;
+  bpdc_cfg_pps_t             pps_q;
+  bpdc_tstamp_t              pps_cap_q;
 
   // ===========================================================================
   // Read data and access rules
   // ===========================================================================
 
-  logic                     stage_ns_ok;
+  logic                      stage_ns_ok;
 
   assign stage_ns_ok = (32'(stage_ns_q) < NsPerSec);
 
   always_comb begin
-    hit_o   = 1'b1;
-    wr_ok_o = 1'b1;
-    rdata_o = '0;
+    hit_o   = 1'b0;
+    wr_ok_o = 1'b0;
     unique case (addr_i)
       RegPhcCmd: begin
         // Set and add together, or a staged time past one second, is refused
+        hit_o = 1'b1;
         wr_ok_o = !(wdata_i[CmdSet] && wdata_i[CmdAdd])
                && (!(wdata_i[CmdSet] || wdata_i[CmdAdd]) || stage_ns_ok);
       end
-      RegPhcSecHi:   rdata_o = {16'd0, snapshot_q.sec[47:32]};
-      RegPhcSecLo:   rdata_o = snapshot_q.sec[31:0];
-      RegPhcNs:      rdata_o = {2'd0, snapshot_q.ns};
-      RegPhcFrac:    rdata_o = snapshot_q.frac;
-      RegPhcIncNs:   rdata_o = {24'd0, inc_q.ns};
-      RegPhcIncFrac: rdata_o = inc_q.frac;
-      RegPpsCtrl:    rdata_o = {30'd0, pps_q.pps_cap_en, pps_q.pps_out_en};
-      RegPpsCapSecHi: begin
-        rdata_o = {16'd0, pps_cap_q.sec[47:32]};
-        wr_ok_o = 1'b0;
+      RegPhcSecHi, RegPhcSecLo, RegPhcNs, RegPhcFrac, RegPhcIncNs, RegPhcIncFrac, RegPpsCtrl,
+          RegEtsPop: begin
+        hit_o   = 1'b1;
+        wr_ok_o = 1'b1;
       end
-      RegPpsCapSecLo: begin
-        rdata_o = pps_cap_q.sec[31:0];
-        wr_ok_o = 1'b0;
+      RegPpsCapSecHi, RegPpsCapSecLo, RegPpsCapNs, RegEtsStatus, RegEtsInfo, RegEtsSecHi,
+          RegEtsSecLo, RegEtsNs: begin
+        hit_o = 1'b1;
       end
-      RegPpsCapNs: begin
-        rdata_o = {2'd0, pps_cap_q.ns};
-        wr_ok_o = 1'b0;
-      end
-      RegEtsStatus: begin
-        rdata_o = {31'd0, ets_rd_valid_i};
-        wr_ok_o = 1'b0;
-      end
-      RegEtsInfo: begin
-        rdata_o = {12'd0, ets_rd_i.msg_type, ets_rd_i.seq_id};
-        wr_ok_o = 1'b0;
-      end
-      RegEtsSecHi: begin
-        rdata_o = {16'd0, ets_rd_i.stamp.sec[47:32]};
-        wr_ok_o = 1'b0;
-      end
-      RegEtsSecLo: begin
-        rdata_o = ets_rd_i.stamp.sec[31:0];
-        wr_ok_o = 1'b0;
-      end
-      RegEtsNs: begin
-        rdata_o = {2'd0, ets_rd_i.stamp.ns};
-        wr_ok_o = 1'b0;
-      end
-      RegEtsPop:     ;
-      default:       hit_o = 1'b0;
+      default: ;
+    endcase
+  end
+
+  // Read data, from the address registered in the setup cycle
+  always_comb begin
+    rdata_o = '0;
+    unique case (raddr_i)
+      RegPhcSecHi:    rdata_o = {16'd0, snapshot_q.sec[47:32]};
+      RegPhcSecLo:    rdata_o = snapshot_q.sec[31:0];
+      RegPhcNs:       rdata_o = {2'd0, snapshot_q.ns};
+      RegPhcFrac:     rdata_o = snapshot_q.frac;
+      RegPhcIncNs:    rdata_o = {24'd0, inc_q.ns};
+      RegPhcIncFrac:  rdata_o = inc_q.frac;
+      RegPpsCtrl:     rdata_o = {30'd0, pps_q.pps_cap_en, pps_q.pps_out_en};
+      RegPpsCapSecHi: rdata_o = {16'd0, pps_cap_q.sec[47:32]};
+      RegPpsCapSecLo: rdata_o = pps_cap_q.sec[31:0];
+      RegPpsCapNs:    rdata_o = {2'd0, pps_cap_q.ns};
+      RegEtsStatus:   rdata_o = {31'd0, ets_rd_valid_i};
+      RegEtsInfo:     rdata_o = {12'd0, ets_rd_i.msg_type, ets_rd_i.seq_id};
+      RegEtsSecHi:    rdata_o = {16'd0, ets_rd_i.stamp.sec[47:32]};
+      RegEtsSecLo:    rdata_o = ets_rd_i.stamp.sec[31:0];
+      RegEtsNs:       rdata_o = {2'd0, ets_rd_i.stamp.ns};
+      default:        ;
     endcase
   end
 
@@ -133,14 +127,15 @@ module bpdc_ctrl_time
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      stage_sec_q <= '0;
-      stage_ns_q  <= '0;
-      snapshot_q  <= '0;
-      inc_q       <= '{ns: IncNsReset, frac: IncFracReset};
-      cmd_valid_q <= 1'b0;
-      cmd_q       <= '{op: PHC_CMD_NONE, negative: 1'b0, sec: '0, ns: '0};
-      pps_q       <= '0;
-      pps_cap_q   <= '0;
+      stage_sec_q  <= '0;
+      stage_ns_q   <= '0;
+      stage_frac_q <= '0;
+      snapshot_q   <= '0;
+      inc_q        <= '{ns: IncNsReset, frac: IncFracReset};
+      cmd_valid_q  <= 1'b0;
+      cmd_q        <= '{op: PHC_CMD_NONE, negative: 1'b0, sec: '0, ns: '0, frac: '0};
+      pps_q        <= '0;
+      pps_cap_q    <= '0;
     end else begin
       cmd_valid_q <= 1'b0;
 
@@ -160,13 +155,15 @@ module bpdc_ctrl_time
                   op: wdata_i[CmdSet] ? PHC_CMD_SET : PHC_CMD_ADD,
                   negative: wdata_i[CmdAdd] && wdata_i[CmdNegative],
                   sec: stage_sec_q,
-                  ns: stage_ns_q
+                  ns: stage_ns_q,
+                  frac: stage_frac_q
               };
             end
           end
           RegPhcSecHi:   stage_sec_q[47:32] <= wdata_i[15:0];
           RegPhcSecLo:   stage_sec_q[31:0] <= wdata_i;
           RegPhcNs:      stage_ns_q <= wdata_i[NsW-1:0];
+          RegPhcFrac:    stage_frac_q <= wdata_i;
           RegPhcIncNs:   inc_q.ns <= wdata_i[7:0];
           RegPhcIncFrac: inc_q.frac <= wdata_i;
           RegPpsCtrl:    pps_q <= '{pps_out_en: wdata_i[0], pps_cap_en: wdata_i[1]};

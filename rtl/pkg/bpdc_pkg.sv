@@ -8,49 +8,49 @@ package bpdc_pkg;
   // Build limits
   // ===========================================================================
 
-  localparam int unsigned MaxStreams  = 512;
-  localparam int unsigned StreamW     = 9;
-  localparam int unsigned MaxRecords  = 16384;
-  localparam int unsigned RecordW     = 14;
-  localparam int unsigned MaxWindow   = 128;
-  localparam int unsigned MaxPhasors  = 12;
-  localparam int unsigned NumDest     = 2;
-  localparam int unsigned DestW       = 1;
-  localparam int unsigned RingSlots   = 32;
-  localparam int unsigned RingW       = 5;
+  localparam int unsigned MaxStreams = 512;
+  localparam int unsigned StreamW = 9;
+  localparam int unsigned MaxRecords = 16384;
+  localparam int unsigned RecordW = 14;
+  localparam int unsigned MaxWindow = 128;
+  localparam int unsigned MaxPhasors = 12;
+  localparam int unsigned NumDest = 2;
+  localparam int unsigned DestW = 1;
+  localparam int unsigned RingSlots = 32;
+  localparam int unsigned RingW = 5;
 
-  localparam int unsigned DataW       = 64;
-  localparam int unsigned KeepW       = 8;
-  localparam int unsigned EccW        = 8;
-  localparam int unsigned CodeW       = DataW + EccW;
+  localparam int unsigned DataW = 64;
+  localparam int unsigned KeepW = 8;
+  localparam int unsigned EccW = 8;
+  localparam int unsigned CodeW = DataW + EccW;
 
   localparam int unsigned RecordBytes = 128;
   localparam int unsigned RecordWords = 16;
-  localparam int unsigned WordIdxW    = 4;
-  localparam int unsigned ThdrBytes   = 32;
-  localparam int unsigned ThdrWords   = 4;
+  localparam int unsigned WordIdxW = 4;
+  localparam int unsigned ThdrBytes = 32;
+  localparam int unsigned ThdrWords = 4;
   localparam int unsigned SegHdrBytes = 16;
-  localparam int unsigned TagBytes    = 16;
-  localparam int unsigned MtuMax      = 9000;
-  localparam int unsigned MtuW        = 14;
+  localparam int unsigned TagBytes = 16;
+  localparam int unsigned MtuMax = 9000;
+  localparam int unsigned MtuW = 14;
   localparam int unsigned MaxSegRecords = 69;
-  localparam int unsigned RecCountW   = 7;
+  localparam int unsigned RecCountW = 7;
 
-  localparam int unsigned KeySlotW    = 10;
+  localparam int unsigned KeySlotW = 10;
 
   // Settled gaps up to eight slots: anchor to later end at most 9 slots
-  localparam int unsigned MaxGap      = 9;
-  localparam int unsigned GapW        = 4;
+  localparam int unsigned MaxGap = 9;
+  localparam int unsigned GapW = 4;
 
-  localparam int unsigned ApbAddrW    = 16;
-  localparam int unsigned ApbDataW    = 32;
+  localparam int unsigned ApbAddrW = 16;
+  localparam int unsigned ApbDataW = 32;
 
   // ===========================================================================
   // Time
   // ===========================================================================
 
-  localparam int unsigned SecW  = 48;
-  localparam int unsigned NsW   = 30;
+  localparam int unsigned SecW = 48;
+  localparam int unsigned NsW = 30;
   localparam int unsigned FracW = 32;
   localparam int unsigned NsPerSec = 1_000_000_000;
 
@@ -77,6 +77,7 @@ package bpdc_pkg;
     logic             negative;
     logic [SecW-1:0]  sec;
     logic [NsW-1:0]   ns;
+    logic [FracW-1:0] frac;
   } bpdc_phc_cmd_t;
 
   typedef struct packed {
@@ -136,10 +137,10 @@ package bpdc_pkg;
   // Record (128 bytes, sixteen big-endian words)
   // ===========================================================================
 
-  localparam int unsigned RecWordHead  = 0;
-  localparam int unsigned RecWordTime  = 1;
-  localparam int unsigned RecWordFreq  = 2;
-  localparam int unsigned RecWordPh0   = 3;
+  localparam int unsigned RecWordHead = 0;
+  localparam int unsigned RecWordTime = 1;
+  localparam int unsigned RecWordFreq = 2;
+  localparam int unsigned RecWordPh0 = 3;
   localparam int unsigned RecWordSpare = 15;
 
   typedef enum logic [2:0] {
@@ -255,7 +256,7 @@ package bpdc_pkg;
 
   // Record words from the hold buffer into the store
   typedef struct packed {
-    logic [DataW-1:0]   data;
+    logic [DataW-1:0] data;
     logic [WordIdxW-1:0] word;
     logic [StreamW-1:0] stream;
   } bpdc_rec_wr_t;
@@ -410,7 +411,7 @@ package bpdc_pkg;
     TMR_RETX    = 2'd3
   } bpdc_tmr_kind_e;
 
-  localparam int unsigned TimerIdW    = 10;
+  localparam int unsigned TimerIdW = 10;
   localparam int unsigned TimerDelayW = 24;
 
   typedef struct packed {
@@ -560,7 +561,8 @@ package bpdc_pkg;
     CNT_TT_LIMIT_STOP    = 49,
     CNT_TT_ABANDON       = 50,
     CNT_TX_RESET_DROP    = 51,
-    CNT_TT_CTL_REPLAY    = 52
+    CNT_TT_CTL_REPLAY    = 52,
+    CNT_RX_RESET_DROP    = 55
   } bpdc_cnt_e;
 
   localparam int unsigned NumCnt = 64;
@@ -582,90 +584,90 @@ package bpdc_pkg;
   // Register map (byte addresses)
   // ===========================================================================
 
-  localparam logic [ApbAddrW-1:0] RegId           = 16'h0000;
-  localparam logic [ApbAddrW-1:0] RegBuild0       = 16'h0004;
-  localparam logic [ApbAddrW-1:0] RegBuild1       = 16'h0008;
-  localparam logic [ApbAddrW-1:0] RegCtrl         = 16'h0010;
-  localparam logic [ApbAddrW-1:0] RegStatus       = 16'h0014;
-  localparam logic [ApbAddrW-1:0] RegIrqStatus    = 16'h0018;
-  localparam logic [ApbAddrW-1:0] RegIrqEnable    = 16'h001C;
-  localparam logic [ApbAddrW-1:0] RegEpoch        = 16'h0020;
+  localparam logic [ApbAddrW-1:0] RegId = 16'h0000;
+  localparam logic [ApbAddrW-1:0] RegBuild0 = 16'h0004;
+  localparam logic [ApbAddrW-1:0] RegBuild1 = 16'h0008;
+  localparam logic [ApbAddrW-1:0] RegCtrl = 16'h0010;
+  localparam logic [ApbAddrW-1:0] RegStatus = 16'h0014;
+  localparam logic [ApbAddrW-1:0] RegIrqStatus = 16'h0018;
+  localparam logic [ApbAddrW-1:0] RegIrqEnable = 16'h001C;
+  localparam logic [ApbAddrW-1:0] RegEpoch = 16'h0020;
 
-  localparam logic [ApbAddrW-1:0] RegMacLo        = 16'h0040;
-  localparam logic [ApbAddrW-1:0] RegMacHi        = 16'h0044;
-  localparam logic [ApbAddrW-1:0] RegIp4          = 16'h0048;
-  localparam logic [ApbAddrW-1:0] RegUdpPort      = 16'h004C;
-  localparam logic [ApbAddrW-1:0] RegIp6Base      = 16'h0050;
+  localparam logic [ApbAddrW-1:0] RegMacLo = 16'h0040;
+  localparam logic [ApbAddrW-1:0] RegMacHi = 16'h0044;
+  localparam logic [ApbAddrW-1:0] RegIp4 = 16'h0048;
+  localparam logic [ApbAddrW-1:0] RegUdpPort = 16'h004C;
+  localparam logic [ApbAddrW-1:0] RegIp6Base = 16'h0050;
 
-  localparam logic [ApbAddrW-1:0] RegSlotRate     = 16'h0080;
-  localparam logic [ApbAddrW-1:0] RegSlotBase     = 16'h0084;
-  localparam logic [ApbAddrW-1:0] RegSlotRecip    = 16'h0088;
-  localparam logic [ApbAddrW-1:0] RegSlotPeriod   = 16'h008C;
-  localparam logic [ApbAddrW-1:0] RegSlotFrac     = 16'h0090;
-  localparam logic [ApbAddrW-1:0] RegDeadline     = 16'h0094;
-  localparam logic [ApbAddrW-1:0] RegHorizon      = 16'h0098;
-  localparam logic [ApbAddrW-1:0] RegFuture       = 16'h009C;
-  localparam logic [ApbAddrW-1:0] RegOffnomTol    = 16'h00A0;
-  localparam logic [ApbAddrW-1:0] RegSlotSpan     = 16'h00A4;
+  localparam logic [ApbAddrW-1:0] RegSlotRate = 16'h0080;
+  localparam logic [ApbAddrW-1:0] RegSlotBase = 16'h0084;
+  localparam logic [ApbAddrW-1:0] RegSlotRecip = 16'h0088;
+  localparam logic [ApbAddrW-1:0] RegSlotPeriod = 16'h008C;
+  localparam logic [ApbAddrW-1:0] RegSlotFrac = 16'h0090;
+  localparam logic [ApbAddrW-1:0] RegDeadline = 16'h0094;
+  localparam logic [ApbAddrW-1:0] RegHorizon = 16'h0098;
+  localparam logic [ApbAddrW-1:0] RegFuture = 16'h009C;
+  localparam logic [ApbAddrW-1:0] RegOffnomTol = 16'h00A0;
+  localparam logic [ApbAddrW-1:0] RegSlotSpan = 16'h00A4;
 
-  localparam logic [ApbAddrW-1:0] RegTickDiv      = 16'h00C0;
-  localparam logic [ApbAddrW-1:0] RegAckDelay     = 16'h00C4;
-  localparam logic [ApbAddrW-1:0] RegNakDelay     = 16'h00C8;
-  localparam logic [ApbAddrW-1:0] RegNakBackoff   = 16'h00CC;
-  localparam logic [ApbAddrW-1:0] RegGiveup       = 16'h00D0;
+  localparam logic [ApbAddrW-1:0] RegTickDiv = 16'h00C0;
+  localparam logic [ApbAddrW-1:0] RegAckDelay = 16'h00C4;
+  localparam logic [ApbAddrW-1:0] RegNakDelay = 16'h00C8;
+  localparam logic [ApbAddrW-1:0] RegNakBackoff = 16'h00CC;
+  localparam logic [ApbAddrW-1:0] RegGiveup = 16'h00D0;
   localparam logic [ApbAddrW-1:0] RegArrivalAllow = 16'h00D4;
-  localparam logic [ApbAddrW-1:0] RegRetxTimeout  = 16'h00D8;
-  localparam logic [ApbAddrW-1:0] RegSendWindow   = 16'h00DC;
-  localparam logic [ApbAddrW-1:0] RegMtu          = 16'h00E0;
-  localparam logic [ApbAddrW-1:0] RegLeadRecords  = 16'h00E4;
+  localparam logic [ApbAddrW-1:0] RegRetxTimeout = 16'h00D8;
+  localparam logic [ApbAddrW-1:0] RegSendWindow = 16'h00DC;
+  localparam logic [ApbAddrW-1:0] RegMtu = 16'h00E0;
+  localparam logic [ApbAddrW-1:0] RegLeadRecords = 16'h00E4;
 
-  localparam logic [ApbAddrW-1:0] RegDestBase     = 16'h0100;
-  localparam logic [ApbAddrW-1:0] RegDestStride   = 16'h0040;
-  localparam logic [ApbAddrW-1:0] DestCtrl        = 16'h0000;
-  localparam logic [ApbAddrW-1:0] DestMacLo       = 16'h0004;
-  localparam logic [ApbAddrW-1:0] DestMacHi       = 16'h0008;
-  localparam logic [ApbAddrW-1:0] DestIp4         = 16'h000C;
-  localparam logic [ApbAddrW-1:0] DestIp6Base     = 16'h0010;
-  localparam logic [ApbAddrW-1:0] DestPorts       = 16'h0020;
-  localparam logic [ApbAddrW-1:0] DestStreams     = 16'h0024;
-  localparam logic [ApbAddrW-1:0] DestTxCount     = 16'h0028;
+  localparam logic [ApbAddrW-1:0] RegDestBase = 16'h0100;
+  localparam logic [ApbAddrW-1:0] RegDestStride = 16'h0040;
+  localparam logic [ApbAddrW-1:0] DestCtrl = 16'h0000;
+  localparam logic [ApbAddrW-1:0] DestMacLo = 16'h0004;
+  localparam logic [ApbAddrW-1:0] DestMacHi = 16'h0008;
+  localparam logic [ApbAddrW-1:0] DestIp4 = 16'h000C;
+  localparam logic [ApbAddrW-1:0] DestIp6Base = 16'h0010;
+  localparam logic [ApbAddrW-1:0] DestPorts = 16'h0020;
+  localparam logic [ApbAddrW-1:0] DestStreams = 16'h0024;
+  localparam logic [ApbAddrW-1:0] DestTxCount = 16'h0028;
 
-  localparam logic [ApbAddrW-1:0] RegPhcCmd       = 16'h0200;
-  localparam logic [ApbAddrW-1:0] RegPhcSecHi     = 16'h0204;
-  localparam logic [ApbAddrW-1:0] RegPhcSecLo     = 16'h0208;
-  localparam logic [ApbAddrW-1:0] RegPhcNs        = 16'h020C;
-  localparam logic [ApbAddrW-1:0] RegPhcFrac      = 16'h0210;
-  localparam logic [ApbAddrW-1:0] RegPhcIncNs     = 16'h0214;
-  localparam logic [ApbAddrW-1:0] RegPhcIncFrac   = 16'h0218;
-  localparam logic [ApbAddrW-1:0] RegPpsCtrl      = 16'h0220;
-  localparam logic [ApbAddrW-1:0] RegPpsCapSecHi  = 16'h0224;
-  localparam logic [ApbAddrW-1:0] RegPpsCapSecLo  = 16'h0228;
-  localparam logic [ApbAddrW-1:0] RegPpsCapNs     = 16'h022C;
-  localparam logic [ApbAddrW-1:0] RegEtsStatus    = 16'h0230;
-  localparam logic [ApbAddrW-1:0] RegEtsInfo      = 16'h0234;
-  localparam logic [ApbAddrW-1:0] RegEtsSecHi     = 16'h0238;
-  localparam logic [ApbAddrW-1:0] RegEtsSecLo     = 16'h023C;
-  localparam logic [ApbAddrW-1:0] RegEtsNs        = 16'h0240;
-  localparam logic [ApbAddrW-1:0] RegEtsPop       = 16'h0244;
+  localparam logic [ApbAddrW-1:0] RegPhcCmd = 16'h0200;
+  localparam logic [ApbAddrW-1:0] RegPhcSecHi = 16'h0204;
+  localparam logic [ApbAddrW-1:0] RegPhcSecLo = 16'h0208;
+  localparam logic [ApbAddrW-1:0] RegPhcNs = 16'h020C;
+  localparam logic [ApbAddrW-1:0] RegPhcFrac = 16'h0210;
+  localparam logic [ApbAddrW-1:0] RegPhcIncNs = 16'h0214;
+  localparam logic [ApbAddrW-1:0] RegPhcIncFrac = 16'h0218;
+  localparam logic [ApbAddrW-1:0] RegPpsCtrl = 16'h0220;
+  localparam logic [ApbAddrW-1:0] RegPpsCapSecHi = 16'h0224;
+  localparam logic [ApbAddrW-1:0] RegPpsCapSecLo = 16'h0228;
+  localparam logic [ApbAddrW-1:0] RegPpsCapNs = 16'h022C;
+  localparam logic [ApbAddrW-1:0] RegEtsStatus = 16'h0230;
+  localparam logic [ApbAddrW-1:0] RegEtsInfo = 16'h0234;
+  localparam logic [ApbAddrW-1:0] RegEtsSecHi = 16'h0238;
+  localparam logic [ApbAddrW-1:0] RegEtsSecLo = 16'h023C;
+  localparam logic [ApbAddrW-1:0] RegEtsNs = 16'h0240;
+  localparam logic [ApbAddrW-1:0] RegEtsPop = 16'h0244;
 
-  localparam logic [ApbAddrW-1:0] RegStreamSel    = 16'h0300;
-  localparam logic [ApbAddrW-1:0] RegStreamCtrl   = 16'h0304;
-  localparam logic [ApbAddrW-1:0] RegStreamsOn    = 16'h0308;
+  localparam logic [ApbAddrW-1:0] RegStreamSel = 16'h0300;
+  localparam logic [ApbAddrW-1:0] RegStreamCtrl = 16'h0304;
+  localparam logic [ApbAddrW-1:0] RegStreamsOn = 16'h0308;
 
-  localparam logic [ApbAddrW-1:0] RegKeyStage     = 16'h0400;
-  localparam logic [ApbAddrW-1:0] RegKeyCmd       = 16'h0420;
+  localparam logic [ApbAddrW-1:0] RegKeyStage = 16'h0400;
+  localparam logic [ApbAddrW-1:0] RegKeyCmd = 16'h0420;
 
-  localparam logic [ApbAddrW-1:0] RegCntBase      = 16'h0800;
+  localparam logic [ApbAddrW-1:0] RegCntBase = 16'h0800;
 
-  localparam logic [ApbAddrW-1:0] RegHrxStatus    = 16'h0C00;
-  localparam logic [ApbAddrW-1:0] RegHrxData      = 16'h0C04;
-  localparam logic [ApbAddrW-1:0] RegHrxSecHi     = 16'h0C08;
-  localparam logic [ApbAddrW-1:0] RegHrxSecLo     = 16'h0C0C;
-  localparam logic [ApbAddrW-1:0] RegHrxNs        = 16'h0C10;
-  localparam logic [ApbAddrW-1:0] RegHrxPop       = 16'h0C14;
-  localparam logic [ApbAddrW-1:0] RegHtxData      = 16'h0C20;
-  localparam logic [ApbAddrW-1:0] RegHtxSend      = 16'h0C24;
-  localparam logic [ApbAddrW-1:0] RegHtxStatus    = 16'h0C28;
+  localparam logic [ApbAddrW-1:0] RegHrxStatus = 16'h0C00;
+  localparam logic [ApbAddrW-1:0] RegHrxData = 16'h0C04;
+  localparam logic [ApbAddrW-1:0] RegHrxSecHi = 16'h0C08;
+  localparam logic [ApbAddrW-1:0] RegHrxSecLo = 16'h0C0C;
+  localparam logic [ApbAddrW-1:0] RegHrxNs = 16'h0C10;
+  localparam logic [ApbAddrW-1:0] RegHrxPop = 16'h0C14;
+  localparam logic [ApbAddrW-1:0] RegHtxData = 16'h0C20;
+  localparam logic [ApbAddrW-1:0] RegHtxSend = 16'h0C24;
+  localparam logic [ApbAddrW-1:0] RegHtxStatus = 16'h0C28;
 
   localparam logic [31:0] BlockId = 32'h4250_4443;
 
@@ -677,7 +679,7 @@ package bpdc_pkg;
   function automatic logic [DataW-1:0] bpdc_lane_swap(input logic [DataW-1:0] word);
     logic [DataW-1:0] swapped;
     for (int b = 0; b < KeepW; b++) begin
-      swapped[8*(KeepW-1-b) +: 8] = word[8*b +: 8];
+      swapped[8*(KeepW-1-b)+:8] = word[8*b+:8];
     end
     return swapped;
   endfunction

@@ -32,7 +32,8 @@ module bpdc_rx_header
     output rx_record_t record_o,
 
     // One pulse per frame lost to a reset of either side
-    output logic fifo_drop_o
+    output logic fifo_drop_o,
+    output logic reset_drop_o
 );
 
   // ===========================================================================
@@ -137,6 +138,19 @@ module bpdc_rx_header
   end
 
   assign fifo_drop_o = (drop_pending_q != '0);
+
+  // A frame lost while the MAC side looked for a start after its reset
+  logic reset_drop_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      reset_drop_q <= 1'b0;
+    end else begin
+      reset_drop_q <= read_valid_q && read_q.marker && read_q.data[DropCntW];
+    end
+  end
+
+  assign reset_drop_o = reset_drop_q;
 
   // ===========================================================================
   // Header capture
@@ -449,7 +463,8 @@ module bpdc_rx_header
   // Checks
   // ===========================================================================
 
-  `BPDC_ASSERT_KNOWN(a_ctrl_known, {beat_valid_o, record_valid_o, fifo_drop_o}, clk_i, rst_n_i)
+  `BPDC_ASSERT_KNOWN(a_ctrl_known, {beat_valid_o, record_valid_o, fifo_drop_o, reset_drop_o},
+                     clk_i, rst_n_i)
   `BPDC_ASSERT(a_record_per_frame, !(beat_valid_o && beat_o.last) || decided_q || decide, clk_i,
                rst_n_i)
   `BPDC_ASSERT(a_drop_no_wrap, drop_pending_q != '1, clk_i, rst_n_i)

@@ -31,8 +31,10 @@ module bpdc_rx_mac_side
 
   // After a reset the MAC side cannot tell a frame start from the rest of a
   // frame, so it waits for an idle cycle or a last beat. A 10GBASE-R MAC
-  // delivers each frame in consecutive cycles.
+  // delivers each frame in consecutive cycles. Beats that end with a last
+  // beat in that time are one lost frame, reported by the next marker.
   logic                hunt_q;
+  logic                hunt_drop_q;
   logic                in_frame_q;
   logic                accept_q;
   logic [DropCntW-1:0] drop_cnt_q;
@@ -42,21 +44,29 @@ module bpdc_rx_mac_side
   logic                push_beat;
   logic                push_marker;
 
-  assign first_beat  = rx_tvalid_i && !hunt_q && !in_frame_q;
-  assign accept      = first_beat ? !peer_rst_i : accept_q && !peer_rst_i;
-  assign count_drop  = rx_tvalid_i && !hunt_q && (first_beat ? peer_rst_i : accept_q && peer_rst_i);
-  assign push_beat   = rx_tvalid_i && !hunt_q && accept;
-  assign push_marker = !rx_tvalid_i && !in_frame_q && (drop_cnt_q != '0) && !peer_rst_i;
+  assign first_beat = rx_tvalid_i && !hunt_q && !in_frame_q;
+  assign accept = first_beat ? !peer_rst_i : accept_q && !peer_rst_i;
+  assign count_drop = rx_tvalid_i && !hunt_q && (first_beat ? peer_rst_i : accept_q && peer_rst_i);
+  assign push_beat = rx_tvalid_i && !hunt_q && accept;
+  assign push_marker = !rx_tvalid_i && !in_frame_q && ((drop_cnt_q != '0) || hunt_drop_q)
+                     && !peer_rst_i;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      hunt_q     <= 1'b1;
-      in_frame_q <= 1'b0;
-      accept_q   <= 1'b0;
-      drop_cnt_q <= '0;
+      hunt_q      <= 1'b1;
+      hunt_drop_q <= 1'b0;
+      in_frame_q  <= 1'b0;
+      accept_q    <= 1'b0;
+      drop_cnt_q  <= '0;
     end else begin
       if (!rx_tvalid_i || rx_tlast_i) begin
         hunt_q <= 1'b0;
+      end
+
+      if (push_marker) begin
+        hunt_drop_q <= 1'b0;
+      end else if (rx_tvalid_i && rx_tlast_i && hunt_q) begin
+        hunt_drop_q <= 1'b1;
       end
 
       if (rx_tvalid_i && !hunt_q) begin
@@ -88,7 +98,7 @@ module bpdc_rx_mac_side
     entry_o.stamp = mac_time_i;
     if (push_marker) begin
       entry_o        = '0;
-      entry_o.data   = DataW'(drop_cnt_q);
+      entry_o.data   = DataW'({hunt_drop_q, drop_cnt_q});
       entry_o.marker = 1'b1;
     end
   end
@@ -108,6 +118,7 @@ module bpdc_rx_mac_side
   `BPDC_ASSERT(a_keep_full, !(rx_tvalid_i && !rx_tlast_i) || rx_tkeep_i == '1, clk_i, rst_n_i)
   `BPDC_COVER(c_drop_frame, count_drop, clk_i, rst_n_i)
   `BPDC_COVER(c_marker, push_marker, clk_i, rst_n_i)
-  `BPDC_COVER(c_hunt_drop, rx_tvalid_i && hunt_q, clk_i, rst_n_i)
+  `BPDC_COVER(c_hunt_drop, rx_tvalid_i && rx_tlast_i && hunt_q, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_hunt_drop_once, hunt_drop_q |-> !hunt_q, clk_i, rst_n_i)
 
 endmodule

@@ -88,6 +88,7 @@ module bpdc_rx_parser
   logic          record_valid;
   rx_record_t    record;
   logic          fifo_drop;
+  logic          reset_drop;
 
   bpdc_rx_header u_header (
       .clk_i          (clk_core_i),
@@ -103,7 +104,8 @@ module bpdc_rx_parser
       .frame_end_o    (frame_end),
       .record_valid_o (record_valid),
       .record_o       (record),
-      .fifo_drop_o    (fifo_drop)
+      .fifo_drop_o    (fifo_drop),
+      .reset_drop_o   (reset_drop)
   );
 
   // ===========================================================================
@@ -221,8 +223,9 @@ module bpdc_rx_parser
   // ===========================================================================
 
   always_comb begin
-    cnt_evt_o                   = csum_cnt;
-    cnt_evt_o[CNT_RX_FIFO_DROP] = fifo_drop;
+    cnt_evt_o                    = csum_cnt;
+    cnt_evt_o[CNT_RX_FIFO_DROP]  = fifo_drop;
+    cnt_evt_o[CNT_RX_RESET_DROP] = reset_drop;
   end
 
   // ===========================================================================
@@ -233,7 +236,9 @@ module bpdc_rx_parser
   `BPDC_ASSERT_NO_OVERFLOW(a_record_fifo, record_valid, record_full, clk_core_i, rst_core_n_i)
   `BPDC_ASSERT_NO_OVERFLOW(a_verdict_fifo, verdict_valid, verdict_full, clk_core_i, rst_core_n_i)
   `BPDC_ASSERT_KNOWN(a_cnt_known, cnt_evt_o, clk_core_i, rst_core_n_i)
-  `BPDC_ASSERT(a_cnt_own_bits, (cnt_evt_o & ~((NumCnt'(1) << (CNT_RX_PTP + 1)) - NumCnt'(1))) == '0,
-               clk_core_i, rst_core_n_i)
+  `BPDC_ASSERT(
+      a_cnt_own_bits,
+      (cnt_evt_o & ~((NumCnt'(1) << (CNT_RX_PTP + 1)) - NumCnt'(1)) & ~(NumCnt'(1) << CNT_RX_RESET_DROP)) == '0,
+      clk_core_i, rst_core_n_i)
 
 endmodule

@@ -60,7 +60,7 @@ module bpdc_time_phc
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       inc_q <= '0;
-      early_q <= '{valid: 1'b0, set: 1'b0, negate: 1'b1, ns: '1, sec: '1};
+      early_q <= '{valid: 1'b0, set: 1'b0, negate: 1'b1, ns: '1, sec: '1, frac: '0};
       late_q <= '{
           valid: 1'b0,
           set: 1'b0,
@@ -69,7 +69,8 @@ module bpdc_time_phc
           ns_plus: Billion,
           sec_carry: 1'b0,
           sec: '0,
-          sec_minus: '1
+          sec_minus: '1,
+          frac: '0
       };
     end else begin
       inc_q <= inc_i;
@@ -79,7 +80,8 @@ module bpdc_time_phc
           set: cmd_take && cmd_set,
           negate: cmd_negate,
           ns: cmd_negate ? ~PhcSumW'(cmd_ns) : PhcSumW'(cmd_ns),
-          sec: cmd_negate ? ~cmd_sec : cmd_sec
+          sec: cmd_negate ? ~cmd_sec : cmd_sec,
+          frac: cmd_i.frac
       };
 
       // Nanosecond operand with its versions one second lower and higher,
@@ -94,6 +96,7 @@ module bpdc_time_phc
           + (SecLoW + 1)'(!early_q.set);
       late_q.sec[SecW-1:SecLoW] <= early_q.sec[SecW-1:SecLoW];
       late_q.sec_minus <= early_q.sec;
+      late_q.frac <= early_q.frac;
     end
   end
 
@@ -122,7 +125,7 @@ module bpdc_time_phc
       wave_ns_q    <= '0;
     end else begin
       if (late_q.valid && late_q.set) begin
-        {frac_carry_q, frac_q} <= '0;
+        {frac_carry_q, frac_q} <= {1'b0, late_q.frac};
       end else begin
         {frac_carry_q, frac_q} <= {1'b0, frac_q} + {1'b0, inc_q.frac};
       end

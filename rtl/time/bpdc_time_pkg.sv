@@ -36,6 +36,7 @@ package bpdc_time_pkg;
     logic                      negate;
     logic signed [PhcSumW-1:0] ns;
     logic [SecW-1:0]           sec;
+    logic [FracW-1:0]          frac;
   } cmd_early_t;
 
   typedef struct packed {
@@ -47,6 +48,7 @@ package bpdc_time_pkg;
     logic                      sec_carry;
     logic [SecW-1:0]           sec;
     logic [SecW-1:0]           sec_minus;
+    logic [FracW-1:0]          frac;
   } cmd_late_t;
 
   typedef struct packed {

@@ -332,13 +332,18 @@ module bpdc_ctrl_probe_tb
   endtask
 
   // Accesses whose setup cycle falls just before or after a frame commits.
-  // A status read at the same offset tells whether the setup cycle saw the
-  // frame, and the data read or pop at that offset must agree with it.
+  // A status read samples the queue in its first access cycle, so a status
+  // read with the frame one cycle later tells whether the setup cycle of a
+  // data read or pop at the same offset saw the frame, and they must agree
+  // with it.
   task automatic hrx_race(input int unsigned length, input int unsigned delay, input bit write,
-                          input logic [15:0] addr, input logic [7:0] fill, output logic [31:0] data,
-                          output bit err);
+                          input logic [15:0] addr, input logic [7:0] fill, input bit lag,
+                          output logic [31:0] data, output bit err);
     fork
-      hrx_frame(length, fill, 1'b1);
+      begin
+        if (lag) @(negedge clk);
+        hrx_frame(length, fill, 1'b1);
+      end
       begin
         repeat (delay) @(negedge clk);
         apb(write, addr, 32'h1, 4'hF, data, err);
@@ -370,12 +375,12 @@ module bpdc_ctrl_probe_tb
         fill = 8'(16 * delay + l);
 
         // Status read at this offset
-        hrx_race(length, delay, 1'b0, RegHrxStatus, fill, status, err);
+        hrx_race(length, delay, 1'b0, RegHrxStatus, fill, 1'b1, status, err);
         seen = status[0];
         wr(RegHrxPop, 32'h1, 1'b0, "status probe pop");
 
         // Data read at the same offset
-        hrx_race(length, delay, 1'b0, RegHrxData, fill, data, err);
+        hrx_race(length, delay, 1'b0, RegHrxData, fill, 1'b0, data, err);
         check(!err && data == (seen ? hrx_word(fill, 0, length) : 32'h0), $sformatf(
               "%0d-byte frame: HRX_DATA %h with its setup %0d cycles in, want %h",
               length,
@@ -390,7 +395,7 @@ module bpdc_ctrl_probe_tb
         wr(RegHrxPop, 32'h1, 1'b0, "data probe pop");
 
         // Pop at the same offset removes the frame only if the setup saw it
-        hrx_race(length, delay, 1'b1, RegHrxPop, fill, data, err);
+        hrx_race(length, delay, 1'b1, RegHrxPop, fill, 1'b0, data, err);
         rd(RegHrxStatus, status, err);
         check(status[0] == !seen, $sformatf(
               "%0d-byte frame: HRX_POP %0d cycles in left AVAIL %0d, want %0d",
@@ -422,7 +427,7 @@ module bpdc_ctrl_probe_tb
     end
 
     // One pulse, then a read whose setup cycle is 0 to 3 cycles later. The
-    // read includes pulses up to two cycles before its setup cycle.
+    // read includes pulses up to the cycle before its setup cycle.
     foreach (index[d]) begin
       fork
         begin
@@ -436,7 +441,7 @@ module bpdc_ctrl_probe_tb
           rd(RegCntBase + 16'(4 * index[d]), data, err);
         end
       join
-      check(!err && data == ((d >= 2) ? 32'h0001_0000 : 32'h0000_FFFF), $sformatf(
+      check(!err && data == ((d >= 1) ? 32'h0001_0000 : 32'h0000_FFFF), $sformatf(
             "counter read %h with its setup %0d cycles after the wrapping pulse", data, d));
       rd_check(RegCntBase + 16'(4 * index[d]), 32'h0001_0000, "counter after the wrap");
     end
@@ -618,8 +623,10 @@ module bpdc_ctrl_probe_tb
     paddr  = RegCtrl;
     @(negedge clk);
     penable = 1'b1;
+    check(pready === 1'b0, "read with its setup in the first cycle after reset waits one cycle");
+    @(negedge clk);
     check(pready === 1'b1 && pslverr === 1'b0 && prdata == 32'h0,
-          "read with its setup in the first cycle after reset completes at once");
+          "read with its setup in the first cycle after reset completes after one wait state");
     @(posedge clk);
     #0.1;
     psel    = 1'b0;
@@ -670,7 +677,8 @@ module bpdc_ctrl_probe_tb
   endtask
 
   // An entry that arrives between the setup and access cycles of ETS_POP.
-  // A status read at the same offset tells whether the setup saw it.
+  // A status read with the entry one cycle later tells whether the setup of
+  // the pop saw it, because a read samples in its first access cycle.
   task automatic case_ets_pop_race();
     bpdc_egress_ts_t        entry;
     logic            [31:0] data;
@@ -684,6 +692,7 @@ module bpdc_ctrl_probe_tb
           begin
             @(negedge clk);
             @(negedge clk);
+            if (probe == 0) @(negedge clk);
             ets_queue.push_back(entry);
           end
           begin

@@ -378,10 +378,12 @@ module bpdc_ctrl_tb
           "write %h (%s) PSLVERR %0d, expected %0d", addr, what, err, want_err));
   endtask
 
+  // Every read takes exactly one wait state
   task automatic rd(input logic [15:0] addr, output logic [31:0] data, input bit want_err = 1'b0);
     bit err;
     apb(1'b0, addr, '0, 4'h0, data, err);
     check(err == want_err, $sformatf("read %h PSLVERR %0d, expected %0d", addr, err, want_err));
+    check(last_waits == 1, $sformatf("read %h took %0d wait states", addr, last_waits));
   endtask
 
   task automatic rd_check(input logic [15:0] addr, input logic [31:0] want, input string what);
@@ -989,8 +991,9 @@ module bpdc_ctrl_tb
       rd_check(RegCntBase + 16'(4 * i), expect_count[i], $sformatf("counter %0d", i));
     end
 
-    // Pulses in the cycle before the setup cycle, the setup cycle and the
-    // access cycle are not in the value read
+    // The read samples in its first access cycle, so a pulse in the cycle
+    // before the setup cycle is in the value read, and pulses in the setup
+    // cycle and both access cycles are not
     previous = expect_count[CNT_AL_RECORDS];
     @(negedge clk);
     cnt_evt[CNT_AL_RECORDS] = 1'b1;
@@ -1002,15 +1005,17 @@ module bpdc_ctrl_tb
     pstrb   = '0;
     @(negedge clk);
     penable = 1'b1;
-    check(pready === 1'b1, "counter read without wait state");
-    check_eq(64'(prdata), 64'(previous), "counter read in the cycle it increments");
+    check(pready === 1'b0, "counter read waits in its first access cycle");
+    @(negedge clk);
+    check(pready === 1'b1, "counter read completes after one wait state");
+    check_eq(64'(prdata), 64'(previous + 1), "counter read in the cycle it increments");
     @(posedge clk);
     #1;
     psel    = 1'b0;
     penable = 1'b0;
     @(negedge clk);
     cnt_evt = '0;
-    rd_check(RegCntBase + 16'(4 * CNT_AL_RECORDS), previous + 3, "counter after the read");
+    rd_check(RegCntBase + 16'(4 * CNT_AL_RECORDS), previous + 4, "counter after the read");
     rd_check(RegCntBase + 16'(4 * (NumCnt - 1)), expect_count[NumCnt-1], "last counter");
 
     // Carry into the high half, read at each distance from the last pulse.

@@ -12,17 +12,17 @@ RXP_FILES := -I $(RXP_ROOT)/rtl/common $(addprefix $(RXP_ROOT)/,rtl/pkg/bpdc_pkg
              rtl/common/bpdc_fifo_sync.sv rtl/rx_parser/bpdc_rx_mac_side.sv \
              rtl/rx_parser/bpdc_rx_header.sv rtl/rx_parser/bpdc_rx_csum.sv \
              rtl/rx_parser/bpdc_rx_align.sv rtl/rx_parser/bpdc_rx_parser.sv \
-             dv/unit/rx_parser/tb_rx_parser.sv dv/unit/rx_parser/tb_rx_parser_probe.sv)
+             dv/unit/rx_parser/bpdc_rx_parser_tb.sv dv/unit/rx_parser/tb_rx_parser_probe.sv)
 
 .PHONY: test-rx_parser
 test-rx_parser:
 	@mkdir -p $(RXP_OUT) $(RESULTS)
 	@cd $(RXP_OUT) && status=0; \
-	$(call sim_run,$(RXP_FILES),tb_rx_parser,1) > rx_parser_1.log 2>&1 || status=1; \
-	$(call sim_run,$(RXP_FILES),tb_rx_parser,2) > rx_parser_2.log 2>&1 || status=1; \
-	$(call sim_run_rand,$(RXP_FILES),tb_rx_parser,3,bpdc_rx_parser) \
+	$(call sim_run,$(RXP_FILES),bpdc_rx_parser_tb,1) > rx_parser_1.log 2>&1 || status=1; \
+	$(call sim_run,$(RXP_FILES),bpdc_rx_parser_tb,2) > rx_parser_2.log 2>&1 || status=1; \
+	$(call sim_run_rand,$(RXP_FILES),bpdc_rx_parser_tb,3,bpdc_rx_parser) \
 	  > rx_parser_rand_3.log 2>&1 || status=1; \
-	$(call sim_run,$(RXP_FILES) +mac_period_ps=2090,tb_rx_parser,4) \
+	$(call sim_run,$(RXP_FILES) +mac_period_ps=2090,bpdc_rx_parser_tb,4) \
 	  > rx_parser_full_rate_4.log 2>&1 || status=1; \
 	$(call sim_run,$(RXP_FILES),tb_rx_parser_probe,5) > rx_parser_probe_5.log 2>&1 || status=1; \
 	$(call sim_run_rand,$(RXP_FILES),tb_rx_parser_probe,6,bpdc_rx_parser) \

@@ -132,7 +132,7 @@ module bpdc_time_probe_tb;
       #0.1;
     end
     phc_cmd_valid = 1'b1;
-    phc_cmd       = '{op: op, negative: negative, sec: sec, ns: ns};
+    phc_cmd       = '{op: op, negative: negative, sec: sec, ns: ns, frac: '0};
     @(posedge clk_core);
     #0.1;
     phc_cmd_valid = 1'b0;
@@ -289,7 +289,7 @@ module bpdc_time_probe_tb;
     @(posedge clk_core);
     #0.1;
     phc_cmd_valid = 1'b1;
-    phc_cmd       = '{op: PHC_CMD_ADD, negative: 1'b0, sec: 48'd10, ns: 30'd0};
+    phc_cmd       = '{op: PHC_CMD_ADD, negative: 1'b0, sec: 48'd10, ns: 30'd0, frac: '0};
     @(posedge clk_core);
     #0.1;
     phc_cmd_valid = 1'b0;

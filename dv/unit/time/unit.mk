@@ -9,16 +9,16 @@ TIME_OUT    = $(BUILD)/unit/time
 TIME_FILES := -I $(TIME_ROOT)/rtl/common $(addprefix $(TIME_ROOT)/,rtl/pkg/bpdc_pkg.sv \
               rtl/time/bpdc_time_pkg.sv rtl/common/bpdc_sync.sv rtl/common/bpdc_fifo_async.sv \
               rtl/time/bpdc_time_phc.sv rtl/time/bpdc_time_snap.sv \
-              rtl/time/bpdc_time_shadow.sv rtl/time/bpdc_time.sv dv/unit/time/tb_time.sv)
-TIME_PROBE := $(subst dv/unit/time/tb_time.sv,dv/unit/time/bpdc_time_probe_tb.sv,$(TIME_FILES))
+              rtl/time/bpdc_time_shadow.sv rtl/time/bpdc_time.sv dv/unit/time/bpdc_time_tb.sv)
+TIME_PROBE := $(subst dv/unit/time/bpdc_time_tb.sv,dv/unit/time/bpdc_time_probe_tb.sv,$(TIME_FILES))
 
 .PHONY: test-time
 test-time:
 	@mkdir -p $(TIME_OUT) $(RESULTS)
 	@cd $(TIME_OUT) && status=0; \
-	$(call sim_run,$(TIME_FILES),tb_time,1) > time_1.log 2>&1 || status=1; \
-	$(call sim_run,$(TIME_FILES),tb_time,2) > time_2.log 2>&1 || status=1; \
-	$(call sim_run_rand,$(TIME_FILES),tb_time,3,bpdc_time) > time_rand_3.log 2>&1 || status=1; \
+	$(call sim_run,$(TIME_FILES),bpdc_time_tb,1) > time_1.log 2>&1 || status=1; \
+	$(call sim_run,$(TIME_FILES),bpdc_time_tb,2) > time_2.log 2>&1 || status=1; \
+	$(call sim_run_rand,$(TIME_FILES),bpdc_time_tb,3,bpdc_time) > time_rand_3.log 2>&1 || status=1; \
 	$(call sim_run,$(TIME_PROBE),bpdc_time_probe_tb,1) > probe_1.log 2>&1 || status=1; \
 	$(call sim_run_rand,$(TIME_PROBE),bpdc_time_probe_tb,4,bpdc_time) > probe_rand_4.log 2>&1 \
 	  || status=1; \

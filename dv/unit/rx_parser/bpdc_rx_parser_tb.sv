@@ -1,10 +1,10 @@
 // =============================================================================
-// tb_rx_parser.sv : unit testbench of the receive parser
+// bpdc_rx_parser_tb.sv : unit testbench of the receive parser
 // =============================================================================
 
 `timescale 1ns / 1ps
 
-module tb_rx_parser;
+module bpdc_rx_parser_tb;
   import bpdc_pkg::*;
 
   localparam real CorePeriod = 1000.0 / 480.0;
@@ -937,6 +937,7 @@ module tb_rx_parser;
     int tp_before;
     int hrx_before;
     int drop_before;
+    int reset_drop_before;
 
     // MAC reset in mid-frame, traffic continues right after the release. The
     // frame in delivery must be closed with a bad eop.
@@ -961,8 +962,9 @@ module tb_rx_parser;
     check(exp_tp.size() == 0 && tp_errors == 0, "frames after a core reset");
 
     // A frame whose first beat is in the first MAC cycle after reset is
-    // dropped whole, and the next one is delivered
+    // dropped whole and counted, and the next one is delivered
     tp_before = tp_frames;
+    reset_drop_before = cnt_seen[CNT_RX_RESET_DROP];
     @(posedge clk_mac);
     #0.2;
     rst_mac_n = 1'b0;
@@ -996,6 +998,9 @@ module tb_rx_parser;
     drain();
     check(tp_frames == tp_before + 1 && exp_tp.size() == 0,
           "frame in the first cycle after a MAC reset is dropped, the next one is kept");
+    check(cnt_seen[CNT_RX_RESET_DROP] == reset_drop_before + 1, $sformatf(
+          "frame in the first cycle after a MAC reset counted %0d times",
+          cnt_seen[CNT_RX_RESET_DROP] - reset_drop_before));
 
     // First cycle after a core reset: the frame may be dropped whole while the
     // MAC side still sees the core in reset, and is never delivered bad

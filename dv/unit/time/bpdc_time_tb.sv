@@ -1,10 +1,10 @@
 // =============================================================================
-// tb_time.sv : unit testbench of the time unit
+// bpdc_time_tb.sv : unit testbench of the time unit
 // =============================================================================
 
 `timescale 1ns / 1fs
 
-module tb_time;
+module bpdc_time_tb;
   import bpdc_pkg::*;
 
   localparam real CorePeriod = 1000.0 / 480.0;
@@ -144,7 +144,7 @@ module tb_time;
           bpdc_phc_cmd_t p;
           p = pending.pop_front();
           if (p.op == PHC_CMD_SET) begin
-            expect_total = ((128'(p.sec) * 128'(Billion) + 128'(p.ns)) << 32);
+            expect_total = ((128'(p.sec) * 128'(Billion) + 128'(p.ns)) << 32) | 128'(p.frac);
           end else begin
             logic [127:0] offset;
             offset = (128'(p.sec) * 128'(Billion) + 128'(p.ns)) << 32;
@@ -218,13 +218,15 @@ module tb_time;
   // The register file keeps the last command on phc_cmd_i after the strobe
   bit hold_cmd = 1'b0;
 
+  // ADD ignores the fraction, so it gets a random one
   task automatic send_cmd(input bpdc_phc_op_e op, input bit negative, input longint sec,
-                          input longint ns);
+                          input longint ns, input logic [31:0] frac = 32'h0);
     bpdc_phc_cmd_t cmd;
     cmd.op = op;
     cmd.negative = negative;
     cmd.sec = 48'(sec);
     cmd.ns = 30'(ns);
+    cmd.frac = (op == PHC_CMD_SET) ? frac : $urandom;
     @(posedge clk_core);
     #0.1;
     phc_cmd_valid = 1'b1;
@@ -314,6 +316,10 @@ module tb_time;
     send_cmd(PHC_CMD_ADD, 1'b0, 0, 0);
     core_cycles(10);
     send_cmd(PHC_CMD_SET, 1'b0, 1000, 999_999_999);
+    core_cycles(20);
+    send_cmd(PHC_CMD_SET, 1'b0, 999, 999_999_999, 32'hFFFF_FFF0);
+    core_cycles(20);
+    send_cmd(PHC_CMD_SET, 1'b0, 1000, 999_999_999, 32'h8000_0000);
     core_cycles(2);
     send_cmd(PHC_CMD_ADD, 1'b1, 1001, 0);
     core_cycles(10);
@@ -327,7 +333,8 @@ module tb_time;
           op: (i == 0) ? PHC_CMD_SET : PHC_CMD_ADD,
           negative: i[0],
           sec: 48'((i == 0) ? 1077 : i),
-          ns: 30'(999_999_000 + i * 300)
+          ns: 30'(999_999_000 + i * 300),
+          frac: 32'(i * 32'h5000_0001)
       };
       phc_cmd_valid = 1'b1;
       phc_cmd = cmd;
@@ -355,7 +362,7 @@ module tb_time;
       core_cycles($urandom_range(0, 6));
     end
     core_cycles(20);
-    check(steps_seen - steps_before == 212 && pending.size() == 0, "one step pulse per command");
+    check(steps_seen - steps_before == 214 && pending.size() == 0, "one step pulse per command");
     check(step_errors == 0, "every step lands on the commanded value");
   endtask
 
