@@ -57,6 +57,7 @@ COUNTERS = [
     "tx_abort", "tt_limit_stop", "tt_abandon", "tx_reset_drop",
 ]
 COUNTER_INDEX = {name: index for index, name in enumerate(COUNTERS)}
+COUNTER_INDEX["rx_reset_drop"] = 55
 
 IRQ_BITS = {"host_rx": 0, "egress_ts": 1, "pps": 2, "epoch_limit": 3, "poison": 4,
             "rt_drop": 5, "mac_reset": 6, "host_tx": 7}
@@ -901,9 +902,27 @@ class Phc:
         self.base = Fraction(0)
         self.inc = Fraction(inc_ns) + Fraction(inc_frac, 1 << 32)
 
-    def set(self, cycle, sec, ns):
+    def set(self, cycle, sec, ns, frac=0):
         self.base_cycle = cycle
-        self.base = Fraction(sec * NS_PER_SEC + ns)
+        self.base = Fraction(sec * NS_PER_SEC + ns) + Fraction(frac, 1 << 32)
+
+    def set_inc(self, cycle, inc_ns=None, inc_frac=None):
+        """Change the increment: the value at cycle is unchanged and the new
+        increment is added from the next cycle on. A field not given keeps
+        its value."""
+        self.base = self.at(cycle)
+        self.base_cycle = cycle
+        whole = int(self.inc) if inc_ns is None else inc_ns
+        frac = (self.inc - int(self.inc)) * (1 << 32) if inc_frac is None else inc_frac
+        self.inc = Fraction(whole) + Fraction(frac, 1 << 32)
+
+    def fields(self, cycle):
+        """Seconds, nanoseconds and fraction at cycle, as the registers hold
+        them (seconds modulo 2^48)."""
+        value = self.at(cycle)
+        whole = value.numerator // value.denominator
+        frac = int((value - whole) * (1 << 32))
+        return (whole // NS_PER_SEC) % (1 << 48), whole % NS_PER_SEC, frac
 
     def step(self, cycle, delta_ns):
         self.base = self.at(cycle) + delta_ns

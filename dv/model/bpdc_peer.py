@@ -113,6 +113,13 @@ class Bridge:
     def reset(self, which, cycles):
         self._send(f"RESET {which} {int(cycles)}")
 
+    def pps_in(self, cycles):
+        """Raise pps_i for the given core cycles. Returns the first cycle in
+        which it is high, counted as the PHC model counts."""
+        self._send(f"PPSIN {int(cycles)}")
+        self.cycle = int(self._expect("NOW")[1])
+        return self.cycle + 1
+
     def tready(self, mode, value=0):
         self._send(f"TREADY {mode} {int(value)}" if mode != "always" else "TREADY always")
 

@@ -17,6 +17,8 @@
  *   TREADY always|random P|stall N
  *                                 transmit ready pattern (P percent high, or
  *                                 low for N MAC cycles, then back as before)
+ *   PPSIN n                       raise pps_i at the next core edge for n
+ *                                 cycles, answered by NOW with that edge
  *   DONE pass|fail text           end of test, text is the final line
  *
  *   To Python                     Meaning
@@ -54,7 +56,8 @@ enum {
   CMD_APBR   = 3,
   CMD_RESET  = 4,
   CMD_TREADY = 5,
-  CMD_DONE   = 6
+  CMD_DONE   = 6,
+  CMD_PPSIN  = 7
 };
 
 #define FRAME_MAX 16384
@@ -248,6 +251,11 @@ int bpdc_bridge_next(long long *arg0, long long *arg1, long long *arg2) {
     sscanf(rest, "%15s %lld", mode, arg1);
     *arg0 = !strcmp(mode, "random") ? 1 : !strcmp(mode, "stall") ? 2 : 0;
     return CMD_TREADY;
+  }
+
+  if (!strcmp(word, "PPSIN")) {
+    *arg0 = strtoll(rest, NULL, 10);
+    return CMD_PPSIN;
   }
 
   if (!strcmp(word, "DONE")) {

@@ -48,6 +48,7 @@ module bpdc_tb
   localparam int CmdReset  = 4;
   localparam int CmdTready = 5;
   localparam int CmdDone   = 6;
+  localparam int CmdPpsIn  = 7;
 
   // ===========================================================================
   // Clocks
@@ -218,10 +219,17 @@ module bpdc_tb
   // APB master
   // ===========================================================================
 
+  // The core reset reaches the control unit through a synchronizer, so an
+  // access that starts just after the port reset can wait longer
+  longint last_core_reset = 0;
+
+  always @(posedge clk_core) if (!rst_core_n) last_core_reset <= cycle;
+
   task automatic apb_access(input logic write, input logic [ApbAddrW-1:0] addr,
                             input logic [ApbDataW-1:0] data, input logic [3:0] strobe,
                             output logic [ApbDataW-1:0] rdata, output logic err);
     int waited;
+    bit in_reset;
     @(posedge clk_core);
     psel    <= 1'b1;
     penable <= 1'b0;
@@ -231,15 +239,22 @@ module bpdc_tb
     pstrb   <= write ? strobe : 4'h0;
     @(posedge clk_core);
     penable <= 1'b1;
-    waited = 0;
+    waited   = 0;
+    in_reset = (cycle - last_core_reset) < 8;
     do begin
       @(posedge clk_core);
       waited++;
+      in_reset |= !rst_core_n;
       if (waited > apb_timeout) fail($sformatf("APB access to %h never completed", addr));
     end while (pready !== 1'b1);
     rdata = prdata;
     err   = pslverr;
     if (!write && $isunknown(prdata)) fail($sformatf("APB read of %h returned X", addr));
+
+    // A read outside reset takes exactly one wait state
+    if (!write && !in_reset && waited != 2) begin
+      fail($sformatf("APB read of %h took %0d wait states", addr, waited - 1));
+    end
     psel    <= 1'b0;
     penable <= 1'b0;
   endtask
@@ -478,6 +493,20 @@ module bpdc_tb
             tready_mode = int'(arg0);
             tready_percent = int'(arg1);
           end
+        end
+
+        // The reply names the edge after which pps_i is high
+        CmdPpsIn: begin
+          automatic longint high = arg0;
+          @(posedge clk_core);
+          pps_in <= 1'b1;
+          bpdc_bridge_send_now(cycle);
+          fork
+            begin
+              repeat (high) @(posedge clk_core);
+              pps_in <= 1'b0;
+            end
+          join_none
         end
 
         CmdDone: begin

@@ -2,6 +2,7 @@
 # bpdc_tests.py : top-level tests
 # =============================================================================
 
+import importlib
 import json
 import os
 import pathlib
@@ -588,6 +589,38 @@ def test_align_hold(env):
     bench.check_traffic_counters()
 
 
+def test_align_restart(env):
+    """ALIGN_EN cleared while records wait for their settled close, then set
+    again: the held records are released, the anchors kept from before the
+    restart feed the first substitutes, and the block runs on. Three rounds,
+    so records that leaked would run the store short."""
+    bench = Bench(env)
+    bench.bring_up()
+    for restart in range(3):
+        first = bench.first_slot() + 1
+        mapping = bench.mapping()
+        for slot in range(first, first + 3):
+            bench.send_slot(slot)
+        bench.end_slot(first + 2)
+        held = mapping.slot_time(first + 2) + bench.horizon_ns
+        env.check(bench.now_ns() < held, f"restart {restart}: records still wait for settlement")
+        bench.control(align=False)
+        bench.advance_ns(held + 2 * mapping.period)
+        bench.control()
+
+        # Streams 2 and 5 send nothing at first, so their substitutes come
+        # from records placed before the restart
+        first = bench.first_slot() + 1
+        missing = {first: {2, 5}, first + 1: {5}}
+        for slot in range(first, first + 3):
+            bench.send_slot(slot, [s for s in range(len(bench.stations))
+                                   if s not in missing.get(slot, set())])
+        bench.end_slot(first + 2)
+    bench.compare()
+    bench.check_counters(["al_records", "al_rt_close", "sb_held", "sb_extrap", "sb_nodata",
+                          "al_past", "al_future", "rxt_accept", "rxt_no_records"])
+
+
 def test_ingress_ip(env):
     """Stations over IPv4, IPv6 and with a VLAN tag all land in the frame."""
     bench = Bench(env)
@@ -1048,8 +1081,8 @@ def test_reset_core(env):
 
 def test_reset_mac(env):
     """MAC reset in mid-traffic with frames queued during it: the one that
-    starts in the first cycle after the reset is dropped uncounted, and the
-    rest arrive."""
+    starts in the first cycle after the reset is dropped and counted, and
+    the rest arrive."""
     bench = Bench(env)
     bench.bring_up()
     first = bench.first_slot() + 1
@@ -1067,6 +1100,8 @@ def test_reset_mac(env):
     bench.end_slot(first + 3)
     bench.compare()
     env.expect_eq(read_host_frame(env), None, "frame in the first cycle after MAC reset dropped")
+    env.expect_eq(bench.counter("rx_reset_drop"), 1,
+                  "counter rx_reset_drop after the frame in the first cycle after MAC reset")
 
 
 def test_phc_step(env):
@@ -1327,6 +1362,16 @@ def test_line_rate(env):
 
 TESTS = {name[5:]: function for name, function in globals().items()
          if name.startswith("test_") and callable(function)}
+
+# Tests of the other modules (bpdc_tests_*.py). They import this module for
+# the bench, which is complete by this point.
+for module_path in sorted(pathlib.Path(__file__).resolve().parent.glob("bpdc_tests_*.py")):
+    module = importlib.import_module(module_path.stem)
+    for name, function in vars(module).items():
+        if name.startswith("test_") and callable(function):
+            if name[5:] in TESTS:
+                raise RuntimeError(f"test {name[5:]} defined twice")
+            TESTS[name[5:]] = function
 
 
 def run(env, name):
