@@ -690,6 +690,145 @@ module bpdc_rx_parser_tb;
   endtask
 
   // ===========================================================================
+  // Length and padding cases
+  // ===========================================================================
+
+  function automatic logic [15:0] ones_sum(input bytes_t b, input int from, input int len,
+                                           input logic [31:0] start);
+    logic [31:0] sum;
+    sum = start;
+    for (int i = 0; i < len; i += 2) begin
+      sum += 32'({b[from+i], (i + 1 < len) ? b[from+i+1] : 8'd0});
+    end
+    while (sum[31:16] != 0) sum = 32'(sum[15:0]) + 32'(sum[31:16]);
+    return sum[15:0];
+  endfunction
+
+  // UDP frame with payload bytes, the UDP length field given apart from the
+  // bytes actually present, and the IP length fields consistent with it.
+  // With csum set the UDP checksum is computed over the bytes in the frame.
+  function automatic bytes_t udp_frame(input bit ipv6, input logic [15:0] dport, input int payload,
+                                       input logic [15:0] udp_len, input int pad_to,
+                                       input bit csum);
+    bytes_t b;
+    int     l3;
+    int     l4;
+    b = {};
+    for (int i = 0; i < 6; i++) b.push_back(LocalMac[8*(5-i)+:8]);
+    for (int i = 0; i < 6; i++) b.push_back(PeerMac[8*(5-i)+:8]);
+    b.push_back(ipv6 ? 8'h86 : 8'h08);
+    b.push_back(ipv6 ? 8'hDD : 8'h00);
+    l3 = 14;
+    if (!ipv6) begin
+      b = {b, 8'h45, 8'h00, 8'h00, 8'h00, 8'h12, 8'h34, 8'h40, 8'h00, 8'd64, 8'd17, 8'h00, 8'h00};
+      for (int i = 0; i < 4; i++) b.push_back(PeerIp4[8*(3-i)+:8]);
+      for (int i = 0; i < 4; i++) b.push_back(LocalIp4[8*(3-i)+:8]);
+      put16(b, l3 + 2, udp_len + 16'd20);
+      put16(b, l3 + 10, ~ones_sum(b, l3, 20, 0));
+      l4 = l3 + 20;
+    end else begin
+      b = {b, 8'h60, 8'h00, 8'h00, 8'h00, 8'h00, 8'h00, 8'd17, 8'd64};
+      put16(b, l3 + 4, udp_len);
+      for (int i = 0; i < 16; i++) b.push_back(PeerIp6[8*(15-i)+:8]);
+      for (int i = 0; i < 16; i++) b.push_back(LocalIp6[8*(15-i)+:8]);
+      l4 = l3 + 40;
+    end
+    for (int i = 0; i < 8; i++) b.push_back(8'h00);
+    put16(b, l4, 16'd40000);
+    put16(b, l4 + 2, dport);
+    put16(b, l4 + 4, udp_len);
+    for (int i = 0; i < payload; i++) b.push_back(8'(8'h31 + i));
+    if (csum) begin
+      logic [31:0] pseudo;
+      logic [15:0] sum;
+      pseudo = 32'(udp_len) + 32'd17;
+      pseudo = 32'(ones_sum(b, ipv6 ? l3 + 8 : l3 + 12, ipv6 ? 32 : 8, pseudo));
+      sum = ~ones_sum(b, l4, 8 + payload, pseudo);
+      put16(b, l4 + 6, (sum == 16'h0000) ? 16'hFFFF : sum);
+    end
+    while (b.size() < pad_to) b.push_back(8'hA5);
+    return b;
+  endfunction
+
+  // Counters and outputs of one frame, after it has passed
+  longint case_cnt     [NumCnt];
+  int     case_tp;
+  int     case_tp_bad;
+  int     case_hrx;
+
+  task automatic case_start();
+    foreach (case_cnt[i]) case_cnt[i] = cnt_seen[i];
+    case_tp     = tp_frames;
+    case_tp_bad = tp_bad_frames;
+    case_hrx    = hrx_frames;
+  endtask
+
+  function automatic longint case_count(input int index);
+    return cnt_seen[index] - case_cnt[index];
+  endfunction
+
+  // A UDP length of 2^15 or more never fits a frame, so the frame is
+  // malformed whatever the low bits of the length say
+  task automatic case_udp_length_beyond_frame(input bit ipv6);
+    bytes_t b;
+    case_start();
+    b = udp_frame(ipv6, LocalPort, 64, 16'(32768 + 8 + 64), 0, 1'b0);
+    send(b, 1'b0, 4);
+    drain();
+    check(case_count(CNT_RX_FRAMES) == 1 && case_count(CNT_RX_MALFORMED) == 1, $sformatf(
+          "UDP length 32840 in a %0d-byte frame (ipv6 %0d) counts CNT_RX_MALFORMED", b.size(),
+          ipv6));
+    check(tp_frames - case_tp == tp_bad_frames - case_tp_bad, $sformatf(
+          "UDP length 32840 (ipv6 %0d) never delivered good", ipv6));
+  endtask
+
+  // The same with a length that ends one byte past the frame
+  task automatic case_udp_length_one_past(input bit ipv6);
+    bytes_t b;
+    case_start();
+    b = udp_frame(ipv6, LocalPort, 64, 16'(8 + 64 + 1), 0, 1'b0);
+    send(b, 1'b0, 4);
+    drain();
+    check(case_count(CNT_RX_MALFORMED) == 1 && tp_frames - case_tp == tp_bad_frames - case_tp_bad,
+          $sformatf("UDP length one byte past the frame (ipv6 %0d) is malformed", ipv6));
+  endtask
+
+  // PTP over UDP with no payload, padded with nonzero bytes that the UDP
+  // length excludes from the checksum
+  task automatic case_ptp_padding(input bit ipv6);
+    bytes_t b;
+    case_start();
+    b = udp_frame(ipv6, 16'd319, 0, 16'd8, (ipv6 ? 72 : 60), 1'b1);
+    send(b, 1'b0, 4);
+    drain();
+    check(hrx_frames - case_hrx == 1 && case_count(CNT_RX_PTP) == 1
+            && case_count(CNT_RX_UDP_CSUM) == 0 && case_count(CNT_RX_MALFORMED) == 0,
+          $sformatf("padded empty PTP over UDP (ipv6 %0d) delivered good", ipv6));
+  endtask
+
+  // A good transport frame between the cases, so a stuck state shows
+  task automatic case_good_transport(input bit ipv6);
+    bytes_t b;
+    case_start();
+    b = udp_frame(ipv6, LocalPort, 48, 16'd56, 0, 1'b1);
+    send(b, 1'b0, 4);
+    drain();
+    check(tp_frames - case_tp == 1 && tp_bad_frames == case_tp_bad, $sformatf(
+          "good 48-byte transport payload (ipv6 %0d)", ipv6));
+  endtask
+
+  task automatic length_cases();
+    for (int v = 0; v < 2; v++) begin
+      case_good_transport(v[0]);
+      case_udp_length_beyond_frame(v[0]);
+      case_good_transport(v[0]);
+      case_udp_length_one_past(v[0]);
+      case_ptp_padding(v[0]);
+      case_good_transport(v[0]);
+    end
+  endtask
+
+  // ===========================================================================
   // Frame mixes
   // ===========================================================================
 
@@ -1071,6 +1210,7 @@ module bpdc_rx_parser_tb;
     repeat (20) @(posedge clk_mac);
 
     directed();
+    length_cases();
     check(exp_tp.size() == 0 && exp_hrx.size() == 0, "every directed frame delivered");
     check(tp_errors == 0 && hrx_errors == 0, "directed frames match the reference");
     check(stamp_errors == 0, "ingress stamps of directed frames");

@@ -12,7 +12,7 @@ RXP_FILES := -I $(RXP_ROOT)/rtl/common $(addprefix $(RXP_ROOT)/,rtl/pkg/bpdc_pkg
              rtl/common/bpdc_fifo_sync.sv rtl/rx_parser/bpdc_rx_mac_side.sv \
              rtl/rx_parser/bpdc_rx_header.sv rtl/rx_parser/bpdc_rx_csum.sv \
              rtl/rx_parser/bpdc_rx_align.sv rtl/rx_parser/bpdc_rx_parser.sv \
-             dv/unit/rx_parser/bpdc_rx_parser_tb.sv dv/unit/rx_parser/tb_rx_parser_probe.sv)
+             dv/unit/rx_parser/bpdc_rx_parser_tb.sv)
 
 .PHONY: test-rx_parser
 test-rx_parser:
@@ -24,13 +24,9 @@ test-rx_parser:
 	  > rx_parser_rand_3.log 2>&1 || status=1; \
 	$(call sim_run,$(RXP_FILES) +mac_period_ps=2090,bpdc_rx_parser_tb,4) \
 	  > rx_parser_full_rate_4.log 2>&1 || status=1; \
-	$(call sim_run,$(RXP_FILES),tb_rx_parser_probe,5) > rx_parser_probe_5.log 2>&1 || status=1; \
-	$(call sim_run_rand,$(RXP_FILES),tb_rx_parser_probe,6,bpdc_rx_parser) \
-	  > rx_parser_probe_rand_6.log 2>&1 || status=1; \
 	awk '/^[0-9]+ passed, [0-9]+ failed/ { p += $$1; f += $$3; n++ } \
-	  END { if (n != 6) f += 6 - n; printf "%d passed, %d failed\n", p, f }' \
+	  END { if (n != 4) f += 4 - n; printf "%d passed, %d failed\n", p, f }' \
 	  rx_parser_1.log rx_parser_2.log rx_parser_rand_3.log rx_parser_full_rate_4.log \
-	  rx_parser_probe_5.log rx_parser_probe_rand_6.log \
 	  > $(RESULTS)/test-rx_parser.log; \
 	echo "exit $$status" >> $(RESULTS)/test-rx_parser.log; \
 	cat $(RESULTS)/test-rx_parser.log; \
