@@ -7,7 +7,7 @@ TOP_FILELIST ?= rtl/bpdc_default.f
 TOP_PEER     := $(ROOT)/dv/model/bpdc_peer.py
 TOP_SEED     ?= 1
 
-# Small build for simulation speed; the ends of the ranges run in the long set
+# Small build for simulation speed. The ends of the ranges run in test-top-ends.
 TOP_PARAMS ?= -GNUM_STREAMS=16 -GWINDOW=64 -GNUM_RECORDS=1024 -GNUM_PHASORS=12 \
               -GRETX_BYTES=65536 -GTX_ENTRIES=128
 
@@ -18,13 +18,40 @@ TOP_PARAMS ?= -GNUM_STREAMS=16 -GWINDOW=64 -GNUM_RECORDS=1024 -GNUM_PHASORS=12 \
 TOP_CASES := bringup align_hold ingress_ip checksums mac_errors clear_refused nak_resend \
              host_rx host_tx slot_map late_past duplicates stream_drain slot_rules \
              dest_ip6 backpressure reset_core reset_mac phc_step seq_wrap \
-             epoch_change replay latency lossy ptp_time sealed line_rate
+             epoch_change replay latency lossy ptp_time sealed line_rate align_restart \
+             phc_frac phc_adjust pps_out pps_capture egress_fifo
 
 TOP_LONG_CASES := slot_map_full
 
 # The line-rate test runs over the full stream count
 top-line_rate: TOP_PARAMS = -GNUM_STREAMS=512 -GWINDOW=64 -GNUM_RECORDS=16384 -GNUM_PHASORS=12 \
                             -GRETX_BYTES=65536 -GTX_ENTRIES=128
+
+# -----------------------------------------------------------------------------
+# Parameter ends
+# -----------------------------------------------------------------------------
+
+# One parameter at a time moves to an end of its range, the others stay at
+# the sizes above. The small ends of the stream and record counts and the
+# large end of the phasor count are the sizes above, so the default set
+# covers them.
+TOP_END_BASE := -GRETX_BYTES=65536 -GTX_ENTRIES=128
+TOP_END_PARAMS_streams512   := -GNUM_STREAMS=512 -GWINDOW=64 -GNUM_RECORDS=16384 -GNUM_PHASORS=12
+TOP_END_PARAMS_window16     := -GNUM_STREAMS=16 -GWINDOW=16 -GNUM_RECORDS=1024 -GNUM_PHASORS=12
+TOP_END_PARAMS_window128    := -GNUM_STREAMS=16 -GWINDOW=128 -GNUM_RECORDS=1024 -GNUM_PHASORS=12
+TOP_END_PARAMS_records16384 := -GNUM_STREAMS=16 -GWINDOW=64 -GNUM_RECORDS=16384 -GNUM_PHASORS=12
+TOP_END_PARAMS_phasors4     := -GNUM_STREAMS=16 -GWINDOW=64 -GNUM_RECORDS=1024 -GNUM_PHASORS=4
+
+# The tests enable 16 streams at every size, so the 512-stream build runs
+# its stream tables and walks at full size with the same traffic. The
+# line-rate test of the default set drives all 512.
+TOP_ENDS := streams512 window16 window128 records16384 phasors4
+
+TOP_END_CASES := bringup reset_core reset_mac seq_wrap epoch_change replay
+TOP_END_CASES_streams512 := $(TOP_END_CASES) slot_map latency
+
+top_end_cases = $(or $(TOP_END_CASES_$(1)),$(TOP_END_CASES))
+TOP_END_TARGETS := $(foreach end,$(TOP_ENDS),$(addprefix topend-$(end)-,$(call top_end_cases,$(end))))
 
 TOP_SOURCES = --timescale 1ps/1ps -Irtl/common -f $(TOP_FILELIST) \
               dv/tb/bpdc_tb.sv dv/tb/bpdc_bridge.c
@@ -36,7 +63,7 @@ TOP_PLUSARGS = +test=$(1) +peer=$(TOP_PEER) +pcap=$(2)/$(1).pcap +seed=$(TOP_SEE
 # Targets
 # -----------------------------------------------------------------------------
 
-.PHONY: test-top test-top-long
+.PHONY: test-top test-top-long test-top-ends
 
 # Each log ends with the test's own result line and the exit status; the
 # summary judges them, so a failing test does not stop the others.
@@ -57,12 +84,28 @@ test-top: top-model $(addprefix top-,$(TOP_CASES))
 	  > $(RESULTS)/test-top.log 2>&1; echo "exit $$?" >> $(RESULTS)/test-top.log
 	@cat $(RESULTS)/test-top.log
 
+# topend-END-CASE: CASE with the sizes of END
+topend-%: end = $(word 1,$(subst -, ,$*))
+topend-%: case = $(word 2,$(subst -, ,$*))
+topend-%:
+	@mkdir -p $(TOP_BUILD)/ends/$(end)
+	@echo "top $(case) at $(end)"
+	@$(call sim_run_rand,$(TOP_SOURCES) $(TOP_END_PARAMS_$(end)) $(TOP_END_BASE) \
+	  $(call TOP_PLUSARGS,$(case),$(TOP_BUILD)/ends/$(end)),bpdc_tb,$(TOP_SEED),bpdc_top) \
+	  > $(TOP_BUILD)/ends/topend-$*.log 2>&1; echo "exit $$?" >> $(TOP_BUILD)/ends/topend-$*.log
+
+test-top-ends: $(TOP_END_TARGETS)
+	@mkdir -p $(RESULTS)
+	@$(PYTHON) scripts/summarize.py $(TOP_BUILD)/ends $(TOP_END_TARGETS) \
+	  > $(RESULTS)/test-top-ends.log 2>&1; echo "exit $$?" >> $(RESULTS)/test-top-ends.log
+	@cat $(RESULTS)/test-top-ends.log
+
 test-top-long: $(addprefix top-,$(TOP_LONG_CASES))
 	@mkdir -p $(RESULTS)
 	@$(PYTHON) scripts/summarize.py $(TOP_BUILD) $(addprefix top-,$(TOP_LONG_CASES)) \
 	  > $(RESULTS)/test-top-long.log 2>&1; echo "exit $$?" >> $(RESULTS)/test-top-long.log
 	@cat $(RESULTS)/test-top-long.log
 
-TOP_TESTS += test-top
+TOP_TESTS += test-top test-top-ends
 
 include dv/tb/verilator.mk
