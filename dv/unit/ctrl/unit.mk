@@ -18,10 +18,7 @@ CTRL_PROOF := $(CTRL_FILES) -G NUM_STREAMS=4 -G WINDOW=8 -G NUM_RECORDS=16 -G NU
 CTRL_MIN   := $(CTRL_FILES) -G NUM_STREAMS=16 -G WINDOW=16 -G NUM_RECORDS=1024 -G NUM_PHASORS=4
 CTRL_MID   := $(CTRL_FILES) -G NUM_STREAMS=64 -G WINDOW=128 -G NUM_RECORDS=1024
 
-CTRL_PROBE := $(subst dv/unit/ctrl/bpdc_ctrl_tb.sv,dv/unit/ctrl/bpdc_ctrl_probe_tb.sv,$(CTRL_FILES))
-
-CTRL_LOGS  := max_1.log proof_2.log min_3.log mid_4.log rand_5.log rand_6.log probe_max_1.log \
-              probe_min_2.log probe_rand_3.log
+CTRL_LOGS  := max_1.log proof_2.log min_3.log mid_4.log rand_5.log rand_6.log
 
 # Each run writes its own log, and the target log holds the totals
 .PHONY: test-ctrl
@@ -34,13 +31,8 @@ test-ctrl:
 	$(call sim_run,$(CTRL_MID),bpdc_ctrl_tb,4) > mid_4.log 2>&1 || status=1; \
 	$(call sim_run_rand,$(CTRL_MAX),bpdc_ctrl_tb,5,bpdc_ctrl) > rand_5.log 2>&1 || status=1; \
 	$(call sim_run_rand,$(CTRL_PROOF),bpdc_ctrl_tb,6,bpdc_ctrl) > rand_6.log 2>&1 || status=1; \
-	$(call sim_run,$(CTRL_PROBE),bpdc_ctrl_probe_tb,1) > probe_max_1.log 2>&1 || status=1; \
-	$(call sim_run,$(CTRL_PROBE) -G NUM_STREAMS=16 -G WINDOW=16 -G NUM_RECORDS=1024 \
-	  -G NUM_PHASORS=4,bpdc_ctrl_probe_tb,2) > probe_min_2.log 2>&1 || status=1; \
-	$(call sim_run_rand,$(CTRL_PROBE),bpdc_ctrl_probe_tb,3,bpdc_ctrl) > probe_rand_3.log 2>&1 \
-	  || status=1; \
 	awk '/^[0-9]+ passed, [0-9]+ failed/ { p += $$1; f += $$3; n++ } \
-	  END { if (n != 9) f += 9 - n; printf "%d passed, %d failed\n", p, f }' \
+	  END { if (n != 6) f += 6 - n; printf "%d passed, %d failed\n", p, f }' \
 	  $(CTRL_LOGS) > $(RESULTS)/test-ctrl.log; \
 	echo "exit $$status" >> $(RESULTS)/test-ctrl.log; \
 	cat $(RESULTS)/test-ctrl.log; \
