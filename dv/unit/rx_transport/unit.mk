@@ -6,7 +6,7 @@ UNIT_TESTS += test-rx_transport
 
 RXT_ROOT  := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
 RXT_OUT    = $(BUILD)/unit/rx_transport
-RXT_FILES := -I $(RXT_ROOT)/rtl/common $(RXT_ROOT)/rtl/pkg/bpdc_pkg.sv \
+RXT_FILES := -I $(RXT_ROOT)/rtl/common -I $(RXT_ROOT)/dv/unit/rx_transport $(RXT_ROOT)/rtl/pkg/bpdc_pkg.sv \
              $(addprefix $(RXT_ROOT)/,rtl/common/bpdc_ram_1r1w.sv \
              rtl/common/bpdc_fifo_sync.sv \
              rtl/rx_transport/bpdc_rxt_pkg.sv \
