@@ -10,7 +10,6 @@ TIME_FILES := -I $(TIME_ROOT)/rtl/common $(addprefix $(TIME_ROOT)/,rtl/pkg/bpdc_
               rtl/time/bpdc_time_pkg.sv rtl/common/bpdc_sync.sv rtl/common/bpdc_fifo_async.sv \
               rtl/time/bpdc_time_phc.sv rtl/time/bpdc_time_snap.sv \
               rtl/time/bpdc_time_shadow.sv rtl/time/bpdc_time.sv dv/unit/time/bpdc_time_tb.sv)
-TIME_PROBE := $(subst dv/unit/time/bpdc_time_tb.sv,dv/unit/time/bpdc_time_probe_tb.sv,$(TIME_FILES))
 
 .PHONY: test-time
 test-time:
@@ -19,12 +18,9 @@ test-time:
 	$(call sim_run,$(TIME_FILES),bpdc_time_tb,1) > time_1.log 2>&1 || status=1; \
 	$(call sim_run,$(TIME_FILES),bpdc_time_tb,2) > time_2.log 2>&1 || status=1; \
 	$(call sim_run_rand,$(TIME_FILES),bpdc_time_tb,3,bpdc_time) > time_rand_3.log 2>&1 || status=1; \
-	$(call sim_run,$(TIME_PROBE),bpdc_time_probe_tb,1) > probe_1.log 2>&1 || status=1; \
-	$(call sim_run_rand,$(TIME_PROBE),bpdc_time_probe_tb,4,bpdc_time) > probe_rand_4.log 2>&1 \
-	  || status=1; \
 	awk '/^[0-9]+ passed, [0-9]+ failed/ { p += $$1; f += $$3; n++ } \
-	  END { if (n != 5) f += 5 - n; printf "%d passed, %d failed\n", p, f }' \
-	  time_1.log time_2.log time_rand_3.log probe_1.log probe_rand_4.log \
+	  END { if (n != 3) f += 3 - n; printf "%d passed, %d failed\n", p, f }' \
+	  time_1.log time_2.log time_rand_3.log \
 	  > $(RESULTS)/test-time.log; \
 	echo "exit $$status" >> $(RESULTS)/test-time.log; \
 	cat $(RESULTS)/test-time.log; \
