@@ -4,10 +4,11 @@
 
 `timescale 1ps / 1ps
 
-module bpdc_fifo_async_tb;
+module bpdc_fifo_async_tb #(
+    parameter int unsigned DEPTH = 16
+);
 
   localparam int unsigned Width = 32;
-  localparam int unsigned Depth = 16;
   localparam int unsigned FastHalf = 1042;  // 480 MHz
   localparam int unsigned SlowHalf = 3200;  // 156.25 MHz
   localparam int unsigned Words = 20000;
@@ -66,7 +67,7 @@ module bpdc_fifo_async_tb;
   for (genvar p = 0; p < 2; p++) begin : g_path
     bpdc_fifo_async #(
         .WIDTH(Width),
-        .DEPTH(Depth)
+        .DEPTH(DEPTH)
     ) u_dut (
         .wr_clk_i     (wr_clk[p]),
         .wr_rst_n_i   (wr_rst_n[p]),
@@ -165,6 +166,203 @@ module bpdc_fifo_async_tb;
   endtask
 
   // ===========================================================================
+  // Reset sequences of both sides
+  // ===========================================================================
+
+  // With +reset_sequences the two paths run the reset sequences below under
+  // random traffic. A word is expected only if it was pushed while the write
+  // side was out of reset, the peer flag low and the FIFO not full. Any reset
+  // loses every word not yet popped.
+  bit               sequences;
+  logic [Width-1:0] seq_model          [2] [$];
+  int               seq_pushed         [2];
+  int               seq_popped         [2];
+  int               seq_errors         [2];
+  logic [Width-1:0] seq_next           [2];
+  bit               seq_traffic = 1'b1;
+  bit               seq_started = 1'b0;
+
+  for (genvar p = 0; p < 2; p++) begin : g_traffic
+    always @(negedge wr_rst_n[p] or negedge rd_rst_n[p]) if (sequences) seq_model[p].delete();
+
+    always @(posedge wr_clk[p])
+      if (sequences) begin
+        if (wr_rst_n[p] && rd_rst_n[p] && push[p] && !full[p] && !wr_peer_rst[p]) begin
+          seq_model[p].push_back(wdata[p]);
+          seq_pushed[p]++;
+        end
+        // The flags are checked once the first edges have applied the reset,
+        // because the random start state sees no reset edge at time 0
+        if (seq_started && !rd_rst_n[p] && !wr_peer_rst[p]) begin
+          seq_errors[p]++;
+          $display("ERROR path %0d: write side sees the read side live during its reset", p);
+        end
+        #(100);
+        push_want[p] = seq_traffic && ($urandom_range(0, 2) != 0);
+        if (push_want[p]) begin
+          wdata[p] = seq_next[p];
+          seq_next[p]++;
+        end
+      end
+
+    always @(posedge rd_clk[p])
+      if (sequences) begin
+        if (rd_rst_n[p] && wr_rst_n[p] && pop[p] && !empty[p]) begin
+          if (seq_model[p].size() == 0) begin
+            seq_errors[p]++;
+            $display("ERROR path %0d: seq_popped %h with nothing seq_pushed", p, rdata[p]);
+          end else if (rdata[p] != seq_model[p][0]) begin
+            seq_errors[p]++;
+            $display("ERROR path %0d: seq_popped %h, want %h", p, rdata[p], seq_model[p][0]);
+            void'(seq_model[p].pop_front());
+          end else begin
+            void'(seq_model[p].pop_front());
+            seq_popped[p]++;
+          end
+        end
+        if (seq_started && (!wr_rst_n[p] || !rd_rst_n[p]) && !empty[p]) begin
+          seq_errors[p]++;
+          $display("ERROR path %0d: not empty during a reset", p);
+        end
+        if (seq_started && !wr_rst_n[p] && !rd_peer_rst[p]) begin
+          seq_errors[p]++;
+          $display("ERROR path %0d: read side sees the write side live during its reset", p);
+        end
+        #(100);
+        pop_want[p] = ($urandom_range(0, 3) != 0);
+      end
+  end
+
+  typedef enum int {
+    SEQ_WRITE_ONLY,
+    SEQ_READ_ONLY,
+    SEQ_WRITE_THEN_READ,
+    SEQ_READ_THEN_WRITE,
+    SEQ_WRITE_INSIDE_READ,
+    SEQ_BOTH_AT_ONCE,
+    SEQ_SHORT_WRITE,
+    SEQ_SHORT_READ
+  } seq_e;
+
+  task automatic apply(input int p, input seq_e seq);
+    case (seq)
+      SEQ_WRITE_ONLY: begin
+        wr_rst_n[p] = 1'b0;
+        #(20000);
+        wr_rst_n[p] = 1'b1;
+      end
+      SEQ_READ_ONLY: begin
+        rd_rst_n[p] = 1'b0;
+        #(20000);
+        rd_rst_n[p] = 1'b1;
+      end
+      SEQ_WRITE_THEN_READ: begin
+        wr_rst_n[p] = 1'b0;
+        #(7300);
+        rd_rst_n[p] = 1'b0;
+        #(9100);
+        wr_rst_n[p] = 1'b1;
+        #(11900);
+        rd_rst_n[p] = 1'b1;
+      end
+      SEQ_READ_THEN_WRITE: begin
+        rd_rst_n[p] = 1'b0;
+        #(5200);
+        wr_rst_n[p] = 1'b0;
+        #(13700);
+        rd_rst_n[p] = 1'b1;
+        #(3300);
+        wr_rst_n[p] = 1'b1;
+      end
+      SEQ_WRITE_INSIDE_READ: begin
+        rd_rst_n[p] = 1'b0;
+        #(4100);
+        wr_rst_n[p] = 1'b0;
+        #(2200);
+        wr_rst_n[p] = 1'b1;
+        #(15500);
+        rd_rst_n[p] = 1'b1;
+      end
+      SEQ_BOTH_AT_ONCE: begin
+        wr_rst_n[p] = 1'b0;
+        rd_rst_n[p] = 1'b0;
+        #(17000);
+        wr_rst_n[p] = 1'b1;
+        rd_rst_n[p] = 1'b1;
+      end
+      // Two cycles of the fast side, shorter than one period of the slow side,
+      // asserted at any time and released on the side's own edge as its reset
+      // synchronizer does
+      SEQ_SHORT_WRITE: begin
+        wr_rst_n[p] = 1'b0;
+        repeat (2) @(posedge wr_clk[p]);
+        #(50);
+        wr_rst_n[p] = 1'b1;
+      end
+      default: begin
+        rd_rst_n[p] = 1'b0;
+        repeat (2) @(posedge rd_clk[p]);
+        #(50);
+        rd_rst_n[p] = 1'b1;
+      end
+    endcase
+  endtask
+
+  // Cycles of each clock from the later release until both peer flags clear
+  task automatic handshake(input int p, input string what);
+    int cycles;
+    cycles = 0;
+    while ((wr_peer_rst[p] || rd_peer_rst[p]) && cycles < 100) begin
+      @(posedge wr_clk[p] or posedge rd_clk[p]);
+      cycles++;
+    end
+    check(cycles < 100, $sformatf("path %0d %s: peer flags clear", p, what));
+  endtask
+
+  task automatic run_sequences();
+    wr_rst_n = '0;
+    rd_rst_n = '0;
+    for (int p = 0; p < 2; p++) begin
+      seq_next[p]   = 32'(p) << 28;
+      seq_pushed[p] = 0;
+      seq_popped[p] = 0;
+      seq_errors[p] = 0;
+    end
+    #(10000);
+    seq_started = 1'b1;
+    #(10000);
+    wr_rst_n = '1;
+    rd_rst_n = '1;
+    #(200000);
+
+    for (int round = 0; round < 3; round++) begin
+      for (int s = 0; s <= int'(SEQ_SHORT_READ); s++) begin
+        for (int p = 0; p < 2; p++) begin
+          int   popped_before;
+          seq_e seq;
+          seq = seq_e'(s);
+          popped_before = seq_popped[p];
+          #($urandom_range(0, 9) * 370);
+          apply(p, seq);
+          handshake(p, seq.name());
+          #(300000);
+          check(seq_popped[p] > popped_before, $sformatf(
+                "path %0d %s: traffic resumes", p, seq.name()));
+        end
+      end
+    end
+
+    seq_traffic = 1'b0;
+    #(200000);
+    for (int p = 0; p < 2; p++) begin
+      check(seq_errors[p] == 0, $sformatf(
+            "path %0d: %0d scoreboard errors, %0d words popped", p, seq_errors[p], seq_popped[p]));
+      check(seq_model[p].size() == 0, $sformatf(
+            "path %0d: %0d words never arrived", p, seq_model[p].size()));
+    end
+  endtask
+
+  // ===========================================================================
   // Sequence
   // ===========================================================================
 
@@ -175,6 +373,13 @@ module bpdc_fifo_async_tb;
     rd_rst_n = '0;
     passed = 0;
     failed = 0;
+    sequences = $test$plusargs("reset_sequences");
+    if (sequences) begin
+      run_sequences();
+      $display("%0d passed, %0d failed", passed, failed);
+      if (failed != 0) $fatal(1, "bpdc_fifo_async_tb failed");
+      $finish;
+    end
     for (int p = 0; p < 2; p++) begin
       pushed[p] = 0;
       popped[p] = 0;

@@ -17,8 +17,7 @@ COMMON_SECDED := $(COMMON_FLAGS) $(addprefix $(COMMON_ROOT)/,rtl/common/bpdc_sec
 COMMON_RAM    := $(COMMON_FLAGS) $(addprefix $(COMMON_ROOT)/,rtl/common/bpdc_ram_sp.sv \
                  rtl/common/bpdc_ram_1r1w.sv rtl/common/bpdc_ram_read_stage.sv \
                  dv/unit/common/bpdc_ram_tb.sv)
-COMMON_PROBE  := $(COMMON_FLAGS) $(addprefix $(COMMON_ROOT)/,rtl/common/bpdc_sync.sv \
-                 rtl/common/bpdc_fifo_async.sv dv/unit/common/bpdc_common_probe_tb.sv)
+COMMON_RESETS := $(COMMON_ASYNC) -G DEPTH=8 +reset_sequences
 
 # Each run writes its own log, and the target log holds the totals
 .PHONY: test-common
@@ -37,15 +36,15 @@ test-common:
 	$(call sim_run,$(COMMON_RAM) -G READ_LATENCY=2,bpdc_ram_tb,2) > ram_lat2_2.log 2>&1 || status=1; \
 	$(call sim_run,$(COMMON_RAM) -G READ_LATENCY=3,bpdc_ram_tb,3) > ram_lat3_3.log 2>&1 || status=1; \
 	$(call sim_run,$(COMMON_RAM) -G READ_LATENCY=4,bpdc_ram_tb,4) > ram_lat4_4.log 2>&1 || status=1; \
-	$(call sim_run,$(COMMON_PROBE),bpdc_common_probe_tb,1) > probe_1.log 2>&1 || status=1; \
-	$(call sim_run,$(COMMON_PROBE),bpdc_common_probe_tb,2) > probe_2.log 2>&1 || status=1; \
-	$(call sim_run_rand,$(COMMON_PROBE),bpdc_common_probe_tb,4,bpdc_fifo_async) \
-	  > probe_rand_4.log 2>&1 || status=1; \
+	$(call sim_run,$(COMMON_RESETS),bpdc_fifo_async_tb,1) > resets_1.log 2>&1 || status=1; \
+	$(call sim_run,$(COMMON_RESETS),bpdc_fifo_async_tb,2) > resets_2.log 2>&1 || status=1; \
+	$(call sim_run_rand,$(COMMON_RESETS),bpdc_fifo_async_tb,4,bpdc_fifo_async) \
+	  > resets_rand_4.log 2>&1 || status=1; \
 	awk '/^[0-9]+ passed, [0-9]+ failed/ { p += $$1; f += $$3; n++ } \
 	  END { if (n != 13) f += 13 - n; printf "%d passed, %d failed\n", p, f }' \
 	  async_1.log async_7.log async_rand_3.log sync_1.log sync_rand_5.log \
 	  secded_1.log secded_9.log ram_lat2_2.log ram_lat3_3.log ram_lat4_4.log \
-	  probe_1.log probe_2.log probe_rand_4.log \
+	  resets_1.log resets_2.log resets_rand_4.log \
 	  > $(RESULTS)/test-common.log; \
 	echo "exit $$status" >> $(RESULTS)/test-common.log; \
 	cat $(RESULTS)/test-common.log; \
