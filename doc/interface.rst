@@ -104,8 +104,8 @@ APB
 ---
 
 The APB4 port runs on the core clock. Every read takes exactly one wait
-state: ``pready_o`` is low in the first access cycle and high in the second,
-and ``prdata_o`` is driven from a register. Writes answer with no wait state,
+state, with ``pready_o`` low in the first access cycle and high in the
+second, and ``prdata_o`` is driven from a register. Writes answer with no wait state,
 except a write that needs a multi-cycle check (the enable of the aligner),
 which holds ``pready_o`` low for up to 40 cycles. While the core domain is in reset,
 ``pready_o`` is low, so no transfer completes. An access to an unmapped

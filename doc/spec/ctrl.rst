@@ -11,7 +11,7 @@ the register file of every unit, the 64 event counters, the interrupt status
 and the host receive and transmit queues. Every access is decoded in its
 setup cycle, where the error response, the block that a read selects and the
 address are registered. A write completes in its first access cycle. A read
-takes one wait state: in the first access cycle each block's read mux runs
+takes one wait state. In its first access cycle each block's read mux runs
 from the registered address and the selected word is registered, and the
 read completes in the second access cycle with ``prdata_o`` driven from that
 register. The read muxes are thus kept off the APB input ports and the read
