@@ -41,3 +41,5 @@ test-subst:
 	echo "exit $$status" >> $(RESULTS)/test-subst.log; \
 	cat $(RESULTS)/test-subst.log; \
 	exit $$status
+
+include $(SUBST_ROOT)/dv/unit/subst/accuracy.mk

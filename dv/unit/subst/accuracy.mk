@@ -1,0 +1,56 @@
+# =============================================================================
+# accuracy.mk : substitution accuracy against the float64 model
+# =============================================================================
+
+UNIT_TESTS += test-subst-accuracy
+
+ACCURACY_ROOT  := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
+ACCURACY_OUT    = $(BUILD)/unit/subst_accuracy
+ACCURACY_CASES := $(ACCURACY_ROOT)/dv/tests/cases/subst_accuracy.txt
+ACCURACY_FILES := -I $(ACCURACY_ROOT)/rtl/common $(ACCURACY_ROOT)/rtl/pkg/bpdc_pkg.sv \
+                  $(wildcard $(ACCURACY_ROOT)/rtl/subst/*.sv) \
+                  $(ACCURACY_ROOT)/rtl/common/bpdc_ram_1r1w.sv \
+                  $(ACCURACY_ROOT)/rtl/common/bpdc_fifo_sync.sv \
+                  $(ACCURACY_ROOT)/dv/unit/subst/bpdc_subst_accuracy_tb.sv
+
+# Random jobs of the long run, beside the committed edges
+ACCURACY_LONG_JOBS ?= 20000
+ACCURACY_LONG_SEED ?= 2
+
+# $(call accuracy_run,CASES,SEED,LOG)
+accuracy_run = $(call sim_run,$(ACCURACY_FILES),bpdc_subst_accuracy_tb,$(2)) \
+  +cases=$(1) +max_cycles=40000000 > $(3) 2>&1
+
+.PHONY: test-subst-accuracy test-subst-accuracy-long subst-accuracy-cases
+
+# The committed cases at two seeds of backpressure
+test-subst-accuracy:
+	@mkdir -p $(ACCURACY_OUT) $(RESULTS)
+	@cd $(ACCURACY_OUT) && status=0; \
+	$(call accuracy_run,$(ACCURACY_CASES),1,seed_1.log) || status=1; \
+	$(call accuracy_run,$(ACCURACY_CASES),5,seed_5.log) || status=1; \
+	awk '/^[0-9]+ passed, [0-9]+ failed/ { p += $$1; f += $$3; n++ } \
+	  END { if (n != 2) f += 2 - n; printf "%d passed, %d failed\n", p, f }' \
+	  seed_1.log seed_5.log > $(RESULTS)/test-subst-accuracy.log; \
+	grep -h "^worst phasor error" seed_1.log seed_5.log >> $(RESULTS)/test-subst-accuracy.log; \
+	echo "exit $$status" >> $(RESULTS)/test-subst-accuracy.log; \
+	cat $(RESULTS)/test-subst-accuracy.log; \
+	exit $$status
+
+# Outside CI: fresh random jobs generated into the build folder
+test-subst-accuracy-long:
+	@mkdir -p $(ACCURACY_OUT) $(RESULTS)
+	@$(PYTHON) $(ACCURACY_ROOT)/dv/tests/bpdc_subst_cases.py --seed $(ACCURACY_LONG_SEED) \
+	  --random $(ACCURACY_LONG_JOBS) --output $(ACCURACY_OUT)/long_cases.txt
+	@cd $(ACCURACY_OUT) && status=0; \
+	$(call accuracy_run,$(ACCURACY_OUT)/long_cases.txt,$(ACCURACY_LONG_SEED),long.log) \
+	  || status=1; \
+	grep -h "^[0-9]* passed, [0-9]* failed\|^worst phasor error" long.log \
+	  > $(RESULTS)/test-subst-accuracy-long.log; \
+	echo "exit $$status" >> $(RESULTS)/test-subst-accuracy-long.log; \
+	cat $(RESULTS)/test-subst-accuracy-long.log; \
+	exit $$status
+
+# Regenerates the committed cases
+subst-accuracy-cases:
+	$(PYTHON) $(ACCURACY_ROOT)/dv/tests/bpdc_subst_cases.py

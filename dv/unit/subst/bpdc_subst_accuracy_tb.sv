@@ -1,0 +1,435 @@
+// =============================================================================
+// bpdc_subst_accuracy_tb.sv : substitution accuracy against generated cases
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module bpdc_subst_accuracy_tb;
+  import bpdc_pkg::*;
+
+  // 2^-20 of full scale
+  localparam longint Tolerance = 2048;
+  localparam int unsigned DrainCycles = 20_000;
+
+  // ===========================================================================
+  // Clock, reset and DUT
+  // ===========================================================================
+
+  logic clk = 1'b0;
+  logic rst_n;
+  always #1 clk = !clk;
+
+  bpdc_cfg_glb_t                 cfg_glb = '0;
+  logic                          rd_valid = 1'b0;
+  logic                          rd_ready;
+  bpdc_rec_rd_t                  rd = '0;
+  logic                          sub_valid;
+  logic                          sub_ready = 1'b0;
+  bpdc_sub_word_t                sub;
+  logic                          anc_valid;
+  logic                          anc_ready = 1'b0;
+  bpdc_anchor_upd_t              anc;
+  logic             [NumCnt-1:0] cnt_evt;
+
+  bpdc_subst #(
+      .NUM_PHASORS(12)
+  ) u_subst (
+      .clk_i      (clk),
+      .rst_n_i    (rst_n),
+      .cfg_glb_i  (cfg_glb),
+      .rd_valid_i (rd_valid),
+      .rd_ready_o (rd_ready),
+      .rd_i       (rd),
+      .sub_valid_o(sub_valid),
+      .sub_ready_i(sub_ready),
+      .sub_o      (sub),
+      .anc_valid_o(anc_valid),
+      .anc_ready_i(anc_ready),
+      .anc_o      (anc),
+      .cnt_evt_o  (cnt_evt)
+  );
+
+  // ===========================================================================
+  // Cases
+  // ===========================================================================
+
+  typedef struct {
+    string       name;
+    logic        hold;
+    bpdc_job_t   job;
+    int          first_read;
+    int          reads;
+    logic [63:0] expected[RecordWords];
+    logic        phasor[RecordWords];
+    bpdc_subst_e code;
+    logic        clean;
+  } case_t;
+
+  case_t        cases      [$];
+  bpdc_rec_rd_t reads      [$];
+  int           case_errors[$];
+
+  task automatic load(input string path);
+    int                  fd;
+    string               line;
+    string               tag;
+    string               name;
+    int                  count;
+    int                  values  [19];
+    int                  src;
+    int                  word;
+    int                  poison;
+    int                  last;
+    int                  kind;
+    int                  code;
+    int                  clean;
+    logic         [63:0] data;
+    case_t               current;
+    case_t               empty;
+    bpdc_rec_rd_t        read;
+
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open case file %s", path);
+    while ($fgets(
+        line, fd
+    ) != 0) begin
+      if (line.len() < 2 || line[0] == "#") continue;
+      void'($sscanf(line, "%s", tag));
+      case (tag)
+        "job": begin
+          count = $sscanf(
+              line,
+              "%s %s %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+              tag,
+              name,
+              values[0],
+              values[1],
+              values[2],
+              values[3],
+              values[4],
+              values[5],
+              values[6],
+              values[7],
+              values[8],
+              values[9],
+              values[10],
+              values[11],
+              values[12],
+              values[13],
+              values[14],
+              values[15],
+              values[16],
+              values[17],
+              values[18]
+          );
+          if (count != 21) $fatal(1, "malformed job line: %s", line);
+          current                   = empty;
+          current.name              = name;
+          current.hold              = values[0][0];
+          current.job               = '0;
+          current.job.settled       = values[1][0];
+          current.job.slot.sec      = 32'(unsigned'(values[2]));
+          current.job.slot.ns       = NsW'(values[3]);
+          current.job.slot.index    = 16'(values[4]);
+          current.job.stream        = StreamW'(values[5]);
+          current.job.present       = values[6][0];
+          current.job.index         = RecordW'(values[7]);
+          current.job.late          = values[8][0];
+          current.job.offnom        = values[9][0];
+          current.job.anchor_valid  = values[10][0];
+          current.job.anchor        = RecordW'(values[11]);
+          current.job.first         = values[12][0];
+          current.job.last          = values[13][0];
+          current.job.frame_records = (StreamW + 1)'(values[14]);
+          current.job.next_valid    = values[15][0];
+          current.job.next_index    = RecordW'(values[16]);
+          current.job.gap_pos       = GapW'(values[17]);
+          current.job.gap_len       = GapW'(values[18]);
+          current.first_read        = reads.size();
+          current.reads             = 0;
+        end
+
+        "rd": begin
+          if ($sscanf(line, "%s %d %d %d %d %h", tag, src, word, poison, last, data) != 6) begin
+            $fatal(1, "malformed rd line: %s", line);
+          end
+          read.data     = data;
+          read.word     = WordIdxW'(word);
+          read.src      = bpdc_rsrc_e'(src);
+          read.poison   = poison[0];
+          read.job_last = last[0];
+          read.job      = current.job;
+          reads.push_back(read);
+          current.reads++;
+        end
+
+        "out": begin
+          if ($sscanf(line, "%s %d %d %h", tag, word, kind, data) != 4) begin
+            $fatal(1, "malformed out line: %s", line);
+          end
+          current.expected[word] = data;
+          current.phasor[word]   = kind[0];
+        end
+
+        "end": begin
+          if ($sscanf(line, "%s %d %d", tag, code, clean) != 3) begin
+            $fatal(1, "malformed end line: %s", line);
+          end
+          current.code  = bpdc_subst_e'(code);
+          current.clean = clean[0];
+          cases.push_back(current);
+          case_errors.push_back(0);
+        end
+
+        default: $fatal(1, "unknown line: %s", line);
+      endcase
+    end
+    $fclose(fd);
+  endtask
+
+  // ===========================================================================
+  // Bookkeeping
+  // ===========================================================================
+
+  int cycle;
+  int max_cycles = 4_000_000;
+  int out_case;
+  int out_word;
+  int anc_case;
+  int issued;
+  longint worst[bpdc_subst_e];
+  string worst_case[bpdc_subst_e];
+  int components[bpdc_subst_e];
+  int code_events[bpdc_subst_e];
+  int code_expected[bpdc_subst_e];
+  int stray_errors;
+
+  bpdc_subst_e counted[4] = '{SUBST_HELD, SUBST_EXTRAP, SUBST_INTERP, SUBST_NODATA};
+
+  // Backpressure schedule, changed every 1,024 cycles
+  int sub_ready_pct = 100;
+  int anc_ready_pct = 100;
+  int rd_gap_pct = 0;
+
+  function automatic logic chance(input int percent);
+    return ($urandom % 100) < percent;
+  endfunction
+
+  task automatic case_error(input int index, input string text);
+    if (case_errors[index] < 4) $display("ERROR @%0d %s: %s", cycle, cases[index].name, text);
+    case_errors[index]++;
+  endtask
+
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > max_cycles) begin
+      $display("ERROR: watchdog at cycle %0d, %0d of %0d jobs out", cycle, out_case, cases.size());
+      $display("0 passed, %0d failed", cases.size());
+      $fatal(1, "watchdog");
+    end
+    if (cycle % 1024 == 0) begin
+      case ($urandom % 6)
+        0, 1: sub_ready_pct = 100;
+        2: sub_ready_pct = 50;
+        3: sub_ready_pct = 90;
+        4: sub_ready_pct = 10;
+        default: sub_ready_pct = 0;
+      endcase
+      anc_ready_pct = ($urandom % 3 == 0) ? 40 : 100;
+      rd_gap_pct    = ($urandom % 2 == 0) ? 0 : 30;
+    end
+  end
+
+  always @(negedge clk) begin
+    sub_ready <= chance(sub_ready_pct);
+    anc_ready <= chance(anc_ready_pct);
+  end
+
+  // ===========================================================================
+  // Output check
+  // ===========================================================================
+
+  function automatic longint distance(input logic signed [31:0] observed,
+                                      input logic signed [31:0] expected);
+    longint difference;
+    difference = longint'(observed) - longint'(expected);
+    return difference < 0 ? -difference : difference;
+  endfunction
+
+  always @(posedge clk) begin
+    case_t         want;
+    logic   [63:0] expected;
+    longint        error_re;
+    longint        error_im;
+    if (rst_n && sub_valid && sub_ready) begin
+      if (out_case >= issued) begin
+        $display("ERROR @%0d: output word %0d with no job outstanding", cycle, sub.word);
+        stray_errors++;
+      end else begin
+        want     = cases[out_case];
+        expected = want.expected[out_word];
+        if (sub.word != WordIdxW'(out_word)) begin
+          case_error(out_case, $sformatf("word index %0d, expected %0d", sub.word, out_word));
+        end
+        if (sub.job !== want.job) begin
+          case_error(out_case, $sformatf("word %0d carries another job", out_word));
+        end
+        if (want.phasor[out_word]) begin
+          error_re = distance(sub.data[63:32], expected[63:32]);
+          error_im = distance(sub.data[31:0], expected[31:0]);
+          components[want.code] += 2;
+          if (error_re > worst[want.code] || error_im > worst[want.code]) begin
+            worst[want.code]      = error_re > error_im ? error_re : error_im;
+            worst_case[want.code] = $sformatf("%s word %0d", want.name, out_word);
+          end
+          if (error_re > Tolerance || error_im > Tolerance) begin
+            case_error(out_case, $sformatf(
+                       "word %0d phasor %h, model %h, error %0d and %0d LSB",
+                       out_word,
+                       sub.data,
+                       expected,
+                       error_re,
+                       error_im
+                       ));
+          end
+        end else if (sub.data !== expected) begin
+          case_error(out_case, $sformatf("word %0d data %h, model %h", out_word, sub.data, expected
+                     ));
+        end
+        if (out_word == RecordWords - 1) begin
+          out_word = 0;
+          out_case++;
+        end else begin
+          out_word++;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    case_t want;
+    if (rst_n && anc_valid && anc_ready) begin
+      if (anc_case >= issued) begin
+        $display("ERROR @%0d: completion with no job outstanding", cycle);
+        stray_errors++;
+      end else begin
+        want = cases[anc_case];
+        if (anc.settled !== want.job.settled || anc.stream !== want.job.stream ||
+            anc.present !== want.job.present || anc.index !== want.job.index ||
+            anc.clean !== want.clean) begin
+          case_error(anc_case, $sformatf(
+                     "completion settled %0d stream %0d present %0d index %0d clean %0d",
+                     anc.settled,
+                     anc.stream,
+                     anc.present,
+                     anc.index,
+                     anc.clean
+                     ));
+        end
+        anc_case++;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (cnt_evt[CNT_SB_HELD]) code_events[SUBST_HELD]++;
+      if (cnt_evt[CNT_SB_EXTRAP]) code_events[SUBST_EXTRAP]++;
+      if (cnt_evt[CNT_SB_INTERP]) code_events[SUBST_INTERP]++;
+      if (cnt_evt[CNT_SB_NODATA]) code_events[SUBST_NODATA]++;
+    end
+  end
+
+  // ===========================================================================
+  // Stimulus
+  // ===========================================================================
+
+  task automatic drive_case(input int index);
+    case_t job_case;
+    job_case = cases[index];
+    for (int r = 0; r < job_case.reads; r++) begin
+      while (chance(
+          rd_gap_pct
+      )) begin
+        rd_valid = 1'b0;
+        @(negedge clk);
+      end
+      if (r == 0) begin
+        cfg_glb.hold_mode = job_case.hold;
+        issued++;
+      end
+      rd_valid = 1'b1;
+      rd       = reads[job_case.first_read+r];
+      do @(posedge clk); while (!rd_ready);
+      @(negedge clk);
+      rd_valid = 1'b0;
+    end
+  endtask
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
+
+  initial begin
+    string       path;
+    int          passed;
+    int          failed;
+    int          guard;
+    bpdc_subst_e code;
+
+    rst_n = 1'b0;
+    path  = "subst_accuracy.txt";
+    void'($value$plusargs("cases=%s", path));
+    void'($value$plusargs("max_cycles=%d", max_cycles));
+    load(path);
+    $display("%0d jobs, %0d words from %s", cases.size(), reads.size(), path);
+    foreach (cases[i]) code_expected[cases[i].code]++;
+    worst[SUBST_EXTRAP]      = 0;
+    worst[SUBST_INTERP]      = 0;
+    components[SUBST_EXTRAP] = 0;
+    components[SUBST_INTERP] = 0;
+
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (4) @(negedge clk);
+
+    foreach (cases[i]) drive_case(i);
+
+    guard = 0;
+    while ((out_case < cases.size() || anc_case < cases.size()) && guard < DrainCycles) begin
+      @(negedge clk);
+      guard++;
+    end
+    repeat (20) @(negedge clk);
+
+    // Counters
+    foreach (counted[k]) begin
+      code = counted[k];
+      if (code_events[code] != code_expected[code]) begin
+        $display("ERROR: %0d counter pulses of code %s, %0d jobs", code_events[code], code.name(),
+                 code_expected[code]);
+        stray_errors++;
+      end
+    end
+
+    // Results
+    foreach (cases[i]) begin
+      if (i >= out_case || i >= anc_case) case_errors[i]++;
+      if (case_errors[i] == 0) passed++;
+      else failed++;
+    end
+    if (out_case < cases.size()) begin
+      $display("ERROR: %0d of %0d jobs had no output", cases.size() - out_case, cases.size());
+    end
+    foreach (worst[c]) begin
+      code = c;
+      $display("worst phasor error, code %s: %0d LSB over %0d components (limit %0d) in %s",
+               code.name(), worst[c], components[c], Tolerance, worst_case[c]);
+    end
+    if (stray_errors != 0) failed++;
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $error("substitution accuracy failed");
+    $finish;
+  end
+
+endmodule
