@@ -8,64 +8,247 @@ Substitution datapath
 
 The substitution datapath (``bpdc_subst``) turns the words that the record
 store reads for each job into exactly one output record of 16 words. The
-words of a job are collected in one of two record buffers. Once the job's
-last word is in, the unit chooses a substitution code, rewrites the header
-and time words and sends the record on sub_o with the job and the word
-index. The other buffer fills with the next job meanwhile.
+words of a job are collected in one of two job buffers. Once the job's last
+word is in, the unit knows which records read back clean and chooses the
+substitution code. It then emits the job's words through a fixed pipeline
+that rotates, interpolates or passes them, and sends the record on sub_o with
+the job and the word index. The other buffer fills with the next job
+meanwhile.
 
-Output latency
-~~~~~~~~~~~~~~
+Every word of a job takes the same path, whether it is measured or
+substituted. The time from a job's last word to its output therefore depends
+only on the kind of the job (real-time or settled), never on which records
+were missing, and records leave in job order.
 
-Output word 0 leaves 19 cycles after the job's first word is taken, when
-the store delivers one word per cycle and sub_ready_i is high. The figure is
-the same for present and missing records, because the store reads every
-source at the same pace. A present record that reads back poisoned is
-followed by its anchor in the same job, which delays that job's output by
-another 16 cycles. Later jobs keep their own latency.
+The unit runs on the core clock and is reset with it. A reset empties the
+buffers and the pipeline and drops any job in flight.
+
+Ports
+~~~~~
+
+The unit's ports are listed below.
+
+.. table:: Substitution datapath ports
+
+   ==================================  =========  ==============================================
+   Port                                Direction  Use
+   ==================================  =========  ==============================================
+   cfg_glb_i                           in         hold_mode, sampled at the first word of a job
+   rd_valid_i, rd_i                    in         Record words read for a job (bpdc_rec_rd_t)
+   rd_ready_o                          out        Word taken
+   sub_valid_o, sub_o                  out        Output record words (bpdc_sub_word_t)
+   sub_ready_i                         in         Word taken
+   anc_valid_o, anc_o                  out        Completion of a job (bpdc_anchor_upd_t)
+   anc_ready_i                         in         Completion taken
+   cnt_evt_o                           out        Counter pulses
+   ==================================  =========  ==============================================
+
+Word order on rd_i
+~~~~~~~~~~~~~~~~~~
+
+A job is one to three records of 16 words each, word 0 first. The record
+store reads them in the order record, anchor, later end, and marks each word
+with its source (``rd_i.src``). Word 15 of each record carries its poison
+bit, and word 15 of the job's last record carries job_last. The sequences
+below are the ones the store produces.
+
+.. table:: Records of a job
+
+   ================================================  ===============================
+   Job                                               Records on rd_i
+   ================================================  ===============================
+   Present record, read clean                        RECORD
+   Present record, poisoned, no anchor               RECORD
+   Present record, poisoned, anchor                  RECORD, ANCHOR
+   Present record, poisoned, anchor, later end       RECORD, ANCHOR, NEXT
+   Missing record, anchor                            ANCHOR
+   Missing record, anchor, later end                 ANCHOR, NEXT
+   Missing record, no anchor                         NONE
+   ================================================  ===============================
+
+Only settled jobs have a later end (``job.next_valid``). The unit also
+accepts a NEXT record after NONE or after a poisoned RECORD with no anchor,
+and the job then gets the no-data code. The sources must keep the order
+RECORD, ANCHOR or NONE, NEXT. An assertion checks the order and that
+job_last is set only on word 15.
 
 Substitution codes
 ~~~~~~~~~~~~~~~~~~
 
-The code is taken from the last record of the job, as shown below. Every
-substitute made from an anchor is held in this release, whatever the hold
-mode bit (``cfg_glb_i.hold_mode``), because extrapolation is not yet built.
+The code is chosen at the job's last word by the first rule of the table
+below that applies. A record reads clean when its word 15 carries no poison.
 
-.. table:: Substitution codes
+.. table:: Choice of the code
 
-   =======  ==============  =================================================  ==============
-   Value    Code            Last record of the job                             Counter
-   =======  ==============  =================================================  ==============
-   0        SUBST_NONE      Present record, read clean                         none
-   1        SUBST_HELD      Anchor read clean (record missing or poisoned)     CNT_SB_HELD
-   2        SUBST_EXTRAP    Not produced in this release                       CNT_SB_EXTRAP
-   3        SUBST_INTERP    Not produced in this release                       CNT_SB_INTERP
-   4        SUBST_NODATA    No anchor, or the anchor or record poisoned        CNT_SB_NODATA
-   =======  ==============  =================================================  ==============
+   ====  ============  ==================================================================
+   Rule  Code          Condition
+   ====  ============  ==================================================================
+   1     SUBST_NONE    The RECORD read clean
+   2     SUBST_INTERP  Settled job, ANCHOR and NEXT read clean, ``job.next_valid`` set,
+                       2 <= gap_len <= 9, 1 <= gap_pos < gap_len, and the anchors' time
+                       span is within the limit
+   3     SUBST_HELD    ANCHOR read clean, and hold mode was set at the job's first word
+                       or the anchor's age is outside the limit
+   4     SUBST_EXTRAP  ANCHOR read clean
+   5     SUBST_NODATA  Otherwise (no anchor, or the anchor poisoned)
+   ====  ============  ==================================================================
 
-Record rewrite
+Hold mode (``cfg_glb_i.hold_mode``) is sampled when a job's first word is
+taken, so a change between two slots takes effect at the first job that
+starts after it. Hold mode does not stop interpolation.
+
+Times are differences in ns of two record time words (seconds, low 32 bits,
+and nanoseconds). The anchor's age is dt = slot time minus the anchor's time,
+with the slot time taken as ``job.slot.sec`` and ``job.slot.ns``. The time
+span of a settled gap is T = tB minus tA, the later end's time minus the
+anchor's. Either value is within the limit when 0 <= value < 2^30 ns. A
+seconds difference of more than 2 is always outside it.
+
+Arithmetic
+~~~~~~~~~~
+
+Phasors are signed 32-bit (re, im) pairs, full scale 2^31. Frequency words
+are deviations from nominal in µHz, signed 32-bit. Angles inside the unit
+are held in turns, as unsigned 32-bit fractions (units of 2^-32 turn), so an
+angle wraps exactly once per turn.
+
+Extrapolation rotates each phasor p of the anchor through the angle
+
+   theta = 2 pi x dfA x 10^-6 x dt x 10^-9 rad,
+
+with dfA the anchor's frequency word. Interpolation uses the anchor A (the
+earlier end), the later end B, n = gap_len, j = gap_pos and w = j / n. For
+each phasor, mA, mB and aA, aB are the magnitudes and angles of the two
+ends, and
+
+   R     = 2 pi x ((dfA + dfB) / 2) x 10^-6 x T x 10^-9 rad
+   Delta = R + wrap(aB - aA - R)
+   m     = mA + w x (mB - mA)
+   a     = aA + w x Delta
+
+where wrap() maps an angle into [-pi, pi). The number of whole turns between
+the ends is thus the one that the mean frequency predicts. The substitute is
+m x exp(j a).
+
+Results are rounded to the nearest integer and saturated to the signed 32-bit
+range. Every substituted phasor component is within 2^-20 of full scale
+(2,048 LSB) of a float64 evaluation of the formulas above.
+
+Implementation
 ~~~~~~~~~~~~~~
+
+Three angle products are formed per job in a pipelined multiplier, from the
+record's time and frequency words while the rest of the record is still
+arriving: theta from the anchor, R and w x R from the later end. Each product
+is taken exactly as an integer (df x dt, at most 63 bits), multiplied by a
+44-bit constant and reduced to one turn by keeping the fraction. The
+constant is 10^-15, 10^-15 / 2 and j / (2n) x 10^-15 turns per µHz ns,
+scaled by 2^93. The per-phasor part w x Delta is split into w x R and
+w x wrap(aB - aA - R), so a large R never costs precision.
+
+A real-time substitute passes each anchor phasor through a gain-corrected
+rotation CORDIC. A settled job's words first pass two vectoring CORDICs side
+by side (anchor and later end), which give magnitude and angle. The
+magnitude and angle are then combined as above. Settled extrapolation is the
+same step with w = 0 and theta added to aA. The result is brought back to
+(re, im) by the same rotation CORDIC. Each CORDIC has 24 iterations, one per
+pipeline stage, on 38-bit values with 4 fraction bits. Before the rotation
+the angle is reduced to one quarter of a turn either side of zero by a
+quarter-turn pre-rotation, and the vectoring CORDIC first turns the left
+half-plane by half a turn. The CORDIC gain is taken out by a constant
+multiply before the rotation (1 / K for real-time, 1 / K^2 for settled
+words, K = 1.64676).
+
+The error budget below covers the worst case.
+
+.. table:: Error budget per phasor component
+
+   ==========================================  ======
+   Source                                      LSB
+   ==========================================  ======
+   Rotation residual, atan(2^-23) x 2^31.5     362
+   Vectoring angle residual (settled only)     362
+   Angle products and weights                  1
+   Shift truncation and rounding               8
+   Total                                       733
+   ==========================================  ======
+
+Output words
+~~~~~~~~~~~~
 
 Word 0 is the record header (bpdc_rec_head_t). Its flags byte holds the code
 in bits 7:5, the late bit in bit 4 and the off-nominal bit in bit 3. Bits
 2:0 are written as zero. The stream field is always replaced by
-``job.stream``. The other words are rewritten as in the table below.
+``job.stream``. The other words are rewritten as in the table below. A
+substitute made from an anchor copies header fields from the anchor (for
+interpolation, from the earlier anchor A).
 
 .. table:: Output words by code
 
-   =================  ====================  ====================  ====================
-   Field              SUBST_NONE            SUBST_HELD            SUBST_NODATA
-   =================  ====================  ====================  ====================
-   station, status    Record                Anchor                0
-   phasor count       Record                Anchor                0
-   late bit           ``job.late``          0                     0
-   off-nominal bit    ``job.offnom``        0                     0
-   word 1 (time)      Record                Slot time             Slot time
-   words 2 to 15      Record                Anchor                0
-   =================  ====================  ====================  ====================
+   =================  ================  ==============  ===============  ===========
+   Field              NONE              HELD            EXTRAP, INTERP   NODATA
+   =================  ================  ==============  ===============  ===========
+   station, status    Record            Anchor          Anchor           0
+   phasor count       Record            Anchor          Anchor           0
+   late bit           ``job.late``      0               0                0
+   off-nominal bit    ``job.offnom``    0               0                0
+   word 1 (time)      Record            Slot time       Slot time        Slot time
+   word 2 (freq)      Record            Anchor          Anchor           0
+   phasor p           Record            Anchor          Computed         0
+   word 15            Record            0               0                0
+   =================  ================  ==============  ===============  ===========
 
 The slot time is ``job.slot.sec`` in the upper 32 bits and ``job.slot.ns``
-in the lower 32 bits. A no-data record therefore carries zero frequency,
-ROCOF and phasors.
+in the lower 32 bits. Phasor p of a substitute is zero when p is not below
+the anchor's phasor count or NUM_PHASORS. A record present in the settled
+stream that was missing at the real-time deadline is sent with code NONE and
+the late bit (``job.late``, set by the aligner).
+
+Latency
+~~~~~~~
+
+The latency of each job kind is given below, from the cycle in which the
+job's last word is taken to the cycle in which its output word 0 is first
+offered on sub_o, with sub_ready_i high. The other words follow one per
+cycle.
+
+.. table:: Output latency
+
+   ==========  =======
+   Job         Cycles
+   ==========  =======
+   Real-time   35
+   Settled     67
+   ==========  =======
+
+A one-record job whose words come one per cycle therefore offers word 0 of
+its output 50 cycles (real-time) or 82 cycles (settled) after its first word.
+A job whose record is poisoned adds its anchor's 16 words and the store's
+lost slots, and a settled job with a later end adds 16 words.
+
+A real-time job that follows a settled job is emitted no earlier than 32
+cycles after the settled job's last word entered the pipeline, which keeps
+the two pipelines from meeting and the output in job order. The output queue
+holds 64 words, and a word enters the pipeline only if it will have a place
+there. Real-time jobs run at one word per cycle. Settled jobs of present
+records can run slightly slower (64 words in 66 cycles), which the settled
+build guard covers because settled jobs with substitutes take 32 cycles of
+reads each.
+
+Lead latency
+~~~~~~~~~~~~
+
+The real-time pipeline sets the part of the lead latency that this unit
+owns. Before extrapolation was built, output word 0 left 4 cycles after the
+job's last word, and the lead reached the MAC port 154 to 157 cycles after
+the deadline (primary) and 394 to 397 cycles (backup). The pipeline adds 31
+cycles, and the AES-GCM seal adds about 35 to 40, so the backup's lead is
+expected at 460 to 468 cycles. This leaves 12 cycles of the budget of 480.
+Because every job of a real-time close has the same latency, the figure is
+the same when every lead record is extrapolated. The lead size stays at 4
+records. If the figure measured with the seal passes 480 cycles, the lever
+is the default lead size of 3 records, which brings the backup's lead about
+70 cycles earlier.
 
 Completions
 ~~~~~~~~~~~
@@ -83,11 +266,47 @@ of a job is not taken while both places are full.
    stream    ``job.stream``
    present   ``job.present``
    index     ``job.index``
-   clean     Set when the job's present record read back without poison
+   clean     Set when the job's RECORD read back clean
    ========  ===============================================================
 
 Counters
 ~~~~~~~~
 
-CNT_SB_HELD and CNT_SB_NODATA pulse once per job with that code, in the
-cycle after the job's last word is taken.
+CNT_SB_HELD, CNT_SB_EXTRAP, CNT_SB_INTERP and CNT_SB_NODATA pulse once per
+job with that code, in the cycle after the job's last word is taken.
+
+Shared resources
+~~~~~~~~~~~~~~~~
+
+The angle multiplier takes one product per cycle. An anchor issues one
+product at its word 2 and a later end two, at its word 2 and the next cycle,
+so two records never issue in the same cycle. A job buffer is refilled only
+after its previous job's last word has entered the pipeline. The per-job
+angles are taken from the buffer as each word enters the pipeline (real-time)
+or when the first phasor word enters (settled), so a refill never changes a
+job already in flight.
+
+Verification
+~~~~~~~~~~~~
+
+The unit testbench drives rd_i directly and checks every output word against
+a model written in the testbench from the rules above. It checks the codes,
+the word rewrites, the latency of each job kind, the completions and the
+counters. Substituted phasors are compared with a float64 model within
+2,048 LSB. The runs cover the edges listed below with random phasors,
+hold mode toggled between jobs, poison on each source, backpressure on sub_o
+and anc_o, and a random register state at reset.
+
+.. table:: Arithmetic edges in the unit testbench
+
+   ======================================  ============================================
+   Edge                                    Values
+   ======================================  ============================================
+   Magnitude                               Full scale (-2^31 on both parts), zero, 1 LSB
+   Angle                                   At and across +pi and -pi, on the axes
+   Frequency                               Zero, negative, full 32-bit range
+   Anchor age dt                           0, the longest at 10 per second, 2^30 - 1,
+                                           2^30, negative
+   Gap                                     n = 2 (one slot) and n = 9 (eight slots)
+   Angle difference of the ends            More than one turn
+   ======================================  ============================================
