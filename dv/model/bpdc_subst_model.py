@@ -133,13 +133,18 @@ def phasor_count(anchor, num_phasors):
     return min(anchor.phasor_count, num_phasors, MAX_PHASORS)
 
 
+def within_limit(value_ns):
+    return 0 <= value_ns < DT_LIMIT_NS
+
+
 def extrapolated(anchor, slot_sec, slot_ns, hold_mode, num_phasors=MAX_PHASORS):
     """Code and phasors of a substitute made from one clean anchor. Held
-    phasors are the anchor's words as stored."""
-    dt = delta_ns(slot_sec, slot_ns, anchor.sec, anchor.ns)
-    if hold_mode or not 0 <= dt < DT_LIMIT_NS:
-        return CODE_HELD, list(anchor.phasors) + [(0, 0)] * (MAX_PHASORS - len(anchor.phasors))
+    phasors are the anchor's, up to its phasor count."""
     count = phasor_count(anchor, num_phasors)
+    dt = delta_ns(slot_sec, slot_ns, anchor.sec, anchor.ns)
+    if hold_mode or not within_limit(dt):
+        kept = [tuple(p) for p in list(anchor.phasors)[:count]]
+        return CODE_HELD, kept + [(0, 0)] * (MAX_PHASORS - len(kept))
     return CODE_EXTRAP, extrapolate(anchor.phasors, anchor.freq, dt, count)
 
 
@@ -153,10 +158,12 @@ def interpolated(earlier, later, pos, length, num_phasors=MAX_PHASORS):
 def settled(earlier, later, pos, length, slot_sec, slot_ns, hold_mode,
             num_phasors=MAX_PHASORS):
     """Code and phasors of a settled substitute. earlier is the clean
-    settled anchor or None, later the clean later end or None."""
+    settled anchor or None, later the clean later end or None. Hold mode
+    does not stop interpolation."""
     if earlier is None:
         return CODE_NODATA, [(0, 0)] * MAX_PHASORS
-    if later is not None and MIN_GAP <= length <= MAX_GAP and 1 <= pos < length:
+    if later is not None and MIN_GAP <= length <= MAX_GAP and 1 <= pos < length and \
+            within_limit(delta_ns(later.sec, later.ns, earlier.sec, earlier.ns)):
         return interpolated(earlier, later, pos, length, num_phasors)
     return extrapolated(earlier, slot_sec, slot_ns, hold_mode, num_phasors)
 

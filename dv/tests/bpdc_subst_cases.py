@@ -117,7 +117,7 @@ class Maker:
             return (self.component(), self.component())
         magnitude = 2.0 ** self.rng.uniform(16, 31)
         angle = self.rng.uniform(-math.pi, math.pi)
-        return sm_fixed(magnitude * math.cos(angle), magnitude * math.sin(angle))
+        return fixed_phasor(magnitude * math.cos(angle), magnitude * math.sin(angle))
 
     def phasors(self, count=12):
         return [self.phasor() for _ in range(count)]
@@ -136,11 +136,11 @@ class Maker:
                          rocof=self.rng.randint(-2**31, 2**31 - 1), phasors=phasors)
 
     def stored(self, record):
-        """Words of a record as the store holds them. Stations write zero
-        flags and stream, which the block ignores, so they are filled with
-        noise here to show they are rewritten."""
+        """Words of a record as the store holds them. Flags, stream and
+        word 15 are filled with noise to show that they are rewritten."""
         data = words(record)
         data[0] |= (self.rng.randrange(256) << 16) | self.rng.randrange(1 << 16)
+        data[15] = self.rng.randrange(1 << 64)
         return data
 
     def job(self, settled=0, present=0, anchor_valid=1, hold=0, sec=None, ns=None, **fields):
@@ -167,10 +167,6 @@ class Maker:
         if code == sm.CODE_NONE:
             out = list(source)
             out[0] = head(source[0], code, job.late, job.offnom, job.stream)
-        elif code == sm.CODE_HELD:
-            out = list(source)
-            out[0] = head(source[0], code, 0, 0, job.stream)
-            out[1] = slot_word(job)
         elif code == sm.CODE_NODATA:
             out = [0] * 16
             out[0] = head(0, code, 0, 0, job.stream)
@@ -182,6 +178,9 @@ class Maker:
             out[2] = source[2]
             count = min((source[0] >> 24) & 0xFF, self.num_phasors, 12)
             for k in range(count):
+                if code == sm.CODE_HELD:
+                    out[3 + k] = source[3 + k]
+                    continue
                 re, im = phasors[k]
                 out[3 + k] = ((re & 0xFFFFFFFF) << 32) | (im & 0xFFFFFFFF)
                 kinds[3 + k] = KIND_PHASOR
@@ -241,15 +240,19 @@ class Maker:
     def settled(self, name, length=None, pos=None, rotation_turns=None, freq=None,
                 later_freq=None, phasors=None, later_phasors=None, count=None, hold=0,
                 record_poison=None, anchor_poison=0, later_poison=0, next_valid=1,
-                period_ns=PERIOD_50, offsets=(0, 0), late=0, guard=True):
+                anchor_valid=1, period_ns=PERIOD_50, offsets=(0, 0), late=0, guard=True,
+                mixed=False):
         """A settled job in a gap of length slots, pos slots after the
         settled anchor. The later end is rotated from the anchor by the
-        predicted rotation plus rotation_turns, unless its phasors are given."""
+        predicted rotation plus rotation_turns, unless its phasors are given.
+        Its magnitudes are within half of the anchor's, or independent of
+        them when mixed."""
         length = self.rng.randint(sm.MIN_GAP, sm.MAX_GAP) if length is None else length
         pos = self.rng.randint(1, length - 1) if pos is None else pos
         present = int(record_poison is not None)
         for _ in range(1000):
             job = self.job(settled=1, present=present, hold=hold, next_valid=next_valid,
+                           anchor_valid=anchor_valid,
                            next_index=self.rng.randrange(RECORD_MAX), gap_pos=pos,
                            gap_len=length)
             slot_time = sm.time_ns(job.sec, job.ns)
@@ -270,8 +273,10 @@ class Maker:
                         else rotation_turns
                     turn = 2 * math.pi * ((predicted + extra) % 1.0)
                     scale = self.rng.uniform(0.5, 1.5)
+                    if mixed:
+                        scale = 2.0 ** self.rng.uniform(16, 31) / max(abs(complex(re, im)), 1)
                     z = complex(re, im) * scale * complex(math.cos(turn), math.sin(turn))
-                    points_b.append(sm_fixed(z.real, z.imag))
+                    points_b.append(fixed_phasor(z.real, z.imag))
             margin = sm.wrap_margin(points_a, points_b, freq_a, freq_b, span, len(points_a))
             if not guard or margin.min() > WRAP_GUARD_TURNS:
                 break
@@ -291,10 +296,13 @@ class Maker:
                 case.clean = 1
                 self.output(case, sm.CODE_NONE, measured_words)
                 return self.add(case)
-        case.reads.append((RSRC_ANCHOR, anchor_words, anchor_poison, 0))
+        if anchor_valid:
+            case.reads.append((RSRC_ANCHOR, anchor_words, anchor_poison, 0))
+        elif not present:
+            case.reads.append((RSRC_NONE, [0] * 16, 0, 0))
         if next_valid:
             case.reads.append((RSRC_NEXT, later_words, later_poison, 0))
-        if anchor_poison:
+        if anchor_poison or not anchor_valid:
             self.output(case, sm.CODE_NODATA)
             return self.add(case)
         code, result = sm.settled(anchor, None if later_poison or not next_valid else later,
@@ -307,7 +315,7 @@ def int32(value):
     return max(-2**31, min(2**31 - 1, int(round(value))))
 
 
-def sm_fixed(re, im):
+def fixed_phasor(re, im):
     return int32(re), int32(im)
 
 
@@ -347,6 +355,9 @@ def edges(maker):
     maker.realtime("rt_dt_across_seconds_wrap", dt_ns=3 * PERIOD_50, sec=0, ns=10_000_000)
     maker.realtime("rt_hold_mode", hold=1)
     maker.realtime("rt_hold_mode_past_limit", hold=1, dt_ns=sm.DT_LIMIT_NS + 5)
+    maker.realtime("rt_hold_mode_phasor_count_4", hold=1, count=4)
+    maker.realtime("rt_dt_two_seconds_inside", dt_ns=1_000_000_015, sec=77, ns=5)
+    maker.realtime("rt_dt_three_seconds", dt_ns=3 * bm.NS_PER_SEC - 999_999_990, sec=77, ns=5)
     maker.realtime("rt_no_anchor", anchor_valid=0)
     maker.realtime("rt_anchor_poisoned", anchor_poison=1)
     maker.realtime("rt_present", record_poison=0)
@@ -382,6 +393,26 @@ def edges(maker):
     maker.settled("st_offnom_anchors", offsets=(-900_000, 700_000))
     maker.settled("st_small_earlier", length=5, pos=2,
                   phasors=[(1 << 12, -(1 << 12))] * 12, guard=False)
+    maker.settled("st_small_earlier_large_later", length=2, pos=1, freq=0, later_freq=0,
+                  phasors=[(1 << 12, -(1 << 12))] * 12,
+                  later_phasors=[(1 << 30, 1 << 29)] * 12)
+    maker.settled("st_large_earlier_small_later", length=2, pos=1, freq=0, later_freq=0,
+                  phasors=[(1 << 30, 1 << 29)] * 12,
+                  later_phasors=[(1 << 12, -(1 << 12))] * 12)
+    maker.settled("st_one_lsb_earlier", length=2, pos=1, freq=0, later_freq=0,
+                  phasors=[(1, 0)] * 6 + [(1, 1)] * 6, later_phasors=[(full, 0)] * 12)
+    maker.settled("st_zero_earlier", length=3, pos=1, freq=0, later_freq=0,
+                  phasors=[(0, 0)] * 12, later_phasors=[(0, 1 << 30)] * 12)
+    maker.settled("st_zero_later", length=3, pos=1, freq=0, later_freq=0,
+                  phasors=[(0, 1 << 30)] * 12, later_phasors=[(0, 0)] * 12)
+    maker.settled("st_zero_both", freq=0, later_freq=0, phasors=[(0, 0)] * 12,
+                  later_phasors=[(0, 0)] * 12)
+    maker.settled("st_span_past_limit", length=9, pos=1, period_ns=PERIOD_10,
+                  offsets=(-200_000_000, 0))
+    maker.settled("st_gap_len_ten", length=10, pos=3)
+    maker.settled("st_gap_pos_zero", length=5, pos=0)
+    maker.settled("st_no_anchor_with_later", anchor_valid=0)
+    maker.settled("st_present_poisoned_no_anchor_with_later", anchor_valid=0, record_poison=1)
     maker.settled("st_hold_mode_interpolates", hold=1)
     maker.settled("st_hold_mode_no_later", hold=1, next_valid=0)
     maker.settled("st_no_later", next_valid=0)
@@ -398,9 +429,13 @@ def edges(maker):
 
 
 def randoms(maker, count):
+    """Real-time and settled jobs in turn. Every fourth settled job has
+    later ends of unrelated magnitude."""
     for k in range(count):
         if k % 2 == 0:
             maker.realtime(f"rt_random_{k // 2}")
+        elif k % 8 == 7:
+            maker.settled(f"st_random_mixed_{k // 2}", mixed=True)
         else:
             maker.settled(f"st_random_{k // 2}")
 
