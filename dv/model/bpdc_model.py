@@ -9,6 +9,8 @@ from fractions import Fraction
 
 from cryptography.hazmat.primitives.ciphers.aead import AESGCM
 
+import bpdc_subst_model as sm
+
 # =============================================================================
 # Constants
 # =============================================================================
@@ -75,6 +77,7 @@ class Reg:
     IRQ_STATUS = 0x0018
     IRQ_ENABLE = 0x001C
     EPOCH = 0x0020
+    ECC_INJECT = 0x0024
     MAC_LO = 0x0040
     MAC_HI = 0x0044
     IP4 = 0x0048
@@ -449,10 +452,13 @@ class Model:
         self.keys = set()
         self.counters = [0] * 64
         self.irq_enable = 0
+        self.ecc_inject = 0
         self.reset_alignment()
 
     def reset_alignment(self):
         self.anchors = {}
+        self.settled_anchors = {}
+        self.settled_out = {}
         self.draining = set()
         self.stop_alignment()
 
@@ -517,6 +523,9 @@ class Model:
             self.align_en = align
             self.tx_en = bool(data & 0x4)
             self.hold_mode = bool(data & 0x8)
+            return 0
+        if addr == Reg.ECC_INJECT:
+            self.ecc_inject = data & 0x3
             return 0
         if addr == Reg.EPOCH:
             self.epoch = data
@@ -702,6 +711,9 @@ class Model:
         else:
             state.bitmap.add(seq)
         self.count("rxt_accept")
+        if records and self.ecc_inject:
+            records[0].ecc_mode = self.ecc_inject
+            self.ecc_inject = 0
         for record in records:
             self.arrive(header.stream, record, now_ns)
         return "accept"
@@ -784,16 +796,33 @@ class Model:
             self.st_next += 1
         return kind, slot, time
 
+    def read_clean(self, record):
+        """One read of a record by a job, with its ECC events."""
+        mode = getattr(record, "ecc_mode", 0)
+        if mode == 1:
+            self.count("rs_corrected")
+        elif mode == 2:
+            self.count("rs_poison")
+        return mode != 2
+
+    def substitute(self, anchor, stream, slot_sec, slot_ns, code, phasors):
+        return Record(station=anchor.station, status=anchor.status,
+                      phasor_count=anchor.phasor_count, code=code, stream=stream,
+                      sec=slot_sec, ns=slot_ns, freq=anchor.freq, rocof=anchor.rocof,
+                      phasors=phasors)
+
     def close_rt(self, slot):
         """Real-time close: one record per enabled stream in stream order.
-        Every substitute from an anchor is held in this release."""
+        A missing or poisoned record is extrapolated or held from the
+        real-time anchor."""
         mapping = self.slot_map()
         slot_sec, slot_ns = mapping.slot_ns(slot)
         entry = self.slots.get(slot, {"records": {}})
         out = []
         for stream in self.enabled_streams():
             present = entry["records"].get(stream)
-            if present is not None and not present[2]:
+            clean = present is not None and not present[2] and self.read_clean(present[0])
+            if clean:
                 record, offnom, _ = present
                 result = Record(station=record.station, status=record.status,
                                 phasor_count=record.phasor_count, code=CODE_NONE,
@@ -801,13 +830,12 @@ class Model:
                                 ns=record.ns, freq=record.freq, rocof=record.rocof,
                                 phasors=list(record.phasors))
                 self.anchors[stream] = record
-            elif stream in self.anchors:
+            elif stream in self.anchors and self.read_clean(self.anchors[stream]):
                 anchor = self.anchors[stream]
-                result = Record(station=anchor.station, status=anchor.status,
-                                phasor_count=anchor.phasor_count, code=CODE_HELD, stream=stream,
-                                sec=slot_sec, ns=slot_ns, freq=anchor.freq, rocof=anchor.rocof,
-                                phasors=list(anchor.phasors))
-                self.count("sb_held")
+                code, phasors = sm.extrapolated(anchor, slot_sec, slot_ns, self.hold_mode,
+                                                self.num_phasors)
+                result = self.substitute(anchor, stream, slot_sec, slot_ns, code, phasors)
+                self.count("sb_held" if code == CODE_HELD else "sb_extrap")
             else:
                 result = Record(station=0, status=0, phasor_count=0, code=CODE_NODATA,
                                 stream=stream, sec=slot_sec, ns=slot_ns, phasors=[(0, 0)] * 12)
@@ -820,15 +848,64 @@ class Model:
 
     def close_settled(self, slot):
         """Settled close: the slot releases its records. The settled stream
-        is not built, so nothing is predicted on the wire."""
+        is not built, so nothing is predicted on the wire, and the records
+        it would carry are kept in settled_out."""
+        self.settled_out[slot] = self.settled_records(slot)
         self.slots.pop(slot, None)
         self.closed_rt.discard(slot)
         self.count("al_st_close")
         self.release_draining()
 
+    def settled_records(self, slot):
+        """Records of a settled close in stream order, and the settled
+        anchors moved. A missing or poisoned record is interpolated between
+        the settled anchor and the next present record within the gap
+        limit, else extrapolated or held from the anchor. Settled closes
+        issue no jobs in this release, so neither reads nor codes are
+        counted."""
+        mapping = self.slot_map()
+        slot_sec, slot_ns = mapping.slot_ns(slot)
+        entry = self.slots.get(slot, {"records": {}})
+        out = []
+        for stream in self.enabled_streams():
+            present = entry["records"].get(stream)
+            if present is not None and getattr(present[0], "ecc_mode", 0) != 2:
+                record, offnom, late = present
+                result = Record(station=record.station, status=record.status,
+                                phasor_count=record.phasor_count, code=CODE_NONE, late=late,
+                                offnom=offnom, stream=stream, sec=record.sec & 0xFFFFFFFF,
+                                ns=record.ns, freq=record.freq, rocof=record.rocof,
+                                phasors=list(record.phasors))
+                self.settled_anchors[stream] = (record, slot)
+            elif stream in self.settled_anchors:
+                anchor, anchor_slot = self.settled_anchors[stream]
+                later, length = self.later_end(stream, slot, anchor_slot)
+                code, phasors = sm.settled(anchor, later, slot - anchor_slot, length, slot_sec,
+                                           slot_ns, self.hold_mode, self.num_phasors)
+                result = self.substitute(anchor, stream, slot_sec, slot_ns, code, phasors)
+            else:
+                result = Record(station=0, status=0, phasor_count=0, code=CODE_NODATA,
+                                stream=stream, sec=slot_sec, ns=slot_ns, phasors=[(0, 0)] * 12)
+            out.append(result)
+        return out
+
+    def later_end(self, stream, slot, anchor_slot):
+        """The stream's next present record after slot and its distance in
+        slots from the anchor, or None when it is past the gap limit or
+        poisoned."""
+        later = [s for s in self.slots if s > slot and stream in self.slots[s]["records"]]
+        if not later:
+            return None, 0
+        later_slot = min(later)
+        record = self.slots[later_slot]["records"][stream][0]
+        if later_slot - anchor_slot > sm.MAX_GAP or getattr(record, "ecc_mode", 0) == 2:
+            return None, 0
+        return record, later_slot - anchor_slot
+
     def release_draining(self):
         for index in list(self.draining):
             self.anchors.pop(index, None)
+            self.settled_anchors.pop(index, None)
             if not self.stream_holds_records(index):
                 self.draining.discard(index)
 

@@ -2,13 +2,16 @@
 # bpdc_tests.py : top-level tests
 # =============================================================================
 
+import importlib
 import json
 import os
 import pathlib
+import sys
 from fractions import Fraction
 
 import bpdc_model as bm
 import bpdc_peer as bp
+import bpdc_subst_model as sm
 from bpdc_model import Reg
 
 CASES = pathlib.Path(__file__).resolve().parent / "cases"
@@ -61,6 +64,7 @@ class Bench:
         self.centers = []
         self.expected = {}
         self.capture_start = 0
+        self.worst_phasor_error = 0
 
     # -------------------------------------------------------------------------
     # Bring-up
@@ -376,8 +380,15 @@ class Bench:
                      "sec", "ns", "freq", "rocof", "low_flags"):
             expected = getattr(want, name, 0)
             env.expect_eq(getattr(got, name), expected, f"{where} {name}")
-        env.expect_eq(got.phasors, [tuple(p) for p in want.phasors] +
-                      [(0, 0)] * (12 - len(want.phasors)), f"{where} phasors")
+        expected = [tuple(p) for p in want.phasors] + [(0, 0)] * (12 - len(want.phasors))
+        if want.code in (bm.CODE_EXTRAP, bm.CODE_INTERP):
+            error = sm.phasor_error(got.phasors, expected)
+            self.worst_phasor_error = max(self.worst_phasor_error, error)
+            env.check(error <= sm.TOLERANCE_LSB,
+                      f"{where} phasors {error} LSB from the model, limit {sm.TOLERANCE_LSB}: "
+                      f"expected {expected!r}, observed {got.phasors!r}")
+        else:
+            env.expect_eq(got.phasors, expected, f"{where} phasors")
         env.expect_eq(got.spare, bytes(8), f"{where} word 15")
 
     # -------------------------------------------------------------------------
@@ -1325,9 +1336,17 @@ def test_line_rate(env):
     bench.check_counters(["rx_fifo_drop", "cr_hold_full", "rxt_accept", "rxt_no_records"])
 
 
-TESTS = {name[5:]: function for name, function in globals().items()
-         if name.startswith("test_") and callable(function)}
+def module_tests(module):
+    return {name[5:]: function for name, function in vars(module).items()
+            if name.startswith("test_") and callable(function)}
+
+
+TESTS = module_tests(sys.modules[__name__])
 
 
 def run(env, name):
-    TESTS[name](env)
+    """Tests of this module and of every bpdc_tests_*.py beside it."""
+    tests = dict(TESTS)
+    for path in sorted(pathlib.Path(__file__).resolve().parent.glob("bpdc_tests_*.py")):
+        tests.update(module_tests(importlib.import_module(path.stem)))
+    tests[name](env)
