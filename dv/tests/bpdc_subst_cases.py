@@ -10,6 +10,8 @@ import random
 import sys
 from dataclasses import dataclass, field
 
+import numpy as np
+
 HERE = pathlib.Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE.parent / "model"))
 
@@ -76,6 +78,7 @@ class Case:
     kinds: list = field(default_factory=list)
     clean: int = 0
     code: int = 0
+    inputs: tuple = ()
 
 
 def words(record):
@@ -234,6 +237,7 @@ class Maker:
             self.output(case, sm.CODE_NODATA)
             return self.add(case)
         code, result = sm.extrapolated(anchor, job.sec, job.ns, hold, self.num_phasors)
+        case.inputs = (anchor, None, job)
         self.output(case, code, anchor_words, result)
         return self.add(case)
 
@@ -305,6 +309,7 @@ class Maker:
         if anchor_poison or not anchor_valid:
             self.output(case, sm.CODE_NODATA)
             return self.add(case)
+        case.inputs = (anchor, later, job)
         code, result = sm.settled(anchor, None if later_poison or not next_valid else later,
                                   pos, length, job.sec, job.ns, hold, self.num_phasors)
         self.output(case, code, anchor_words, result)
@@ -429,15 +434,56 @@ def edges(maker):
 
 
 def randoms(maker, count):
-    """Real-time and settled jobs in turn. Every fourth settled job has
-    later ends of unrelated magnitude."""
+    """Real-time and settled jobs in turn, one in ten in hold mode. Every
+    fourth settled job has later ends of unrelated magnitude."""
     for k in range(count):
+        hold = int(maker.rng.random() < 0.1)
         if k % 2 == 0:
-            maker.realtime(f"rt_random_{k // 2}")
+            maker.realtime(f"rt_random_{k // 2}", hold=hold)
         elif k % 8 == 7:
-            maker.settled(f"st_random_mixed_{k // 2}", mixed=True)
+            maker.settled(f"st_random_mixed_{k // 2}", mixed=True, hold=hold)
         else:
-            maker.settled(f"st_random_{k // 2}")
+            maker.settled(f"st_random_{k // 2}", hold=hold)
+
+
+# =============================================================================
+# Cross-check
+# =============================================================================
+
+def direct(case):
+    """The formulas evaluated as written, in radians and complex float64,
+    as a check on the model's integer turn reduction."""
+    anchor, later, job = case.inputs
+    count = min(anchor.phasor_count, 12)
+    points_a = np.array([complex(*p) for p in anchor.phasors[:count]])
+    if case.code == sm.CODE_EXTRAP:
+        dt = sm.delta_ns(job.sec, job.ns, anchor.sec, anchor.ns)
+        theta = 2 * np.pi * anchor.freq * 1e-6 * dt * 1e-9
+        return points_a * np.exp(1j * theta)
+    points_b = np.array([complex(*p) for p in later.phasors[:count]])
+    span = sm.delta_ns(later.sec, later.ns, anchor.sec, anchor.ns)
+    rotation = 2 * np.pi * ((anchor.freq + later.freq) / 2) * 1e-6 * span * 1e-9
+    difference = np.angle(points_b) - np.angle(points_a) - rotation
+    delta = rotation + (np.mod(difference + np.pi, 2 * np.pi) - np.pi)
+    weight = job.gap_pos / job.gap_len
+    magnitude = np.abs(points_a) + weight * (np.abs(points_b) - np.abs(points_a))
+    return magnitude * np.exp(1j * (np.angle(points_a) + weight * delta))
+
+
+def cross_check(cases):
+    """Largest difference in LSB between the model and the direct formulas,
+    before rounding and saturation are applied to both."""
+    worst = 0.0
+    for case in cases:
+        if case.code not in (sm.CODE_EXTRAP, sm.CODE_INTERP):
+            continue
+        for k, value in enumerate(direct(case)):
+            word = case.expected[3 + k]
+            re = ((word >> 32) ^ 0x80000000) - 0x80000000
+            im = ((word & 0xFFFFFFFF) ^ 0x80000000) - 0x80000000
+            fixed = sm.to_fixed(np.array([value.real, value.imag]))
+            worst = max(worst, abs(int(fixed[0]) - re), abs(int(fixed[1]) - im))
+    return worst
 
 
 # =============================================================================
@@ -477,11 +523,15 @@ def main():
     randoms(maker, args.random)
     path = pathlib.Path(args.output)
     command = f"dv/tests/bpdc_subst_cases.py --seed {args.seed} --random {args.random}"
+    worst = cross_check(maker.cases)
+    if worst > 2:
+        sys.exit(f"model and direct formulas differ by {worst} LSB")
     write(path, maker.cases, command)
     codes = {}
     for case in maker.cases:
         codes[case.code] = codes.get(case.code, 0) + 1
-    print(f"{len(maker.cases)} jobs to {path} (codes {dict(sorted(codes.items()))})")
+    print(f"{len(maker.cases)} jobs to {path} (codes {dict(sorted(codes.items()))}), "
+          f"model within {worst} LSB of the direct formulas")
 
 
 if __name__ == "__main__":
