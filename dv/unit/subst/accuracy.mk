@@ -19,7 +19,7 @@ ACCURACY_LONG_SEED ?= 2
 
 # $(call accuracy_run,CASES,SEED,LOG)
 accuracy_run = $(call sim_run,$(ACCURACY_FILES),bpdc_subst_accuracy_tb,$(2)) \
-  +cases=$(1) +max_cycles=40000000 > $(3) 2>&1
+  +cases=$(1) > $(3) 2>&1
 
 .PHONY: test-subst-accuracy test-subst-accuracy-long subst-accuracy-cases
 

@@ -192,7 +192,7 @@ module bpdc_subst_accuracy_tb;
   // ===========================================================================
 
   int cycle;
-  int max_cycles = 4_000_000;
+  int max_cycles = 100_000;
   int out_case;
   int out_word;
   int anc_case;
@@ -363,6 +363,9 @@ module bpdc_subst_accuracy_tb;
       do @(posedge clk); while (!rd_ready);
       @(negedge clk);
       rd_valid = 1'b0;
+
+      // Hold mode counts only at the first word, so it is scrambled after it
+      if (r == 0) cfg_glb.hold_mode = 1'($urandom);
     end
   endtask
 
@@ -380,8 +383,9 @@ module bpdc_subst_accuracy_tb;
     rst_n = 1'b0;
     path  = "subst_accuracy.txt";
     void'($value$plusargs("cases=%s", path));
-    void'($value$plusargs("max_cycles=%d", max_cycles));
     load(path);
+    max_cycles = 100 * reads.size() + 100_000;
+    void'($value$plusargs("max_cycles=%d", max_cycles));
     $display("%0d jobs, %0d words from %s", cases.size(), reads.size(), path);
     foreach (cases[i]) code_expected[cases[i].code]++;
     worst[SUBST_EXTRAP]      = 0;
