@@ -43,6 +43,13 @@ rtl/aligner/bpdc_slot_back.sv
 rtl/aligner/bpdc_slot_delay.sv
 rtl/aligner/bpdc_slot_map.sv
 rtl/aligner/bpdc_slot_mul.sv
+rtl/subst/bpdc_subst_mul.sv
+rtl/subst/bpdc_subst_cordic_stage.sv
+rtl/subst/bpdc_subst_rotate.sv
+rtl/subst/bpdc_subst_vector.sv
+rtl/subst/bpdc_subst_interp.sv
+rtl/subst/bpdc_subst_back.sv
+rtl/subst/bpdc_subst_angle.sv
 rtl/subst/bpdc_subst.sv
 rtl/subst/bpdc_subst_fill.sv
 rtl/out_builder/bpdc_out_builder.sv

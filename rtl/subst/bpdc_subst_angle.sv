@@ -1,0 +1,171 @@
+// =============================================================================
+// bpdc_subst_angle.sv : per-job rotation angles from frequency and time
+// =============================================================================
+
+module bpdc_subst_angle
+  import bpdc_pkg::*;
+#(
+    parameter  int unsigned TAG_W   = 1,
+    localparam int unsigned ConstW  = 44,
+    localparam int unsigned Latency = 12
+) (
+    input logic clk_i,
+    input logic rst_n_i,
+
+    // Angle = frequency x (late - early) x constant, in turns
+    // Angle = (freq_a + freq_b) x (late - early) x turns x 2^-93, in turns
+    input logic                        issue_i,
+    input logic signed [         31:0] freq_a_i,
+    input logic signed [         31:0] freq_b_i,
+    input bpdc_rec_time_t              late_i,
+    input bpdc_rec_time_t              early_i,
+    input logic        [ConstW-1:0]    turns_i,
+    input logic        [    TAG_W-1:0] tag_i,
+
+    // Whether late - early is within 0 to 2^30 ns, two cycles after issue
+    output logic                    span_valid_o,
+    output logic        [TAG_W-1:0] span_tag_o,
+    output logic                    span_ok_o,
+
+    output logic                    angle_valid_o,
+    output logic        [TAG_W-1:0] angle_tag_o,
+    output logic        [     31:0] angle_o
+);
+
+  localparam int unsigned FreqW = 33;
+  localparam int unsigned SpanW = 34;
+  localparam int unsigned Mul1Latency = 4;
+  localparam int unsigned Mul2Latency = 6;
+  localparam int unsigned ProductW = FreqW + 30;
+
+  typedef logic [TAG_W-1:0] tag_t;
+
+  // ===========================================================================
+  // Differences
+  // ===========================================================================
+
+  logic                     valid_d1_q;
+  tag_t                     tag_d1_q;
+  logic signed [ FreqW-1:0] freq_d1_q;
+  logic        [      31:0] sec_d1_q;
+  logic signed [      32:0] ns_d1_q;
+  logic        [ConstW-1:0] turns_d1_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      valid_d1_q <= 1'b0;
+    end else begin
+      valid_d1_q <= issue_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    tag_d1_q   <= tag_i;
+    freq_d1_q  <= FreqW'(freq_a_i) + FreqW'(freq_b_i);
+    sec_d1_q   <= late_i.sec - early_i.sec;
+    ns_d1_q    <= {1'b0, late_i.ns} - {1'b0, early_i.ns};
+    turns_d1_q <= turns_i;
+  end
+
+  // ===========================================================================
+  // Span in ns and its limit
+  // ===========================================================================
+
+  logic signed [ SpanW-1:0] second_ns;
+  logic signed [ SpanW-1:0] span;
+  logic                     valid_d2_q;
+  tag_t                     tag_d2_q;
+  logic signed [ FreqW-1:0] freq_d2_q;
+  logic        [      29:0] span_d2_q;
+  logic        [ConstW-1:0] turns_d2_q;
+
+  always_comb begin
+    unique case (sec_d1_q[1:0])
+      2'd1:    second_ns = SpanW'(NsPerSec);
+      2'd2:    second_ns = SpanW'(2 * NsPerSec);
+      default: second_ns = '0;
+    endcase
+  end
+
+  assign span = SpanW'(ns_d1_q) + second_ns;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      valid_d2_q   <= 1'b0;
+      span_valid_o <= 1'b0;
+    end else begin
+      valid_d2_q   <= valid_d1_q;
+      span_valid_o <= valid_d1_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    tag_d2_q    <= tag_d1_q;
+    freq_d2_q   <= freq_d1_q;
+    span_d2_q   <= span[29:0];
+    turns_d2_q  <= turns_d1_q;
+    span_tag_o  <= tag_d1_q;
+    span_ok_o   <= (sec_d1_q <= 32'd2) && (span[SpanW-1:30] == '0);
+  end
+
+  // ===========================================================================
+  // Products
+  // ===========================================================================
+
+  // The first product is exact. The second keeps the fraction of a turn,
+  // bits 92 to 61, because whole turns do not change the angle.
+  logic signed [ProductW-1:0] product;
+  logic signed [ProductW+ConstW-1:0] scaled;
+  logic [ConstW-1:0] turns_d[Mul1Latency+1];
+  logic valid_d[Mul1Latency+Mul2Latency+1];
+  tag_t tag_d[Mul1Latency+Mul2Latency+1];
+
+  bpdc_subst_mul #(
+      .A_W(FreqW),
+      .B_W(30)
+  ) u_span_mul (
+      .clk_i(clk_i),
+      .a_i  (freq_d2_q),
+      .b_i  (span_d2_q),
+      .p_o  (product)
+  );
+
+  bpdc_subst_mul #(
+      .A_W(ProductW),
+      .B_W(ConstW)
+  ) u_turns_mul (
+      .clk_i(clk_i),
+      .a_i  (product),
+      .b_i  (turns_d[Mul1Latency]),
+      .p_o  (scaled)
+  );
+
+  assign turns_d[0] = turns_d2_q;
+  assign valid_d[0] = valid_d2_q;
+  assign tag_d[0]   = tag_d2_q;
+
+  for (genvar s = 0; s < Mul1Latency; s++) begin : g_turns
+    always_ff @(posedge clk_i) begin
+      turns_d[s+1] <= turns_d[s];
+    end
+  end
+
+  for (genvar s = 0; s < Mul1Latency + Mul2Latency; s++) begin : g_tag
+    always_ff @(posedge clk_i or negedge rst_n_i) begin
+      if (!rst_n_i) begin
+        valid_d[s+1] <= 1'b0;
+      end else begin
+        valid_d[s+1] <= valid_d[s];
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      tag_d[s+1] <= tag_d[s];
+    end
+  end
+
+  assign angle_valid_o = valid_d[Mul1Latency+Mul2Latency];
+  assign angle_tag_o   = tag_d[Mul1Latency+Mul2Latency];
+  assign angle_o       = scaled[92:61];
+
+endmodule

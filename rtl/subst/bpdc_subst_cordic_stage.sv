@@ -1,0 +1,97 @@
+// =============================================================================
+// bpdc_subst_cordic_stage.sv : one CORDIC iteration with side payload
+// =============================================================================
+
+module bpdc_subst_cordic_stage #(
+    parameter int unsigned ITER   = 0,
+    parameter bit          VECTOR = 1'b0,
+    parameter int unsigned WIDTH  = 38,
+    parameter int unsigned SIDE_W = 1
+) (
+    input logic clk_i,
+    input logic rst_n_i,
+
+    input logic                    valid_i,
+    input logic                    bypass_i,
+    input logic signed [WIDTH-1:0] x_i,
+    input logic signed [WIDTH-1:0] y_i,
+    input logic        [     31:0] z_i,
+    input logic        [SIDE_W-1:0] side_i,
+
+    output logic                    valid_o,
+    output logic                    bypass_o,
+    output logic signed [WIDTH-1:0] x_o,
+    output logic signed [WIDTH-1:0] y_o,
+    output logic        [     31:0] z_o,
+    output logic        [SIDE_W-1:0] side_o
+);
+
+  // atan(2^-i) in units of 2^-32 turn
+  function automatic logic [31:0] atan_turns(input int unsigned i);
+    unique case (i)
+      0 :      return 32'h20000000;
+      1 :      return 32'h12e4051e;
+      2 :      return 32'h09fb385b;
+      3 :      return 32'h051111d4;
+      4 :      return 32'h028b0d43;
+      5 :      return 32'h0145d7e1;
+      6 :      return 32'h00a2f61e;
+      7 :      return 32'h00517c55;
+      8 :      return 32'h0028be53;
+      9 :      return 32'h00145f2f;
+      10:      return 32'h000a2f98;
+      11:      return 32'h000517cc;
+      12:      return 32'h00028be6;
+      13:      return 32'h000145f3;
+      14:      return 32'h0000a2fa;
+      15:      return 32'h0000517d;
+      16:      return 32'h000028be;
+      17:      return 32'h0000145f;
+      18:      return 32'h00000a30;
+      19:      return 32'h00000518;
+      20:      return 32'h0000028c;
+      21:      return 32'h00000146;
+      22:      return 32'h000000a3;
+      23:      return 32'h00000051;
+      default: return 32'h0;
+    endcase
+  endfunction
+
+  localparam logic [31:0] Step = atan_turns(ITER);
+
+  logic                    turn_up;
+  logic signed [WIDTH-1:0] x_shift;
+  logic signed [WIDTH-1:0] y_shift;
+
+  // Vectoring drives y to zero, rotation drives z to zero
+  assign turn_up = VECTOR ? y_i[WIDTH-1] : !z_i[31];
+  assign x_shift = x_i >>> ITER;
+  assign y_shift = y_i >>> ITER;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      valid_o <= 1'b0;
+    end else begin
+      valid_o <= valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    bypass_o <= bypass_i;
+    side_o   <= side_i;
+    if (bypass_i) begin
+      x_o <= x_i;
+      y_o <= y_i;
+      z_o <= z_i;
+    end else if (turn_up) begin
+      x_o <= x_i - y_shift;
+      y_o <= y_i + x_shift;
+      z_o <= z_i - Step;
+    end else begin
+      x_o <= x_i + y_shift;
+      y_o <= y_i - x_shift;
+      z_o <= z_i + Step;
+    end
+  end
+
+endmodule
