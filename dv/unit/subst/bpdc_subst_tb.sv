@@ -7,9 +7,14 @@
 module bpdc_subst_tb;
   import bpdc_pkg::*;
 
-  localparam int unsigned MaxCycles = 300_000;
+  localparam int unsigned MaxCycles = 600_000;
   localparam int unsigned SegOverhead = 112;
-  localparam int unsigned FixedLatency = 19;
+  // From a job's last word to its output word 0
+  localparam int unsigned RealTimeLatency = 35;
+  localparam int unsigned SettledLatency = 70;
+  localparam int unsigned OutDepth = 64;
+  localparam int unsigned Tolerance = 2048;
+  localparam real Pi = 3.14159265358979323846;
 
   // ===========================================================================
   // Clock, reset and DUTs
@@ -88,18 +93,33 @@ module bpdc_subst_tb;
     bpdc_seg_meta_t meta;
   } seg_expect_t;
 
-  bpdc_sub_word_t   expect_sub          [$];
+  // A phasor word made by the CORDIC is compared within the tolerance. One
+  // whose angle step lies within 2^-20 turn of a half turn can take either
+  // wrap, so only its magnitude is compared.
+  typedef struct packed {
+    bpdc_sub_word_t word;
+    logic           approx;
+    logic           either_wrap;
+  } sub_expect_t;
+
+  typedef struct {
+    int    last_cycle;
+    logic  settled;
+  } job_end_t;
+
+  sub_expect_t      expect_sub          [$];
   bpdc_anchor_upd_t expect_anc          [$];
   seg_expect_t      expect_seg          [$];
-  int               job_start_cycle     [$];
+  job_end_t         job_ends            [$];
   int               latencies           [$];
+  logic             latency_kinds       [$];
 
   int               passed;
   int               failed;
   int               case_errors;
   int               cycle;
-  int               held_events;
-  int               nodata_events;
+  int               code_events         [4];
+  int               code_expected       [4];
   int               segment_events;
   int               sub_ready_pct = 100;
   int               anc_ready_pct = 100;
@@ -108,6 +128,11 @@ module bpdc_subst_tb;
   int               model_segments;
   int               model_drops;
   int               drop_events;
+  int               words_taken;
+  int               worst_error;
+  int               approx_words;
+  int               wrap_words;
+  logic             near_wrap;
 
   // Cycle number of the current rising edge
   function automatic int now();
@@ -155,32 +180,63 @@ module bpdc_subst_tb;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (sb_cnt[CNT_SB_HELD]) held_events++;
-      if (sb_cnt[CNT_SB_NODATA]) nodata_events++;
+      if (sb_cnt[CNT_SB_HELD]) code_events[0]++;
+      if (sb_cnt[CNT_SB_EXTRAP]) code_events[1]++;
+      if (sb_cnt[CNT_SB_INTERP]) code_events[2]++;
+      if (sb_cnt[CNT_SB_NODATA]) code_events[3]++;
       if (ob_cnt[CNT_OB_SEGMENTS]) segment_events++;
       if (ob_cnt[CNT_OB_RT_DROP]) drop_events++;
+      if (rd_valid && rd_ready) words_taken++;
     end
   end
 
+  function automatic int part_error(input logic [31:0] got, input logic [31:0] want);
+    longint diff;
+    diff = longint'(signed'(got)) - longint'(signed'(want));
+    return int'((diff < 0) ? -diff : diff);
+  endfunction
+
   always @(posedge clk) begin
-    bpdc_sub_word_t want;
+    sub_expect_t want;
+    job_end_t    done;
+    int          err;
     if (rst_n && sub_valid && sub_ready) begin
-      if (sub.word == '0 && job_start_cycle.size() != 0) begin
-        latencies.push_back(now() - job_start_cycle.pop_front());
+      if (sub.word == '0 && job_ends.size() != 0) begin
+        done = job_ends.pop_front();
+        latencies.push_back(now() - done.last_cycle);
+        latency_kinds.push_back(done.settled);
       end
       if (expect_sub.size() == 0) begin
         error($sformatf("unexpected output word %0d", sub.word));
       end else begin
         want = expect_sub.pop_front();
-        if (sub !== want) begin
-          error($sformatf(
-                "output word %0d data %h, want word %0d data %h (job match %0d)",
-                sub.word,
-                sub.data,
-                want.word,
-                want.data,
-                sub.job === want.job
-                ));
+        if (sub.word !== want.word.word || sub.job !== want.word.job) begin
+          error($sformatf("output word %0d stream %0d, want word %0d stream %0d", sub.word,
+                          sub.job.stream, want.word.word, want.word.job.stream));
+        end else if (want.approx && want.either_wrap) begin
+          wrap_words++;
+          err = int'($sqrt(real'(signed'(sub.data[63:32])) ** 2 + real'(signed'(sub.data[31:0])) ** 2)
+                - $sqrt(real'(signed'(want.word.data[63:32])) ** 2
+                + real'(signed'(want.word.data[31:0])) ** 2));
+          if (err < 0) err = -err;
+          if (err > Tolerance) begin
+            error($sformatf("phasor word %0d stream %0d magnitude off by %0d LSB", sub.word,
+                            sub.job.stream, err));
+          end
+        end else if (want.approx) begin
+          err = part_error(sub.data[63:32], want.word.data[63:32]);
+          if (part_error(sub.data[31:0], want.word.data[31:0]) > err) begin
+            err = part_error(sub.data[31:0], want.word.data[31:0]);
+          end
+          approx_words++;
+          if (err > worst_error) worst_error = err;
+          if (err > Tolerance) begin
+            error($sformatf("phasor word %0d stream %0d data %h, model %h, error %0d LSB",
+                            sub.word, sub.job.stream, sub.data, want.word.data, err));
+          end
+        end else if (sub.data !== want.word.data) begin
+          error($sformatf("output word %0d stream %0d data %h, want %h", sub.word,
+                          sub.job.stream, sub.data, want.word.data));
         end
       end
     end
@@ -259,11 +315,240 @@ module bpdc_subst_tb;
 
   typedef logic [DataW-1:0] record_t[RecordWords];
 
+  typedef enum int {
+    KIND_PRESENT,
+    KIND_POISON_ANCHOR,
+    KIND_POISON_ANCHOR_BAD,
+    KIND_POISON_NO_ANCHOR,
+    KIND_MISSING_ANCHOR,
+    KIND_MISSING_ANCHOR_BAD,
+    KIND_MISSING_NONE,
+    KIND_GAP,
+    KIND_POISON_GAP,
+    KIND_GAP_NEXT_BAD,
+    KIND_GAP_ANCHOR_BAD,
+    KIND_NONE_NEXT
+  } kind_e;
+
+  localparam int unsigned NumKinds = 12;
+  localparam int unsigned FirstGapKind = 7;
+
+  // Phasor patterns
+  typedef enum int {
+    PH_RANDOM,
+    PH_FULL_SCALE,
+    PH_ZERO,
+    PH_ONE_LSB,
+    PH_NEAR_PI,
+    PH_AXES,
+    PH_SMALL
+  } style_e;
+
+  typedef struct {
+    longint dt;
+    longint span;
+    int     freq_a;
+    int     freq_b;
+    int     count;
+    style_e style_a;
+    style_e style_b;
+    int     gap_len;
+    int     gap_pos;
+    logic   hold;
+  } shape_t;
+
+  function automatic logic [31:0] round_sat(input real value);
+    real r;
+    r = $floor(value + 0.5);
+    if (r > 2147483647.0) return 32'h7fff_ffff;
+    if (r < -2147483648.0) return 32'h8000_0000;
+    return 32'(longint'(r));
+  endfunction
+
+  // (num mod den) / den, in [0, 1)
+  function automatic real turns_frac(input longint num, input longint den);
+    longint m;
+    m = num % den;
+    if (m < 0) m += den;
+    return real'(m) / real'(den);
+  endfunction
+
+  function automatic longint time_ns(input logic [63:0] word);
+    return longint'(word[63:32]) * 64'd1_000_000_000 + longint'(word[31:0]);
+  endfunction
+
+  // Span from early to late and whether it is within the limit
+  function automatic logic span_ok(input logic [63:0] late, input logic [63:0] early,
+                                   output longint span);
+    logic [31:0] sec_diff;
+    sec_diff = late[63:32] - early[63:32];
+    span = longint'(sec_diff) * 64'd1_000_000_000 + longint'(late[31:0]) - longint'(early[31:0]);
+    return (sec_diff <= 32'd2) && (span >= 0) && (span < (64'd1 << 30));
+  endfunction
+
+  function automatic logic [63:0] extrapolate(input logic [63:0] phasor, input int freq,
+                                              input longint dt);
+    real re;
+    real im;
+    real angle;
+    re    = real'(signed'(phasor[63:32]));
+    im    = real'(signed'(phasor[31:0]));
+    angle = 2.0 * Pi * turns_frac(longint'(freq) * dt, 64'd1_000_000_000_000_000);
+    return {round_sat(re * $cos(angle) - im * $sin(angle)),
+            round_sat(re * $sin(angle) + im * $cos(angle))};
+  endfunction
+
+  function automatic logic [63:0] interpolate(input logic [63:0] phasor_a,
+                                              input logic [63:0] phasor_b, input int freq_a,
+                                              input int freq_b, input longint span,
+                                              input int gap_len, input int gap_pos);
+    real    re_a;
+    real    im_a;
+    real    re_b;
+    real    im_b;
+    real    mag_a;
+    real    mag_b;
+    real    angle_a;
+    real    angle_b;
+    real    w;
+    real    step;
+    real    mag;
+    real    angle;
+    longint product;
+    longint den;
+    longint weighted;
+    re_a     = real'(signed'(phasor_a[63:32]));
+    im_a     = real'(signed'(phasor_a[31:0]));
+    re_b     = real'(signed'(phasor_b[63:32]));
+    im_b     = real'(signed'(phasor_b[31:0]));
+    mag_a    = $sqrt(re_a * re_a + im_a * im_a);
+    mag_b    = $sqrt(re_b * re_b + im_b * im_b);
+    angle_a  = (mag_a == 0.0) ? 0.0 : $atan2(im_a, re_a);
+    angle_b  = (mag_b == 0.0) ? 0.0 : $atan2(im_b, re_b);
+    w        = real'(gap_pos) / real'(gap_len);
+    // R and w x R are taken modulo a turn in integers, so a large R keeps
+    // its precision
+    product  = (longint'(freq_a) + longint'(freq_b)) * span;
+    den      = 64'd2_000_000_000_000_000 * longint'(gap_len);
+    weighted = product % den;
+    if (weighted < 0) weighted += den;
+    weighted = (weighted * gap_pos) % den;
+    step     = angle_b - angle_a - 2.0 * Pi * turns_frac(product, 64'd2_000_000_000_000_000);
+    step     = step - 2.0 * Pi * $floor((step + Pi) / (2.0 * Pi));
+    near_wrap = (Pi - ((step < 0.0) ? -step : step)) < 2.0 * Pi * (1.0 / 1048576.0);
+    mag      = mag_a + w * (mag_b - mag_a);
+    angle    = angle_a + 2.0 * Pi * real'(weighted) / real'(den) + w * step;
+    return {round_sat(mag * $cos(angle)), round_sat(mag * $sin(angle))};
+  endfunction
+
+  function automatic logic [63:0] make_phasor(input style_e style);
+    logic [31:0] re;
+    logic [31:0] im;
+    re = $urandom;
+    im = $urandom;
+    unique case (style)
+      PH_FULL_SCALE: begin
+        unique case ($urandom_range(3))
+          0: begin
+            re = 32'h8000_0000;
+            im = 32'h8000_0000;
+          end
+          1: begin
+            re = 32'h7fff_ffff;
+            im = 32'h7fff_ffff;
+          end
+          2: begin
+            re = 32'h8000_0000;
+            im = 32'h7fff_ffff;
+          end
+          default: begin
+            re = 32'h7fff_ffff;
+            im = 32'h8000_0000;
+          end
+        endcase
+      end
+      PH_ZERO: begin
+        re = '0;
+        im = '0;
+      end
+      PH_ONE_LSB: begin
+        re = ($urandom_range(1) != 0) ? 32'd1 : 32'hffff_ffff;
+        im = ($urandom_range(1) != 0) ? 32'd0 : 32'd1;
+      end
+      PH_NEAR_PI: begin
+        re = 32'h8000_0000 + $urandom_range(1000);
+        im = 32'($urandom_range(4)) - 32'd2;
+      end
+      PH_AXES: begin
+        unique case ($urandom_range(3))
+          0: begin
+            re = $urandom & 32'h7fff_ffff;
+            im = '0;
+          end
+          1: begin
+            re = '0;
+            im = $urandom & 32'h7fff_ffff;
+          end
+          2: begin
+            re = 32'h8000_0000 | $urandom;
+            im = '0;
+          end
+          default: begin
+            re = '0;
+            im = 32'h8000_0000 | $urandom;
+          end
+        endcase
+      end
+      PH_SMALL: begin
+        re = 32'($urandom_range(2000)) - 32'd1000;
+        im = 32'($urandom_range(2000)) - 32'd1000;
+      end
+      default: ;
+    endcase
+    return {re, im};
+  endfunction
+
+  function automatic style_e random_style();
+    return (chance(75)) ? PH_RANDOM : style_e'($urandom_range(6));
+  endfunction
+
+  function automatic int random_freq();
+    int pick;
+    pick = $urandom_range(99);
+    if (pick < 65) return $urandom_range(10_000_000) - 5_000_000;
+    if (pick < 75) return 0;
+    if (pick < 85) return $urandom_range(100_000_000) - 50_000_000;
+    if (pick < 90) return 32'h8000_0000;
+    if (pick < 95) return 32'h7fff_ffff;
+    return $urandom;
+  endfunction
+
+  function automatic shape_t random_shape();
+    shape_t s;
+    longint period;
+    unique case ($urandom_range(2))
+      0:       period = 100_000_000;
+      1:       period = 16_666_667;
+      default: period = 4_166_667;
+    endcase
+    s.gap_len = $urandom_range(9, 2);
+    s.gap_pos = $urandom_range(s.gap_len - 1, 1);
+    s.dt      = longint'(s.gap_pos) * period + longint'($urandom_range(20_000)) - 10_000;
+    s.span    = longint'(s.gap_len) * period + longint'($urandom_range(20_000)) - 10_000;
+    s.freq_a  = random_freq();
+    s.freq_b  = chance(70) ? s.freq_a + $urandom_range(20_000) - 10_000 : random_freq();
+    s.count   = chance(80) ? 12 : (chance(50) ? $urandom_range(12) : $urandom_range(255, 13));
+    s.style_a = random_style();
+    s.style_b = random_style();
+    s.hold    = chance(15);
+    return s;
+  endfunction
+
   function automatic bpdc_job_t random_job(input logic present, input logic anchor_valid);
     bpdc_job_t j;
     j              = '0;
     j.settled      = 1'($urandom);
-    j.slot.sec     = $urandom;
+    j.slot.sec     = $urandom_range(32'hffff_fff0, 16);
     j.slot.ns      = NsW'($urandom_range(999_999_999));
     j.slot.index   = 16'($urandom);
     j.stream       = StreamW'($urandom);
@@ -275,6 +560,7 @@ module bpdc_subst_tb;
     j.anchor       = RecordW'($urandom);
     j.first        = 1'($urandom);
     j.last         = 1'($urandom);
+    j.next_index   = RecordW'($urandom);
     return j;
   endfunction
 
@@ -282,29 +568,67 @@ module bpdc_subst_tb;
     for (int w = 0; w < RecordWords; w++) rec[w] = {$urandom, $urandom};
   endtask
 
+  // A record whose time lies offset ns before the slot time
+  task automatic make_record(output record_t rec, input bpdc_job_t j, input longint offset,
+                             input int freq, input int count, input style_e style);
+    longint t;
+    random_record(rec);
+    t          = longint'(j.slot.sec) * 64'd1_000_000_000 + longint'(j.slot.ns) - offset;
+    rec[0][31:24] = 8'(count);
+    rec[1]     = {32'(t / 64'd1_000_000_000), 32'(t % 64'd1_000_000_000)};
+    rec[2][63:32] = freq;
+    for (int p = 0; p < MaxPhasors; p++) rec[RecWordPh0+p] = make_phasor(style);
+  endtask
+
   // Expected output words for one job, built field by field
-  task automatic expect_output(input bpdc_job_t j, input bpdc_subst_e code, input record_t rec);
-    bpdc_sub_word_t w;
-    logic [63:0]    slot_time;
-    slot_time = {j.slot.sec, 2'b00, j.slot.ns};
+  task automatic expect_output(input bpdc_job_t j, input bpdc_subst_e code, input record_t rec,
+                               input record_t next, input shape_t s);
+    sub_expect_t e;
+    logic [63:0] slot_time;
+    longint      dt;
+    longint      span;
+    int          limit;
+    void'(span_ok({j.slot.sec, 32'(j.slot.ns)}, rec[1], dt));
+    void'(span_ok(next[1], rec[1], span));
+    slot_time = {j.slot.sec, 32'(j.slot.ns)};
+    limit = int'(rec[0][31:24]);
+    if (limit > MaxPhasors) limit = MaxPhasors;
     for (int i = 0; i < RecordWords; i++) begin
-      w.word = WordIdxW'(i);
-      w.job  = j;
-      case (code)
-        SUBST_NONE: w.data = rec[i];
-        SUBST_HELD: w.data = (i == 1) ? slot_time : rec[i];
-        default:    w.data = (i == 1) ? slot_time : 64'd0;
-      endcase
-      if (i == 0) begin
-        // station, status and phasor count stay unless no data
-        if (code == SUBST_NODATA) w.data[63:24] = '0;
-        w.data[23:21] = code;
-        w.data[20]    = (code == SUBST_NONE) ? j.late : 1'b0;
-        w.data[19]    = (code == SUBST_NONE) ? j.offnom : 1'b0;
-        w.data[18:16] = 3'b000;
-        w.data[15:0]  = 16'(j.stream);
+      e.word.word = WordIdxW'(i);
+      e.word.job     = j;
+      e.approx       = 1'b0;
+      e.either_wrap  = 1'b0;
+      near_wrap      = 1'b0;
+      if (code == SUBST_NONE) begin
+        e.word.data = rec[i];
+      end else if (i == 1) begin
+        e.word.data = slot_time;
+      end else if (code == SUBST_NODATA || i == RecWordSpare) begin
+        e.word.data = '0;
+      end else if (i == 0 || i == RecWordFreq) begin
+        e.word.data = rec[i];
+      end else if (i - RecWordPh0 >= limit) begin
+        e.word.data = '0;
+      end else if (code == SUBST_HELD) begin
+        e.word.data = rec[i];
+      end else if (code == SUBST_EXTRAP) begin
+        e.word.data = extrapolate(rec[i], signed'(rec[2][63:32]), dt);
+        e.approx    = 1'b1;
+      end else begin
+        e.word.data = interpolate(rec[i], next[i], signed'(rec[2][63:32]),
+                                  signed'(next[2][63:32]), span, s.gap_len, s.gap_pos);
+        e.approx      = 1'b1;
+        e.either_wrap = near_wrap;
       end
-      expect_sub.push_back(w);
+      if (i == 0) begin
+        if (code == SUBST_NODATA) e.word.data[63:24] = '0;
+        e.word.data[23:21] = code;
+        e.word.data[20]    = (code == SUBST_NONE) ? j.late : 1'b0;
+        e.word.data[19]    = (code == SUBST_NONE) ? j.offnom : 1'b0;
+        e.word.data[18:16] = 3'b000;
+        e.word.data[15:0]  = 16'(j.stream);
+      end
+      expect_sub.push_back(e);
     end
   endtask
 
@@ -318,9 +642,11 @@ module bpdc_subst_tb;
     expect_anc.push_back(a);
   endtask
 
-  // Words of one record as the store sends them
+  // Words of one record as the store sends them. Hold mode is set with the
+  // job's first word and kept until the next job's first word.
   task automatic send_record(input bpdc_job_t j, input bpdc_rsrc_e src, input record_t rec,
-                             input logic poison, input logic job_last, input int gap_pct);
+                             input logic poison, input logic job_last, input int gap_pct,
+                             input logic first = 1'b0, input logic hold = 1'b0);
     for (int w = 0; w < RecordWords; w++) begin
       while (chance(
           gap_pct
@@ -328,6 +654,7 @@ module bpdc_subst_tb;
         rd_valid = 1'b0;
         @(negedge clk);
       end
+      if (first && w == 0) cfg_glb.hold_mode = hold;
       rd_valid    = 1'b1;
       rd.data     = (src == RSRC_NONE) ? 64'd0 : rec[w];
       rd.word     = WordIdxW'(w);
@@ -336,77 +663,117 @@ module bpdc_subst_tb;
       rd.job_last = (w == RecordWords - 1) && job_last;
       rd.job      = j;
       do @(posedge clk); while (!rd_ready);
-      if (w == 0 && (src == RSRC_RECORD || !j.present)) begin
-        job_start_cycle.push_back(now());
+      if (w == RecordWords - 1 && job_last) begin
+        job_ends.push_back('{last_cycle: now(), settled: j.settled});
       end
       @(negedge clk);
       rd_valid = 1'b0;
     end
   endtask
 
-  // One job of a given kind: the store's words, the expected output and completion
-  typedef enum int {
-    KIND_PRESENT,
-    KIND_PRESENT_BAD_ANCHOR_OK,
-    KIND_PRESENT_BAD_ANCHOR_BAD,
-    KIND_PRESENT_BAD_NO_ANCHOR,
-    KIND_MISSING_ANCHOR_OK,
-    KIND_MISSING_ANCHOR_BAD,
-    KIND_MISSING_NO_ANCHOR
-  } kind_e;
+  function automatic int code_slot(input bpdc_subst_e code);
+    unique case (code)
+      SUBST_HELD:   return 0;
+      SUBST_EXTRAP: return 1;
+      SUBST_INTERP: return 2;
+      SUBST_NODATA: return 3;
+      default:      return -1;
+    endcase
+  endfunction
+
+  // One job: the store's words, the expected output and completion
+  task automatic run_shaped(input kind_e kind, input bpdc_job_t j, input shape_t s,
+                            input int gap_pct);
+    record_t     rec;
+    record_t     anchor;
+    record_t     next;
+    bpdc_subst_e code;
+    bpdc_subst_e from_anchor;
+    logic        gap_kind;
+    logic        dt_ok;
+    logic        gap_ok;
+    longint      unused;
+
+    gap_kind       = (int'(kind) >= FirstGapKind);
+    j.present      = kind inside {KIND_PRESENT, KIND_POISON_ANCHOR, KIND_POISON_ANCHOR_BAD,
+                                  KIND_POISON_NO_ANCHOR, KIND_POISON_GAP};
+    j.anchor_valid = !(kind inside {KIND_POISON_NO_ANCHOR, KIND_MISSING_NONE, KIND_NONE_NEXT});
+    if (kind == KIND_PRESENT) j.anchor_valid = 1'($urandom);
+    if (gap_kind) j.settled = 1'b1;
+    j.next_valid = gap_kind;
+    j.gap_len    = gap_kind ? GapW'(s.gap_len) : '0;
+    j.gap_pos    = gap_kind ? GapW'(s.gap_pos) : '0;
+
+    make_record(rec, j, 64'd5_000, s.freq_a, s.count, s.style_a);
+    make_record(anchor, j, s.dt, s.freq_a, s.count, s.style_a);
+    make_record(next, j, s.dt - s.span, s.freq_b, s.count, s.style_b);
+
+    dt_ok       = span_ok({j.slot.sec, 32'(j.slot.ns)}, anchor[1], unused);
+    gap_ok      = (s.gap_len >= 2) && (s.gap_len <= MaxGap) && (s.gap_pos >= 1)
+               && (s.gap_pos < s.gap_len) && span_ok(next[1], anchor[1], unused);
+    from_anchor = (s.hold || !dt_ok) ? SUBST_HELD : SUBST_EXTRAP;
+
+    unique case (kind)
+      KIND_PRESENT:                          code = SUBST_NONE;
+      KIND_POISON_ANCHOR, KIND_MISSING_ANCHOR, KIND_GAP_NEXT_BAD: code = from_anchor;
+      KIND_GAP, KIND_POISON_GAP: code = gap_ok ? SUBST_INTERP : from_anchor;
+      default:                               code = SUBST_NODATA;
+    endcase
+
+    if (code == SUBST_NONE) expect_output(j, code, rec, next, s);
+    else if (code == SUBST_NODATA) expect_output(j, code, rec, next, s);
+    else expect_output(j, code, anchor, next, s);
+    expect_completion(j, code == SUBST_NONE);
+    if (code != SUBST_NONE) code_expected[code_slot(code)]++;
+
+    unique case (kind)
+      KIND_PRESENT: begin
+        send_record(j, RSRC_RECORD, rec, 1'b0, 1'b1, gap_pct, 1'b1, s.hold);
+      end
+      KIND_POISON_ANCHOR, KIND_POISON_ANCHOR_BAD: begin
+        send_record(j, RSRC_RECORD, rec, 1'b1, 1'b0, gap_pct, 1'b1, s.hold);
+        send_record(j, RSRC_ANCHOR, anchor, kind == KIND_POISON_ANCHOR_BAD, 1'b1, gap_pct);
+      end
+      KIND_POISON_NO_ANCHOR: begin
+        send_record(j, RSRC_RECORD, rec, 1'b1, 1'b1, gap_pct, 1'b1, s.hold);
+      end
+      KIND_MISSING_ANCHOR, KIND_MISSING_ANCHOR_BAD: begin
+        send_record(j, RSRC_ANCHOR, anchor, kind == KIND_MISSING_ANCHOR_BAD, 1'b1, gap_pct, 1'b1,
+                    s.hold);
+      end
+      KIND_MISSING_NONE: begin
+        send_record(j, RSRC_NONE, rec, 1'b0, 1'b1, gap_pct, 1'b1, s.hold);
+      end
+      KIND_GAP, KIND_GAP_NEXT_BAD, KIND_GAP_ANCHOR_BAD: begin
+        send_record(j, RSRC_ANCHOR, anchor, kind == KIND_GAP_ANCHOR_BAD, 1'b0, gap_pct, 1'b1,
+                    s.hold);
+        send_record(j, RSRC_NEXT, next, kind == KIND_GAP_NEXT_BAD, 1'b1, gap_pct);
+      end
+      KIND_POISON_GAP: begin
+        send_record(j, RSRC_RECORD, rec, 1'b1, 1'b0, gap_pct, 1'b1, s.hold);
+        send_record(j, RSRC_ANCHOR, anchor, 1'b0, 1'b0, gap_pct);
+        send_record(j, RSRC_NEXT, next, 1'b0, 1'b1, gap_pct);
+      end
+      default: begin
+        send_record(j, RSRC_NONE, rec, 1'b0, 1'b0, gap_pct, 1'b1, s.hold);
+        send_record(j, RSRC_NEXT, next, 1'b0, 1'b1, gap_pct);
+      end
+    endcase
+  endtask
 
   task automatic run_job(input kind_e kind, input int gap_pct);
     bpdc_job_t j;
-    record_t   rec;
-    record_t   anchor;
-    random_record(rec);
-    random_record(anchor);
-    case (kind)
-      KIND_PRESENT: begin
-        j = random_job(1'b1, 1'($urandom));
-        expect_output(j, SUBST_NONE, rec);
-        expect_completion(j, 1'b1);
-        send_record(j, RSRC_RECORD, rec, 1'b0, 1'b1, gap_pct);
+    j = random_job(1'b0, 1'b0);
+    run_shaped(kind, j, random_shape(), gap_pct);
+  endtask
+
+  task automatic check_codes();
+    for (int c = 0; c < 4; c++) begin
+      if (code_events[c] != code_expected[c]) begin
+        error($sformatf("code counter %0d counted %0d, want %0d", c, code_events[c],
+                        code_expected[c]));
       end
-      KIND_PRESENT_BAD_ANCHOR_OK: begin
-        j = random_job(1'b1, 1'b1);
-        expect_output(j, SUBST_HELD, anchor);
-        expect_completion(j, 1'b0);
-        send_record(j, RSRC_RECORD, rec, 1'b1, 1'b0, gap_pct);
-        send_record(j, RSRC_ANCHOR, anchor, 1'b0, 1'b1, gap_pct);
-      end
-      KIND_PRESENT_BAD_ANCHOR_BAD: begin
-        j = random_job(1'b1, 1'b1);
-        expect_output(j, SUBST_NODATA, anchor);
-        expect_completion(j, 1'b0);
-        send_record(j, RSRC_RECORD, rec, 1'b1, 1'b0, gap_pct);
-        send_record(j, RSRC_ANCHOR, anchor, 1'b1, 1'b1, gap_pct);
-      end
-      KIND_PRESENT_BAD_NO_ANCHOR: begin
-        j = random_job(1'b1, 1'b0);
-        expect_output(j, SUBST_NODATA, rec);
-        expect_completion(j, 1'b0);
-        send_record(j, RSRC_RECORD, rec, 1'b1, 1'b1, gap_pct);
-      end
-      KIND_MISSING_ANCHOR_OK: begin
-        j = random_job(1'b0, 1'b1);
-        expect_output(j, SUBST_HELD, anchor);
-        expect_completion(j, 1'b0);
-        send_record(j, RSRC_ANCHOR, anchor, 1'b0, 1'b1, gap_pct);
-      end
-      KIND_MISSING_ANCHOR_BAD: begin
-        j = random_job(1'b0, 1'b1);
-        expect_output(j, SUBST_NODATA, anchor);
-        expect_completion(j, 1'b0);
-        send_record(j, RSRC_ANCHOR, anchor, 1'b1, 1'b1, gap_pct);
-      end
-      default: begin
-        j = random_job(1'b0, 1'b0);
-        expect_output(j, SUBST_NODATA, rec);
-        expect_completion(j, 1'b0);
-        send_record(j, RSRC_NONE, rec, 1'b0, 1'b1, gap_pct);
-      end
-    endcase
+    end
   endtask
 
   task automatic wait_drained();
@@ -546,114 +913,288 @@ module bpdc_subst_tb;
   // Test sequence
   // ===========================================================================
 
+  task automatic check_latency(input string what, input logic settled);
+    int want;
+    want = settled ? SettledLatency : RealTimeLatency;
+    if (latencies.size() == 0) begin
+      error($sformatf("%s: no latency measured", what));
+    end
+    while (latencies.size() != 0) begin
+      int   got;
+      logic kind;
+      got  = latencies.pop_front();
+      kind = latency_kinds.pop_front();
+      if (kind != settled || got != want) begin
+        error($sformatf("%s: latency %0d (settled %0d), want %0d", what, got, kind, want));
+      end
+    end
+  endtask
+
+  task automatic one_latency(input kind_e kind, input logic settled, input logic hold);
+    bpdc_job_t j;
+    shape_t    s;
+    j         = random_job(1'b0, 1'b0);
+    j.settled = settled;
+    s         = random_shape();
+    s.hold    = hold;
+    latencies.delete();
+    latency_kinds.delete();
+    job_ends.delete();
+    run_shaped(kind, j, s, 0);
+    wait_drained();
+    check_latency(kind.name(), j.settled);
+  endtask
+
   initial begin
-    int start_held;
-    int start_nodata;
-    int lat_present;
-    int lat_missing;
-    int lat_reread;
-    int frames;
-    int mtus[5];
-    int beats_before;
-    kind_e kind;
+    int          frames;
+    int          mtus        [5];
+    int          beats_before;
+    int          taken_before;
+    kind_e       kind;
+    bpdc_job_t   job;
+    shape_t      shape;
 
     rst_n = 1'b0;
     passed = 0;
     failed = 0;
     case_errors = 0;
     cycle = 0;
-    held_events = 0;
-    nodata_events = 0;
     segment_events = 0;
     seg_beats = 0;
     model_segments = 0;
     model_drops = 0;
     drop_events = 0;
+    words_taken = 0;
+    worst_error = 0;
+    approx_words = 0;
+    wrap_words = 0;
+    for (int c = 0; c < 4; c++) begin
+      code_events[c]   = 0;
+      code_expected[c] = 0;
+    end
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
 
     // -------------------------------------------------------------------------
-    // Codes and fields of every case
+    // Every kind, with late and off-nominal set and fields at their ends
     // -------------------------------------------------------------------------
 
-    start_held   = held_events;
-    start_nodata = nodata_events;
-    for (int k = 0; k < 7; k++) begin
-      run_job(kind_e'(k), 0);
+    for (int k = 0; k < NumKinds; k++) begin
+      job          = random_job(1'b0, 1'b0);
+      job.late     = 1'b1;
+      job.offnom   = 1'b1;
+      job.stream   = StreamW'(511);
+      job.slot.sec = 32'hFFFF_FFFF;
+      job.slot.ns  = NsW'(999_999_999);
+      shape        = random_shape();
+      shape.hold   = 1'b0;
+      run_shaped(kind_e'(k), job, shape, 0);
     end
     wait_drained();
-    if (held_events - start_held != 2) begin
-      error($sformatf("%0d held counted, want 2", held_events - start_held));
-    end
-    if (nodata_events - start_nodata != 4) begin
-      error($sformatf("%0d no-data counted, want 4", nodata_events - start_nodata));
-    end
+    check_codes();
     finish_case("codes_per_case");
 
     // -------------------------------------------------------------------------
-    // Fixed latency from the first word of a job
+    // Fixed latency of each job kind
     // -------------------------------------------------------------------------
 
-    latencies.delete();
-    job_start_cycle.delete();
-    run_job(KIND_PRESENT, 0);
-    wait_drained();
-    lat_present = latencies.pop_front();
-    job_start_cycle.delete();
-    run_job(KIND_MISSING_ANCHOR_OK, 0);
-    wait_drained();
-    lat_missing = latencies.pop_front();
-    job_start_cycle.delete();
-    run_job(KIND_MISSING_NO_ANCHOR, 0);
-    wait_drained();
-    if (latencies.pop_front() != lat_missing) error("no-data latency differs");
-    job_start_cycle.delete();
-    run_job(KIND_PRESENT_BAD_ANCHOR_OK, 0);
-    wait_drained();
-    lat_reread = latencies.pop_front();
-    $display("latency: present %0d, missing %0d, poisoned with anchor %0d cycles", lat_present,
-             lat_missing, lat_reread);
-    if (lat_present != FixedLatency || lat_missing != FixedLatency) begin
-      error($sformatf("latency %0d and %0d, want %0d", lat_present, lat_missing, FixedLatency));
+    for (int k = 0; k < FirstGapKind; k++) begin
+      one_latency(kind_e'(k), 1'b0, 1'b0);
+      one_latency(kind_e'(k), 1'b1, 1'b0);
     end
-    if (lat_reread != FixedLatency + RecordWords) begin
-      error($sformatf("re-read latency %0d, want %0d", lat_reread, FixedLatency + RecordWords));
+    one_latency(KIND_MISSING_ANCHOR, 1'b0, 1'b1);
+    for (int k = FirstGapKind; k < NumKinds; k++) begin
+      one_latency(kind_e'(k), 1'b1, 1'b0);
     end
     finish_case("fixed_latency");
 
     // -------------------------------------------------------------------------
-    // Back-to-back jobs keep one word per cycle
+    // Back-to-back jobs keep one word per cycle and one latency
     // -------------------------------------------------------------------------
 
     latencies.delete();
-    job_start_cycle.delete();
+    latency_kinds.delete();
+    job_ends.delete();
     for (int n = 0; n < 40; n++) begin
-      run_job((n % 2 == 0) ? KIND_PRESENT : KIND_MISSING_ANCHOR_OK, 0);
+      job         = random_job(1'b0, 1'b0);
+      job.settled = 1'b0;
+      shape       = random_shape();
+      shape.hold  = 1'b0;
+      run_shaped((n % 2 == 0) ? KIND_PRESENT : KIND_MISSING_ANCHOR, job, shape, 0);
     end
     wait_drained();
-    foreach (latencies[i]) begin
-      if (latencies[i] != FixedLatency) begin
-        error($sformatf("job %0d latency %0d in a back-to-back run", i, latencies[i]));
-      end
-    end
+    check_latency("back_to_back", 1'b0);
     finish_case("back_to_back");
 
+    // Real-time jobs right behind settled ones wait and keep job order
+    for (int n = 0; n < 30; n++) begin
+      job         = random_job(1'b0, 1'b0);
+      job.settled = (n % 3 != 2);
+      run_shaped(job.settled ? KIND_GAP : KIND_MISSING_ANCHOR, job, random_shape(), 0);
+    end
+    wait_drained();
+    finish_case("settled_then_real_time");
+
     // -------------------------------------------------------------------------
-    // Random cases with backpressure and gaps
+    // Hold mode toggled between jobs
+    // -------------------------------------------------------------------------
+
+    for (int n = 0; n < 24; n++) begin
+      job         = random_job(1'b0, 1'b0);
+      job.settled = 1'($urandom);
+      shape       = random_shape();
+      shape.hold  = (n % 2 == 1);
+      run_shaped((n % 4 < 2) ? KIND_MISSING_ANCHOR : KIND_GAP, job, shape, 0);
+    end
+    wait_drained();
+    check_codes();
+    finish_case("hold_mode_toggle");
+
+    // -------------------------------------------------------------------------
+    // Limits of the anchor age and of the gap
+    // -------------------------------------------------------------------------
+
+    begin
+      longint ages[7];
+      ages = '{0, 1, 999_999_999, (64'd1 << 30) - 1, 64'd1 << 30, -1, 64'd3_000_000_000};
+      foreach (ages[a]) begin
+        job          = random_job(1'b0, 1'b0);
+        job.settled  = 1'($urandom);
+        shape        = random_shape();
+        shape.hold   = 1'b0;
+        shape.dt     = ages[a];
+        shape.freq_a = random_freq();
+        run_shaped(KIND_MISSING_ANCHOR, job, shape, 0);
+      end
+    end
+    for (int g = 0; g < 12; g++) begin
+      job           = random_job(1'b0, 1'b0);
+      shape         = random_shape();
+      shape.hold    = 1'b0;
+      shape.gap_len = (g < 4) ? 2 : (g < 8) ? 9 : g;
+      shape.gap_pos = (g < 4) ? 1 : (g < 8) ? (g - 3) : (g - 8);
+      shape.dt      = longint'(shape.gap_pos) * 100_000_000;
+      shape.span    = longint'(shape.gap_len) * 100_000_000;
+      if (g == 11) shape.span = 64'd1 << 30;
+      run_shaped(KIND_GAP, job, shape, 0);
+    end
+    wait_drained();
+    check_codes();
+    finish_case("age_and_gap_limits");
+
+    // -------------------------------------------------------------------------
+    // Accuracy at the arithmetic edges and over random phasors
+    // -------------------------------------------------------------------------
+
+    for (int n = 0; n < 7 * 8; n++) begin
+      job           = random_job(1'b0, 1'b0);
+      job.settled   = (n % 2 == 0);
+      shape         = random_shape();
+      shape.hold    = 1'b0;
+      shape.count   = 12;
+      shape.style_a = style_e'(n % 7);
+      shape.style_b = style_e'((n / 7) % 7);
+      unique case (n % 4)
+        0: shape.freq_a = 0;
+        1: shape.freq_a = -$urandom_range(5_000_000);
+        2: shape.freq_a = 32'h8000_0000;
+        default: shape.freq_a = 32'h7fff_ffff;
+      endcase
+      shape.freq_b = (n % 3 == 0) ? shape.freq_a : random_freq();
+      if (n % 5 == 0) begin
+        shape.gap_len = 9;
+        shape.gap_pos = 8;
+        shape.dt      = 64'd800_000_000;
+        shape.span    = 64'd900_000_000;
+      end
+      if (!job.settled && n % 3 == 0) shape.dt = 64'd999_999_999;
+      run_shaped(job.settled ? KIND_GAP : KIND_MISSING_ANCHOR, job, shape, 0);
+    end
+    for (int n = 0; n < 400; n++) begin
+      job         = random_job(1'b0, 1'b0);
+      job.settled = 1'($urandom);
+      shape       = random_shape();
+      shape.hold  = 1'b0;
+      run_shaped(job.settled ? KIND_GAP : KIND_MISSING_ANCHOR, job, shape, 0);
+    end
+    wait_drained();
+    $display("worst phasor error %0d LSB over %0d substituted phasor words", worst_error,
+             approx_words);
+    $display("%0d interpolated words within 2^-20 turn of the wrap compared by magnitude",
+             wrap_words);
+    finish_case("accuracy");
+
+    // -------------------------------------------------------------------------
+    // Random kinds with backpressure and gaps
     // -------------------------------------------------------------------------
 
     sub_ready_pct = 60;
     anc_ready_pct = 40;
-    start_held = held_events;
     for (int n = 0; n < 300; n++) begin
-      kind = kind_e'($urandom_range(6));
+      kind = kind_e'($urandom_range(NumKinds - 1));
       run_job(kind, 20);
     end
     wait_drained();
     sub_ready_pct = 100;
     anc_ready_pct = 100;
+    check_codes();
     finish_case("random_backpressure");
+
+    // -------------------------------------------------------------------------
+    // Completions waiting: the third job's last word waits for room
+    // -------------------------------------------------------------------------
+
+    anc_ready_pct = 0;
+    @(negedge clk);
+    taken_before = words_taken;
+    fork
+      begin
+        for (int n = 0; n < 3; n++) run_job(KIND_PRESENT, 0);
+      end
+      begin
+        repeat (120) @(negedge clk);
+        if (words_taken - taken_before != 3 * RecordWords - 1) begin
+          error($sformatf("%0d words taken with both completions waiting, want %0d",
+                          words_taken - taken_before, 3 * RecordWords - 1));
+        end
+        if (rd_ready || !rd_valid || rd.word != WordIdxW'(RecordWords - 1)) begin
+          error("last word of the third job not held");
+        end
+        anc_ready_pct = 100;
+      end
+    join
+    wait_drained();
+    finish_case("completions_full");
+
+    // -------------------------------------------------------------------------
+    // Output stalled: the output queue and both job buffers fill
+    // -------------------------------------------------------------------------
+
+    sub_ready_pct = 0;
+    @(negedge clk);
+    taken_before = words_taken;
+    fork
+      begin
+        for (int n = 0; n < OutDepth / RecordWords + 3; n++) begin
+          job         = random_job(1'b0, 1'b0);
+          job.settled = 1'b0;
+          run_shaped(KIND_MISSING_ANCHOR, job, random_shape(), 0);
+        end
+      end
+      begin
+        repeat (400) @(negedge clk);
+        if (words_taken - taken_before != (OutDepth / RecordWords + 2) * RecordWords) begin
+          error($sformatf("%0d words taken with the output stalled, want %0d",
+                          words_taken - taken_before,
+                          (OutDepth / RecordWords + 2) * RecordWords));
+        end
+        sub_ready_pct = 100;
+      end
+    join
+    wait_drained();
+    check_codes();
+    finish_case("output_stalled");
 
     // -------------------------------------------------------------------------
     // Segments at several MTUs, lead size and meta
@@ -766,7 +1307,7 @@ module bpdc_subst_tb;
     sub_ready_pct = 70;
     fork
       begin
-        for (int n = 0; n < 6; n++) run_job(kind_e'($urandom_range(6)), 10);
+        for (int n = 0; n < 6; n++) run_job(kind_e'($urandom_range(NumKinds - 1)), 10);
       end
       send_frame(40, 1'b0, 10, 0);
       repeat (90) @(negedge clk);
@@ -779,17 +1320,41 @@ module bpdc_subst_tb;
     expect_sub.delete();
     expect_anc.delete();
     expect_seg.delete();
-    job_start_cycle.delete();
+    job_ends.delete();
     rst_n = 1'b1;
     if (!rd_ready || !ob_ready) error("not ready in the first cycle after reset");
     fork
-      run_job(KIND_PRESENT_BAD_ANCHOR_OK, 0);
+      run_job(KIND_POISON_ANCHOR, 0);
       send_frame(12, 1'b0, 0, 0);
     join
-    run_job(KIND_MISSING_ANCHOR_OK, 0);
+    run_job(KIND_GAP, 0);
     wait_drained();
     sub_ready_pct = 100;
     finish_case("reset_mid_traffic");
+
+    // Reset inside a job, and the next job's first word in the first cycle
+    fork
+      run_job(KIND_POISON_GAP, 0);
+      repeat (20) @(negedge clk);
+    join_any
+    disable fork;
+    rst_n    = 1'b0;
+    rd_valid = 1'b0;
+    expect_sub.delete();
+    expect_anc.delete();
+    job_ends.delete();
+    @(negedge clk);
+    rst_n = 1'b1;
+    fork
+      run_job(KIND_MISSING_ANCHOR, 0);
+      begin
+        #0.5;
+        if (!rd_ready) error("not ready in the first cycle after reset");
+      end
+    join
+    run_job(KIND_PRESENT, 0);
+    wait_drained();
+    finish_case("reset_inside_job");
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "substitution test failed");
