@@ -85,94 +85,97 @@ module bpdc_subst
   // j / n as a 32-bit fraction, rounded
   function automatic logic [31:0] weight_of(input logic [GapW-1:0] gap_len,
                                             input logic [GapW-1:0] gap_pos);
-    unique case ({gap_len, gap_pos})
-      {4'd2, 4'd1}: return 32'h80000000;
-      {4'd3, 4'd1}: return 32'h55555555;
-      {4'd3, 4'd2}: return 32'haaaaaaab;
-      {4'd4, 4'd1}: return 32'h40000000;
-      {4'd4, 4'd2}: return 32'h80000000;
-      {4'd4, 4'd3}: return 32'hc0000000;
-      {4'd5, 4'd1}: return 32'h33333333;
-      {4'd5, 4'd2}: return 32'h66666666;
-      {4'd5, 4'd3}: return 32'h9999999a;
-      {4'd5, 4'd4}: return 32'hcccccccd;
-      {4'd6, 4'd1}: return 32'h2aaaaaab;
-      {4'd6, 4'd2}: return 32'h55555555;
-      {4'd6, 4'd3}: return 32'h80000000;
-      {4'd6, 4'd4}: return 32'haaaaaaab;
-      {4'd6, 4'd5}: return 32'hd5555555;
-      {4'd7, 4'd1}: return 32'h24924925;
-      {4'd7, 4'd2}: return 32'h49249249;
-      {4'd7, 4'd3}: return 32'h6db6db6e;
-      {4'd7, 4'd4}: return 32'h92492492;
-      {4'd7, 4'd5}: return 32'hb6db6db7;
-      {4'd7, 4'd6}: return 32'hdb6db6db;
-      {4'd8, 4'd1}: return 32'h20000000;
-      {4'd8, 4'd2}: return 32'h40000000;
-      {4'd8, 4'd3}: return 32'h60000000;
-      {4'd8, 4'd4}: return 32'h80000000;
-      {4'd8, 4'd5}: return 32'ha0000000;
-      {4'd8, 4'd6}: return 32'hc0000000;
-      {4'd8, 4'd7}: return 32'he0000000;
-      {4'd9, 4'd1}: return 32'h1c71c71c;
-      {4'd9, 4'd2}: return 32'h38e38e39;
-      {4'd9, 4'd3}: return 32'h55555555;
-      {4'd9, 4'd4}: return 32'h71c71c72;
-      {4'd9, 4'd5}: return 32'h8e38e38e;
-      {4'd9, 4'd6}: return 32'haaaaaaab;
-      {4'd9, 4'd7}: return 32'hc71c71c7;
-      {4'd9, 4'd8}: return 32'he38e38e4;
+    unique case ({
+      gap_len, gap_pos
+    })
+      {4'd2, 4'd1} : return 32'h80000000;
+      {4'd3, 4'd1} : return 32'h55555555;
+      {4'd3, 4'd2} : return 32'haaaaaaab;
+      {4'd4, 4'd1} : return 32'h40000000;
+      {4'd4, 4'd2} : return 32'h80000000;
+      {4'd4, 4'd3} : return 32'hc0000000;
+      {4'd5, 4'd1} : return 32'h33333333;
+      {4'd5, 4'd2} : return 32'h66666666;
+      {4'd5, 4'd3} : return 32'h9999999a;
+      {4'd5, 4'd4} : return 32'hcccccccd;
+      {4'd6, 4'd1} : return 32'h2aaaaaab;
+      {4'd6, 4'd2} : return 32'h55555555;
+      {4'd6, 4'd3} : return 32'h80000000;
+      {4'd6, 4'd4} : return 32'haaaaaaab;
+      {4'd6, 4'd5} : return 32'hd5555555;
+      {4'd7, 4'd1} : return 32'h24924925;
+      {4'd7, 4'd2} : return 32'h49249249;
+      {4'd7, 4'd3} : return 32'h6db6db6e;
+      {4'd7, 4'd4} : return 32'h92492492;
+      {4'd7, 4'd5} : return 32'hb6db6db7;
+      {4'd7, 4'd6} : return 32'hdb6db6db;
+      {4'd8, 4'd1} : return 32'h20000000;
+      {4'd8, 4'd2} : return 32'h40000000;
+      {4'd8, 4'd3} : return 32'h60000000;
+      {4'd8, 4'd4} : return 32'h80000000;
+      {4'd8, 4'd5} : return 32'ha0000000;
+      {4'd8, 4'd6} : return 32'hc0000000;
+      {4'd8, 4'd7} : return 32'he0000000;
+      {4'd9, 4'd1} : return 32'h1c71c71c;
+      {4'd9, 4'd2} : return 32'h38e38e39;
+      {4'd9, 4'd3} : return 32'h55555555;
+      {4'd9, 4'd4} : return 32'h71c71c72;
+      {4'd9, 4'd5} : return 32'h8e38e38e;
+      {4'd9, 4'd6} : return 32'haaaaaaab;
+      {4'd9, 4'd7} : return 32'hc71c71c7;
+      {4'd9, 4'd8} : return 32'he38e38e4;
       default: return '0;
     endcase
   endfunction
 
   // Turns per uHz ns, scaled by 2^93: round(c x 2^93) with c = 1e-15 for the
   // extrapolation angle, 1e-15 / 2 for R and j / (2n) x 1e-15 for w x R
-  function automatic logic [ConstW-1:0] turns_of(input logic [1:0] kind,
-                                                 input logic [GapW-1:0] gap_len,
-                                                 input logic [GapW-1:0] gap_pos);
+  function automatic logic [ConstW-1:0] turns_of(
+      input logic [1:0] kind, input logic [GapW-1:0] gap_len, input logic [GapW-1:0] gap_pos);
     if (kind == AngleTheta) begin
       return 44'h901d7cf73ab;
     end else if (kind == AngleRot) begin
       return 44'h480ebe7b9d6;
     end
-    unique case ({gap_len, gap_pos})
-      {4'd2, 4'd1}: return 44'h24075f3dceb;
-      {4'd3, 4'd1}: return 44'h1804ea29347;
-      {4'd3, 4'd2}: return 44'h3009d45268e;
-      {4'd4, 4'd1}: return 44'h1203af9ee75;
-      {4'd4, 4'd2}: return 44'h24075f3dceb;
-      {4'd4, 4'd3}: return 44'h360b0edcb60;
-      {4'd5, 4'd1}: return 44'h0e69594bec4;
-      {4'd5, 4'd2}: return 44'h1cd2b297d89;
-      {4'd5, 4'd3}: return 44'h2b3c0be3c4d;
-      {4'd5, 4'd4}: return 44'h39a5652fb11;
-      {4'd6, 4'd1}: return 44'h0c0275149a4;
-      {4'd6, 4'd2}: return 44'h1804ea29347;
-      {4'd6, 4'd3}: return 44'h24075f3dceb;
-      {4'd6, 4'd4}: return 44'h3009d45268e;
-      {4'd6, 4'd5}: return 44'h3c0c4967032;
-      {4'd7, 4'd1}: return 44'h0a4b3fc8843;
-      {4'd7, 4'd2}: return 44'h14967f91086;
-      {4'd7, 4'd3}: return 44'h1ee1bf598c9;
-      {4'd7, 4'd4}: return 44'h292cff2210c;
-      {4'd7, 4'd5}: return 44'h33783eea94f;
-      {4'd7, 4'd6}: return 44'h3dc37eb3192;
-      {4'd8, 4'd1}: return 44'h0901d7cf73b;
-      {4'd8, 4'd2}: return 44'h1203af9ee75;
-      {4'd8, 4'd3}: return 44'h1b05876e5b0;
-      {4'd8, 4'd4}: return 44'h24075f3dceb;
-      {4'd8, 4'd5}: return 44'h2d09370d425;
-      {4'd8, 4'd6}: return 44'h360b0edcb60;
-      {4'd8, 4'd7}: return 44'h3f0ce6ac29b;
-      {4'd9, 4'd1}: return 44'h0801a363118;
-      {4'd9, 4'd2}: return 44'h100346c622f;
-      {4'd9, 4'd3}: return 44'h1804ea29347;
-      {4'd9, 4'd4}: return 44'h20068d8c45f;
-      {4'd9, 4'd5}: return 44'h280830ef577;
-      {4'd9, 4'd6}: return 44'h3009d45268e;
-      {4'd9, 4'd7}: return 44'h380b77b57a6;
-      {4'd9, 4'd8}: return 44'h400d1b188be;
+    unique case ({
+      gap_len, gap_pos
+    })
+      {4'd2, 4'd1} : return 44'h24075f3dceb;
+      {4'd3, 4'd1} : return 44'h1804ea29347;
+      {4'd3, 4'd2} : return 44'h3009d45268e;
+      {4'd4, 4'd1} : return 44'h1203af9ee75;
+      {4'd4, 4'd2} : return 44'h24075f3dceb;
+      {4'd4, 4'd3} : return 44'h360b0edcb60;
+      {4'd5, 4'd1} : return 44'h0e69594bec4;
+      {4'd5, 4'd2} : return 44'h1cd2b297d89;
+      {4'd5, 4'd3} : return 44'h2b3c0be3c4d;
+      {4'd5, 4'd4} : return 44'h39a5652fb11;
+      {4'd6, 4'd1} : return 44'h0c0275149a4;
+      {4'd6, 4'd2} : return 44'h1804ea29347;
+      {4'd6, 4'd3} : return 44'h24075f3dceb;
+      {4'd6, 4'd4} : return 44'h3009d45268e;
+      {4'd6, 4'd5} : return 44'h3c0c4967032;
+      {4'd7, 4'd1} : return 44'h0a4b3fc8843;
+      {4'd7, 4'd2} : return 44'h14967f91086;
+      {4'd7, 4'd3} : return 44'h1ee1bf598c9;
+      {4'd7, 4'd4} : return 44'h292cff2210c;
+      {4'd7, 4'd5} : return 44'h33783eea94f;
+      {4'd7, 4'd6} : return 44'h3dc37eb3192;
+      {4'd8, 4'd1} : return 44'h0901d7cf73b;
+      {4'd8, 4'd2} : return 44'h1203af9ee75;
+      {4'd8, 4'd3} : return 44'h1b05876e5b0;
+      {4'd8, 4'd4} : return 44'h24075f3dceb;
+      {4'd8, 4'd5} : return 44'h2d09370d425;
+      {4'd8, 4'd6} : return 44'h360b0edcb60;
+      {4'd8, 4'd7} : return 44'h3f0ce6ac29b;
+      {4'd9, 4'd1} : return 44'h0801a363118;
+      {4'd9, 4'd2} : return 44'h100346c622f;
+      {4'd9, 4'd3} : return 44'h1804ea29347;
+      {4'd9, 4'd4} : return 44'h20068d8c45f;
+      {4'd9, 4'd5} : return 44'h280830ef577;
+      {4'd9, 4'd6} : return 44'h3009d45268e;
+      {4'd9, 4'd7} : return 44'h380b77b57a6;
+      {4'd9, 4'd8} : return 44'h400d1b188be;
       default: return '0;
     endcase
   endfunction
@@ -208,15 +211,15 @@ module bpdc_subst
   logic             [3:0] code_evt_q;
 
   assign rd_ready_o = !busy_q[slot_in_q] && (!rd_i.job_last || (!anc_full && !job_full));
-  assign rd_take    = rd_valid_i && rd_ready_o;
-  assign job_end    = rd_take && rd_i.job_last;
-  assign hold_job   = first_q ? cfg_glb_i.hold_mode : hold_q;
+  assign rd_take = rd_valid_i && rd_ready_o;
+  assign job_end = rd_take && rd_i.job_last;
+  assign hold_job = first_q ? cfg_glb_i.hold_mode : hold_q;
 
   // The code is decided at the job's last word, whose poison bit ends the
   // last record of the job
   assign record_ok = (rd_i.src == RSRC_RECORD) && !rd_i.poison;
   assign anchor_ok = (rd_i.src == RSRC_ANCHOR) ? !rd_i.poison : anchor_clean_q;
-  assign next_ok   = (rd_i.src == RSRC_NEXT) && !rd_i.poison;
+  assign next_ok = (rd_i.src == RSRC_NEXT) && !rd_i.poison;
   assign gap_ok    = rd_i.job.next_valid && (rd_i.job.gap_len >= GapW'(2))
                   && (rd_i.job.gap_len <= GapW'(MaxGap)) && (rd_i.job.gap_pos != '0)
                   && (rd_i.job.gap_pos < rd_i.job.gap_len);
@@ -253,31 +256,34 @@ module bpdc_subst
 
   // An anchor asks for its extrapolation angle at word 2. A later end asks
   // for R at word 2 and for w x R in the next cycle.
-  bpdc_rec_time_t        anchor_time_q;
-  bpdc_rec_time_t        next_time_q;
-  logic signed    [31:0] anchor_freq_q;
-  logic signed    [31:0] next_freq_q;
-  logic                  weighted_pending_q;
+  bpdc_rec_time_t            anchor_time_q;
+  bpdc_rec_time_t            next_time_q;
+  logic signed    [    31:0] anchor_freq_q;
+  logic signed    [    31:0] next_freq_q;
+  logic                      weighted_pending_q;
   logic           [GapW-1:0] gap_len_q;
   logic           [GapW-1:0] gap_pos_q;
-  logic                  issue_theta;
-  logic                  issue_rot;
-  logic                  issue;
-  logic           [ 1:0] issue_kind;
-  angle_tag_t            issue_tag;
-  logic signed    [31:0] issue_freq_a;
-  logic signed    [31:0] issue_freq_b;
-  bpdc_rec_time_t        issue_late;
-  bpdc_rec_time_t        slot_time;
-  bpdc_rec_freq_t        freq_in;
-  logic                  span_valid;
-  angle_tag_t            span_tag;
-  logic                  span_ok;
-  logic                  angle_valid;
-  angle_tag_t            angle_tag;
-  logic           [31:0] angle;
+  logic                      issue_theta;
+  logic                      issue_rot;
+  logic                      issue;
+  logic           [     1:0] issue_kind;
+  angle_tag_t                issue_tag;
+  logic signed    [    31:0] issue_freq_a;
+  logic signed    [    31:0] issue_freq_b;
+  bpdc_rec_time_t            issue_late;
+  bpdc_rec_time_t            slot_time;
+  logic signed    [    31:0] freq_in;
+  logic                      span_valid;
+  // The span result names its kind, its slot being the current one
+  /* verilator lint_off UNUSEDSIGNAL */
+  angle_tag_t                span_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                      span_ok;
+  logic                      angle_valid;
+  angle_tag_t                angle_tag;
+  logic           [    31:0] angle;
 
-  assign freq_in       = rd_i.data;
+  assign freq_in       = rd_i.data[63:32];
   assign slot_time.sec = rd_i.job.slot.sec;
   assign slot_time.ns  = 32'(rd_i.job.slot.ns);
   assign issue_theta   = rd_take && (rd_i.word == FreqWord) && (rd_i.src == RSRC_ANCHOR);
@@ -291,12 +297,12 @@ module bpdc_subst
     issue_late   = next_time_q;
     if (issue_theta) begin
       issue_kind   = AngleTheta;
-      issue_freq_a = freq_in.freq;
+      issue_freq_a = freq_in;
       issue_freq_b = '0;
       issue_late   = slot_time;
     end else if (issue_rot) begin
       issue_kind   = AngleRot;
-      issue_freq_b = freq_in.freq;
+      issue_freq_b = freq_in;
     end
     issue_tag.kind = issue_kind;
     issue_tag.slot = slot_in_q;
@@ -350,10 +356,10 @@ module bpdc_subst
       end
     end
     if (issue_theta) begin
-      anchor_freq_q <= freq_in.freq;
+      anchor_freq_q <= freq_in;
     end
     if (issue_rot) begin
-      next_freq_q <= freq_in.freq;
+      next_freq_q <= freq_in;
     end
     if (rd_take) begin
       gap_len_q <= rd_i.job.gap_len;
@@ -401,7 +407,7 @@ module bpdc_subst
   // ===========================================================================
 
   desc_t desc;
-  logic  desc_pop;
+  logic desc_pop;
   // Both queues are read through full_o and empty_o
   /* verilator lint_off UNUSEDSIGNAL */
   logic [1:0] job_count;
@@ -447,22 +453,22 @@ module bpdc_subst
   // A word enters the pipeline only if the output queue will have its place,
   // because the pipeline never stalls. A real-time job waits until the last
   // settled word is past the settled front end, so the two never meet.
-  logic [WordIdxW-1:0] emit_word_q;
-  logic [  DrainW-1:0] drain_q;
-  logic [   OutCntW:0] in_flight_q;
-  logic [ OutCntW-1:0] out_count;
-  logic                out_full;
-  logic                out_empty;
-  logic                out_push;
-  logic                jobs_full;
-  logic                jobs_empty;
-  logic                context_full;
-  logic                context_empty;
-  logic                context_push;
-  logic                context_pop;
-  context_t            context_in;
-  context_t            job_context;
-  logic                emit;
+  logic     [WordIdxW-1:0] emit_word_q;
+  logic     [  DrainW-1:0] drain_q;
+  logic     [   OutCntW:0] in_flight_q;
+  logic     [ OutCntW-1:0] out_count;
+  logic                    out_full;
+  logic                    out_empty;
+  logic                    out_push;
+  logic                    jobs_full;
+  logic                    jobs_empty;
+  logic                    context_full;
+  logic                    context_empty;
+  logic                    context_push;
+  logic                    context_pop;
+  context_t                context_in;
+  context_t                job_context;
+  logic                    emit;
 
   assign emit = !job_empty && ((32'(in_flight_q) + 32'(out_count)) < OutDepth)
              && (desc.job.settled || drain_q == '0)
@@ -540,10 +546,10 @@ module bpdc_subst
       end
       in_flight_q <= in_flight_q + (OutCntW + 1)'(emit) - (OutCntW + 1)'(out_push);
 
-      code_evt_q <= '0;
+      code_evt_q  <= '0;
       if (job_end) begin
         unique case (code)
-          SUBST_HELD:   code_evt_q[0] <= 1'b1;
+          SUBST_HELD: code_evt_q[0] <= 1'b1;
           SUBST_EXTRAP: code_evt_q[1] <= 1'b1;
           SUBST_INTERP: code_evt_q[2] <= 1'b1;
           SUBST_NODATA: code_evt_q[3] <= 1'b1;
@@ -557,18 +563,18 @@ module bpdc_subst
   // Word rewrite
   // ===========================================================================
 
-  logic                 emit_valid_q;
-  bpdc_subst_e          emit_code_q;
-  logic  [WordIdxW-1:0] emit_index_q;
-  bpdc_job_t            emit_job_q;
-  logic  [        31:0] emit_theta_q;
-  logic                 entry_valid;
-  logic                 entry_settled;
-  logic                 entry_compute;
-  logic  [WordIdxW-1:0] entry_word;
-  logic  [   DataW-1:0] entry_data;
-  logic  [   DataW-1:0] entry_data_b;
-  logic  [        31:0] entry_theta;
+  logic                       emit_valid_q;
+  bpdc_subst_e                emit_code_q;
+  logic        [WordIdxW-1:0] emit_index_q;
+  bpdc_job_t                  emit_job_q;
+  logic        [        31:0] emit_theta_q;
+  logic                       entry_valid;
+  logic                       entry_settled;
+  logic                       entry_compute;
+  logic        [WordIdxW-1:0] entry_word;
+  logic        [   DataW-1:0] entry_data;
+  logic        [   DataW-1:0] entry_data_b;
+  logic        [        31:0] entry_theta;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -612,24 +618,24 @@ module bpdc_subst
   // Settled front end
   // ===========================================================================
 
-  logic                        front_in;
-  logic                        vec_a_valid;
-  logic                        vec_a_bypass;
+  logic                       front_in;
+  logic                       vec_a_valid;
+  logic                       vec_a_bypass;
   logic        [   DataW-1:0] vec_a_data;
   logic signed [ CordicW-1:0] vec_a_mag;
   logic        [        31:0] vec_a_angle;
   logic        [WordIdxW-1:0] vec_a_word;
   // Only the magnitude and angle of the later end are used
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                        vec_b_valid;
-  logic                        vec_b_bypass;
+  logic                       vec_b_valid;
+  logic                       vec_b_bypass;
   logic        [   DataW-1:0] vec_b_data;
   logic        [WordIdxW-1:0] vec_b_word;
   /* verilator lint_on UNUSEDSIGNAL */
   logic signed [ CordicW-1:0] vec_b_mag;
   logic        [        31:0] vec_b_angle;
-  logic                        front_valid;
-  logic                        front_bypass;
+  logic                       front_valid;
+  logic                       front_bypass;
   logic        [   DataW-1:0] front_data;
   logic signed [ CordicW-1:0] front_mag;
   logic        [        31:0] front_angle;
@@ -727,19 +733,19 @@ module bpdc_subst
   // Rotation and output
   // ===========================================================================
 
-  logic                        back_valid;
-  logic                        back_bypass;
+  logic                       back_valid;
+  logic                       back_bypass;
   logic        [   DataW-1:0] back_data;
   logic signed [ CordicW-1:0] back_x;
   logic signed [ CordicW-1:0] back_y;
   logic        [        31:0] back_angle;
-  logic                        back_double;
+  logic                       back_double;
   logic        [WordIdxW-1:0] back_word;
   logic        [   DataW-1:0] out_data;
   logic        [WordIdxW-1:0] out_word;
   logic        [WordIdxW-1:0] out_index_q;
-  logic                        sub_take;
-  logic                        direct_in;
+  logic                       sub_take;
+  logic                       direct_in;
 
   assign direct_in = entry_valid && !entry_settled;
 
@@ -866,9 +872,10 @@ module bpdc_subst
   `BPDC_ASSERT(a_desc_slot_busy, job_empty || busy_q[desc.slot], clk_i, rst_n_i)
   `BPDC_ASSERT(a_job_last_on_end, !(rd_take && rd_i.job_last) || rd_i.word == LastWord, clk_i,
                rst_n_i)
-  `BPDC_ASSERT(a_source_order, !rd_take || first_q || rd_i.word != '0 ||
-               (rd_i.src == RSRC_ANCHOR && last_src_q == RSRC_RECORD) ||
-               (rd_i.src == RSRC_NEXT && last_src_q != RSRC_NEXT), clk_i, rst_n_i)
+  `BPDC_ASSERT(
+      a_source_order,
+      !rd_take || first_q || rd_i.word != '0 || (rd_i.src == RSRC_ANCHOR && last_src_q == RSRC_RECORD) || (rd_i.src == RSRC_NEXT && last_src_q != RSRC_NEXT),
+      clk_i, rst_n_i)
   `BPDC_ASSERT(a_source_steady, !rd_take || rd_i.word == '0 || rd_i.src == last_src_q, clk_i,
                rst_n_i)
   `BPDC_ASSERT(a_back_one_source, !(front_valid && direct_in), clk_i, rst_n_i)

@@ -5,9 +5,8 @@
 module bpdc_subst_angle
   import bpdc_pkg::*;
 #(
-    parameter  int unsigned TAG_W   = 1,
-    localparam int unsigned ConstW  = 44,
-    localparam int unsigned Latency = 12
+    parameter  int unsigned TAG_W  = 1,
+    localparam int unsigned ConstW = 44
 ) (
     input logic clk_i,
     input logic rst_n_i,
@@ -15,21 +14,21 @@ module bpdc_subst_angle
     // Angle = frequency x (late - early) x constant, in turns
     // Angle = (freq_a + freq_b) x (late - early) x turns x 2^-93, in turns
     input logic                        issue_i,
-    input logic signed [         31:0] freq_a_i,
-    input logic signed [         31:0] freq_b_i,
+    input logic signed    [      31:0] freq_a_i,
+    input logic signed    [      31:0] freq_b_i,
     input bpdc_rec_time_t              late_i,
     input bpdc_rec_time_t              early_i,
-    input logic        [ConstW-1:0]    turns_i,
-    input logic        [    TAG_W-1:0] tag_i,
+    input logic           [ConstW-1:0] turns_i,
+    input logic           [ TAG_W-1:0] tag_i,
 
     // Whether late - early is within 0 to 2^30 ns, two cycles after issue
-    output logic                    span_valid_o,
-    output logic        [TAG_W-1:0] span_tag_o,
-    output logic                    span_ok_o,
+    output logic             span_valid_o,
+    output logic [TAG_W-1:0] span_tag_o,
+    output logic             span_ok_o,
 
-    output logic                    angle_valid_o,
-    output logic        [TAG_W-1:0] angle_tag_o,
-    output logic        [     31:0] angle_o
+    output logic             angle_valid_o,
+    output logic [TAG_W-1:0] angle_tag_o,
+    output logic [     31:0] angle_o
 );
 
   localparam int unsigned FreqW = 33;
@@ -100,12 +99,12 @@ module bpdc_subst_angle
   end
 
   always_ff @(posedge clk_i) begin
-    tag_d2_q    <= tag_d1_q;
-    freq_d2_q   <= freq_d1_q;
-    span_d2_q   <= span[29:0];
-    turns_d2_q  <= turns_d1_q;
-    span_tag_o  <= tag_d1_q;
-    span_ok_o   <= (sec_d1_q <= 32'd2) && (span[SpanW-1:30] == '0);
+    tag_d2_q   <= tag_d1_q;
+    freq_d2_q  <= freq_d1_q;
+    span_d2_q  <= span[29:0];
+    turns_d2_q <= turns_d1_q;
+    span_tag_o <= tag_d1_q;
+    span_ok_o  <= (sec_d1_q <= 32'd2) && (span[SpanW-1:30] == '0);
   end
 
   // ===========================================================================
@@ -115,7 +114,10 @@ module bpdc_subst_angle
   // The first product is exact. The second keeps the fraction of a turn,
   // bits 92 to 61, because whole turns do not change the angle.
   logic signed [ProductW-1:0] product;
+  // Whole turns and the bits below 2^-32 turn are dropped
+  /* verilator lint_off UNUSEDSIGNAL */
   logic signed [ProductW+ConstW-1:0] scaled;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [ConstW-1:0] turns_d[Mul1Latency+1];
   logic valid_d[Mul1Latency+Mul2Latency+1];
   tag_t tag_d[Mul1Latency+Mul2Latency+1];

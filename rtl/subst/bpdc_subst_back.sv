@@ -3,11 +3,10 @@
 // =============================================================================
 
 module bpdc_subst_back #(
-    parameter  int unsigned ITERS   = 24,
-    parameter  int unsigned WIDTH   = 38,
-    parameter  int unsigned FRAC    = 4,
-    parameter  int unsigned SIDE_W  = 1,
-    localparam int unsigned Latency = ITERS + 7
+    parameter int unsigned ITERS  = 24,
+    parameter int unsigned WIDTH  = 38,
+    parameter int unsigned FRAC   = 4,
+    parameter int unsigned SIDE_W = 1
 ) (
     input logic clk_i,
     input logic rst_n_i,
@@ -22,8 +21,8 @@ module bpdc_subst_back #(
     input logic                     double_gain_i,
     input logic        [SIDE_W-1:0] side_i,
 
-    output logic                valid_o,
-    output logic [        63:0] data_o,
+    output logic              valid_o,
+    output logic [      63:0] data_o,
     output logic [SIDE_W-1:0] side_o
 );
 
@@ -45,8 +44,11 @@ module bpdc_subst_back #(
   // ===========================================================================
 
   logic [31:0] gain;
+  // Products keep their integer part, the gain being a fraction
+  /* verilator lint_off UNUSEDSIGNAL */
   logic signed [ProductW-1:0] x_product;
   logic signed [ProductW-1:0] y_product;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign gain = double_gain_i ? GainDouble : GainSingle;
 
@@ -95,13 +97,13 @@ module bpdc_subst_back #(
   // ===========================================================================
 
   // Bypassed words ride through the iterations in x and y unchanged
-  carry_t                    scaled;
-  logic signed [  WIDTH-1:0] rotate_x;
-  logic signed [  WIDTH-1:0] rotate_y;
-  logic                      rotated_valid;
-  logic                      rotated_bypass;
-  logic signed [  WIDTH-1:0] rotated_x;
-  logic signed [  WIDTH-1:0] rotated_y;
+  carry_t                   scaled;
+  logic signed [ WIDTH-1:0] rotate_x;
+  logic signed [ WIDTH-1:0] rotate_y;
+  logic                     rotated_valid;
+  logic                     rotated_bypass;
+  logic signed [ WIDTH-1:0] rotated_x;
+  logic signed [ WIDTH-1:0] rotated_y;
   logic        [SIDE_W-1:0] rotated_side;
 
   assign scaled   = carry_d[MulLatency];

@@ -11,34 +11,34 @@ module bpdc_subst_cordic_stage #(
     input logic clk_i,
     input logic rst_n_i,
 
-    input logic                    valid_i,
-    input logic                    bypass_i,
-    input logic signed [WIDTH-1:0] x_i,
-    input logic signed [WIDTH-1:0] y_i,
-    input logic        [     31:0] z_i,
+    input logic                     valid_i,
+    input logic                     bypass_i,
+    input logic signed [ WIDTH-1:0] x_i,
+    input logic signed [ WIDTH-1:0] y_i,
+    input logic        [      31:0] z_i,
     input logic        [SIDE_W-1:0] side_i,
 
-    output logic                    valid_o,
-    output logic                    bypass_o,
-    output logic signed [WIDTH-1:0] x_o,
-    output logic signed [WIDTH-1:0] y_o,
-    output logic        [     31:0] z_o,
+    output logic                     valid_o,
+    output logic                     bypass_o,
+    output logic signed [ WIDTH-1:0] x_o,
+    output logic signed [ WIDTH-1:0] y_o,
+    output logic        [      31:0] z_o,
     output logic        [SIDE_W-1:0] side_o
 );
 
   // atan(2^-i) in units of 2^-32 turn
   function automatic logic [31:0] atan_turns(input int unsigned i);
     unique case (i)
-      0 :      return 32'h20000000;
-      1 :      return 32'h12e4051e;
-      2 :      return 32'h09fb385b;
-      3 :      return 32'h051111d4;
-      4 :      return 32'h028b0d43;
-      5 :      return 32'h0145d7e1;
-      6 :      return 32'h00a2f61e;
-      7 :      return 32'h00517c55;
-      8 :      return 32'h0028be53;
-      9 :      return 32'h00145f2f;
+      0:       return 32'h20000000;
+      1:       return 32'h12e4051e;
+      2:       return 32'h09fb385b;
+      3:       return 32'h051111d4;
+      4:       return 32'h028b0d43;
+      5:       return 32'h0145d7e1;
+      6:       return 32'h00a2f61e;
+      7:       return 32'h00517c55;
+      8:       return 32'h0028be53;
+      9:       return 32'h00145f2f;
       10:      return 32'h000a2f98;
       11:      return 32'h000517cc;
       12:      return 32'h00028be6;

@@ -18,7 +18,10 @@ module bpdc_subst_fill
     input logic                       valid_i,
     input bpdc_subst_e                code_i,
     input logic        [WordIdxW-1:0] word_i,
+    // Only the slot time, stream and flags of the job are read
+    /* verilator lint_off UNUSEDSIGNAL */
     input bpdc_job_t                  job_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic        [        31:0] theta_i,
     // Record or anchor, and the later end. The later end is passed only for
     // interpolation, because its buffer can hold a record of an older job.
@@ -27,13 +30,13 @@ module bpdc_subst_fill
 
     // compute_o marks a phasor to be made from data_o (and data_b_o); every
     // other word leaves as data_o
-    output logic                      valid_o,
-    output logic                      settled_o,
-    output logic                      compute_o,
-    output logic       [WordIdxW-1:0] word_o,
-    output logic       [   DataW-1:0] data_o,
-    output logic       [   DataW-1:0] data_b_o,
-    output logic       [        31:0] theta_o
+    output logic                valid_o,
+    output logic                settled_o,
+    output logic                compute_o,
+    output logic [WordIdxW-1:0] word_o,
+    output logic [   DataW-1:0] data_o,
+    output logic [   DataW-1:0] data_b_o,
+    output logic [        31:0] theta_o
 );
 
   localparam int unsigned CountW = 8;
@@ -44,9 +47,9 @@ module bpdc_subst_fill
   // Phasor limit of the anchor
   // ===========================================================================
 
-  bpdc_rec_head_t        head_in;
-  logic     [CountW-1:0] limit;
-  logic     [CountW-1:0] limit_q;
+  bpdc_rec_head_t              head_in;
+  logic           [CountW-1:0] limit;
+  logic           [CountW-1:0] limit_q;
 
   assign head_in = data_a_i;
 
@@ -69,12 +72,12 @@ module bpdc_subst_fill
   // Rewrite
   // ===========================================================================
 
-  bpdc_rec_head_t head_out;
-  bpdc_rec_time_t slot_time;
-  logic           phasor;
-  logic           in_count;
-  logic           compute;
-  logic [DataW-1:0] data_out;
+  bpdc_rec_head_t             head_out;
+  bpdc_rec_time_t             slot_time;
+  logic                       phasor;
+  logic                       in_count;
+  logic                       compute;
+  logic           [DataW-1:0] data_out;
 
   assign slot_time.sec = job_i.slot.sec;
   assign slot_time.ns  = 32'(job_i.slot.ns);
@@ -144,8 +147,10 @@ module bpdc_subst_fill
   // Checks
   // ===========================================================================
 
-  `BPDC_ASSERT(a_code_legal, !valid_i || code_i inside {SUBST_NONE, SUBST_HELD, SUBST_EXTRAP,
-               SUBST_INTERP, SUBST_NODATA}, clk_i, rst_n_i)
+  `BPDC_ASSERT(
+      a_code_legal,
+      !valid_i || code_i inside {SUBST_NONE, SUBST_HELD, SUBST_EXTRAP, SUBST_INTERP, SUBST_NODATA},
+      clk_i, rst_n_i)
   `BPDC_ASSERT(a_interp_settled, !valid_i || code_i != SUBST_INTERP || job_i.settled, clk_i,
                rst_n_i)
   `BPDC_ASSERT_KNOWN(a_valid_known, valid_o, clk_i, rst_n_i)

@@ -3,9 +3,8 @@
 // =============================================================================
 
 module bpdc_subst_interp #(
-    parameter  int unsigned WIDTH   = 38,
-    parameter  int unsigned SIDE_W  = 1,
-    localparam int unsigned Latency = 7
+    parameter int unsigned WIDTH  = 38,
+    parameter int unsigned SIDE_W = 1
 ) (
     input logic clk_i,
     input logic rst_n_i,
@@ -80,8 +79,11 @@ module bpdc_subst_interp #(
   // Weighted differences
   // ===========================================================================
 
+  // Products keep their integer part, w being a fraction
+  /* verilator lint_off UNUSEDSIGNAL */
   logic signed [   63:0] step_product;
   logic signed [DiffW+31:0] gap_product;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   bpdc_subst_mul #(
       .A_W(32),
@@ -104,9 +106,9 @@ module bpdc_subst_interp #(
   );
 
   // The step product is ready a cycle before the gap product
-  logic   [   31:0] step_late_q;
-  logic             valid_d   [MulLatency+1];
-  carry_t           carry_d   [MulLatency+1];
+  logic   [31:0] step_late_q;
+  logic          valid_d     [MulLatency+1];
+  carry_t        carry_d     [MulLatency+1];
 
   assign valid_d[0] = valid_q;
   assign carry_d[0] = carry_q;

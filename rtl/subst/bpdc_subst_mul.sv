@@ -3,11 +3,10 @@
 // =============================================================================
 
 module bpdc_subst_mul #(
-    parameter  int unsigned A_W     = 32,
-    parameter  int unsigned B_W     = 32,
-    localparam int unsigned P_W     = A_W + B_W,
-    localparam int unsigned Chunks  = (P_W + 31) / 32,
-    localparam int unsigned Latency = Chunks + 2
+    parameter  int unsigned A_W    = 32,
+    parameter  int unsigned B_W    = 32,
+    localparam int unsigned P_W    = A_W + B_W,
+    localparam int unsigned Chunks = (P_W + 31) / 32
 ) (
     input  logic                  clk_i,
     input  logic signed [A_W-1:0] a_i,
@@ -30,7 +29,7 @@ module bpdc_subst_mul #(
   logic [16*DigitsA-1:0] a_wide;
   logic [16*DigitsB-1:0] b_wide;
   logic [          31:0] partial_q  [Rows];
-  logic [  SumW-1:0] sign_row_q;
+  logic [      SumW-1:0] sign_row_q;
   logic                  sign_q;
 
   assign a_wide = (16 * DigitsA)'(a_i[MagW-1:0]);

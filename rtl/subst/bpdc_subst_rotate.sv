@@ -3,10 +3,9 @@
 // =============================================================================
 
 module bpdc_subst_rotate #(
-    parameter  int unsigned ITERS   = 24,
-    parameter  int unsigned WIDTH   = 38,
-    parameter  int unsigned SIDE_W  = 1,
-    localparam int unsigned Latency = ITERS + 1
+    parameter int unsigned ITERS  = 24,
+    parameter int unsigned WIDTH  = 38,
+    parameter int unsigned SIDE_W = 1
 ) (
     input logic clk_i,
     input logic rst_n_i,

@@ -3,19 +3,18 @@
 // =============================================================================
 
 module bpdc_subst_vector #(
-    parameter  int unsigned ITERS   = 24,
-    parameter  int unsigned WIDTH   = 38,
-    parameter  int unsigned FRAC    = 4,
-    parameter  int unsigned SIDE_W  = 1,
-    localparam int unsigned Latency = ITERS + 4
+    parameter int unsigned ITERS  = 24,
+    parameter int unsigned WIDTH  = 38,
+    parameter int unsigned FRAC   = 4,
+    parameter int unsigned SIDE_W = 1
 ) (
     input logic clk_i,
     input logic rst_n_i,
 
-    input logic                     valid_i,
-    input logic                     bypass_i,
-    input logic        [      63:0] data_i,
-    input logic        [SIDE_W-1:0] side_i,
+    input logic              valid_i,
+    input logic              bypass_i,
+    input logic [      63:0] data_i,
+    input logic [SIDE_W-1:0] side_i,
 
     output logic                     valid_o,
     output logic                     bypass_o,
@@ -89,9 +88,9 @@ module bpdc_subst_vector #(
     tag_n1_q.zero       <= (data_i == '0);
     tag_n1_q.axis       <= (re_in == '0) || (im_in == '0);
     tag_n1_q.axis_angle <= axis_angle;
-    tag_n1_q.shift  <= bypass_i ? '0 : lead;
-    tag_n1_q.side   <= side_i;
-    data_n1_q       <= data_i;
+    tag_n1_q.shift      <= bypass_i ? '0 : lead;
+    tag_n1_q.side       <= side_i;
+    data_n1_q           <= data_i;
   end
 
   logic                    valid_n2_q;
@@ -109,8 +108,8 @@ module bpdc_subst_vector #(
 
   always_ff @(posedge clk_i) begin
     tag_n2_q <= tag_n1_q;
-    x_n2_q   <= WIDTH'(signed'(data_n1_q[63:32] << tag_n1_q.shift)) <<< (tag_n1_q.bypass ? 0 : FRAC);
-    y_n2_q   <= WIDTH'(signed'(data_n1_q[31:0] << tag_n1_q.shift)) <<< (tag_n1_q.bypass ? 0 : FRAC);
+    x_n2_q <= WIDTH'(signed'(data_n1_q[63:32] << tag_n1_q.shift)) <<< (tag_n1_q.bypass ? 0 : FRAC);
+    y_n2_q <= WIDTH'(signed'(data_n1_q[31:0] << tag_n1_q.shift)) <<< (tag_n1_q.bypass ? 0 : FRAC);
   end
 
   // ===========================================================================
