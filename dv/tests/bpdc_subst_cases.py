@@ -245,7 +245,7 @@ class Maker:
                 later_freq=None, phasors=None, later_phasors=None, count=None, hold=0,
                 record_poison=None, anchor_poison=0, later_poison=0, next_valid=1,
                 anchor_valid=1, period_ns=PERIOD_50, offsets=(0, 0), late=0, guard=True,
-                mixed=False):
+                mixed=False, later_count=None):
         """A settled job in a gap of length slots, pos slots after the
         settled anchor. The later end is rotated from the anchor by the
         predicted rotation plus rotation_turns, unless its phasors are given.
@@ -285,7 +285,8 @@ class Maker:
             if not guard or margin.min() > WRAP_GUARD_TURNS:
                 break
         anchor = self.record(*split_time(anchor_time), phasors=points_a, count=count, freq=freq_a)
-        later = self.record(*split_time(later_time), phasors=points_b, freq=freq_b)
+        later = self.record(*split_time(later_time), phasors=points_b, count=later_count,
+                            freq=freq_b)
         anchor_words = self.stored(anchor)
         later_words = self.stored(later)
         case = Case(name, job)
@@ -390,6 +391,19 @@ def edges(maker):
                   freq=-2**31, later_freq=-2**31)
     maker.settled("st_zero_df", freq=0, later_freq=0)
     maker.settled("st_opposite_df", freq=3_000_000, later_freq=-3_000_000)
+    maker.settled("st_opposite_full_df", freq=2**31 - 1, later_freq=-2**31, length=9, pos=4,
+                  period_ns=PERIOD_10)
+    maker.settled("st_residual_half_turn", length=2, pos=1, freq=0, later_freq=0,
+                  phasors=[(1 << 30, 0)] * 12, later_phasors=[(-(1 << 30), 0)] * 12,
+                  guard=False)
+    maker.settled("st_residual_half_turn_back", length=4, pos=3, freq=0, later_freq=0,
+                  phasors=[(0, 1 << 30)] * 12, later_phasors=[(0, -(1 << 30))] * 12,
+                  guard=False)
+    maker.settled("st_later_fewer_phasors", later_count=4)
+    maker.settled("st_span_negative", length=2, pos=1, period_ns=PERIOD_50,
+                  offsets=(30_000_000, -30_000_000))
+    maker.settled("st_span_negative_anchor_fresh", length=2, pos=1, period_ns=PERIOD_50,
+                  offsets=(10_000_000, -40_000_000))
     maker.settled("st_full_scale", phasors=corners * 3, length=4, pos=2)
     maker.settled("st_angles_at_pi", phasors=at_pi, later_phasors=at_pi, freq=0, later_freq=0)
     maker.settled("st_angles_across_pi", freq=0, later_freq=0, length=3, pos=1,
@@ -473,11 +487,13 @@ def direct(case):
 def cross_check(cases):
     """Largest difference in LSB between the model and the direct formulas,
     before rounding and saturation are applied to both."""
-    worst = 0.0
+    worst = 0
     for case in cases:
         if case.code not in (sm.CODE_EXTRAP, sm.CODE_INTERP):
             continue
         for k, value in enumerate(direct(case)):
+            if case.kinds[3 + k] != KIND_PHASOR:
+                continue
             word = case.expected[3 + k]
             re = ((word >> 32) ^ 0x80000000) - 0x80000000
             im = ((word & 0xFFFFFFFF) ^ 0x80000000) - 0x80000000
@@ -515,14 +531,16 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--random", type=int, default=400)
+    parser.add_argument("--phasors", type=int, default=12)
     parser.add_argument("--output", default=str(HERE / "cases" / "subst_accuracy.txt"))
     args = parser.parse_args()
 
-    maker = Maker(args.seed)
+    maker = Maker(args.seed, args.phasors)
     edges(maker)
     randoms(maker, args.random)
     path = pathlib.Path(args.output)
-    command = f"dv/tests/bpdc_subst_cases.py --seed {args.seed} --random {args.random}"
+    command = f"dv/tests/bpdc_subst_cases.py --seed {args.seed} --random {args.random}" + \
+        (f" --phasors {args.phasors}" if args.phasors != 12 else "")
     worst = cross_check(maker.cases)
     if worst > 2:
         sys.exit(f"model and direct formulas differ by {worst} LSB")

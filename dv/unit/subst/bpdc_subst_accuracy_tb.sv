@@ -4,8 +4,11 @@
 
 `timescale 1ns / 1ps
 
-module bpdc_subst_accuracy_tb;
+module bpdc_subst_accuracy_tb
   import bpdc_pkg::*;
+#(
+    parameter int unsigned NUM_PHASORS = 12
+);
 
   // 2^-20 of full scale
   localparam longint Tolerance = 2048;
@@ -32,7 +35,7 @@ module bpdc_subst_accuracy_tb;
   logic             [NumCnt-1:0] cnt_evt;
 
   bpdc_subst #(
-      .NUM_PHASORS(12)
+      .NUM_PHASORS(NUM_PHASORS)
   ) u_subst (
       .clk_i      (clk),
       .rst_n_i    (rst_n),
