@@ -59,14 +59,21 @@ module bpdc_subst_cordic_stage #(
 
   localparam logic [31:0] Step = atan_turns(ITER);
 
+  // A bypassed word adds zeros, which keeps the bypass off the adder outputs
   logic                    turn_up;
   logic signed [WIDTH-1:0] x_shift;
   logic signed [WIDTH-1:0] y_shift;
+  logic signed [WIDTH-1:0] x_term;
+  logic signed [WIDTH-1:0] y_term;
+  logic        [     31:0] step;
 
   // Vectoring drives y to zero, rotation drives z to zero
   assign turn_up = VECTOR ? y_i[WIDTH-1] : !z_i[31];
   assign x_shift = x_i >>> ITER;
   assign y_shift = y_i >>> ITER;
+  assign x_term  = bypass_i ? '0 : x_shift;
+  assign y_term  = bypass_i ? '0 : y_shift;
+  assign step    = bypass_i ? '0 : Step;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -79,18 +86,14 @@ module bpdc_subst_cordic_stage #(
   always_ff @(posedge clk_i) begin
     bypass_o <= bypass_i;
     side_o   <= side_i;
-    if (bypass_i) begin
-      x_o <= x_i;
-      y_o <= y_i;
-      z_o <= z_i;
-    end else if (turn_up) begin
-      x_o <= x_i - y_shift;
-      y_o <= y_i + x_shift;
-      z_o <= z_i - Step;
+    if (turn_up) begin
+      x_o <= x_i - y_term;
+      y_o <= y_i + x_term;
+      z_o <= z_i - step;
     end else begin
-      x_o <= x_i + y_shift;
-      y_o <= y_i - x_shift;
-      z_o <= z_i + Step;
+      x_o <= x_i + y_term;
+      y_o <= y_i - x_term;
+      z_o <= z_i + step;
     end
   end
 

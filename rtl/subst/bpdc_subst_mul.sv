@@ -15,30 +15,32 @@ module bpdc_subst_mul #(
 );
 
   localparam int unsigned MagW = A_W - 1;
-  localparam int unsigned DigitsA = (MagW + 15) / 16;
-  localparam int unsigned DigitsB = (B_W + 15) / 16;
-  localparam int unsigned Rows = DigitsA * DigitsB;
+  localparam int unsigned DigitsA = (MagW + 7) / 8;
+  localparam int unsigned DigitsB = (B_W + 7) / 8;
   localparam int unsigned SumW = Chunks * 32;
+  localparam int unsigned Rows = 2 * DigitsB + 2;
 
   // ===========================================================================
   // Partial products
   // ===========================================================================
 
-  // The sign bit of a_i weighs -2^(A_W-1), so a negative a_i adds the row
-  // -(b << (A_W-1)), kept as its complement and a one.
-  logic [16*DigitsA-1:0] a_wide;
-  logic [16*DigitsB-1:0] b_wide;
-  logic [          31:0] partial_q  [Rows];
-  logic [      SumW-1:0] sign_row_q;
-  logic                  sign_q;
+  // Products of 8-bit digits. Those of every other digit of a_i do not
+  // overlap, so each digit of b_i gives two rows. The sign bit of a_i weighs
+  // -2^(A_W-1), so a negative a_i adds the row -(b << (A_W-1)), kept as its
+  // complement and a one.
+  logic [8*DigitsA-1:0] a_wide;
+  logic [8*DigitsB-1:0] b_wide;
+  logic [         15:0] partial_q  [DigitsA*DigitsB];
+  logic [     SumW-1:0] sign_row_q;
+  logic                 sign_q;
 
-  assign a_wide = (16 * DigitsA)'(a_i[MagW-1:0]);
-  assign b_wide = (16 * DigitsB)'(b_i);
+  assign a_wide = (8 * DigitsA)'(a_i[MagW-1:0]);
+  assign b_wide = (8 * DigitsB)'(b_i);
 
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < DigitsA; i++) begin
       for (int k = 0; k < DigitsB; k++) begin
-        partial_q[i*DigitsB+k] <= a_wide[16*i+:16] * b_wide[16*k+:16];
+        partial_q[i*DigitsB+k] <= a_wide[8*i+:8] * b_wide[8*k+:8];
       end
     end
     sign_q     <= a_i[A_W-1];
@@ -49,23 +51,33 @@ module bpdc_subst_mul #(
   // Carry-save reduction to two rows
   // ===========================================================================
 
+  logic [SumW-1:0] rows       [Rows];
   logic [SumW-1:0] save_sum;
   logic [SumW-1:0] save_carry;
   logic [SumW-1:0] sum_q;
   logic [SumW-1:0] carry_q;
 
   always_comb begin
-    logic [SumW-1:0] row;
-    logic [SumW-1:0] next_sum;
-    save_sum   = sign_row_q;
-    save_carry = SumW'(sign_q);
-    for (int i = 0; i < DigitsA; i++) begin
-      for (int k = 0; k < DigitsB; k++) begin
-        row        = SumW'(partial_q[i*DigitsB+k]) << (16 * (i + k));
-        next_sum   = save_sum ^ save_carry ^ row;
-        save_carry = ((save_sum & save_carry) | (save_sum & row) | (save_carry & row)) << 1;
-        save_sum   = next_sum;
+    for (int r = 0; r < Rows; r++) begin
+      rows[r] = '0;
+    end
+    for (int k = 0; k < DigitsB; k++) begin
+      for (int i = 0; i < DigitsA; i++) begin
+        rows[2*k+(i%2)] = rows[2*k+(i%2)] | (SumW'(partial_q[i*DigitsB+k]) << (8 * (i + k)));
       end
+    end
+    rows[Rows-2] = sign_row_q;
+    rows[Rows-1] = SumW'(sign_q);
+  end
+
+  always_comb begin
+    logic [SumW-1:0] next_sum;
+    save_sum   = rows[0];
+    save_carry = rows[1];
+    for (int r = 2; r < Rows; r++) begin
+      next_sum   = save_sum ^ save_carry ^ rows[r];
+      save_carry = ((save_sum & save_carry) | (save_sum & rows[r]) | (save_carry & rows[r])) << 1;
+      save_sum   = next_sum;
     end
   end
 
