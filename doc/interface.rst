@@ -191,8 +191,13 @@ The flags byte describes how the record was made. Its fields are given below.
    2:0   zero
    ====  ===========  ===============================================================
 
-A substitute carries the slot time in word 1. A record with code 4 has
-station, status, phasor count, frequency, ROCOF and every phasor zero.
+A substitute carries the slot time in word 1 and clear late and
+off-nominal bits. A substitute made from an earlier record (codes 1 to 3)
+copies that record's station, status, phasor count, frequency and ROCOF, and
+its phasors past that phasor count are zero. A record with code 4 has
+station, status, phasor count, frequency, ROCOF and every phasor zero. A
+record sent with code 0 in the settled stream has the late bit set when the
+real-time stream carried a substitute for it.
 
 Output streams
 ==============

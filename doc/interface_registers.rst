@@ -51,8 +51,8 @@ The registers below identify the build and hold the global mode bits.
    =======  ===========  ======  ============  ===========================================
 
 CLEAR_EN accepts clear-text transport packets. ALIGN_EN enables the aligner,
-TX_EN the transmit transport, and HOLD_MODE makes real-time substitutes hold
-the last value instead of extrapolating it. A write that sets ALIGN_EN while
+TX_EN the transmit transport, and HOLD_MODE makes substitutes that would be
+extrapolated hold the last value instead. Interpolation is not affected. A write that sets ALIGN_EN while
 it is 0 runs the span check of the configuration rules. PREADY is then held
 low for at most 36 cycles, and the write either completes with PSLVERR and
 changes nothing, or sets every CTRL bit written and loads SLOT_SPAN.

@@ -132,7 +132,12 @@ m x exp(j a).
 
 Results are rounded to the nearest integer and saturated to the signed 32-bit
 range. Every substituted phasor component is within 2^-20 of full scale
-(2,048 LSB) of a float64 evaluation of the formulas above.
+(2,048 LSB) of a float64 evaluation of the formulas above. The one exception
+is an interpolated phasor whose step aB - aA - R lies within 2^-20 turn of a
+half turn. Its wrap depends on the last bits of the angles, so either wrap
+may be taken, and only its magnitude is held to the target. Ends on the
+axes are exact, so ends exactly half a turn apart wrap to -pi as in the
+float64 model.
 
 Implementation
 ~~~~~~~~~~~~~~
@@ -148,8 +153,12 @@ w x wrap(aB - aA - R), so a large R never costs precision.
 
 A real-time substitute passes each anchor phasor through a gain-corrected
 rotation CORDIC. A settled job's words first pass two vectoring CORDICs side
-by side (anchor and later end), which give magnitude and angle. The
-magnitude and angle are then combined as above. Settled extrapolation is the
+by side (anchor and later end), which give magnitude and angle. Each
+vectoring CORDIC first shifts both parts of its phasor left together until
+the larger one fills 31 bits, and shifts the magnitude back at the end, so
+a small phasor keeps the full angle precision. A phasor on an axis gets its
+exact angle (0, a quarter, half or three quarters of a turn), and the zero
+phasor gets angle 0. The magnitude and angle are then combined as above. Settled extrapolation is the
 same step with w = 0 and theta added to aA. The result is brought back to
 (re, im) by the same rotation CORDIC. Each CORDIC has 24 iterations, one per
 pipeline stage, on 38-bit values with 4 fraction bits. Before the rotation
@@ -172,6 +181,9 @@ The error budget below covers the worst case.
    Shift truncation and rounding               8
    Total                                       733
    ==========================================  ======
+
+The worst error measured is 576 LSB in ``make test-subst`` and 508 LSB in
+``make test-subst-accuracy``.
 
 Output words
 ~~~~~~~~~~~~
@@ -218,20 +230,20 @@ cycle.
    Job         Cycles
    ==========  =======
    Real-time   35
-   Settled     67
+   Settled     70
    ==========  =======
 
 A one-record job whose words come one per cycle therefore offers word 0 of
-its output 50 cycles (real-time) or 82 cycles (settled) after its first word.
+its output 50 cycles (real-time) or 85 cycles (settled) after its first word.
 A job whose record is poisoned adds its anchor's 16 words and the store's
 lost slots, and a settled job with a later end adds 16 words.
 
-A real-time job that follows a settled job is emitted no earlier than 32
+A real-time job that follows a settled job is emitted no earlier than 36
 cycles after the settled job's last word entered the pipeline, which keeps
 the two pipelines from meeting and the output in job order. The output queue
 holds 64 words, and a word enters the pipeline only if it will have a place
 there. Real-time jobs run at one word per cycle. Settled jobs of present
-records can run slightly slower (64 words in 66 cycles), which the settled
+records can run slightly slower (64 words in 68 cycles), which the settled
 build guard covers because settled jobs with substitutes take 32 cycles of
 reads each.
 
@@ -242,8 +254,11 @@ The real-time pipeline sets the part of the lead latency that this unit
 owns. Before extrapolation was built, output word 0 left 4 cycles after the
 job's last word, and the lead reached the MAC port 154 to 157 cycles after
 the deadline (primary) and 394 to 397 cycles (backup). The pipeline adds 31
-cycles, and the AES-GCM seal adds about 35 to 40, so the backup's lead is
-expected at 460 to 468 cycles. This leaves 12 cycles of the budget of 480.
+cycles. With it the lead reaches the port after 186 to 188 cycles (primary)
+and 426 to 428 cycles (backup), measured by ``make top-latency`` with
+clear-text packets. The AES-GCM seal adds about 35 to 40 cycles, so the
+backup's lead is expected at 461 to 468 cycles. This leaves 12 cycles of the
+budget of 480.
 Because every job of a real-time close has the same latency, the figure is
 the same when every lead record is extrapolated. The lead size stays at 4
 records. If the figure measured with the seal passes 480 cycles, the lever
