@@ -68,7 +68,8 @@ below are the ones the store produces.
 
 Only settled jobs have a later end (``job.next_valid``). The unit also
 accepts a NEXT record after NONE or after a poisoned RECORD with no anchor,
-and the job then gets the no-data code. The sources must keep the order
+and the job then gets the no-data code. Records that follow a clean RECORD
+in the same job are taken and ignored, and the job is sent as measured. The sources must keep the order
 RECORD, ANCHOR or NONE, NEXT. An assertion checks the order and that
 job_last is set only on word 15.
 

@@ -192,6 +192,7 @@ module bpdc_subst
   logic                   hold_q;
   logic                   hold_job;
   logic                   anchor_clean_q;
+  logic                   record_clean_q;
   logic                   theta_ok_q;
   logic                   span_ok_q;
   bpdc_rsrc_e             last_src_q;
@@ -217,7 +218,7 @@ module bpdc_subst
 
   // The code is decided at the job's last word, whose poison bit ends the
   // last record of the job
-  assign record_ok = (rd_i.src == RSRC_RECORD) && !rd_i.poison;
+  assign record_ok = ((rd_i.src == RSRC_RECORD) && !rd_i.poison) || record_clean_q;
   assign anchor_ok = (rd_i.src == RSRC_ANCHOR) ? !rd_i.poison : anchor_clean_q;
   assign next_ok = (rd_i.src == RSRC_NEXT) && !rd_i.poison;
   assign gap_ok    = rd_i.job.next_valid && (rd_i.job.gap_len >= GapW'(2))
@@ -381,7 +382,7 @@ module bpdc_subst
       .WIDTH(DataW)
   ) u_buffer_a (
       .clk_i  (clk_i),
-      .we_i   (rd_take && rd_i.src != RSRC_NEXT),
+      .we_i   (rd_take && rd_i.src != RSRC_NEXT && !record_clean_q),
       .waddr_i({slot_in_q, rd_i.word}),
       .wdata_i(rd_i.data),
       .re_i   (buf_re),
@@ -493,6 +494,7 @@ module bpdc_subst
       first_q            <= 1'b1;
       hold_q             <= 1'b0;
       anchor_clean_q     <= 1'b0;
+      record_clean_q     <= 1'b0;
       theta_ok_q         <= 1'b0;
       span_ok_q          <= 1'b0;
       last_src_q         <= RSRC_NONE;
@@ -520,9 +522,14 @@ module bpdc_subst
 
       if (job_end) begin
         anchor_clean_q <= 1'b0;
+        record_clean_q <= 1'b0;
         theta_ok_q     <= 1'b0;
         span_ok_q      <= 1'b0;
       end else begin
+        // Records that follow a clean record are taken and ignored
+        if (rd_take && rd_i.src == RSRC_RECORD && rd_i.word == LastWord) begin
+          record_clean_q <= !rd_i.poison;
+        end
         if (rd_take && rd_i.src == RSRC_ANCHOR && rd_i.word == LastWord) begin
           anchor_clean_q <= !rd_i.poison;
         end

@@ -327,10 +327,11 @@ module bpdc_subst_tb;
     KIND_POISON_GAP,
     KIND_GAP_NEXT_BAD,
     KIND_GAP_ANCHOR_BAD,
-    KIND_NONE_NEXT
+    KIND_NONE_NEXT,
+    KIND_PRESENT_ENDS
   } kind_e;
 
-  localparam int unsigned NumKinds = 12;
+  localparam int unsigned NumKinds = 13;
   localparam int unsigned FirstGapKind = 7;
 
   // Phasor patterns
@@ -696,7 +697,7 @@ module bpdc_subst_tb;
 
     gap_kind       = (int'(kind) >= FirstGapKind);
     j.present      = kind inside {KIND_PRESENT, KIND_POISON_ANCHOR, KIND_POISON_ANCHOR_BAD,
-                                  KIND_POISON_NO_ANCHOR, KIND_POISON_GAP};
+                                  KIND_POISON_NO_ANCHOR, KIND_POISON_GAP, KIND_PRESENT_ENDS};
     j.anchor_valid = !(kind inside {KIND_POISON_NO_ANCHOR, KIND_MISSING_NONE, KIND_NONE_NEXT});
     if (kind == KIND_PRESENT) j.anchor_valid = 1'($urandom);
     if (gap_kind) j.settled = 1'b1;
@@ -714,7 +715,7 @@ module bpdc_subst_tb;
     from_anchor = (s.hold || !dt_ok) ? SUBST_HELD : SUBST_EXTRAP;
 
     unique case (kind)
-      KIND_PRESENT:                          code = SUBST_NONE;
+      KIND_PRESENT, KIND_PRESENT_ENDS:       code = SUBST_NONE;
       KIND_POISON_ANCHOR, KIND_MISSING_ANCHOR, KIND_GAP_NEXT_BAD: code = from_anchor;
       KIND_GAP, KIND_POISON_GAP: code = gap_ok ? SUBST_INTERP : from_anchor;
       default:                               code = SUBST_NODATA;
@@ -751,6 +752,12 @@ module bpdc_subst_tb;
       end
       KIND_POISON_GAP: begin
         send_record(j, RSRC_RECORD, rec, 1'b1, 1'b0, gap_pct, 1'b1, s.hold);
+        send_record(j, RSRC_ANCHOR, anchor, 1'b0, 1'b0, gap_pct);
+        send_record(j, RSRC_NEXT, next, 1'b0, 1'b1, gap_pct);
+      end
+      // A store that reads both ends after a clean record
+      KIND_PRESENT_ENDS: begin
+        send_record(j, RSRC_RECORD, rec, 1'b0, 1'b0, gap_pct, 1'b1, s.hold);
         send_record(j, RSRC_ANCHOR, anchor, 1'b0, 1'b0, gap_pct);
         send_record(j, RSRC_NEXT, next, 1'b0, 1'b1, gap_pct);
       end
