@@ -273,6 +273,7 @@ def test_subst_settled_interp(env):
             record.freq = frequency_of(late_stream)
             bench.send_record(station, record)
     bench.advance_ns(mapping.slot_time(last) + bench.horizon_ns + 30_000)
+    bench.end_slot(bench.model.rt_next - 1)
 
     observed = settled_observed(bench)
     predicted = {slot: records for slot, records in bench.model.settled_out.items()

@@ -13,6 +13,7 @@ module bpdc_subst_accuracy_tb
   // 2^-20 of full scale
   localparam longint Tolerance = 2048;
   localparam int unsigned DrainCycles = 20_000;
+  localparam int unsigned FullRateCycles = 1024;
 
   // ===========================================================================
   // Clock, reset and DUT
@@ -206,6 +207,8 @@ module bpdc_subst_accuracy_tb
   int code_events[bpdc_subst_e];
   int code_expected[bpdc_subst_e];
   int stray_errors;
+  int rt_stalls;
+  int rt_words;
 
   bpdc_subst_e counted[4] = '{SUBST_HELD, SUBST_EXTRAP, SUBST_INTERP, SUBST_NODATA};
 
@@ -230,7 +233,7 @@ module bpdc_subst_accuracy_tb
       $display("0 passed, %0d failed", cases.size());
       $fatal(1, "watchdog");
     end
-    if (cycle % 1024 == 0) begin
+    if (cycle % FullRateCycles == 0) begin
       case ($urandom % 6)
         0, 1: sub_ready_pct = 100;
         2: sub_ready_pct = 50;
@@ -334,6 +337,15 @@ module bpdc_subst_accuracy_tb
     end
   end
 
+  // The first window runs at full rate and holds only real-time jobs, which
+  // must then take a word every cycle
+  always @(posedge clk) begin
+    if (rst_n && cycle < FullRateCycles && rd_valid && !rd.job.settled) begin
+      if (rd_ready) rt_words++;
+      else rt_stalls++;
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n) begin
       if (cnt_evt[CNT_SB_HELD]) code_events[SUBST_HELD]++;
@@ -393,6 +405,8 @@ module bpdc_subst_accuracy_tb
     foreach (cases[i]) code_expected[cases[i].code]++;
     worst[SUBST_EXTRAP]      = 0;
     worst[SUBST_INTERP]      = 0;
+    worst_case[SUBST_EXTRAP] = "no case";
+    worst_case[SUBST_INTERP] = "no case";
     components[SUBST_EXTRAP] = 0;
     components[SUBST_INTERP] = 0;
 
@@ -417,6 +431,13 @@ module bpdc_subst_accuracy_tb
                  code_expected[code]);
         stray_errors++;
       end
+    end
+
+    $display("full-rate window: %0d real-time words taken, %0d cycles held back", rt_words,
+             rt_stalls);
+    if (rt_stalls != 0) begin
+      $display("ERROR: real-time words held back %0d cycles at full rate", rt_stalls);
+      stray_errors++;
     end
 
     // Results
