@@ -11,7 +11,6 @@ module bpdc_subst_angle
     input logic clk_i,
     input logic rst_n_i,
 
-    // Angle = frequency x (late - early) x constant, in turns
     // Angle = (freq_a + freq_b) x (late - early) x turns x 2^-93, in turns
     input logic                        issue_i,
     input logic signed    [      31:0] freq_a_i,
