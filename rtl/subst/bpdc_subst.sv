@@ -856,6 +856,21 @@ module bpdc_subst
   // Checks
   // ===========================================================================
 
+  // Angle products still due for each job buffer, which must be none once
+  // the job's first phasor is emitted
+  logic [1:0] angles_due_q[2];
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      angles_due_q <= '{default: '0};
+    end else begin
+      for (int b = 0; b < 2; b++) begin
+        angles_due_q[b] <= angles_due_q[b] + 2'(issue && issue_tag.slot == 1'(b))
+                         - 2'(angle_valid && angle_tag.slot == 1'(b));
+      end
+    end
+  end
+
   logic out_word_q_valid;
   logic [WordIdxW-1:0] out_word_next_q;
 
@@ -887,6 +902,9 @@ module bpdc_subst
                rst_n_i)
   `BPDC_ASSERT(a_back_one_source, !(front_valid && direct_in), clk_i, rst_n_i)
   `BPDC_ASSERT(a_context_ready, !vec_a_valid || vec_a_bypass || !context_empty, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_angles_ready,
+               !(emit && emit_word_q == FirstPhasor) || angles_due_q[desc.slot] == '0, clk_i,
+               rst_n_i)
   `BPDC_ASSERT(a_jobs_ready, !sub_valid_o || !jobs_empty, clk_i, rst_n_i)
   `BPDC_ASSERT(a_words_in_order, out_word_q_valid, clk_i, rst_n_i)
   `BPDC_ASSERT(a_rd_known, !rd_valid_i || !$isunknown(rd_i), clk_i, rst_n_i)
