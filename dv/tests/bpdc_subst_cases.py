@@ -25,6 +25,7 @@ RSRC_NEXT = 3
 
 KIND_EXACT = 0
 KIND_PHASOR = 1
+KIND_MAGNITUDE = 2
 
 RECORD_MAX = 1 << 14
 STREAM_MAX = 1 << 9
@@ -34,9 +35,9 @@ NS_FIELD_MAX = 1 << 30
 PERIOD_10 = 100_000_000
 PERIOD_50 = 20_000_000
 
-# Interpolation pairs whose residual lies nearer than this to half a turn
-# are left out of the random set, because one LSB of an anchor picks the turn
-WRAP_GUARD_TURNS = 1e-4
+# An interpolated phasor whose residual lies this near half a turn may take
+# either wrap, so only its magnitude is held to the target
+WRAP_TIE_TURNS = 2.0 ** -20
 
 FIELDS = ("hold settled sec ns slot_index stream present index late offnom anchor_valid "
           "anchor first last frame_records next_valid next_index gap_pos gap_len").split()
@@ -203,7 +204,7 @@ class Maker:
 
     def realtime(self, name, dt_ns=None, freq=None, phasors=None, count=None, hold=0,
                  record_poison=None, anchor_poison=0, anchor_valid=1, sec=None, ns=None,
-                 anchor_time=None):
+                 anchor_time=None, trailing=False):
         """A real-time job. record_poison None makes the record missing;
         0 or 1 makes it present, read clean or poisoned."""
         present = int(record_poison is not None)
@@ -224,6 +225,8 @@ class Maker:
             case.reads.append((RSRC_RECORD, measured_words, record_poison, 0))
             if not record_poison:
                 case.clean = 1
+                if trailing:
+                    case.reads.append((RSRC_ANCHOR, anchor_words, 0, 0))
                 self.output(case, sm.CODE_NONE, measured_words)
                 return self.add(case)
         if not anchor_valid:
@@ -244,46 +247,43 @@ class Maker:
     def settled(self, name, length=None, pos=None, rotation_turns=None, freq=None,
                 later_freq=None, phasors=None, later_phasors=None, count=None, hold=0,
                 record_poison=None, anchor_poison=0, later_poison=0, next_valid=1,
-                anchor_valid=1, period_ns=PERIOD_50, offsets=(0, 0), late=0, guard=True,
-                mixed=False, later_count=None):
+                anchor_valid=1, period_ns=PERIOD_50, offsets=(0, 0), late=0,
+                mixed=False, later_count=None, trailing=False):
         """A settled job in a gap of length slots, pos slots after the
         settled anchor. The later end is rotated from the anchor by the
         predicted rotation plus rotation_turns, unless its phasors are given.
         Its magnitudes are within half of the anchor's, or independent of
-        them when mixed."""
+        them when mixed. trailing has the store read both ends after a clean
+        record."""
         length = self.rng.randint(sm.MIN_GAP, sm.MAX_GAP) if length is None else length
         pos = self.rng.randint(1, length - 1) if pos is None else pos
         present = int(record_poison is not None)
-        for _ in range(1000):
-            job = self.job(settled=1, present=present, hold=hold, next_valid=next_valid,
-                           anchor_valid=anchor_valid,
-                           next_index=self.rng.randrange(RECORD_MAX), gap_pos=pos,
-                           gap_len=length)
-            slot_time = sm.time_ns(job.sec, job.ns)
-            anchor_time = slot_time - pos * period_ns + offsets[0]
-            later_time = slot_time + (length - pos) * period_ns + offsets[1]
-            span = later_time - anchor_time
-            freq_a = self.frequency() if freq is None else freq
-            freq_b = int32(freq_a + self.rng.randint(-100_000, 100_000)) if later_freq is None \
-                else later_freq
-            points_a = phasors if phasors is not None else self.phasors()
-            if later_phasors is not None:
-                points_b = later_phasors
-            else:
-                points_b = []
-                predicted = (freq_a + freq_b) * span / (2 * sm.TURN)
-                for re, im in points_a:
-                    extra = self.rng.uniform(-0.45, 0.45) if rotation_turns is None \
-                        else rotation_turns
-                    turn = 2 * math.pi * ((predicted + extra) % 1.0)
-                    scale = self.rng.uniform(0.5, 1.5)
-                    if mixed:
-                        scale = 2.0 ** self.rng.uniform(16, 31) / max(abs(complex(re, im)), 1)
-                    z = complex(re, im) * scale * complex(math.cos(turn), math.sin(turn))
-                    points_b.append(fixed_phasor(z.real, z.imag))
-            margin = sm.wrap_margin(points_a, points_b, freq_a, freq_b, span, len(points_a))
-            if not guard or margin.min() > WRAP_GUARD_TURNS:
-                break
+        job = self.job(settled=1, present=present, hold=hold, next_valid=next_valid,
+                       anchor_valid=anchor_valid,
+                       next_index=self.rng.randrange(RECORD_MAX), gap_pos=pos,
+                       gap_len=length)
+        slot_time = sm.time_ns(job.sec, job.ns)
+        anchor_time = slot_time - pos * period_ns + offsets[0]
+        later_time = slot_time + (length - pos) * period_ns + offsets[1]
+        span = later_time - anchor_time
+        freq_a = self.frequency() if freq is None else freq
+        freq_b = int32(freq_a + self.rng.randint(-100_000, 100_000)) if later_freq is None \
+            else later_freq
+        points_a = phasors if phasors is not None else self.phasors()
+        if later_phasors is not None:
+            points_b = later_phasors
+        else:
+            points_b = []
+            predicted = (freq_a + freq_b) * span / (2 * sm.TURN)
+            for re, im in points_a:
+                extra = self.rng.uniform(-0.5, 0.5) if rotation_turns is None \
+                    else rotation_turns
+                turn = 2 * math.pi * ((predicted + extra) % 1.0)
+                scale = self.rng.uniform(0.5, 1.5)
+                if mixed:
+                    scale = 2.0 ** self.rng.uniform(16, 31) / max(abs(complex(re, im)), 1)
+                z = complex(re, im) * scale * complex(math.cos(turn), math.sin(turn))
+                points_b.append(fixed_phasor(z.real, z.imag))
         anchor = self.record(*split_time(anchor_time), phasors=points_a, count=count, freq=freq_a)
         later = self.record(*split_time(later_time), phasors=points_b, count=later_count,
                             freq=freq_b)
@@ -299,6 +299,9 @@ class Maker:
             case.reads.append((RSRC_RECORD, measured_words, record_poison, 0))
             if not record_poison:
                 case.clean = 1
+                if trailing:
+                    case.reads.append((RSRC_ANCHOR, anchor_words, 0, 0))
+                    case.reads.append((RSRC_NEXT, later_words, 0, 0))
                 self.output(case, sm.CODE_NONE, measured_words)
                 return self.add(case)
         if anchor_valid:
@@ -314,6 +317,12 @@ class Maker:
         code, result = sm.settled(anchor, None if later_poison or not next_valid else later,
                                   pos, length, job.sec, job.ns, hold, self.num_phasors)
         self.output(case, code, anchor_words, result)
+        if code == sm.CODE_INTERP:
+            margin = sm.wrap_margin(points_a, points_b, freq_a, freq_b, span, len(points_a))
+            for k, near in enumerate(margin):
+                axes = 0 in points_a[k] and 0 in points_b[k]
+                if near < WRAP_TIE_TURNS and not axes and case.kinds[3 + k] == KIND_PHASOR:
+                    case.kinds[3 + k] = KIND_MAGNITUDE
         return self.add(case)
 
 
@@ -367,6 +376,7 @@ def edges(maker):
     maker.realtime("rt_no_anchor", anchor_valid=0)
     maker.realtime("rt_anchor_poisoned", anchor_poison=1)
     maker.realtime("rt_present", record_poison=0)
+    maker.realtime("rt_present_anchor_follows", record_poison=0, trailing=True)
     maker.realtime("rt_present_poisoned", record_poison=1)
     maker.realtime("rt_present_poisoned_hold", record_poison=1, hold=1)
     maker.realtime("rt_present_and_anchor_poisoned", record_poison=1, anchor_poison=1)
@@ -394,12 +404,18 @@ def edges(maker):
     maker.settled("st_opposite_full_df", freq=2**31 - 1, later_freq=-2**31, length=9, pos=4,
                   period_ns=PERIOD_10)
     maker.settled("st_residual_half_turn", length=2, pos=1, freq=0, later_freq=0,
-                  phasors=[(1 << 30, 0)] * 12, later_phasors=[(-(1 << 30), 0)] * 12,
-                  guard=False)
+                  phasors=[(1 << 30, 0)] * 12, later_phasors=[(-(1 << 30), 0)] * 12)
     maker.settled("st_residual_half_turn_back", length=4, pos=3, freq=0, later_freq=0,
-                  phasors=[(0, 1 << 30)] * 12, later_phasors=[(0, -(1 << 30))] * 12,
-                  guard=False)
+                  phasors=[(0, 1 << 30)] * 12, later_phasors=[(0, -(1 << 30))] * 12)
     maker.settled("st_later_fewer_phasors", later_count=4)
+    for power in (17, 19, 22):
+        for sign in (1, -1):
+            offset = 2.0 ** -power
+            tie = [fixed_phasor(-(2**30) * math.cos(2 * math.pi * offset),
+                                sign * (2**30) * math.sin(2 * math.pi * offset))] * 12
+            name = f"st_residual_{'below' if sign > 0 else 'above'}_half_turn_by_2e-{power}"
+            maker.settled(name, length=3, pos=1, freq=0, later_freq=0,
+                          phasors=[(1 << 30, 0)] * 12, later_phasors=tie)
     maker.settled("st_span_negative", length=2, pos=1, period_ns=PERIOD_50,
                   offsets=(30_000_000, -30_000_000))
     maker.settled("st_span_negative_anchor_fresh", length=2, pos=1, period_ns=PERIOD_50,
@@ -411,7 +427,7 @@ def edges(maker):
                   later_phasors=[(-2**31 + 5, -1_000_000 - k) for k in range(12)])
     maker.settled("st_offnom_anchors", offsets=(-900_000, 700_000))
     maker.settled("st_small_earlier", length=5, pos=2,
-                  phasors=[(1 << 12, -(1 << 12))] * 12, guard=False)
+                  phasors=[(1 << 12, -(1 << 12))] * 12)
     maker.settled("st_small_earlier_large_later", length=2, pos=1, freq=0, later_freq=0,
                   phasors=[(1 << 12, -(1 << 12))] * 12,
                   later_phasors=[(1 << 30, 1 << 29)] * 12)
@@ -441,6 +457,7 @@ def edges(maker):
     maker.settled("st_anchor_poisoned", anchor_poison=1)
     maker.settled("st_present", record_poison=0)
     maker.settled("st_present_late", record_poison=0, late=1)
+    maker.settled("st_present_ends_follow", record_poison=0, trailing=True)
     maker.settled("st_present_poisoned", record_poison=1)
     maker.settled("st_present_poisoned_later_poisoned", record_poison=1, later_poison=1)
     for count in (1, 4):

@@ -34,7 +34,7 @@ test-subst-accuracy:
 	awk '/^[0-9]+ passed, [0-9]+ failed/ { p += $$1; f += $$3; n++ } \
 	  END { if (n != 3) f += 3 - n; printf "%d passed, %d failed\n", p, f }' \
 	  seed_1.log seed_5.log phasors_4.log > $(RESULTS)/test-subst-accuracy.log; \
-	grep -h "^worst phasor error" seed_1.log seed_5.log phasors_4.log \
+	grep -h "^worst" seed_1.log seed_5.log phasors_4.log \
 	  >> $(RESULTS)/test-subst-accuracy.log; \
 	echo "exit $$status" >> $(RESULTS)/test-subst-accuracy.log; \
 	cat $(RESULTS)/test-subst-accuracy.log; \
@@ -48,7 +48,7 @@ test-subst-accuracy-long:
 	@cd $(ACCURACY_OUT) && status=0; \
 	$(call accuracy_run,$(ACCURACY_OUT)/long_cases.txt,$(ACCURACY_LONG_SEED),long.log) \
 	  || status=1; \
-	grep -h "^[0-9]* passed, [0-9]* failed\|^worst phasor error" long.log \
+	grep -h "^[0-9]* passed, [0-9]* failed\|^worst" long.log \
 	  > $(RESULTS)/test-subst-accuracy-long.log; \
 	echo "exit $$status" >> $(RESULTS)/test-subst-accuracy-long.log; \
 	cat $(RESULTS)/test-subst-accuracy-long.log; \

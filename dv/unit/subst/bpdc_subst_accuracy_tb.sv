@@ -57,6 +57,14 @@ module bpdc_subst_accuracy_tb
   // Cases
   // ===========================================================================
 
+  // Words compared exactly, phasors within the tolerance, and phasors at a
+  // wrap tie whose magnitude alone is held to it
+  typedef enum int {
+    KIND_EXACT,
+    KIND_PHASOR,
+    KIND_MAGNITUDE
+  } kind_e;
+
   typedef struct {
     string       name;
     logic        hold;
@@ -64,7 +72,7 @@ module bpdc_subst_accuracy_tb
     int          first_read;
     int          reads;
     logic [63:0] expected[RecordWords];
-    logic        phasor[RecordWords];
+    kind_e       kind[RecordWords];
     bpdc_subst_e code;
     logic        clean;
   } case_t;
@@ -172,7 +180,7 @@ module bpdc_subst_accuracy_tb
             $fatal(1, "malformed out line: %s", line);
           end
           current.expected[word] = data;
-          current.phasor[word]   = kind[0];
+          current.kind[word]     = kind_e'(kind);
         end
 
         "end": begin
@@ -208,6 +216,8 @@ module bpdc_subst_accuracy_tb
   int code_expected[bpdc_subst_e];
   int stray_errors;
   int rt_stalls;
+  int tie_components;
+  longint tie_worst;
   int rt_words;
 
   bpdc_subst_e counted[4] = '{SUBST_HELD, SUBST_EXTRAP, SUBST_INTERP, SUBST_NODATA};
@@ -255,6 +265,14 @@ module bpdc_subst_accuracy_tb
   // Output check
   // ===========================================================================
 
+  function automatic real magnitude(input logic [63:0] data);
+    real re;
+    real im;
+    re = real'(signed'(data[63:32]));
+    im = real'(signed'(data[31:0]));
+    return $sqrt(re * re + im * im);
+  endfunction
+
   function automatic longint distance(input logic signed [31:0] observed,
                                       input logic signed [31:0] expected);
     longint difference;
@@ -280,7 +298,20 @@ module bpdc_subst_accuracy_tb
         if (sub.job !== want.job) begin
           case_error(out_case, $sformatf("word %0d carries another job", out_word));
         end
-        if (want.phasor[out_word]) begin
+        if (want.kind[out_word] == KIND_MAGNITUDE) begin
+          error_re = longint'($rtoi($abs(magnitude(sub.data) - magnitude(expected)) + 0.5));
+          tie_components++;
+          if (error_re > tie_worst) tie_worst = error_re;
+          if (error_re > Tolerance) begin
+            case_error(out_case, $sformatf(
+                       "word %0d phasor %h at a wrap tie, model %h, magnitude error %0d LSB",
+                       out_word,
+                       sub.data,
+                       expected,
+                       error_re
+                       ));
+          end
+        end else if (want.kind[out_word] == KIND_PHASOR) begin
           error_re = distance(sub.data[63:32], expected[63:32]);
           error_im = distance(sub.data[31:0], expected[31:0]);
           components[want.code] += 2;
@@ -453,6 +484,10 @@ module bpdc_subst_accuracy_tb
       code = c;
       $display("worst phasor error, code %s: %0d LSB over %0d components (limit %0d) in %s",
                code.name(), worst[c], components[c], Tolerance, worst_case[c]);
+    end
+    if (tie_components != 0) begin
+      $display("worst magnitude error at a wrap tie: %0d LSB over %0d phasors (limit %0d)",
+               tie_worst, tie_components, Tolerance);
     end
     if (stray_errors != 0) failed++;
     $display("%0d passed, %0d failed", passed, failed);
