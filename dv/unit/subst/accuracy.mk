@@ -24,12 +24,13 @@ accuracy_run = $(call sim_run,$(ACCURACY_FILES) $(4),bpdc_subst_accuracy_tb,$(2)
 
 .PHONY: test-subst-accuracy test-subst-accuracy-long subst-accuracy-cases
 
-# The committed cases at two seeds of backpressure, and the smallest phasor count
+# The committed cases at two seeds of backpressure, the second with a reset in
+# mid-run, and at the smallest phasor count
 test-subst-accuracy:
 	@mkdir -p $(ACCURACY_OUT) $(RESULTS)
 	@cd $(ACCURACY_OUT) && status=0; \
 	$(call accuracy_run,$(ACCURACY_CASES),1,seed_1.log) || status=1; \
-	$(call accuracy_run,$(ACCURACY_CASES),5,seed_5.log) || status=1; \
+	$(call accuracy_run,$(ACCURACY_CASES),5,seed_5.log,+reset_job=300) || status=1; \
 	$(call accuracy_run,$(ACCURACY_P4),3,phasors_4.log,-GNUM_PHASORS=4) || status=1; \
 	awk '/^[0-9]+ passed, [0-9]+ failed/ { p += $$1; f += $$3; n++ } \
 	  END { if (n != 3) f += 3 - n; printf "%d passed, %d failed\n", p, f }' \

@@ -14,6 +14,7 @@ module bpdc_subst_accuracy_tb
   localparam longint Tolerance = 2048;
   localparam int unsigned DrainCycles = 20_000;
   localparam int unsigned FullRateCycles = 1024;
+  localparam int unsigned ResetWord = 5;
 
   // ===========================================================================
   // Clock, reset and DUT
@@ -80,6 +81,7 @@ module bpdc_subst_accuracy_tb
   case_t        cases      [$];
   bpdc_rec_rd_t reads      [$];
   int           case_errors[$];
+  bit           dropped    [$];
 
   task automatic load(input string path);
     int                  fd;
@@ -191,6 +193,7 @@ module bpdc_subst_accuracy_tb
           current.clean = clean[0];
           cases.push_back(current);
           case_errors.push_back(0);
+          dropped.push_back(1'b0);
         end
 
         default: $fatal(1, "unknown line: %s", line);
@@ -216,6 +219,7 @@ module bpdc_subst_accuracy_tb
   int code_expected[bpdc_subst_e];
   int stray_errors;
   int rt_stalls;
+  int reset_job = -1;
   int tie_components;
   longint tie_worst;
   int rt_words;
@@ -412,7 +416,29 @@ module bpdc_subst_accuracy_tb
 
       // Hold mode counts only at the first word, so it is scrambled after it
       if (r == 0) cfg_glb.hold_mode = 1'($urandom);
+
+      if (index == reset_job && r == ResetWord) begin
+        reset_in_flight(index);
+        return;
+      end
     end
+  endtask
+
+  // A reset in the middle of a job drops it and every job not yet out. Their
+  // counter pulses have been given, except the cut job's own.
+  task automatic reset_in_flight(input int index);
+    rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    for (int k = out_case; k < issued; k++) dropped[k] = 1'b1;
+    for (int k = anc_case; k < issued; k++) dropped[k] = 1'b1;
+    $display("reset at cycle %0d in job %0d drops jobs %0d to %0d", cycle, index,
+             anc_case < out_case ? anc_case : out_case, issued - 1);
+    code_expected[cases[index].code]--;
+    out_case = issued;
+    out_word = 0;
+    anc_case = issued;
+    rst_n    = 1'b1;
+    repeat (2) @(negedge clk);
   endtask
 
   // ===========================================================================
@@ -432,6 +458,7 @@ module bpdc_subst_accuracy_tb
     load(path);
     max_cycles = 100 * reads.size() + 100_000;
     void'($value$plusargs("max_cycles=%d", max_cycles));
+    void'($value$plusargs("reset_job=%d", reset_job));
     $display("%0d jobs, %0d words from %s", cases.size(), reads.size(), path);
     foreach (cases[i]) code_expected[cases[i].code]++;
     worst[SUBST_EXTRAP]      = 0;
@@ -473,6 +500,7 @@ module bpdc_subst_accuracy_tb
 
     // Results
     foreach (cases[i]) begin
+      if (dropped[i]) continue;
       if (i >= out_case || i >= anc_case) case_errors[i]++;
       if (case_errors[i] == 0) passed++;
       else failed++;
