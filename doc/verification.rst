@@ -24,21 +24,26 @@ The parts of the environment are listed below.
 
 .. table:: Parts of the top-level environment
 
-   ==========================  ===================================================
-   File                        Contents
-   ==========================  ===================================================
-   dv/tb/bpdc_tb.sv            Clocks, resets, APB master, MAC receive and transmit
-                               models, port checks, monitors, director loop
-   dv/tb/bpdc_bridge.c         Child process, line protocol, egress capture file
-   dv/model/bpdc_model.py      Formats, sealing, slot arithmetic, reference model
-   dv/model/bpdc_peer.py       Bridge client, stations, lossy channel, control
-                               centers, capture decode
-   dv/tests/bpdc_tests.py      Top-level tests and the bench they share
-   dv/tests/bpdc_selftest.py   Checks of the model's formats and arithmetic
-   dv/tests/cases/             Slot mapping vectors and record time offsets
-   dv/tb/top.mk                Test targets in the simulator
-   dv/tb/verilator.mk          Coverage build and runs
-   ==========================  ===================================================
+   ==============================  ===================================================
+   File                            Contents
+   ==============================  ===================================================
+   dv/tb/bpdc_tb.sv                Clocks, resets, APB master, MAC receive and transmit
+                                   models, port checks, monitors, director loop
+   dv/tb/bpdc_bridge.c             Child process, line protocol, egress capture file
+   dv/model/bpdc_model.py          Formats, sealing, slot arithmetic, reference model
+   dv/model/bpdc_peer.py           Bridge client, stations, lossy channel, control
+                                   centers, capture decode
+   dv/model/bpdc_subst_model.py    Float64 model of extrapolation and interpolation
+   dv/tests/bpdc_tests.py          Top-level tests and the bench they share, and the
+                                   dispatcher that also finds the tests of every
+                                   ``bpdc_tests_*.py`` beside it
+   dv/tests/bpdc_tests_subst.py    Substitution tests
+   dv/tests/bpdc_selftest.py       Checks of the model's formats and arithmetic
+   dv/tests/cases/                 Slot mapping vectors, record time offsets and
+                                   substitution jobs
+   dv/tb/top.mk                    Test targets in the simulator
+   dv/tb/verilator.mk              Coverage build and runs
+   ==============================  ===================================================
 
 Clocks and resets
 -----------------
@@ -162,8 +167,11 @@ The model covers the parts listed below.
    Aligner                 Future, past and ring limits, duplicates, late
                            records, close order with the real-time close first
                            on a tie, draining
-   Substitution            Measured, held and no-data records with their words
-                           and flags
+   Substitution            Measured, held, extrapolated and no-data records
+                           with their words, in the real-time stream.
+                           Interpolation in the settled stream, whose records
+                           are predicted but not yet sent. Poison and corrected
+                           errors from ECC_INJECT
    Output builder          Segment size from the MTU with the IPv6 header, lead
                            size, segment headers, copies per destination
    Transmit                Destination stream numbers, sequences restarting at
@@ -299,8 +307,91 @@ only with ``make test-top-long``.
    slot_map_full    slot_map with eight slots at each rate                       passes
    ===============  ===========================================================  ==========
 
+The substitution tests below are also in the default set. Their phasors
+are compared within 2,048 LSB of the float64 model, and every other field
+exactly. Each prints the worst phasor error it saw.
+
+.. table:: Substitution tests
+
+   =====================  ======================================================  ==========
+   Test                   Checked                                                 Status
+   =====================  ======================================================  ==========
+   subst_extrap           Missing records extrapolated over one to four slots at  passes
+                          frequency deviations up to the 32-bit ends, a stream
+                          with no anchor, every record and the CNT_SB counters
+   subst_hold_toggle      HOLD_MODE set and cleared between slots, each slot's    passes
+                          substitutes held or extrapolated by the bit at its
+                          deadline
+   subst_poison           Records poisoned through ECC_INJECT: the first record   fails
+                          of a stream gives no data, a poisoned record is
+                          extrapolated from the older anchor and never becomes
+                          the anchor, a one-bit error is corrected, counters and
+                          the poison interrupt
+   subst_latency          Lead latency of both destinations with every lead       passes
+                          record extrapolated, limit 480 core cycles
+   subst_settled_interp   Settled frames over gaps of one to nine slots at a      fails
+                          200 µs horizon: interpolated up to eight, extrapolated
+                          past the gap limit, a late record with the late bit,
+                          a poisoned later end
+   =====================  ======================================================  ==========
+
 The latency test prints the range of the lead latency of each destination,
 and the line-rate test prints the outputs that it enabled.
+
+Substitution accuracy
+---------------------
+
+The substitution datapath is also checked alone against the float64 model
+by ``dv/unit/subst/bpdc_subst_accuracy_tb.sv``. The script
+``dv/tests/bpdc_subst_cases.py`` writes each case as the words that the
+record store delivers for one job, with its job fields and poison flags,
+and the 16 output words the model expects. Before writing, it checks the
+model against the formulas evaluated directly in radians. The committed
+cases (``dv/tests/cases/subst_accuracy.txt``, and
+``subst_accuracy_p4.txt`` for NUM_PHASORS = 4) hold the edges below and 400
+random jobs, real-time and settled in turn, one in ten in hold mode.
+
+.. table:: Edges of the accuracy cases
+
+   ========================  ==================================================
+   Edge                      Cases
+   ========================  ==================================================
+   Magnitude                 Full scale on both parts, zero, 1 LSB, 2^12 beside
+                             2^30
+   Angle                     At and across +pi and -pi, axes, interpolation
+                             residuals exactly at and 2^-22 to 2^-17 turn from
+                             half a turn
+   Frequency                 Zero, negative, both 32-bit ends, ends of opposite
+                             sign
+   Anchor age and span       0, ten slots at 10 per second, 2^30 - 1, 2^30,
+                             negative, across a second and across the 32-bit
+                             seconds wrap
+   Gap                       One and eight missing slots, every position of
+                             eight, gap fields outside their range
+   Sources                   Each source poisoned, no anchor, NEXT after NONE,
+                             records read after a clean record, a later end
+                             with fewer phasors
+   ========================  ==================================================
+
+The testbench drives rd_i with gaps and changes the backpressure on sub_o
+and anc_o every 1,024 cycles. Hold mode is changed after each job's first
+word. Every output word is checked: substituted phasors within 2,048 LSB,
+and at an interpolation wrap tie (within 2^-20 turn of half a turn, ends off
+the axes) only their magnitude, every other word exactly. Completions and
+the four CNT_SB pulses are checked too. In the first 1,024 cycles, which run
+at full rate, every real-time word must be taken in its cycle. One run
+resets the unit in the middle of a job.
+
+.. table:: Accuracy targets
+
+   ============================  ==============================================
+   Target                        Runs
+   ============================  ==============================================
+   ``test-subst-accuracy``       Committed cases at seeds 1 and 5 (the second
+                                 with a reset in job 300) and at NUM_PHASORS = 4
+   ``test-subst-accuracy-long``  20,000 fresh random jobs, outside CI
+   ``subst-accuracy-cases``      Regenerates the committed cases
+   ============================  ==============================================
 
 Results
 =======
@@ -323,7 +414,28 @@ Running. The line-rate test runs with 512 streams and 16,384 records.
    Branch coverage of the default set (Verilator)  94.7 %
    ==============================================  ===============================
 
-No test of the default set or the long set fails. The core reset test
+The substitution figures below name the target that measured them.
+
+.. table:: Substitution figures
+
+   ==============================================  ===================  ===========================
+   Figure                                          Result               Target
+   ==============================================  ===================  ===========================
+   Worst substituted phasor error, interpolated    563 LSB (limit       ``test-subst-accuracy``
+                                                   2,048)
+   Worst substituted phasor error, extrapolated    379 LSB              ``test-subst-accuracy``
+   Worst phasor error over 20,096 jobs,            596 LSB and 435 LSB  ``test-subst-accuracy-long``
+   interpolated and extrapolated
+   Worst phasor error in the real-time stream      243 LSB              ``top-subst_extrap``
+   Lead latency with every lead record             186 to 188 and 426   ``top-subst_latency``
+   extrapolated, primary and backup (clear text)   to 428 core cycles
+   ==============================================  ===================  ===========================
+
+Two substitution tests fail in this build because what they need is not in
+it. ``subst_poison`` writes ECC_INJECT, which answers PSLVERR, so no record
+is poisoned. ``subst_settled_interp`` finds no settled frame, because the
+settled stream is not sent. Both are listed in ``dv/known_issues.txt``.
+Apart from them, no test of the default set or the long set fails. The core reset test
 checks the abort counter after three core resets in a row, and it passes
 because the abort is reported after the last of them. The order of the
 resets makes the check sensitive to their spacing.
