@@ -156,18 +156,19 @@ A real-time substitute passes each anchor phasor through a gain-corrected
 rotation CORDIC. A settled job's words first pass two vectoring CORDICs side
 by side (anchor and later end), which give magnitude and angle. Each
 vectoring CORDIC first shifts both parts of its phasor left together until
-the larger one fills 31 bits, and shifts the magnitude back at the end, so
-a small phasor keeps the full angle precision. A phasor on an axis gets its
+the larger one fills 31 bits, and shifts the magnitude back at the end, so a
+small phasor keeps the full angle precision. A phasor on an axis gets its
 exact angle (0, a quarter, half or three quarters of a turn), and the zero
-phasor gets angle 0. The magnitude and angle are then combined as above. Settled extrapolation is the
-same step with w = 0 and theta added to aA. The result is brought back to
-(re, im) by the same rotation CORDIC. Each CORDIC has 24 iterations, one per
-pipeline stage, on 38-bit values with 4 fraction bits. Before the rotation
-the angle is reduced to one quarter of a turn either side of zero by a
-quarter-turn pre-rotation, and the vectoring CORDIC first turns the left
-half-plane by half a turn. The CORDIC gain is taken out by a constant
-multiply before the rotation (1 / K for real-time, 1 / K^2 for settled
-words, K = 1.64676).
+phasor gets angle 0. The magnitude and angle are then combined as above.
+Settled extrapolation is the same step with w = 0 and theta added to aA. The
+result is brought back to (re, im) by the same rotation CORDIC.
+
+Each CORDIC has 24 iterations, one per pipeline stage, on 38-bit values with
+4 fraction bits. The rotation first takes out the nearest quarter turn
+exactly, which leaves at most an eighth of a turn for the iterations, and the
+vectoring CORDIC first turns the left half-plane by half a turn. The CORDIC
+gain is taken out by a constant multiply before the rotation (1 / K for
+real-time, 1 / K^2 for settled words, K = 1.64676).
 
 The error budget below covers the worst case.
 
