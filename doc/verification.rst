@@ -319,6 +319,8 @@ exactly. Each prints the worst phasor error it saw.
    subst_extrap           Missing records extrapolated over one to four slots at  passes
                           frequency deviations up to the 32-bit ends, a stream
                           with no anchor, every record and the CNT_SB counters
+   subst_extrap_long_gap  Streams missing one to ten 100 µs slots at 10 per      passes
+                          second, more than a turn of rotation
    subst_hold_toggle      HOLD_MODE set and cleared between slots, each slot's    passes
                           substitutes held or extrapolated by the bit at its
                           deadline

@@ -19,7 +19,8 @@ TOP_CASES := bringup align_hold ingress_ip checksums mac_errors clear_refused na
              host_rx host_tx slot_map late_past duplicates stream_drain slot_rules \
              dest_ip6 backpressure reset_core reset_mac phc_step seq_wrap \
              epoch_change replay latency lossy ptp_time sealed line_rate \
-             subst_extrap subst_hold_toggle subst_poison subst_latency subst_settled_interp
+             subst_extrap subst_extrap_long_gap subst_hold_toggle subst_poison \
+             subst_latency subst_settled_interp
 
 TOP_LONG_CASES := slot_map_full
 

@@ -84,6 +84,29 @@ def test_subst_extrap(env):
     bench.check_traffic_counters()
 
 
+def test_subst_extrap_long_gap(env):
+    """At 10 reports per second (100 µs slots in the scaled base) streams
+    miss one to ten slots in a row, so a phasor at a 32-bit end of the
+    frequency deviation turns by more than a turn before the next record."""
+    bench = bt.Bench(env, rate=10, deadline_ns=20_000, horizon_ns=150_000)
+    bench.bring_up()
+    first = bench.first_slot() + 1
+    streams = range(len(bench.stations))
+    send_slot(bench, first)
+    for slot in range(first + 1, first + 12):
+        gap = slot - first
+        send_slot(bench, slot, [s for s in streams if not 0 < gap <= s % 11])
+    bench.end_slot(first + 12)
+
+    codes = [code for slot in range(first + 1, first + 12)
+             for code in codes_of(bench, slot).values()]
+    env.check(codes.count(bm.CODE_EXTRAP) >= 50,
+              f"{codes.count(bm.CODE_EXTRAP)} extrapolated records predicted")
+    bench.compare()
+    report_error(env, bench)
+    bench.check_counters(["sb_extrap", "sb_held", "sb_nodata"])
+
+
 def test_subst_hold_toggle(env):
     """HOLD_MODE set and cleared between slots: each slot's substitutes are
     held or extrapolated by the bit at its deadline."""
