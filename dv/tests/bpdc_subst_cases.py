@@ -381,8 +381,9 @@ def edges(maker):
     maker.realtime("rt_present_poisoned_hold", record_poison=1, hold=1)
     maker.realtime("rt_present_and_anchor_poisoned", record_poison=1, anchor_poison=1)
     maker.realtime("rt_present_poisoned_no_anchor", record_poison=1, anchor_valid=0)
-    for count in (0, 1, 4, 11):
+    for count in (0, 1, 4, 11, 13, 255):
         maker.realtime(f"rt_phasor_count_{count}", count=count)
+    maker.realtime("rt_hold_mode_phasor_count_255", hold=1, count=255)
     maker.realtime("rt_zero_phasors", phasors=[(0, 0)] * 12)
     maker.realtime("rt_small_phasors", phasors=[(k, -k) for k in range(-6, 6)])
 
@@ -460,7 +461,7 @@ def edges(maker):
     maker.settled("st_present_ends_follow", record_poison=0, trailing=True)
     maker.settled("st_present_poisoned", record_poison=1)
     maker.settled("st_present_poisoned_later_poisoned", record_poison=1, later_poison=1)
-    for count in (1, 4):
+    for count in (1, 4, 13):
         maker.settled(f"st_phasor_count_{count}", count=count)
 
 
