@@ -12,6 +12,7 @@ HERE = pathlib.Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE.parent / "model"))
 
 import bpdc_model as bm  # noqa: E402
+import bpdc_subst_model as sm  # noqa: E402
 
 passed = 0
 failed = 0
@@ -169,6 +170,52 @@ mapping = bm.SlotMap(60, 10**6)
 check(mapping.slot_ns(59) == (0, 983_333) and mapping.slot_ns(60) == (0, 1_000_000),
       "slot times restart at each base period")
 check(mapping.slot_time(3) > bm.Fraction(50_000), "rounded-up period lies above the exact one")
+
+# =============================================================================
+# Substitution
+# =============================================================================
+
+quarter = sm.extrapolate([(1 << 30, 0)], 1_000_000, 250_000_000, 1)[0]
+check(quarter == (0, 1 << 30), f"a quarter turn at 1 Hz over 250 ms: {quarter}")
+check(sm.extrapolate([(1 << 30, 0)], -1_000_000, 250_000_000, 1)[0] == (0, -(1 << 30)),
+      "negative deviation turns the other way")
+check(sm.extrapolate([(2**31 - 1, 2**31 - 1)], 1_250_000, 100_000_000, 1)[0] ==
+      (0, 2**31 - 1), "full-scale corner turned onto an axis saturates")
+eighth = sm.interpolate([(1 << 30, 0)], [(0, 1 << 30)], 0, 0, 60_000_000, 1, 2, 1)[0]
+check(eighth == (759250125, 759250125), f"halfway between 0 and a quarter turn: {eighth}")
+
+# Ends 3.25 turns apart, as the mean deviation of 32.5 Hz over 100 ms predicts
+turns = sm.interpolate([(1 << 30, 0)], [(0, 1 << 30)], 32_000_000, 33_000_000, 100_000_000, 1,
+                       2, 1)[0]
+check(turns == (-759250125, -759250125), f"1.625 turns halfway through 3.25: {turns}")
+check(sm.delta_ns(0, 5, 0xFFFFFFFF, 999_999_995) == 10, "age across the 32-bit seconds wrap")
+check(sm.extrapolated(bm.Record(phasors=[(5, 0)], sec=0, ns=0), 1, 73_741_824, False)[0] ==
+      sm.CODE_HELD, "age 2^30 ns is held")
+check(sm.extrapolated(bm.Record(phasors=[(5, 0)], sec=0, ns=0), 1, 73_741_823, False)[0] ==
+      sm.CODE_EXTRAP, "age 2^30 - 1 ns is extrapolated")
+
+# Settled closes of one stream: present at 100, 103, 106 (poisoned), 116
+model = bm.Model({"NUM_STREAMS": 16, "NUM_PHASORS": 12})
+model.rate, model.base_ns = 50, 1_000_000
+model.streams[0].enabled = True
+mapping = model.slot_map()
+phase = {100: (1 << 30, 0), 103: (0, 1 << 30), 106: (-(1 << 30), 0), 116: (1 << 30, 0)}
+for slot, phasor in phase.items():
+    record = bm.Record(station=7, phasors=[phasor] * 12, sec=0, ns=mapping.slot_ns(slot)[1])
+    if slot == 106:
+        record.ecc_mode = 2
+    model.slots[slot] = {"records": {0: (record, False, slot == 103)}}
+settled = {}
+for slot in range(100, 117):
+    settled[slot] = model.settled_records(slot)[0]
+    model.slots.pop(slot, None)
+codes = [settled[slot].code for slot in range(100, 117)]
+check(codes == [sm.CODE_NONE, sm.CODE_INTERP, sm.CODE_INTERP, sm.CODE_NONE] +
+      [sm.CODE_EXTRAP] * 12 + [sm.CODE_NONE], f"settled codes {codes}")
+check(settled[103].late and not settled[101].late, "late record sent as measured with late")
+check(settled[101].phasors[0] == (929887697, 536870912), f"a third of a quarter turn: "
+      f"{settled[101].phasors[0]}")
+check(model.settled_anchors[0][1] == 116, "poisoned record never the settled anchor")
 
 print(f"{passed} passed, {failed} failed")
 sys.exit(1 if failed else 0)
