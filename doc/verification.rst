@@ -246,7 +246,8 @@ of each failure.
    Feature               Test                     Checked                                         Status
    ====================  =======================  ==============================================  ==========
    Model arithmetic      model                    Header, record and segment layouts, sealing     passes
-                                                  helpers, slot vectors, receive rules
+                                                  helpers, slot vectors, receive rules,
+                                                  substitution arithmetic and settled codes
    Registers             bringup                  Build and reset values, PSLVERR cases, span,    passes
                                                   PHC set and snapshot, W1C bits, readbacks
    Alignment, hold-last  align_hold               Eight slots, 16 streams, missing records held   passes
