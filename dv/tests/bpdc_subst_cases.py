@@ -29,7 +29,6 @@ KIND_MAGNITUDE = 2
 
 RECORD_MAX = 1 << 14
 STREAM_MAX = 1 << 9
-NS_FIELD_MAX = 1 << 30
 
 # Slot periods of 10 and 50 reports per second
 PERIOD_10 = 100_000_000

@@ -13,7 +13,6 @@ from bpdc_model import Reg
 FREQUENCIES = (0, 1_000_000, -1_000_000, 250_000_000, -250_000_000, 2**31 - 1, -2**31,
                37_000_123)
 
-ECC_OFF = 0
 ECC_ONE_BIT = 1
 ECC_TWO_BITS = 2
 
