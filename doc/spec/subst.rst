@@ -291,6 +291,8 @@ Counters
 
 CNT_SB_HELD, CNT_SB_EXTRAP, CNT_SB_INTERP and CNT_SB_NODATA pulse once per
 job with that code, in the cycle after the job's last word is taken.
+Real-time and settled jobs count alike, so a record missing at both closes
+counts twice.
 
 Shared resources
 ~~~~~~~~~~~~~~~~
