@@ -48,6 +48,7 @@ rtl/subst/bpdc_subst_cordic_stage.sv
 rtl/subst/bpdc_subst_rotate.sv
 rtl/subst/bpdc_subst_vector.sv
 rtl/subst/bpdc_subst_interp.sv
+rtl/subst/bpdc_subst_front.sv
 rtl/subst/bpdc_subst_back.sv
 rtl/subst/bpdc_subst_angle.sv
 rtl/subst/bpdc_subst.sv

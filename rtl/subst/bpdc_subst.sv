@@ -47,7 +47,6 @@ module bpdc_subst
   localparam int unsigned OutDepth = 64;
   localparam int unsigned OutCntW = $clog2(OutDepth + 1);
   localparam int unsigned JobQueueDepth = 8;
-  localparam int unsigned ContextDepth = 4;
   localparam int unsigned BufAddrW = WordIdxW + 1;
   localparam int unsigned ConstW = 44;
   localparam logic [WordIdxW-1:0] LastWord = WordIdxW'(RecordWords - 1);
@@ -73,60 +72,6 @@ module bpdc_subst
     logic [1:0] kind;
     logic       slot;
   } angle_tag_t;
-
-  typedef struct packed {
-    logic        interp;
-    logic [31:0] weight;
-    logic [31:0] theta;
-    logic [31:0] rot;
-    logic [31:0] weighted_rot;
-  } context_t;
-
-  // j / n as a 32-bit fraction, rounded
-  function automatic logic [31:0] weight_of(input logic [GapW-1:0] gap_len,
-                                            input logic [GapW-1:0] gap_pos);
-    unique case ({
-      gap_len, gap_pos
-    })
-      {4'd2, 4'd1} : return 32'h80000000;
-      {4'd3, 4'd1} : return 32'h55555555;
-      {4'd3, 4'd2} : return 32'haaaaaaab;
-      {4'd4, 4'd1} : return 32'h40000000;
-      {4'd4, 4'd2} : return 32'h80000000;
-      {4'd4, 4'd3} : return 32'hc0000000;
-      {4'd5, 4'd1} : return 32'h33333333;
-      {4'd5, 4'd2} : return 32'h66666666;
-      {4'd5, 4'd3} : return 32'h9999999a;
-      {4'd5, 4'd4} : return 32'hcccccccd;
-      {4'd6, 4'd1} : return 32'h2aaaaaab;
-      {4'd6, 4'd2} : return 32'h55555555;
-      {4'd6, 4'd3} : return 32'h80000000;
-      {4'd6, 4'd4} : return 32'haaaaaaab;
-      {4'd6, 4'd5} : return 32'hd5555555;
-      {4'd7, 4'd1} : return 32'h24924925;
-      {4'd7, 4'd2} : return 32'h49249249;
-      {4'd7, 4'd3} : return 32'h6db6db6e;
-      {4'd7, 4'd4} : return 32'h92492492;
-      {4'd7, 4'd5} : return 32'hb6db6db7;
-      {4'd7, 4'd6} : return 32'hdb6db6db;
-      {4'd8, 4'd1} : return 32'h20000000;
-      {4'd8, 4'd2} : return 32'h40000000;
-      {4'd8, 4'd3} : return 32'h60000000;
-      {4'd8, 4'd4} : return 32'h80000000;
-      {4'd8, 4'd5} : return 32'ha0000000;
-      {4'd8, 4'd6} : return 32'hc0000000;
-      {4'd8, 4'd7} : return 32'he0000000;
-      {4'd9, 4'd1} : return 32'h1c71c71c;
-      {4'd9, 4'd2} : return 32'h38e38e39;
-      {4'd9, 4'd3} : return 32'h55555555;
-      {4'd9, 4'd4} : return 32'h71c71c72;
-      {4'd9, 4'd5} : return 32'h8e38e38e;
-      {4'd9, 4'd6} : return 32'haaaaaaab;
-      {4'd9, 4'd7} : return 32'hc71c71c7;
-      {4'd9, 4'd8} : return 32'he38e38e4;
-      default: return '0;
-    endcase
-  endfunction
 
   // Turns per uHz ns, scaled by 2^93: round(c x 2^93) with c = 1e-15 for the
   // extrapolation angle, 1e-15 / 2 for R and j / (2n) x 1e-15 for w x R
@@ -454,22 +399,17 @@ module bpdc_subst
   // A word enters the pipeline only if the output queue will have its place,
   // because the pipeline never stalls. A real-time job waits until the last
   // settled word is past the settled front end, so the two never meet.
-  logic     [WordIdxW-1:0] emit_word_q;
-  logic     [  DrainW-1:0] drain_q;
-  logic     [   OutCntW:0] in_flight_q;
-  logic     [ OutCntW-1:0] out_count;
-  logic                    out_full;
-  logic                    out_empty;
-  logic                    out_push;
-  logic                    jobs_full;
-  logic                    jobs_empty;
-  logic                    context_full;
-  logic                    context_empty;
-  logic                    context_push;
-  logic                    context_pop;
-  context_t                context_in;
-  context_t                job_context;
-  logic                    emit;
+  logic [WordIdxW-1:0] emit_word_q;
+  logic [  DrainW-1:0] drain_q;
+  logic [   OutCntW:0] in_flight_q;
+  logic [ OutCntW-1:0] out_count;
+  logic                out_full;
+  logic                out_empty;
+  logic                out_push;
+  logic                jobs_full;
+  logic                jobs_empty;
+  logic                context_push;
+  logic                emit;
 
   assign emit = !job_empty && ((32'(in_flight_q) + 32'(out_count)) < OutDepth)
              && (desc.job.settled || drain_q == '0)
@@ -478,14 +418,6 @@ module bpdc_subst
   assign buf_raddr = {desc.slot, emit_word_q};
   assign desc_pop = emit && (emit_word_q == LastWord);
   assign context_push = emit && desc.job.settled && (emit_word_q == FirstPhasor);
-
-  always_comb begin
-    context_in.interp       = (desc.code == SUBST_INTERP);
-    context_in.weight       = weight_of(desc.job.gap_len, desc.job.gap_pos);
-    context_in.theta        = theta_q[desc.slot];
-    context_in.rot          = rot_q[desc.slot];
-    context_in.weighted_rot = weighted_rot_q[desc.slot];
-  end
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -625,22 +557,6 @@ module bpdc_subst
   // Settled front end
   // ===========================================================================
 
-  logic                       front_in;
-  logic                       vec_a_valid;
-  logic                       vec_a_bypass;
-  logic        [   DataW-1:0] vec_a_data;
-  logic signed [ CordicW-1:0] vec_a_mag;
-  logic        [        31:0] vec_a_angle;
-  logic        [WordIdxW-1:0] vec_a_word;
-  // Only the magnitude and angle of the later end are used
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                       vec_b_valid;
-  logic                       vec_b_bypass;
-  logic        [   DataW-1:0] vec_b_data;
-  logic        [WordIdxW-1:0] vec_b_word;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic signed [ CordicW-1:0] vec_b_mag;
-  logic        [        31:0] vec_b_angle;
   logic                       front_valid;
   logic                       front_bypass;
   logic        [   DataW-1:0] front_data;
@@ -648,92 +564,31 @@ module bpdc_subst
   logic        [        31:0] front_angle;
   logic        [WordIdxW-1:0] front_word;
 
-  assign front_in = entry_valid && entry_settled;
-
-  bpdc_subst_vector #(
-      .ITERS (Iters),
-      .WIDTH (CordicW),
-      .FRAC  (CordicFrac),
-      .SIDE_W(WordIdxW)
-  ) u_vector_a (
-      .clk_i      (clk_i),
-      .rst_n_i    (rst_n_i),
-      .valid_i    (front_in),
-      .bypass_i   (!entry_compute),
-      .data_i     (entry_data),
-      .side_i     (entry_word),
-      .valid_o    (vec_a_valid),
-      .bypass_o   (vec_a_bypass),
-      .data_o     (vec_a_data),
-      .magnitude_o(vec_a_mag),
-      .angle_o    (vec_a_angle),
-      .side_o     (vec_a_word)
-  );
-
-  bpdc_subst_vector #(
-      .ITERS (Iters),
-      .WIDTH (CordicW),
-      .FRAC  (CordicFrac),
-      .SIDE_W(WordIdxW)
-  ) u_vector_b (
-      .clk_i      (clk_i),
-      .rst_n_i    (rst_n_i),
-      .valid_i    (front_in),
-      .bypass_i   (!entry_compute),
-      .data_i     (entry_data_b),
-      .side_i     (entry_word),
-      .valid_o    (vec_b_valid),
-      .bypass_o   (vec_b_bypass),
-      .data_o     (vec_b_data),
-      .magnitude_o(vec_b_mag),
-      .angle_o    (vec_b_angle),
-      .side_o     (vec_b_word)
-  );
-
-  bpdc_fifo_sync #(
-      .WIDTH($bits(context_t)),
-      .DEPTH(ContextDepth)
-  ) u_context_fifo (
-      .clk_i  (clk_i),
-      .rst_n_i(rst_n_i),
-      .push_i (context_push),
-      .wdata_i(context_in),
-      .full_o (context_full),
-      .pop_i  (context_pop),
-      .rdata_o(job_context),
-      .empty_o(context_empty),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count_o()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
-
-  assign context_pop = vec_a_valid && (vec_a_word == LastWord);
-
-  bpdc_subst_interp #(
-      .WIDTH (CordicW),
-      .SIDE_W(WordIdxW)
-  ) u_interp (
+  bpdc_subst_front #(
+      .ITERS(Iters),
+      .WIDTH(CordicW),
+      .FRAC (CordicFrac)
+  ) u_front (
       .clk_i         (clk_i),
       .rst_n_i       (rst_n_i),
-      .valid_i       (vec_a_valid),
-      .bypass_i      (vec_a_bypass),
-      .data_i        (vec_a_data),
-      .mag_a_i       (vec_a_mag),
-      .angle_a_i     (vec_a_angle),
-      .mag_b_i       (vec_b_mag),
-      .angle_b_i     (vec_b_angle),
-      .side_i        (vec_a_word),
-      .interp_i      (job_context.interp),
-      .weight_i      (job_context.weight),
-      .theta_i       (job_context.theta),
-      .rot_i         (job_context.rot),
-      .weighted_rot_i(job_context.weighted_rot),
+      .valid_i       (entry_valid && entry_settled),
+      .compute_i     (entry_compute),
+      .word_i        (entry_word),
+      .data_i        (entry_data),
+      .data_b_i      (entry_data_b),
+      .push_i        (context_push),
+      .interp_i      (desc.code == SUBST_INTERP),
+      .gap_len_i     (desc.job.gap_len),
+      .gap_pos_i     (desc.job.gap_pos),
+      .theta_i       (theta_q[desc.slot]),
+      .rot_i         (rot_q[desc.slot]),
+      .weighted_rot_i(weighted_rot_q[desc.slot]),
       .valid_o       (front_valid),
       .bypass_o      (front_bypass),
       .data_o        (front_data),
       .mag_o         (front_mag),
       .angle_o       (front_angle),
-      .side_o        (front_word)
+      .word_o        (front_word)
   );
 
   // ===========================================================================
@@ -890,7 +745,6 @@ module bpdc_subst
   `BPDC_ASSERT_NO_OVERFLOW(a_out_room, out_push, out_full, clk_i, rst_n_i)
   `BPDC_ASSERT_NO_OVERFLOW(a_job_room, job_end, job_full, clk_i, rst_n_i)
   `BPDC_ASSERT_NO_OVERFLOW(a_anc_room, job_end, anc_full, clk_i, rst_n_i)
-  `BPDC_ASSERT_NO_OVERFLOW(a_context_room, context_push, context_full, clk_i, rst_n_i)
   `BPDC_ASSERT(a_desc_slot_busy, job_empty || busy_q[desc.slot], clk_i, rst_n_i)
   `BPDC_ASSERT(a_job_last_on_end, !(rd_take && rd_i.job_last) || rd_i.word == LastWord, clk_i,
                rst_n_i)
@@ -901,7 +755,6 @@ module bpdc_subst
   `BPDC_ASSERT(a_source_steady, !rd_take || rd_i.word == '0 || rd_i.src == last_src_q, clk_i,
                rst_n_i)
   `BPDC_ASSERT(a_back_one_source, !(front_valid && direct_in), clk_i, rst_n_i)
-  `BPDC_ASSERT(a_context_ready, !vec_a_valid || vec_a_bypass || !context_empty, clk_i, rst_n_i)
   `BPDC_ASSERT(a_angles_ready,
                !(emit && emit_word_q == FirstPhasor) || angles_due_q[desc.slot] == '0, clk_i,
                rst_n_i)

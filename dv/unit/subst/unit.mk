@@ -11,6 +11,7 @@ SUBST_FILES := -I $(SUBST_ROOT)/rtl/common $(SUBST_ROOT)/rtl/pkg/bpdc_pkg.sv \
                rtl/common/bpdc_fifo_sync.sv rtl/subst/bpdc_subst_mul.sv \
                rtl/subst/bpdc_subst_cordic_stage.sv rtl/subst/bpdc_subst_rotate.sv \
                rtl/subst/bpdc_subst_vector.sv rtl/subst/bpdc_subst_interp.sv \
+               rtl/subst/bpdc_subst_front.sv \
                rtl/subst/bpdc_subst_back.sv rtl/subst/bpdc_subst_angle.sv \
                rtl/subst/bpdc_subst_fill.sv rtl/subst/bpdc_subst.sv \
                rtl/out_builder/bpdc_out_builder.sv dv/unit/subst/bpdc_subst_tb.sv)
