@@ -60,6 +60,9 @@ COUNTERS = [
 ]
 COUNTER_INDEX = {name: index for index, name in enumerate(COUNTERS)}
 
+SUBST_COUNTERS = {CODE_HELD: "sb_held", CODE_EXTRAP: "sb_extrap", CODE_INTERP: "sb_interp",
+                  CODE_NODATA: "sb_nodata"}
+
 IRQ_BITS = {"host_rx": 0, "egress_ts": 1, "pps": 2, "epoch_limit": 3, "poison": 4,
             "rt_drop": 5, "mac_reset": 6, "host_tx": 7}
 
@@ -414,6 +417,11 @@ class Model:
     it the same register writes and input packets as the block, and the
     slot closes as the PHC passes them, and compare its predictions with the
     egress capture and the readbacks."""
+
+    # Settled closes issue jobs, which read records and count their codes,
+    # only once the settled stream is built. Until then the records they
+    # would carry are predicted into settled_out and nothing is counted.
+    SETTLED_JOBS = False
 
     def __init__(self, params):
         self.num_streams = params.get("NUM_STREAMS", 16)
@@ -860,16 +868,14 @@ class Model:
         """Records of a settled close in stream order, and the settled
         anchors moved. A missing or poisoned record is interpolated between
         the settled anchor and the next present record within the gap
-        limit, else extrapolated or held from the anchor. Settled closes
-        issue no jobs in this release, so neither reads nor codes are
-        counted."""
+        limit, else extrapolated or held from the anchor."""
         mapping = self.slot_map()
         slot_sec, slot_ns = mapping.slot_ns(slot)
         entry = self.slots.get(slot, {"records": {}})
         out = []
         for stream in self.enabled_streams():
             present = entry["records"].get(stream)
-            if present is not None and getattr(present[0], "ecc_mode", 0) != 2:
+            if present is not None and self.settled_read(present[0]):
                 record, offnom, late = present
                 result = Record(station=record.station, status=record.status,
                                 phasor_count=record.phasor_count, code=CODE_NONE, late=late,
@@ -877,30 +883,39 @@ class Model:
                                 ns=record.ns, freq=record.freq, rocof=record.rocof,
                                 phasors=list(record.phasors))
                 self.settled_anchors[stream] = (record, slot)
-            elif stream in self.settled_anchors:
-                anchor, anchor_slot = self.settled_anchors[stream]
-                later, length = self.later_end(stream, slot, anchor_slot)
-                code, phasors = sm.settled(anchor, later, slot - anchor_slot, length, slot_sec,
-                                           slot_ns, self.hold_mode, self.num_phasors)
+                out.append(result)
+                continue
+
+            anchor, anchor_slot = self.settled_anchors.get(stream, (None, slot))
+            later, length = self.later_end(stream, slot, anchor_slot) if anchor else (None, 0)
+            anchor_clean = anchor is not None and self.settled_read(anchor)
+            later_clean = later is not None and self.settled_read(later)
+            if anchor_clean:
+                code, phasors = sm.settled(anchor, later if later_clean else None,
+                                           slot - anchor_slot, length, slot_sec, slot_ns,
+                                           self.hold_mode, self.num_phasors)
                 result = self.substitute(anchor, stream, slot_sec, slot_ns, code, phasors)
             else:
                 result = Record(station=0, status=0, phasor_count=0, code=CODE_NODATA,
                                 stream=stream, sec=slot_sec, ns=slot_ns, phasors=[(0, 0)] * 12)
+            if self.SETTLED_JOBS:
+                self.count(SUBST_COUNTERS[result.code])
             out.append(result)
         return out
 
+    def settled_read(self, record):
+        """A settled job's read, counted only where settled jobs are issued."""
+        if self.SETTLED_JOBS:
+            return self.read_clean(record)
+        return getattr(record, "ecc_mode", 0) != 2
+
     def later_end(self, stream, slot, anchor_slot):
         """The stream's next present record after slot and its distance in
-        slots from the anchor, or None when it is past the gap limit or
-        poisoned."""
+        slots from the anchor, or None when it is past the gap limit."""
         later = [s for s in self.slots if s > slot and stream in self.slots[s]["records"]]
-        if not later:
+        if not later or min(later) - anchor_slot > sm.MAX_GAP:
             return None, 0
-        later_slot = min(later)
-        record = self.slots[later_slot]["records"][stream][0]
-        if later_slot - anchor_slot > sm.MAX_GAP or getattr(record, "ecc_mode", 0) == 2:
-            return None, 0
-        return record, later_slot - anchor_slot
+        return self.slots[min(later)]["records"][stream][0], min(later) - anchor_slot
 
     def release_draining(self):
         for index in list(self.draining):

@@ -198,6 +198,7 @@ check(sm.extrapolated(bm.Record(phasors=[(5, 0)], sec=0, ns=0), 1, 73_741_823, F
 model = bm.Model({"NUM_STREAMS": 16, "NUM_PHASORS": 12})
 model.rate, model.base_ns = 50, 1_000_000
 model.streams[0].enabled = True
+model.SETTLED_JOBS = True
 mapping = model.slot_map()
 phase = {100: (1 << 30, 0), 103: (0, 1 << 30), 106: (-(1 << 30), 0), 116: (1 << 30, 0)}
 for slot, phasor in phase.items():
@@ -216,6 +217,8 @@ check(settled[103].late and not settled[101].late, "late record sent as measured
 check(settled[101].phasors[0] == (929887697, 536870912), f"a third of a quarter turn: "
       f"{settled[101].phasors[0]}")
 check(model.settled_anchors[0][1] == 116, "poisoned record never the settled anchor")
+counts = [model.counters[bm.COUNTER_INDEX[name]] for name in ("sb_interp", "sb_extrap", "rs_poison")]
+check(counts == [2, 12, 3], f"settled codes and poisoned reads counted: {counts}")
 
 print(f"{passed} passed, {failed} failed")
 sys.exit(1 if failed else 0)
