@@ -7,6 +7,7 @@ import struct
 from dataclasses import dataclass, field
 from fractions import Fraction
 
+from cryptography.exceptions import InvalidTag
 from cryptography.hazmat.primitives.ciphers.aead import AESGCM
 
 # =============================================================================
@@ -54,7 +55,8 @@ COUNTERS = [
     "sb_held", "sb_extrap", "sb_interp", "sb_nodata",
     "ob_segments", "ob_rt_drop",
     "tx_frames", "tx_rt", "tx_settled", "tx_control", "tx_retx", "tx_ptp", "tx_host",
-    "tx_abort", "tt_limit_stop", "tt_abandon", "tx_reset_drop",
+    "tx_abort", "tt_limit_stop", "tt_abandon", "tx_reset_drop", "tt_ctl_replay",
+    "cr_tx_no_key",
 ]
 COUNTER_INDEX = {name: index for index, name in enumerate(COUNTERS)}
 
@@ -132,6 +134,7 @@ class Reg:
     STREAMS_ON = 0x0308
     KEY_STAGE = 0x0400
     KEY_CMD = 0x0420
+    KEY_STATUS = 0x0424
     CNT_BASE = 0x0800
     HRX_STATUS = 0x0C00
     HRX_DATA = 0x0C04
@@ -388,6 +391,7 @@ class StreamState:
     epoch: int = 0
     high: int = 0
     bitmap: set = field(default_factory=set)
+    tx_phase: int = 0
 
 
 @dataclass
@@ -404,6 +408,10 @@ class Destination:
     rt_stream: int = 0
     settled_stream: int = 0
     rt_seq: int = 0
+    key_phase: int = 0
+    ctl_synced: bool = False
+    ctl_epoch: int = 0
+    ctl_seq: int = 0
 
 
 class Model:
@@ -446,7 +454,8 @@ class Model:
         self.streams = [StreamState() for _ in range(self.num_streams)]
         self.stream_sel = 0
         self.dests = [Destination(), Destination()]
-        self.keys = set()
+        self.keys = {}
+        self.key_stage = [0] * 8
         self.counters = [0] * 64
         self.irq_enable = 0
         self.reset_alignment()
@@ -493,7 +502,8 @@ class Model:
     READ_ONLY = (Reg.ID, Reg.BUILD0, Reg.BUILD1, Reg.SLOT_SPAN, Reg.STREAMS_ON,
                  Reg.PPS_CAP_SEC_HI, Reg.PPS_CAP_SEC_LO, Reg.PPS_CAP_NS, Reg.ETS_STATUS,
                  Reg.ETS_INFO, Reg.ETS_SEC_HI, Reg.ETS_SEC_LO, Reg.ETS_NS, Reg.HRX_STATUS,
-                 Reg.HRX_DATA, Reg.HRX_SEC_HI, Reg.HRX_SEC_LO, Reg.HRX_NS, Reg.HTX_STATUS)
+                 Reg.HRX_DATA, Reg.HRX_SEC_HI, Reg.HRX_SEC_LO, Reg.HRX_NS, Reg.HTX_STATUS,
+                 Reg.KEY_STATUS)
 
     def apb_write(self, addr, data, now_ns=None):
         """Apply a write and return the PSLVERR the block must answer."""
@@ -553,7 +563,10 @@ class Model:
             self.stream_sel = data
             return 0
         if addr == Reg.STREAM_CTRL:
-            return self.stream_ctrl(self.stream_sel, bool(data & 1))
+            err = self.stream_ctrl(self.stream_sel, bool(data & 1))
+            if not err:
+                self.streams[self.stream_sel].tx_phase = (data >> 2) & 1
+            return err
         if addr == Reg.IRQ_ENABLE:
             self.irq_enable = data & 0xFF
             return 0
@@ -568,7 +581,12 @@ class Model:
             if data >> 31:
                 if (data & 0x3FF) >= self.num_streams + 2:
                     return 1
-                self.keys.add((data & 0x3FF, (data >> 16) & 1))
+                key = b"".join(word.to_bytes(4, "big") for word in self.key_stage)
+                self.keys[(data & 0x3FF, (data >> 16) & 1)] = key
+                self.key_stage = [0] * 8
+            return 0
+        if Reg.KEY_STAGE <= addr < Reg.KEY_STAGE + 32 and addr % 4 == 0:
+            self.key_stage[(addr - Reg.KEY_STAGE) // 4] = data & 0xFFFFFFFF
             return 0
         if addr == Reg.HTX_SEND:
             length = data & 0x3FFF
@@ -578,7 +596,7 @@ class Model:
                  Reg.HRX_POP, Reg.HTX_DATA, Reg.TICK_DIV, Reg.ACK_DELAY, Reg.NAK_DELAY,
                  Reg.NAK_BACKOFF, Reg.GIVEUP, Reg.ARRIVAL_ALLOW, Reg.RETX_TIMEOUT,
                  Reg.SEND_WINDOW)
-        if addr in known or Reg.KEY_STAGE <= addr < Reg.KEY_STAGE + 32 and addr % 4 == 0:
+        if addr in known:
             return 0
         return 1
 
@@ -608,15 +626,19 @@ class Model:
 
     def stream_state(self, index):
         """Readback of STREAM_CTRL: ENABLE and DRAINED."""
-        return int(self.streams[index].enabled) | (int(self.drained(index)) << 1)
+        stream = self.streams[index]
+        return int(stream.enabled) | (int(self.drained(index)) << 1) | (stream.tx_phase << 2)
 
     def dest_write(self, index, offset, data):
         dest = self.dests[index]
         if offset == Reg.DEST_CTRL:
+            if not data & 1:
+                dest.ctl_synced = False
             dest.enable = bool(data & 1)
             dest.ipv6 = bool(data & 2)
             dest.rt_en = bool(data & 4)
             dest.settled_en = bool(data & 8)
+            dest.key_phase = (data >> 4) & 1
         elif offset == Reg.DEST_MAC_LO:
             dest.mac = (dest.mac & ~0xFFFFFFFF) | data
         elif offset == Reg.DEST_MAC_HI:
@@ -643,26 +665,84 @@ class Model:
     def count(self, name, amount=1):
         self.counters[COUNTER_INDEX[name]] += amount
 
-    def receive_data(self, header, records, now_ns=None, sealed=False):
-        """Crypto checks and receiver rules for one data packet that reached
-        the core side good. Returns the verdict; accepted records go to the
-        aligner."""
-        if header.stream >= self.num_streams or not 1 <= header.count <= 69 or \
-                header.length != RECORD_BYTES * header.count or header.flags & FLAG_DIR_OUT:
-            self.count("cr_bad_frame")
-            return "bad_frame"
-        if not header.flags & FLAG_CLEAR:
-            phase = int(bool(header.flags & FLAG_KEY_PHASE))
-            if (header.stream, phase) not in self.keys:
-                self.count("cr_no_key")
-                return "no_key"
-            # MODEL READING: every tag fails until the GCM datapath exists
-            self.count("cr_auth_fail")
-            return "auth_fail"
-        if not self.clear_en:
-            self.count("cr_clear_refused")
-            return "clear_refused"
+    CRYPTO_COUNTERS = {"bad_frame": "cr_bad_frame", "clear_refused": "cr_clear_refused",
+                       "no_key": "cr_no_key", "auth_fail": "cr_auth_fail"}
+
+    def key_slot(self, header):
+        """Slot of the key that opens a received packet, None if none exists."""
+        if header.ptype == PTYPE_DATA:
+            return header.stream if header.stream < self.num_streams else None
+        for index, dest in enumerate(self.dests):
+            if header.stream in (dest.rt_stream, dest.settled_stream):
+                return self.num_streams + index
+        return None
+
+    def open_packet(self, packet):
+        """Receive checks of the crypto unit, in their order, on a packet
+        that reached the core side good. Returns the failing check or None,
+        the header and the opened payload."""
+        header = TransportHeader.unpack(packet)
+        body = packet[THDR_BYTES:]
+        if header.ptype == PTYPE_DATA:
+            shape = 1 <= header.count <= 69 and header.length == RECORD_BYTES * header.count
+        else:
+            shape = header.ptype in (PTYPE_ACK, PTYPE_NAK) and header.count <= 4 and \
+                header.length == 0
+        slot = self.key_slot(header)
+        if header.version != 1 or header.flags & FLAG_DIR_OUT or not shape or slot is None or \
+                len(body) != header.length + TAG_BYTES:
+            return "bad_frame", header, None
+        if header.flags & FLAG_CLEAR:
+            if not self.clear_en:
+                return "clear_refused", header, None
+            return None, header, body[:-TAG_BYTES]
+        key = self.keys.get((slot, int(bool(header.flags & FLAG_KEY_PHASE))))
+        if key is None:
+            return "no_key", header, None
+        try:
+            payload = AESGCM(key).decrypt(nonce(header.stream, 0, header.epoch, header.seq),
+                                          body, packet[:THDR_BYTES])
+        except InvalidTag:
+            return "auth_fail", header, None
+        return None, header, payload
+
+    def receive(self, packet, now_ns=None):
+        """One transport packet from the port: crypto checks, then the
+        receive transport for data or the control replay rule for acks and
+        NAKs. Returns the verdict."""
+        failed, header, payload = self.open_packet(packet)
+        if failed is not None:
+            self.count(self.CRYPTO_COUNTERS[failed])
+            return failed
+        if header.ptype != PTYPE_DATA:
+            self.count("cr_control")
+            return self.receive_control(header)
         self.count("cr_data")
+        records = [Record.unpack(payload[RECORD_BYTES * k:RECORD_BYTES * (k + 1)])
+                   for k in range(header.count)]
+        return self.receive_data(header, records, now_ns)
+
+    def receive_control(self, header):
+        """Replay rule of the transmit transport for a committed ack or NAK."""
+        for dest in self.dests:
+            if dest.enable and header.stream == dest.settled_stream:
+                break
+        else:
+            return "ignored"
+        if not dest.ctl_synced or seq_newer(header.epoch, dest.ctl_epoch):
+            dest.ctl_synced = True
+            dest.ctl_epoch = header.epoch
+            dest.ctl_seq = header.seq
+            return "accept"
+        if header.epoch == dest.ctl_epoch and seq_newer(header.seq, dest.ctl_seq):
+            dest.ctl_seq = header.seq
+            return "accept"
+        self.count("tt_ctl_replay")
+        return "replay"
+
+    def receive_data(self, header, records, now_ns=None):
+        """Receiver rules for one opened data packet. Returns the verdict;
+        accepted records go to the aligner."""
         state = self.streams[header.stream]
         seq = header.seq
         if not state.enabled:
@@ -852,9 +932,17 @@ class Model:
         return [(chunk[0].stream if chunk else 0, chunk, i == len(chunks) - 1)
                 for i, chunk in enumerate(chunks) if chunk or i == 0]
 
+    def seal_key(self, slot, phase):
+        """Flags and key of a packet the block sends: clear in clear-text
+        mode, else sealed in the phase given, False if that phase has no key."""
+        if self.clear_en:
+            return FLAG_DIR_OUT | FLAG_CLEAR, None
+        return FLAG_DIR_OUT | (FLAG_KEY_PHASE if phase else 0), self.keys.get((slot, phase), False)
+
     def predict_rt_frame(self, slot, records):
         """Expected real-time packets per destination: a list of
-        (TransportHeader, SegmentHeader, records, ipv6) in segment order."""
+        (TransportHeader, SegmentHeader, records, ipv6, key) in segment
+        order, key None for a clear packet."""
         mapping = self.slot_map()
         slot_sec, slot_ns = mapping.slot_ns(slot)
         result = {}
@@ -869,16 +957,21 @@ class Model:
         for seg_index, (first, chunk, last) in enumerate(segments):
             for index in result:
                 dest = self.dests[index]
+                flags, key = self.seal_key(self.num_streams + index, dest.key_phase)
                 header = TransportHeader(ptype=PTYPE_DATA, stream=dest.rt_stream,
-                                         flags=FLAG_DIR_OUT | FLAG_CLEAR, count=len(chunk),
+                                         flags=flags, count=len(chunk),
                                          length=SEG_HDR_BYTES + RECORD_BYTES * len(chunk),
                                          epoch=self.epoch, seq=dest.rt_seq)
+                # MODEL READING: a copy with no key in its phase still takes its sequence
                 dest.rt_seq = (dest.rt_seq + 1) & 0xFFFFFFFF
+                if key is False:
+                    self.count("cr_tx_no_key")
+                    continue
                 # MODEL READING: the rate field carries R, as the block interface says
                 segment = SegmentHeader(slot_sec=slot_sec, slot_ns=slot_ns, seg_index=seg_index,
                                         first_stream=first, rate=self.rate, last=last,
                                         slot_index=mapping.slot_index(slot))
-                result[index].append((header, segment, chunk, dest.ipv6))
+                result[index].append((header, segment, chunk, dest.ipv6, key))
         self.count("ob_segments", len(segments))
         return result
 

@@ -150,6 +150,37 @@ def tshark_udp(pcap_path):
 
 
 # =============================================================================
+# Keys
+# =============================================================================
+
+class KeyRing:
+    """Keys of one slot as a peer holds them: the current key of each phase,
+    and every key a phase has held, so a packet sealed before a rekey still
+    opens when it is decoded later."""
+
+    def __init__(self):
+        self.current = {}
+        self.history = {0: [], 1: []}
+
+    def load(self, phase, key):
+        self.current[phase] = key
+        self.history[phase].insert(0, key)
+
+    def open(self, packet, direction=1):
+        """Payload of a packet the block sent, or None if no key of its
+        phase opens it. A clear packet must carry a zero tag."""
+        header = bm.TransportHeader.unpack(packet)
+        if header.flags & bm.FLAG_CLEAR:
+            return bm.unseal(packet, key=None)[1]
+        phase = int(bool(header.flags & bm.FLAG_KEY_PHASE))
+        for key in self.history[phase]:
+            payload = bm.unseal(packet, key=key, direction=direction)[1]
+            if payload is not None:
+                return payload
+        return None
+
+
+# =============================================================================
 # Stations
 # =============================================================================
 
@@ -158,7 +189,7 @@ class Station:
     seals (or sends clear) and resends on NAK as the sender rules say."""
 
     def __init__(self, env, stream, station_id=None, ipv6=False, vlan=None, epoch=1,
-                 seq=0, key=None, clear=True, phasors=None):
+                 seq=0, key=None, clear=True, phasors=None, phase=0):
         self.env = env
         self.stream = stream
         self.station_id = station_id if station_id is not None else 0x100 + stream
@@ -166,7 +197,10 @@ class Station:
         self.vlan = vlan
         self.epoch = epoch
         self.next_seq = seq
-        self.key = key
+        self.keys = KeyRing()
+        if key is not None:
+            self.keys.load(phase, key)
+        self.phase = phase
         self.clear = clear
         self.phasors = phasors or env.model.num_phasors
         self.mac = bytes([0x02, 0x50, 0x4D, 0x55, stream >> 8, stream & 0xFF])
@@ -190,16 +224,21 @@ class Station:
                          sec=sec, ns=ns, freq=rng.randint(-500_000, 500_000),
                          rocof=rng.randint(-100_000, 100_000))
 
-    def packet(self, records, seq=None, epoch=None, clear=None, flags_extra=0):
+    def packet(self, records, seq=None, epoch=None, clear=None, flags_extra=0, phase=None,
+               key=None):
+        """One data packet, sealed in the station's phase unless clear. A
+        key given here replaces the phase's own."""
         seq = self.next_seq if seq is None else seq
         epoch = self.epoch if epoch is None else epoch
         clear = self.clear if clear is None else clear
+        phase = self.phase if phase is None else phase
+        flags = bm.FLAG_CLEAR if clear else bm.FLAG_KEY_PHASE * phase
         header = bm.TransportHeader(ptype=bm.PTYPE_DATA, stream=self.stream,
-                                    flags=(bm.FLAG_CLEAR if clear else 0) | flags_extra,
-                                    count=len(records), length=128 * len(records),
-                                    epoch=epoch, seq=seq)
+                                    flags=flags | flags_extra, count=len(records),
+                                    length=128 * len(records), epoch=epoch, seq=seq)
         payload = b"".join(r.pack() for r in records)
-        sealed = bm.seal(header, payload, key=None if clear else self.key, direction=0)
+        key = None if clear else key or self.keys.current[phase]
+        sealed = bm.seal(header, payload, key=key, direction=0)
         self.sent[seq] = sealed
         if seq == self.next_seq:
             self.next_seq = (seq + 1) & 0xFFFFFFFF
@@ -304,11 +343,53 @@ class ControlCenter:
         self.src_port = 4800 + index
         self.rt_stream = 0x8000 + 2 * index
         self.settled_stream = 0x8001 + 2 * index
+        self.ip4 = f"10.9.0.{index + 1}"
+        self.ip6 = f"fd00:9::{index + 1:x}"
+        self.keys = KeyRing()
+        self.phase = 0
+        self.epoch = 0x100 + index
+        self.ctl_seq = 0
         self.packets = []
+        self.sent = []
+        self.wire_hook = None
         env.attach(self)
 
     def on_packet(self, cycle, header, payload):
         self.packets.append((cycle, header, payload))
+
+    def control(self, ptype=bm.PTYPE_ACK, ack_epoch=0, ack_high=0, ranges=None, seq=None,
+                epoch=None, phase=None, tail=False, clear=False, key=None):
+        """An ack or NAK to the block on the settled stream, sealed with the
+        destination's key of the center's phase."""
+        seq = self.ctl_seq if seq is None else seq
+        if seq == self.ctl_seq:
+            self.ctl_seq = (seq + 1) & 0xFFFFFFFF
+        phase = self.phase if phase is None else phase
+        flags = bm.FLAG_CLEAR if clear else bm.FLAG_KEY_PHASE * phase
+        ranges = list(ranges or [])
+        header = bm.TransportHeader(ptype=ptype, stream=self.settled_stream,
+                                    flags=flags | (bm.FLAG_TAIL if tail else 0),
+                                    count=len(ranges), length=0,
+                                    epoch=self.epoch if epoch is None else epoch, seq=seq,
+                                    ack_epoch=ack_epoch, ack_high=ack_high,
+                                    ranges=ranges + [(0, 0)] * (4 - len(ranges)))
+        key = None if clear else key or self.keys.current[phase]
+        return bm.seal(header, b"", key=key, direction=0)
+
+    def frame(self, udp_payload):
+        block = self.env.model.net
+        ether = Ether(src=self.mac, dst=bm.mac_text(block["mac"]))
+        if self.ipv6:
+            ip = IPv6(src=self.ip6, dst=block["ip6_text"], hlim=64)
+        else:
+            ip = IP(src=self.ip4, dst=block["ip4_text"], ttl=64, flags="DF")
+        return bytes(ether / ip / UDP(sport=self.port, dport=block["port"]) / Raw(udp_payload))
+
+    def transmit(self, packet, gap=None):
+        self.env.bridge.rx(self.frame(packet), gap=gap)
+        self.sent.append(packet)
+        if self.wire_hook:
+            self.wire_hook(self, packet)
 
 
 # =============================================================================
@@ -343,7 +424,11 @@ class Env:
         if offset is None or len(frame) < offset + bm.THDR_BYTES:
             return
         payload = bytes(frame[offset:])
-        peer.on_packet(cycle, bm.TransportHeader.unpack(payload), payload)
+        header = bm.TransportHeader.unpack(payload)
+        self.check(peer.keys.open(payload) is not None,
+                   f"packet of type {header.ptype} on stream {header.stream:#x} sequence "
+                   f"{header.seq:#x} at cycle {cycle} opens at its peer")
+        peer.on_packet(cycle, header, payload)
 
     def log(self, text):
         print(f"[{self.name}] {text}", flush=True)

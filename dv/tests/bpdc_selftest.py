@@ -111,9 +111,12 @@ model.stream_ctrl(0, True)
 model.clear_en = True
 
 
-def verdict(epoch, seq, flags=bm.FLAG_CLEAR):
+def verdict(epoch, seq, flags=bm.FLAG_CLEAR, key=None, tamper=None):
     header = bm.TransportHeader(stream=0, epoch=epoch, seq=seq, count=1, length=128, flags=flags)
-    return model.receive_data(header, [])
+    packet = bytearray(bm.seal(header, bm.Record().pack(), key=key, direction=0))
+    if tamper is not None:
+        packet[tamper] ^= 0x01
+    return model.receive(bytes(packet))
 
 
 check(verdict(0x90000000, 0x80000100) == "accept", "first packet accepted at any epoch and sequence")
@@ -130,14 +133,60 @@ check(verdict(0x90000001, 0x00000001) == "accept", "wrap through zero")
 check(verdict(0x90000001, 0xFFFFFFFF) == "accept", "old side of the wrap inside the window")
 check(verdict(0x90000001, 0x00000001) == "duplicate", "duplicate after the wrap")
 
-# Clear packets refused while clear mode is off
-check(verdict(0x90000001, 9, flags=0) == "no_key", "sealed packet without a key refused")
-model.keys.add((0, 0))
-check(verdict(0x90000001, 9, flags=0) == "auth_fail", "sealed packet fails its tag in this release")
-check(verdict(0x90000001, 9, flags=bm.FLAG_CLEAR | bm.FLAG_DIR_OUT) == "bad_frame",
+# Sealed packets, opened with the key of the phase the header names
+stream_key = bytes(range(32))
+check(verdict(0x90000001, 9, flags=0, key=stream_key) == "no_key", "no key in phase 0")
+model.keys[(0, 0)] = stream_key
+check(verdict(0x90000001, 9, flags=0, key=bytes(32)) == "auth_fail", "wrong key fails its tag")
+check(verdict(0x90000001, 9, flags=bm.FLAG_KEY_PHASE, key=stream_key) == "no_key",
+      "no key in phase 1")
+for where, text in ((20, "header"), (40, "ciphertext"), (-1, "tag")):
+    check(verdict(0x90000001, 9, flags=0, key=stream_key, tamper=where) == "auth_fail",
+          f"tampered {text} fails its tag")
+check(model.streams[0].high == 1, "failed packets leave the window alone")
+check(verdict(0x90000001, 9, flags=0, key=stream_key) == "accept", "sealed packet accepted")
+check(verdict(0x90000001, 10, flags=bm.FLAG_CLEAR | bm.FLAG_DIR_OUT) == "bad_frame",
       "outbound direction refused")
+
+# Clear packets refused while clear mode is off
 model.clear_en = False
-check(verdict(0x90000001, 9) == "clear_refused", "clear packet refused")
+check(verdict(0x90000001, 10) == "clear_refused", "clear packet refused")
+check(model.counters[bm.COUNTER_INDEX["cr_auth_fail"]] == 4, "four tag failures counted")
+
+# Control replay rule of the transmit transport
+model.dest_write(0, bm.Reg.DEST_STREAMS, (0x8001 << 16) | 0x8000)
+model.dest_write(0, bm.Reg.DEST_CTRL, 0x1)
+model.keys[(16, 0)] = stream_key
+
+
+def control(epoch, seq):
+    header = bm.TransportHeader(ptype=bm.PTYPE_NAK, stream=0x8001, epoch=epoch, seq=seq)
+    return model.receive(bm.seal(header, b"", key=stream_key, direction=0))
+
+
+check(control(5, 100) == "accept", "first control packet loads the peer")
+check(control(5, 100) == "replay", "same control sequence is a replay")
+check(control(5, 99) == "replay", "older control sequence is a replay")
+check(control(5, 101) == "accept", "newer control sequence")
+check(control(4, 200) == "replay", "older control epoch")
+check(control(6, 0) == "accept", "newer control epoch restarts the sequence")
+check(model.counters[bm.COUNTER_INDEX["tt_ctl_replay"]] == 3, "three replays counted")
+
+# Sealing of the block's own packets
+model.clear_en = False
+check(model.seal_key(16, 0) == (bm.FLAG_DIR_OUT, stream_key), "sealed in phase 0")
+check(model.seal_key(16, 1) == (bm.FLAG_DIR_OUT | bm.FLAG_KEY_PHASE, False), "no key in phase 1")
+model.clear_en = True
+check(model.seal_key(16, 1) == (bm.FLAG_DIR_OUT | bm.FLAG_CLEAR, None), "clear in clear mode")
+model.clear_en = False
+model.apb_write(bm.Reg.KEY_STAGE, 0x01020304)
+model.apb_write(bm.Reg.KEY_STAGE + 28, 0xA0B0C0D0)
+check(model.apb_write(bm.Reg.KEY_CMD, (1 << 31) | (1 << 16) | 3) == 0, "key commit")
+check(model.keys[(3, 1)] == bytes.fromhex("01020304") + bytes(24) + bytes.fromhex("a0b0c0d0"),
+      "committed key is the staged words, most significant first")
+check(model.key_stage == [0] * 8, "commit clears the staging registers")
+check(model.apb_write(bm.Reg.KEY_CMD, (1 << 31) | 18) == 1, "commit to a slot past the last")
+check(model.apb_write(bm.Reg.KEY_STATUS, 0) == 1, "KEY_STATUS is read only")
 
 # =============================================================================
 # Segmenting and slot rules

@@ -2,6 +2,8 @@
 # bpdc_tests.py : top-level tests
 # =============================================================================
 
+import hashlib
+import importlib
 import json
 import os
 import pathlib
@@ -32,6 +34,13 @@ PHC_SET = 0x2
 PHC_ADD = 0x4
 PHC_NEGATIVE = 0x8
 
+KEY_COMMIT = 1 << 31
+KEY_PHASE = 1 << 16
+KEY_BUSY = 0x1
+KEY_POLL_LIMIT = 64
+DEST_KEY_PHASE = 0x10
+STREAM_TX_PHASE = 0x4
+
 
 # =============================================================================
 # Bench
@@ -41,7 +50,7 @@ class Bench:
     """Bring-up, timing and comparison shared by the tests."""
 
     def __init__(self, env, streams=16, rate=50, deadline_ns=10_000, horizon_ns=40_000,
-                 future_ns=10_000, offnom_ns=2_000, clear=True, dest_ipv6=(False, False),
+                 future_ns=10_000, offnom_ns=2_000, clear=False, dest_ipv6=(False, False),
                  dests=(True, True), base_ns=BASE_NS):
         self.env = env
         self.model = env.model
@@ -61,6 +70,7 @@ class Bench:
         self.centers = []
         self.expected = {}
         self.capture_start = 0
+        self.key_generation = 0
 
     # -------------------------------------------------------------------------
     # Bring-up
@@ -123,8 +133,67 @@ class Bench:
     def destinations(self):
         for index in range(2):
             center = bp.ControlCenter(self.env, index, ipv6=self.dest_ipv6[index])
+            center.wire_hook = self.on_wire
             self.centers.append(center)
+            self.rekey(center, 0)
             self.program_destination(center, self.dest_on[index])
+
+    # -------------------------------------------------------------------------
+    # Keys
+    # -------------------------------------------------------------------------
+
+    def new_key(self, slot, phase):
+        self.key_generation += 1
+        text = f"{self.env.seed}:{slot}:{phase}:{self.key_generation}"
+        return hashlib.sha256(text.encode()).digest()
+
+    def slot_of(self, peer):
+        if isinstance(peer, bp.ControlCenter):
+            return self.model.num_streams + peer.index
+        return peer.stream
+
+    def program_key(self, slot, phase, key, expect_err=None, wait=True):
+        """Stage the key, commit it and wait until KEY_STATUS shows the
+        commit done."""
+        env = self.env
+        for index in range(8):
+            env.write(Reg.KEY_STAGE + 4 * index, int.from_bytes(key[4 * index:4 * index + 4], "big"))
+        err = env.write(Reg.KEY_CMD, KEY_COMMIT | (KEY_PHASE if phase else 0) | slot,
+                        expect_err=expect_err)
+        if wait:
+            self.wait_key_idle()
+        return err
+
+    def wait_key_idle(self):
+        for _ in range(KEY_POLL_LIMIT):
+            status, err = self.env.read(Reg.KEY_STATUS)
+            if err or not status & KEY_BUSY:
+                break
+        else:
+            status, err = 1, 0
+        return self.env.check(err == 0 and not status & KEY_BUSY,
+                              f"KEY_STATUS idle after a commit (read {status:#x}, PSLVERR {err})")
+
+    def rekey(self, peer, phase, key=None):
+        """A new key for a peer's slot in one phase, in the block and at the peer."""
+        key = key or self.new_key(self.slot_of(peer), phase)
+        self.program_key(self.slot_of(peer), phase, key)
+        peer.keys.load(phase, key)
+        return key
+
+    def set_dest_phase(self, center, phase):
+        center.phase = phase
+        dest = self.model.dests[center.index]
+        value = int(dest.enable) | (int(dest.ipv6) << 1) | (int(dest.rt_en) << 2) | \
+            (int(dest.settled_en) << 3) | (DEST_KEY_PHASE if phase else 0)
+        self.env.write(Reg.dest(center.index, Reg.DEST_CTRL), value)
+
+    def set_station_phase(self, station, phase):
+        """TX_PHASE of the station's stream, keeping its enable."""
+        station.tx_phase = phase
+        self.env.write(Reg.STREAM_SEL, station.stream)
+        enable = self.model.streams[station.stream].enabled
+        self.env.write(Reg.STREAM_CTRL, int(enable) | (STREAM_TX_PHASE if phase else 0))
 
     def program_destination(self, center, enable, rt=True, settled=False):
         env = self.env
@@ -138,15 +207,21 @@ class Bench:
         env.write(Reg.dest(center.index, Reg.DEST_STREAMS),
                   (center.settled_stream << 16) | center.rt_stream)
         env.write(Reg.dest(center.index, Reg.DEST_CTRL),
-                  int(enable) | (int(center.ipv6) << 1) | (int(rt) << 2) | (int(settled) << 3))
+                  int(enable) | (int(center.ipv6) << 1) | (int(rt) << 2) | (int(settled) << 3) |
+                  (DEST_KEY_PHASE if center.phase else 0))
 
-    def enable_streams(self, count=None, first=0, **station_args):
+    def enable_streams(self, count=None, first=0, keys=True, **station_args):
+        """Enable streams with a station each, keyed in phase 0 unless keys
+        is False."""
         count = self.stream_count if count is None else count
+        station_args.setdefault("clear", self.clear)
         for index in range(first, first + count):
             self.env.write(Reg.STREAM_SEL, index)
             self.env.write(Reg.STREAM_CTRL, 1)
             station = bp.Station(self.env, index, **station_args)
             station.wire_hook = self.on_wire
+            if keys:
+                self.rekey(station, 0)
             self.stations.append(station)
 
     def control(self, align=True, tx=True, clear=None, hold=False, expect_err=None):
@@ -234,15 +309,12 @@ class Bench:
         whole = int(time)
         return station.record(whole // bm.NS_PER_SEC, whole % bm.NS_PER_SEC, **record_args)
 
-    def on_wire(self, station, packet):
-        """Every intact packet a station puts on the wire goes to the model."""
-        header = bm.TransportHeader.unpack(packet)
-        body = packet[bm.THDR_BYTES:-bm.TAG_BYTES]
-        records = [bm.Record.unpack(body[128 * k:128 * (k + 1)]) for k in range(len(body) // 128)]
-        self.model.receive_data(header, records, now_ns=self.now_ns())
+    def on_wire(self, peer, packet):
+        """Every intact packet a peer puts on the wire goes to the model."""
+        return self.model.receive(packet, now_ns=self.now_ns())
 
     def send_record(self, station, record, **frame_args):
-        """One record in one clear packet."""
+        """One record in one packet of the station's mode."""
         station.transmit(station.packet([record]), **frame_args)
 
     def send_slot(self, slot, streams=None, offset_ns=0, lead_ns=1_000):
@@ -277,8 +349,14 @@ class Bench:
                 if decoded["eth.dst"].lower() != bm.mac_text(center.mac):
                     continue
                 header = bm.TransportHeader.unpack(payload)
-                if header.stream == center.rt_stream and header.ptype == bm.PTYPE_DATA:
-                    per_dest[center.index].append((cycle, decoded, header, payload))
+                if header.stream != center.rt_stream or header.ptype != bm.PTYPE_DATA:
+                    continue
+                opened = center.keys.open(payload)
+                if not self.env.check(opened is not None, f"dest {center.index} sequence "
+                                      f"{header.seq:#x} at cycle {cycle} opens"):
+                    continue
+                plain = payload[:bm.THDR_BYTES] + opened
+                per_dest[center.index].append((cycle, decoded, header, payload, plain))
         return per_dest
 
     def compare(self, latency=None, skip_slots=(), exact_seq=True):
@@ -290,8 +368,8 @@ class Bench:
         for index in range(len(self.centers)):
             by_slot = {}
             previous = None
-            for cycle, decoded, header, payload in observed[index]:
-                segment = bm.SegmentHeader.unpack(payload[bm.THDR_BYTES:])
+            for cycle, decoded, header, payload, plain in observed[index]:
+                segment = bm.SegmentHeader.unpack(plain[bm.THDR_BYTES:])
                 slot = self.slot_from_header(segment)
                 by_slot.setdefault(slot, []).append((cycle, decoded, header, segment, payload))
                 if previous is not None and not exact_seq:
@@ -349,7 +427,7 @@ class Bench:
     def compare_segment(self, index, slot, seen, predicted, exact_seq=True):
         env = self.env
         _, decoded, header, segment, payload = seen
-        eh, es, records, ipv6 = predicted
+        eh, es, records, ipv6, key = predicted
         where = f"dest {index} slot {slot} segment {es.seg_index}"
         self.check_wire(where, decoded, ipv6, index)
         names = ("ptype", "stream", "flags", "count", "length", "epoch") + \
@@ -362,8 +440,11 @@ class Bench:
         self.rate_fields.append((segment.rate, es.rate))
         env.expect_eq(segment.flag_byte & 0xFE, 0, f"{where} reserved segment flags")
         env.expect_eq(len(payload), bm.THDR_BYTES + eh.length + bm.TAG_BYTES, f"{where} length")
-        env.expect_eq(payload[-bm.TAG_BYTES:], bytes(bm.TAG_BYTES), f"{where} clear tag")
-        body = payload[bm.THDR_BYTES + bm.SEG_HDR_BYTES:-bm.TAG_BYTES]
+        opened = bm.unseal(payload, key=key, direction=1)[1]
+        if not env.check(opened is not None, f"{where} opens with the model's key of phase "
+                                             f"{int(bool(eh.flags & bm.FLAG_KEY_PHASE))}"):
+            return
+        body = opened[bm.SEG_HDR_BYTES:]
         if not env.expect_eq(len(body), 128 * len(records), f"{where} record bytes"):
             return
         for position, want in enumerate(records):
@@ -651,9 +732,10 @@ def test_mac_errors(env):
 
 
 def test_clear_refused(env):
-    """Clear packets are refused while clear mode is off, and pass once it is on."""
+    """Clear packets are refused while clear mode is off, and pass once it
+    is on. The block's own packets turn clear with the mode."""
     bench = Bench(env, clear=False)
-    bench.bring_up()
+    bench.bring_up(clear=True)
     first = bench.first_slot() + 1
     bench.send_slot(first)
     bench.send_slot(first + 1)
@@ -667,18 +749,18 @@ def test_clear_refused(env):
 
 
 def test_sealed(env):
-    """Sealed packets: refused for want of a key, and with a key written
-    refused by the tag check while the GCM datapath is not built."""
-    bench = Bench(env)
+    """Clear-text mode takes sealed packets beside clear ones. A sealed
+    packet in a phase with no key is refused, and so is one sealed with a
+    key the block does not hold."""
+    bench = Bench(env, clear=True)
     bench.bring_up()
-    key = bytes(range(32))
-    for index in range(8):
-        env.write(Reg.KEY_STAGE + 4 * index, int.from_bytes(key[4 * index:4 * index + 4], "big"))
-    env.write(Reg.KEY_CMD, (1 << 31) | 3)
-    env.write(Reg.KEY_CMD, (1 << 31) | bench.model.num_streams + 2, expect_err=1)
-    for index in (3, 4):
+    bench.program_key(bench.model.num_streams + 2, 0, bytes(range(32)), expect_err=1,
+                      wait=False)
+    for index in (3, 4, 5, 6):
         bench.stations[index].clear = False
-        bench.stations[index].key = key
+    bench.stations[5].phase = 1
+    bench.stations[5].keys.load(1, bench.new_key(5, 1))
+    bench.stations[6].keys.load(0, bench.new_key(6, 0))
     first = bench.first_slot() + 1
     for slot in range(first, first + 3):
         bench.send_slot(slot)
@@ -1105,7 +1187,7 @@ def test_phc_step(env):
     observed = bench.observed()
     for index in range(2):
         leads = [bench.slot_from_header(bm.SegmentHeader.unpack(p[bm.THDR_BYTES:]))
-                 for _, _, h, p in observed[index]
+                 for _, _, h, _, p in observed[index]
                  if bm.SegmentHeader.unpack(p[bm.THDR_BYTES:]).seg_index == 0]
         env.check(leads == sorted(set(leads)), f"dest {index} slots close once, in order: {leads}")
     env.log(f"slots closed by the forward step: {sorted(backlog)}")
@@ -1256,8 +1338,7 @@ def test_nak_resend(env):
     if station.naks:
         header = station.naks[0][1]
         env.check(lost_seq in header.sequences(), f"NAK lists sequence {lost_seq}")
-        env.expect_eq(header.flags & (bm.FLAG_DIR_OUT | bm.FLAG_CLEAR),
-                      bm.FLAG_DIR_OUT | bm.FLAG_CLEAR, "NAK flags")
+        env.expect_eq(header.flags & ~bm.FLAG_TAIL, bench.model.seal_key(9, 0)[0], "NAK flags")
         env.expect_eq(header.ack_high, lost_seq + 1, "NAK ack high")
     env.check(lost_seq in station.resent, "station resent the lost sequence")
     bench.send_slot(first + 2, streams=[s for s in range(len(bench.stations)) if s != 9])
@@ -1315,19 +1396,29 @@ def test_line_rate(env):
             bench.send_record(station, bench.slot_record(station, slot))
             sent += 1
         for k in range(32):
-            header = bm.TransportHeader(ptype=bm.PTYPE_ACK, stream=bench.centers[0].settled_stream,
-                                        flags=bm.FLAG_CLEAR, epoch=1, seq=slot * 32 + k)
-            bench.bridge.rx(bench.stations[k % streams].frame(bm.seal(header, b"")))
+            center = bench.centers[0]
+            center.transmit(center.control(ack_epoch=1, ack_high=slot * 32 + k))
     # A frame of 512 records takes about 56 us on the wire
     bench.end_slot(first + 1, extra_ns=60_000)
     bench.compare()
-    env.notes.append(f"{sent} one-record packets and 64 control packets at line rate")
-    bench.check_counters(["rx_fifo_drop", "cr_hold_full", "rxt_accept", "rxt_no_records"])
+    env.notes.append(f"{sent} one-record packets and 64 control packets at line rate, "
+                     f"{'clear' if bench.clear else 'sealed'}")
+    bench.check_counters(["rx_fifo_drop", "cr_hold_full", "rxt_accept", "rxt_no_records",
+                          "cr_data", "cr_control", "cr_auth_fail", "tt_ctl_replay"])
 
 
-TESTS = {name[5:]: function for name, function in globals().items()
-         if name.startswith("test_") and callable(function)}
+def collect_tests():
+    """Tests of this module and of every bpdc_tests_*.py beside it."""
+    modules = [globals()]
+    for path in sorted(pathlib.Path(__file__).resolve().parent.glob("bpdc_tests_*.py")):
+        modules.append(vars(importlib.import_module(path.stem)))
+    tests = {}
+    for module in modules:
+        for name, function in module.items():
+            if name.startswith("test_") and callable(function):
+                tests[name[5:]] = function
+    return tests
 
 
 def run(env, name):
-    TESTS[name](env)
+    collect_tests()[name](env)
