@@ -6,18 +6,138 @@
 Crypto unit
 -----------
 
-The crypto unit (``bpdc_crypto``) checks every transport packet from the
-receive parser, holds it until its verdict is known and hands committed
-packets on in commit order. It also holds the key slots and seals the
-packets of the transmit path. In this release only clear-text packets pass.
-The AES-256-GCM datapath is not built, so every sealed packet is dropped and
-counted, and sealing produces a zero tag.
+The crypto unit (``bpdc_crypto``) opens every sealed transport packet from
+the receive parser, holds it until its verdict is known and hands committed
+packets on in commit order. It also holds the key slots and seals every
+packet the block sends. Sealing is AES-256-GCM with the 96-bit nonce, the
+32-byte header as associated data and the 16-byte tag given in the interface
+specification, and matches a standard AES-GCM implementation bit for bit.
 
-Receive checks
-~~~~~~~~~~~~~~
+One AES-256 pipeline serves the receive direction, the transmit direction
+and key commits. Each direction has its own GHASH engine. The receive side
+issues the counter blocks of a packet as soon as its nonce is known and
+delays the packet's words until their keystream is ready, so it never
+pauses the transport words.
 
-Transport words arrive at one word per cycle and cannot be stalled. The first
-four words are the transport header. A packet is committed only if every
+Ports
+~~~~~
+
+The unit runs on the core clock. Its ports are listed below. Every
+valid and ready pair follows the usual rule: a transfer takes place in a
+cycle where both are high, and a valid output holds its payload until then.
+
+.. table:: Crypto unit ports
+
+   ======================  ===  ==================  ==========================================
+   Port                    Dir  Type                Use
+   ======================  ===  ==================  ==========================================
+   ``clk_i``               in   logic               Core clock
+   ``rst_n_i``             in   logic               Core reset, active low, asynchronous
+   ``cfg_glb_i``           in   bpdc_cfg_glb_t      ``clear_en`` (clear-text mode)
+   ``cfg_dest_i``          in   bpdc_cfg_dest_t     Stream numbers of each destination
+   ``key_wr_valid_i``      in   logic               Key commit, one cycle
+   ``key_wr_i``            in   bpdc_key_wr_t       Slot, phase and key of the commit
+   ``key_busy_o``          out  logic               A commit is computing its GHASH powers
+   ``tp_valid_i``          in   logic               Transport word from the receive parser
+   ``tp_beat_i``           in   bpdc_tp_beat_t      Word, start, end and frame good bit
+   ``tp_peer_i``           in   bpdc_peer_t         Sender's address, valid with the start
+   ``rxd_*``               out  bpdc_rx_pkt_t       Committed data packet, valid and ready
+   ``verdict_*``           in   bpdc_rx_verdict_t   Verdict on the oldest committed data packet
+   ``rec_wr_*``            out  bpdc_rec_wr_t       Record words into the record store
+   ``rxc_*``               out  bpdc_rx_pkt_t       Committed ack or NAK, valid and ready
+   ``seal_in_*``           in   bpdc_seal_beat_t    Words of a packet to seal, valid and ready
+   ``seal_in_ctx_i``       in   bpdc_seal_ctx_t     Context, valid with the first word
+   ``seal_out_*``          out  bpdc_seal_beat_t    Sealed words and tag, valid and ready
+   ``seal_out_fail_o``     out  logic               Packet not sealed, valid with its last word
+   ``ctl_seal_*``          in   bpdc_thdr_t         Header of an ack or NAK to seal, valid
+                                                    and ready, with ``ctl_seal_ctx_i``
+   ``ctl_tag_*``           out  logic [127:0]       Tag of the ack or NAK, valid and ready
+   ``ctl_tag_fail_o``      out  logic               Ack or NAK not sealed, valid with the tag
+   ``cnt_evt_o``           out  logic [63:0]        Counter events, one cycle each
+   ======================  ===  ==================  ==========================================
+
+Key slots
+~~~~~~~~~
+
+The key RAM holds two phases for each slot. Each phase stores the 256-bit
+key, its hash key H = AES(K, 0) and the powers H², H³ and H⁴, and has a
+valid bit that reset clears. The slots are numbered as in the table below.
+
+.. table:: Key slots
+
+   ========================================  ================
+   Packet                                    Slot
+   ========================================  ================
+   Data on stream s, from or to its station  s
+   Acks and NAKs to station s                s
+   Data to destination d (real-time and      NUM_STREAMS + d
+   settled), acks and NAKs from its
+   control center
+   ========================================  ================
+
+A key commit (``key_wr_valid_i``) clears the valid bit of its slot and phase
+in the same cycle and raises ``key_busy_o``. The unit then encrypts the zero
+block with the new key through the AES pipeline, forms H², H³ and H⁴ on the
+multiplier of the transmit GHASH engine, writes the key and the four powers
+in one RAM write and sets the valid bit. ``key_busy_o`` falls in the cycle
+after that write. A commit takes about 45 cycles when neither direction is
+at full rate. A commit while ``key_busy_o`` is high is an assertion failure
+(the register file refuses it). Keys cannot be read back.
+
+A packet reads its key once, at its start. A packet that read the old key
+before a commit of its slot and phase keeps that key to its end. A packet
+whose lookup falls between the commit and the RAM write finds no key.
+
+AES pipeline and arbitration
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The pipeline takes one 128-bit block per cycle with its own 256-bit key.
+Each of the 14 rounds has two stages: SubBytes in the first, ShiftRows,
+MixColumns and AddRoundKey in the second. The round keys are expanded beside
+the block in the same stages, so consecutive blocks may use different keys.
+With an input register and an output register a result leaves exactly 30
+cycles after its block is taken.
+
+The pipeline takes at most one block per cycle, granted as below. Even
+cycles belong to the receive direction and odd cycles to the transmit
+direction. The owner of a cycle goes first, the other direction takes the
+cycle when the owner has no block, and a key commit takes a cycle that
+neither direction uses. Each direction is therefore guaranteed one block
+every two cycles.
+
+.. table:: AES demand against the guaranteed share
+
+   ===================  =======================================  ==============
+   User                 Demand                                   Guaranteed
+   ===================  =======================================  ==============
+   Receive              n + 1 blocks in 2n + 6 words, at most    1 in 2 cycles
+                        one word per cycle
+   Transmit             n + 1 blocks per packet                  1 in 2 cycles
+   Key commit           1 block per commit                       unused cycles
+   ===================  =======================================  ==============
+
+GHASH engines
+~~~~~~~~~~~~~
+
+Each direction has a GHASH engine built around a four-stage Karatsuba
+multiplier over GF(2¹²⁸) that accepts one product per cycle. A packet of m
+blocks (two header blocks, n ciphertext blocks and the length block) is
+spread over four lanes by block index. Block i is multiplied by H⁴ while
+four or more blocks follow it in the packet, and otherwise by the power
+H^(m-i) that it still needs, so each lane's result arrives four cycles after
+its input and the four lane results add up to GHASH. The engine takes the
+powers from the key slot at the start of the packet.
+
+Receive
+~~~~~~~
+
+Transport words arrive at one word per cycle at most and are never
+stalled. The unit looks up the key of the packet on its second word (slot
+from the stream and type, phase from the key phase flag) and, from the third
+word on, issues the counter block J0 and then one counter block for every
+ciphertext block to the pipeline. The words themselves are delayed by 36
+cycles and then checked, decrypted into the hold buffer and hashed. The tag
+is compared on the last word, and the packet is committed only if every
 check in the table below passes. The first check that fails decides the
 counter, and the packet leaves no trace in any other unit.
 
@@ -35,7 +155,7 @@ counter, and the packet leaves no trace in any other unit.
    Exactly 32 + length + 16 bytes                               CNT_CR_BAD_FRAME
    Clear-text mode on, for a clear-text packet                  CNT_CR_CLEAR_REFUSED
    Key phase valid, for a sealed packet                         CNT_CR_NO_KEY
-   Tag correct, for a sealed packet (always fails for now)      CNT_CR_AUTH_FAIL
+   Tag correct, for a sealed packet                             CNT_CR_AUTH_FAIL
    The records fit in the hold buffer and a descriptor is free  CNT_CR_HOLD_FULL
    ===========================================================  ======================
 
@@ -49,13 +169,13 @@ Hold buffer
 ~~~~~~~~~~~
 
 The hold buffer is a RAM of 4,096 64-bit words (32 KiB). It holds only the
-record words of data packets, written one per cycle from the fifth word on.
-Header fields and the sender's address go into a descriptor queue of 32
-entries when the packet commits. The free space is checked on the second
-word of the packet against the record words that are committed and not yet
-read out. A packet that does not fit is dropped whole, and a later smaller
-packet can still be committed. A packet that fails writes its words but
-rewinds the write pointer at its last word, so they are overwritten.
+decrypted record words of data packets, written one per cycle from the fifth
+word on. Header fields and the sender's address go into a descriptor queue
+of 32 entries when the packet commits. The free space is checked on the
+second word of the packet against the record words that are committed and
+not yet read out. A packet that does not fit is dropped whole, and a later
+smaller packet can still be committed. A packet that fails writes its words
+but rewinds the write pointer at its last word, so they are overwritten.
 
 Committed packets leave in commit order. A data packet is offered on
 ``rxd_pkt_o`` (header and peer) and an ack or NAK on ``rxc_pkt_o``. Up to
@@ -66,41 +186,63 @@ the word index within the record (0 to 15) and the stream. On reject, its
 words are skipped in one cycle. Space is released in order as words are read
 or skipped.
 
-Key slots
-~~~~~~~~~
+Sealing service
+~~~~~~~~~~~~~~~
 
-The key RAM holds two phases for each slot, and each phase has a valid bit
-that reset clears. A key write (``key_wr_i``) carries a whole 256-bit key and
-sets its phase valid. The slots are numbered as in the table below.
+The transmit path sends each data packet on ``seal_in`` with its context on
+the first word: the four header words (marked as associated data), then the
+plaintext, whose length must be a whole number of 16-byte blocks and equal
+the header's length field. The unit returns the header, the ciphertext and
+two tag words on ``seal_out``, with the end mark on the last tag word. An
+ack or NAK is sealed by handing its header and context to ``ctl_seal``. Its
+tag is returned on ``ctl_tag``. Data packets and control headers are taken
+in turn, one whole packet at a time, and each leaves in the order taken.
 
-.. table:: Key slots
+The context selects the outcome as in the table below.
 
-   ========================================  ================
-   Packet                                    Slot
-   ========================================  ================
-   Data on stream s, s < NUM_STREAMS         s
-   Ack or NAK on the real-time or settled    NUM_STREAMS + d
-   stream of destination d
-   ========================================  ================
+.. table:: Seal outcomes
 
-A packet's slot is found from its first word. The phase named by the key
-phase flag is read once, on the second word, so a key written during a
-packet does not affect it. A write in the same cycle as that read is not
-seen.
+   =======================================  ===========================  =====================
+   Context                                  Output                       Counter
+   =======================================  ===========================  =====================
+   ``clear`` set                            Words unchanged, zero tag    none
+   ``clear`` clear, phase holds a key       Ciphertext and tag           none
+   ``clear`` clear, phase holds no key      Words unchanged, zero tag,   CNT_CR_TX_NO_KEY
+                                            fail mark
+   =======================================  ===========================  =====================
 
-Seal service
-~~~~~~~~~~~~
+A packet with the fail mark (``seal_out_fail_o`` or ``ctl_tag_fail_o``) must
+not be sent. Its sequence number is skipped. The header's clear and key phase
+flags are set by the transmit path and must agree with the context.
 
-The transmit path sends each packet on ``seal_in`` with its context on the
-first word. The unit returns the same words on ``seal_out`` followed by two
-16-byte tag words, with the end-of-packet mark moved to the last tag word.
-Only clear sealing exists (context ``clear`` set, tag all zero), and a sealed
-request is an assertion failure. The service passes one word per cycle with
-valid and ready on both sides.
+Counter blocks are issued from the first word on at the transmit share of
+the pipeline, up to 32 blocks ahead of the words that use them, so their
+keystream is normally ready before the plaintext arrives. Words enter a
+queue of 64 and ``seal_in_ready_o`` falls only when it is full.
 
 Latency
 ~~~~~~~
 
-A packet is committed one cycle after its last word is presented on
-``tp_beat_i``. The receive side accepts one word per cycle without pause, and the read side
-delivers one record word per cycle while ``rec_wr_ready_i`` is high.
+The figures below hold for an idle unit. A packet is committed 37 cycles
+after its last word is presented on ``tp_beat_i``. The last tag word of a
+sealed packet leaves at most 42 cycles after the later of its last input
+word and the issue of its last counter block, and the tag of an ack or NAK
+at most 46 cycles after its header is taken. Clear packets leave two cycles
+after their last word.
+
+The lead latency target of the transmit path (at most 480 cycles from the
+real-time deadline to the first word of each destination's lead at the MAC)
+was met with 157 cycles for the primary and 397 for the backup with clear
+sealing. Sealing a four-record lead (35 blocks at one block every two cycles
+at worst) adds at most 40 cycles to each copy (2 for the key lookup, 30 for
+the pipeline and 8 for the last GHASH products and the tag), because the
+backup's words enter the queue while the primary's are still being sealed.
+The expected worst case is 197 cycles for the primary and 437 for the
+backup.
+
+Resets
+~~~~~~
+
+A core reset clears every valid bit of the key RAM, the pipeline's valid
+bits, both GHASH engines, the hold buffer pointers and the queues. Keys must
+be committed again after a core reset.

@@ -18,6 +18,7 @@ module bpdc_crypto
     input  bpdc_cfg_dest_t   [NumDest-1:0] cfg_dest_i,
     input  logic                           key_wr_valid_i,
     input  bpdc_key_wr_t                   key_wr_i,
+    output logic                           key_busy_o,
     input  logic                           tp_valid_i,
     input  bpdc_tp_beat_t                  tp_beat_i,
     input  bpdc_peer_t                     tp_peer_i,
@@ -39,6 +40,17 @@ module bpdc_crypto
     output logic                           seal_out_valid_o,
     input  logic                           seal_out_ready_i,
     output bpdc_seal_beat_t                seal_out_beat_o,
+    output logic                           seal_out_fail_o,
+    input  logic                           ctl_seal_valid_i,
+    output logic                           ctl_seal_ready_o,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  bpdc_thdr_t                     ctl_seal_hdr_i,
+    input  bpdc_seal_ctx_t                 ctl_seal_ctx_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                           ctl_tag_valid_o,
+    input  logic                           ctl_tag_ready_i,
+    output logic             [      127:0] ctl_tag_o,
+    output logic                           ctl_tag_fail_o,
     output logic             [ NumCnt-1:0] cnt_evt_o
 );
 
@@ -188,6 +200,26 @@ module bpdc_crypto
       .seal_out_ready_i(seal_out_ready_i),
       .seal_out_beat_o (seal_out_beat_o)
   );
+
+  // Placeholder until the GCM datapath is in: control headers get a zero tag
+  logic ctl_tag_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      ctl_tag_valid_q <= 1'b0;
+    end else if (ctl_seal_valid_i && ctl_seal_ready_o) begin
+      ctl_tag_valid_q <= 1'b1;
+    end else if (ctl_tag_ready_i) begin
+      ctl_tag_valid_q <= 1'b0;
+    end
+  end
+
+  assign ctl_seal_ready_o = !ctl_tag_valid_q;
+  assign ctl_tag_valid_o  = ctl_tag_valid_q;
+  assign ctl_tag_o        = '0;
+  assign ctl_tag_fail_o   = 1'b0;
+  assign seal_out_fail_o  = 1'b0;
+  assign key_busy_o       = 1'b0;
 
   // ===========================================================================
   // Checks

@@ -560,7 +560,8 @@ package bpdc_pkg;
     CNT_TT_LIMIT_STOP    = 49,
     CNT_TT_ABANDON       = 50,
     CNT_TX_RESET_DROP    = 51,
-    CNT_TT_CTL_REPLAY    = 52
+    CNT_TT_CTL_REPLAY    = 52,
+    CNT_CR_TX_NO_KEY     = 53
   } bpdc_cnt_e;
 
   localparam int unsigned NumCnt = 64;

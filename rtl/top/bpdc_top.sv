@@ -220,6 +220,15 @@ module bpdc_top
   logic              seal_out_valid;
   logic              seal_out_ready;
   bpdc_seal_beat_t   seal_out_beat;
+  // Taken up by the register file and the transmit path in later changes
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic              seal_out_fail;
+  logic              key_busy;
+  logic              ctl_tag_valid;
+  logic [127:0]      ctl_tag;
+  logic              ctl_tag_fail;
+  logic              ctl_seal_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   bpdc_crypto #(
     .NUM_STREAMS (NUM_STREAMS)
@@ -230,6 +239,7 @@ module bpdc_top
     .cfg_dest_i       (cfg_dest),
     .key_wr_valid_i   (key_wr_valid),
     .key_wr_i         (key_wr),
+    .key_busy_o       (key_busy),
     .tp_valid_i       (tp_valid),
     .tp_beat_i        (tp_beat),
     .tp_peer_i        (tp_peer),
@@ -251,6 +261,15 @@ module bpdc_top
     .seal_out_valid_o (seal_out_valid),
     .seal_out_ready_i (seal_out_ready),
     .seal_out_beat_o  (seal_out_beat),
+    .seal_out_fail_o  (seal_out_fail),
+    .ctl_seal_valid_i (1'b0),
+    .ctl_seal_ready_o (ctl_seal_ready),
+    .ctl_seal_hdr_i   ('0),
+    .ctl_seal_ctx_i   ('0),
+    .ctl_tag_valid_o  (ctl_tag_valid),
+    .ctl_tag_ready_i  (1'b1),
+    .ctl_tag_o        (ctl_tag),
+    .ctl_tag_fail_o   (ctl_tag_fail),
     .cnt_evt_o        (cnt_crypto)
   );
 
