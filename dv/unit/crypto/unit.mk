@@ -45,3 +45,5 @@ test-crypto:
 	echo "exit $$status" >> $(RESULTS)/test-crypto.log; \
 	cat $(RESULTS)/test-crypto.log; \
 	exit $$status
+
+include $(CRYPTO_ROOT)/dv/unit/crypto/gcm.mk
