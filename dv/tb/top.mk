@@ -18,7 +18,9 @@ TOP_PARAMS ?= -GNUM_STREAMS=16 -GWINDOW=64 -GNUM_RECORDS=1024 -GNUM_PHASORS=12 \
 TOP_CASES := bringup align_hold ingress_ip checksums mac_errors clear_refused nak_resend \
              host_rx host_tx slot_map late_past duplicates stream_drain slot_rules \
              dest_ip6 backpressure reset_core reset_mac phc_step seq_wrap \
-             epoch_change replay latency lossy ptp_time sealed line_rate
+             epoch_change replay latency lossy ptp_time sealed line_rate \
+             gcm_tamper gcm_replay gcm_replay_nak gcm_rekey_rx gcm_rekey_tx gcm_reset_packet \
+             gcm_tx_no_key
 
 TOP_LONG_CASES := slot_map_full
 
@@ -62,6 +64,39 @@ test-top-long: $(addprefix top-,$(TOP_LONG_CASES))
 	@$(PYTHON) scripts/summarize.py $(TOP_BUILD) $(addprefix top-,$(TOP_LONG_CASES)) \
 	  > $(RESULTS)/test-top-long.log 2>&1; echo "exit $$?" >> $(RESULTS)/test-top-long.log
 	@cat $(RESULTS)/test-top-long.log
+
+# -----------------------------------------------------------------------------
+# Lead latency over several seeds
+# -----------------------------------------------------------------------------
+
+# Each seed moves the clock phases and the random start state. The summary
+# gives the range of each destination over every seed against the limit.
+TOP_LATENCY_SEEDS ?= 1 2 3 4 5
+
+.PHONY: top-latency-seeds
+top-latency-seeds:
+	@mkdir -p $(TOP_BUILD) $(RESULTS)
+	@for seed in $(TOP_LATENCY_SEEDS); do \
+	  echo "top latency seed $$seed"; \
+	  $(call sim_run_rand,$(TOP_SOURCES) $(TOP_PARAMS) +test=latency +peer=$(TOP_PEER) \
+	    +pcap=$(TOP_BUILD)/latency-seed$$seed.pcap +seed=$$seed,bpdc_tb,$$seed,bpdc_top) \
+	    > $(TOP_BUILD)/top-latency-seed$$seed.log 2>&1; \
+	  echo "exit $$?" >> $(TOP_BUILD)/top-latency-seed$$seed.log; \
+	done
+	@awk '/lead latency .* to .* core cycles/ { d = $$3; lo = $$6; hi = $$8; \
+	    if (!(d in min) || lo < min[d]) min[d] = lo; if (!(d in max) || hi > max[d]) max[d] = hi } \
+	  /^[0-9]+ passed, [0-9]+ failed/ { runs++; if ($$3 != 0) bad++ } \
+	  END { for (d = 0; d < 2; d++) { \
+	          if (!(d in max)) { printf "dest %d: no latency measured\n", d; bad++ } \
+	          else printf "dest %d lead latency %d to %d core cycles over %d seeds (limit 480)\n", \
+	            d, min[d], max[d], runs; \
+	          if (max[d] > 480) bad++ } \
+	        if (runs != n) bad += n - runs; \
+	        printf "%d passed, %d failed\n", runs - (bad > runs ? runs : bad), bad; exit bad != 0 }' \
+	  n=$(words $(TOP_LATENCY_SEEDS)) \
+	  $(addprefix $(TOP_BUILD)/top-latency-seed,$(addsuffix .log,$(TOP_LATENCY_SEEDS))) \
+	  > $(RESULTS)/top-latency-seeds.log; status=$$?; \
+	  cat $(RESULTS)/top-latency-seeds.log; exit $$status
 
 TOP_TESTS += test-top
 
