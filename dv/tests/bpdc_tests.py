@@ -585,7 +585,8 @@ def test_bringup(env):
               Reg.OFFNOM_TOL: 1_000_000, Reg.TICK_DIV: 480, Reg.ACK_DELAY: 1000,
               Reg.NAK_DELAY: 2000, Reg.NAK_BACKOFF: 16000, Reg.GIVEUP: 8, Reg.MTU: 1500,
               Reg.LEAD_RECORDS: 4, Reg.PHC_INC_NS: 2, Reg.PHC_INC_FRAC: 0x15555555,
-              Reg.HTX_STATUS: 0x4000, Reg.STREAMS_ON: 0, Reg.SLOT_SPAN: 0}
+              Reg.HTX_STATUS: 0x4000, Reg.STREAMS_ON: 0, Reg.SLOT_SPAN: 0,
+              Reg.KEY_STATUS: 0}
     for reg, value in resets.items():
         env.expect_eq(env.read(reg), (value, 0), f"reset value of {reg:#06x}")
 

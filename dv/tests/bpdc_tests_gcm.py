@@ -293,3 +293,34 @@ def test_gcm_tx_no_key(env):
     bench.compare(exact_seq=False)
     bench.check_counters(["cr_tx_no_key"])
     bench.check_traffic_counters()
+
+
+def test_gcm_key_busy(env):
+    """KEY_STATUS.BUSY is set right after a commit, a second commit while
+    it is set completes with PSLVERR and changes nothing, and the first key
+    then opens the station's packets."""
+    bench = Bench(env)
+    bench.bring_up()
+    station = bench.stations[2]
+    key = bench.new_key(2, 1)
+    for index in range(8):
+        env.write(Reg.KEY_STAGE + 4 * index, int.from_bytes(key[4 * index:4 * index + 4], "big"))
+    env.write(Reg.KEY_CMD, (1 << 31) | (1 << 16) | 2)
+    status, err = env.read(Reg.KEY_STATUS)
+    env.expect_eq((status & 1, err), (1, 0), "KEY_STATUS.BUSY right after the commit")
+
+    # The staging registers are clear, so an accepted second commit would load a zero key
+    err = env.bridge.apb_write(Reg.KEY_CMD, (1 << 31) | (1 << 16) | 2)
+    env.expect_eq(err, 1, "PSLVERR of a commit while BUSY")
+    bench.wait_key_idle()
+    station.keys.load(1, key)
+    env.expect_eq(env.read(Reg.KEY_STAGE), (0, 0), "KEY_STAGE reads 0")
+    env.write(Reg.KEY_STATUS, 1)
+
+    first = bench.first_slot() + 1
+    bench.send_slot(first)
+    station.phase = 1
+    bench.send_slot(first + 1)
+    bench.end_slot(first + 1)
+    bench.compare()
+    bench.check_counters(["cr_no_key", "cr_auth_fail", "rxt_accept"])
