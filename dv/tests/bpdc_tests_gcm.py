@@ -208,29 +208,33 @@ def test_gcm_rekey_rx(env):
 
 
 def test_gcm_rekey_tx(env):
-    """The block's own keys change mid-traffic. Software writes the idle
-    phase of each destination and station, then switches DEST_CTRL.KEY_PHASE
-    and STREAM_CTRL.TX_PHASE. Every real-time segment arrives with the
-    expected sequence and phase, and every ack opens at its station."""
+    """The block's own keys change mid-traffic. Software commits the idle
+    phase of each destination and station while the slot's segments are
+    sealed and sent, then switches DEST_CTRL.KEY_PHASE and
+    STREAM_CTRL.TX_PHASE. Every real-time segment arrives with the expected
+    sequence and phase, and every ack opens at its station."""
     bench = Bench(env)
     fast_acks(bench)
     first = bench.first_slot() + 1
     mapping = bench.mapping()
     phase = 0
-    ack_phases = set()
     for round_index in range(3):
         slot = first + 2 * round_index
+        deadline = mapping.slot_time(slot) + bench.deadline_ns
         bench.send_slot(slot)
-        bench.advance_ns(mapping.slot_time(slot) + 3_000)
+        bench.advance_ns(deadline + 100)
+        for peer in bench.centers + bench.stations:
+            bench.rekey(peer, 1 - phase)
+        bench.advance_ns(deadline + 8_000)
         for center in bench.centers:
-            bench.rekey(center, 1 - phase)
             bench.set_dest_phase(center, 1 - phase)
         for station in bench.stations:
-            bench.rekey(station, 1 - phase)
             bench.set_station_phase(station, 1 - phase)
         phase = 1 - phase
         bench.send_slot(slot + 1)
     bench.end_slot(first + 6)
+
+    ack_phases = set()
     for station in bench.stations:
         ack_phases |= {int(bool(header.flags & bm.FLAG_KEY_PHASE)) for _, header in station.acks}
     acks = sum(len(station.acks) for station in bench.stations)
