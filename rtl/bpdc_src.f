@@ -3,6 +3,7 @@ rtl/pkg/bpdc_pkg.sv
 rtl/rx_parser/bpdc_rx_pkg.sv
 rtl/rx_transport/bpdc_rxt_pkg.sv
 rtl/time/bpdc_time_pkg.sv
+rtl/crypto/bpdc_crypto_pkg.sv
 rtl/common/bpdc_fifo_async.sv
 rtl/common/bpdc_fifo_sync.sv
 rtl/common/bpdc_ram_1r1w.sv
@@ -22,10 +23,16 @@ rtl/time/bpdc_time.sv
 rtl/time/bpdc_time_phc.sv
 rtl/time/bpdc_time_shadow.sv
 rtl/time/bpdc_time_snap.sv
+rtl/crypto/bpdc_aes_sbox.sv
+rtl/crypto/bpdc_aes_round.sv
+rtl/crypto/bpdc_aes_pipe.sv
+rtl/crypto/bpdc_gf128_mul.sv
+rtl/crypto/bpdc_crypto_ghash.sv
 rtl/crypto/bpdc_crypto.sv
 rtl/crypto/bpdc_crypto_drain.sv
 rtl/crypto/bpdc_crypto_keys.sv
 rtl/crypto/bpdc_crypto_rx.sv
+rtl/crypto/bpdc_crypto_rx_front.sv
 rtl/crypto/bpdc_crypto_seal.sv
 rtl/rx_transport/bpdc_rx_transport.sv
 rtl/rx_transport/bpdc_rxt_ctl_build.sv

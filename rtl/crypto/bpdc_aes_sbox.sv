@@ -10,7 +10,7 @@ module bpdc_aes_sbox (
 );
 
   always_comb begin
-    unique case (in_i)
+    case (in_i)
       8'h00: out_o = 8'h63;
       8'h01: out_o = 8'h7C;
       8'h02: out_o = 8'h77;
@@ -266,7 +266,7 @@ module bpdc_aes_sbox (
       8'hFC: out_o = 8'hB0;
       8'hFD: out_o = 8'h54;
       8'hFE: out_o = 8'hBB;
-      8'hFF: out_o = 8'h16;
+      default: out_o = 8'h16;
     endcase
   end
 

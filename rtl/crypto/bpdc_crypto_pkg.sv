@@ -5,7 +5,6 @@
 package bpdc_crypto_pkg;
 
   localparam int unsigned AesRounds  = 14;
-  localparam int unsigned AesLatency = 2 * AesRounds + 2;
   localparam int unsigned BlockW     = 128;
   localparam int unsigned AesKeyW    = 256;
 
@@ -20,6 +19,16 @@ package bpdc_crypto_pkg;
     bpdc_aes_user_e user;
     logic           j0;
   } bpdc_aes_tag_t;
+
+  // Marks carried beside each delayed receive word
+  typedef struct packed {
+    logic key_ok;
+    logic decrypt;
+    logic upper;
+    logic pop;
+    logic skip;
+    logic tag_end;
+  } bpdc_rx_mark_t;
 
   // ===========================================================================
   // AES round steps (byte 0 in bits 127:120, column-major state)

@@ -1,11 +1,12 @@
 // =============================================================================
-// bpdc_crypto_rx.sv : receive header checks and hold buffer commit
+// bpdc_crypto_rx.sv : receive checks, decryption and hold buffer commit
 // =============================================================================
 
 `include "bpdc_assert.svh"
 
 module bpdc_crypto_rx
   import bpdc_pkg::*;
+  import bpdc_crypto_pkg::*;
 #(
     parameter int unsigned NUM_STREAMS = 512,
     parameter int unsigned HOLD_WORDS = 4096,
@@ -17,11 +18,14 @@ module bpdc_crypto_rx
     input  bpdc_cfg_dest_t [ NumDest-1:0] cfg_dest_i,
     input  logic                          tp_valid_i,
     input  bpdc_tp_beat_t                 tp_beat_i,
+    input  bpdc_rx_mark_t                 tp_mark_i,
     input  bpdc_peer_t                    tp_peer_i,
-    output logic                          lookup_o,
-    output logic           [KeySlotW-1:0] lookup_slot_o,
-    output logic                          lookup_phase_o,
-    input  logic                          key_valid_i,
+    output logic                          peer_pop_o,
+    input  logic           [  BlockW-1:0] ks_i,
+    output logic                          ks_pop_o,
+    input  logic           [  BlockW-1:0] j0_i,
+    input  logic           [  BlockW-1:0] hash_i,
+    output logic                          tag_pop_o,
     output logic                          hold_we_o,
     output logic           [    PtrW-2:0] hold_waddr_o,
     output logic           [   DataW-1:0] hold_wdata_o,
@@ -37,6 +41,11 @@ module bpdc_crypto_rx
   // Beat input register
   logic                         tp_valid_q;
   bpdc_tp_beat_t                beat_q;
+  bpdc_rx_mark_t                mark_q;
+  logic          [   DataW-1:0] prev_data_q;
+  logic                         skip_q;
+  logic                         tag_ok;
+  logic          [   DataW-1:0] keystream;
 
   // Packet in progress
   logic                         in_pkt_q;
@@ -47,9 +56,7 @@ module bpdc_crypto_rx
   logic          [BeatIdxW-1:0] last_word_q;
   logic          [         6:0] records_q;
   logic                         slot_ok_q;
-  logic          [KeySlotW-1:0] slot_q;
   logic                         fits_q;
-  logic                         key_ok_q;
   logic          [    PtrW-1:0] wr_ptr_q;
   logic          [    PtrW-1:0] commit_ptr_q;
   logic          [    PtrW-1:0] used_q;
@@ -58,7 +65,6 @@ module bpdc_crypto_rx
   bpdc_thdr_t                   hdr0;
   logic                         shape0;
   logic                         slot_ok0;
-  logic          [KeySlotW-1:0] slot0;
   logic          [BeatIdxW-1:0] last0;
 
   logic                         beat;
@@ -84,10 +90,16 @@ module bpdc_crypto_rx
 
   always_ff @(posedge clk_i) begin
     beat_q <= tp_beat_i;
+    mark_q <= tp_mark_i;
     if (tp_valid_i && tp_beat_i.sop) begin
       peer_q <= tp_peer_i;
     end
+    if (tp_valid_q) begin
+      prev_data_q <= beat_q.data;
+    end
   end
+
+  assign peer_pop_o = tp_valid_i && tp_beat_i.sop;
 
   assign beat  = tp_valid_q && (in_pkt_q || beat_q.sop);
   assign first = tp_valid_q && beat_q.sop;
@@ -102,7 +114,6 @@ module bpdc_crypto_rx
   // Key slot: data streams first, then each destination's control streams
   always_comb begin
     slot_ok0 = 1'b0;
-    slot0    = KeySlotW'(hdr0.stream);
     if (hdr0.ptype == PTYPE_DATA) begin
       slot_ok0 = 32'(hdr0.stream) < NUM_STREAMS;
     end else begin
@@ -110,7 +121,6 @@ module bpdc_crypto_rx
         if (hdr0.stream == cfg_dest_i[d].rt_stream || hdr0.stream == cfg_dest_i[d].settled_stream)
         begin
           slot_ok0 = 1'b1;
-          slot0    = KeySlotW'(NUM_STREAMS + d);
         end
       end
     end
@@ -166,7 +176,6 @@ module bpdc_crypto_rx
       last_word_q <= last0;
       records_q   <= (hdr0.ptype == PTYPE_DATA && shape0) ? hdr0.count[6:0] : 7'd0;
       slot_ok_q   <= slot_ok0;
-      slot_q      <= slot0;
     end else if (beat) begin
       unique case (word_q)
         BeatIdxW'(0): hdr_q[191:128] <= beat_q.data;
@@ -178,15 +187,27 @@ module bpdc_crypto_rx
     if (beat && !first && word_q == BeatIdxW'(0)) begin
       fits_q <= 32'(used_q) + 32'({records_q, 4'd0}) <= HOLD_WORDS;
     end
-    if (beat && !first && word_q == BeatIdxW'(1)) begin
-      key_ok_q <= key_valid_i;
+  end
+
+  // ===========================================================================
+  // Decryption and tag
+  // ===========================================================================
+
+  // A block issued for words that never came is skipped after the packet
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      skip_q <= 1'b0;
+    end else if (tp_valid_q && mark_q.skip) begin
+      skip_q <= 1'b1;
+    end else if (!(tp_valid_q && mark_q.pop)) begin
+      skip_q <= 1'b0;
     end
   end
 
-  // The packet reads its key once, on its second word
-  assign lookup_o = beat && !first && (word_q == BeatIdxW'(0)) && slot_ok_q;
-  assign lookup_slot_o = slot_q;
-  assign lookup_phase_o = hdr_q.flags.key_phase;
+  assign ks_pop_o  = (tp_valid_q && mark_q.pop) || skip_q;
+  assign tag_pop_o = tp_valid_q && mark_q.tag_end;
+  assign keystream = !mark_q.decrypt ? '0 : mark_q.upper ? ks_i[127:64] : ks_i[63:0];
+  assign tag_ok    = mark_q.tag_end && ({prev_data_q, beat_q.data} == (hash_i ^ j0_i));
 
   // ===========================================================================
   // Hold buffer write, commit and rewind
@@ -194,10 +215,10 @@ module bpdc_crypto_rx
 
   assign hold_we_o = record_word && fits_q && shape_ok_q;
   assign hold_waddr_o = wr_ptr_q[PtrW-2:0];
-  assign hold_wdata_o = beat_q.data;
+  assign hold_wdata_o = beat_q.data ^ keystream;
 
-  assign commit = eop && beat_q.good && shape_good && (hdr_q.flags.clear && clear_en_i)
-      && fits_q && !desc_full_i;
+  assign commit = eop && beat_q.good && shape_good
+      && (hdr_q.flags.clear ? clear_en_i : (mark_q.key_ok && tag_ok)) && fits_q && !desc_full_i;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -236,9 +257,9 @@ module bpdc_crypto_rx
         cnt_d[CNT_CR_BAD_FRAME] = 1'b1;
       end else if (hdr_q.flags.clear && !clear_en_i) begin
         cnt_d[CNT_CR_CLEAR_REFUSED] = 1'b1;
-      end else if (!hdr_q.flags.clear && !key_ok_q) begin
+      end else if (!hdr_q.flags.clear && !mark_q.key_ok) begin
         cnt_d[CNT_CR_NO_KEY] = 1'b1;
-      end else if (!hdr_q.flags.clear) begin
+      end else if (!hdr_q.flags.clear && !tag_ok) begin
         cnt_d[CNT_CR_AUTH_FAIL] = 1'b1;
       end else if (!fits_q || desc_full_i) begin
         cnt_d[CNT_CR_HOLD_FULL] = 1'b1;

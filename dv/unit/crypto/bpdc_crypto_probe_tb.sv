@@ -48,6 +48,16 @@ module bpdc_crypto_probe_tb
   logic                           seal_out_ready = 1'b1;
   bpdc_seal_beat_t                seal_out_beat;
   logic             [ NumCnt-1:0] cnt_evt;
+  logic                           key_busy;
+  logic                           seal_out_fail;
+  logic                           ctl_seal_valid = 1'b0;
+  logic                           ctl_seal_ready;
+  bpdc_thdr_t                     ctl_seal_hdr = '0;
+  bpdc_seal_ctx_t                 ctl_seal_ctx = '0;
+  logic                           ctl_tag_valid;
+  logic                           ctl_tag_ready = 1'b1;
+  logic             [      127:0] ctl_tag;
+  logic                           ctl_tag_fail;
 
   bpdc_crypto #(
       .NUM_STREAMS(NUM_STREAMS)
@@ -58,6 +68,7 @@ module bpdc_crypto_probe_tb
       .cfg_dest_i      (cfg_dest),
       .key_wr_valid_i  (key_wr_valid),
       .key_wr_i        (key_wr),
+      .key_busy_o      (key_busy),
       .tp_valid_i      (tp_valid),
       .tp_beat_i       (tp_beat),
       .tp_peer_i       (tp_peer),
@@ -79,6 +90,15 @@ module bpdc_crypto_probe_tb
       .seal_out_valid_o(seal_out_valid),
       .seal_out_ready_i(seal_out_ready),
       .seal_out_beat_o (seal_out_beat),
+      .seal_out_fail_o (seal_out_fail),
+      .ctl_seal_valid_i(ctl_seal_valid),
+      .ctl_seal_ready_o(ctl_seal_ready),
+      .ctl_seal_hdr_i  (ctl_seal_hdr),
+      .ctl_seal_ctx_i  (ctl_seal_ctx),
+      .ctl_tag_valid_o (ctl_tag_valid),
+      .ctl_tag_ready_i (ctl_tag_ready),
+      .ctl_tag_o       (ctl_tag),
+      .ctl_tag_fail_o  (ctl_tag_fail),
       .cnt_evt_o       (cnt_evt)
   );
 
@@ -246,12 +266,12 @@ module bpdc_crypto_probe_tb
     repeat (2) @(negedge clk);
   endtask
 
-  // Idle for 16 cycles in a row, since a committed packet shows at the
+  // Idle for 80 cycles in a row, since a committed packet shows at the
   // outputs only a few cycles after its last word
   task automatic quiesce();
     int idle;
     idle = 0;
-    for (int i = 0; i < 8000 && idle < 16; i++) begin
+    for (int i = 0; i < 8000 && idle < 80; i++) begin
       @(negedge clk);
       if (exp_rec.size() == 0 && verdict_queue.size() == 0 && !rec_wr_valid && !rxd_valid
           && !rxc_valid) begin
@@ -270,6 +290,7 @@ module bpdc_crypto_probe_tb
     key_wr.key   = {8{32'h1234_5678}};
     @(negedge clk);
     key_wr_valid = 1'b0;
+    while (key_busy) @(negedge clk);
   endtask
 
   // ===========================================================================
@@ -283,7 +304,7 @@ module bpdc_crypto_probe_tb
     start();
     rxc_ready = 1'b0;
     for (int i = 0; i < DescDepth + 1; i++) send(ack_hdr(i));
-    repeat (10) @(negedge clk);
+    repeat (60) @(negedge clk);
     check(cnt_seen[CNT_CR_CONTROL] == DescDepth && cnt_seen[CNT_CR_HOLD_FULL] == 1, $sformatf(
           "32 control packets held, the 33rd dropped (%0d %0d)",
           cnt_seen[CNT_CR_CONTROL],
@@ -292,7 +313,7 @@ module bpdc_crypto_probe_tb
     rxc_ready = 1'b1;
     repeat (DescDepth + 10) @(negedge clk);
     send(ack_hdr(100));
-    repeat (10) @(negedge clk);
+    repeat (60) @(negedge clk);
     in_order = (ctl_seen.size() == DescDepth + 1);
     for (int i = 0; i < ctl_seen.size() && in_order; i++) begin
       if (ctl_seen[i].hdr.seq != 32'((i < DescDepth) ? i : 100)) in_order = 1'b0;
@@ -307,7 +328,7 @@ module bpdc_crypto_probe_tb
     start();
     hold_verdicts = 1'b1;
     for (int i = 0; i < PendDepth + 2; i++) send(data_hdr(1, i, 1));
-    repeat (40) @(negedge clk);
+    repeat (90) @(negedge clk);
     check(handed == PendDepth, $sformatf("eight packets wait for verdicts (%0d handed)", handed));
     hold_verdicts = 1'b0;
     quiesce();
@@ -352,7 +373,7 @@ module bpdc_crypto_probe_tb
     join
     send(data_hdr(4, 3, 1, 1'b0, 1'b0));
     send(data_hdr(4, 4, 1, 1'b0, 1'b1));
-    repeat (10) @(negedge clk);
+    repeat (60) @(negedge clk);
     check(cnt_seen[CNT_CR_AUTH_FAIL] == 2 && cnt_seen[CNT_CR_NO_KEY] == 2, $sformatf(
           "key seen only when written before the read (auth %0d, no key %0d)",
           cnt_seen[CNT_CR_AUTH_FAIL],

@@ -50,6 +50,16 @@ module bpdc_crypto_tb
   logic                           seal_out_ready;
   bpdc_seal_beat_t                seal_out_beat;
   logic             [ NumCnt-1:0] cnt_evt;
+  logic                           key_busy;
+  logic                           seal_out_fail;
+  logic                           ctl_seal_valid;
+  logic                           ctl_seal_ready;
+  bpdc_thdr_t                     ctl_seal_hdr;
+  bpdc_seal_ctx_t                 ctl_seal_ctx;
+  logic                           ctl_tag_valid;
+  logic                           ctl_tag_ready;
+  logic             [      127:0] ctl_tag;
+  logic                           ctl_tag_fail;
 
   bpdc_crypto #(
       .NUM_STREAMS(NUM_STREAMS)
@@ -60,6 +70,7 @@ module bpdc_crypto_tb
       .cfg_dest_i      (cfg_dest),
       .key_wr_valid_i  (key_wr_valid),
       .key_wr_i        (key_wr),
+      .key_busy_o      (key_busy),
       .tp_valid_i      (tp_valid),
       .tp_beat_i       (tp_beat),
       .tp_peer_i       (tp_peer),
@@ -81,6 +92,15 @@ module bpdc_crypto_tb
       .seal_out_valid_o(seal_out_valid),
       .seal_out_ready_i(seal_out_ready),
       .seal_out_beat_o (seal_out_beat),
+      .seal_out_fail_o (seal_out_fail),
+      .ctl_seal_valid_i(ctl_seal_valid),
+      .ctl_seal_ready_o(ctl_seal_ready),
+      .ctl_seal_hdr_i  (ctl_seal_hdr),
+      .ctl_seal_ctx_i  (ctl_seal_ctx),
+      .ctl_tag_valid_o (ctl_tag_valid),
+      .ctl_tag_ready_i (ctl_tag_ready),
+      .ctl_tag_o       (ctl_tag),
+      .ctl_tag_fail_o  (ctl_tag_fail),
       .cnt_evt_o       (cnt_evt)
   );
 
@@ -430,6 +450,10 @@ module bpdc_crypto_tb
   int unsigned     seal_packets;
 
   initial begin
+    ctl_seal_valid = 1'b0;
+    ctl_seal_hdr   = '0;
+    ctl_seal_ctx   = '0;
+    ctl_tag_ready  = 1'b1;
     seal_in_valid = 1'b0;
     seal_in_beat  = '0;
     seal_in_ctx   = '0;
@@ -481,7 +505,7 @@ module bpdc_crypto_tb
 
   task automatic quiesce();
     int unsigned idle = 0;
-    while (idle < 40) begin
+    while (idle < 80) begin
       @(posedge clk);
       if (tp_queue.size() == 0 && !tp_valid && !rxd_valid && !rxc_valid && !rec_wr_valid
           && verdict_queue.size() == 0 && !verdict_valid && seal_queue.size() == 0
@@ -495,12 +519,14 @@ module bpdc_crypto_tb
 
   task automatic write_key(int unsigned slot, bit phase);
     @(negedge clk);
+    while (key_busy) @(negedge clk);
     key_wr_valid = 1'b1;
     key_wr.slot  = KeySlotW'(slot);
     key_wr.phase = phase;
     key_wr.key   = {8{$urandom}};
     @(negedge clk);
     key_wr_valid = 1'b0;
+    while (key_busy) @(negedge clk);
     key_valid[slot][phase] = 1'b1;
   endtask
 

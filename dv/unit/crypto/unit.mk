@@ -7,9 +7,16 @@ UNIT_TESTS += test-crypto
 CRYPTO_ROOT  := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
 CRYPTO_OUT    = $(BUILD)/unit/crypto
 CRYPTO_FILES := -I $(CRYPTO_ROOT)/rtl/common $(CRYPTO_ROOT)/rtl/pkg/bpdc_pkg.sv \
-                $(addprefix $(CRYPTO_ROOT)/,rtl/common/bpdc_ram_1r1w.sv \
+                $(addprefix $(CRYPTO_ROOT)/,rtl/crypto/bpdc_crypto_pkg.sv \
+                rtl/common/bpdc_ram_1r1w.sv \
                 rtl/common/bpdc_fifo_sync.sv \
+                rtl/crypto/bpdc_aes_sbox.sv \
+                rtl/crypto/bpdc_aes_round.sv \
+                rtl/crypto/bpdc_aes_pipe.sv \
+                rtl/crypto/bpdc_gf128_mul.sv \
+                rtl/crypto/bpdc_crypto_ghash.sv \
                 rtl/crypto/bpdc_crypto_keys.sv \
+                rtl/crypto/bpdc_crypto_rx_front.sv \
                 rtl/crypto/bpdc_crypto_rx.sv \
                 rtl/crypto/bpdc_crypto_drain.sv \
                 rtl/crypto/bpdc_crypto_seal.sv \
