@@ -188,6 +188,7 @@ module bpdc_gcm_tb
   string     token;
   int        group_index;
   bit        group_clear;
+  bit        group_burst;
   key_case_t keys[$];
   key_case_t background[$];
   rx_case_t  rx_cases[$];
@@ -231,8 +232,10 @@ module bpdc_gcm_tb
       case (token)
         "group": begin
           int clear;
-          void'($fscanf(case_fd, "%d %d", group_index, clear));
+          int burst;
+          void'($fscanf(case_fd, "%d %d %d", group_index, clear, burst));
           group_clear = clear[0];
+          group_burst = burst[0];
         end
 
         "key", "bgkey": begin
@@ -365,7 +368,7 @@ module bpdc_gcm_tb
   task automatic drive_rx(input rx_case_t item);
     bpdc_peer_t noise;
     for (int k = 0; k < item.words.size(); k++) begin
-      while (item.gaps && $urandom_range(7) == 0) begin
+      while (item.gaps && !group_burst && $urandom_range(7) == 0) begin
         tp_valid = 1'b0;
         @(negedge clk);
       end
@@ -388,7 +391,7 @@ module bpdc_gcm_tb
       if (rx_cases[i].outcome == OutData) exp_rxd.push_back(rx_cases[i]);
       if (rx_cases[i].outcome == OutControl) exp_rxc.push_back(rx_cases[i]);
       drive_rx(rx_cases[i]);
-      repeat ($urandom_range(3)) @(negedge clk);
+      if (!group_burst) repeat ($urandom_range(3)) @(negedge clk);
     end
   endtask
 
@@ -407,7 +410,7 @@ module bpdc_gcm_tb
     end else begin
       rxd_ready     <= $urandom_range(3) != 0;
       rxc_ready     <= $urandom_range(3) != 0;
-      rec_wr_ready  <= $urandom_range(7) != 0;
+      rec_wr_ready  <= group_burst || $urandom_range(7) != 0;
       verdict_valid <= 1'b0;
       if (verdict_wait > 0) begin
         verdict_wait <= verdict_wait - 1;
@@ -484,7 +487,7 @@ module bpdc_gcm_tb
 
   task automatic drive_seal(input tx_case_t item);
     for (int k = 0; k < item.words.size(); k++) begin
-      while ($urandom_range(4) == 0) begin
+      while (!group_burst && $urandom_range(4) == 0) begin
         seal_in_valid = 1'b0;
         @(negedge clk);
       end
@@ -506,7 +509,7 @@ module bpdc_gcm_tb
     foreach (tx_cases[i]) begin
       exp_seal.push_back(tx_cases[i]);
       drive_seal(tx_cases[i]);
-      repeat ($urandom_range(6)) @(negedge clk);
+      if (!group_burst) repeat ($urandom_range(6)) @(negedge clk);
     end
   endtask
 
@@ -520,7 +523,7 @@ module bpdc_gcm_tb
       while (!ctl_seal_ready) @(posedge clk);
       @(negedge clk);
       ctl_seal_valid = 1'b0;
-      repeat ($urandom_range(40)) @(negedge clk);
+      if (!group_burst) repeat ($urandom_range(40)) @(negedge clk);
     end
   endtask
 
@@ -529,8 +532,8 @@ module bpdc_gcm_tb
       seal_out_ready <= 1'b0;
       ctl_tag_ready  <= 1'b0;
     end else begin
-      seal_out_ready <= $urandom_range(4) != 0;
-      ctl_tag_ready  <= $urandom_range(2) != 0;
+      seal_out_ready <= group_burst || $urandom_range(4) != 0;
+      ctl_tag_ready  <= group_burst || $urandom_range(2) != 0;
     end
   end
 
@@ -583,6 +586,8 @@ module bpdc_gcm_tb
 
   task automatic run_group();
     int unsigned quiet;
+    int unsigned group_start;
+    group_start      = cycle;
     cfg_glb.clear_en = group_clear;
     foreach (keys[i]) commit(keys[i]);
 
@@ -620,8 +625,9 @@ module bpdc_gcm_tb
     end
     check(got_cnt[CNT_CR_HOLD_FULL] == 0, $sformatf("group %0d hold buffer never full",
                                                     group_index));
-    $display("group %0d: %0d received, %0d sealed, %0d tags", group_index, rx_cases.size(),
-             tx_cases.size(), ctl_cases.size());
+    $display("group %0d%s: %0d received, %0d sealed, %0d tags in %0d cycles", group_index,
+             group_burst ? " (burst)" : "", rx_cases.size(), tx_cases.size(), ctl_cases.size(),
+             cycle - group_start);
   endtask
 
   // ===========================================================================
@@ -645,6 +651,7 @@ module bpdc_gcm_tb
     ctl_seal_ctx               = '0;
     seal_word                  = 0;
     rec_taken                  = 0;
+    group_burst                = 1'b0;
     cfg_glb                    = '0;
     cfg_dest                   = '0;
     cfg_dest[0].enable         = 1'b1;
