@@ -42,7 +42,8 @@ module bpdc_crypto_rx
   logic                         tp_valid_q;
   bpdc_tp_beat_t                beat_q;
   bpdc_rx_mark_t                mark_q;
-  logic          [   DataW-1:0] prev_data_q;
+  logic          [  BlockW-1:0] expect_q;
+  logic                         tag_high_q;
   logic                         skip_q;
   logic                         tag_ok;
   logic          [   DataW-1:0] keystream;
@@ -93,9 +94,6 @@ module bpdc_crypto_rx
     mark_q <= tp_mark_i;
     if (tp_valid_i && tp_beat_i.sop) begin
       peer_q <= tp_peer_i;
-    end
-    if (tp_valid_q) begin
-      prev_data_q <= beat_q.data;
     end
   end
 
@@ -207,7 +205,17 @@ module bpdc_crypto_rx
   assign ks_pop_o  = (tp_valid_q && mark_q.pop) || skip_q;
   assign tag_pop_o = tp_valid_q && mark_q.tag_end;
   assign keystream = !mark_q.decrypt ? '0 : mark_q.upper ? ks_i[127:64] : ks_i[63:0];
-  assign tag_ok    = mark_q.tag_end && ({prev_data_q, beat_q.data} == (hash_i ^ j0_i));
+  assign tag_ok    = mark_q.tag_end && tag_high_q && (beat_q.data == expect_q[63:0]);
+
+  // The expected tag is registered from the queue heads, which settle well
+  // before the packet's end, and its upper half is compared a word early, so
+  // the commit sees one 64-bit compare.
+  always_ff @(posedge clk_i) begin
+    expect_q <= hash_i ^ j0_i;
+    if (tp_valid_q) begin
+      tag_high_q <= beat_q.data == expect_q[127:64];
+    end
+  end
 
   // ===========================================================================
   // Hold buffer write, commit and rewind
