@@ -59,11 +59,13 @@ module bpdc_ctrl
 
     // Streams and keys
     output logic         [NUM_STREAMS-1:0] stream_en_o,
+    output logic         [NUM_STREAMS-1:0] stream_tx_phase_o,
     input  logic         [NUM_STREAMS-1:0] stream_drained_i,
     output logic                           stream_reset_valid_o,
     output logic         [    StreamW-1:0] stream_reset_o,
     output logic                           key_wr_valid_o,
     output bpdc_key_wr_t                   key_wr_o,
+    input  logic                           key_busy_i,
 
     // Host queues
     input  logic               hrx_valid_i,
@@ -233,11 +235,13 @@ module bpdc_ctrl
       .span_i              (span),
       .streams_on_o        (streams_on),
       .stream_en_o         (stream_en_o),
+      .stream_tx_phase_o   (stream_tx_phase_o),
       .stream_drained_i    (stream_drained_i),
       .stream_reset_valid_o(stream_reset_valid_o),
       .stream_reset_o      (stream_reset_o),
       .key_wr_valid_o      (key_wr_valid_o),
-      .key_wr_o            (key_wr_o)
+      .key_wr_o            (key_wr_o),
+      .key_busy_i          (key_busy_i)
   );
 
   bpdc_ctrl_time u_time (

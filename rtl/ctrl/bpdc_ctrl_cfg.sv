@@ -115,6 +115,7 @@ module bpdc_ctrl_cfg
   logic            [ NumDest-1:0]        dest_ipv6_q;
   logic            [ NumDest-1:0]        dest_rt_en_q;
   logic            [ NumDest-1:0]        dest_settled_en_q;
+  logic            [ NumDest-1:0]        dest_key_phase_q;
   logic            [ NumDest-1:0][ 47:0] dest_mac_q;
   logic            [ NumDest-1:0][ 31:0] dest_ip4_q;
   logic            [ NumDest-1:0][127:0] dest_ip6_q;
@@ -152,7 +153,12 @@ module bpdc_ctrl_cfg
       unique case (dest_offset)
         DestCtrl:
         rdata_o = {
-          28'd0, dest_settled_en_q[dest], dest_rt_en_q[dest], dest_ipv6_q[dest], dest_en_q[dest]
+          27'd0,
+          dest_key_phase_q[dest],
+          dest_settled_en_q[dest],
+          dest_rt_en_q[dest],
+          dest_ipv6_q[dest],
+          dest_en_q[dest]
         };
         DestMacLo: rdata_o = dest_mac_q[dest][31:0];
         DestMacHi: rdata_o = {16'd0, dest_mac_q[dest][47:32]};
@@ -389,6 +395,7 @@ module bpdc_ctrl_cfg
       dest_ipv6_q           <= '0;
       dest_rt_en_q          <= '0;
       dest_settled_en_q     <= '0;
+      dest_key_phase_q      <= '0;
       dest_mac_q            <= '0;
       dest_ip4_q            <= '0;
       dest_ip6_q            <= '0;
@@ -403,6 +410,7 @@ module bpdc_ctrl_cfg
           dest_ipv6_q[dest]       <= wdata_i[1];
           dest_rt_en_q[dest]      <= wdata_i[2];
           dest_settled_en_q[dest] <= wdata_i[3];
+          dest_key_phase_q[dest]  <= wdata_i[4];
         end
         DestMacLo:        dest_mac_q[dest][31:0] <= wdata_i;
         DestMacHi:        dest_mac_q[dest][47:32] <= wdata_i[15:0];
@@ -443,7 +451,7 @@ module bpdc_ctrl_cfg
           src_port: dest_src_port_q[d],
           rt_stream: dest_rt_stream_q[d],
           settled_stream: dest_settled_stream_q[d],
-          key_phase: 1'b0
+          key_phase: dest_key_phase_q[d]
       };
     end
   end

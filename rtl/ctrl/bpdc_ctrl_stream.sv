@@ -1,5 +1,5 @@
 // =============================================================================
-// bpdc_ctrl_stream.sv : stream enables and key staging
+// bpdc_ctrl_stream.sv : stream enables, key staging and key phases
 // =============================================================================
 
 `include "bpdc_assert.svh"
@@ -32,19 +32,22 @@ module bpdc_ctrl_stream
 
     // Streams
     output logic [NUM_STREAMS-1:0] stream_en_o,
+    output logic [NUM_STREAMS-1:0] stream_tx_phase_o,
     input  logic [NUM_STREAMS-1:0] stream_drained_i,
     output logic                   stream_reset_valid_o,
     output logic [    StreamW-1:0] stream_reset_o,
 
     // Keys
     output logic         key_wr_valid_o,
-    output bpdc_key_wr_t key_wr_o
+    output bpdc_key_wr_t key_wr_o,
+    input  logic         key_busy_i
 );
 
   localparam int unsigned KeyWords = 8;
   localparam int unsigned KeySlots = NUM_STREAMS + NumDest;
   localparam int unsigned KeyCommit = 31;
   localparam int unsigned KeyPhase = 16;
+  localparam int unsigned TxPhase = 2;
   localparam int unsigned SelW = $clog2(NUM_STREAMS);
 
   // Streams whose records fit at each span, NUM_RECORDS / (span + 2) capped
@@ -69,6 +72,7 @@ module bpdc_ctrl_stream
 
   logic         [    StreamW-1:0]       sel_q;
   logic         [NUM_STREAMS-1:0]       enabled_q;
+  logic         [NUM_STREAMS-1:0]       tx_phase_q;
   logic         [      StreamW:0]       streams_on_q;
   logic                                 reset_valid_q;
   logic         [    StreamW-1:0]       reset_stream_q;
@@ -113,15 +117,22 @@ module bpdc_ctrl_stream
           wr_ok_o = (32'(wdata_i) < NUM_STREAMS);
         end
         RegStreamCtrl: begin
-          rdata_o = {30'd0, sel_drained, sel_enabled};
+          rdata_o = {29'd0, tx_phase_q[sel_index], sel_drained, sel_enabled};
           wr_ok_o = !enable_req || (sel_drained && records_ok);
         end
         RegStreamsOn: begin
           rdata_o = {{(ApbDataW - StreamW - 1) {1'b0}}, streams_on_q};
           wr_ok_o = 1'b0;
         end
+        // A commit is refused until the last one has stored its powers; the
+        // pulse register covers the cycle before the crypto unit shows busy
         RegKeyCmd: begin
-          wr_ok_o = !wdata_i[KeyCommit] || (32'(key_slot) < KeySlots);
+          wr_ok_o = !wdata_i[KeyCommit]
+              || ((32'(key_slot) < KeySlots) && !key_busy_i && !key_valid_q);
+        end
+        RegKeyStatus: begin
+          rdata_o = {31'd0, key_busy_i || key_valid_q};
+          wr_ok_o = 1'b0;
         end
         default: hit_o = 1'b0;
       endcase
@@ -140,6 +151,7 @@ module bpdc_ctrl_stream
     if (!rst_n_i) begin
       sel_q          <= '0;
       enabled_q      <= '0;
+      tx_phase_q     <= '0;
       streams_on_q   <= '0;
       reset_valid_q  <= 1'b0;
       reset_stream_q <= '0;
@@ -163,6 +175,7 @@ module bpdc_ctrl_stream
         unique case (addr_i)
           RegStreamSel: sel_q <= wdata_i[StreamW-1:0];
           RegStreamCtrl: begin
+            tx_phase_q[sel_index] <= wdata_i[TxPhase];
             if (enable_req) begin
               enabled_q[sel_index] <= 1'b1;
               streams_on_q         <= streams_on_q + 1'b1;
@@ -188,6 +201,7 @@ module bpdc_ctrl_stream
 
   assign streams_on_o         = streams_on_q;
   assign stream_en_o          = enabled_q;
+  assign stream_tx_phase_o    = tx_phase_q;
   assign stream_reset_valid_o = reset_valid_q;
   assign stream_reset_o       = reset_stream_q;
   assign key_wr_valid_o       = key_valid_q;

@@ -655,6 +655,7 @@ package bpdc_pkg;
 
   localparam logic [ApbAddrW-1:0] RegKeyStage     = 16'h0400;
   localparam logic [ApbAddrW-1:0] RegKeyCmd       = 16'h0420;
+  localparam logic [ApbAddrW-1:0] RegKeyStatus    = 16'h0424;
 
   localparam logic [ApbAddrW-1:0] RegCntBase      = 16'h0800;
 

@@ -111,6 +111,7 @@ module bpdc_ctrl_probe_tb
       .stream_reset_o      (stream_reset),
       .key_wr_valid_o      (key_wr_valid),
       .key_wr_o            (key_wr),
+      .key_busy_i          (1'b0),
       .hrx_valid_i         (hrx_valid),
       .hrx_beat_i          (hrx_beat),
       .htx_valid_o         (htx_valid),

@@ -110,6 +110,7 @@ module bpdc_ctrl_tb
       .stream_reset_o      (stream_reset),
       .key_wr_valid_o      (key_wr_valid),
       .key_wr_o            (key_wr),
+      .key_busy_i          (1'b0),
       .hrx_valid_i         (hrx_valid),
       .hrx_beat_i          (hrx_beat),
       .htx_valid_o         (htx_valid),
@@ -218,7 +219,7 @@ module bpdc_ctrl_tb
     for (int d = 0; d < NumDest; d++) begin
       logic [15:0] base;
       base = 16'h0100 + 16'(d * 16'h0040);
-      add(base + 16'h00, $sformatf("DEST%0d_CTRL", d), ACC_RW, 32'h0, 32'h0000_000F);
+      add(base + 16'h00, $sformatf("DEST%0d_CTRL", d), ACC_RW, 32'h0, 32'h0000_001F);
       add(base + 16'h04, $sformatf("DEST%0d_MAC_LO", d), ACC_RW, 32'h0, 32'hFFFF_FFFF);
       add(base + 16'h08, $sformatf("DEST%0d_MAC_HI", d), ACC_RW, 32'h0, 32'h0000_FFFF);
       add(base + 16'h0C, $sformatf("DEST%0d_IP4", d), ACC_RW, 32'h0, 32'hFFFF_FFFF);
@@ -284,7 +285,8 @@ module bpdc_ctrl_tb
       case ((addr - 16'h0100) & 16'h3F)
         16'h00:
         return {
-          28'd0,
+          27'd0,
+          cfg_dest[d].key_phase,
           cfg_dest[d].settled_en,
           cfg_dest[d].rt_en,
           cfg_dest[d].peer.ipv6,
@@ -700,7 +702,7 @@ module bpdc_ctrl_tb
         16'h0248,
         16'h02FC,
         16'h030C,
-        16'h0424,
+        16'h0428,
         16'h0800 + 16'(4 * NumCnt),
         16'h0BFC,
         16'h0C18,
