@@ -16,6 +16,8 @@ module bpdc_rx_transport
     input  bpdc_cfg_tmr_t                      cfg_tmr_i,
     input  bpdc_cfg_epoch_t                    cfg_epoch_i,
     input  logic             [NUM_STREAMS-1:0] stream_en_i,
+    input  logic             [NUM_STREAMS-1:0] stream_tx_phase_i,
+    input  logic                               clear_en_i,
     input  logic                               stream_reset_valid_i,
     input  logic             [    StreamW-1:0] stream_reset_i,
     input  logic                               rxd_valid_i,
@@ -545,13 +547,24 @@ module bpdc_rx_transport
     end
   end
 
+  // Clear and key phase flags of the ack or NAK, read when it is built
+  localparam int unsigned PhaseIdxW = (NUM_STREAMS > 1) ? $clog2(NUM_STREAMS) : 1;
+
+  bpdc_thdr_t build_hdr;
+
+  always_comb begin
+    build_hdr                 = s4_hdr_q;
+    build_hdr.flags.clear     = clear_en_i;
+    build_hdr.flags.key_phase = stream_tx_phase_i[s4_hdr_q.stream[PhaseIdxW-1:0]];
+  end
+
   bpdc_rxt_ctl_build #(
       .WINDOW(WINDOW)
   ) u_ctl_build (
       .clk_i      (clk_i),
       .rst_n_i    (rst_n_i),
       .load_i     (s4_valid_q && s4_send_q),
-      .hdr_i      (s4_hdr_q),
+      .hdr_i      (build_hdr),
       .peer_i     (s4_old_q.peer),
       .vec_i      (s4_vec_q),
       .busy_o     (builder_busy),

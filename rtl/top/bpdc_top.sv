@@ -220,15 +220,16 @@ module bpdc_top
   logic              seal_out_valid;
   logic              seal_out_ready;
   bpdc_seal_beat_t   seal_out_beat;
-  // Taken up by the register file and the transmit path in later changes
-  /* verilator lint_off UNUSEDSIGNAL */
   logic              seal_out_fail;
   logic              key_busy;
+  logic              ctl_seal_valid;
+  logic              ctl_seal_ready;
+  bpdc_thdr_t        ctl_seal_hdr;
+  bpdc_seal_ctx_t    ctl_seal_ctx;
   logic              ctl_tag_valid;
+  logic              ctl_tag_ready;
   logic [127:0]      ctl_tag;
   logic              ctl_tag_fail;
-  logic              ctl_seal_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   bpdc_crypto #(
     .NUM_STREAMS (NUM_STREAMS)
@@ -262,12 +263,12 @@ module bpdc_top
     .seal_out_ready_i (seal_out_ready),
     .seal_out_beat_o  (seal_out_beat),
     .seal_out_fail_o  (seal_out_fail),
-    .ctl_seal_valid_i (1'b0),
+    .ctl_seal_valid_i (ctl_seal_valid),
     .ctl_seal_ready_o (ctl_seal_ready),
-    .ctl_seal_hdr_i   ('0),
-    .ctl_seal_ctx_i   ('0),
+    .ctl_seal_hdr_i   (ctl_seal_hdr),
+    .ctl_seal_ctx_i   (ctl_seal_ctx),
     .ctl_tag_valid_o  (ctl_tag_valid),
-    .ctl_tag_ready_i  (1'b1),
+    .ctl_tag_ready_i  (ctl_tag_ready),
     .ctl_tag_o        (ctl_tag),
     .ctl_tag_fail_o   (ctl_tag_fail),
     .cnt_evt_o        (cnt_crypto)
@@ -328,6 +329,7 @@ module bpdc_top
   // ===========================================================================
 
   logic [NUM_STREAMS-1:0] stream_en;
+  logic [NUM_STREAMS-1:0] stream_tx_phase;
   logic [NUM_STREAMS-1:0] stream_drained;
   logic                   stream_reset_valid;
   logic [StreamW-1:0]     stream_reset;
@@ -347,6 +349,8 @@ module bpdc_top
     .cfg_tmr_i            (cfg_tmr),
     .cfg_epoch_i          (cfg_epoch),
     .stream_en_i          (stream_en),
+    .stream_tx_phase_i    (stream_tx_phase),
+    .clear_en_i           (cfg_glb.clear_en),
     .stream_reset_valid_i (stream_reset_valid),
     .stream_reset_i       (stream_reset),
     .rxd_valid_i          (rxd_valid),
@@ -579,6 +583,15 @@ module bpdc_top
     .seal_out_valid_i (seal_out_valid),
     .seal_out_ready_o (seal_out_ready),
     .seal_out_beat_i  (seal_out_beat),
+    .seal_out_fail_i  (seal_out_fail),
+    .ctl_seal_valid_o (ctl_seal_valid),
+    .ctl_seal_ready_i (ctl_seal_ready),
+    .ctl_seal_hdr_o   (ctl_seal_hdr),
+    .ctl_seal_ctx_o   (ctl_seal_ctx),
+    .ctl_tag_valid_i  (ctl_tag_valid),
+    .ctl_tag_ready_o  (ctl_tag_ready),
+    .ctl_tag_i        (ctl_tag),
+    .ctl_tag_fail_i   (ctl_tag_fail),
     .mac_time_i       (mac_time),
     .ets_valid_o      (ets_valid),
     .ets_o            (ets),
@@ -635,11 +648,13 @@ module bpdc_top
     .ets_rd_i             (ets_rd),
     .ets_pop_o            (ets_pop),
     .stream_en_o          (stream_en),
+    .stream_tx_phase_o    (stream_tx_phase),
     .stream_drained_i     (stream_drained),
     .stream_reset_valid_o (stream_reset_valid),
     .stream_reset_o       (stream_reset),
     .key_wr_valid_o       (key_wr_valid),
     .key_wr_o             (key_wr),
+    .key_busy_i           (key_busy),
     .hrx_valid_i          (hrx_valid),
     .hrx_beat_i           (hrx_beat),
     .htx_valid_o          (htx_valid),

@@ -35,6 +35,7 @@ module bpdc_tx_framer
     // Control packet
     input bpdc_ctl_pkt_t        ctl_pkt_i,
     input logic          [31:0] ctl_sum_i,
+    input logic         [127:0] ctl_tag_i,
 
     // Host and PTP frames
     input  logic               htx_valid_i,
@@ -172,6 +173,7 @@ module bpdc_tx_framer
   logic         [ 31:0] src_sum_q;
   logic         [ 31:0] var_sum_q;
   logic         [255:0] ctl_hdr_q;
+  logic         [127:0] ctl_tag_q;
 
   logic                 start;
   logic         [ 11:0] words;
@@ -219,6 +221,7 @@ module bpdc_tx_framer
                  ? src6_sum_q : {15'd0, src4_sum_q};
       udp_len_q <= {1'b0, words, 3'd0} + 16'd8;
       ctl_hdr_q <= ctl_pkt_i.hdr;
+      ctl_tag_q <= ctl_tag_i;
 
       ctl_ports_q <= {2'b0, start_sport} + {2'b0, start_dport} + 18'd17;
       ip_dst_q <= {1'b0, start_dst4[31:16]} + {1'b0, start_dst4[15:0]};
@@ -380,7 +383,8 @@ module bpdc_tx_framer
       3'd1:    ctl_word = ctl_hdr_q[191:128];
       3'd2:    ctl_word = ctl_hdr_q[127:64];
       3'd3:    ctl_word = ctl_hdr_q[63:0];
-      default: ctl_word = 64'd0;
+      3'd4:    ctl_word = ctl_tag_q[127:64];
+      default: ctl_word = ctl_tag_q[63:0];
     endcase
   end
 

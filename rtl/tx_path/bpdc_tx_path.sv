@@ -53,6 +53,15 @@ module bpdc_tx_path
     input  logic            seal_out_valid_i,
     output logic            seal_out_ready_o,
     input  bpdc_seal_beat_t seal_out_beat_i,
+    input  logic            seal_out_fail_i,
+    output logic            ctl_seal_valid_o,
+    input  logic            ctl_seal_ready_i,
+    output bpdc_thdr_t      ctl_seal_hdr_o,
+    output bpdc_seal_ctx_t  ctl_seal_ctx_o,
+    input  logic            ctl_tag_valid_i,
+    output logic            ctl_tag_ready_o,
+    input  logic [127:0]    ctl_tag_i,
+    input  logic            ctl_tag_fail_i,
 
     // Egress stamps, MAC clock
     input  bpdc_tstamp_t    mac_time_i,
@@ -75,10 +84,12 @@ module bpdc_tx_path
   localparam int unsigned FifoW = DataW + KeepW + 2;
 
   logic [NumDest-1:0] rt_dest_en;
+  logic [NumDest-1:0] key_phase;
 
   always_comb begin
     for (int d = 0; d < NumDest; d++) begin
       rt_dest_en[d] = cfg_dest_i[d].enable && cfg_dest_i[d].rt_en;
+      key_phase[d]  = cfg_dest_i[d].key_phase;
     end
   end
 
@@ -98,6 +109,8 @@ module bpdc_tx_path
       .clk_i            (clk_core_i),
       .rst_n_i          (rst_core_n_i),
       .tx_en_i          (cfg_glb_i.tx_en),
+      .clear_en_i       (cfg_glb_i.clear_en),
+      .key_phase_i      (key_phase),
       .rt_dest_en_i     (rt_dest_en),
       .rt_deadline_i    (rt_deadline_i),
       .seg_valid_i      (seg_valid_i),
@@ -152,6 +165,7 @@ module bpdc_tx_path
       .seal_out_valid_i (seal_out_valid_i),
       .seal_out_ready_o (seal_out_ready_o),
       .seal_out_beat_i  (seal_out_beat_i),
+      .seal_out_fail_i  (seal_out_fail_i),
       .head_ready_o     (head_ready),
       .head_slot_o      (head_slot),
       .head_dest_o      (head_dest),
@@ -174,6 +188,7 @@ module bpdc_tx_path
   logic                 ctl_staged;
   bpdc_ctl_pkt_t        ctl_pkt;
   logic          [31:0] ctl_sum;
+  logic         [127:0] ctl_tag;
   logic                 start_ctl;
 
   bpdc_tx_ctlbuf u_ctlbuf (
@@ -182,9 +197,18 @@ module bpdc_tx_path
       .ctl_valid_i(ctl_valid_i),
       .ctl_ready_o(ctl_ready_o),
       .ctl_pkt_i  (ctl_pkt_i),
+      .seal_valid_o(ctl_seal_valid_o),
+      .seal_ready_i(ctl_seal_ready_i),
+      .seal_hdr_o (ctl_seal_hdr_o),
+      .seal_ctx_o (ctl_seal_ctx_o),
+      .tag_valid_i(ctl_tag_valid_i),
+      .tag_ready_o(ctl_tag_ready_o),
+      .tag_i      (ctl_tag_i),
+      .tag_fail_i (ctl_tag_fail_i),
       .ready_o    (ctl_staged),
       .pkt_o      (ctl_pkt),
       .sum_o      (ctl_sum),
+      .tag_o      (ctl_tag),
       .take_i     (start_ctl)
   );
 
@@ -254,6 +278,7 @@ module bpdc_tx_path
       .rt_pay_last_i (pay_last),
       .ctl_pkt_i     (ctl_pkt),
       .ctl_sum_i     (ctl_sum),
+      .ctl_tag_i     (ctl_tag),
       .htx_valid_i   (htx_valid_i),
       .htx_ready_o   (htx_ready_o),
       .htx_beat_i    (htx_beat_i),

@@ -26,6 +26,7 @@ module bpdc_tx_sealbuf
     input  logic            seal_out_valid_i,
     output logic            seal_out_ready_o,
     input  bpdc_seal_beat_t seal_out_beat_i,
+    input  logic            seal_out_fail_i,
 
     // Oldest sealed packet
     output logic             head_ready_o,
@@ -127,6 +128,7 @@ module bpdc_tx_sealbuf
   slot_state_e [NumSlots-1:0]            state_d;
   logic        [NumSlots-1:0]            stale_q;
   logic        [NumSlots-1:0]            stale_d;
+  logic        [NumSlots-1:0]            failed_q;
   logic        [NumSlots-1:0][DestW-1:0] dest_q;
   logic        [NumSlots-1:0]            lead_q;
   logic        [NumSlots-1:0]            last_copy_q;
@@ -152,8 +154,12 @@ module bpdc_tx_sealbuf
     if (pay_done) begin
       state_d[head_q] = SLOT_FREE;
     end
+    // A packet the crypto unit could not seal is freed without a drop count,
+    // because the crypto unit counts it
     if (sum_valid) begin
-      if (stale_d[sum_slot_q]) begin
+      if (failed_q[sum_slot_q]) begin
+        state_d[sum_slot_q] = SLOT_FREE;
+      end else if (stale_d[sum_slot_q]) begin
         state_d[sum_slot_q] = SLOT_FREE;
         drop_sealed         = 2'd1;
       end else begin
@@ -191,6 +197,7 @@ module bpdc_tx_sealbuf
     if (!rst_n_i) begin
       state_q      <= {SLOT_FREE, SLOT_FREE};
       stale_q      <= '0;
+      failed_q     <= '0;
       alloc_slot_q <= 1'b0;
       head_q       <= 1'b0;
     end else begin
@@ -199,6 +206,10 @@ module bpdc_tx_sealbuf
       head_q  <= head_d;
       if (alloc_i) begin
         alloc_slot_q <= !alloc_slot_q;
+        failed_q[alloc_slot_q] <= 1'b0;
+      end
+      if (out_fire && seal_out_beat_i.eop && seal_out_fail_i) begin
+        failed_q[fill_slot_q] <= 1'b1;
       end
     end
   end
@@ -221,7 +232,8 @@ module bpdc_tx_sealbuf
   // slot state shows it
   logic sum_at_head;
 
-  assign sum_at_head      = sum_valid && (sum_slot_q == head_q) && !stale_q[head_q];
+  assign sum_at_head      = sum_valid && (sum_slot_q == head_q) && !stale_q[head_q]
+      && !failed_q[head_q];
 
   assign slot_free_o      = alive_q && (state_q[alloc_slot_q] == SLOT_FREE);
   assign head_ready_o     = (state_q[head_q] == SLOT_READY) || sum_at_head;

@@ -13,6 +13,8 @@ module bpdc_tx_segbuf
     input logic               rst_n_i,
     /* verilator lint_on SYNCASYNCNET */
     input logic               tx_en_i,
+    input logic               clear_en_i,
+    input logic [NumDest-1:0] key_phase_i,
     input logic [NumDest-1:0] rt_dest_en_i,
     input logic               rt_deadline_i,
 
@@ -314,8 +316,9 @@ module bpdc_tx_segbuf
     thdr.version       = ThdrVersion;
     thdr.ptype         = PTYPE_DATA;
     thdr.stream        = seq_rsp_i.stream;
-    thdr.flags.dir_out = 1'b1;
-    thdr.flags.clear   = 1'b1;
+    thdr.flags.dir_out   = 1'b1;
+    thdr.flags.clear     = clear_en_i;
+    thdr.flags.key_phase = key_phase_i[req_dest];
     thdr.count         = 8'(head_meta.records);
     thdr.length        = 16'd16 + {2'd0, head_meta.records, 7'd0};
     thdr.epoch         = seq_rsp_i.epoch;
@@ -376,8 +379,8 @@ module bpdc_tx_segbuf
       thdr_q                 <= thdr;
       seal_in_ctx_o.key_slot <= KeySlotW'(MaxStreams) + KeySlotW'(req_dest);
       seal_in_ctx_o.nonce    <= {seq_rsp_i.stream, 15'd0, 1'b1, seq_rsp_i.epoch, seq_rsp_i.seq};
-      seal_in_ctx_o.phase    <= 1'b0;
-      seal_in_ctx_o.clear    <= 1'b1;
+      seal_in_ctx_o.phase    <= key_phase_i[req_dest];
+      seal_in_ctx_o.clear    <= clear_en_i;
     end
   end
 

@@ -60,6 +60,8 @@ module bpdc_rx_transport_tb
       .cfg_tmr_i           (cfg_tmr),
       .cfg_epoch_i         (cfg_epoch),
       .stream_en_i         (stream_en),
+      .stream_tx_phase_i   ('0),
+      .clear_en_i          (1'b1),
       .stream_reset_valid_i(stream_reset_valid),
       .stream_reset_i      (stream_reset),
       .rxd_valid_i         (rxd_valid),

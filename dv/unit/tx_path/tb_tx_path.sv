@@ -58,6 +58,12 @@ module tb_tx_path;
   logic                             seal_out_valid = 1'b0;
   logic                             seal_out_ready;
   bpdc_seal_beat_t                  seal_out_beat = '0;
+  logic                             ctl_seal_valid;
+  logic                             ctl_seal_ready = 1'b1;
+  bpdc_thdr_t                       ctl_seal_hdr;
+  bpdc_seal_ctx_t                   ctl_seal_ctx;
+  logic                             ctl_tag_valid = 1'b0;
+  logic                             ctl_tag_ready;
   bpdc_tstamp_t                     mac_time = '0;
   logic                             ets_valid;
   bpdc_egress_ts_t                  ets;
@@ -101,6 +107,15 @@ module tb_tx_path;
       .seal_out_valid_i(seal_out_valid),
       .seal_out_ready_o(seal_out_ready),
       .seal_out_beat_i (seal_out_beat),
+      .seal_out_fail_i (1'b0),
+      .ctl_seal_valid_o(ctl_seal_valid),
+      .ctl_seal_ready_i(ctl_seal_ready),
+      .ctl_seal_hdr_o  (ctl_seal_hdr),
+      .ctl_seal_ctx_o  (ctl_seal_ctx),
+      .ctl_tag_valid_i (ctl_tag_valid),
+      .ctl_tag_ready_o (ctl_tag_ready),
+      .ctl_tag_i       ('0),
+      .ctl_tag_fail_i  (1'b0),
       .mac_time_i      (mac_time),
       .ets_valid_o     (ets_valid),
       .ets_o           (ets),
@@ -191,6 +206,15 @@ module tb_tx_path;
   end
 
   // ===========================================================================
+  // Control headers get a zero tag one cycle after they are taken
+  always @(posedge clk_core) begin
+    if (ctl_seal_valid && ctl_seal_ready) begin
+      ctl_tag_valid <= 1'b1;
+    end else if (ctl_tag_ready) begin
+      ctl_tag_valid <= 1'b0;
+    end
+  end
+
   // Sealing model: words pass through, then a 16-byte zero tag
   // ===========================================================================
 
@@ -761,6 +785,7 @@ module tb_tx_path;
   task automatic configure(input bit dest0_ipv6, input bit dest1_ipv6);
     cfg_glb       = '0;
     cfg_glb.tx_en = 1'b1;
+    cfg_glb.clear_en = 1'b1;
     cfg_net.mac   = 48'h0200_0000_0001;
     cfg_net.ip4   = 32'h0A00_0001;
     cfg_net.ip6   = 128'hfd00_0000_0000_0000_0000_0000_0000_0001;
