@@ -88,7 +88,8 @@ module bpdc_crypto_rx_front
   logic          [ WordW-1:0]  allowed_q;
   logic          [ WordW-1:0]  allowed_next;
   logic          [ WordW-1:0]  issued_q;
-  logic          [ WordW-1:0]  popped_q;
+  logic                        pending_q;
+  logic                        pending;
 
   logic                        beat;
   logic                        first;
@@ -266,16 +267,19 @@ module bpdc_crypto_rx_front
   // ===========================================================================
 
   // Every keystream block issued for a packet is used or skipped by the end of
-  // the packet, so the keystream queue holds only later packets' blocks.
-  assign pop = beat && hashing && record && index[0];
+  // the packet, so the keystream queue holds only later packets' blocks. Block
+  // k is issued at word 2k + 3 and used at word 2k + 5, so at most one is
+  // pending at a time.
+  assign pop     = beat && hashing && record && index[0];
+  assign pending = (pending_q && !pop) || trigger;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      popped_q <= '0;
+      pending_q <= 1'b0;
     end else if (first) begin
-      popped_q <= '0;
-    end else if (pop) begin
-      popped_q <= popped_q + WordW'(1);
+      pending_q <= 1'b0;
+    end else if (beat) begin
+      pending_q <= pending;
     end
   end
 
@@ -286,7 +290,7 @@ module bpdc_crypto_rx_front
     mark.upper   = index[0] == 1'b0;
     mark.pop     = pop;
     mark.tag_end = beat && beat_q.eop && hashing;
-    mark.skip    = mark.tag_end && (allowed_next - WordW'(1) != popped_q + WordW'(pop));
+    mark.skip    = mark.tag_end && pending;
   end
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin

@@ -63,7 +63,9 @@ module bpdc_crypto_seal
     output logic                           no_key_o
 );
 
-  localparam int unsigned WordDepth = 64;
+  // Kept in registers (60 x 68 bits) so a word can leave in the cycle after it
+  // is taken, which the lead latency needs
+  localparam int unsigned WordDepth = 60;
   localparam int unsigned InfoDepth = 4;
   localparam int unsigned KsCountW = $clog2(KS_DEPTH + 1);
   localparam int unsigned J0CountW = $clog2(J0_DEPTH + 1);

@@ -552,7 +552,9 @@ module bpdc_top
   logic               htx_ready;
   bpdc_host_tx_beat_t htx_beat;
 
-  bpdc_tx_path u_tx_path (
+  bpdc_tx_path #(
+    .NUM_STREAMS (NUM_STREAMS)
+  ) u_tx_path (
     .clk_core_i       (clk_core_i),
     .rst_core_n_i     (rst_core_n),
     .clk_mac_i        (clk_mac_i),

@@ -6,7 +6,9 @@
 
 module bpdc_tx_path
   import bpdc_pkg::*;
-(
+#(
+    parameter int unsigned NUM_STREAMS = 512
+) (
     input logic                         clk_core_i,
     // The assertions' disable iff reads the reset as data
     /* verilator lint_off SYNCASYNCNET */
@@ -105,7 +107,9 @@ module bpdc_tx_path
   logic             alloc_stale;
   logic [      2:0] seg_drop;
 
-  bpdc_tx_segbuf u_segbuf (
+  bpdc_tx_segbuf #(
+      .NUM_STREAMS(NUM_STREAMS)
+  ) u_segbuf (
       .clk_i            (clk_core_i),
       .rst_n_i          (rst_core_n_i),
       .tx_en_i          (cfg_glb_i.tx_en),

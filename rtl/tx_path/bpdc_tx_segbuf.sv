@@ -6,7 +6,9 @@
 
 module bpdc_tx_segbuf
   import bpdc_pkg::*;
-(
+#(
+    parameter int unsigned NUM_STREAMS = 512
+) (
     input logic               clk_i,
     // The assertions' disable iff reads the reset as data
     /* verilator lint_off SYNCASYNCNET */
@@ -377,7 +379,7 @@ module bpdc_tx_segbuf
   always_ff @(posedge clk_i) begin
     if (grant) begin
       thdr_q                 <= thdr;
-      seal_in_ctx_o.key_slot <= KeySlotW'(MaxStreams) + KeySlotW'(req_dest);
+      seal_in_ctx_o.key_slot <= KeySlotW'(NUM_STREAMS) + KeySlotW'(req_dest);
       seal_in_ctx_o.nonce    <= {seq_rsp_i.stream, 15'd0, 1'b1, seq_rsp_i.epoch, seq_rsp_i.seq};
       seal_in_ctx_o.phase    <= key_phase_i[req_dest];
       seal_in_ctx_o.clear    <= clear_en_i;
