@@ -157,6 +157,15 @@ byte padded to 16 bits (1 from the block), the epoch and the sequence, in
 that order. Packets with the clear-text flag carry a zero tag, and are
 accepted only while clear-text mode is on.
 
+The key phase flag names the phase of the sender's key. The block opens a
+received packet with the key of the stream's slot (data) or of the
+destination's slot (acks and NAKs from a control center) in the phase the
+flag names. It seals its data packets to a destination in the phase set by
+DEST_CTRL.KEY_PHASE and its acks and NAKs to a station in the phase set by
+that stream's STREAM_CTRL.TX_PHASE. While clear-text mode is on, the block
+sends every packet in clear text. Otherwise a packet whose phase holds no
+key is not sent, and its sequence number is skipped.
+
 Record format
 =============
 

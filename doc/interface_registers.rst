@@ -138,7 +138,8 @@ Destinations
 
 Each of the two destinations (d = 0 for the primary, 1 for the backup) has
 the block of registers below at 0x0100 + 0x40 × d. The IPv4 or the IPv6
-address is used as DEST_CTRL.IPV6 selects.
+address is used as DEST_CTRL.IPV6 selects. KEY_PHASE selects the phase of
+the destination's key that seals its real-time and settled data packets.
 
 .. table:: Destination registers (offset from the destination's base)
 
@@ -146,7 +147,7 @@ address is used as DEST_CTRL.IPV6 selects.
    Offset       Name            Access  Reset         Fields
    ===========  ==============  ======  ============  ====================================
    0x00         DEST_CTRL       RW      0x0000_0000   [0] ENABLE, [1] IPV6, [2] RT_EN,
-                                                      [3] SETTLED_EN
+                                                      [3] SETTLED_EN, [4] KEY_PHASE
    0x04         DEST_MAC_LO     RW      0x0000_0000   [31:0] MAC address bits 31:0
    0x08         DEST_MAC_HI     RW      0x0000_0000   [15:0] MAC address bits 47:32
    0x0C         DEST_IP4        RW      0x0000_0000   [31:0] IPv4 address
@@ -217,12 +218,14 @@ stage a 256-bit key and commit it whole into a key slot.
    Offset            Name          Access  Reset         Fields
    ================  ============  ======  ============  ==================================
    0x0300            STREAM_SEL    RW      0x0000_0000   [8:0] selected stream
-   0x0304            STREAM_CTRL   RW      0x0000_0000   [0] ENABLE, [1] DRAINED (read only)
+   0x0304            STREAM_CTRL   RW      0x0000_0000   [0] ENABLE, [1] DRAINED (read only),
+                                                         [2] TX_PHASE
    0x0308            STREAMS_ON    RO      0x0000_0000   [9:0] number of enabled streams
    0x0400 + 4 × i    KEY_STAGE_i   WO      0x0000_0000   [31:0] key bits
                                                          (255 - 32i):(224 - 32i)
    0x0420            KEY_CMD       WO      0x0000_0000   [31] COMMIT, [16] PHASE,
                                                          [9:0] SLOT
+   0x0424            KEY_STATUS    RO      0x0000_0000   [0] BUSY
    ================  ============  ======  ============  ==================================
 
 STREAM_CTRL reads the enable and the drained flag of the selected stream.
@@ -231,13 +234,25 @@ Writing ENABLE = 1 to a disabled stream enables it, unless the control unit's
 configuration checks refuse the write. A successful enable gives the receive
 transport a one-cycle ``stream_reset`` pulse naming the stream. Writing
 ENABLE = 0 disables the stream, and the aligner then drains it. Writing the
-state a stream already has completes normally and does nothing.
+state a stream already has completes normally and does nothing. TX_PHASE
+selects the phase of the stream's key that seals the block's acks and NAKs
+to its station. It is written with every STREAM_CTRL write that completes
+without PSLVERR and does not change the handling of ENABLE.
 
 A KEY_CMD write with COMMIT = 1 writes the staged key into key slot SLOT with
 key phase PHASE and then clears the staging registers. Slots 0 to
 NUM_STREAMS - 1 belong to the input streams, and slot NUM_STREAMS + d to
 destination d. Any other slot completes with PSLVERR and changes nothing. A
 write with COMMIT = 0 does nothing.
+
+The commit makes the slot's phase unusable at once and sets KEY_STATUS.BUSY
+while the crypto unit computes the hash key and its powers (about 45 core
+cycles). The phase is usable again when BUSY clears. A KEY_CMD commit while
+BUSY is set completes with PSLVERR and changes nothing, staging registers
+included. Rekeying is hitless when software writes the phase that is not in
+use, waits for BUSY to clear and then switches DEST_CTRL.KEY_PHASE or
+STREAM_CTRL.TX_PHASE. The sender's own key phase flag selects the phase of
+each received packet.
 
 Counters
 --------
@@ -268,13 +283,14 @@ use are listed below, and the others read 0.
    14     CNT_CR_NO_KEY         32     CNT_AL_DRAIN_DROP     50     CNT_TT_ABANDON
    15     CNT_CR_HOLD_FULL      33     CNT_AL_RT_CLOSE       51     CNT_TX_RESET_DROP
    16     CNT_CR_BAD_FRAME      34     CNT_AL_ST_CLOSE       52     CNT_TT_CTL_REPLAY
-   17     CNT_RXT_ACCEPT        35     CNT_SB_HELD
+   17     CNT_RXT_ACCEPT        35     CNT_SB_HELD           53     CNT_CR_TX_NO_KEY
    =====  ====================  =====  ====================  =====  ====================
 
 CNT_RX_HOST_DROP also counts every frame that the host receive queue drops
 because it does not fit. CNT_RXT_CTL_REPLAY stays 0, because control packets
 reach the block only from the control centers, and their replays count on
-CNT_TT_CTL_REPLAY.
+CNT_TT_CTL_REPLAY. CNT_CR_TX_NO_KEY counts every packet the block did not
+send because the key phase chosen for it holds no key.
 
 Interrupts
 ----------

@@ -139,6 +139,8 @@
 #define BPDC_DEST_CTRL_RT_EN_MASK        0x00000004u
 #define BPDC_DEST_CTRL_SETTLED_EN_SHIFT  3u
 #define BPDC_DEST_CTRL_SETTLED_EN_MASK   0x00000008u
+#define BPDC_DEST_CTRL_KEY_PHASE_SHIFT   4u
+#define BPDC_DEST_CTRL_KEY_PHASE_MASK    0x00000010u
 #define BPDC_DEST_MAC_HI_ADDR_SHIFT      0u
 #define BPDC_DEST_MAC_HI_ADDR_MASK       0x0000FFFFu
 #define BPDC_DEST_PORTS_PEER_SHIFT       16u
@@ -203,6 +205,7 @@
 #define BPDC_REG_STREAMS_ON    0x0308u
 #define BPDC_REG_KEY_STAGE(i)  (0x0400u + 4u * (i))
 #define BPDC_REG_KEY_CMD       0x0420u
+#define BPDC_REG_KEY_STATUS    0x0424u
 
 #define BPDC_STREAM_SEL_STREAM_SHIFT    0u
 #define BPDC_STREAM_SEL_STREAM_MASK     0x000001FFu
@@ -210,6 +213,8 @@
 #define BPDC_STREAM_CTRL_ENABLE_MASK    0x00000001u
 #define BPDC_STREAM_CTRL_DRAINED_SHIFT  1u
 #define BPDC_STREAM_CTRL_DRAINED_MASK   0x00000002u
+#define BPDC_STREAM_CTRL_TX_PHASE_SHIFT 2u
+#define BPDC_STREAM_CTRL_TX_PHASE_MASK  0x00000004u
 #define BPDC_STREAMS_ON_COUNT_SHIFT     0u
 #define BPDC_STREAMS_ON_COUNT_MASK      0x000003FFu
 #define BPDC_KEY_CMD_SLOT_SHIFT         0u
@@ -218,6 +223,8 @@
 #define BPDC_KEY_CMD_PHASE_MASK         0x00010000u
 #define BPDC_KEY_CMD_COMMIT_SHIFT       31u
 #define BPDC_KEY_CMD_COMMIT_MASK        0x80000000u
+#define BPDC_KEY_STATUS_BUSY_SHIFT      0u
+#define BPDC_KEY_STATUS_BUSY_MASK       0x00000001u
 
 /* --------------------------------------------------------------------------
  * Event counters
@@ -279,6 +286,7 @@
 #define BPDC_CNT_TT_ABANDON        50u
 #define BPDC_CNT_TX_RESET_DROP     51u
 #define BPDC_CNT_TT_CTL_REPLAY     52u
+#define BPDC_CNT_CR_TX_NO_KEY      53u
 
 /* --------------------------------------------------------------------------
  * Interrupts

@@ -76,17 +76,22 @@ valid bit that reset clears. The slots are numbered as in the table below.
    ========================================  ================
 
 A key commit (``key_wr_valid_i``) clears the valid bit of its slot and phase
-in the same cycle and raises ``key_busy_o``. The unit then encrypts the zero
-block with the new key through the AES pipeline, forms H², H³ and H⁴ on the
-multiplier of the transmit GHASH engine, writes the key and the four powers
-in one RAM write and sets the valid bit. ``key_busy_o`` falls in the cycle
-after that write. A commit takes about 45 cycles when neither direction is
-at full rate. A commit while ``key_busy_o`` is high is an assertion failure
-(the register file refuses it). Keys cannot be read back.
+in the same cycle and raises ``key_busy_o`` in the next. The unit then
+encrypts the zero block with the new key through the AES pipeline, forms H²
+on the multiplier of the transmit GHASH engine, then H³ and H⁴ from it,
+writes the key and the four powers in one RAM write and sets the valid bit.
+``key_busy_o`` falls in the cycle after that write. A commit takes about 45
+cycles when neither direction is at full rate. A commit while ``key_busy_o``
+is high is an assertion failure, because the register file refuses it. Keys
+cannot be read back.
 
 A packet reads its key once, at its start. A packet that read the old key
 before a commit of its slot and phase keeps that key to its end. A packet
 whose lookup falls between the commit and the RAM write finds no key.
+
+The key RAM has one read port. A receive lookup always takes it, and a
+transmit lookup waits for a cycle without one. Receive lookups come at most
+once every six cycles, so a transmit lookup waits at most one cycle.
 
 AES pipeline and arbitration
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -96,25 +101,31 @@ Each of the 14 rounds has two stages: SubBytes in the first, ShiftRows,
 MixColumns and AddRoundKey in the second. The round keys are expanded beside
 the block in the same stages, so consecutive blocks may use different keys.
 With an input register and an output register a result leaves exactly 30
-cycles after its block is taken.
+cycles after its block is taken. The S-box is a constant table written by
+``rtl/crypto/gen_aes_sbox.py``.
 
 The pipeline takes at most one block per cycle, granted as below. Even
 cycles belong to the receive direction and odd cycles to the transmit
 direction. The owner of a cycle goes first, the other direction takes the
 cycle when the owner has no block, and a key commit takes a cycle that
 neither direction uses. Each direction is therefore guaranteed one block
-every two cycles.
+every two cycles, which the table below compares with its demand.
 
 .. table:: AES demand against the guaranteed share
 
    ===================  =======================================  ==============
    User                 Demand                                   Guaranteed
    ===================  =======================================  ==============
-   Receive              n + 1 blocks in 2n + 6 words, at most    1 in 2 cycles
-                        one word per cycle
-   Transmit             n + 1 blocks per packet                  1 in 2 cycles
+   Receive              n + 1 blocks for a packet of 2n + 6      1 in 2 cycles
+                        words, at most one word per cycle
+   Transmit             n + 1 blocks for a packet of 2n + 4      1 in 2 cycles
+                        words, at most one word per cycle
    Key commit           1 block per commit                       unused cycles
    ===================  =======================================  ==============
+
+At the full port rate the receive direction uses at most 0.17 blocks per
+cycle on average, so a key commit finds an unused cycle within a few cycles
+even while the transmit direction seals without a pause.
 
 GHASH engines
 ~~~~~~~~~~~~~
@@ -122,24 +133,32 @@ GHASH engines
 Each direction has a GHASH engine built around a four-stage Karatsuba
 multiplier over GF(2¹²⁸) that accepts one product per cycle. A packet of m
 blocks (two header blocks, n ciphertext blocks and the length block) is
-spread over four lanes by block index. Block i is multiplied by H⁴ while
-four or more blocks follow it in the packet, and otherwise by the power
-H^(m-i) that it still needs, so each lane's result arrives four cycles after
-its input and the four lane results add up to GHASH. The engine takes the
-powers from the key slot at the start of the packet.
+spread over four lanes by block index. Block i (counted from 0) is
+multiplied by H⁴ while four or more blocks follow it, and otherwise by
+H^(m-i), so each lane's product returns in time for the lane's next block
+and the four lane results add up to GHASH. The engine takes the powers from
+the key slot at the start of the packet. A packet that ends early is closed
+with one empty product, so every started packet yields exactly one result.
 
 Receive
 ~~~~~~~
 
 Transport words arrive at one word per cycle at most and are never
-stalled. The unit looks up the key of the packet on its second word (slot
-from the stream and type, phase from the key phase flag) and, from the third
-word on, issues the counter block J0 and then one counter block for every
-ciphertext block to the pipeline. The words themselves are delayed by 36
-cycles and then checked, decrypted into the hold buffer and hashed. The tag
-is compared on the last word, and the packet is committed only if every
-check in the table below passes. The first check that fails decides the
-counter, and the packet leaves no trace in any other unit.
+stalled. On the second word of a packet the unit looks up its key (slot
+from the stream and type, phase from the key phase flag). In the next cycle
+it decides whether the packet is opened, which needs the sealed flag, a
+well-formed first word and a valid key. An opened packet issues J0 at once
+and the counter block of ciphertext block k when word 2k + 3 arrives, and
+its header and ciphertext are hashed two cycles behind the words. The words
+themselves pass a delay of 36 cycles, after which they are checked,
+decrypted into the hold buffer with the keystream queued for them, and the
+tag is compared on the last word. Every keystream block issued for a packet
+is used or discarded by its last word, so a short or long packet leaves
+nothing behind for the next one.
+
+The packet is committed only if every check in the table below passes. The
+first check that fails decides the counter, and the packet leaves no trace
+in any other unit.
 
 .. table:: Receive checks, in order
 
@@ -194,9 +213,9 @@ the first word: the four header words (marked as associated data), then the
 plaintext, whose length must be a whole number of 16-byte blocks and equal
 the header's length field. The unit returns the header, the ciphertext and
 two tag words on ``seal_out``, with the end mark on the last tag word. An
-ack or NAK is sealed by handing its header and context to ``ctl_seal``. Its
-tag is returned on ``ctl_tag``. Data packets and control headers are taken
-in turn, one whole packet at a time, and each leaves in the order taken.
+ack or NAK is sealed by handing its header and context to ``ctl_seal``, and
+its tag is returned on ``ctl_tag``. Data packets and control headers are
+taken in turn, one whole packet at a time, and leave in the order taken.
 
 The context selects the outcome as in the table below.
 
@@ -212,37 +231,71 @@ The context selects the outcome as in the table below.
    =======================================  ===========================  =====================
 
 A packet with the fail mark (``seal_out_fail_o`` or ``ctl_tag_fail_o``) must
-not be sent. Its sequence number is skipped. The header's clear and key phase
-flags are set by the transmit path and must agree with the context.
+not be sent, and its sequence number is skipped. The header's clear and key
+phase flags are set by the transmit path from the same register values as
+the context.
 
-Counter blocks are issued from the first word on at the transmit share of
-the pipeline, up to 32 blocks ahead of the words that use them, so their
-keystream is normally ready before the plaintext arrives. Words enter a
-queue of 64 and ``seal_in_ready_o`` falls only when it is full.
+Each packet looks up its key when it is taken, three cycles before its first
+word is accepted. J0 and then every counter block of the packet are issued
+at once, limited only by the transmit share of the pipeline and by a
+keystream queue of 32 blocks, so the keystream is normally ready before the
+plaintext arrives. The next packet is looked up only when the last one's
+blocks are all issued. Words wait in a queue of 60, and ``seal_in_ready_o``
+falls only when it is full. A word leaves when it is at the head of the
+queue, ``seal_out`` has room and, for plaintext, its keystream is present.
 
 Latency
 ~~~~~~~
 
-The figures below hold for an idle unit. A packet is committed 37 cycles
-after its last word is presented on ``tp_beat_i``. The last tag word of a
-sealed packet leaves at most 42 cycles after the later of its last input
-word and the issue of its last counter block, and the tag of an ack or NAK
-at most 46 cycles after its header is taken. Clear packets leave two cycles
-after their last word.
+The figures below hold by construction for an idle unit and were not
+measured separately. A packet is committed 38 cycles after its last word is
+presented on ``tp_beat_i``. A clear word leaves on ``seal_out`` two cycles
+after it is taken, and the tag words follow in the next two cycles. A sealed
+word leaves two cycles after it is taken or 32 cycles after its counter
+block is issued, whichever is later. The last tag word leaves 10 cycles
+after the last plaintext word, and the tag of an ack or NAK at most 46
+cycles after its header is taken.
 
-The lead latency target of the transmit path (at most 480 cycles from the
-real-time deadline to the first word of each destination's lead at the MAC)
-was met with 157 cycles for the primary and 397 for the backup with clear
-sealing. Sealing a four-record lead (35 blocks at one block every two cycles
-at worst) adds at most 40 cycles to each copy (2 for the key lookup, 30 for
-the pipeline and 8 for the last GHASH products and the tag), because the
-backup's words enter the queue while the primary's are still being sealed.
-The expected worst case is 197 cycles for the primary and 437 for the
-backup.
+The lead latency target of the transmit path is at most 480 cycles from the
+real-time deadline to the first word of each destination's lead at the MAC.
+With clear sealing the path measured 157 cycles for the primary and 397 for
+the backup. A four-record lead is 70 words and needs 34 blocks. At the
+guaranteed share these are issued within 68 cycles of the lookup, so the
+last keystream block is ready about 32 cycles after the last word is taken,
+and the tag about 40 cycles later than with clear sealing. The backup's
+words enter the queue while the primary's are still being sealed, so the
+same 40 cycles apply to it, for an expected worst case of 197 cycles for
+the primary and 437 for the backup.
+
+Shared resources
+~~~~~~~~~~~~~~~~
+
+Requests that meet on one resource are ordered as in the table below.
+
+.. table:: Order of meeting requests
+
+   ========================================  ===========================================
+   Requests                                  Outcome
+   ========================================  ===========================================
+   Receive and transmit key lookups          Receive first, transmit one cycle later
+   Commit write and a lookup of the same     The lookup sees no key (valid bit already
+   slot and phase                            clear)
+   AES blocks of both directions and a       Owner of the cycle, then the other
+   commit                                    direction, then the commit
+   Transmit GHASH block and a commit         The block, the product waits a cycle
+   product
+   Data packet and control header at the     Taken in turn
+   seal intake
+   ========================================  ===========================================
+
+A change of a destination's stream numbers while one of its control packets
+is in the unit may give that packet the old or the new slot. Software
+changes them only while the destination is disabled.
 
 Resets
 ~~~~~~
 
-A core reset clears every valid bit of the key RAM, the pipeline's valid
-bits, both GHASH engines, the hold buffer pointers and the queues. Keys must
-be committed again after a core reset.
+A core reset clears every valid bit of the key RAM, the valid bits of the
+pipeline, both GHASH engines, the hold buffer pointers and every queue. Keys
+must be committed again after a core reset. A packet cut by the reset
+leaves no trace, and the first packet after it is handled normally.

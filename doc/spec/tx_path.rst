@@ -48,8 +48,10 @@ pauses. The sealing context of the copy is given below.
      - 512 + d
    * - ``nonce``
      - {stream (16 bits), 15 zero bits, 1 (outbound), epoch (32 bits), seq (32 bits)}
+   * - ``phase``
+     - ``key_phase`` of destination d, also written into the header's key phase flag
    * - ``clear``
-     - 1
+     - ``clear_en``, also written into the header's clear flag
 
 A copy is sealed only when a slot of the sealed buffer (2 × 9,216 bytes) is
 free, so the sealing service is never held by the path. The sealed words and
@@ -265,9 +267,15 @@ over IPv6.
      - From the sealing service
 
 A control packet from the receive transport carries its 32-byte transport
-header (``ctl_pkt.hdr``) as it was handed over, followed by a 16-byte zero
-tag. Its destination is ``ctl_pkt.peer``, and its frame is 90 bytes over IPv4
-or 110 bytes over IPv6.
+header (``ctl_pkt.hdr``) as it was handed over, followed by its 16-byte tag.
+Its destination is ``ctl_pkt.peer``, and its frame is 90 bytes over IPv4 or
+110 bytes over IPv6. The header is sealed through the crypto unit's control
+sealing port with key slot ``stream``, the phase and clear flag of the
+header, and the nonce {stream, 15 zero bits, 1, epoch, seq}. The tag is added
+to the UDP checksum before the packet is offered to the scheduler. A packet
+that the crypto unit could not seal (fail mark) is dropped there. A sealed
+real-time packet with the fail mark frees its slot of the sealed buffer
+without being sent or counted as a real-time drop.
 
 Scheduler
 ---------
