@@ -12,6 +12,8 @@ module bpdc_crypto_tb
 );
 
   localparam int unsigned HoldWords = 4096;
+  localparam int unsigned DescDepth = 32;
+  localparam int unsigned PendDepth = 8;
   localparam int unsigned MaxCycles = 600000;
   localparam logic [15:0] RtStream = 16'h0200;
   localparam logic [15:0] SettledStream = 16'h0201;
@@ -167,6 +169,7 @@ module bpdc_crypto_tb
   packet_t             tp_queue    [                    $];
   int unsigned         gap_queue   [                    $];
   bit                  verdict_plan[                    $];
+  bit                  may_drop    [                    $];
 
   function automatic logic [63:0] hdr_word(bpdc_thdr_t hdr, int unsigned k);
     return hdr[255-64*k-:64];
@@ -278,8 +281,10 @@ module bpdc_crypto_tb
     return (hdr.ptype == PTYPE_DATA) ? CNT_CR_DATA : CNT_CR_CONTROL;
   endfunction
 
+  // With drop_ok a data packet may also be dropped as hold-full, which the
+  // hand-off check then accepts in place of its commit.
   task automatic queue_packet(packet_t pkt, int unsigned gap = 0, bit fits = 1'b1,
-                              bit accept = 1'b1);
+                              bit accept = 1'b1, bit drop_ok = 1'b0);
     bpdc_cnt_e    result;
     bpdc_rx_pkt_t handed;
     logic [63:0]  records[$];
@@ -296,6 +301,7 @@ module bpdc_crypto_tb
     handed.peer = pkt.peer;
     if (result == CNT_CR_DATA) begin
       exp_rxd.push_back(handed);
+      may_drop.push_back(drop_ok);
       verdict_plan.push_back(accept);
       for (int k = 0; k < RecordWords * pkt.hdr.count; k++)
       records.push_back(pkt.words[ThdrWords+k]);
@@ -311,6 +317,10 @@ module bpdc_crypto_tb
 
   bit          busy_ready;
   bit          hold_verdicts;
+  bit          hold_control;
+  bit          slow_drain;
+  int unsigned handed_data;
+  int unsigned dropped_whole;
   int unsigned verdict_delay;
   bit          gaps_inside;
 
@@ -362,8 +372,9 @@ module bpdc_crypto_tb
       verdict_wait  <= 0;
     end else begin
       rxd_ready      <= busy_ready ? ($urandom_range(2) != 0) : 1'b1;
-      rxc_ready      <= busy_ready ? ($urandom_range(2) != 0) : 1'b1;
-      rec_wr_ready   <= busy_ready ? ($urandom_range(3) != 0) : 1'b1;
+      rxc_ready      <= hold_control ? 1'b0 : busy_ready ? ($urandom_range(2) != 0) : 1'b1;
+      rec_wr_ready   <= slow_drain ? 1'($urandom_range(1)) :
+          busy_ready ? ($urandom_range(3) != 0) : 1'b1;
       seal_out_ready <= busy_ready ? ($urandom_range(2) != 0) : 1'b1;
       verdict_valid  <= 1'b0;
       if (verdict_wait > 0) begin
@@ -380,6 +391,18 @@ module bpdc_crypto_tb
   // Output checks
   // ===========================================================================
 
+  // The oldest expected data packet was dropped whole as hold-full
+  function automatic void forget_head();
+    void'(exp_rxd.pop_front());
+    void'(may_drop.pop_front());
+    void'(verdict_plan.pop_front());
+    // Records of packets already handed over come first in the queue
+    exp_records.delete(owed.size());
+    exp_cnt[CNT_CR_DATA]--;
+    exp_cnt[CNT_CR_HOLD_FULL]++;
+    dropped_whole++;
+  endfunction
+
   logic        [63:0] current        [$];
   bit                 current_accept;
   int unsigned        current_stream;
@@ -391,8 +414,13 @@ module bpdc_crypto_tb
   always @(posedge clk) begin
     if (rst_n) begin
       if (rxd_valid && rxd_ready) begin
+        while (exp_rxd.size() > 0 && may_drop[0] && exp_rxd[0] != rxd_pkt) forget_head();
         check(exp_rxd.size() > 0 && exp_rxd[0] == rxd_pkt, "data packet hand-off");
-        if (exp_rxd.size() > 0) void'(exp_rxd.pop_front());
+        handed_data++;
+        if (exp_rxd.size() > 0) begin
+          void'(exp_rxd.pop_front());
+          void'(may_drop.pop_front());
+        end
         if (verdict_plan.size() > 0) begin
           verdict_queue.push_back('{accept: verdict_plan[0], stream: StreamW'(rxd_pkt.hdr.stream)
                                   });
@@ -531,6 +559,7 @@ module bpdc_crypto_tb
   endtask
 
   task automatic check_counts(string what);
+    while (exp_rxd.size() > 0 && may_drop[0]) forget_head();
     for (int i = CNT_CR_DATA; i <= CNT_CR_BAD_FRAME; i++) begin
       check(exp_cnt[i] == got_cnt[i], $sformatf(
             "%s: counter %0d: %0d expected, %0d seen", what, i, exp_cnt[i], got_cnt[i]));
@@ -650,6 +679,116 @@ module bpdc_crypto_tb
     check_counts("rates");
   endtask
 
+  // With the control output stalled, the descriptor queue takes 32 packets,
+  // the next is dropped as hold-full, and a packet after the drain commits
+  task automatic case_descriptor_queue_full();
+    int unsigned control_before = got_cnt[CNT_CR_CONTROL];
+    int unsigned full_before = got_cnt[CNT_CR_HOLD_FULL];
+    hold_control = 1'b1;
+    for (int i = 0; i <= DescDepth; i++) begin
+      queue_packet(make_packet(MAKE_CONTROL), 0, i < DescDepth);
+    end
+    wait (tp_queue.size() == 0);
+    repeat (100) @(posedge clk);
+    check(got_cnt[CNT_CR_CONTROL] - control_before == DescDepth
+            && got_cnt[CNT_CR_HOLD_FULL] - full_before == 1, $sformatf(
+          "32 control packets held, the 33rd dropped (%0d %0d)",
+          got_cnt[CNT_CR_CONTROL] - control_before,
+          got_cnt[CNT_CR_HOLD_FULL] - full_before
+          ));
+    hold_control = 1'b0;
+    quiesce();
+    queue_packet(make_packet(MAKE_CONTROL), 0);
+    quiesce();
+    check_counts("descriptor queue full");
+  endtask
+
+  // With verdicts held, eight data packets are handed over and the ninth
+  // waits until a verdict returns
+  task automatic case_pending_verdicts();
+    int unsigned handed_before = handed_data;
+    hold_verdicts = 1'b1;
+    for (int i = 0; i < PendDepth + 2; i++) queue_packet(make_packet(MAKE_DATA, 1), 0);
+    wait (tp_queue.size() == 0);
+    repeat (120) @(posedge clk);
+    check(handed_data - handed_before == PendDepth, $sformatf(
+          "eight packets wait for verdicts (%0d handed)", handed_data - handed_before));
+    hold_verdicts = 1'b0;
+    quiesce();
+    check(handed_data - handed_before == PendDepth + 2, "all ten handed after the verdicts");
+    check_counts("pending verdicts");
+  endtask
+
+  // A packet cut by a new start of packet leaves no word, and the next one
+  // commits
+  task automatic case_cut_packet();
+    packet_t cut = make_packet(MAKE_DATA, 3);
+    cut.no_eop = 1'b1;
+    while (cut.words.size() > 30) void'(cut.words.pop_back());
+    queue_packet(cut, 1);
+    queue_packet(make_packet(MAKE_DATA, 2), 0);
+    quiesce();
+    check_counts("cut packet");
+  endtask
+
+  function automatic packet_t sealed_packet(int unsigned stream, bit phase);
+    packet_t pkt = make_packet(MAKE_DATA, 1);
+    pkt.hdr.stream          = 16'(stream);
+    pkt.hdr.flags.clear     = 1'b0;
+    pkt.hdr.flags.key_phase = phase;
+    for (int k = 0; k < ThdrWords; k++) pkt.words[k] = hdr_word(pkt.hdr, k);
+    return pkt;
+  endfunction
+
+  // A packet finds a key only if the commit has finished before its lookup.
+  // A commit begun after a packet's second word is not seen by it, and the
+  // next packet sees it.
+  task automatic case_key_timing();
+    write_key(3, 1'b1);
+    queue_packet(sealed_packet(3, 1'b1), 1);
+    quiesce();
+    queue_packet(sealed_packet(4, 1'b0), 1);
+    repeat (6) @(negedge clk);
+    write_key(4, 1'b0);
+    queue_packet(sealed_packet(4, 1'b0), 1);
+    queue_packet(sealed_packet(4, 1'b1), 1);
+    quiesce();
+    check_counts("key timing");
+  endtask
+
+  // Maximum packets back to back through a slowly drained buffer, every
+  // third rejected by the transport, so the pointers wrap several times
+  task automatic case_wrap();
+    int unsigned data_before = got_cnt[CNT_CR_DATA];
+    int unsigned full_before = got_cnt[CNT_CR_HOLD_FULL];
+    int unsigned total = 16;
+    int unsigned data;
+    int unsigned full;
+    slow_drain = 1'b1;
+    for (int i = 0; i < total; i++) begin
+      queue_packet(make_packet(MAKE_DATA, MaxSegRecords), 0, 1'b1, i % 3 != 2, 1'b1);
+    end
+    quiesce();
+    slow_drain = 1'b0;
+    data = got_cnt[CNT_CR_DATA] - data_before;
+    full = got_cnt[CNT_CR_HOLD_FULL] - full_before;
+    check(data + full == total, $sformatf(
+          "every maximum packet committed or dropped whole (%0d + %0d)", data, full));
+    check(full > 0 && data * MaxSegRecords * RecordWords > HoldWords, $sformatf(
+          "buffer filled and wrapped (%0d committed, %0d dropped)", data, full));
+    check_counts("wrap");
+  endtask
+
+  // Packets of one to three words through the seal service with the output
+  // stalled now and then, each back with two zero tag words
+  task automatic case_seal_short();
+    busy_ready = 1'b1;
+    for (int p = 0; p < 6; p++) queue_seal(p % 3 + 1);
+    quiesce();
+    busy_ready = 1'b0;
+    check(seal_exp.size() == 0, "short sealed packets left over");
+  endtask
+
   // Core reset in mid-traffic, then a packet in the first cycle after it
   task automatic case_reset_mid_traffic();
     write_key(5, 1'b1);
@@ -662,6 +801,7 @@ module bpdc_crypto_tb
     verdict_plan.delete();
     verdict_queue.delete();
     exp_rxd.delete();
+    may_drop.delete();
     exp_rxc.delete();
     exp_records.delete();
     owed.delete();
@@ -709,6 +849,10 @@ module bpdc_crypto_tb
     cycle                      = 0;
     busy_ready                 = 1'b0;
     hold_verdicts              = 1'b0;
+    hold_control               = 1'b0;
+    slow_drain                 = 1'b0;
+    handed_data                = 0;
+    dropped_whole              = 0;
     gaps_inside                = 1'b0;
     verdict_delay              = 3;
     key_wr_valid               = 1'b0;
@@ -731,6 +875,12 @@ module bpdc_crypto_tb
     case_hold_full();
     case_seal();
     case_rates();
+    case_descriptor_queue_full();
+    case_pending_verdicts();
+    case_cut_packet();
+    case_key_timing();
+    case_wrap();
+    case_seal_short();
     case_reset_mid_traffic();
 
     busy_ready    = 1'b1;

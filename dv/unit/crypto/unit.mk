@@ -21,16 +21,12 @@ CRYPTO_FILES := -I $(CRYPTO_ROOT)/rtl/common $(CRYPTO_ROOT)/rtl/pkg/bpdc_pkg.sv 
                 rtl/crypto/bpdc_crypto_drain.sv \
                 rtl/crypto/bpdc_crypto_seal.sv \
                 rtl/crypto/bpdc_crypto.sv \
-                dv/unit/crypto/bpdc_crypto_tb.sv \
-                dv/unit/crypto/bpdc_crypto_probe_tb.sv)
+                dv/unit/crypto/bpdc_crypto_tb.sv)
 CRYPTO_TB    := bpdc_crypto_tb
-CRYPTO_PROBE := bpdc_crypto_probe_tb
-CRYPTO_LOGS  := seed_1.log seed_2.log s512_3.log rand_4.log \
-                probe_5.log probe_s512_6.log probe_rand_7.log
+CRYPTO_LOGS  := seed_1.log seed_2.log s512_3.log rand_4.log
 
 # Two fixed seeds, the largest stream count, then one from a random
-# register state. The queue-limit and wrap cases run at both stream counts
-# and once from a random register state.
+# register state
 .PHONY: test-crypto
 test-crypto:
 	@mkdir -p $(CRYPTO_OUT) $(RESULTS)
@@ -41,13 +37,8 @@ test-crypto:
 	  > s512_3.log 2>&1 || status=1; \
 	$(call sim_run_rand,$(CRYPTO_FILES),$(CRYPTO_TB),4,bpdc_crypto) > rand_4.log 2>&1 \
 	  || status=1; \
-	$(call sim_run,$(CRYPTO_FILES),$(CRYPTO_PROBE),5) > probe_5.log 2>&1 || status=1; \
-	$(call sim_run,$(CRYPTO_FILES) -GNUM_STREAMS=512,$(CRYPTO_PROBE),6) \
-	  > probe_s512_6.log 2>&1 || status=1; \
-	$(call sim_run_rand,$(CRYPTO_FILES),$(CRYPTO_PROBE),7,bpdc_crypto) > probe_rand_7.log 2>&1 \
-	  || status=1; \
 	awk '/^[0-9]+ passed, [0-9]+ failed/ { p += $$1; f += $$3; n++ } \
-	  END { if (n != 7) f += 7 - n; printf "%d passed, %d failed\n", p, f }' \
+	  END { if (n != 4) f += 4 - n; printf "%d passed, %d failed\n", p, f }' \
 	  $(CRYPTO_LOGS) > $(RESULTS)/test-crypto.log; \
 	echo "exit $$status" >> $(RESULTS)/test-crypto.log; \
 	cat $(RESULTS)/test-crypto.log; \
