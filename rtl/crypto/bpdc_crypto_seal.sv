@@ -152,6 +152,8 @@ module bpdc_crypto_seal
   logic                         emit;
   logic          [  DataW-1:0]  cipher;
   logic          [ BlockW-1:0]  tag;
+  logic                         hash_valid;
+  logic          [ BlockW-1:0]  hash_block;
 
   // ===========================================================================
   // Packet intake, control headers and data packets in turn
@@ -412,17 +414,31 @@ module bpdc_crypto_seal
   assign hash_blocks_o = info_head.blocks + CountW'(3);
   assign hash_powers_o = info_head.powers;
 
+  // Blocks are registered on their way to the engine, which keeps the word
+  // queue's read path out of the multiplier's first stage
   always_comb begin
-    hash_valid_o = 1'b0;
-    hash_block_o = {pair_q, cipher};
+    hash_valid = 1'b0;
+    hash_block = {pair_q, cipher};
     if (cur_q.sealed) begin
       if (emit && pair_half_q) begin
-        hash_valid_o = 1'b1;
+        hash_valid = 1'b1;
       end else if (out_state_q == OUT_LENGTH) begin
-        hash_valid_o = 1'b1;
-        hash_block_o = {64'd256, 46'd0, cur_q.blocks, 7'd0};
+        hash_valid = 1'b1;
+        hash_block = {64'd256, 46'd0, cur_q.blocks, 7'd0};
       end
     end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      hash_valid_o <= 1'b0;
+    end else begin
+      hash_valid_o <= hash_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    hash_block_o <= hash_block;
   end
 
   // ===========================================================================
