@@ -53,6 +53,11 @@ pauses. The sealing context of the copy is given below.
    * - ``clear``
      - ``clear_en``, also written into the header's clear flag
 
+The phase and the clear flag are read in the cycle the copy's sequence
+number is granted, so a write of CTRL.CLEAR or DEST_CTRL.KEY_PHASE takes
+effect from the next copy whose sequence is taken after it, which may be a
+later segment of the same slot.
+
 A copy is sealed only when a slot of the sealed buffer (2 × 9,216 bytes) is
 free, so the sealing service is never held by the path. The sealed words and
 the two tag words are written into that slot, and the UDP checksum of the
