@@ -9,21 +9,21 @@ module bpdc_aes_pipe
 #(
     parameter int unsigned TAG_W = 3
 ) (
-    input  logic                 clk_i,
-    input  logic                 rst_n_i,
-    input  logic                 in_valid_i,
-    input  logic [ BlockW-1:0]   in_block_i,
-    input  logic [AesKeyW-1:0]   in_key_i,
-    input  logic [  TAG_W-1:0]   in_tag_i,
-    output logic                 out_valid_o,
-    output logic [ BlockW-1:0]   out_block_o,
-    output logic [  TAG_W-1:0]   out_tag_o
+    input  logic               clk_i,
+    input  logic               rst_n_i,
+    input  logic               in_valid_i,
+    input  logic [ BlockW-1:0] in_block_i,
+    input  logic [AesKeyW-1:0] in_key_i,
+    input  logic [  TAG_W-1:0] in_tag_i,
+    output logic               out_valid_o,
+    output logic [ BlockW-1:0] out_block_o,
+    output logic [  TAG_W-1:0] out_tag_o
 );
 
-  logic                 valid[AesRounds+1];
-  logic [ BlockW-1:0]   state[AesRounds+1];
-  logic [AesKeyW-1:0]   keys [AesRounds+1];
-  logic [  TAG_W-1:0]   tag  [AesRounds+1];
+  logic               valid[AesRounds+1];
+  logic [ BlockW-1:0] state[AesRounds+1];
+  logic [AesKeyW-1:0] keys [AesRounds+1];
+  logic [  TAG_W-1:0] tag  [AesRounds+1];
 
   // ===========================================================================
   // Input register with the first AddRoundKey

@@ -10,34 +10,34 @@ module bpdc_aes_round
     parameter int unsigned ROUND = 1,
     parameter int unsigned TAG_W = 3
 ) (
-    input  logic                 clk_i,
-    input  logic                 rst_n_i,
-    input  logic                 valid_i,
-    input  logic [ BlockW-1:0]   state_i,
-    input  logic [AesKeyW-1:0]   keys_i,
-    input  logic [  TAG_W-1:0]   tag_i,
-    output logic                 valid_o,
-    output logic [ BlockW-1:0]   state_o,
-    output logic [AesKeyW-1:0]   keys_o,
-    output logic [  TAG_W-1:0]   tag_o
+    input  logic               clk_i,
+    input  logic               rst_n_i,
+    input  logic               valid_i,
+    input  logic [ BlockW-1:0] state_i,
+    input  logic [AesKeyW-1:0] keys_i,
+    input  logic [  TAG_W-1:0] tag_i,
+    output logic               valid_o,
+    output logic [ BlockW-1:0] state_o,
+    output logic [AesKeyW-1:0] keys_o,
+    output logic [  TAG_W-1:0] tag_o
 );
 
   // keys_i holds round keys ROUND-1 (upper half) and ROUND (lower half)
   localparam bit Final = (ROUND == AesRounds);
   localparam bit RotateNext = ((ROUND + 1) % 2 == 0);
 
-  logic                 sub_valid_q;
-  logic [ BlockW-1:0]   sub_state;
-  logic [ BlockW-1:0]   sub_state_q;
-  logic [AesKeyW-1:0]   sub_keys_q;
-  logic [  TAG_W-1:0]   sub_tag_q;
-  logic [       31:0]   key_word;
-  logic [       31:0]   key_sub;
-  logic [       31:0]   key_sub_q;
-  logic [ BlockW-1:0]   round_key;
-  logic [ BlockW-1:0]   prev_key;
-  logic [ BlockW-1:0]   next_key;
-  logic [ BlockW-1:0]   shifted;
+  logic               sub_valid_q;
+  logic [ BlockW-1:0] sub_state;
+  logic [ BlockW-1:0] sub_state_q;
+  logic [AesKeyW-1:0] sub_keys_q;
+  logic [  TAG_W-1:0] sub_tag_q;
+  logic [       31:0] key_word;
+  logic [       31:0] key_sub;
+  logic [       31:0] key_sub_q;
+  logic [ BlockW-1:0] round_key;
+  logic [ BlockW-1:0] prev_key;
+  logic [ BlockW-1:0] next_key;
+  logic [ BlockW-1:0] shifted;
 
   // ===========================================================================
   // Stage 1: SubBytes, and SubWord of the last key word

@@ -65,111 +65,111 @@ module bpdc_crypto
   localparam int unsigned CountW = 11;
 
   // Key slots
-  logic                            commit_req;
-  logic          [ AesKeyW-1:0]    commit_key;
-  logic                            commit_gnt;
-  logic                            commit_done;
-  logic                            commit_mul_valid;
-  logic                            commit_mul_ready;
-  logic          [  BlockW-1:0]    commit_mul_a;
-  logic          [  BlockW-1:0]    commit_mul_b;
-  logic                            commit_mul_done;
-  logic          [  BlockW-1:0]    commit_mul_product;
-  logic                            rx_lookup;
-  logic          [KeySlotW-1:0]    rx_lookup_slot;
-  logic                            rx_lookup_phase;
-  logic                            rx_key_valid;
-  logic                            tx_lookup;
-  logic          [KeySlotW-1:0]    tx_lookup_slot;
-  logic                            tx_lookup_phase;
-  logic                            tx_lookup_grant;
-  logic                            tx_key_valid;
-  logic          [ AesKeyW-1:0]    lookup_key;
-  logic          [       3:0][127:0] lookup_powers;
+  logic                                commit_req;
+  logic          [ AesKeyW-1:0]        commit_key;
+  logic                                commit_gnt;
+  logic                                commit_done;
+  logic                                commit_mul_valid;
+  logic                                commit_mul_ready;
+  logic          [  BlockW-1:0]        commit_mul_a;
+  logic          [  BlockW-1:0]        commit_mul_b;
+  logic                                commit_mul_done;
+  logic          [  BlockW-1:0]        commit_mul_product;
+  logic                                rx_lookup;
+  logic          [KeySlotW-1:0]        rx_lookup_slot;
+  logic                                rx_lookup_phase;
+  logic                                rx_key_valid;
+  logic                                tx_lookup;
+  logic          [KeySlotW-1:0]        tx_lookup_slot;
+  logic                                tx_lookup_phase;
+  logic                                tx_lookup_grant;
+  logic                                tx_key_valid;
+  logic          [ AesKeyW-1:0]        lookup_key;
+  logic          [         3:0][127:0] lookup_powers;
 
   // AES pipeline
-  logic                            turn_q;
-  logic                            rx_aes_req;
-  logic          [  BlockW-1:0]    rx_aes_block;
-  logic          [ AesKeyW-1:0]    rx_aes_key;
-  logic                            rx_aes_j0;
-  logic                            rx_aes_gnt;
-  logic                            tx_aes_req;
-  logic          [  BlockW-1:0]    tx_aes_block;
-  logic          [ AesKeyW-1:0]    tx_aes_key;
-  logic                            tx_aes_j0;
-  logic                            tx_aes_gnt;
-  logic                            aes_in_valid;
-  logic          [  BlockW-1:0]    aes_in_block;
-  logic          [ AesKeyW-1:0]    aes_in_key;
-  bpdc_aes_tag_t                   aes_in_tag;
-  logic                            aes_out_valid;
-  logic          [  BlockW-1:0]    aes_out_block;
-  bpdc_aes_tag_t                   aes_out_tag;
+  logic                                turn_q;
+  logic                                rx_aes_req;
+  logic          [  BlockW-1:0]        rx_aes_block;
+  logic          [ AesKeyW-1:0]        rx_aes_key;
+  logic                                rx_aes_j0;
+  logic                                rx_aes_gnt;
+  logic                                tx_aes_req;
+  logic          [  BlockW-1:0]        tx_aes_block;
+  logic          [ AesKeyW-1:0]        tx_aes_key;
+  logic                                tx_aes_j0;
+  logic                                tx_aes_gnt;
+  logic                                aes_in_valid;
+  logic          [  BlockW-1:0]        aes_in_block;
+  logic          [ AesKeyW-1:0]        aes_in_key;
+  bpdc_aes_tag_t                       aes_in_tag;
+  logic                                aes_out_valid;
+  logic          [  BlockW-1:0]        aes_out_block;
+  bpdc_aes_tag_t                       aes_out_tag;
 
   // Receive
-  logic                            rx_hash_start;
-  logic          [  CountW-1:0]    rx_hash_blocks;
-  logic          [       3:0][127:0] rx_hash_powers;
-  logic                            rx_hash_valid;
-  logic          [  BlockW-1:0]    rx_hash_block;
-  logic                            rx_hash_flush;
-  logic                            rx_hash_done;
-  logic          [  BlockW-1:0]    rx_hash;
-  logic                            late_valid;
-  bpdc_tp_beat_t                   late_beat;
-  bpdc_rx_mark_t                   late_mark;
-  logic                            peer_push;
-  bpdc_peer_t                      peer_in;
-  logic                            peer_pop;
-  bpdc_peer_t                      peer_head;
-  logic                            peer_full;
-  logic                            rx_ks_full;
-  logic                            rx_ks_empty;
-  logic                            rx_ks_pop;
-  logic          [  BlockW-1:0]    rx_ks;
-  logic                            rx_j0_full;
-  logic                            rx_j0_empty;
-  logic          [  BlockW-1:0]    rx_j0;
-  logic                            rx_sum_full;
-  logic                            rx_sum_empty;
-  logic          [  BlockW-1:0]    rx_sum;
-  logic                            rx_tag_pop;
-  logic          [  NumCnt-1:0]    rx_cnt;
+  logic                                rx_hash_start;
+  logic          [  CountW-1:0]        rx_hash_blocks;
+  logic          [         3:0][127:0] rx_hash_powers;
+  logic                                rx_hash_valid;
+  logic          [  BlockW-1:0]        rx_hash_block;
+  logic                                rx_hash_flush;
+  logic                                rx_hash_done;
+  logic          [  BlockW-1:0]        rx_hash;
+  logic                                late_valid;
+  bpdc_tp_beat_t                       late_beat;
+  bpdc_rx_mark_t                       late_mark;
+  logic                                peer_push;
+  bpdc_peer_t                          peer_in;
+  logic                                peer_pop;
+  bpdc_peer_t                          peer_head;
+  logic                                peer_full;
+  logic                                rx_ks_full;
+  logic                                rx_ks_empty;
+  logic                                rx_ks_pop;
+  logic          [  BlockW-1:0]        rx_ks;
+  logic                                rx_j0_full;
+  logic                                rx_j0_empty;
+  logic          [  BlockW-1:0]        rx_j0;
+  logic                                rx_sum_full;
+  logic                                rx_sum_empty;
+  logic          [  BlockW-1:0]        rx_sum;
+  logic                                rx_tag_pop;
+  logic          [  NumCnt-1:0]        rx_cnt;
 
-  logic                            hold_we;
-  logic          [    PtrW-2:0]    hold_waddr;
-  logic          [   DataW-1:0]    hold_wdata;
-  logic                            hold_re;
-  logic          [    PtrW-2:0]    hold_raddr;
-  logic          [   DataW-1:0]    hold_rdata;
-  logic          [    PtrW-1:0]    rd_ptr;
+  logic                                hold_we;
+  logic          [    PtrW-2:0]        hold_waddr;
+  logic          [   DataW-1:0]        hold_wdata;
+  logic                                hold_re;
+  logic          [    PtrW-2:0]        hold_raddr;
+  logic          [   DataW-1:0]        hold_rdata;
+  logic          [    PtrW-1:0]        rd_ptr;
 
-  logic                            desc_push;
-  bpdc_rx_pkt_t                    desc_in;
-  logic                            desc_full;
-  logic                            desc_pop;
-  bpdc_rx_pkt_t                    desc_head;
-  logic                            desc_empty;
+  logic                                desc_push;
+  bpdc_rx_pkt_t                        desc_in;
+  logic                                desc_full;
+  logic                                desc_pop;
+  bpdc_rx_pkt_t                        desc_head;
+  logic                                desc_empty;
 
   // Transmit
-  logic                            tx_hash_start;
-  logic          [  CountW-1:0]    tx_hash_blocks;
-  logic          [       3:0][127:0] tx_hash_powers;
-  logic                            tx_hash_valid;
-  logic          [  BlockW-1:0]    tx_hash_block;
-  logic                            tx_hash_done;
-  logic          [  BlockW-1:0]    tx_hash;
-  logic                            tx_ks_full;
-  logic                            tx_ks_empty;
-  logic                            tx_ks_pop;
-  logic          [  BlockW-1:0]    tx_ks;
-  logic                            tx_j0_full;
-  logic                            tx_j0_empty;
-  logic                            tx_j0_pop;
-  logic          [  BlockW-1:0]    tx_j0;
-  logic                            tx_no_key;
-  logic                            tx_no_key_q;
+  logic                                tx_hash_start;
+  logic          [  CountW-1:0]        tx_hash_blocks;
+  logic          [         3:0][127:0] tx_hash_powers;
+  logic                                tx_hash_valid;
+  logic          [  BlockW-1:0]        tx_hash_block;
+  logic                                tx_hash_done;
+  logic          [  BlockW-1:0]        tx_hash;
+  logic                                tx_ks_full;
+  logic                                tx_ks_empty;
+  logic                                tx_ks_pop;
+  logic          [  BlockW-1:0]        tx_ks;
+  logic                                tx_j0_full;
+  logic                                tx_j0_empty;
+  logic                                tx_j0_pop;
+  logic          [  BlockW-1:0]        tx_j0;
+  logic                                tx_no_key;
+  logic                                tx_no_key_q;
 
   // ===========================================================================
   // Key slots
@@ -178,33 +178,33 @@ module bpdc_crypto
   bpdc_crypto_keys #(
       .NUM_SLOTS(NumSlots)
   ) u_keys (
-      .clk_i        (clk_i),
-      .rst_n_i      (rst_n_i),
+      .clk_i         (clk_i),
+      .rst_n_i       (rst_n_i),
       .key_wr_valid_i(key_wr_valid_i),
-      .key_wr_i     (key_wr_i),
-      .busy_o       (key_busy_o),
-      .aes_req_o    (commit_req),
-      .aes_key_o    (commit_key),
-      .aes_gnt_i    (commit_gnt),
-      .aes_done_i   (commit_done),
-      .aes_block_i  (aes_out_block),
-      .mul_valid_o  (commit_mul_valid),
-      .mul_ready_i  (commit_mul_ready),
-      .mul_a_o      (commit_mul_a),
-      .mul_b_o      (commit_mul_b),
-      .mul_done_i   (commit_mul_done),
-      .mul_product_i(commit_mul_product),
-      .rx_lookup_i  (rx_lookup),
-      .rx_slot_i    (rx_lookup_slot),
-      .rx_phase_i   (rx_lookup_phase),
-      .rx_valid_o   (rx_key_valid),
-      .tx_lookup_i  (tx_lookup),
-      .tx_slot_i    (tx_lookup_slot),
-      .tx_phase_i   (tx_lookup_phase),
-      .tx_grant_o   (tx_lookup_grant),
-      .tx_valid_o   (tx_key_valid),
-      .key_o        (lookup_key),
-      .powers_o     (lookup_powers)
+      .key_wr_i      (key_wr_i),
+      .busy_o        (key_busy_o),
+      .aes_req_o     (commit_req),
+      .aes_key_o     (commit_key),
+      .aes_gnt_i     (commit_gnt),
+      .aes_done_i    (commit_done),
+      .aes_block_i   (aes_out_block),
+      .mul_valid_o   (commit_mul_valid),
+      .mul_ready_i   (commit_mul_ready),
+      .mul_a_o       (commit_mul_a),
+      .mul_b_o       (commit_mul_b),
+      .mul_done_i    (commit_mul_done),
+      .mul_product_i (commit_mul_product),
+      .rx_lookup_i   (rx_lookup),
+      .rx_slot_i     (rx_lookup_slot),
+      .rx_phase_i    (rx_lookup_phase),
+      .rx_valid_o    (rx_key_valid),
+      .tx_lookup_i   (tx_lookup),
+      .tx_slot_i     (tx_lookup_slot),
+      .tx_phase_i    (tx_lookup_phase),
+      .tx_grant_o    (tx_lookup_grant),
+      .tx_valid_o    (tx_key_valid),
+      .key_o         (lookup_key),
+      .powers_o      (lookup_powers)
   );
 
   // ===========================================================================
@@ -301,8 +301,8 @@ module bpdc_crypto
       .start_i      (rx_hash_start),
       .blocks_i     (rx_hash_blocks),
       .powers_i     (rx_hash_powers),
-      .blk_valid_i  (rx_hash_valid),
-      .blk_i        (rx_hash_block),
+      .block_valid_i(rx_hash_valid),
+      .block_i      (rx_hash_block),
       .flush_i      (rx_hash_flush),
       .out_valid_o  (rx_hash_done),
       .out_o        (rx_hash),
@@ -539,8 +539,8 @@ module bpdc_crypto
       .start_i      (tx_hash_start),
       .blocks_i     (tx_hash_blocks),
       .powers_i     (tx_hash_powers),
-      .blk_valid_i  (tx_hash_valid),
-      .blk_i        (tx_hash_block),
+      .block_valid_i(tx_hash_valid),
+      .block_i      (tx_hash_block),
       .flush_i      (1'b0),
       .out_valid_o  (tx_hash_done),
       .out_o        (tx_hash),
@@ -609,16 +609,20 @@ module bpdc_crypto
   // Checks
   // ===========================================================================
 
-  `BPDC_ASSERT_NO_OVERFLOW(a_rx_ks_room, aes_out_valid && aes_out_tag.user == AES_RX
-                           && !aes_out_tag.j0, rx_ks_full, clk_i, rst_n_i)
-  `BPDC_ASSERT_NO_OVERFLOW(a_rx_j0_room, aes_out_valid && aes_out_tag.user == AES_RX
-                           && aes_out_tag.j0, rx_j0_full, clk_i, rst_n_i)
+  `BPDC_ASSERT_NO_OVERFLOW(a_rx_ks_room,
+                           aes_out_valid && aes_out_tag.user == AES_RX && !aes_out_tag.j0,
+                           rx_ks_full, clk_i, rst_n_i)
+  `BPDC_ASSERT_NO_OVERFLOW(a_rx_j0_room,
+                           aes_out_valid && aes_out_tag.user == AES_RX && aes_out_tag.j0,
+                           rx_j0_full, clk_i, rst_n_i)
   `BPDC_ASSERT_NO_OVERFLOW(a_rx_sum_room, rx_hash_done, rx_sum_full, clk_i, rst_n_i)
   `BPDC_ASSERT_NO_OVERFLOW(a_peer_room, peer_push, peer_full, clk_i, rst_n_i)
-  `BPDC_ASSERT_NO_OVERFLOW(a_tx_ks_room, aes_out_valid && aes_out_tag.user == AES_TX
-                           && !aes_out_tag.j0, tx_ks_full, clk_i, rst_n_i)
-  `BPDC_ASSERT_NO_OVERFLOW(a_tx_j0_room, aes_out_valid && aes_out_tag.user == AES_TX
-                           && aes_out_tag.j0, tx_j0_full, clk_i, rst_n_i)
+  `BPDC_ASSERT_NO_OVERFLOW(a_tx_ks_room,
+                           aes_out_valid && aes_out_tag.user == AES_TX && !aes_out_tag.j0,
+                           tx_ks_full, clk_i, rst_n_i)
+  `BPDC_ASSERT_NO_OVERFLOW(a_tx_j0_room,
+                           aes_out_valid && aes_out_tag.user == AES_TX && aes_out_tag.j0,
+                           tx_j0_full, clk_i, rst_n_i)
   `BPDC_ASSERT(a_rx_ks_ready, rx_ks_pop |-> !rx_ks_empty, clk_i, rst_n_i)
   `BPDC_ASSERT(a_rx_tag_ready, rx_tag_pop |-> !rx_j0_empty && !rx_sum_empty, clk_i, rst_n_i)
   `BPDC_ASSERT(a_one_grant, $onehot0({rx_aes_gnt, tx_aes_gnt, commit_gnt}), clk_i, rst_n_i)

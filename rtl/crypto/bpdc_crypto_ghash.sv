@@ -9,24 +9,24 @@ module bpdc_crypto_ghash
 #(
     parameter int unsigned COUNT_W = 11
 ) (
-    input  logic                          clk_i,
-    input  logic                          rst_n_i,
+    input  logic                      clk_i,
+    input  logic                      rst_n_i,
     // Packet start, at least one cycle before its first block
-    input  logic                          start_i,
-    input  logic [       COUNT_W-1:0]     blocks_i,
-    input  logic [           3:0][127:0]  powers_i,
-    input  logic                          blk_valid_i,
-    input  logic [        BlockW-1:0]     blk_i,
-    input  logic                          flush_i,
-    output logic                          out_valid_o,
-    output logic [        BlockW-1:0]     out_o,
+    input  logic                      start_i,
+    input  logic [COUNT_W-1:0]        blocks_i,
+    input  logic [        3:0][127:0] powers_i,
+    input  logic                      block_valid_i,
+    input  logic [ BlockW-1:0]        block_i,
+    input  logic                      flush_i,
+    output logic                      out_valid_o,
+    output logic [ BlockW-1:0]        out_o,
     // Products for a key commit, in cycles without a block
-    input  logic                          ext_valid_i,
-    output logic                          ext_ready_o,
-    input  logic [        BlockW-1:0]     ext_a_i,
-    input  logic [        BlockW-1:0]     ext_b_i,
-    output logic                          ext_valid_o,
-    output logic [        BlockW-1:0]     ext_product_o
+    input  logic                      ext_valid_i,
+    output logic                      ext_ready_o,
+    input  logic [ BlockW-1:0]        ext_a_i,
+    input  logic [ BlockW-1:0]        ext_b_i,
+    output logic                      ext_valid_o,
+    output logic [ BlockW-1:0]        ext_product_o
 );
 
   localparam int unsigned Lanes = 4;
@@ -39,28 +39,28 @@ module bpdc_crypto_ghash
     logic       last;
   } op_tag_t;
 
-  logic [           3:0][127:0] powers_q;
-  logic [       COUNT_W-1:0]    total_q;
-  logic [       COUNT_W-1:0]    count_q;
+  logic    [        3:0][127:0] powers_q;
+  logic    [COUNT_W-1:0]        total_q;
+  logic    [COUNT_W-1:0]        count_q;
   logic                         packet_q;
   logic                         flush_pending_q;
-  logic [BlockW-1:0]            acc_q      [Lanes];
-  logic [BlockW-1:0]            sum_q;
+  logic    [ BlockW-1:0]        acc_q           [Lanes];
+  logic    [ BlockW-1:0]        sum_q;
 
   logic                         take;
   logic                         flush_op;
-  logic [       COUNT_W-1:0]    left;
-  logic [           1:0]        lane;
-  logic [           1:0]        power;
-  logic [BlockW-1:0]            lane_value;
+  logic    [COUNT_W-1:0]        left;
+  logic    [        1:0]        lane;
+  logic    [        1:0]        power;
+  logic    [ BlockW-1:0]        lane_value;
   logic                         forward;
 
   logic                         mul_valid;
-  logic [BlockW-1:0]            mul_a;
-  logic [BlockW-1:0]            mul_b;
+  logic    [ BlockW-1:0]        mul_a;
+  logic    [ BlockW-1:0]        mul_b;
   op_tag_t                      mul_tag;
   logic                         prod_valid;
-  logic [BlockW-1:0]            product;
+  logic    [ BlockW-1:0]        product;
   op_tag_t                      prod_tag;
   logic                         lane_result;
 
@@ -70,11 +70,11 @@ module bpdc_crypto_ghash
 
   // Blocks past the packet's count are ignored; a flush of a short packet
   // issues one empty product marked last, so every packet yields one result.
-  assign take     = blk_valid_i && (count_q != total_q);
+  assign take = block_valid_i && (count_q != total_q);
   assign flush_op = (flush_i || flush_pending_q) && !take && (count_q != total_q);
-  assign left     = total_q - count_q - COUNT_W'(1);
-  assign lane     = count_q[1:0];
-  assign power    = (left >= COUNT_W'(3)) ? 2'd3 : left[1:0];
+  assign left = total_q - count_q - COUNT_W'(1);
+  assign lane = count_q[1:0];
+  assign power = (left >= COUNT_W'(3)) ? 2'd3 : left[1:0];
 
   assign lane_result = prod_valid && !prod_tag.ext && !prod_tag.final_power
       && (prod_tag.packet == packet_q);
@@ -88,17 +88,17 @@ module bpdc_crypto_ghash
     mul_tag   = '{ext: 1'b1, packet: packet_q, lane: lane, final_power: 1'b0, last: 1'b0};
     if (take) begin
       mul_valid           = 1'b1;
-      mul_a               = blk_i ^ lane_value;
+      mul_a               = block_i ^ lane_value;
       mul_b               = powers_q[power];
       mul_tag.ext         = 1'b0;
       mul_tag.final_power = left < COUNT_W'(Lanes);
       mul_tag.last        = left == '0;
     end else if (flush_op) begin
-      mul_valid    = 1'b1;
-      mul_a        = '0;
-      mul_b        = '0;
-      mul_tag.ext  = 1'b0;
-      mul_tag.last = 1'b1;
+      mul_valid           = 1'b1;
+      mul_a               = '0;
+      mul_b               = '0;
+      mul_tag.ext         = 1'b0;
+      mul_tag.last        = 1'b1;
       mul_tag.final_power = 1'b1;
     end else if (ext_valid_i) begin
       mul_valid = 1'b1;
@@ -192,8 +192,8 @@ module bpdc_crypto_ghash
   // Checks
   // ===========================================================================
 
-  `BPDC_ASSERT_KNOWN(a_ctrl_known, {start_i, blk_valid_i, flush_i, ext_valid_i}, clk_i, rst_n_i)
-  `BPDC_ASSERT(a_start_idle, start_i |-> !blk_valid_i, clk_i, rst_n_i)
+  `BPDC_ASSERT_KNOWN(a_ctrl_known, {start_i, block_valid_i, flush_i, ext_valid_i}, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_start_idle, start_i |-> !block_valid_i, clk_i, rst_n_i)
   `BPDC_ASSERT(a_start_ended, start_i |-> (count_q == total_q) || flush_op, clk_i, rst_n_i)
   `BPDC_ASSERT(a_start_blocks, start_i |-> blocks_i != '0, clk_i, rst_n_i)
 

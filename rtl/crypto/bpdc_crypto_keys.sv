@@ -10,37 +10,37 @@ module bpdc_crypto_keys
 #(
     parameter int unsigned NUM_SLOTS = 514
 ) (
-    input  logic                          clk_i,
-    input  logic                          rst_n_i,
-    input  logic                          key_wr_valid_i,
-    input  bpdc_key_wr_t                  key_wr_i,
-    output logic                          busy_o,
+    input  logic                               clk_i,
+    input  logic                               rst_n_i,
+    input  logic                               key_wr_valid_i,
+    input  bpdc_key_wr_t                       key_wr_i,
+    output logic                               busy_o,
     // Hash key through the AES pipeline
-    output logic                          aes_req_o,
-    output logic         [ AesKeyW-1:0]   aes_key_o,
-    input  logic                          aes_gnt_i,
-    input  logic                          aes_done_i,
-    input  logic         [  BlockW-1:0]   aes_block_i,
+    output logic                               aes_req_o,
+    output logic         [ AesKeyW-1:0]        aes_key_o,
+    input  logic                               aes_gnt_i,
+    input  logic                               aes_done_i,
+    input  logic         [  BlockW-1:0]        aes_block_i,
     // Powers through the transmit GHASH multiplier
-    output logic                          mul_valid_o,
-    input  logic                          mul_ready_i,
-    output logic         [  BlockW-1:0]   mul_a_o,
-    output logic         [  BlockW-1:0]   mul_b_o,
-    input  logic                          mul_done_i,
-    input  logic         [  BlockW-1:0]   mul_product_i,
+    output logic                               mul_valid_o,
+    input  logic                               mul_ready_i,
+    output logic         [  BlockW-1:0]        mul_a_o,
+    output logic         [  BlockW-1:0]        mul_b_o,
+    input  logic                               mul_done_i,
+    input  logic         [  BlockW-1:0]        mul_product_i,
     // Lookups, receive first
-    input  logic                          rx_lookup_i,
-    input  logic         [KeySlotW-1:0]   rx_slot_i,
-    input  logic                          rx_phase_i,
-    output logic                          rx_valid_o,
-    input  logic                          tx_lookup_i,
-    input  logic         [KeySlotW-1:0]   tx_slot_i,
-    input  logic                          tx_phase_i,
-    output logic                          tx_grant_o,
-    output logic                          tx_valid_o,
+    input  logic                               rx_lookup_i,
+    input  logic         [KeySlotW-1:0]        rx_slot_i,
+    input  logic                               rx_phase_i,
+    output logic                               rx_valid_o,
+    input  logic                               tx_lookup_i,
+    input  logic         [KeySlotW-1:0]        tx_slot_i,
+    input  logic                               tx_phase_i,
+    output logic                               tx_grant_o,
+    output logic                               tx_valid_o,
     // Key and powers of the last granted lookup, one cycle after it
-    output logic         [ AesKeyW-1:0]   key_o,
-    output logic         [     3:0][127:0] powers_o
+    output logic         [ AesKeyW-1:0]        key_o,
+    output logic         [         3:0][127:0] powers_o
 );
 
   localparam int unsigned Entries = 2 * NUM_SLOTS;
@@ -58,18 +58,18 @@ module bpdc_crypto_keys
     COMMIT_WRITE
   } commit_state_e;
 
-  commit_state_e                         state_q;
-  logic          [    AddrW-1:0]         commit_addr_q;
-  logic          [  AesKeyW-1:0]         commit_key_q;
-  logic          [          3:0][127:0]  commit_powers_q;
-  logic          [          1:0]         products_q;
-  logic          [  Entries-1:0]         valid_q;
+  commit_state_e                      state_q;
+  logic          [  AddrW-1:0]        commit_addr_q;
+  logic          [AesKeyW-1:0]        commit_key_q;
+  logic          [        3:0][127:0] commit_powers_q;
+  logic          [        1:0]        products_q;
+  logic          [Entries-1:0]        valid_q;
 
-  logic                                  write;
-  logic          [    AddrW-1:0]         waddr;
-  logic                                  read;
-  logic          [    AddrW-1:0]         raddr;
-  logic          [   EntryW-1:0]         rdata;
+  logic                               write;
+  logic          [  AddrW-1:0]        waddr;
+  logic                               read;
+  logic          [  AddrW-1:0]        raddr;
+  logic          [ EntryW-1:0]        rdata;
 
   // ===========================================================================
   // Commit
@@ -157,7 +157,7 @@ module bpdc_crypto_keys
     end
   end
 
-  assign busy_o    = state_q != COMMIT_IDLE;
+  assign busy_o = state_q != COMMIT_IDLE;
   assign aes_req_o = state_q == COMMIT_HASH_KEY;
   assign aes_key_o = commit_key_q;
 
@@ -181,7 +181,7 @@ module bpdc_crypto_keys
     end
   end
 
-  assign read  = rx_lookup_i || tx_lookup_i;
+  assign read = rx_lookup_i || tx_lookup_i;
   assign raddr = rx_lookup_i ? {(AddrW - 1)'(rx_slot_i), rx_phase_i}
                              : {(AddrW - 1)'(tx_slot_i), tx_phase_i};
   assign tx_grant_o = tx_lookup_i && !rx_lookup_i;

@@ -4,9 +4,9 @@
 
 package bpdc_crypto_pkg;
 
-  localparam int unsigned AesRounds  = 14;
-  localparam int unsigned BlockW     = 128;
-  localparam int unsigned AesKeyW    = 256;
+  localparam int unsigned AesRounds = 14;
+  localparam int unsigned BlockW = 128;
+  localparam int unsigned AesKeyW = 256;
 
   // Requesters of the AES pipeline
   typedef enum logic [1:0] {
@@ -41,10 +41,12 @@ package bpdc_crypto_pkg;
   function automatic logic [31:0] mix_column(input logic [31:0] col);
     logic [7:0] a0, a1, a2, a3;
     {a0, a1, a2, a3} = col;
-    return {xtime(a0) ^ xtime(a1) ^ a1 ^ a2 ^ a3,
-            a0 ^ xtime(a1) ^ xtime(a2) ^ a2 ^ a3,
-            a0 ^ a1 ^ xtime(a2) ^ xtime(a3) ^ a3,
-            xtime(a0) ^ a0 ^ a1 ^ a2 ^ xtime(a3)};
+    return {
+      xtime(a0) ^ xtime(a1) ^ a1 ^ a2 ^ a3,
+      a0 ^ xtime(a1) ^ xtime(a2) ^ a2 ^ a3,
+      a0 ^ a1 ^ xtime(a2) ^ xtime(a3) ^ a3,
+      xtime(a0) ^ a0 ^ a1 ^ a2 ^ xtime(a3)
+    };
   endfunction
 
   function automatic logic [127:0] shift_rows(input logic [127:0] state);

@@ -12,28 +12,28 @@ module bpdc_crypto_rx
     parameter int unsigned HOLD_WORDS = 4096,
     localparam int unsigned PtrW = $clog2(HOLD_WORDS) + 1
 ) (
-    input  logic                          clk_i,
-    input  logic                          rst_n_i,
-    input  logic                          clear_en_i,
-    input  bpdc_cfg_dest_t [ NumDest-1:0] cfg_dest_i,
-    input  logic                          tp_valid_i,
-    input  bpdc_tp_beat_t                 tp_beat_i,
-    input  bpdc_rx_mark_t                 tp_mark_i,
-    input  bpdc_peer_t                    tp_peer_i,
-    output logic                          peer_pop_o,
-    input  logic           [  BlockW-1:0] ks_i,
-    output logic                          ks_pop_o,
-    input  logic           [  BlockW-1:0] j0_i,
-    input  logic           [  BlockW-1:0] hash_i,
-    output logic                          tag_pop_o,
-    output logic                          hold_we_o,
-    output logic           [    PtrW-2:0] hold_waddr_o,
-    output logic           [   DataW-1:0] hold_wdata_o,
-    input  logic           [    PtrW-1:0] rd_ptr_i,
-    output logic                          desc_push_o,
-    output bpdc_rx_pkt_t                  desc_o,
-    input  logic                          desc_full_i,
-    output logic           [  NumCnt-1:0] cnt_evt_o
+    input  logic                         clk_i,
+    input  logic                         rst_n_i,
+    input  logic                         clear_en_i,
+    input  bpdc_cfg_dest_t [NumDest-1:0] cfg_dest_i,
+    input  logic                         tp_valid_i,
+    input  bpdc_tp_beat_t                tp_beat_i,
+    input  bpdc_rx_mark_t                tp_mark_i,
+    input  bpdc_peer_t                   tp_peer_i,
+    output logic                         peer_pop_o,
+    input  logic           [ BlockW-1:0] ks_i,
+    output logic                         ks_pop_o,
+    input  logic           [ BlockW-1:0] j0_i,
+    input  logic           [ BlockW-1:0] hash_i,
+    output logic                         tag_pop_o,
+    output logic                         hold_we_o,
+    output logic           [   PtrW-2:0] hold_waddr_o,
+    output logic           [  DataW-1:0] hold_wdata_o,
+    input  logic           [   PtrW-1:0] rd_ptr_i,
+    output logic                         desc_push_o,
+    output bpdc_rx_pkt_t                 desc_o,
+    input  logic                         desc_full_i,
+    output logic           [ NumCnt-1:0] cnt_evt_o
 );
 
   localparam int unsigned BeatIdxW = 11;
@@ -99,15 +99,15 @@ module bpdc_crypto_rx
 
   assign peer_pop_o = tp_valid_i && tp_beat_i.sop;
 
-  assign beat  = tp_valid_q && (in_pkt_q || beat_q.sop);
+  assign beat = tp_valid_q && (in_pkt_q || beat_q.sop);
   assign first = tp_valid_q && beat_q.sop;
-  assign eop   = beat && beat_q.eop;
+  assign eop = beat && beat_q.eop;
 
   // ===========================================================================
   // Header word 0
   // ===========================================================================
 
-  assign hdr0  = bpdc_thdr_t'({beat_q.data, 192'd0});
+  assign hdr0 = bpdc_thdr_t'({beat_q.data, 192'd0});
 
   // Key slot: data streams first, then each destination's control streams
   always_comb begin

@@ -12,38 +12,38 @@ module bpdc_crypto_rx_front
     parameter int unsigned DELAY = 36,
     localparam int unsigned CountW = 11
 ) (
-    input  logic                               clk_i,
-    input  logic                               rst_n_i,
-    input  bpdc_cfg_dest_t [ NumDest-1:0]      cfg_dest_i,
-    input  logic                               tp_valid_i,
-    input  bpdc_tp_beat_t                      tp_beat_i,
-    input  bpdc_peer_t                         tp_peer_i,
+    input  logic                                 clk_i,
+    input  logic                                 rst_n_i,
+    input  bpdc_cfg_dest_t [ NumDest-1:0]        cfg_dest_i,
+    input  logic                                 tp_valid_i,
+    input  bpdc_tp_beat_t                        tp_beat_i,
+    input  bpdc_peer_t                           tp_peer_i,
     // Key lookup, answered one cycle later
-    output logic                               lookup_o,
-    output logic           [KeySlotW-1:0]      lookup_slot_o,
-    output logic                               lookup_phase_o,
-    input  logic                               key_valid_i,
-    input  logic           [ AesKeyW-1:0]      key_i,
-    input  logic           [       3:0][127:0] powers_i,
+    output logic                                 lookup_o,
+    output logic           [KeySlotW-1:0]        lookup_slot_o,
+    output logic                                 lookup_phase_o,
+    input  logic                                 key_valid_i,
+    input  logic           [ AesKeyW-1:0]        key_i,
+    input  logic           [         3:0][127:0] powers_i,
     // Counter blocks
-    output logic                               aes_req_o,
-    output logic           [  BlockW-1:0]      aes_block_o,
-    output logic           [ AesKeyW-1:0]      aes_key_o,
-    output logic                               aes_j0_o,
-    input  logic                               aes_gnt_i,
+    output logic                                 aes_req_o,
+    output logic           [  BlockW-1:0]        aes_block_o,
+    output logic           [ AesKeyW-1:0]        aes_key_o,
+    output logic                                 aes_j0_o,
+    input  logic                                 aes_gnt_i,
     // GHASH engine
-    output logic                               hash_start_o,
-    output logic           [  CountW-1:0]      hash_blocks_o,
-    output logic           [       3:0][127:0] hash_powers_o,
-    output logic                               hash_valid_o,
-    output logic           [  BlockW-1:0]      hash_block_o,
-    output logic                               hash_flush_o,
+    output logic                                 hash_start_o,
+    output logic           [  CountW-1:0]        hash_blocks_o,
+    output logic           [         3:0][127:0] hash_powers_o,
+    output logic                                 hash_valid_o,
+    output logic           [  BlockW-1:0]        hash_block_o,
+    output logic                                 hash_flush_o,
     // Delayed words
-    output logic                               late_valid_o,
-    output bpdc_tp_beat_t                      late_beat_o,
-    output bpdc_rx_mark_t                      late_mark_o,
-    output logic                               peer_push_o,
-    output bpdc_peer_t                         peer_o
+    output logic                                 late_valid_o,
+    output bpdc_tp_beat_t                        late_beat_o,
+    output bpdc_rx_mark_t                        late_mark_o,
+    output logic                                 peer_push_o,
+    output bpdc_peer_t                           peer_o
 );
 
   localparam int unsigned WordW = 11;
@@ -54,62 +54,62 @@ module bpdc_crypto_rx_front
     bpdc_rx_mark_t mark;
   } delay_t;
 
-  logic                        tp_valid_q;
-  bpdc_tp_beat_t               beat_q;
+  logic                          tp_valid_q;
+  bpdc_tp_beat_t                 beat_q;
 
-  logic                        in_pkt_q;
-  logic          [ WordW-1:0]  word_q;
+  logic                          in_pkt_q;
+  logic          [    WordW-1:0] word_q;
   // Only the first word of the header is decoded here
   /* verilator lint_off UNUSEDSIGNAL */
-  bpdc_thdr_t                  hdr0;
+  bpdc_thdr_t                    hdr0;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                        shape0;
-  logic                        slot_ok0;
-  logic          [KeySlotW-1:0] slot0;
-  logic          [ WordW-1:0]  blocks0;
-  logic                        sealed_q;
-  logic                        shape_ok_q;
-  logic                        slot_ok_q;
-  logic          [KeySlotW-1:0] slot_q;
-  logic                        phase_q;
-  logic          [ WordW-1:0]  blocks_q;
-  logic          [ WordW-1:0]  record_end;
-  logic          [      15:0]  stream_q;
-  logic          [      63:0]  epoch_seq_q;
+  logic                          shape0;
+  logic                          slot_ok0;
+  logic          [ KeySlotW-1:0] slot0;
+  logic          [    WordW-1:0] blocks0;
+  logic                          sealed_q;
+  logic                          shape_ok_q;
+  logic                          slot_ok_q;
+  logic          [ KeySlotW-1:0] slot_q;
+  logic                          phase_q;
+  logic          [    WordW-1:0] blocks_q;
+  logic          [    WordW-1:0] record_end;
+  logic          [         15:0] stream_q;
+  logic          [         63:0] epoch_seq_q;
 
-  logic                        lookup_q;
-  logic                        decide;
-  logic                        hashing;
-  logic                        hashing_q;
-  logic                        key_ok;
-  logic                        key_ok_q;
-  logic          [ AesKeyW-1:0] key_q;
+  logic                          lookup_q;
+  logic                          decide;
+  logic                          hashing;
+  logic                          hashing_q;
+  logic                          key_ok;
+  logic                          key_ok_q;
+  logic          [  AesKeyW-1:0] key_q;
 
-  logic          [ WordW-1:0]  allowed_q;
-  logic          [ WordW-1:0]  allowed_next;
-  logic          [ WordW-1:0]  issued_q;
-  logic                        pending_q;
-  logic                        pending;
+  logic          [    WordW-1:0] allowed_q;
+  logic          [    WordW-1:0] allowed_next;
+  logic          [    WordW-1:0] issued_q;
+  logic                          pending_q;
+  logic                          pending;
 
-  logic                        beat;
-  logic                        first;
-  logic          [ WordW-1:0]  index;
-  logic                        record;
-  logic                        pop;
-  logic                        trigger;
-  bpdc_rx_mark_t               mark;
+  logic                          beat;
+  logic                          first;
+  logic          [    WordW-1:0] index;
+  logic                          record;
+  logic                          pop;
+  logic                          trigger;
+  bpdc_rx_mark_t                 mark;
 
-  logic          [      63:0]  pair_q;
-  logic                        hash_valid;
-  logic          [  BlockW-1:0] hash_block;
+  logic          [         63:0] pair_q;
+  logic                          hash_valid;
+  logic          [   BlockW-1:0] hash_block;
   logic          [HashDelay-1:0] hash_valid_q;
   logic          [HashDelay-1:0] hash_flush_q;
   logic          [HashDelay-1:0] hash_first_q;
   logic                          hash_first;
-  logic          [  BlockW-1:0] hash_block_q [HashDelay];
+  logic          [   BlockW-1:0] hash_block_q  [HashDelay];
 
-  logic          [DELAY-1:0]   delay_valid_q;
-  delay_t                      delay_q      [DELAY];
+  logic          [    DELAY-1:0] delay_valid_q;
+  delay_t                        delay_q       [    DELAY];
 
   // ===========================================================================
   // Beat register and packet tracking
@@ -150,7 +150,7 @@ module bpdc_crypto_rx_front
   // Header word 0: slot, phase and block count
   // ===========================================================================
 
-  assign hdr0 = bpdc_thdr_t'({beat_q.data, 192'd0});
+  assign hdr0        = bpdc_thdr_t'({beat_q.data, 192'd0});
 
   always_comb begin
     slot_ok0 = 1'b0;
@@ -241,7 +241,7 @@ module bpdc_crypto_rx_front
   // ===========================================================================
 
   assign record_end = WordW'(ThdrWords) + {blocks_q[WordW-2:0], 1'b0};
-  assign record     = (index >= WordW'(ThdrWords)) && (index < record_end);
+  assign record = (index >= WordW'(ThdrWords)) && (index < record_end);
   assign trigger    = beat && hashing && !first && (index >= WordW'(ThdrWords - 1))
       && (index < record_end - WordW'(1)) && index[0];
 
@@ -270,8 +270,8 @@ module bpdc_crypto_rx_front
   // the packet, so the keystream queue holds only later packets' blocks. Block
   // k is issued at word 2k + 3 and used at word 2k + 5, so at most one is
   // pending at a time.
-  assign pop     = beat && hashing && record && index[0];
-  assign pending = (pending_q && !pop) || trigger;
+  assign pop         = beat && hashing && record && index[0];
+  assign pending     = (pending_q && !pop) || trigger;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin

@@ -8,59 +8,59 @@ module bpdc_crypto_seal
   import bpdc_pkg::*;
   import bpdc_crypto_pkg::*;
 #(
-    parameter int unsigned KS_DEPTH = 32,
-    parameter int unsigned J0_DEPTH = 8,
-    localparam int unsigned CountW = 11
+    parameter  int unsigned KS_DEPTH = 32,
+    parameter  int unsigned J0_DEPTH = 8,
+    localparam int unsigned CountW   = 11
 ) (
-    input  logic                           clk_i,
-    input  logic                           rst_n_i,
+    input  logic                                  clk_i,
+    input  logic                                  rst_n_i,
     // Data packets
-    input  logic                           seal_in_valid_i,
-    output logic                           seal_in_ready_o,
-    input  bpdc_seal_beat_t                seal_in_beat_i,
-    input  bpdc_seal_ctx_t                 seal_in_ctx_i,
-    output logic                           seal_out_valid_o,
-    input  logic                           seal_out_ready_i,
-    output bpdc_seal_beat_t                seal_out_beat_o,
-    output logic                           seal_out_fail_o,
+    input  logic                                  seal_in_valid_i,
+    output logic                                  seal_in_ready_o,
+    input  bpdc_seal_beat_t                       seal_in_beat_i,
+    input  bpdc_seal_ctx_t                        seal_in_ctx_i,
+    output logic                                  seal_out_valid_o,
+    input  logic                                  seal_out_ready_i,
+    output bpdc_seal_beat_t                       seal_out_beat_o,
+    output logic                                  seal_out_fail_o,
     // Ack and NAK headers
-    input  logic                           ctl_seal_valid_i,
-    output logic                           ctl_seal_ready_o,
-    input  bpdc_thdr_t                     ctl_seal_hdr_i,
-    input  bpdc_seal_ctx_t                 ctl_seal_ctx_i,
-    output logic                           ctl_tag_valid_o,
-    input  logic                           ctl_tag_ready_i,
-    output logic           [ BlockW-1:0]   ctl_tag_o,
-    output logic                           ctl_tag_fail_o,
+    input  logic                                  ctl_seal_valid_i,
+    output logic                                  ctl_seal_ready_o,
+    input  bpdc_thdr_t                            ctl_seal_hdr_i,
+    input  bpdc_seal_ctx_t                        ctl_seal_ctx_i,
+    output logic                                  ctl_tag_valid_o,
+    input  logic                                  ctl_tag_ready_i,
+    output logic            [  BlockW-1:0]        ctl_tag_o,
+    output logic                                  ctl_tag_fail_o,
     // Key lookup, data one cycle after the grant
-    output logic                           lookup_o,
-    output logic           [KeySlotW-1:0]  lookup_slot_o,
-    output logic                           lookup_phase_o,
-    input  logic                           lookup_grant_i,
-    input  logic                           key_valid_i,
-    input  logic           [AesKeyW-1:0]   key_i,
-    input  logic           [      3:0][127:0] powers_i,
+    output logic                                  lookup_o,
+    output logic            [KeySlotW-1:0]        lookup_slot_o,
+    output logic                                  lookup_phase_o,
+    input  logic                                  lookup_grant_i,
+    input  logic                                  key_valid_i,
+    input  logic            [ AesKeyW-1:0]        key_i,
+    input  logic            [         3:0][127:0] powers_i,
     // Counter blocks and their keystream
-    output logic                           aes_req_o,
-    output logic           [ BlockW-1:0]   aes_block_o,
-    output logic           [AesKeyW-1:0]   aes_key_o,
-    output logic                           aes_j0_o,
-    input  logic                           aes_gnt_i,
-    input  logic                           ks_empty_i,
-    input  logic           [ BlockW-1:0]   ks_i,
-    output logic                           ks_pop_o,
-    input  logic                           j0_empty_i,
-    input  logic           [ BlockW-1:0]   j0_i,
-    output logic                           j0_pop_o,
+    output logic                                  aes_req_o,
+    output logic            [  BlockW-1:0]        aes_block_o,
+    output logic            [ AesKeyW-1:0]        aes_key_o,
+    output logic                                  aes_j0_o,
+    input  logic                                  aes_gnt_i,
+    input  logic                                  ks_empty_i,
+    input  logic            [  BlockW-1:0]        ks_i,
+    output logic                                  ks_pop_o,
+    input  logic                                  j0_empty_i,
+    input  logic            [  BlockW-1:0]        j0_i,
+    output logic                                  j0_pop_o,
     // GHASH engine
-    output logic                           hash_start_o,
-    output logic           [ CountW-1:0]   hash_blocks_o,
-    output logic           [      3:0][127:0] hash_powers_o,
-    output logic                           hash_valid_o,
-    output logic           [ BlockW-1:0]   hash_block_o,
-    input  logic                           hash_done_i,
-    input  logic           [ BlockW-1:0]   hash_i,
-    output logic                           no_key_o
+    output logic                                  hash_start_o,
+    output logic            [  CountW-1:0]        hash_blocks_o,
+    output logic            [         3:0][127:0] hash_powers_o,
+    output logic                                  hash_valid_o,
+    output logic            [  BlockW-1:0]        hash_block_o,
+    input  logic                                  hash_done_i,
+    input  logic            [  BlockW-1:0]        hash_i,
+    output logic                                  no_key_o
 );
 
   // Kept in registers (60 x 68 bits) so a word can leave in the cycle after it
@@ -93,67 +93,67 @@ module bpdc_crypto_seal
   } word_t;
 
   typedef struct packed {
-    logic                   ctl;
-    logic                   sealed;
-    logic                   fail;
-    logic [CountW-1:0]      blocks;
-    logic [3:0][127:0]      powers;
+    logic              ctl;
+    logic              sealed;
+    logic              fail;
+    logic [CountW-1:0] blocks;
+    logic [3:0][127:0] powers;
   } info_t;
 
   // Input side
-  in_state_e                    in_state_q;
-  logic                         ctl_turn_q;
-  logic                         pick_ctl_q;
-  bpdc_seal_ctx_t               ctx_q;
-  bpdc_thdr_t                   ctl_hdr_q;
-  logic          [CountW-1:0]   blocks_q;
-  logic          [       1:0]   ctl_word_q;
-  logic          [AesKeyW-1:0]  key_q;
-  logic          [      95:0]   nonce_q;
-  logic          [CountW-1:0]   allowed_q;
-  logic          [CountW-1:0]   issued_q;
-  logic          [KsCountW-1:0] ks_out_q;
-  logic          [J0CountW-1:0] j0_out_q;
-  logic                         sealed;
-  logic                         take_data;
-  logic                         take_ctl;
-  logic                         lookup_free;
+  in_state_e                      in_state_q;
+  logic                           ctl_turn_q;
+  logic                           pick_ctl_q;
+  bpdc_seal_ctx_t                 ctx_q;
+  bpdc_thdr_t                     ctl_hdr_q;
+  logic            [  CountW-1:0] blocks_q;
+  logic            [         1:0] ctl_word_q;
+  logic            [ AesKeyW-1:0] key_q;
+  logic            [        95:0] nonce_q;
+  logic            [  CountW-1:0] allowed_q;
+  logic            [  CountW-1:0] issued_q;
+  logic            [KsCountW-1:0] ks_out_q;
+  logic            [J0CountW-1:0] j0_out_q;
+  logic                           sealed;
+  logic                           take_data;
+  logic                           take_ctl;
+  logic                           lookup_free;
 
-  logic                         word_push;
-  word_t                        word_in;
-  logic                         word_full;
-  logic                         word_pop;
-  word_t                        word_head;
-  logic                         word_empty;
-  logic                         info_push;
-  info_t                        info_in;
-  logic                         info_full;
-  logic                         info_pop;
-  info_t                        info_head;
-  logic                         info_empty;
+  logic                           word_push;
+  word_t                          word_in;
+  logic                           word_full;
+  logic                           word_pop;
+  word_t                          word_head;
+  logic                           word_empty;
+  logic                           info_push;
+  info_t                          info_in;
+  logic                           info_full;
+  logic                           info_pop;
+  info_t                          info_head;
+  logic                           info_empty;
 
   // Output side
-  out_state_e                   out_state_q;
+  out_state_e                     out_state_q;
   // Powers go to the GHASH engine at the start and are not kept
   /* verilator lint_off UNUSEDSIGNAL */
-  info_t                        cur_q;
+  info_t                          cur_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                         upper_q;
-  logic          [  DataW-1:0]  pair_q;
-  logic                         pair_half_q;
-  logic                         hash_ready_q;
-  logic          [ BlockW-1:0]  hash_q;
-  logic                         out_valid_q;
-  bpdc_seal_beat_t              out_q;
-  logic                         out_fail_q;
-  logic                         ctl_tag_valid_q;
-  logic                         out_free;
-  logic                         word_ready;
-  logic                         emit;
-  logic          [  DataW-1:0]  cipher;
-  logic          [ BlockW-1:0]  tag;
-  logic                         hash_valid;
-  logic          [ BlockW-1:0]  hash_block;
+  logic                           upper_q;
+  logic            [   DataW-1:0] pair_q;
+  logic                           pair_half_q;
+  logic                           hash_ready_q;
+  logic            [  BlockW-1:0] hash_q;
+  logic                           out_valid_q;
+  bpdc_seal_beat_t                out_q;
+  logic                           out_fail_q;
+  logic                           ctl_tag_valid_q;
+  logic                           out_free;
+  logic                           word_ready;
+  logic                           emit;
+  logic            [   DataW-1:0] cipher;
+  logic            [  BlockW-1:0] tag;
+  logic                           hash_valid;
+  logic            [  BlockW-1:0] hash_block;
 
   // ===========================================================================
   // Packet intake, control headers and data packets in turn
@@ -161,8 +161,7 @@ module bpdc_crypto_seal
 
   assign take_ctl  = (in_state_q == IN_IDLE) && ctl_seal_valid_i
       && (ctl_turn_q || !(seal_in_valid_i && seal_in_beat_i.sop));
-  assign take_data = (in_state_q == IN_IDLE) && !take_ctl && seal_in_valid_i
-      && seal_in_beat_i.sop;
+  assign take_data = (in_state_q == IN_IDLE) && !take_ctl && seal_in_valid_i && seal_in_beat_i.sop;
   assign ctl_seal_ready_o = take_ctl;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
@@ -220,17 +219,22 @@ module bpdc_crypto_seal
 
   // The next packet looks up its key only when the last one's blocks are
   // issued, because the counter state holds one packet
-  assign lookup_free    = (issued_q == allowed_q) && !info_full;
-  assign lookup_o       = (in_state_q == IN_LOOKUP) && lookup_free && !ctx_q.clear;
-  assign lookup_slot_o  = ctx_q.key_slot;
+  assign lookup_free = (issued_q == allowed_q) && !info_full;
+  assign lookup_o = (in_state_q == IN_LOOKUP) && lookup_free && !ctx_q.clear;
+  assign lookup_slot_o = ctx_q.key_slot;
   assign lookup_phase_o = ctx_q.phase;
 
   // A clear packet reads no key, so the lookup outputs are not looked at
-  assign sealed    = !ctx_q.clear && key_valid_i;
+  assign sealed = !ctx_q.clear && key_valid_i;
   assign info_push = (in_state_q == IN_DECIDE);
-  assign info_in   = '{ctl: pick_ctl_q, sealed: sealed, fail: !ctx_q.clear && !key_valid_i,
-                       blocks: blocks_q, powers: sealed ? powers_i : '0};
-  assign no_key_o  = info_push && info_in.fail;
+  assign info_in = '{
+          ctl: pick_ctl_q,
+          sealed: sealed,
+          fail: !ctx_q.clear && !key_valid_i,
+          blocks: blocks_q,
+          powers: sealed ? powers_i : '0
+      };
+  assign no_key_o = info_push && info_in.fail;
 
   // ===========================================================================
   // Word queue
@@ -244,10 +248,14 @@ module bpdc_crypto_seal
     if (in_state_q == IN_DATA) begin
       word_push = seal_in_valid_i && !word_full;
     end else if (in_state_q == IN_CTL) begin
-      word_push     = !word_full;
-      word_in.ctl   = 1'b1;
-      word_in.beat  = '{data: ctl_hdr_q[255-64*ctl_word_q-:64], sop: ctl_word_q == 2'd0,
-                        eop: ctl_word_q == 2'd3, aad: 1'b1};
+      word_push = !word_full;
+      word_in.ctl = 1'b1;
+      word_in.beat = '{
+          data: ctl_hdr_q[255-64*ctl_word_q-:64],
+          sop: ctl_word_q == 2'd0,
+          eop: ctl_word_q == 2'd3,
+          aad: 1'b1
+      };
     end
   end
 
@@ -317,22 +325,22 @@ module bpdc_crypto_seal
     end
   end
 
-  assign aes_j0_o    = issued_q == '0;
+  assign aes_j0_o = issued_q == '0;
   assign aes_req_o   = (issued_q != allowed_q)
       && (aes_j0_o ? (32'(j0_out_q) < J0_DEPTH) : (32'(ks_out_q) < KS_DEPTH));
   assign aes_block_o = {nonce_q, 32'(issued_q) + 32'd1};
-  assign aes_key_o   = key_q;
+  assign aes_key_o = key_q;
 
   // ===========================================================================
   // Output: header, ciphertext, then the tag
   // ===========================================================================
 
-  assign out_free   = !out_valid_q || seal_out_ready_i;
+  assign out_free = !out_valid_q || seal_out_ready_i;
   assign word_ready = !word_empty && (word_head.ctl || out_free)
       && (word_head.beat.aad || !cur_q.sealed || !ks_empty_i);
-  assign emit       = (out_state_q == OUT_WORDS) && word_ready;
-  assign word_pop   = emit;
-  assign info_pop   = (out_state_q == OUT_IDLE) && !info_empty && !word_empty;
+  assign emit = (out_state_q == OUT_WORDS) && word_ready;
+  assign word_pop = emit;
+  assign info_pop = (out_state_q == OUT_IDLE) && !info_empty && !word_empty;
 
   assign cipher = word_head.beat.data
       ^ ((word_head.beat.aad || !cur_q.sealed) ? '0 : upper_q ? ks_i[127:64] : ks_i[63:0]);
@@ -377,7 +385,7 @@ module bpdc_crypto_seal
         end
         OUT_TAG_HIGH: begin
           if (cur_q.ctl ? !ctl_tag_valid_q : out_free) begin
-            out_state_q <= cur_q.ctl ? OUT_IDLE : OUT_TAG_LOW;
+            out_state_q  <= cur_q.ctl ? OUT_IDLE : OUT_TAG_LOW;
             hash_ready_q <= 1'b0;
           end
         end
@@ -410,7 +418,7 @@ module bpdc_crypto_seal
   // GHASH feed
   // ===========================================================================
 
-  assign hash_start_o  = info_pop && info_head.sealed;
+  assign hash_start_o = info_pop && info_head.sealed;
   assign hash_blocks_o = info_head.blocks + CountW'(3);
   assign hash_powers_o = info_head.powers;
 
@@ -501,8 +509,10 @@ module bpdc_crypto_seal
   `BPDC_ASSERT_NO_OVERFLOW(a_info_room, info_push, info_full, clk_i, rst_n_i)
   `BPDC_ASSERT(a_ks_ready, ks_pop_o |-> !ks_empty_i, clk_i, rst_n_i)
   `BPDC_ASSERT(a_j0_ready, j0_pop_o |-> !j0_empty_i, clk_i, rst_n_i)
-  `BPDC_ASSERT(a_blocks_whole, seal_in_valid_i && seal_in_beat_i.sop && !seal_in_ctx_i.clear
-                              |-> seal_in_beat_i.data[3:0] == 4'd0, clk_i, rst_n_i)
+  `BPDC_ASSERT(
+      a_blocks_whole,
+      seal_in_valid_i && seal_in_beat_i.sop && !seal_in_ctx_i.clear |-> seal_in_beat_i.data[3:0] == 4'd0,
+      clk_i, rst_n_i)
   `BPDC_ASSERT_KNOWN(a_valid_known, {seal_in_valid_i, ctl_seal_valid_i, seal_out_valid_o,
                                      ctl_tag_valid_o}, clk_i, rst_n_i)
 

@@ -9,33 +9,33 @@ module bpdc_gf128_mul
 #(
     parameter int unsigned TAG_W = 4
 ) (
-    input  logic                clk_i,
-    input  logic                rst_n_i,
-    input  logic                in_valid_i,
-    input  logic [BlockW-1:0]   a_i,
-    input  logic [BlockW-1:0]   b_i,
-    input  logic [ TAG_W-1:0]   in_tag_i,
-    output logic                out_valid_o,
-    output logic [BlockW-1:0]   product_o,
-    output logic [ TAG_W-1:0]   out_tag_o
+    input  logic              clk_i,
+    input  logic              rst_n_i,
+    input  logic              in_valid_i,
+    input  logic [BlockW-1:0] a_i,
+    input  logic [BlockW-1:0] b_i,
+    input  logic [ TAG_W-1:0] in_tag_i,
+    output logic              out_valid_o,
+    output logic [BlockW-1:0] product_o,
+    output logic [ TAG_W-1:0] out_tag_o
 );
 
   // Nine 32-bit partial products: three per 64-bit product, in the order
   // high, middle, low of (a1 b1), (a0+a1)(b0+b1), (a0 b0)
   localparam int unsigned Parts = 9;
 
-  logic [        3:0]             valid_q;
-  logic [Parts-1:0][31:0]         op_a_q;
-  logic [Parts-1:0][31:0]         op_b_q;
-  logic [Parts-1:0][62:0]         part_q;
-  logic [      254:0]             wide_q;
-  logic [  TAG_W-1:0]             tag_q   [3];
+  logic [      3:0]        valid_q;
+  logic [Parts-1:0][ 31:0] op_a_q;
+  logic [Parts-1:0][ 31:0] op_b_q;
+  logic [Parts-1:0][ 62:0] part_q;
+  logic [    254:0]        wide_q;
+  logic [TAG_W-1:0]        tag_q     [3];
 
-  logic [    127:0]               poly_a;
-  logic [    127:0]               poly_b;
-  logic [  2:0][63:0]             half_a;
-  logic [  2:0][63:0]             half_b;
-  logic [  2:0][126:0]            product64;
+  logic [    127:0]        poly_a;
+  logic [    127:0]        poly_b;
+  logic [      2:0][ 63:0] half_a;
+  logic [      2:0][ 63:0] half_b;
+  logic [      2:0][126:0] product64;
 
   // ===========================================================================
   // Stage 1: Karatsuba operands

@@ -35,7 +35,7 @@ def sbox_entry(x):
 def main():
     table = [sbox_entry(x) for x in range(256)]
     assert table[0x00] == 0x63 and table[0x53] == 0xED
-    rows = "\n".join(f"      8'h{x:02X}: out_o = 8'h{table[x]:02X};" for x in range(255))
+    rows = "\n".join(f"      8'h{x:02X}:   out_o = 8'h{table[x]:02X};" for x in range(255))
     rows += f"\n      default: out_o = 8'h{table[255]:02X};"
     text = f"""// =============================================================================
 // bpdc_aes_sbox.sv : AES S-box table

@@ -7,27 +7,27 @@
 module bpdc_tx_ctlbuf
   import bpdc_pkg::*;
 (
-    input  logic                 clk_i,
+    input  logic                   clk_i,
     // The assertions' disable iff reads the reset as data
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                 rst_n_i,
+    input  logic                   rst_n_i,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                 ctl_valid_i,
-    output logic                 ctl_ready_o,
-    input  bpdc_ctl_pkt_t        ctl_pkt_i,
-    output logic                 seal_valid_o,
-    input  logic                 seal_ready_i,
-    output bpdc_thdr_t           seal_hdr_o,
-    output bpdc_seal_ctx_t       seal_ctx_o,
-    input  logic                 tag_valid_i,
-    output logic                 tag_ready_o,
-    input  logic          [127:0] tag_i,
-    input  logic                 tag_fail_i,
-    output logic                 ready_o,
-    output bpdc_ctl_pkt_t        pkt_o,
-    output logic          [31:0] sum_o,
-    output logic         [127:0] tag_o,
-    input  logic                 take_i
+    input  logic                   ctl_valid_i,
+    output logic                   ctl_ready_o,
+    input  bpdc_ctl_pkt_t          ctl_pkt_i,
+    output logic                   seal_valid_o,
+    input  logic                   seal_ready_i,
+    output bpdc_thdr_t             seal_hdr_o,
+    output bpdc_seal_ctx_t         seal_ctx_o,
+    input  logic                   tag_valid_i,
+    output logic                   tag_ready_o,
+    input  logic           [127:0] tag_i,
+    input  logic                   tag_fail_i,
+    output logic                   ready_o,
+    output bpdc_ctl_pkt_t          pkt_o,
+    output logic           [ 31:0] sum_o,
+    output logic           [127:0] tag_o,
+    input  logic                   take_i
 );
 
   localparam int unsigned NumChunks = 2 + ThdrWords + 2;
@@ -40,16 +40,16 @@ module bpdc_tx_ctlbuf
     CTL_READY
   } ctl_state_e;
 
-  logic                 alive_q;
-  ctl_state_e           state_q;
-  bpdc_ctl_pkt_t        pkt_q;
-  logic          [ 3:0] chunk_q;
-  logic         [127:0] tag_q;
-  logic                 feed;
-  logic          [63:0] chunk;
-  logic                 sum_valid;
-  logic          [31:0] sum;
-  logic          [31:0] sum_q;
+  logic                  alive_q;
+  ctl_state_e            state_q;
+  bpdc_ctl_pkt_t         pkt_q;
+  logic          [  3:0] chunk_q;
+  logic          [127:0] tag_q;
+  logic                  feed;
+  logic          [ 63:0] chunk;
+  logic                  sum_valid;
+  logic          [ 31:0] sum;
+  logic          [ 31:0] sum_q;
 
   assign ctl_ready_o = alive_q && (state_q == CTL_EMPTY);
   assign feed        = (state_q == CTL_SUM) && (chunk_q != 4'(NumChunks));

@@ -33,9 +33,9 @@ module bpdc_tx_framer
     input  logic             rt_pay_last_i,
 
     // Control packet
-    input bpdc_ctl_pkt_t        ctl_pkt_i,
-    input logic          [31:0] ctl_sum_i,
-    input logic         [127:0] ctl_tag_i,
+    input bpdc_ctl_pkt_t         ctl_pkt_i,
+    input logic          [ 31:0] ctl_sum_i,
+    input logic          [127:0] ctl_tag_i,
 
     // Host and PTP frames
     input  logic               htx_valid_i,

@@ -48,22 +48,22 @@ module bpdc_tx_path
     input  bpdc_host_tx_beat_t htx_beat_i,
 
     // Sealing service
-    output logic            seal_in_valid_o,
-    input  logic            seal_in_ready_i,
-    output bpdc_seal_beat_t seal_in_beat_o,
-    output bpdc_seal_ctx_t  seal_in_ctx_o,
-    input  logic            seal_out_valid_i,
-    output logic            seal_out_ready_o,
-    input  bpdc_seal_beat_t seal_out_beat_i,
-    input  logic            seal_out_fail_i,
-    output logic            ctl_seal_valid_o,
-    input  logic            ctl_seal_ready_i,
-    output bpdc_thdr_t      ctl_seal_hdr_o,
-    output bpdc_seal_ctx_t  ctl_seal_ctx_o,
-    input  logic            ctl_tag_valid_i,
-    output logic            ctl_tag_ready_o,
-    input  logic [127:0]    ctl_tag_i,
-    input  logic            ctl_tag_fail_i,
+    output logic                    seal_in_valid_o,
+    input  logic                    seal_in_ready_i,
+    output bpdc_seal_beat_t         seal_in_beat_o,
+    output bpdc_seal_ctx_t          seal_in_ctx_o,
+    input  logic                    seal_out_valid_i,
+    output logic                    seal_out_ready_o,
+    input  bpdc_seal_beat_t         seal_out_beat_i,
+    input  logic                    seal_out_fail_i,
+    output logic                    ctl_seal_valid_o,
+    input  logic                    ctl_seal_ready_i,
+    output bpdc_thdr_t              ctl_seal_hdr_o,
+    output bpdc_seal_ctx_t          ctl_seal_ctx_o,
+    input  logic                    ctl_tag_valid_i,
+    output logic                    ctl_tag_ready_o,
+    input  logic            [127:0] ctl_tag_i,
+    input  logic                    ctl_tag_fail_i,
 
     // Egress stamps, MAC clock
     input  bpdc_tstamp_t    mac_time_i,
@@ -189,31 +189,31 @@ module bpdc_tx_path
   // Control packets
   // ===========================================================================
 
-  logic                 ctl_staged;
-  bpdc_ctl_pkt_t        ctl_pkt;
-  logic          [31:0] ctl_sum;
-  logic         [127:0] ctl_tag;
-  logic                 start_ctl;
+  logic                  ctl_staged;
+  bpdc_ctl_pkt_t         ctl_pkt;
+  logic          [ 31:0] ctl_sum;
+  logic          [127:0] ctl_tag;
+  logic                  start_ctl;
 
   bpdc_tx_ctlbuf u_ctlbuf (
-      .clk_i      (clk_core_i),
-      .rst_n_i    (rst_core_n_i),
-      .ctl_valid_i(ctl_valid_i),
-      .ctl_ready_o(ctl_ready_o),
-      .ctl_pkt_i  (ctl_pkt_i),
+      .clk_i       (clk_core_i),
+      .rst_n_i     (rst_core_n_i),
+      .ctl_valid_i (ctl_valid_i),
+      .ctl_ready_o (ctl_ready_o),
+      .ctl_pkt_i   (ctl_pkt_i),
       .seal_valid_o(ctl_seal_valid_o),
       .seal_ready_i(ctl_seal_ready_i),
-      .seal_hdr_o (ctl_seal_hdr_o),
-      .seal_ctx_o (ctl_seal_ctx_o),
-      .tag_valid_i(ctl_tag_valid_i),
-      .tag_ready_o(ctl_tag_ready_o),
-      .tag_i      (ctl_tag_i),
-      .tag_fail_i (ctl_tag_fail_i),
-      .ready_o    (ctl_staged),
-      .pkt_o      (ctl_pkt),
-      .sum_o      (ctl_sum),
-      .tag_o      (ctl_tag),
-      .take_i     (start_ctl)
+      .seal_hdr_o  (ctl_seal_hdr_o),
+      .seal_ctx_o  (ctl_seal_ctx_o),
+      .tag_valid_i (ctl_tag_valid_i),
+      .tag_ready_o (ctl_tag_ready_o),
+      .tag_i       (ctl_tag_i),
+      .tag_fail_i  (ctl_tag_fail_i),
+      .ready_o     (ctl_staged),
+      .pkt_o       (ctl_pkt),
+      .sum_o       (ctl_sum),
+      .tag_o       (ctl_tag),
+      .take_i      (start_ctl)
   );
 
   // ===========================================================================

@@ -232,18 +232,17 @@ module bpdc_tx_sealbuf
   // slot state shows it
   logic sum_at_head;
 
-  assign sum_at_head      = sum_valid && (sum_slot_q == head_q) && !stale_q[head_q]
-      && !failed_q[head_q];
+  assign sum_at_head = sum_valid && (sum_slot_q == head_q) && !stale_q[head_q] && !failed_q[head_q];
 
-  assign slot_free_o      = alive_q && (state_q[alloc_slot_q] == SLOT_FREE);
-  assign head_ready_o     = (state_q[head_q] == SLOT_READY) || sum_at_head;
-  assign head_slot_o      = head_q;
-  assign head_dest_o      = dest_q[head_q];
-  assign head_lead_o      = lead_q[head_q];
+  assign slot_free_o = alive_q && (state_q[alloc_slot_q] == SLOT_FREE);
+  assign head_ready_o = (state_q[head_q] == SLOT_READY) || sum_at_head;
+  assign head_slot_o = head_q;
+  assign head_dest_o = dest_q[head_q];
+  assign head_lead_o = lead_q[head_q];
   assign head_last_copy_o = last_copy_q[head_q];
-  assign head_words_o     = words_q[head_q];
-  assign head_sum_o       = sum_at_head ? sum : sum_q[head_q];
-  assign drop_o           = drop_sealed + drop_deadline;
+  assign head_words_o = words_q[head_q];
+  assign head_sum_o = sum_at_head ? sum : sum_q[head_q];
+  assign drop_o = drop_sealed + drop_deadline;
 
   // ===========================================================================
   // Sealed packet RAM

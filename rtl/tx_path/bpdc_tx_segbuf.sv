@@ -314,17 +314,17 @@ module bpdc_tx_segbuf
 
   // Transport header of this copy
   always_comb begin
-    thdr               = '0;
-    thdr.version       = ThdrVersion;
-    thdr.ptype         = PTYPE_DATA;
-    thdr.stream        = seq_rsp_i.stream;
+    thdr                 = '0;
+    thdr.version         = ThdrVersion;
+    thdr.ptype           = PTYPE_DATA;
+    thdr.stream          = seq_rsp_i.stream;
     thdr.flags.dir_out   = 1'b1;
     thdr.flags.clear     = clear_en_i;
     thdr.flags.key_phase = key_phase_i[req_dest];
-    thdr.count         = 8'(head_meta.records);
-    thdr.length        = 16'd16 + {2'd0, head_meta.records, 7'd0};
-    thdr.epoch         = seq_rsp_i.epoch;
-    thdr.seq           = seq_rsp_i.seq;
+    thdr.count           = 8'(head_meta.records);
+    thdr.length          = 16'd16 + {2'd0, head_meta.records, 7'd0};
+    thdr.epoch           = seq_rsp_i.epoch;
+    thdr.seq             = seq_rsp_i.seq;
   end
 
   always_comb begin

@@ -371,12 +371,15 @@ module bpdc_crypto_tb
       verdict_valid <= 1'b0;
       verdict_wait  <= 0;
     end else begin
-      rxd_ready      <= busy_ready ? ($urandom_range(2) != 0) : 1'b1;
-      rxc_ready      <= hold_control ? 1'b0 : busy_ready ? ($urandom_range(2) != 0) : 1'b1;
-      rec_wr_ready   <= slow_drain ? 1'($urandom_range(1)) :
-          busy_ready ? ($urandom_range(3) != 0) : 1'b1;
+      rxd_ready <= busy_ready ? ($urandom_range(2) != 0) : 1'b1;
+      rxc_ready <= hold_control ? 1'b0 : busy_ready ? ($urandom_range(2) != 0) : 1'b1;
+      rec_wr_ready <= slow_drain ? 1'($urandom_range(
+          1
+      )) : busy_ready ? ($urandom_range(
+          3
+      ) != 0) : 1'b1;
       seal_out_ready <= busy_ready ? ($urandom_range(2) != 0) : 1'b1;
-      verdict_valid  <= 1'b0;
+      verdict_valid <= 1'b0;
       if (verdict_wait > 0) begin
         verdict_wait <= verdict_wait - 1;
       end else if (!hold_verdicts && verdict_queue.size() > 0) begin
@@ -479,12 +482,12 @@ module bpdc_crypto_tb
 
   initial begin
     ctl_seal_valid = 1'b0;
-    ctl_seal_hdr   = '0;
-    ctl_seal_ctx   = '0;
-    ctl_tag_ready  = 1'b1;
+    ctl_seal_hdr = '0;
+    ctl_seal_ctx = '0;
+    ctl_tag_ready = 1'b1;
     seal_in_valid = 1'b0;
-    seal_in_beat  = '0;
-    seal_in_ctx   = '0;
+    seal_in_beat = '0;
+    seal_in_ctx = '0;
   end
 
   always @(posedge clk) begin
@@ -690,12 +693,14 @@ module bpdc_crypto_tb
     end
     wait (tp_queue.size() == 0);
     repeat (100) @(posedge clk);
-    check(got_cnt[CNT_CR_CONTROL] - control_before == DescDepth
-            && got_cnt[CNT_CR_HOLD_FULL] - full_before == 1, $sformatf(
-          "32 control packets held, the 33rd dropped (%0d %0d)",
-          got_cnt[CNT_CR_CONTROL] - control_before,
-          got_cnt[CNT_CR_HOLD_FULL] - full_before
-          ));
+    check(
+        got_cnt[CNT_CR_CONTROL] - control_before == DescDepth
+            && got_cnt[CNT_CR_HOLD_FULL] - full_before == 1,
+        $sformatf(
+        "32 control packets held, the 33rd dropped (%0d %0d)",
+        got_cnt[CNT_CR_CONTROL] - control_before,
+        got_cnt[CNT_CR_HOLD_FULL] - full_before
+        ));
     hold_control = 1'b0;
     quiesce();
     queue_packet(make_packet(MAKE_CONTROL), 0);
