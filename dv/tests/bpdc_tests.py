@@ -631,7 +631,8 @@ def test_bringup(env):
     env.expect_eq(env.read(Reg.STATUS)[0] & 0x10, 0x10, "EPOCH_VALID set")
     bench.set_phc()
     env.expect_eq(bench.control(), 0, "aligner enable accepted")
-    env.expect_eq(env.read(Reg.CTRL)[0], CTRL_CLEAR | CTRL_ALIGN | CTRL_TX, "control readback")
+    env.expect_eq(env.read(Reg.CTRL)[0], (CTRL_CLEAR if bench.clear else 0) | CTRL_ALIGN | CTRL_TX,
+                  "control readback")
     env.expect_eq(env.read(Reg.SLOT_SPAN)[0], model.span(), "SLOT_SPAN loaded")
     env.write(Reg.DEADLINE, 5_000, expect_err=1)
 
@@ -740,7 +741,9 @@ def test_clear_refused(env):
     first = bench.first_slot() + 1
     bench.send_slot(first)
     bench.send_slot(first + 1)
-    bench.advance_ns(bench.mapping().slot_time(first + 1) + bench.deadline_ns + 3_000)
+
+    # The mode is read for each copy as it is sealed, so switch once the frame has left
+    bench.advance_ns(bench.mapping().slot_time(first + 1) + bench.deadline_ns + 8_000)
     bench.clear = True
     bench.control()
     bench.send_slot(first + 3)

@@ -288,7 +288,8 @@ def test_gcm_tx_no_key(env):
     bench.set_dest_phase(backup, 1)
     bench.send_slot(first + 1)
     bench.send_slot(first + 2)
-    bench.advance_ns(mapping.slot_time(first + 2) + bench.deadline_ns + 3_000)
+    # Copies read their key as they are sealed, so key the phase once the frame has left
+    bench.advance_ns(mapping.slot_time(first + 2) + bench.deadline_ns + 8_000)
     bench.rekey(backup, 1)
     bench.send_slot(first + 3)
     bench.end_slot(first + 3)
