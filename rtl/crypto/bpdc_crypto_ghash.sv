@@ -197,4 +197,9 @@ module bpdc_crypto_ghash
   `BPDC_ASSERT(a_start_ended, start_i |-> (count_q == total_q) || flush_op, clk_i, rst_n_i)
   `BPDC_ASSERT(a_start_blocks, start_i |-> blocks_i != '0, clk_i, rst_n_i)
 
+  `BPDC_COVER(c_flush, flush_op, clk_i, rst_n_i)
+  `BPDC_COVER(c_flush_at_start, flush_op && start_i, clk_i, rst_n_i)
+  `BPDC_COVER(c_forward, take && forward, clk_i, rst_n_i)
+  `BPDC_COVER(c_ext_held, ext_valid_i && !ext_ready_o, clk_i, rst_n_i)
+
 endmodule

@@ -240,4 +240,7 @@ module bpdc_crypto_keys
   `BPDC_ASSERT_KNOWN(a_ctrl_known, {key_wr_valid_i, rx_lookup_i, tx_lookup_i, aes_gnt_i,
                                     aes_done_i, mul_ready_i, mul_done_i}, clk_i, rst_n_i)
 
+  `BPDC_COVER(c_hash_key_waits, aes_req_o && !aes_gnt_i, clk_i, rst_n_i)
+  `BPDC_COVER(c_tx_lookup_waits, tx_lookup_i && rx_lookup_i, clk_i, rst_n_i)
+
 endmodule

@@ -373,4 +373,7 @@ module bpdc_crypto_rx_front
   `BPDC_ASSERT(a_requests_done, decide |-> issued_q == allowed_q, clk_i, rst_n_i)
   `BPDC_ASSERT(a_start_before_block, hash_start_o |-> !hash_valid_o, clk_i, rst_n_i)
 
+  `BPDC_COVER(c_skip, mark.skip, clk_i, rst_n_i)
+  `BPDC_COVER(c_request_waits, aes_req_o && !aes_gnt_i, clk_i, rst_n_i)
+
 endmodule

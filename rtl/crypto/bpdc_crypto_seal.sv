@@ -516,4 +516,12 @@ module bpdc_crypto_seal
   `BPDC_ASSERT_KNOWN(a_valid_known, {seal_in_valid_i, ctl_seal_valid_i, seal_out_valid_o,
                                      ctl_tag_valid_o}, clk_i, rst_n_i)
 
+  `BPDC_COVER(c_no_key, no_key_o, clk_i, rst_n_i)
+  `BPDC_COVER(
+      c_keystream_waits,
+      (out_state_q == OUT_WORDS) && !word_empty && !word_head.beat.aad && cur_q.sealed && ks_empty_i,
+      clk_i, rst_n_i)
+  `BPDC_COVER(c_word_queue_full, seal_in_valid_i && (in_state_q == IN_DATA) && word_full, clk_i,
+              rst_n_i)
+
 endmodule
