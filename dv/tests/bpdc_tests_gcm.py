@@ -222,6 +222,8 @@ def test_gcm_rekey_tx(env):
         slot = first + 2 * round_index
         deadline = mapping.slot_time(slot) + bench.deadline_ns
         bench.send_slot(slot)
+        for center in bench.centers:
+            center.transmit(center.control(ack_epoch=0x10, ack_high=slot & 0xFFFF))
         bench.advance_ns(deadline + 100)
         for peer in bench.centers + bench.stations:
             bench.rekey(peer, 1 - phase)
@@ -241,7 +243,8 @@ def test_gcm_rekey_tx(env):
     env.log(f"{acks} acks to the stations, key phases {sorted(ack_phases)}")
     env.check(acks > 0 and ack_phases == {0, 1}, "acks sealed in both phases")
     bench.compare()
-    bench.check_counters(["cr_tx_no_key", "cr_data", "rxt_accept"])
+    bench.check_counters(["cr_tx_no_key", "cr_data", "rxt_accept", "cr_control", "tt_ctl_replay",
+                          "cr_auth_fail", "cr_no_key"])
 
 
 def test_gcm_reset_packet(env):
@@ -329,3 +332,55 @@ def test_gcm_key_busy(env):
     bench.end_slot(first + 1)
     bench.compare()
     bench.check_counters(["cr_no_key", "cr_auth_fail", "rxt_accept"])
+
+
+def test_gcm_large(env):
+    """Sealed packets of up to 69 records. Each station sends one packet
+    with records for 20 slots ahead, and four of them repeat records up to
+    69, which the aligner drops as duplicates. The packets take about 54 us
+    on the wire, so their first slot starts three periods later."""
+    bench = Bench(env, future_ns=500_000)
+    bench.bring_up()
+    first = bench.first_slot() + 2
+    mapping = bench.mapping()
+    bench.advance_ns(mapping.slot_time(first) + 1_000)
+    for station in bench.stations:
+        count = 69 if station.stream < 4 else 20
+        records = [bench.slot_record(station, first + 3 + k % 20, offset_ns=k // 20, seed=k)
+                   for k in range(count)]
+        station.transmit(station.packet(records))
+    bench.end_slot(first + 23)
+    bench.compare()
+    bench.check_counters(["cr_data", "cr_auth_fail", "rxt_accept", "al_records", "al_duplicate",
+                          "rxt_no_records"])
+
+
+def test_gcm_jumbo(env):
+    """A 9,000-byte MTU with 128 streams, so the block seals segments of 69
+    records for both destinations. Slots of 100 us leave room for both
+    copies on the port."""
+    bench = Bench(env, streams=128, rate=10, deadline_ns=40_000, horizon_ns=150_000,
+                  future_ns=20_000, offnom_ns=5_000)
+    bench.network()
+    bench.set_phc()
+    env.write(Reg.MTU, 9000)
+    bench.slots()
+    bench.destinations()
+    bench.enable_streams()
+    env.write(Reg.EPOCH, 0x10)
+    bench.control()
+    env.notes.append(f"{bench.stream_count} streams, {bench.model.records_per_segment()} "
+                     f"records per segment")
+    first = bench.first_slot() + 1
+    latency = []
+    for slot in range(first, first + 3):
+        bench.send_slot(slot)
+    bench.end_slot(first + 2, extra_ns=30_000)
+    bench.compare(latency=latency)
+    for dest in range(2):
+        values = [cycles for index, _, cycles in latency if index == dest]
+        if values:
+            env.notes.append(f"dest {dest} lead latency {min(values)} to {max(values)} core cycles")
+        env.check(values and max(values) <= 480, f"dest {dest} lead latency within 480 cycles")
+    bench.check_counters(["cr_data", "rxt_accept", "ob_segments", "cr_tx_no_key"])
+    bench.check_traffic_counters()
