@@ -20,9 +20,12 @@ TOP_CASES := bringup align_hold ingress_ip checksums mac_errors clear_refused na
              dest_ip6 backpressure reset_core reset_mac phc_step seq_wrap \
              epoch_change replay latency lossy ptp_time sealed line_rate \
              gcm_tamper gcm_replay gcm_replay_nak gcm_rekey_rx gcm_rekey_tx gcm_reset_packet \
-             gcm_tx_no_key gcm_key_busy gcm_large gcm_jumbo
+             gcm_tx_no_key gcm_key_busy gcm_large gcm_jumbo gcm_rate_rekey
 
 TOP_LONG_CASES := slot_map_full
+
+top-gcm_rate_rekey: TOP_PARAMS = -GNUM_STREAMS=512 -GWINDOW=64 -GNUM_RECORDS=16384 \
+                                 -GNUM_PHASORS=12 -GRETX_BYTES=65536 -GTX_ENTRIES=128
 
 # Segments of 69 records need more streams than the default build
 top-gcm_jumbo: TOP_PARAMS = -GNUM_STREAMS=128 -GWINDOW=64 -GNUM_RECORDS=1024 -GNUM_PHASORS=12 \

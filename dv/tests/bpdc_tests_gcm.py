@@ -269,6 +269,16 @@ def test_gcm_reset_packet(env):
     env.wait(length + 20)
     env.expect_eq(env.read(Reg.CTRL), (0, 0), "CTRL cleared by the core reset")
     restart_after_core_reset(bench, epoch=0x20)
+
+    # A second reset while a commit computes its powers leaves no busy commit behind
+    key = bench.new_key(5, 1)
+    for index in range(8):
+        env.write(Reg.KEY_STAGE + 4 * index, int.from_bytes(key[4 * index:4 * index + 4], "big"))
+    env.write(Reg.KEY_CMD, (1 << 31) | (1 << 16) | 5)
+    env.bridge.reset("core", 8)
+    env.wait(30)
+    env.expect_eq(env.read(Reg.KEY_STATUS), (0, 0), "KEY_STATUS idle after a reset during a commit")
+    restart_after_core_reset(bench, epoch=0x30)
     first = bench.first_slot() + 1
     for slot in range(first, first + 2):
         bench.send_slot(slot)
@@ -384,3 +394,33 @@ def test_gcm_jumbo(env):
         env.check(values and max(values) <= 480, f"dest {dest} lead latency within 480 cycles")
     bench.check_counters(["cr_data", "rxt_accept", "ob_segments", "cr_tx_no_key"])
     bench.check_traffic_counters()
+
+
+def test_gcm_rate_rekey(env):
+    """Sealed one-record packets back to back at 10 Gb/s over every stream
+    while the idle phase of 64 streams is committed, then those stations
+    switch phase for the next slot. Nothing is dropped and every commit
+    completes."""
+    streams = env.model.num_streams
+    bench = Bench(env, streams=streams, dests=(True, False), rate=10,
+                  deadline_ns=110_000, horizon_ns=250_000, future_ns=20_000, offnom_ns=5_000)
+    bench.bring_up()
+    first = bench.first_slot() + 1
+    mapping = bench.mapping()
+    moved = bench.stations[::max(1, streams // 64)][:64]
+    for round_index, slot in enumerate(range(first, first + 2)):
+        bench.advance_ns(mapping.slot_time(slot) + 500)
+        for station in bench.stations:
+            bench.send_record(station, bench.slot_record(station, slot))
+        if round_index == 0:
+            start = env.bridge.cycle
+            for station in moved:
+                bench.rekey(station, 1)
+            env.notes.append(f"{len(moved)} commits in {env.bridge.cycle - start} cycles "
+                             f"under line-rate traffic")
+            for station in moved:
+                station.phase = 1
+    bench.end_slot(first + 1, extra_ns=60_000)
+    bench.compare()
+    bench.check_counters(["rx_fifo_drop", "cr_hold_full", "cr_no_key", "cr_auth_fail",
+                          "rxt_accept", "rxt_no_records"])
