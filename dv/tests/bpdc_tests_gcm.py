@@ -153,6 +153,9 @@ def test_gcm_replay_nak(env):
     center.transmit(nak)
     second = center.control(ptype=bm.PTYPE_NAK, ack_epoch=0x10, ack_high=4, ranges=[(0, 1)])
     center.transmit(tamper(second, "tag", env.rng))
+    center.transmit(center.control(ptype=bm.PTYPE_NAK, seq=center.ctl_seq, phase=1,
+                                   key=bench.new_key(bench.slot_of(center), 1)))
+    center.transmit(center.control(ptype=bm.PTYPE_NAK, seq=center.ctl_seq, clear=True))
     center.transmit(second)
     env.wait(2_000)
     sent_before = len(block_packets(center, center.settled_stream))
@@ -165,7 +168,8 @@ def test_gcm_replay_nak(env):
     env.expect_eq(len(block_packets(center, center.settled_stream)), sent_before,
                   "packets on the settled stream after the replayed NAKs")
     bench.compare()
-    bench.check_counters(["cr_control", "cr_auth_fail", "tt_ctl_replay"])
+    bench.check_counters(["cr_control", "cr_auth_fail", "cr_no_key", "cr_clear_refused",
+                          "tt_ctl_replay"])
     env.expect_eq(bench.model.counters[bm.COUNTER_INDEX["tt_ctl_replay"]], 2,
                   "model rejects both replays")
 
@@ -424,3 +428,34 @@ def test_gcm_rate_rekey(env):
     bench.compare()
     bench.check_counters(["rx_fifo_drop", "cr_hold_full", "cr_no_key", "cr_auth_fail",
                           "rxt_accept", "rxt_no_records"])
+
+
+def test_gcm_ack_no_key(env):
+    """One station's TX_PHASE names a phase never written: the acks due to
+    it are not sent and count CNT_CR_TX_NO_KEY, while the others are acked
+    as before, and its acks return once the phase is keyed."""
+    bench = Bench(env)
+    fast_acks(bench)
+    first = bench.first_slot() + 1
+    mapping = bench.mapping()
+    target = bench.stations[2]
+    bench.send_slot(first)
+    bench.advance_ns(mapping.slot_time(first) + bench.deadline_ns + 8_000)
+    acked = len(target.acks)
+    bench.set_station_phase(target, 1)
+    bench.send_slot(first + 1)
+    bench.send_slot(first + 2)
+    bench.advance_ns(mapping.slot_time(first + 2) + bench.deadline_ns + 8_000)
+    env.expect_eq(len(target.acks), acked, "acks to the station with no key in its phase")
+    dropped = bench.counter("cr_tx_no_key")
+    env.log(f"{dropped} acks dropped for want of a key")
+    env.check(dropped >= 2, "CNT_CR_TX_NO_KEY counts the acks not sent")
+    others = [len(station.acks) for station in bench.stations if station is not target]
+    env.check(min(others) >= 3, f"every other station acked in each slot ({min(others)} at least)")
+
+    bench.rekey(target, 1)
+    bench.send_slot(first + 3)
+    bench.end_slot(first + 3)
+    env.check(len(target.acks) > acked, "acks return once the phase is keyed")
+    bench.compare()
+    bench.check_counters(["cr_data", "rxt_accept", "cr_auth_fail"])
