@@ -34,8 +34,13 @@ The parts of the environment are listed below.
    dv/model/bpdc_peer.py       Bridge client, stations, lossy channel, control
                                centers, capture decode
    dv/tests/bpdc_tests.py      Top-level tests and the bench they share
+   dv/tests/bpdc_tests_gcm.py  Top-level tests of sealing and rekeying
    dv/tests/bpdc_selftest.py   Checks of the model's formats and arithmetic
-   dv/tests/cases/             Slot mapping vectors and record time offsets
+   dv/tests/cases/             Slot mapping vectors, record time offsets and
+                               the cipher unit cases
+   dv/tests/gen_gcm_cases.py   Generator of the cipher unit cases
+   dv/unit/crypto/bpdc_gcm_tb  Cipher unit testbench (``.sv``) and its make
+                               include (``gcm.mk``)
    dv/tb/top.mk                Test targets in the simulator
    dv/tb/verilator.mk          Coverage build and runs
    ==========================  ===================================================
@@ -67,9 +72,11 @@ The models attached to the ports are described below.
    Model            Behaviour
    ===============  ===========================================================
    APB master       Setup and access phases on the core clock, ``pstrb_i`` of
-                    ``4'b1111`` unless a test gives other strobes. Returns the
-                    read data, PSLVERR and the completing cycle. An access that
-                    waits more than 4,096 cycles fails the test.
+                    ``4'b1111`` unless a test gives other strobes. The access
+                    phase lasts until ``pready_o`` is high, so wait states of
+                    any length are taken. Returns the read data, PSLVERR and
+                    the completing cycle. An access that waits more than 4,096
+                    cycles fails the test.
    MAC receive      Frames in lane order at one beat per MAC cycle, never
                     faster than 10 Gb/s. Each frame occupies its length plus
                     24 bytes (FCS, preamble and 12 bytes of idle) on the wire,
@@ -152,8 +159,11 @@ The model covers the parts listed below.
    ======================  ====================================================
    Part                    Rules modelled
    ======================  ====================================================
-   Receive checks          Direction, count and length, clear-text mode,
-                           sealed packets refused in this release
+   Receive checks          Direction, count and length, key slot, clear-text
+                           mode, key phase, and the tag, opened by the
+                           cryptography package
+   Control packets         Replay rule of the transmit transport per
+                           destination
    Receive transport       Synchronized bit, epochs, serial-number window,
                            duplicates, too-old packets, disabled streams,
                            record reservation
@@ -167,9 +177,13 @@ The model covers the parts listed below.
    Output builder          Segment size from the MTU with the IPv6 header, lead
                            size, segment headers, copies per destination
    Transmit                Destination stream numbers, sequences restarting at
-                           each epoch write, IPv4 and IPv6 headers, checksums
+                           each epoch write, sealing with the key of the
+                           destination's phase, copies with no key dropped and
+                           counted, IPv4 and IPv6 headers, checksums
    Registers               Slot rules, shaping writes while aligned, stream
-                           enable rules, read-only and unmapped addresses
+                           enable rules, key staging and commits, key phases of
+                           destinations and streams, read-only and unmapped
+                           addresses
    ======================  ====================================================
 
 The model also holds the PHC as seen from the testbench. Every test sets the
@@ -195,19 +209,31 @@ The readings are listed below.
                                    release them
    Slot entries when ALIGN_EN      Released. Tests let every slot pass its horizon
    falls                           before a restart, so no stale entry is left
+   Sequence of a copy with no key  Taken and skipped, so tests of that case compare
+                                   sequences only for increase
    ==============================  ==================================================
 
 Peers
 -----
 
-A station sends its records in clear packets with its own epoch and
-sequence, keeps every packet it sent, and answers each NAK at once by
-resending the sequences it lists, and with the tail flag every sequence
+Sealed operation is the normal mode of the tests. At bring-up the bench
+stages a key for every enabled stream and for each destination, commits it
+in phase 0 and polls KEY_STATUS until BUSY is clear, and CTRL.CLEAR stays 0.
+Keys are drawn from the seed. Only the tests of clear-text mode
+(``clear_refused`` and ``sealed``) set CTRL.CLEAR.
+
+A station seals its records with its own epoch and sequence in the key
+phase it is given, keeps every packet it sent, and answers each NAK at once
+by resending the sequences it lists, and with the tail flag every sequence
 after ack high. A channel between the stations and the port can drop,
 duplicate and reorder packets with seeded probabilities. Resends go straight
 to the port. Every intact packet that reaches the port, resends included, is
 also handed to the model at that moment. A control center collects the
-block's packets addressed to it.
+block's packets addressed to it and sends sealed acks and NAKs of its own.
+Every packet the block sends is opened by its peer with the key of the phase
+its header names, and a tag that does not check fails the test. Each peer
+keeps the keys its phases held before, so a packet sealed before a rekey
+still opens.
 
 The bench advances simulated time in steps that end at each slot close the
 model predicts, so every packet sent before a deadline reaches the model
@@ -219,9 +245,10 @@ Comparison
 
 Egress frames are compared as tshark decodes them from the capture file
 (``-T fields`` with the UDP payload and the checksum status), never from the
-bytes the testbench saw. The transport header, segment header and records
-are parsed from the payload in Python and compared field by field with the
-model's prediction. Register readbacks and counters are compared with the
+bytes the testbench saw. Each payload is opened with the key that the model
+predicts for it. The transport header, segment header and records are
+parsed from the opened payload in Python and compared field by field with
+the model's prediction. Register readbacks and counters are compared with the
 model's values through APB.
 
 Test plan
@@ -247,9 +274,13 @@ of each failure.
    Checksums             checksums                Bad IPv4 header and UDP checksums dropped and   passes
                                                   counted
    MAC errors            mac_errors               ``rx_tuser_i`` frames dropped and counted       passes
-   Clear-text mode       clear_refused            Clear packets refused while the mode is off     passes
-   Sealed packets        sealed                   Refused without a key (CNT_CR_NO_KEY) and on    passes
-                                                  the tag with one (CNT_CR_AUTH_FAIL)
+   Clear-text mode       clear_refused            Clear packets refused while the mode is off,    passes
+                                                  then accepted, and the block's packets clear
+   Clear-text mode       sealed                   Sealed and clear packets side by side in        passes
+                                                  clear-text mode, no key in the phase named
+                                                  (CNT_CR_NO_KEY), a key the block does not hold
+                                                  (CNT_CR_AUTH_FAIL), a commit to a slot past
+                                                  the last refused
    Recovery              nak_resend               NAK for a lost packet, its ranges and flags,    passes
                                                   resend in time for the deadline, ack
    Lossy channel         lossy                    8 % loss, 5 % duplicates, reordering, resends   passes
@@ -283,6 +314,40 @@ of each failure.
                                                   destinations, acks and a host frame waiting
    PTP time              ptp_time                 Alignment and PHC snapshot at 1,767,225,600 s   passes
                                                   and past 2^32 s
+   Tampering             gcm_tamper               Header, ciphertext and tag each tampered, a     passes
+                                                  phase with no key and a slot never written:
+                                                  each dropped and counted, then the same
+                                                  sequence intact is accepted
+   Sealed replay         gcm_replay               An authentic packet replayed inside and below   passes
+                                                  the window opens and is rejected
+   Control replay        gcm_replay_nak           An authentic NAK replayed is rejected by the    passes
+                                                  control replay rule and counted, nothing is
+                                                  resent, a NAK with a bad tag changes nothing
+   Receive rekeying      gcm_rekey_rx             Idle phase committed for every stream while     passes
+                                                  the current phase flows, stations switch in
+                                                  two halves, no record lost
+   Transmit rekeying     gcm_rekey_tx             Idle phase committed while segments and acks    passes
+                                                  are sealed, then DEST_CTRL.KEY_PHASE and
+                                                  STREAM_CTRL.TX_PHASE switched, three times
+   Core reset            gcm_reset_packet         Core reset at a seeded point inside a sealed    passes
+                                                  packet, bring-up, good packets after
+   Transmit without key  gcm_tx_no_key            Backup switched to a phase never written: its   passes
+                                                  copies not sent and counted, primary intact,
+                                                  backup resumes once keyed
+   Key commit            gcm_key_busy             BUSY after a commit, a second commit while      passes
+                                                  BUSY refused and changing nothing
+   Large packets         gcm_large                Sealed packets of 20 and 69 records carrying    passes
+                                                  20 slots each, duplicates dropped
+   Jumbo segments        gcm_jumbo                128 streams at a 9,000-byte MTU, sealed         passes
+                                                  segments of 69 records to both destinations,
+                                                  lead latency
+   Commits at line rate  gcm_rate_rekey           512 streams at 10 Gb/s while 64 idle phases     passes
+                                                  are committed, then those stations switch
+   Acks without key      gcm_ack_no_key           A station's TX_PHASE with no key: its acks not  passes
+                                                  sent and counted, then resumed once keyed
+   Key phase registers   gcm_phase_regs           KEY_PHASE and TX_PHASE readback per             passes
+                                                  destination and stream, on a disabled stream,
+                                                  and kept by a refused enable
    ====================  =======================  ==============================================  ==========
 
 The tests below are also in the default set, and ``slot_map_full`` runs
@@ -293,37 +358,91 @@ only with ``make test-top-long``.
    ===============  ===========================================================  ==========
    Test             Checked                                                      Status
    ===============  ===========================================================  ==========
-   line_rate        One-record packets back to back at 10 Gb/s over every        passes
-                    stream with 64 minimum control packets, only the primary's
-                    real-time stream enabled, no FIFO or hold buffer drop
+   line_rate        Sealed one-record packets back to back at 10 Gb/s over       passes
+                    every stream with 64 sealed control packets, only the
+                    primary's real-time stream enabled, no FIFO or hold buffer
+                    drop
    slot_map_full    slot_map with eight slots at each rate                       passes
    ===============  ===========================================================  ==========
 
 The latency test prints the range of the lead latency of each destination,
 and the line-rate test prints the outputs that it enabled.
 
+Cipher unit testbench
+---------------------
+
+``bpdc_gcm_tb`` drives the ports of ``bpdc_crypto`` from cases that
+``dv/tests/gen_gcm_cases.py`` writes with the cryptography package and a
+fixed seed into ``dv/tests/cases/gcm_unit.txt``. The cases are committed,
+and ``make gcm-cases`` writes them again. They run at 16 streams with both
+destinations enabled, in eight groups, the last two with no idle cycle on
+any input and every ready high. Each group first commits its keys,
+waiting on ``key_busy_o`` before each commit, and then drives the three
+streams of work below at once, while up to three further commits go to key
+phases that no packet of the group uses.
+
+.. table:: Cipher unit cases
+
+   ==============  ==============================================================
+   Stream          Contents
+   ==============  ==============================================================
+   Receive         Data packets of 1 to 69 records and acks and NAKs, back to back
+                   with random keys, phases, nonces and ranges. About half are
+                   good. The rest have a tampered header, ciphertext or tag, a
+                   phase with no key, a bad length, version or direction, a
+                   clear packet, or a frame with its good bit clear. Some carry
+                   idle cycles inside. The verdict accepts about 85 % of the
+                   data packets.
+   Seal            Data packets of 1 to 64 blocks to a station's slot and
+                   segments of 1 to 69 records to a destination, some clear and
+                   some with no key in their phase, with idle cycles on input
+                   and random ready on output
+   Control tags    Ack and NAK headers to the stations, some clear and some with
+                   no key
+   ==============  ==============================================================
+
+Each committed packet is checked for its header and sender, each accepted
+packet for every plaintext word with its word index and stream, each sealed
+packet for every word and its fail mark, and each control header for its
+tag. At the end of a group the counters CNT_CR_DATA, CNT_CR_CONTROL,
+CNT_CR_CLEAR_REFUSED, CNT_CR_AUTH_FAIL, CNT_CR_NO_KEY, CNT_CR_BAD_FRAME and
+CNT_CR_TX_NO_KEY must equal the generator's totals, and CNT_CR_HOLD_FULL
+must be 0. ``make test-gcm`` runs the cases with two seeds and once from a
+random register state.
+
 Results
 =======
 
 The figures below were measured by the default set and the long set, in
 the simulator unless the table names Verilator, with the build of section
-Running. The line-rate test runs with 512 streams and 16,384 records.
+Running. The tests ``line_rate`` and ``gcm_rate_rekey`` run with 512
+streams and 16,384 records, and ``gcm_jumbo`` with 128 streams. The lead
+latencies were measured by ``make top-latency-seeds`` with sealing on. The
+stamp errors, run times and coverage were measured before sealing was built
+and were not measured again.
 
 .. table:: Measured figures
 
    ==============================================  ===============================
    Figure                                          Result
    ==============================================  ===============================
-   Lead latency, primary (IPv4, 4 records)         154 to 156 core cycles
-   Lead latency, backup (IPv4, 4 records)          394 to 395 core cycles
+   Lead latency, primary (IPv4, 4 records,         193 to 196 core cycles
+   sealed, seeds 1 to 5)
+   Lead latency, backup (IPv4, 4 records,          433 to 435 core cycles
+   sealed, seeds 1 to 5)
    Ingress stamp minus PHC at the first beat       0.6 to 5.1 ns
    Egress stamp minus PHC at the first beat        -7.4 to -6.9 ns
+   Sealed receive at 10 Gb/s, 512 streams          1,024 one-record packets and 64
+                                                   control packets, none dropped
+   64 key commits under line-rate sealed traffic   4,623 core cycles, none dropped
+   Lead latency with a 9,000-byte MTU, 128         193 to 195 (primary) and 433 to
+   streams (``gcm_jumbo``)                         435 (backup) core cycles
    Default set, six jobs in parallel               65 s, 198 s of processor time
    Line coverage of the default set (Verilator)    93.5 %
    Branch coverage of the default set (Verilator)  94.7 %
    ==============================================  ===============================
 
-No test of the default set or the long set fails. The core reset test
+No test of the default set or the long set fails at seed 1. The core reset test
 checks the abort counter after three core resets in a row, and it passes
 because the abort is reported after the last of them. The order of the
 resets makes the check sensitive to their spacing.
@@ -343,6 +462,9 @@ its log and capture under ``$(BUILD)/top`` and ends with the line
    ``test-top``        Model checks and every test of the default set, seed 1
    ``test-top-long``   The long tests
    ``top-NAME``        One test
+   ``top-latency-      The latency test over the seeds of
+   seeds``             ``TOP_LATENCY_SEEDS`` (1 to 5), with the range of each
+                       destination over all of them
    ``coverage-top``    The default set under Verilator with ``--coverage`` and
                        ``--assert``, then the coverage totals and annotation
    ==================  ============================================================

@@ -459,3 +459,47 @@ def test_gcm_ack_no_key(env):
     env.check(len(target.acks) > acked, "acks return once the phase is keyed")
     bench.compare()
     bench.check_counters(["cr_data", "rxt_accept", "cr_auth_fail"])
+
+
+def test_gcm_phase_regs(env):
+    """Readback of the key phase bits: DEST_CTRL.KEY_PHASE per destination,
+    STREAM_CTRL.TX_PHASE per stream through STREAM_SEL, on a disabled
+    stream, and unchanged by an enable that is refused while the stream
+    drains."""
+    bench = Bench(env)
+    bench.bring_up()
+    model = bench.model
+    first = bench.first_slot() + 1
+    mapping = bench.mapping()
+
+    bench.set_dest_phase(bench.centers[1], 1)
+    for index in range(2):
+        env.expect_eq(env.read(Reg.dest(index, Reg.DEST_CTRL))[0] & 0x1F,
+                      0x5 | (0x10 if index else 0), f"DEST_CTRL readback of dest {index}")
+    bench.set_dest_phase(bench.centers[1], 0)
+
+    for station in bench.stations[3:6]:
+        bench.set_station_phase(station, 1)
+    for index in (2, 3, 4, 5, 6):
+        env.write(Reg.STREAM_SEL, index)
+        env.expect_eq(env.read(Reg.STREAM_CTRL)[0], model.stream_state(index),
+                      f"STREAM_CTRL readback of stream {index}")
+
+    # A stream past the enabled ones takes TX_PHASE while disabled
+    spare = bench.stream_count
+    if spare < model.num_streams:
+        env.write(Reg.STREAM_SEL, spare)
+        env.write(Reg.STREAM_CTRL, 0x4)
+        env.expect_eq(env.read(Reg.STREAM_CTRL)[0], model.stream_state(spare),
+                      "TX_PHASE of a disabled stream")
+
+    # Draining: an enable with TX_PHASE is refused and changes nothing
+    bench.send_slot(first)
+    bench.advance_ns(mapping.slot_time(first) + 6_000)
+    env.write(Reg.STREAM_SEL, 7)
+    env.write(Reg.STREAM_CTRL, 0)
+    env.write(Reg.STREAM_CTRL, 0x5, expect_err=1)
+    env.expect_eq(env.read(Reg.STREAM_CTRL)[0], model.stream_state(7),
+                  "stream 7 draining, TX_PHASE unchanged by the refused enable")
+    bench.end_slot(first)
+    bench.compare()
