@@ -246,8 +246,7 @@ destination d. Any other slot completes with PSLVERR and changes nothing. A
 write with COMMIT = 0 does nothing.
 
 The commit makes the slot's phase unusable at once and sets KEY_STATUS.BUSY
-while the crypto unit computes the hash key and its powers (about 45 core
-cycles). The phase is usable again when BUSY clears. A KEY_CMD commit while
+while the crypto unit computes the hash key and its powers. The phase is usable again when BUSY clears. A KEY_CMD commit while
 BUSY is set completes with PSLVERR and changes nothing, staging registers
 included. Rekeying is hitless when software writes the phase that is not in
 use, waits for BUSY to clear and then switches DEST_CTRL.KEY_PHASE or

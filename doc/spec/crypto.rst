@@ -80,8 +80,9 @@ in the same cycle and raises ``key_busy_o`` in the next. The unit then
 encrypts the zero block with the new key through the AES pipeline, forms H²
 on the multiplier of the transmit GHASH engine, then H³ and H⁴ from it,
 writes the key and the four powers in one RAM write and sets the valid bit.
-``key_busy_o`` falls in the cycle after that write. A commit takes about 45
-cycles when neither direction is at full rate. A commit while ``key_busy_o``
+``key_busy_o`` falls in the cycle after that write. A commit takes 43 cycles
+from the write to a usable phase when the pipeline and the multiplier are
+free (measured by ``make test-crypto``). A commit while ``key_busy_o``
 is high is an assertion failure, because the register file refuses it. Keys
 cannot be read back.
 

@@ -320,6 +320,8 @@ module bpdc_crypto_tb
   bit          hold_control;
   bit          slow_drain;
   int unsigned handed_data;
+  int unsigned commit_cycles;
+  int unsigned commit_max;
   int unsigned dropped_whole;
   int unsigned verdict_delay;
   bit          gaps_inside;
@@ -556,8 +558,13 @@ module bpdc_crypto_tb
     key_wr.phase = phase;
     key_wr.key   = {8{$urandom}};
     @(negedge clk);
-    key_wr_valid = 1'b0;
-    while (key_busy) @(negedge clk);
+    key_wr_valid  = 1'b0;
+    commit_cycles = 1;
+    while (key_busy) begin
+      @(negedge clk);
+      commit_cycles++;
+    end
+    if (commit_cycles > commit_max) commit_max = commit_cycles;
     key_valid[slot][phase] = 1'b1;
   endtask
 
@@ -857,6 +864,7 @@ module bpdc_crypto_tb
     hold_control               = 1'b0;
     slow_drain                 = 1'b0;
     handed_data                = 0;
+    commit_max                 = 0;
     dropped_whole              = 0;
     gaps_inside                = 1'b0;
     verdict_delay              = 3;
@@ -898,6 +906,7 @@ module bpdc_crypto_tb
         got_cnt[CNT_CR_DATA], got_cnt[CNT_CR_CONTROL], got_cnt[CNT_CR_BAD_FRAME],
         got_cnt[CNT_CR_CLEAR_REFUSED], got_cnt[CNT_CR_NO_KEY], got_cnt[CNT_CR_AUTH_FAIL],
         got_cnt[CNT_CR_HOLD_FULL], seal_packets);
+    $display("longest key commit %0d cycles from the write to usable", commit_max);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "failures");
     $finish;
