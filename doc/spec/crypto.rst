@@ -154,8 +154,8 @@ its header and ciphertext are hashed two cycles behind the words. The words
 themselves pass a delay of 36 cycles, after which they are checked,
 decrypted into the hold buffer with the keystream queued for them, and the
 tag is compared on the last word. Every keystream block issued for a packet
-is used or discarded by its last word, so a short or long packet leaves
-nothing behind for the next one.
+is used or discarded by its last word, or by the start of packet that cuts
+it, so a short, long or cut packet leaves nothing behind for the next one.
 
 The packet is committed only if every check in the table below passes. The
 first check that fails decides the counter, and the packet leaves no trace

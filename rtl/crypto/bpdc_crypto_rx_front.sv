@@ -93,6 +93,7 @@ module bpdc_crypto_rx_front
 
   logic                          beat;
   logic                          first;
+  logic                          abort;
   logic          [    WordW-1:0] index;
   logic                          record;
   logic                          pop;
@@ -130,6 +131,11 @@ module bpdc_crypto_rx_front
   assign beat  = tp_valid_q && (in_pkt_q || beat_q.sop);
   assign first = tp_valid_q && beat_q.sop;
   assign index = first ? '0 : word_q;
+
+  // A start of packet inside another packet ends the older one here. Its
+  // hashing state still holds in this cycle, so its tag queues and keystream
+  // are released as at an end of packet.
+  assign abort = first && in_pkt_q;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -289,7 +295,7 @@ module bpdc_crypto_rx_front
     mark.decrypt = beat && hashing && record;
     mark.upper   = index[0] == 1'b0;
     mark.pop     = pop;
-    mark.tag_end = beat && beat_q.eop && hashing;
+    mark.tag_end = (beat && beat_q.eop && hashing) || (abort && hashing);
     mark.skip    = mark.tag_end && pending;
   end
 
@@ -370,7 +376,8 @@ module bpdc_crypto_rx_front
   // ===========================================================================
 
   `BPDC_ASSERT_KNOWN(a_valid_known, tp_valid_i, clk_i, rst_n_i)
-  `BPDC_ASSERT(a_requests_done, decide |-> issued_q == allowed_q, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_requests_done, decide |-> issued_q + WordW'(aes_gnt_i) == allowed_q, clk_i,
+               rst_n_i)
   `BPDC_ASSERT(a_start_before_block, hash_start_o |-> !hash_valid_o, clk_i, rst_n_i)
 
   `BPDC_COVER(c_skip, mark.skip, clk_i, rst_n_i)

@@ -752,6 +752,22 @@ module bpdc_crypto_tb
     return pkt;
   endfunction
 
+  // Sealed packets with a key, cut by the next start of packet at every
+  // length from two words to the whole packet, each followed by a sealed one
+  task automatic case_cut_sealed();
+    packet_t cut;
+    write_key(6, 1'b0);
+    for (int len = 2; len <= ThdrWords + 2 * RecordWords + 2; len++) begin
+      cut        = sealed_packet(6, 1'b0);
+      cut.no_eop = 1'b1;
+      while (cut.words.size() > len) void'(cut.words.pop_back());
+      queue_packet(cut, 0);
+      queue_packet(sealed_packet(6, 1'b0), 0);
+    end
+    quiesce();
+    check_counts("cut sealed packets");
+  endtask
+
   // A packet finds a key only if the commit has finished before its lookup.
   // A commit begun after a packet's second word is not seen by it, and the
   // next packet sees it.
@@ -891,6 +907,7 @@ module bpdc_crypto_tb
     case_descriptor_queue_full();
     case_pending_verdicts();
     case_cut_packet();
+    case_cut_sealed();
     case_key_timing();
     case_wrap();
     case_seal_short();
