@@ -157,6 +157,7 @@ module bpdc_crypto
   logic          [  CountW-1:0]        tx_hash_blocks;
   logic          [         3:0][127:0] tx_hash_powers;
   logic                                tx_hash_valid;
+  logic                                tx_hash_flush;
   logic          [  BlockW-1:0]        tx_hash_block;
   logic                                tx_hash_done;
   logic          [  BlockW-1:0]        tx_hash;
@@ -525,6 +526,7 @@ module bpdc_crypto
       .hash_blocks_o   (tx_hash_blocks),
       .hash_powers_o   (tx_hash_powers),
       .hash_valid_o    (tx_hash_valid),
+      .hash_flush_o    (tx_hash_flush),
       .hash_block_o    (tx_hash_block),
       .hash_done_i     (tx_hash_done),
       .hash_i          (tx_hash),
@@ -541,7 +543,7 @@ module bpdc_crypto
       .powers_i     (tx_hash_powers),
       .block_valid_i(tx_hash_valid),
       .block_i      (tx_hash_block),
-      .flush_i      (1'b0),
+      .flush_i      (tx_hash_flush),
       .out_valid_o  (tx_hash_done),
       .out_o        (tx_hash),
       .ext_valid_i  (commit_mul_valid),

@@ -57,6 +57,7 @@ module bpdc_crypto_seal
     output logic            [  CountW-1:0]        hash_blocks_o,
     output logic            [         3:0][127:0] hash_powers_o,
     output logic                                  hash_valid_o,
+    output logic                                  hash_flush_o,
     output logic            [  BlockW-1:0]        hash_block_o,
     input  logic                                  hash_done_i,
     input  logic            [  BlockW-1:0]        hash_i,
@@ -153,6 +154,7 @@ module bpdc_crypto_seal
   logic            [   DataW-1:0] cipher;
   logic            [  BlockW-1:0] tag;
   logic                           hash_valid;
+  logic            [  CountW-1:0] payload_words_q;
   logic            [  BlockW-1:0] hash_block;
 
   // ===========================================================================
@@ -401,7 +403,10 @@ module bpdc_crypto_seal
 
   always_ff @(posedge clk_i) begin
     if (info_pop) begin
-      cur_q <= info_head;
+      cur_q           <= info_head;
+      payload_words_q <= '0;
+    end else if (emit && !word_head.beat.aad) begin
+      payload_words_q <= payload_words_q + CountW'(1);
     end
     if (emit) begin
       pair_q <= cipher;
@@ -437,11 +442,16 @@ module bpdc_crypto_seal
     end
   end
 
+  // The length block ends the packet in the engine even if the plaintext
+  // fell short of the header's length, so a bad request cannot hang the
+  // service (it is an assertion failure below)
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       hash_valid_o <= 1'b0;
+      hash_flush_o <= 1'b0;
     end else begin
       hash_valid_o <= hash_valid;
+      hash_flush_o <= cur_q.sealed && (out_state_q == OUT_LENGTH);
     end
   end
 
@@ -508,6 +518,10 @@ module bpdc_crypto_seal
   `BPDC_ASSERT_HANDSHAKE(a_tag_hs, ctl_tag_valid_o, ctl_tag_ready_i, ctl_tag_o, clk_i, rst_n_i)
   `BPDC_ASSERT_NO_OVERFLOW(a_info_room, info_push, info_full, clk_i, rst_n_i)
   `BPDC_ASSERT(a_ks_ready, ks_pop_o |-> !ks_empty_i, clk_i, rst_n_i)
+  `BPDC_ASSERT(
+      a_length_matches,
+      emit && word_head.beat.eop && cur_q.sealed |-> payload_words_q + CountW'(!word_head.beat.aad) == {cur_q.blocks[CountW-2:0], 1'b0},
+      clk_i, rst_n_i)
   `BPDC_ASSERT(a_j0_ready, j0_pop_o |-> !j0_empty_i, clk_i, rst_n_i)
   `BPDC_ASSERT(
       a_blocks_whole,
