@@ -1,5 +1,5 @@
 // =============================================================================
-// bpdc_crypto.sv : key slots, receive hold buffer and sealing
+// bpdc_crypto.sv : AES-256-GCM opening, hold buffer and sealing
 // =============================================================================
 
 `include "bpdc_assert.svh"

@@ -68,7 +68,7 @@ module bpdc_crypto_ghash
   // Block issue
   // ===========================================================================
 
-  // Blocks past the packet's count are ignored; a flush of a short packet
+  // Blocks past the packet's count are ignored. A flush of a short packet
   // issues one empty product marked last, so every packet yields one result.
   assign take = block_valid_i && (count_q != total_q);
   assign flush_op = (flush_i || flush_pending_q) && !take && (count_q != total_q);
