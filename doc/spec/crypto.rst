@@ -107,10 +107,10 @@ cycles after its block is taken. The S-box is a constant table written by
 
 The pipeline takes at most one block per cycle, granted as below. Even
 cycles belong to the receive direction and odd cycles to the transmit
-direction. The owner of a cycle goes first, the other direction takes the
-cycle when the owner has no block, and a key commit takes a cycle that
-neither direction uses. Each direction is therefore guaranteed one block
-every two cycles, which the table below compares with its demand.
+direction. The owner of a cycle goes first, then a key commit, and the other
+direction takes the cycle when neither has a block. Each direction is
+therefore guaranteed one block every two cycles, which the table below
+compares with its demand.
 
 .. table:: AES demand against the guaranteed share
 
@@ -121,12 +121,15 @@ every two cycles, which the table below compares with its demand.
                         words, at most one word per cycle
    Transmit             n + 1 blocks for a packet of 2n + 4      1 in 2 cycles
                         words, at most one word per cycle
-   Key commit           1 block per commit                       unused cycles
+   Key commit           1 block per commit                       owner's unused
+                                                                 cycles
    ===================  =======================================  ==============
 
-At the full port rate the receive direction uses at most 0.17 blocks per
-cycle on average, so a key commit finds an unused cycle within a few cycles
-even while the transmit direction seals without a pause.
+A key commit waits only while the owner of each cycle has a block of its
+own. At the full port rate the receive direction uses at most 0.17 blocks
+per cycle on average, about a third of its own cycles, so a commit finds a
+cycle within a few cycles even while the transmit direction seals without a
+pause.
 
 GHASH engines
 ~~~~~~~~~~~~~
@@ -284,8 +287,8 @@ Requests that meet on one resource are ordered as in the table below.
    Receive and transmit key lookups          Receive first, transmit one cycle later
    Commit write and a lookup of the same     The lookup sees no key (valid bit already
    slot and phase                            clear)
-   AES blocks of both directions and a       Owner of the cycle, then the other
-   commit                                    direction, then the commit
+   AES blocks of both directions and a       Owner of the cycle, then the commit,
+   commit                                    then the other direction
    Transmit GHASH block and a commit         The block, the product waits a cycle
    product
    Data packet and control header at the     Taken in turn

@@ -220,9 +220,12 @@ module bpdc_crypto
     end
   end
 
-  assign rx_aes_gnt = rx_aes_req && (!turn_q || !tx_aes_req);
-  assign tx_aes_gnt = tx_aes_req && !rx_aes_gnt;
-  assign commit_gnt = commit_req && !rx_aes_req && !tx_aes_req;
+  // The owner of the cycle goes first, then a key commit, then the other
+  // direction. A commit then waits only for the owner's own blocks, and
+  // neither direction loses any of its guaranteed cycles.
+  assign rx_aes_gnt = rx_aes_req && (!turn_q || (!tx_aes_req && !commit_req));
+  assign tx_aes_gnt = tx_aes_req && (turn_q || (!rx_aes_req && !commit_req));
+  assign commit_gnt = commit_req && (turn_q ? !tx_aes_req : !rx_aes_req);
 
   always_comb begin
     aes_in_valid = rx_aes_gnt || tx_aes_gnt || commit_gnt;
