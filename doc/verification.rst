@@ -336,7 +336,7 @@ of each failure.
                                                   backup resumes once keyed
    Key commit            gcm_key_busy             BUSY after a commit, a second commit while      passes
                                                   BUSY refused and changing nothing
-   Large packets         gcm_large                Sealed packets of 20 and 69 records carrying    passes
+   Large packets         gcm_large                Sealed packets of 20 and 69 records carrying    fails
                                                   20 slots each, duplicates dropped
    Jumbo segments        gcm_jumbo                128 streams at a 9,000-byte MTU, sealed         passes
                                                   segments of 69 records to both destinations,
@@ -348,6 +348,8 @@ of each failure.
    Key phase registers   gcm_phase_regs           KEY_PHASE and TX_PHASE readback per             passes
                                                   destination and stream, on a disabled stream,
                                                   and kept by a refused enable
+   Cut sealed packet     gcm_cut_mac              MAC reset at a seeded point inside a sealed     passes
+                                                  packet, the same sequence intact afterwards
    ====================  =======================  ==============================================  ==========
 
 The tests below are also in the default set, and ``slot_map_full`` runs

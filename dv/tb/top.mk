@@ -21,7 +21,7 @@ TOP_CASES := bringup align_hold ingress_ip checksums mac_errors clear_refused na
              epoch_change replay latency lossy ptp_time sealed line_rate \
              gcm_tamper gcm_replay gcm_replay_nak gcm_rekey_rx gcm_rekey_tx gcm_reset_packet \
              gcm_tx_no_key gcm_key_busy gcm_large gcm_jumbo gcm_rate_rekey \
-             gcm_ack_no_key gcm_phase_regs
+             gcm_ack_no_key gcm_phase_regs gcm_cut_mac
 
 TOP_LONG_CASES := slot_map_full
 

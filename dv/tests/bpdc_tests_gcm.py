@@ -503,3 +503,35 @@ def test_gcm_phase_regs(env):
                   "stream 7 draining, TX_PHASE unchanged by the refused enable")
     bench.end_slot(first)
     bench.compare()
+
+
+def test_gcm_cut_mac(env):
+    """A MAC reset cuts a sealed packet at a seeded point. The cut packet
+    is never delivered, and the same sequence sent intact afterwards, and
+    every later sealed packet, open and are accepted."""
+    bench = Bench(env)
+    bench.bring_up()
+    first = bench.first_slot() + 1
+    mapping = bench.mapping()
+    bench.send_slot(first)
+
+    # About 2,700 bytes, so roughly 340 MAC cycles on the wire; the model never sees it
+    bench.advance_ns(mapping.slot_time(first + 1) + 500)
+    station = bench.stations[3]
+    seq = station.next_seq
+    records = [bench.slot_record(station, first + 1, seed=k) for k in range(20)]
+    env.bridge.rx(station.frame(station.packet(records)))
+    offset = env.rng.randrange(60, 900)
+    env.log(f"MAC reset {offset} core cycles after the packet was queued")
+    env.wait(offset)
+    env.bridge.reset("mac", 30)
+    env.wait(200)
+
+    station.transmit(station.packet(records, seq=seq))
+    for other in bench.stations:
+        if other is not station:
+            bench.send_record(other, bench.slot_record(other, first + 1))
+    bench.send_slot(first + 2)
+    bench.end_slot(first + 2)
+    bench.compare()
+    bench.check_counters(["cr_data", "cr_auth_fail", "cr_no_key", "rxt_accept", "rxt_duplicate"])
