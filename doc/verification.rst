@@ -444,7 +444,10 @@ and were not measured again.
    Branch coverage of the default set (Verilator)  94.7 %
    ==============================================  ===============================
 
-No test of the default set or the long set fails at seed 1. The core reset test
+At seed 1 one test of the default set fails. In ``gcm_large`` every check
+passes, but the receive parser's assertion that its checksum sum does not
+wrap fires on the 69-record packets (UDP payload of 8,880 bytes), so the run
+ends with an error. It does not fire when every packet holds 40 records. The core reset test
 checks the abort counter after three core resets in a row, and it passes
 because the abort is reported after the last of them. The order of the
 resets makes the check sensitive to their spacing.
