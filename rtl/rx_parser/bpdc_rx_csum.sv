@@ -208,8 +208,13 @@ module bpdc_rx_csum
   // ===========================================================================
 
   `BPDC_ASSERT_KNOWN(a_ctrl_known, {verdict_valid_o, cnt_evt_o}, clk_i, rst_n_i)
-  `BPDC_ASSERT(a_acc_no_wrap, !pair_valid_q || pair_first_q || (udp_acc_a_q[AccW-1:AccW-2] == '0),
-               clk_i, rst_n_i)
+
+  // A 9,000-byte frame brings an accumulator to about 2^27.1, so the check is
+  // on the carry out of the add, not on spare top bits
+  `BPDC_ASSERT(
+      a_acc_no_wrap,
+      !pair_valid_q || pair_first_q || ({1'b0, udp_acc_a_q} + (AccW + 1)'(udp_pair_a_q) < 2 ** AccW),
+      clk_i, rst_n_i)
   `BPDC_COVER(c_ip_bad, fold2_done_q && !ip_ok, clk_i, rst_n_i)
   `BPDC_COVER(c_udp_bad, fold2_done_q && !udp_ok, clk_i, rst_n_i)
   `BPDC_COVER(c_udp_zero, fold2_done_q && fin.check_udp && fin.udp_zero, clk_i, rst_n_i)
