@@ -151,7 +151,8 @@ Transport words arrive at one word per cycle at most and are never
 stalled. On the second word of a packet the unit looks up its key (slot
 from the stream and type, phase from the key phase flag). In the next cycle
 it decides whether the packet is opened, which needs the sealed flag, a
-well-formed first word and a valid key. An opened packet issues J0 at once
+well-formed first word, a valid key and no new start of packet in the
+cycle after its second word. An opened packet issues J0 at once
 and the counter block of ciphertext block k when word 2k + 3 arrives, and
 its header and ciphertext are hashed two cycles behind the words. The words
 themselves pass a delay of 36 cycles, after which they are checked,

@@ -231,10 +231,11 @@ module bpdc_crypto_rx_front
   end
 
   // A packet is hashed and decrypted only if it is sealed, well formed and
-  // its key phase holds a key
+  // its key phase holds a key. One cut right after its second word is not,
+  // which bounds the packets in the delay that hold a tag queue entry.
   assign decide  = lookup_q;
   assign key_ok  = decide ? key_valid_i : key_ok_q;
-  assign hashing = decide ? (key_valid_i && sealed_q && shape_ok_q) : hashing_q;
+  assign hashing = decide ? (key_valid_i && sealed_q && shape_ok_q && !first) : hashing_q;
 
   always_ff @(posedge clk_i) begin
     if (decide) begin

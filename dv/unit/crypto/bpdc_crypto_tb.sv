@@ -764,6 +764,14 @@ module bpdc_crypto_tb
       queue_packet(cut, 0);
       queue_packet(sealed_packet(6, 1'b0), 0);
     end
+    // Then the shortest cuts back to back, more than the tag queues hold
+    for (int n = 0; n < 40; n++) begin
+      cut        = sealed_packet(6, 1'b0);
+      cut.no_eop = 1'b1;
+      while (cut.words.size() > 2) void'(cut.words.pop_back());
+      queue_packet(cut, 0);
+    end
+    queue_packet(sealed_packet(6, 1'b0), 0);
     quiesce();
     check_counts("cut sealed packets");
   endtask
