@@ -40,8 +40,8 @@ module bpdc_crypto_ghash
   } op_tag_t;
 
   logic    [        3:0][127:0] powers_q;
-  logic    [COUNT_W-1:0]        total_q;
-  logic    [COUNT_W-1:0]        count_q;
+  logic    [COUNT_W-1:0]        remaining_q;
+  logic    [        1:0]        lane_q;
   logic                         packet_q;
   logic                         flush_pending_q;
   logic    [ BlockW-1:0]        acc_q           [Lanes];
@@ -49,7 +49,6 @@ module bpdc_crypto_ghash
 
   logic                         take;
   logic                         flush_op;
-  logic    [COUNT_W-1:0]        left;
   logic    [        1:0]        lane;
   logic    [        1:0]        power;
   logic    [ BlockW-1:0]        lane_value;
@@ -70,11 +69,12 @@ module bpdc_crypto_ghash
 
   // Blocks past the packet's count are ignored. A flush of a short packet
   // issues one empty product marked last, so every packet yields one result.
-  assign take = block_valid_i && (count_q != total_q);
-  assign flush_op = (flush_i || flush_pending_q) && !take && (count_q != total_q);
-  assign left = total_q - count_q - COUNT_W'(1);
-  assign lane = count_q[1:0];
-  assign power = (left >= COUNT_W'(3)) ? 2'd3 : left[1:0];
+  // The blocks still to come are counted down, so the power select needs no
+  // subtraction in front of the multiplier.
+  assign take = block_valid_i && (remaining_q != '0);
+  assign flush_op = (flush_i || flush_pending_q) && !take && (remaining_q != '0);
+  assign lane = lane_q;
+  assign power = (remaining_q > COUNT_W'(Lanes)) ? 2'd3 : 2'(remaining_q - COUNT_W'(1));
 
   assign lane_result = prod_valid && !prod_tag.ext && !prod_tag.final_power
       && (prod_tag.packet == packet_q);
@@ -91,8 +91,8 @@ module bpdc_crypto_ghash
       mul_a               = block_i ^ lane_value;
       mul_b               = powers_q[power];
       mul_tag.ext         = 1'b0;
-      mul_tag.final_power = left < COUNT_W'(Lanes);
-      mul_tag.last        = left == '0;
+      mul_tag.final_power = remaining_q <= COUNT_W'(Lanes);
+      mul_tag.last        = remaining_q == COUNT_W'(1);
     end else if (flush_op) begin
       mul_valid           = 1'b1;
       mul_a               = '0;
@@ -112,7 +112,7 @@ module bpdc_crypto_ghash
       flush_pending_q <= 1'b0;
     end else begin
       flush_pending_q <= (flush_i || flush_pending_q) && !flush_op && !start_i
-          && (count_q + COUNT_W'(take) != total_q);
+          && (remaining_q != COUNT_W'(take));
     end
   end
 
@@ -120,17 +120,18 @@ module bpdc_crypto_ghash
   // the start cycle, because the start itself needs no product
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      total_q  <= '0;
-      count_q  <= '0;
-      packet_q <= 1'b0;
+      remaining_q <= '0;
+      lane_q      <= '0;
+      packet_q    <= 1'b0;
     end else if (start_i) begin
-      total_q  <= blocks_i;
-      count_q  <= '0;
-      packet_q <= !packet_q;
+      remaining_q <= blocks_i;
+      lane_q      <= '0;
+      packet_q    <= !packet_q;
     end else if (take) begin
-      count_q <= count_q + COUNT_W'(1);
+      remaining_q <= remaining_q - COUNT_W'(1);
+      lane_q      <= lane_q + 2'd1;
     end else if (flush_op) begin
-      count_q <= total_q;
+      remaining_q <= '0;
     end
   end
 
@@ -194,7 +195,7 @@ module bpdc_crypto_ghash
 
   `BPDC_ASSERT_KNOWN(a_ctrl_known, {start_i, block_valid_i, flush_i, ext_valid_i}, clk_i, rst_n_i)
   `BPDC_ASSERT(a_start_idle, start_i |-> !block_valid_i, clk_i, rst_n_i)
-  `BPDC_ASSERT(a_start_ended, start_i |-> (count_q == total_q) || flush_op, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_start_ended, start_i |-> (remaining_q == '0) || flush_op, clk_i, rst_n_i)
   `BPDC_ASSERT(a_start_blocks, start_i |-> blocks_i != '0, clk_i, rst_n_i)
 
   `BPDC_COVER(c_flush, flush_op, clk_i, rst_n_i)
