@@ -336,7 +336,7 @@ of each failure.
                                                   backup resumes once keyed
    Key commit            gcm_key_busy             BUSY after a commit, a second commit while      passes
                                                   BUSY refused and changing nothing
-   Large packets         gcm_large                Sealed packets of 20 and 69 records carrying    fails
+   Large packets         gcm_large                Sealed packets of 20 and 69 records carrying    passes
                                                   20 slots each, duplicates dropped
    Jumbo segments        gcm_jumbo                128 streams at a 9,000-byte MTU, sealed         passes
                                                   segments of 69 records to both destinations,
@@ -436,7 +436,7 @@ and were not measured again.
    Egress stamp minus PHC at the first beat        -7.4 to -6.9 ns
    Sealed receive at 10 Gb/s, 512 streams          1,024 one-record packets and 64
                                                    control packets, none dropped
-   64 key commits under line-rate sealed traffic   4,623 core cycles, none dropped
+   64 key commits under line-rate sealed traffic   4,611 core cycles, none dropped
    Lead latency with a 9,000-byte MTU, 128         193 to 195 (primary) and 433 to
    streams (``gcm_jumbo``)                         435 (backup) core cycles
    Default set, six jobs in parallel               65 s, 198 s of processor time
@@ -444,10 +444,8 @@ and were not measured again.
    Branch coverage of the default set (Verilator)  94.7 %
    ==============================================  ===============================
 
-At seed 1 one test of the default set fails. In ``gcm_large`` every check
-passes, but the receive parser's assertion that its checksum sum does not
-wrap fires on the 69-record packets (UDP payload of 8,880 bytes), so the run
-ends with an error. It does not fire when every packet holds 40 records. The core reset test
+No test of the default set fails at seed 1. The long set was not run
+again after sealing was built. The core reset test
 checks the abort counter after three core resets in a row, and it passes
 because the abort is reported after the last of them. The order of the
 resets makes the check sensitive to their spacing.
