@@ -459,18 +459,21 @@ its log and capture under ``$(BUILD)/top`` and ends with the line
 
 .. table:: Make targets
 
-   ==================  ============================================================
-   Target              Action
-   ==================  ============================================================
-   ``test-top``        Model checks and every test of the default set, seed 1
-   ``test-top-long``   The long tests
-   ``top-NAME``        One test
-   ``top-latency-      The latency test over the seeds of
-   seeds``             ``TOP_LATENCY_SEEDS`` (1 to 5), with the range of each
-                       destination over all of them
-   ``coverage-top``    The default set under Verilator with ``--coverage`` and
-                       ``--assert``, then the coverage totals and annotation
-   ==================  ============================================================
+   =======================  ======================================================
+   Target                   Action
+   =======================  ======================================================
+   ``test-top``             Model checks and every test of the default set, seed 1
+   ``test-top-long``        The long tests
+   ``top-NAME``             One test
+   ``top-latency-seeds``    The latency test over the seeds of
+                            ``TOP_LATENCY_SEEDS`` (1 to 5), with the range of
+                            each destination over all of them
+   ``test-gcm``             The cipher unit testbench on its cases
+   ``gcm-cases``            Write the cipher unit cases again
+   ``coverage-top``         The default set under Verilator with ``--coverage``
+                            and ``--assert``, then the coverage totals and
+                            annotation
+   =======================  ======================================================
 
 The build is the one below unless ``TOP_PARAMS`` is given.
 
