@@ -116,6 +116,7 @@ module bpdc_ctrl_cfg
   logic            [ NumDest-1:0]        dest_ipv6_q;
   logic            [ NumDest-1:0]        dest_rt_en_q;
   logic            [ NumDest-1:0]        dest_settled_en_q;
+  logic            [ NumDest-1:0]        dest_key_phase_q;
   logic            [ NumDest-1:0][ 47:0] dest_mac_q;
   logic            [ NumDest-1:0][ 31:0] dest_ip4_q;
   logic            [ NumDest-1:0][127:0] dest_ip6_q;
@@ -191,7 +192,8 @@ module bpdc_ctrl_cfg
       unique case (read_dest_offset)
         DestCtrl:
         rdata_o = {
-          28'd0,
+          27'd0,
+          dest_key_phase_q[read_dest],
           dest_settled_en_q[read_dest],
           dest_rt_en_q[read_dest],
           dest_ipv6_q[read_dest],
@@ -416,6 +418,7 @@ module bpdc_ctrl_cfg
       dest_ipv6_q           <= '0;
       dest_rt_en_q          <= '0;
       dest_settled_en_q     <= '0;
+      dest_key_phase_q      <= '0;
       dest_mac_q            <= '0;
       dest_ip4_q            <= '0;
       dest_ip6_q            <= '0;
@@ -430,6 +433,7 @@ module bpdc_ctrl_cfg
           dest_ipv6_q[dest]       <= wdata_i[1];
           dest_rt_en_q[dest]      <= wdata_i[2];
           dest_settled_en_q[dest] <= wdata_i[3];
+          dest_key_phase_q[dest]  <= wdata_i[4];
         end
         DestMacLo:        dest_mac_q[dest][31:0] <= wdata_i;
         DestMacHi:        dest_mac_q[dest][47:32] <= wdata_i[15:0];
@@ -470,7 +474,7 @@ module bpdc_ctrl_cfg
           src_port: dest_src_port_q[d],
           rt_stream: dest_rt_stream_q[d],
           settled_stream: dest_settled_stream_q[d],
-          key_phase: 1'b0
+          key_phase: dest_key_phase_q[d]
       };
     end
   end

@@ -1,5 +1,5 @@
 // =============================================================================
-// bpdc_ctrl_stream.sv : stream enables and key staging
+// bpdc_ctrl_stream.sv : stream enables, key staging and key phases
 // =============================================================================
 
 `include "bpdc_assert.svh"
@@ -33,19 +33,22 @@ module bpdc_ctrl_stream
 
     // Streams
     output logic [NUM_STREAMS-1:0] stream_en_o,
+    output logic [NUM_STREAMS-1:0] stream_tx_phase_o,
     input  logic [NUM_STREAMS-1:0] stream_drained_i,
     output logic                   stream_reset_valid_o,
     output logic [    StreamW-1:0] stream_reset_o,
 
     // Keys
     output logic         key_wr_valid_o,
-    output bpdc_key_wr_t key_wr_o
+    output bpdc_key_wr_t key_wr_o,
+    input  logic         key_busy_i
 );
 
   localparam int unsigned KeyWords = 8;
   localparam int unsigned KeySlots = NUM_STREAMS + NumDest;
   localparam int unsigned KeyCommit = 31;
   localparam int unsigned KeyPhase = 16;
+  localparam int unsigned TxPhase = 2;
   localparam int unsigned SelW = $clog2(NUM_STREAMS);
 
   // Streams whose records fit at each span, NUM_RECORDS / (span + 2) capped
@@ -70,6 +73,7 @@ module bpdc_ctrl_stream
 
   logic         [    StreamW-1:0]       sel_q;
   logic         [NUM_STREAMS-1:0]       enabled_q;
+  logic         [NUM_STREAMS-1:0]       tx_phase_q;
   logic         [      StreamW:0]       streams_on_q;
   logic                                 reset_valid_q;
   logic         [    StreamW-1:0]       reset_stream_q;
@@ -107,11 +111,16 @@ module bpdc_ctrl_stream
     wr_ok_o = 1'b1;
     if (!in_stage) begin
       unique case (addr_i)
-        RegStreamSel:  wr_ok_o = (32'(wdata_i) < NUM_STREAMS);
+        RegStreamSel: wr_ok_o = (32'(wdata_i) < NUM_STREAMS);
         RegStreamCtrl: wr_ok_o = !enable_req || (sel_drained && records_ok);
-        RegStreamsOn:  wr_ok_o = 1'b0;
-        RegKeyCmd:     wr_ok_o = !wdata_i[KeyCommit] || (32'(key_slot) < KeySlots);
-        default:       hit_o = 1'b0;
+        RegStreamsOn: wr_ok_o = 1'b0;
+        // A commit is refused until the last one has stored its powers; the
+        // pulse register covers the cycle before the crypto unit shows busy
+        RegKeyCmd:
+        wr_ok_o = !wdata_i[KeyCommit]
+            || ((32'(key_slot) < KeySlots) && !key_busy_i && !key_valid_q);
+        RegKeyStatus: wr_ok_o = 1'b0;
+        default: hit_o = 1'b0;
       endcase
     end
   end
@@ -122,8 +131,9 @@ module bpdc_ctrl_stream
     rdata_o = '0;
     unique case (raddr_i)
       RegStreamSel:  rdata_o = {{(ApbDataW - StreamW) {1'b0}}, sel_q};
-      RegStreamCtrl: rdata_o = {30'd0, sel_drained, sel_enabled};
+      RegStreamCtrl: rdata_o = {29'd0, tx_phase_q[sel_index], sel_drained, sel_enabled};
       RegStreamsOn:  rdata_o = {{(ApbDataW - StreamW - 1) {1'b0}}, streams_on_q};
+      RegKeyStatus:  rdata_o = {31'd0, key_busy_i || key_valid_q};
       default:       ;
     endcase
   end
@@ -140,6 +150,7 @@ module bpdc_ctrl_stream
     if (!rst_n_i) begin
       sel_q          <= '0;
       enabled_q      <= '0;
+      tx_phase_q     <= '0;
       streams_on_q   <= '0;
       reset_valid_q  <= 1'b0;
       reset_stream_q <= '0;
@@ -163,6 +174,7 @@ module bpdc_ctrl_stream
         unique case (addr_i)
           RegStreamSel: sel_q <= wdata_i[StreamW-1:0];
           RegStreamCtrl: begin
+            tx_phase_q[sel_index] <= wdata_i[TxPhase];
             if (enable_req) begin
               enabled_q[sel_index] <= 1'b1;
               streams_on_q         <= streams_on_q + 1'b1;
@@ -188,6 +200,7 @@ module bpdc_ctrl_stream
 
   assign streams_on_o         = streams_on_q;
   assign stream_en_o          = enabled_q;
+  assign stream_tx_phase_o    = tx_phase_q;
   assign stream_reset_valid_o = reset_valid_q;
   assign stream_reset_o       = reset_stream_q;
   assign key_wr_valid_o       = key_valid_q;

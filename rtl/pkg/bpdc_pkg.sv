@@ -562,6 +562,7 @@ package bpdc_pkg;
     CNT_TT_ABANDON       = 50,
     CNT_TX_RESET_DROP    = 51,
     CNT_TT_CTL_REPLAY    = 52,
+    CNT_CR_TX_NO_KEY     = 53,
     CNT_RX_RESET_DROP    = 55
   } bpdc_cnt_e;
 
@@ -656,6 +657,7 @@ package bpdc_pkg;
 
   localparam logic [ApbAddrW-1:0] RegKeyStage = 16'h0400;
   localparam logic [ApbAddrW-1:0] RegKeyCmd = 16'h0420;
+  localparam logic [ApbAddrW-1:0] RegKeyStatus = 16'h0424;
 
   localparam logic [ApbAddrW-1:0] RegCntBase = 16'h0800;
 

@@ -200,26 +200,36 @@ module bpdc_top
   // Crypto
   // ===========================================================================
 
-  logic             key_wr_valid;
-  bpdc_key_wr_t     key_wr;
-  logic             rxd_valid;
-  logic             rxd_ready;
-  bpdc_rx_pkt_t     rxd_pkt;
-  logic             verdict_valid;
-  bpdc_rx_verdict_t verdict;
-  logic             rec_wr_valid;
-  logic             rec_wr_ready;
-  bpdc_rec_wr_t     rec_wr;
-  logic             rxc_valid;
-  logic             rxc_ready;
-  bpdc_rx_pkt_t     rxc_pkt;
-  logic             seal_in_valid;
-  logic             seal_in_ready;
-  bpdc_seal_beat_t  seal_in_beat;
-  bpdc_seal_ctx_t   seal_in_ctx;
-  logic             seal_out_valid;
-  logic             seal_out_ready;
-  bpdc_seal_beat_t  seal_out_beat;
+  logic                     key_wr_valid;
+  bpdc_key_wr_t             key_wr;
+  logic                     rxd_valid;
+  logic                     rxd_ready;
+  bpdc_rx_pkt_t             rxd_pkt;
+  logic                     verdict_valid;
+  bpdc_rx_verdict_t         verdict;
+  logic                     rec_wr_valid;
+  logic                     rec_wr_ready;
+  bpdc_rec_wr_t             rec_wr;
+  logic                     rxc_valid;
+  logic                     rxc_ready;
+  bpdc_rx_pkt_t             rxc_pkt;
+  logic                     seal_in_valid;
+  logic                     seal_in_ready;
+  bpdc_seal_beat_t          seal_in_beat;
+  bpdc_seal_ctx_t           seal_in_ctx;
+  logic                     seal_out_valid;
+  logic                     seal_out_ready;
+  bpdc_seal_beat_t          seal_out_beat;
+  logic                     seal_out_fail;
+  logic                     key_busy;
+  logic                     ctl_seal_valid;
+  logic                     ctl_seal_ready;
+  bpdc_thdr_t               ctl_seal_hdr;
+  bpdc_seal_ctx_t           ctl_seal_ctx;
+  logic                     ctl_tag_valid;
+  logic                     ctl_tag_ready;
+  logic             [127:0] ctl_tag;
+  logic                     ctl_tag_fail;
 
   bpdc_crypto #(
       .NUM_STREAMS(NUM_STREAMS)
@@ -230,6 +240,7 @@ module bpdc_top
       .cfg_dest_i      (cfg_dest),
       .key_wr_valid_i  (key_wr_valid),
       .key_wr_i        (key_wr),
+      .key_busy_o      (key_busy),
       .tp_valid_i      (tp_valid),
       .tp_beat_i       (tp_beat),
       .tp_peer_i       (tp_peer),
@@ -251,6 +262,15 @@ module bpdc_top
       .seal_out_valid_o(seal_out_valid),
       .seal_out_ready_i(seal_out_ready),
       .seal_out_beat_o (seal_out_beat),
+      .seal_out_fail_o (seal_out_fail),
+      .ctl_seal_valid_i(ctl_seal_valid),
+      .ctl_seal_ready_o(ctl_seal_ready),
+      .ctl_seal_hdr_i  (ctl_seal_hdr),
+      .ctl_seal_ctx_i  (ctl_seal_ctx),
+      .ctl_tag_valid_o (ctl_tag_valid),
+      .ctl_tag_ready_i (ctl_tag_ready),
+      .ctl_tag_o       (ctl_tag),
+      .ctl_tag_fail_o  (ctl_tag_fail),
       .cnt_evt_o       (cnt_crypto)
   );
 
@@ -309,6 +329,7 @@ module bpdc_top
   // ===========================================================================
 
   logic          [NUM_STREAMS-1:0] stream_en;
+  logic          [NUM_STREAMS-1:0] stream_tx_phase;
   logic          [NUM_STREAMS-1:0] stream_drained;
   logic                            stream_reset_valid;
   logic          [    StreamW-1:0] stream_reset;
@@ -328,6 +349,8 @@ module bpdc_top
       .cfg_tmr_i           (cfg_tmr),
       .cfg_epoch_i         (cfg_epoch),
       .stream_en_i         (stream_en),
+      .stream_tx_phase_i   (stream_tx_phase),
+      .clear_en_i          (cfg_glb.clear_en),
       .stream_reset_valid_i(stream_reset_valid),
       .stream_reset_i      (stream_reset),
       .rxd_valid_i         (rxd_valid),
@@ -529,7 +552,9 @@ module bpdc_top
   logic               htx_ready;
   bpdc_host_tx_beat_t htx_beat;
 
-  bpdc_tx_path u_tx_path (
+  bpdc_tx_path #(
+      .NUM_STREAMS(NUM_STREAMS)
+  ) u_tx_path (
       .clk_core_i      (clk_core_i),
       .rst_core_n_i    (rst_core_n),
       .clk_mac_i       (clk_mac_i),
@@ -560,6 +585,15 @@ module bpdc_top
       .seal_out_valid_i(seal_out_valid),
       .seal_out_ready_o(seal_out_ready),
       .seal_out_beat_i (seal_out_beat),
+      .seal_out_fail_i (seal_out_fail),
+      .ctl_seal_valid_o(ctl_seal_valid),
+      .ctl_seal_ready_i(ctl_seal_ready),
+      .ctl_seal_hdr_o  (ctl_seal_hdr),
+      .ctl_seal_ctx_o  (ctl_seal_ctx),
+      .ctl_tag_valid_i (ctl_tag_valid),
+      .ctl_tag_ready_o (ctl_tag_ready),
+      .ctl_tag_i       (ctl_tag),
+      .ctl_tag_fail_i  (ctl_tag_fail),
       .mac_time_i      (mac_time),
       .ets_valid_o     (ets_valid),
       .ets_o           (ets),
@@ -616,11 +650,13 @@ module bpdc_top
       .ets_rd_i            (ets_rd),
       .ets_pop_o           (ets_pop),
       .stream_en_o         (stream_en),
+      .stream_tx_phase_o   (stream_tx_phase),
       .stream_drained_i    (stream_drained),
       .stream_reset_valid_o(stream_reset_valid),
       .stream_reset_o      (stream_reset),
       .key_wr_valid_o      (key_wr_valid),
       .key_wr_o            (key_wr),
+      .key_busy_i          (key_busy),
       .hrx_valid_i         (hrx_valid),
       .hrx_beat_i          (hrx_beat),
       .htx_valid_o         (htx_valid),

@@ -12,6 +12,8 @@ module bpdc_crypto_tb
 );
 
   localparam int unsigned HoldWords = 4096;
+  localparam int unsigned DescDepth = 32;
+  localparam int unsigned PendDepth = 8;
   localparam int unsigned MaxCycles = 600000;
   localparam logic [15:0] RtStream = 16'h0200;
   localparam logic [15:0] SettledStream = 16'h0201;
@@ -50,6 +52,16 @@ module bpdc_crypto_tb
   logic                           seal_out_ready;
   bpdc_seal_beat_t                seal_out_beat;
   logic             [ NumCnt-1:0] cnt_evt;
+  logic                           key_busy;
+  logic                           seal_out_fail;
+  logic                           ctl_seal_valid;
+  logic                           ctl_seal_ready;
+  bpdc_thdr_t                     ctl_seal_hdr;
+  bpdc_seal_ctx_t                 ctl_seal_ctx;
+  logic                           ctl_tag_valid;
+  logic                           ctl_tag_ready;
+  logic             [      127:0] ctl_tag;
+  logic                           ctl_tag_fail;
 
   bpdc_crypto #(
       .NUM_STREAMS(NUM_STREAMS)
@@ -60,6 +72,7 @@ module bpdc_crypto_tb
       .cfg_dest_i      (cfg_dest),
       .key_wr_valid_i  (key_wr_valid),
       .key_wr_i        (key_wr),
+      .key_busy_o      (key_busy),
       .tp_valid_i      (tp_valid),
       .tp_beat_i       (tp_beat),
       .tp_peer_i       (tp_peer),
@@ -81,6 +94,15 @@ module bpdc_crypto_tb
       .seal_out_valid_o(seal_out_valid),
       .seal_out_ready_i(seal_out_ready),
       .seal_out_beat_o (seal_out_beat),
+      .seal_out_fail_o (seal_out_fail),
+      .ctl_seal_valid_i(ctl_seal_valid),
+      .ctl_seal_ready_o(ctl_seal_ready),
+      .ctl_seal_hdr_i  (ctl_seal_hdr),
+      .ctl_seal_ctx_i  (ctl_seal_ctx),
+      .ctl_tag_valid_o (ctl_tag_valid),
+      .ctl_tag_ready_i (ctl_tag_ready),
+      .ctl_tag_o       (ctl_tag),
+      .ctl_tag_fail_o  (ctl_tag_fail),
       .cnt_evt_o       (cnt_evt)
   );
 
@@ -147,6 +169,7 @@ module bpdc_crypto_tb
   packet_t             tp_queue    [                    $];
   int unsigned         gap_queue   [                    $];
   bit                  verdict_plan[                    $];
+  bit                  may_drop    [                    $];
 
   function automatic logic [63:0] hdr_word(bpdc_thdr_t hdr, int unsigned k);
     return hdr[255-64*k-:64];
@@ -258,8 +281,10 @@ module bpdc_crypto_tb
     return (hdr.ptype == PTYPE_DATA) ? CNT_CR_DATA : CNT_CR_CONTROL;
   endfunction
 
+  // With drop_ok a data packet may also be dropped as hold-full, which the
+  // hand-off check then accepts in place of its commit.
   task automatic queue_packet(packet_t pkt, int unsigned gap = 0, bit fits = 1'b1,
-                              bit accept = 1'b1);
+                              bit accept = 1'b1, bit drop_ok = 1'b0);
     bpdc_cnt_e    result;
     bpdc_rx_pkt_t handed;
     logic [63:0]  records[$];
@@ -276,6 +301,7 @@ module bpdc_crypto_tb
     handed.peer = pkt.peer;
     if (result == CNT_CR_DATA) begin
       exp_rxd.push_back(handed);
+      may_drop.push_back(drop_ok);
       verdict_plan.push_back(accept);
       for (int k = 0; k < RecordWords * pkt.hdr.count; k++)
       records.push_back(pkt.words[ThdrWords+k]);
@@ -291,6 +317,12 @@ module bpdc_crypto_tb
 
   bit          busy_ready;
   bit          hold_verdicts;
+  bit          hold_control;
+  bit          slow_drain;
+  int unsigned handed_data;
+  int unsigned commit_cycles;
+  int unsigned commit_max;
+  int unsigned dropped_whole;
   int unsigned verdict_delay;
   bit          gaps_inside;
 
@@ -341,11 +373,15 @@ module bpdc_crypto_tb
       verdict_valid <= 1'b0;
       verdict_wait  <= 0;
     end else begin
-      rxd_ready      <= busy_ready ? ($urandom_range(2) != 0) : 1'b1;
-      rxc_ready      <= busy_ready ? ($urandom_range(2) != 0) : 1'b1;
-      rec_wr_ready   <= busy_ready ? ($urandom_range(3) != 0) : 1'b1;
+      rxd_ready <= busy_ready ? ($urandom_range(2) != 0) : 1'b1;
+      rxc_ready <= hold_control ? 1'b0 : busy_ready ? ($urandom_range(2) != 0) : 1'b1;
+      rec_wr_ready <= slow_drain ? 1'($urandom_range(
+          1
+      )) : busy_ready ? ($urandom_range(
+          3
+      ) != 0) : 1'b1;
       seal_out_ready <= busy_ready ? ($urandom_range(2) != 0) : 1'b1;
-      verdict_valid  <= 1'b0;
+      verdict_valid <= 1'b0;
       if (verdict_wait > 0) begin
         verdict_wait <= verdict_wait - 1;
       end else if (!hold_verdicts && verdict_queue.size() > 0) begin
@@ -360,6 +396,18 @@ module bpdc_crypto_tb
   // Output checks
   // ===========================================================================
 
+  // The oldest expected data packet was dropped whole as hold-full
+  function automatic void forget_head();
+    void'(exp_rxd.pop_front());
+    void'(may_drop.pop_front());
+    void'(verdict_plan.pop_front());
+    // Records of packets already handed over come first in the queue
+    exp_records.delete(owed.size());
+    exp_cnt[CNT_CR_DATA]--;
+    exp_cnt[CNT_CR_HOLD_FULL]++;
+    dropped_whole++;
+  endfunction
+
   logic        [63:0] current        [$];
   bit                 current_accept;
   int unsigned        current_stream;
@@ -371,8 +419,13 @@ module bpdc_crypto_tb
   always @(posedge clk) begin
     if (rst_n) begin
       if (rxd_valid && rxd_ready) begin
+        while (exp_rxd.size() > 0 && may_drop[0] && exp_rxd[0] != rxd_pkt) forget_head();
         check(exp_rxd.size() > 0 && exp_rxd[0] == rxd_pkt, "data packet hand-off");
-        if (exp_rxd.size() > 0) void'(exp_rxd.pop_front());
+        handed_data++;
+        if (exp_rxd.size() > 0) begin
+          void'(exp_rxd.pop_front());
+          void'(may_drop.pop_front());
+        end
         if (verdict_plan.size() > 0) begin
           verdict_queue.push_back('{accept: verdict_plan[0], stream: StreamW'(rxd_pkt.hdr.stream)
                                   });
@@ -430,9 +483,13 @@ module bpdc_crypto_tb
   int unsigned     seal_packets;
 
   initial begin
+    ctl_seal_valid = 1'b0;
+    ctl_seal_hdr = '0;
+    ctl_seal_ctx = '0;
+    ctl_tag_ready = 1'b1;
     seal_in_valid = 1'b0;
-    seal_in_beat  = '0;
-    seal_in_ctx   = '0;
+    seal_in_beat = '0;
+    seal_in_ctx = '0;
   end
 
   always @(posedge clk) begin
@@ -481,7 +538,7 @@ module bpdc_crypto_tb
 
   task automatic quiesce();
     int unsigned idle = 0;
-    while (idle < 40) begin
+    while (idle < 80) begin
       @(posedge clk);
       if (tp_queue.size() == 0 && !tp_valid && !rxd_valid && !rxc_valid && !rec_wr_valid
           && verdict_queue.size() == 0 && !verdict_valid && seal_queue.size() == 0
@@ -495,16 +552,24 @@ module bpdc_crypto_tb
 
   task automatic write_key(int unsigned slot, bit phase);
     @(negedge clk);
+    while (key_busy) @(negedge clk);
     key_wr_valid = 1'b1;
     key_wr.slot  = KeySlotW'(slot);
     key_wr.phase = phase;
     key_wr.key   = {8{$urandom}};
     @(negedge clk);
-    key_wr_valid = 1'b0;
+    key_wr_valid  = 1'b0;
+    commit_cycles = 1;
+    while (key_busy) begin
+      @(negedge clk);
+      commit_cycles++;
+    end
+    if (commit_cycles > commit_max) commit_max = commit_cycles;
     key_valid[slot][phase] = 1'b1;
   endtask
 
   task automatic check_counts(string what);
+    while (exp_rxd.size() > 0 && may_drop[0]) forget_head();
     for (int i = CNT_CR_DATA; i <= CNT_CR_BAD_FRAME; i++) begin
       check(exp_cnt[i] == got_cnt[i], $sformatf(
             "%s: counter %0d: %0d expected, %0d seen", what, i, exp_cnt[i], got_cnt[i]));
@@ -624,6 +689,142 @@ module bpdc_crypto_tb
     check_counts("rates");
   endtask
 
+  // With the control output stalled, the descriptor queue takes 32 packets,
+  // the next is dropped as hold-full, and a packet after the drain commits
+  task automatic case_descriptor_queue_full();
+    int unsigned control_before = got_cnt[CNT_CR_CONTROL];
+    int unsigned full_before = got_cnt[CNT_CR_HOLD_FULL];
+    hold_control = 1'b1;
+    for (int i = 0; i <= DescDepth; i++) begin
+      queue_packet(make_packet(MAKE_CONTROL), 0, i < DescDepth);
+    end
+    wait (tp_queue.size() == 0);
+    repeat (100) @(posedge clk);
+    check(
+        got_cnt[CNT_CR_CONTROL] - control_before == DescDepth
+            && got_cnt[CNT_CR_HOLD_FULL] - full_before == 1,
+        $sformatf(
+        "32 control packets held, the 33rd dropped (%0d %0d)",
+        got_cnt[CNT_CR_CONTROL] - control_before,
+        got_cnt[CNT_CR_HOLD_FULL] - full_before
+        ));
+    hold_control = 1'b0;
+    quiesce();
+    queue_packet(make_packet(MAKE_CONTROL), 0);
+    quiesce();
+    check_counts("descriptor queue full");
+  endtask
+
+  // With verdicts held, eight data packets are handed over and the ninth
+  // waits until a verdict returns
+  task automatic case_pending_verdicts();
+    int unsigned handed_before = handed_data;
+    hold_verdicts = 1'b1;
+    for (int i = 0; i < PendDepth + 2; i++) queue_packet(make_packet(MAKE_DATA, 1), 0);
+    wait (tp_queue.size() == 0);
+    repeat (120) @(posedge clk);
+    check(handed_data - handed_before == PendDepth, $sformatf(
+          "eight packets wait for verdicts (%0d handed)", handed_data - handed_before));
+    hold_verdicts = 1'b0;
+    quiesce();
+    check(handed_data - handed_before == PendDepth + 2, "all ten handed after the verdicts");
+    check_counts("pending verdicts");
+  endtask
+
+  // A packet cut by a new start of packet leaves no word, and the next one
+  // commits
+  task automatic case_cut_packet();
+    packet_t cut = make_packet(MAKE_DATA, 3);
+    cut.no_eop = 1'b1;
+    while (cut.words.size() > 30) void'(cut.words.pop_back());
+    queue_packet(cut, 1);
+    queue_packet(make_packet(MAKE_DATA, 2), 0);
+    quiesce();
+    check_counts("cut packet");
+  endtask
+
+  function automatic packet_t sealed_packet(int unsigned stream, bit phase);
+    packet_t pkt = make_packet(MAKE_DATA, 1);
+    pkt.hdr.stream          = 16'(stream);
+    pkt.hdr.flags.clear     = 1'b0;
+    pkt.hdr.flags.key_phase = phase;
+    for (int k = 0; k < ThdrWords; k++) pkt.words[k] = hdr_word(pkt.hdr, k);
+    return pkt;
+  endfunction
+
+  // Sealed packets with a key, cut by the next start of packet at every
+  // length from two words to the whole packet, each followed by a sealed one
+  task automatic case_cut_sealed();
+    packet_t cut;
+    write_key(6, 1'b0);
+    for (int len = 2; len <= ThdrWords + 2 * RecordWords + 2; len++) begin
+      cut        = sealed_packet(6, 1'b0);
+      cut.no_eop = 1'b1;
+      while (cut.words.size() > len) void'(cut.words.pop_back());
+      queue_packet(cut, 0);
+      queue_packet(sealed_packet(6, 1'b0), 0);
+    end
+    // Then the shortest cuts back to back, more than the tag queues hold
+    for (int n = 0; n < 40; n++) begin
+      cut        = sealed_packet(6, 1'b0);
+      cut.no_eop = 1'b1;
+      while (cut.words.size() > 2) void'(cut.words.pop_back());
+      queue_packet(cut, 0);
+    end
+    queue_packet(sealed_packet(6, 1'b0), 0);
+    quiesce();
+    check_counts("cut sealed packets");
+  endtask
+
+  // A packet finds a key only if the commit has finished before its lookup.
+  // A commit begun after a packet's second word is not seen by it, and the
+  // next packet sees it.
+  task automatic case_key_timing();
+    write_key(3, 1'b1);
+    queue_packet(sealed_packet(3, 1'b1), 1);
+    quiesce();
+    queue_packet(sealed_packet(4, 1'b0), 1);
+    repeat (6) @(negedge clk);
+    write_key(4, 1'b0);
+    queue_packet(sealed_packet(4, 1'b0), 1);
+    queue_packet(sealed_packet(4, 1'b1), 1);
+    quiesce();
+    check_counts("key timing");
+  endtask
+
+  // Maximum packets back to back through a slowly drained buffer, every
+  // third rejected by the transport, so the pointers wrap several times
+  task automatic case_wrap();
+    int unsigned data_before = got_cnt[CNT_CR_DATA];
+    int unsigned full_before = got_cnt[CNT_CR_HOLD_FULL];
+    int unsigned total = 16;
+    int unsigned data;
+    int unsigned full;
+    slow_drain = 1'b1;
+    for (int i = 0; i < total; i++) begin
+      queue_packet(make_packet(MAKE_DATA, MaxSegRecords), 0, 1'b1, i % 3 != 2, 1'b1);
+    end
+    quiesce();
+    slow_drain = 1'b0;
+    data = got_cnt[CNT_CR_DATA] - data_before;
+    full = got_cnt[CNT_CR_HOLD_FULL] - full_before;
+    check(data + full == total, $sformatf(
+          "every maximum packet committed or dropped whole (%0d + %0d)", data, full));
+    check(full > 0 && data * MaxSegRecords * RecordWords > HoldWords, $sformatf(
+          "buffer filled and wrapped (%0d committed, %0d dropped)", data, full));
+    check_counts("wrap");
+  endtask
+
+  // Packets of one to three words through the seal service with the output
+  // stalled now and then, each back with two zero tag words
+  task automatic case_seal_short();
+    busy_ready = 1'b1;
+    for (int p = 0; p < 6; p++) queue_seal(p % 3 + 1);
+    quiesce();
+    busy_ready = 1'b0;
+    check(seal_exp.size() == 0, "short sealed packets left over");
+  endtask
+
   // Core reset in mid-traffic, then a packet in the first cycle after it
   task automatic case_reset_mid_traffic();
     write_key(5, 1'b1);
@@ -636,6 +837,7 @@ module bpdc_crypto_tb
     verdict_plan.delete();
     verdict_queue.delete();
     exp_rxd.delete();
+    may_drop.delete();
     exp_rxc.delete();
     exp_records.delete();
     owed.delete();
@@ -683,6 +885,11 @@ module bpdc_crypto_tb
     cycle                      = 0;
     busy_ready                 = 1'b0;
     hold_verdicts              = 1'b0;
+    hold_control               = 1'b0;
+    slow_drain                 = 1'b0;
+    handed_data                = 0;
+    commit_max                 = 0;
+    dropped_whole              = 0;
     gaps_inside                = 1'b0;
     verdict_delay              = 3;
     key_wr_valid               = 1'b0;
@@ -705,6 +912,13 @@ module bpdc_crypto_tb
     case_hold_full();
     case_seal();
     case_rates();
+    case_descriptor_queue_full();
+    case_pending_verdicts();
+    case_cut_packet();
+    case_cut_sealed();
+    case_key_timing();
+    case_wrap();
+    case_seal_short();
     case_reset_mid_traffic();
 
     busy_ready    = 1'b1;
@@ -717,6 +931,7 @@ module bpdc_crypto_tb
         got_cnt[CNT_CR_DATA], got_cnt[CNT_CR_CONTROL], got_cnt[CNT_CR_BAD_FRAME],
         got_cnt[CNT_CR_CLEAR_REFUSED], got_cnt[CNT_CR_NO_KEY], got_cnt[CNT_CR_AUTH_FAIL],
         got_cnt[CNT_CR_HOLD_FULL], seal_packets);
+    $display("longest key commit %0d cycles from the write to usable", commit_max);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "failures");
     $finish;
