@@ -41,7 +41,7 @@ def send_slot(bench, slot, streams=None, lead_ns=1_000):
 def codes_of(bench, slot):
     """Codes the model gave the real-time records of a slot, per stream."""
     packets = bench.expected.get(slot, {}).get("packets", {}).get(0, [])
-    return {record.stream: record.code for _, _, records, _ in packets for record in records}
+    return {record.stream: record.code for _, _, records, *_ in packets for record in records}
 
 
 def ecc_inject(env, mode, word):
