@@ -1,36 +1,40 @@
+..
+   ===========================================================================
+   tx_transport.rst : transmit transport unit
+   ===========================================================================
+
 Transmit transport
-==================
+------------------
 
-The transmit transport owns the sequence numbers of the block's own output
-streams and the replay state of the control packets that the control centers
-send back. Each destination has two streams, a real-time stream and a settled
-stream, and each stream has its own stream number and its own sequence
-counter. The transmit path asks for a sequence before it seals a packet and
-gets the stream number, the epoch and the sequence in the same cycle.
+The transmit transport (``bpdc_tx_transport``) owns the sequence numbers of
+the block's output streams, the retransmit buffer of each destination's
+settled stream and the replay state of the acks and NAKs that the control
+centers send back. Each destination has a real-time and a settled stream,
+each with its own stream number and sequence counter. The real-time stream is
+sent once. The settled stream is sent under the sender rules below, from a
+buffer that holds every settled packet exactly as it was first framed.
 
-In this release the unit allocates sequences for both stream kinds, enforces
-the packet limit of an epoch and applies the replay rule to incoming acks and
-NAKs. The retransmit buffer of the settled stream, the freeing of its entries
-by acks, resends on NAKs and the retransmit timeout are not yet built. Their
-ports are present and idle.
+Each destination has its own buffer (``bpdc_tx_retx``): a ring of RETX_BYTES
+in a RAM macro and a descriptor table of TX_ENTRIES entries, with their own
+pointers, timer and ack engine. Nothing is shared between the two buffers
+except the read port towards the transmit path, which serves one frame at a
+time, so a destination that stops acknowledging never holds the other back.
 
 Sequence allocation
--------------------
+~~~~~~~~~~~~~~~~~~~
 
 A request names a destination and a stream kind. It is granted in the cycle
 it is presented, and the response below is valid in that cycle.
 
-.. list-table:: Sequence response
-   :header-rows: 1
+.. table:: Sequence response
 
-   * - Field
-     - Value
-   * - stream
-     - ``rt_stream`` or ``settled_stream`` of the destination, by kind
-   * - epoch
-     - ``cfg_epoch.epoch``
-   * - seq
-     - Next sequence of that stream, which then increments by one
+   ==========  =================================================================
+   Field       Value
+   ==========  =================================================================
+   stream      ``rt_stream`` or ``settled_stream`` of the destination, by kind
+   epoch       ``cfg_epoch.epoch``
+   seq         Next sequence of that stream, which then increments by one
+   ==========  =================================================================
 
 No request is granted while any of the following holds:
 
@@ -38,132 +42,338 @@ No request is granted while any of the following holds:
 * ``cfg_glb.tx_en`` is 0,
 * the transmit side is stopped by the packet limit,
 * ``epoch_wr_i`` is asserted in that cycle,
-* the unit is in reset or in the first cycle after it.
+* the unit is in reset or in the first cycle after it,
+* the request is settled and its destination's buffer is filling an entry.
 
 A request that is not granted may be held, and it is granted in the first
 cycle in which none of these holds. All four sequence counters restart at 0
 when software writes the epoch. The refusal in the cycle of the write keeps a
 packet from pairing the new epoch with a sequence of the old one.
 
+A settled grant also allocates the next descriptor of that destination's
+table for the packet (the entry is filling). If the table has no free
+descriptor or the ring has less than one maximum frame (1,127 words) free,
+the grant carries ``seq_skip_o``: the sequence is used up, no descriptor is
+allocated, the transmit path discards that copy, and CNT_TT_BUF_FULL counts
+it. The abandon rule below keeps that room free after every append, so a
+skip can only happen while the MAC holds back the read of the oldest entry
+for longer than two appends take. The builder never waits for the buffer.
+
 The real-time and settled stream numbers of a destination must differ,
 because both streams are sealed with the destination's key. An assertion
 checks this at every grant.
 
+Retransmit buffer
+~~~~~~~~~~~~~~~~~
+
+The transmit path writes each settled packet into the ring as a complete
+Ethernet frame without FCS, in big-endian 64-bit words starting at word 0 of
+the entry, and then commits it with its length in bytes. First sends and
+resends read the same stored words. The ring and the descriptors are sized as
+follows.
+
+.. table:: Retransmit buffer sizing
+
+   ================  ===========================  ============================
+   Item              Default build                Rule
+   ================  ===========================  ============================
+   Ring              65,536 words of 64 bits      RETX_BYTES / 8 words, a power
+                                                  of two from 8,192 to 65,536
+   Descriptor table  1,024 entries                TX_ENTRIES, a power of two
+                                                  from 128 to 1,024
+   Maximum frame     1,127 words (9,014 bytes)    14 + MTU of 9,000, rounded up
+                                                  to a whole word
+   ================  ===========================  ============================
+
+Each descriptor holds the entry's first ring word and its length in bytes, in
+one RAM of TX_ENTRIES words that is written at the commit. Three flags of
+every entry are kept in flops, so every update of them takes effect in one
+cycle and no update reads stale flags.
+
+.. table:: Entry flags
+
+   =======  ===================================================================
+   Flag     Set when
+   =======  ===================================================================
+   live     The entry is allocated and neither acknowledged nor abandoned
+   sent     The entry has started on the wire at least once
+   resend   A resend of the entry is waiting
+   =======  ===================================================================
+
+Entries are numbered in allocation order with 32-bit counters, and entry
+*n* lives in table slot *n* mod TX_ENTRIES and in the ring behind the
+previous entry. Four pointers describe a destination's buffer.
+
+.. table:: Buffer pointers
+
+   =======  ===================================================================
+   Pointer  Meaning
+   =======  ===================================================================
+   tail     Oldest entry whose ring space is not yet reclaimed
+   drop     Next entry that the abandon rule looks at, never behind tail
+   send     Next entry for its first send
+   head     Next entry to allocate
+   =======  ===================================================================
+
+The tail moves over an entry that is no longer live at one entry per cycle,
+and its ring space is then free, unless that entry is being read. The tail
+never passes an entry that is being read. Because the sequences of one epoch
+are granted in order with their descriptors, the entry of sequence *s* of an
+epoch is *s* plus the entry number at which that epoch started.
+
+Sender rules
+~~~~~~~~~~~~
+
+A destination's entries are offered to the transmit path's scheduler in two
+classes. The resend class offers the oldest entry with resend set, in entry
+order from the tail. The first-send class offers the entry at send, once it
+is committed, when ``send - tail`` is below the send window, and not while
+the epoch gate below holds. An entry at send that is no longer live is
+passed over without being sent. The send window is SEND_WINDOW, limited to
+TX_ENTRIES, and software must set it no larger than the control center's
+receive window. A value of 0 sends nothing.
+
+Each offer carries the frame's length in bytes for the wire guard. The offer
+is checked against the flags in the cycle it is taken, so an entry freed
+after it was offered is never sent. Taking an offer sets sent, clears resend
+and starts the read, and the entry stays pinned until its last word has been
+read. A resend of an entry that is already being read is taken after that
+read ends.
+
+The events below act on the entry flags. Within one cycle, a free wins over
+a resend request for the same entry.
+
+.. table:: Sender rules
+
+   ==============================================  ==================================================
+   Event                                           Effect
+   ==============================================  ==================================================
+   Ack of the current or the old epoch             Clear live and resend of every sent entry that the
+                                                   ack's high sequence or one of its ranges names
+   NAK of the current or the old epoch             Set resend of every live, sent entry that one of
+                                                   its ranges names, and with the tail flag of every
+                                                   one after its high sequence
+   TMR_RETX expiry, a sent entry live,             Set resend of the oldest live sent entry, add one
+   tries below GIVEUP                              to tries and arm the timer for its next delay
+   TMR_RETX expiry, a sent entry live,             Abandon the oldest live sent entry (clear live and
+   tries at GIVEUP                                 resend), count CNT_TT_GIVEUP, restart tries and
+                                                   delay, arm again if a sent entry stays live
+   Tail moves past a sent entry                    Restart tries and delay, arm the timer for
+                                                   RETX_TIMEOUT if a sent entry stays live, else
+                                                   cancel it
+   First send while the timer is idle              Arm the timer for RETX_TIMEOUT
+   Commit                                          Apply the abandon rule
+   ==============================================  ==================================================
+
+An ack or NAK names the data epoch in ``ack_epoch``. One for the current
+epoch maps its sequences onto the entries of the current epoch, and one for
+the previous epoch onto the old-epoch entries while any of those remain.
+Any other ack or NAK changes nothing. Only entries in the range from tail to
+send are touched, so sequences that were never sent or that are already
+freed are ignored.
+
+The retransmit delay starts at RETX_TIMEOUT ticks and doubles at each
+expiry that requests a resend, up to 16 × RETX_TIMEOUT (saturated at
+2^24 − 1 ticks). A GIVEUP of 0 abandons the oldest entry at its first
+expiry. The timer is TMR_RETX with the destination as its id, and the two
+destinations' arms take turns on the one arm port. An arm that has not been
+taken is replaced by a newer one of the same destination.
+
+Abandon rule
+~~~~~~~~~~~~
+
+After every commit, the destination's oldest entries are abandoned until a
+descriptor is free and two maximum frames (2,254 words) of ring are free.
+The rule works on the drop pointer: while ``head - drop`` is TX_ENTRIES or
+more, or fewer than 2,254 ring words lie between the ring end of head and
+the first ring word of drop, the entry at drop is abandoned if it is still
+live (counted in CNT_TT_ABANDON), and drop moves one entry on. The entry
+being read may be abandoned like any other, so the rule never waits for a
+read. Its ring space and that of the entries behind it are reclaimed when
+the read ends and the tail moves on. An abandoned entry is never sent again.
+The rule looks at one entry every two cycles. The freed space is available
+to the next grant as soon as the tail has passed it.
+
+Epoch renewal
+~~~~~~~~~~~~~
+
+A write of the block's epoch starts a new epoch for the settled stream at the
+next entry to allocate. Entries allocated before the write belong to the old
+epoch. They stay in the buffer and are resent unchanged, with the old epoch,
+and the acks and NAKs that name the old epoch still act on them. The epoch
+gate holds while any old-epoch entry is live or its ring space is not yet
+reclaimed: no entry of the new epoch is sent for the first time until then.
+First sends of old-epoch entries continue normally.
+
+A second epoch write while old-epoch entries remain makes the epoch that was
+current the old epoch. The entries of the epoch before it are abandoned
+through the abandon rule, which then runs up to the first entry of the new
+old epoch whatever the free space, and each live one counts CNT_TT_ABANDON.
+
 Packet limit
-------------
+~~~~~~~~~~~~
 
 Each stream may send at most 2^31 − WINDOW packets in one epoch. Past that
 count a replayed old packet would compare as newer at the receiver. Because
 every stream starts at sequence 0 in a new epoch, the count of a stream equals
-its next sequence. The two thresholds are given in the table below.
+its next sequence. The two thresholds are given below.
 
-.. list-table:: Epoch thresholds
-   :header-rows: 1
+.. table:: Epoch thresholds
 
-   * - Threshold
-     - Reached when the granted sequence is
-     - Effect
-   * - Warning
-     - 2^30 − 1
-     - One pulse of ``IRQ_EPOCH_LIMIT``
-   * - Stop
-     - 2^31 − WINDOW − 1
-     - One pulse of ``IRQ_EPOCH_LIMIT`` and of ``CNT_TT_LIMIT_STOP``, then no
-       grant on any stream of either destination
+   =========  ====================  ==============================================
+   Threshold  Granted sequence      Effect
+   =========  ====================  ==============================================
+   Warning    2^30 − 1              One pulse of IRQ_EPOCH_LIMIT
+   Stop       2^31 − WINDOW − 1     One pulse of IRQ_EPOCH_LIMIT and of
+                                    CNT_TT_LIMIT_STOP, then no grant on any
+                                    stream of either destination
+   =========  ====================  ==============================================
 
 The warning gives software time to write a new epoch before any stream
 stops. After a stop the transmit side stays stopped until the epoch is
-written, which also clears the stop.
+written, which also clears the stop. Resends are not granted sequences and
+continue while the stop holds.
 
 Control packets
----------------
+~~~~~~~~~~~~~~~
 
 A committed packet from the crypto unit is a control packet of destination
 *d* when its stream equals ``settled_stream`` of that destination, the
 destination is enabled and its type is ACK or NAK. Any other packet on this
-port is ignored. Packets are accepted at one per cycle.
+port counts CNT_TT_CTL_NO_DEST and changes nothing. Packets are accepted at
+one per cycle.
 
 Each destination keeps a synchronized bit, the control center's epoch and the
 last control sequence accepted from it. Epochs and sequences compare by serial
 arithmetic on 32 bits. The rule is applied in the order of the table below.
 
-.. list-table:: Control replay rule
-   :header-rows: 1
+.. table:: Control replay rule
 
-   * - Case
-     - Action
-   * - Destination not synchronized
-     - Load the epoch and sequence, set synchronized, accept
-   * - Epoch newer than the stored one
-     - Load the epoch and sequence, accept
-   * - Epoch older than the stored one
-     - Reject and count
-   * - Same epoch, sequence newer than the stored one
-     - Store the sequence, accept
-   * - Same epoch, sequence equal or older
-     - Reject and count
+   ==============================================  ==============================
+   Case                                            Action
+   ==============================================  ==============================
+   Destination not synchronized                    Load the epoch and sequence,
+                                                   set synchronized, accept
+   Epoch newer than the stored one                 Load the epoch and sequence,
+                                                   accept
+   Epoch older than the stored one                 Reject and count
+   Same epoch, sequence newer than the stored one  Store the sequence, accept
+   Same epoch, sequence equal or older             Reject and count
+   ==============================================  ==============================
 
-A rejected packet pulses ``CNT_TT_CTL_REPLAY``. Clearing ``enable`` of a
+A rejected packet pulses CNT_TT_CTL_REPLAY. Clearing ``enable`` of a
 destination clears its synchronized bit, so the next control packet after the
 destination is enabled again is loaded. Back-to-back packets of one
-destination see each other's updates. The ack and NAK contents of accepted
-packets are for the retransmit buffer.
+destination see each other's updates.
+
+An accepted packet enters its destination's queue of four packets, and the
+destination's ack engine takes one packet at a time. The engine turns the
+packet into spans of entries (the high sequence alone and each range of an
+ack, each range and the tail span of a NAK), limits each span to the entries
+from tail to send, and applies them to the flags one group of 64 table slots
+per cycle. A packet takes 3 cycles plus one for each group that a span
+touches, and its spans touch at most 22 groups (17 for the whole table and
+one more for each span), so the engine needs at most 25 cycles per packet.
+A minimum control packet takes 43.8 core cycles on the wire, so the queue
+never fills at line rate and no ack or NAK is refused. A packet that would
+find the queue full is dropped and counts CNT_TT_CTL_DROP.
+
+The spans are limited with the tail and send of the packet's first cycle.
+Entries that the tail passes meanwhile are already free, and a slot that is
+allocated again meanwhile has sent clear until its first send, which comes
+far later than 25 cycles, so the engine never frees or marks a newer entry.
+
+Destinations
+~~~~~~~~~~~~
+
+While a destination has ``enable`` or ``settled_en`` clear, nothing of its
+buffer is offered, its timer is not armed and its entries stay. They are
+sent again by NAK or timeout once the destination is enabled again. A
+change of ``peer`` does not change stored frames.
 
 Resets
-------
+~~~~~~
 
-A core reset clears the sequence counters, the stop, the synchronized bits
-and the stored epochs and sequences. No request is granted and no control
-packet is accepted while the reset lasts or in the first cycle after it. The
-epoch must be written again before the next grant, since the control unit
-clears ``epoch_valid`` on the same reset.
+A core reset clears the sequence counters, the stop, the synchronized bits,
+the stored epochs and sequences, every pointer and flag of both buffers, the
+control queues and the pending timer arms. The ring contents are not
+cleared and are never read before they are written again. No request is
+granted and no control packet is accepted while the reset lasts or in the
+first cycle after it. The epoch must be written again before the next grant,
+since the control unit clears ``epoch_valid`` on the same reset. A MAC reset
+alone does not reach this unit. A settled frame cut off by it is resent by
+the sender rules.
 
 Counters and interrupts
------------------------
+~~~~~~~~~~~~~~~~~~~~~~~
 
-The unit drives the events below. Each is a one-cycle pulse.
+The unit drives the events below. Each is a one-cycle pulse, and two events
+of one counter in a cycle count twice.
 
-.. list-table:: Events
-   :header-rows: 1
+.. table:: Transmit transport events
 
-   * - Event
-     - Pulsed when
-   * - ``CNT_TT_LIMIT_STOP``
-     - A stream reaches 2^31 − WINDOW packets and the transmit side stops
-   * - ``CNT_TT_CTL_REPLAY``
-     - A control packet is rejected by the replay rule
-   * - ``IRQ_EPOCH_LIMIT``
-     - A stream reaches 2^30 packets, or the stop above
+   =================  =============================================================
+   Event              Pulsed when
+   =================  =============================================================
+   CNT_TT_LIMIT_STOP  A stream reaches 2^31 − WINDOW packets and the transmit side
+                      stops
+   CNT_TT_ABANDON     A live entry is abandoned by the abandon rule or by an epoch
+                      renewal
+   CNT_TT_CTL_REPLAY  A control packet is rejected by the replay rule
+   CNT_TT_GIVEUP      An entry is abandoned after GIVEUP retransmit timeouts
+   CNT_TT_CTL_NO_DEST A packet on the control port matches no enabled destination
+   CNT_TT_BUF_FULL    A settled grant is skipped for lack of buffer room
+   CNT_TT_CTL_DROP    An accepted control packet finds its destination's queue full
+   IRQ_EPOCH_LIMIT    A stream reaches 2^30 packets, or the stop above
+   =================  =============================================================
 
 Ports
------
+~~~~~
 
-The ports are listed below. All are in the core clock domain.
+The ports are listed below. All are in the core clock domain. The append,
+offer and read ports connect to the transmit path.
 
-.. list-table:: Ports
-   :header-rows: 1
+.. table:: Transmit transport ports
 
-   * - Port
-     - Direction
-     - Description
-   * - ``cfg_glb_i``, ``cfg_dest_i``, ``cfg_epoch_i``, ``cfg_tmr_i``
-     - in
-     - Configuration (``cfg_tmr_i`` is unused in this release)
-   * - ``epoch_wr_i``
-     - in
-     - Pulse on a write of the epoch register
-   * - ``seq_req_valid_i``, ``seq_req_i``
-     - in
-     - Sequence request {dest, settled}
-   * - ``seq_gnt_o``, ``seq_rsp_o``
-     - out
-     - Grant in the same cycle, with {stream, epoch, seq}
-   * - ``rxc_valid_i``, ``rxc_ready_o``, ``rxc_pkt_i``
-     - in, out, in
-     - Committed control packets from the crypto unit
-   * - ``tmr_arm_*``, ``tmr_exp_*``
-     - out, in
-     - Retransmit timers, idle (``tmr_arm_valid_o`` is 0, ``tmr_exp_ready_o`` is 1)
-   * - ``cnt_evt_o``, ``irq_evt_o``
-     - out
-     - Counter and interrupt events
+   ======================================  =========  ==========================================
+   Port                                    Direction  Use
+   ======================================  =========  ==========================================
+   cfg_glb_i, cfg_dest_i, cfg_epoch_i      in         Configuration
+   cfg_tmr_i                               in         retx_timeout, giveup and send_window
+   epoch_wr_i                              in         Pulse on a write of the epoch register
+   seq_req_valid_i, seq_req_i              in         Sequence request {dest, settled}
+   seq_gnt_o, seq_rsp_o                    out        Grant in the same cycle, {stream, epoch,
+                                                      seq}
+   seq_skip_o                              out        With a settled grant, discard the copy
+   app_valid_i, app_dest_i                 in         Ring word write of the filling entry
+   app_word_i, app_data_i                  in         Word index in the entry (0 to 1,126),
+                                                      big-endian data
+   app_done_valid_i, app_done_dest_i       in         Commit of the filling entry
+   app_done_bytes_i, app_done_cancel_i     in         Frame length in bytes (60 to 9,014), or
+                                                      cancel (the entry is freed, never sent)
+   offer_valid_o[d][c], offer_bytes_o      out        Entry offered by destination d in class c
+                                                      (0 resend, 1 first send), frame length
+   take_valid_i, take_dest_i, take_class_i in         Offer taken, in a cycle it is offered
+   rd_valid_o, rd_data_o, rd_keep_o,       out        Frame words of the taken entry, keep bit
+   rd_last_o                                          i for byte i (byte 0 in bits 63:56)
+   rd_ready_i                              in         Word taken
+   rxc_valid_i, rxc_ready_o, rxc_pkt_i     in, out,   Committed control packets from the crypto
+                                           in         unit, ready from the first cycle after
+                                                      reset
+   tmr_arm_valid_o, tmr_arm_o              out        Arm or cancel of TMR_RETX, id the
+                                                      destination
+   tmr_arm_ready_i                         in         Arm taken
+   tmr_exp_valid_i, tmr_exp_i              in         Expiry of TMR_RETX
+   tmr_exp_ready_o                         out        Expiry taken, high from the first cycle
+                                                      after reset
+   cnt_evt_o, irq_evt_o                    out        Counter and interrupt events
+   ======================================  =========  ==========================================
+
+A take is legal only for an offer that is valid in that cycle, and only
+while no read is in progress. The read port presents words in frame order,
+one per cycle while ``rd_ready_i`` is high, the first word at most four
+cycles after the take. ``rd_keep_o`` is 0xFF except on the last word. A
+write with ``app_valid_i`` must name a destination with a filling entry and
+a word below the maximum frame. A commit names the destination of the
+filling entry, and words of the frame that were not written read as
+unknown.
