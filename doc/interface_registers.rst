@@ -48,6 +48,7 @@ The registers below identify the build and hold the global mode bits.
    0x0018   IRQ_STATUS   W1C     0x0000_0000   [7:0] one bit per interrupt source
    0x001C   IRQ_ENABLE   RW      0x0000_0000   [7:0] one enable per interrupt source
    0x0020   EPOCH        RW      0x0000_0000   [31:0] transmit epoch
+   0x0024   ECC_INJECT   RW      0x0000_0000   [1:0] MODE, [19:16] WORD
    =======  ===========  ======  ============  ===========================================
 
 CLEAR_EN accepts clear-text transport packets. ALIGN_EN enables the aligner,
@@ -63,6 +64,12 @@ transmit queue holds words or frames not yet sent. PHC_STEP is set by every
 step of the PHC and is cleared by writing 1. EPOCH_VALID is set by the first
 write to EPOCH after reset. A write to EPOCH also gives the transmit
 transport a one-cycle ``epoch_wr`` pulse.
+
+ECC_INJECT corrupts the next record written into the record store, for
+software tests of the SECDED check and of poison handling. MODE 1 inverts
+bit 0 and MODE 2 bits 0 and 1 of the stored code of word WORD (0 to 15) of
+that record. MODE reads 0 again once the store has taken it, at word 0 of
+the record. A write of MODE 3 leaves MODE at 0.
 
 Network
 -------

@@ -8,9 +8,10 @@ Aligner
 
 The aligner (``bpdc_aligner``) places each arriving record in the slot of
 its timestamp, closes slots when the timer wheel says so, and issues one job
-per enabled stream at each real-time close. It keeps the slot table, a
-presence bitmap per stream and two anchors per stream, and it sends each
-change of a record's holders to the record store as a reference operation.
+per enabled stream at each real-time and each settled close. It keeps the
+slot table, a presence bitmap per stream and two anchors per stream, and it
+sends each change of a record's holders to the record store as a reference
+operation.
 
 Arrivals, closes and completions share one table pipeline that takes one
 operation per cycle. A completion is taken before a walk step, and a walk
@@ -36,6 +37,8 @@ The unit's ports are listed below. Every port runs on the core clock.
    ref_valid_o, ref_o                  out        Reference operation (bpdc_ref_op_t)
    ref_ready_i                         in         Operation taken
    close_valid_i, close_i              in         Slot close from the timer wheel (bpdc_close_t)
+   rt_slack_ns_i                       in         ns to the next real-time close
+   cfg_out_i                           in         MTU, for the settled walk's segments
    close_ready_o                       out        Close taken
    job_valid_o, job_o                  out        Output job (bpdc_job_t)
    job_ready_i                         in         Job taken
@@ -149,32 +152,28 @@ first substitutes after a restart can come from records held before it.
 Closing
 ~~~~~~~
 
-The aligner takes a real-time close only when all jobs of earlier closes
-have come back as completions. The anchor named in a job is then still held
-when the record store reads it. A settled close is taken whenever no other
-close is being handled. A close is mapped to its slot number, the table
-pipeline is left empty for one cycle, and the walk starts.
+Each slot is closed twice, and each close issues one job per enabled stream
+in stream index order. A close is taken from the timer wheel into a request
+register of its kind, one for real-time and one for settled closes, and is
+mapped to its slot number on the way. A walk of either kind starts only when
+every job of earlier closes of the same kind has come back as a completion,
+so the anchor named in a job is still held when the record store reads it,
+and a settled job names the anchor left by the settled close before it. The
+table pipeline is left empty for one cycle before a walk starts.
 
 The walk visits, in stream index order, the enabled streams and the
 disabled streams that still hold entries or anchors. It finds the next
 stream with a find-first over 64-stream groups, so streams that are not
-visited cost no cycles, and each visited group costs one extra cycle. At a
-real-time close each enabled stream gets one job. The job's fields are set
-as in the table below.
+visited cost no cycles, and each visited group costs one extra cycle. The
+fields that both kinds of job share are set as below.
 
-.. table:: Real-time job fields
+.. table:: Job fields of both kinds
 
    ===============  ===========================================================
    Field            Value
    ===============  ===========================================================
-   settled          0
    slot             Slot of the close (seconds, ns rounded down, slot index j)
    stream           Stream
-   present, index   Record placed on time in this slot, if any
-   offnom           Off-nominal flag of that record
-   late             0
-   anchor_valid     Real-time anchor of the stream exists
-   anchor           Real-time anchor, the substitute's source
    first, last      First and last job of this close
    frame_records    Number of jobs of this close, the same in every job
    ===============  ===========================================================
@@ -185,20 +184,103 @@ leaves. It therefore equals the number of jobs issued even when an enable
 changes during the walk, and the output builder can size every segment from
 the first job of the frame.
 
-A late entry is left for the settled close, and its real-time job is sent
-as missing. In the normal case the first job is offered 38 cycles after the
-close is taken.
+Real-time closes
+~~~~~~~~~~~~~~~~
 
-The settled close releases the settled hold of each present entry, clears
-the presence bits of its position and retags the position. The settled
-stream is not sent in this release, so a settled close issues no jobs.
+A real-time job has the fields below. A late entry is left for the settled
+close, and its real-time job is sent as missing. In the normal case the
+first job is offered 38 cycles after the close is taken.
+
+.. table:: Real-time job fields
+
+   ================================  ===========================================
+   Field                             Value
+   ================================  ===========================================
+   settled                           0
+   present, index                    Record placed on time in this slot, if any
+   offnom                            Off-nominal flag of that record
+   late                              0
+   anchor_valid, anchor              Real-time anchor of the stream
+   next_valid, gap_pos, gap_len      0
+   ================================  ===========================================
+
+Settled closes
+~~~~~~~~~~~~~~
+
+A settled close sends every record of its slot, on time or late, and a
+substitute job for each enabled stream that has none. It releases the
+presence bits of its position as it walks and retags the position to the
+slot 32 above once the walk is done. A settled job has the fields below.
+
+.. table:: Settled job fields
+
+   ================================  ===========================================
+   Field                             Value
+   ================================  ===========================================
+   settled                           1
+   present, index                    Record placed in this slot, on time or late
+   offnom                            Off-nominal flag of that record
+   late                              Set when that record was placed after the
+                                     real-time close of its slot
+   anchor_valid, anchor              Settled anchor of the stream
+   next_valid, next_index            Later end of the gap, found as below
+   gap_pos                           Slot of the close minus the settled
+                                     anchor's slot, when next_valid is set
+   gap_len                           Slot of the later end minus the settled
+                                     anchor's slot, when next_valid is set
+   ================================  ===========================================
+
+The settled anchor keeps the slot number of the record that it names. With
+the close at slot k and the anchor at slot a, the later end is the record in
+the earliest slot b with k < b <= a + 9 for which the stream's presence bit
+is set and whose ring position serves slot b. It is searched only when the
+anchor exists and 1 <= k - a <= 8. Then next_valid is set, gap_pos is k - a
+(1 to 8) and gap_len is b - a (2 to 9), so at most eight slots between the
+two ends lack a clean record. Otherwise next_valid, next_index, gap_pos and
+gap_len are 0. A present job gets the same later end, which the substitution
+datapath needs only if the record reads back poisoned.
+
+The later end comes from the presence word that the step reads in any case.
+The eight bits after position k mod 32 are taken, masked to the positions
+that serve their slot, limited to b <= a + 9 and passed through a
+find-first. The entry of the slot found is read in a second pass through
+the table pipeline two cycles later, so a settled job takes three table
+cycles. A record placed between the two passes in a slot before b is not
+used as the later end. The record at b stays held by its settled slot, which
+is not released before this close's completions are in.
+
+Real-time and settled closes together
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A real-time close always passes a settled walk. The settled walk is cut
+into the segments that the output builder will make of its frame, using the
+segment size of the output builder chapter with the MTU taken at the walk's
+first job. Before the first job of each segment, the walk pauses while a
+real-time close is waiting or while rt_slack_ns_i is below 5,600 ns, which
+is the builder's settled guard of 4,800 ns plus 800 ns (384 cycles) for the
+settled jobs still ahead of that job in the output path. A real-time walk
+runs while the settled walk is paused, and the settled walk continues after
+it. The first job of a real-time close therefore follows at most the
+settled segment that was already issued, and that segment started early
+enough to be built before the deadline. Note that at a slot period shorter
+than 5,600 ns plus the build of one settled segment no settled segment is
+issued.
+
+A write to the MTU register between a settled walk's first job and the
+builder's first word of the same frame can put a pause inside a segment.
+The frame stays correct, because the builder finishes the open settled
+segment before it takes the real-time records, but the lead of the next
+real-time frame is then late by the rest of that segment.
+
+Closes after a clock step
+~~~~~~~~~~~~~~~~~~~~~~~~~
 
 After a forward step of the PHC a close can find its position still serving
-an older slot. A real-time close then releases all entries of that position
-(both holds of an entry whose real-time close never came) and sends all
-jobs as missing. A close whose position already serves a later slot is
-counted and does nothing else. CNT_AL_RT_CLOSE and CNT_AL_ST_CLOSE count
-the closes taken.
+an older slot. The close then releases all entries of that position (both
+holds of an entry whose real-time close never came) and sends all jobs as
+missing. A settled close in this case still looks for a later end. A close
+whose position already serves a later slot is counted and does nothing
+else. CNT_AL_RT_CLOSE and CNT_AL_ST_CLOSE count the closes taken.
 
 Anchors and reference counts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -211,22 +293,27 @@ operations keep the count equal to the number of holders listed below.
    ==================  =================================  ==========================================
    Holder              Taken                              Released
    ==================  =================================  ==========================================
-   Real-time slot      Placement on time (+1)             Completion of its job, or the close of a
-                                                          draining stream
-   Settled slot        Arrival (the store's initial 1)    Settled close, or a stale release
-   Real-time anchor    Clean completion (from the slot)   Next clean completion, or a close that
-                                                          visits the stream while it drains
-   Settled anchor      Clean settled completion           As the real-time anchor
+   Real-time slot      Placement on time (+1)             Completion of its real-time job, or a
+                                                          close that sends no job for the entry
+   Settled slot        Arrival (the store's initial 1)    Completion of its settled job, or a
+                                                          settled close that sends no job for the
+                                                          entry (draining or stale)
+   Real-time anchor    Clean real-time completion         Next clean real-time completion, or a
+                       (from the slot)                    close that visits the stream while it
+                                                          drains
+   Settled anchor      Clean settled completion           As the real-time anchor, with settled
+                       (from the slot)                    completions
    ==================  =================================  ==========================================
 
 A completion with present set and clean set, for a stream that is enabled,
 makes the record the anchor of its kind. The slot's hold passes to the
 anchor, so the only operation is -1 on the old anchor. Any other completion
 of a present record sends -1 for the record. An anchor moves only after a
-clean read. Every operation has a delta of -1, 0 or +1, so releasing two
-holds at once takes two operations. Operations leave in the order the table
-pipeline made them, and the +1 of a placement always leaves before any
-release of that record.
+clean read. A settled anchor takes the slot number of the settled close
+whose completions are coming in. Every operation has a delta of -1, 0 or
++1, so releasing two holds at once takes two operations. Operations leave
+in the order the table pipeline made them, and the +1 of a placement always
+leaves before any release of that record.
 
 Draining
 ~~~~~~~~

@@ -6,9 +6,9 @@
 Output builder
 --------------
 
-The output builder (``bpdc_out_builder``) cuts each slot's frame into
-segments. A frame is the run of output records from the job with
-``job.first`` set to the job with ``job.last`` set. The builder passes the
+The output builder (``bpdc_out_builder``) cuts each slot's real-time and
+settled frame into segments. A frame is the run of output records from the
+job with ``job.first`` set to the job with ``job.last`` set. The builder passes the
 record words through unchanged, marks the first and last word of each
 segment, and gives the segment's description from its first word. The
 transmit path adds every header and the tag, and it starts sealing from that
@@ -67,8 +67,25 @@ left in the frame (``frame_records`` at the frame's first job), limits them
 to the segment size above, and so fixes the segment's record count and its
 last flag before the segment's words leave. The segment ends after that many
 records. A job with ``job.last`` set also ends the segment, and an assertion
-reports any job whose last flag disagrees with the count. A write to the MTU
-or lead size register takes effect at the next segment.
+reports any job whose last flag disagrees with the count.
+
+For a real-time frame a write to the MTU or lead size register takes effect
+at the next segment. A settled frame takes its segment size from the MTU at
+its first word and keeps it to its last, because the aligner pauses the
+settled walk at the same segment boundaries (aligner chapter, real-time and
+settled closes together).
+
+Settled frames
+~~~~~~~~~~~~~~
+
+A settled frame carries one record for every stream that was enabled at its
+close, with the substitution code and the late bit that the substitution
+datapath wrote. It has no lead segment and is never dropped. The transmit
+path seals one copy of each settled segment for each destination. A
+real-time frame can arrive between two segments of a settled frame, but
+never inside one. The builder therefore keeps the records left and the
+segment index of each kind of frame apart, and a settled frame continues
+with its own count after the real-time frame.
 
 Segment beats
 ~~~~~~~~~~~~~
@@ -102,7 +119,9 @@ A settled segment starts only if its build ends before the next real-time
 deadline. The first word of a settled segment is not taken while
 rt_slack_ns_i is below 4,800 ns, the time of the longest settled build
 (2,300 cycles). A segment already started is never held, and real-time
-segments do not wait.
+segments do not wait. The aligner issues the first job of a settled segment
+only while the slack is at least 5,600 ns, so this guard holds a segment
+only when the output path has been slowed by the transmit side.
 
 Late real-time frames
 ~~~~~~~~~~~~~~~~~~~~~

@@ -42,6 +42,8 @@ The unit's ports are listed below. Every port runs on the core clock.
    job_ready_o                         out        Job taken
    rd_valid_o, rd_o                    out        Words read for a job (bpdc_rec_rd_t)
    rd_ready_i                          in         Word taken
+   ecc_mode_i, ecc_word_i              in         ECC_INJECT MODE and WORD
+   ecc_inject_done_o                   out        Injection taken, MODE returns to 0
    cnt_evt_o, irq_evt_o                out        Counter and interrupt pulses
    ==================================  =========  =========================================
 
@@ -94,36 +96,58 @@ record's count is written.
 Reads
 ~~~~~
 
-One job waits in front of the reader while another is read. The source of a
-job's first record is chosen by the table below.
+One job waits in front of the reader while another is read. A job names up
+to three records, and the reader reads them in the order below, at 16 words
+per record. Each source is read only if the job names it.
 
-.. table:: Read source
+.. table:: Read order
 
-   =============  ==================  ============  =================================
-   job.present    job.anchor_valid    Source        Words
-   =============  ==================  ============  =================================
-   1              any                 RSRC_RECORD   Record ``job.index``
-   0              1                   RSRC_ANCHOR   Record ``job.anchor``
-   0              0                   RSRC_NONE     16 zero words, no RAM read
-   =============  ==================  ============  =================================
+   ======================  ===========================================  ===========
+   Job                     Sources in order                             Words
+   ======================  ===========================================  ===========
+   present                 RSRC_RECORD ``job.index``                    16
+   present, record         RSRC_RECORD, RSRC_ANCHOR ``job.anchor``,     32 or 48
+   poisoned, anchor_valid  RSRC_NEXT ``job.next_index`` if next_valid
+   missing, anchor_valid   RSRC_ANCHOR, RSRC_NEXT if next_valid         16 or 32
+   missing, no anchor      RSRC_NONE, 16 zero words without a RAM read  16
+   ======================  ===========================================  ===========
 
-Every word carries its word index, its source and the job. Word 15 carries
-poison when any word of its record was uncorrectable, and job_last when the
-record ends the job. An uncorrectable word is delivered as stored. Every
-source uses the read slots at the same pace, so a job takes 16 cycles
-whatever its source, and jobs follow each other without a lost slot. When
-the reader is idle and rd_ready_i is high, the first word of a job is taken
-7 or 8 cycles after the job, depending on the phase of the read slots.
+The later end is named only by settled jobs, and only together with an
+anchor (``job.next_valid`` implies ``job.anchor_valid``). A real-time job
+therefore reads at most the record and the anchor. A present record that
+reads back poisoned without an anchor ends its job.
 
-A RECORD read that is poisoned while job.anchor_valid is set does not end
-the job. The anchor follows in the same job, so the job has 32 words and
-job_last is set on the anchor's word 15. The reader starts the next job
-before the poison of the record is known. When the record turns out
-poisoned, the rows already read for the next job are discarded and that job
-is read again after the anchor. Two read slots are lost in that case, so
-the anchor's word 0 is taken 5 cycles after word 15 of the poisoned record.
-A clean record loses no slot. While such a check is pending and the next
-job has started, job_ready_o is deasserted for up to 4 cycles.
+Every word carries its word index, its source and the job. Word 15 of each
+record carries poison when any word of that record was uncorrectable, and
+word 15 of the last record carries job_last. An uncorrectable word is
+delivered as stored. Every source uses the read slots at the same pace (8
+bytes per cycle), so each record of a job takes 16 cycles whatever its
+source, and jobs follow each other without a lost slot. When the reader is
+idle and rd_ready_i is high, the first word of a job is taken 7 or 8 cycles
+after the job, depending on the phase of the read slots.
+
+The reader starts the next job as soon as the last row of a present record
+is issued, before the record is checked. When the record turns out
+poisoned and the job has an anchor, the rows already read for the next job
+are discarded, the anchor and the later end are read, and the next job is
+read again after them. Two read slots are lost in that case, so the
+anchor's word 0 is taken 5 cycles after word 15 of the poisoned record. A
+clean record loses no slot. While such a check is pending and the next job
+has started, job_ready_o is deasserted for up to 4 cycles.
+
+Error injection
+~~~~~~~~~~~~~~~
+
+The ECC_INJECT register lets software test the SECDED path and the poison
+handling. Its MODE and WORD fields reach the store on ecc_mode_i and
+ecc_word_i. When the
+store takes word 0 of a record while MODE is not zero, it takes MODE and
+WORD for that record and pulses ecc_inject_done_o, which returns MODE to 0.
+When word WORD of that record is written, bit 0 (MODE 1) or bits 0 and 1
+(MODE 2) of its 72-bit code are inverted. Bit 0 of the code is data bit 0,
+so a read of that word corrects it (MODE 1) or finds it uncorrectable (MODE
+2). A write to the register while a record is being written applies to the
+next record. A write of MODE 3 leaves MODE at 0.
 
 Errors and events
 ~~~~~~~~~~~~~~~~~
@@ -144,4 +168,5 @@ counts once.
 
 The store keeps no poison state. A poisoned record is treated as missing by
 the substitution datapath, and it is freed by its reference count like any
-other record.
+other record. Its job's completion is not clean, so it never becomes an
+anchor.
