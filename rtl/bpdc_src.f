@@ -46,6 +46,8 @@ rtl/aligner/bpdc_slot_mul.sv
 rtl/subst/bpdc_subst.sv
 rtl/subst/bpdc_subst_fill.sv
 rtl/out_builder/bpdc_out_builder.sv
+rtl/tx_transport/bpdc_tx_retx_ack.sv
+rtl/tx_transport/bpdc_tx_retx.sv
 rtl/tx_transport/bpdc_tx_transport.sv
 rtl/tx_path/bpdc_tx_csum_acc.sv
 rtl/tx_path/bpdc_tx_ctlbuf.sv

@@ -560,7 +560,11 @@ package bpdc_pkg;
     CNT_TT_LIMIT_STOP    = 49,
     CNT_TT_ABANDON       = 50,
     CNT_TX_RESET_DROP    = 51,
-    CNT_TT_CTL_REPLAY    = 52
+    CNT_TT_CTL_REPLAY    = 52,
+    CNT_TT_GIVEUP        = 58,
+    CNT_TT_CTL_NO_DEST   = 59,
+    CNT_TT_BUF_FULL      = 60,
+    CNT_TT_CTL_DROP      = 61
   } bpdc_cnt_e;
 
   localparam int unsigned NumCnt = 64;

@@ -1,0 +1,1150 @@
+// =============================================================================
+// bpdc_tx_transport_tb.sv : unit testbench of the transmit transport
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module bpdc_tx_transport_tb
+  import bpdc_pkg::*;
+#(
+    parameter int unsigned WINDOW       = 64,
+    parameter int unsigned READ_LATENCY = 1
+);
+
+  localparam logic [31:0] Limit = 32'h8000_0000 - WINDOW;
+  localparam logic [31:0] Warn = 32'h4000_0000;
+  localparam int unsigned WatchdogCycles = 2_000_000;
+  localparam int unsigned Entries = 128;
+  localparam int unsigned RingBytes = 65536;
+  localparam int unsigned RingWords = RingBytes / 8;
+  localparam int unsigned MaxFrameWords = 1127;
+  localparam int unsigned Timeout = 100;
+
+  // ===========================================================================
+  // Clock, reset and the unit
+  // ===========================================================================
+
+  logic                                  clk = 1'b0;
+  logic                                  rst_n;
+  bpdc_cfg_glb_t                         cfg_glb;
+  bpdc_cfg_dest_t  [NumDest-1:0]         cfg_dest;
+  bpdc_cfg_epoch_t                       cfg_epoch;
+  bpdc_cfg_tmr_t                         cfg_tmr;
+  logic                                  epoch_wr;
+  logic                                  seq_req_valid;
+  bpdc_seq_req_t                         seq_req;
+  logic                                  seq_gnt;
+  bpdc_seq_rsp_t                         seq_rsp;
+  logic                                  seq_skip;
+  logic                                  app_valid;
+  logic            [DestW-1:0]           app_dest;
+  logic            [     10:0]           app_word;
+  logic            [DataW-1:0]           app_data;
+  logic                                  done_valid;
+  logic            [DestW-1:0]           done_dest;
+  logic            [     13:0]           done_bytes;
+  logic                                  done_cancel;
+  logic            [NumDest-1:0][1:0]      offer_valid;
+  logic            [NumDest-1:0][1:0][13:0] offer_bytes;
+  logic                                  take_valid;
+  logic            [DestW-1:0]           take_dest;
+  logic                                  take_class;
+  logic                                  rd_valid;
+  logic            [DataW-1:0]           rd_data;
+  logic            [KeepW-1:0]           rd_keep;
+  logic                                  rd_last;
+  logic                                  rd_ready;
+  logic                                  rxc_valid;
+  logic                                  rxc_ready;
+  bpdc_rx_pkt_t                          rxc_pkt;
+  logic                                  tmr_arm_valid;
+  logic                                  tmr_arm_ready;
+  bpdc_tmr_arm_t                         tmr_arm;
+  logic                                  tmr_exp_valid;
+  logic                                  tmr_exp_ready;
+  bpdc_tmr_exp_t                         tmr_exp;
+  logic            [ NumCnt-1:0]         cnt_evt;
+  logic            [ NumIrq-1:0]         irq_evt;
+
+  always #1.0417 clk = ~clk;
+
+  bpdc_tx_transport #(
+      .WINDOW      (WINDOW),
+      .RETX_BYTES  (RingBytes),
+      .TX_ENTRIES  (Entries),
+      .READ_LATENCY(READ_LATENCY)
+  ) dut (
+      .clk_i            (clk),
+      .rst_n_i          (rst_n),
+      .cfg_glb_i        (cfg_glb),
+      .cfg_dest_i       (cfg_dest),
+      .cfg_epoch_i      (cfg_epoch),
+      .cfg_tmr_i        (cfg_tmr),
+      .epoch_wr_i       (epoch_wr),
+      .seq_req_valid_i  (seq_req_valid),
+      .seq_req_i        (seq_req),
+      .seq_gnt_o        (seq_gnt),
+      .seq_rsp_o        (seq_rsp),
+      .seq_skip_o       (seq_skip),
+      .app_valid_i      (app_valid),
+      .app_dest_i       (app_dest),
+      .app_word_i       (app_word),
+      .app_data_i       (app_data),
+      .app_done_valid_i (done_valid),
+      .app_done_dest_i  (done_dest),
+      .app_done_bytes_i (done_bytes),
+      .app_done_cancel_i(done_cancel),
+      .offer_valid_o    (offer_valid),
+      .offer_bytes_o    (offer_bytes),
+      .take_valid_i     (take_valid),
+      .take_dest_i      (take_dest),
+      .take_class_i     (take_class),
+      .rd_valid_o       (rd_valid),
+      .rd_data_o        (rd_data),
+      .rd_keep_o        (rd_keep),
+      .rd_last_o        (rd_last),
+      .rd_ready_i       (rd_ready),
+      .rxc_valid_i      (rxc_valid),
+      .rxc_ready_o      (rxc_ready),
+      .rxc_pkt_i        (rxc_pkt),
+      .tmr_arm_valid_o  (tmr_arm_valid),
+      .tmr_arm_ready_i  (tmr_arm_ready),
+      .tmr_arm_o        (tmr_arm),
+      .tmr_exp_valid_i  (tmr_exp_valid),
+      .tmr_exp_ready_o  (tmr_exp_ready),
+      .tmr_exp_i        (tmr_exp),
+      .cnt_evt_o        (cnt_evt),
+      .irq_evt_o        (irq_evt)
+  );
+
+  // ===========================================================================
+  // Scoreboard
+  // ===========================================================================
+
+  int    passed = 0;
+  int    failed = 0;
+  int    cycles = 0;
+  string current = "start";
+  int    events[NumCnt];
+  int    epoch_irqs = 0;
+
+  task automatic check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $error("FAIL %s: %s", current, what);
+    end
+  endtask
+
+  always @(posedge clk) begin
+    cycles++;
+    if (rst_n) begin
+      for (int c = 0; c < NumCnt; c++) begin
+        events[c] += int'(cnt_evt[c]);
+      end
+      epoch_irqs += int'(irq_evt[IRQ_EPOCH_LIMIT]);
+    end
+    if (cycles > WatchdogCycles) begin
+      $error("FAIL watchdog in %s", current);
+      $fatal(1, "%0d passed, %0d failed", passed, failed + 1);
+    end
+  end
+
+  // ===========================================================================
+  // Reference model of the sender rules
+  // ===========================================================================
+
+  // One record per granted settled sequence, in grant order
+  typedef struct {
+    int unsigned d;
+    logic [31:0] epoch;
+    logic [31:0] seq;
+    int          bytes;
+    bit          stored;
+    bit          live;
+    bit          sent;
+    int unsigned base;
+  } entry_t;
+
+  entry_t      ent      [NumDest][$];
+  int unsigned tail_m   [NumDest];
+  int unsigned drop_m   [NumDest];
+  int unsigned ring_head[NumDest];
+  int          abandons_m;
+  logic [31:0] ref_seq  [NumDest][2];
+
+  function automatic logic [63:0] frame_word(input int unsigned d, input logic [31:0] epoch,
+                                             input logic [31:0] seq, input int k);
+    if (k == 0) return {epoch[15:0], 8'(d), 8'hA5, seq};
+    return {seq ^ 32'(k * 32'h9E37_79B9), 16'(k), 8'(d), epoch[7:0]};
+  endfunction
+
+  function automatic int words_of(input int bytes);
+    return (bytes + 7) / 8;
+  endfunction
+
+  // Oldest entry that still holds its place, as the tail sees it when idle
+  function automatic void model_tail(input int unsigned d);
+    while (tail_m[d] < ent[d].size() && !ent[d][tail_m[d]].live) tail_m[d]++;
+  endfunction
+
+  function automatic int unsigned model_room_free(input int unsigned d, input int unsigned from);
+    if (from >= ent[d].size()) return RingWords;
+    return (ent[d][from].base + RingWords - ring_head[d]) % RingWords;
+  endfunction
+
+  // Abandon rule after a commit
+  function automatic void model_commit(input int unsigned d);
+    model_tail(d);
+    if (drop_m[d] < tail_m[d]) drop_m[d] = tail_m[d];
+    while (drop_m[d] < ent[d].size()
+           && ((ent[d].size() - drop_m[d]) >= Entries
+               || model_room_free(d, drop_m[d]) < 2 * MaxFrameWords)) begin
+      if (ent[d][drop_m[d]].live) begin
+        ent[d][drop_m[d]].live = 0;
+        abandons_m++;
+      end
+      drop_m[d]++;
+    end
+    model_tail(d);
+  endfunction
+
+  function automatic int model_find(input int unsigned d, input logic [31:0] epoch,
+                                    input logic [31:0] seq);
+    for (int i = ent[d].size() - 1; i >= 0; i--) begin
+      if (ent[d][i].epoch == epoch && ent[d][i].seq == seq) return i;
+    end
+    return -1;
+  endfunction
+
+  // ===========================================================================
+  // Drivers
+  // ===========================================================================
+
+  task automatic idle_inputs();
+    seq_req_valid = 1'b0;
+    seq_req       = '0;
+    rxc_valid     = 1'b0;
+    rxc_pkt       = '0;
+    epoch_wr      = 1'b0;
+    app_valid     = 1'b0;
+    app_dest      = '0;
+    app_word      = '0;
+    app_data      = '0;
+    done_valid    = 1'b0;
+    done_dest     = '0;
+    done_bytes    = '0;
+    done_cancel   = 1'b0;
+    take_valid    = 1'b0;
+    take_dest     = '0;
+    take_class    = 1'b0;
+    tmr_exp_valid = 1'b0;
+    tmr_exp       = '0;
+  endtask
+
+  task automatic request(input int d, input bit settled, output bit granted, output bit skipped,
+                         output bpdc_seq_rsp_t rsp);
+    @(negedge clk);
+    seq_req_valid   = 1'b1;
+    seq_req.dest    = DestW'(d);
+    seq_req.settled = settled;
+    #0.5;
+    granted = seq_gnt;
+    skipped = seq_skip;
+    rsp     = seq_rsp;
+    @(posedge clk);
+    #0.1;
+    seq_req_valid = 1'b0;
+  endtask
+
+  task automatic commit(input int d, input int bytes, input bit cancel);
+    @(negedge clk);
+    done_valid  = 1'b1;
+    done_dest   = DestW'(d);
+    done_bytes  = 14'(bytes);
+    done_cancel = cancel;
+    @(posedge clk);
+    #0.1;
+    done_valid = 1'b0;
+  endtask
+
+  // Settled grant, frame words and commit, as the transmit path does
+  task automatic append(input int d, input int bytes, output bit stored);
+    bit            granted;
+    bit            skipped;
+    bpdc_seq_rsp_t rsp;
+    entry_t        e;
+    do request(d, 1'b1, granted, skipped, rsp); while (!granted);
+    check(rsp.seq == ref_seq[d][1], $sformatf("settled seq %0d want %0d", rsp.seq, ref_seq[d][1]));
+    ref_seq[d][1]++;
+    e.d      = d;
+    e.epoch  = rsp.epoch;
+    e.seq    = rsp.seq;
+    e.bytes  = bytes;
+    e.stored = !skipped;
+    e.live   = !skipped;
+    e.sent   = 0;
+    e.base   = ring_head[d];
+    stored   = !skipped;
+    if (skipped) begin
+      return;
+    end
+    ent[d].push_back(e);
+    for (int k = words_of(bytes) - 1; k >= 0; k--) begin
+      @(negedge clk);
+      app_valid = 1'b1;
+      app_dest  = DestW'(d);
+      app_word  = 11'(k);
+      app_data  = frame_word(d, rsp.epoch, rsp.seq, k);
+    end
+    @(negedge clk);
+    app_valid = 1'b0;
+    commit(d, bytes, 1'b0);
+    ring_head[d] = (ring_head[d] + words_of(bytes)) % RingWords;
+    model_commit(d);
+  endtask
+
+  task automatic send_ctl(input int d, input bpdc_ptype_e ptype, input logic [15:0] stream,
+                          input logic [31:0] epoch, input logic [31:0] seq,
+                          input logic [31:0] ack_epoch, input logic [31:0] ack_high,
+                          input bpdc_range_t [NumRanges-1:0] ranges, input bit tail);
+    @(negedge clk);
+    rxc_valid                = 1'b1;
+    rxc_pkt                  = '0;
+    rxc_pkt.hdr.version      = ThdrVersion;
+    rxc_pkt.hdr.ptype        = ptype;
+    rxc_pkt.hdr.stream       = stream;
+    rxc_pkt.hdr.epoch        = epoch;
+    rxc_pkt.hdr.seq          = seq;
+    rxc_pkt.hdr.ack_epoch    = ack_epoch;
+    rxc_pkt.hdr.ack_high     = ack_high;
+    rxc_pkt.hdr.ranges       = ranges;
+    rxc_pkt.hdr.flags.tail   = tail;
+    rxc_pkt.hdr.flags.dir_out = 1'b1;
+    rxc_pkt.peer             = cfg_dest[d].peer;
+    @(posedge clk);
+    #0.1;
+    check(rxc_ready, "control packet accepted");
+    rxc_valid = 1'b0;
+  endtask
+
+  // Each control center's control sequence, so that replay never hides a case
+  logic [31:0] ctl_seq_next[NumDest];
+  logic [31:0] ctl_epoch   [NumDest];
+
+  // Applies an ack or NAK to the model and sends it
+  task automatic ack_nak(input int d, input bit nak, input logic [31:0] ack_epoch,
+                         input logic [31:0] high, input bpdc_range_t [NumRanges-1:0] ranges,
+                         input bit tail);
+    int lo;
+    int hi;
+    int idx;
+    model_tail(d);
+    for (int s = 0; s <= NumRanges; s++) begin
+      if (s == 0) begin
+        if (nak && !tail) continue;
+        lo = nak ? int'(high) + 1 : int'(high);
+        hi = nak ? int'(high) + 4096 : int'(high);
+      end else begin
+        if (ranges[s-1].length == 0) continue;
+        hi = int'(high) - int'(ranges[s-1].offset);
+        lo = hi - int'(ranges[s-1].length) + 1;
+      end
+      for (int q = lo; q <= hi; q++) begin
+        idx = model_find(d, ack_epoch, 32'(q));
+        if (idx < 0 || idx < int'(tail_m[d])) continue;
+        if (!ent[d][idx].sent) continue;
+        if (!nak) ent[d][idx].live = 0;
+      end
+    end
+    send_ctl(d, nak ? PTYPE_NAK : PTYPE_ACK, cfg_dest[d].settled_stream, ctl_epoch[d],
+             ctl_seq_next[d], ack_epoch, high, ranges, tail);
+    ctl_seq_next[d]++;
+    repeat (40) @(posedge clk);
+    model_tail(d);
+  endtask
+
+  function automatic bpdc_range_t [NumRanges-1:0] no_ranges();
+    return '0;
+  endfunction
+
+  function automatic bpdc_range_t [NumRanges-1:0] one_range(input int offset, input int length);
+    bpdc_range_t [NumRanges-1:0] r;
+    r           = '0;
+    r[0].offset = 8'(offset);
+    r[0].length = 8'(length);
+    return r;
+  endfunction
+
+  task automatic expire(input int d);
+    @(negedge clk);
+    tmr_exp_valid = 1'b1;
+    tmr_exp.kind  = TMR_RETX;
+    tmr_exp.id    = TimerIdW'(d);
+    @(posedge clk);
+    #0.1;
+    check(tmr_exp_ready, "expiry taken");
+    tmr_exp_valid = 1'b0;
+    repeat (8) @(posedge clk);
+  endtask
+
+  // ===========================================================================
+  // Scheduler model: takes offers and checks each frame read
+  // ===========================================================================
+
+  typedef struct {
+    int unsigned d;
+    bit          resend;
+    logic [31:0] epoch;
+    logic [31:0] seq;
+  } sent_t;
+
+  sent_t sent_log[$];
+  bit    sched_on = 0;
+  bit    sched_class_mask[2] = '{1, 1};
+  int    rd_stall_pct = 0;
+  bit    dest_pick = 0;
+
+  // Reads one whole frame and checks it against the stored entry
+  task automatic read_frame(input int d, input bit resend, input int offered_bytes);
+    logic [63:0] w0;
+    int          k;
+    int          idx;
+    int          nwords;
+    logic [31:0] epoch;
+    logic [31:0] seq;
+    bit          ok;
+    k  = 0;
+    ok = 1;
+    forever begin
+      @(negedge clk);
+      rd_ready = ($urandom_range(99) >= rd_stall_pct);
+      @(posedge clk);
+      if (rd_ready && rd_valid) begin
+        if (k == 0) begin
+          w0    = rd_data;
+          epoch = {16'h0, rd_data[63:48]};
+          seq   = rd_data[31:0];
+          idx   = -1;
+          for (int i = ent[d].size() - 1; i >= 0; i--) begin
+            if (ent[d][i].seq == seq && ent[d][i].epoch[15:0] == epoch[15:0]) begin
+              idx = i;
+              break;
+            end
+          end
+          check(idx >= 0, $sformatf("frame of d%0d seq %0d is a stored entry", d, seq));
+          if (idx < 0) begin
+            idx = 0;
+          end
+          epoch  = ent[d][idx].epoch;
+          nwords = words_of(ent[d][idx].bytes);
+          check(ent[d][idx].live, $sformatf("d%0d seq %0d is live when sent", d, seq));
+          check(offered_bytes == ent[d][idx].bytes, "offered length");
+          check(resend == ent[d][idx].sent, $sformatf(
+                "d%0d seq %0d class %0d matches first send", d, seq, resend));
+          ent[d][idx].sent = 1;
+          sent_log.push_back('{d, resend, epoch, seq});
+        end
+        if (rd_data !== frame_word(d, epoch, seq, k)) ok = 0;
+        if (rd_last !== (k == nwords - 1)) ok = 0;
+        if (rd_last && rd_keep !== ((ent[d][idx].bytes % 8 == 0) ? 8'hFF
+                                    : 8'((1 << (ent[d][idx].bytes % 8)) - 1))) ok = 0;
+        if (!rd_last && rd_keep !== 8'hFF) ok = 0;
+        k++;
+        if (rd_last) break;
+      end
+    end
+    @(negedge clk);
+    rd_ready = 1'b0;
+    check(ok, $sformatf("d%0d seq %0d read byte for byte", d, seq));
+  endtask
+
+  initial begin
+    rd_ready = 1'b0;
+    forever begin
+      @(negedge clk);
+      take_valid = 1'b0;
+      if (sched_on) begin
+        bit found;
+        int d;
+        int c;
+        found = 0;
+        // Resends first, destinations in turn
+        for (int cls = 0; cls < 2 && !found; cls++) begin
+          for (int i = 0; i < NumDest && !found; i++) begin
+            d = (int'(dest_pick) + i) % NumDest;
+            if (offer_valid[d][cls] && sched_class_mask[cls]) begin
+              found = 1;
+              c     = cls;
+            end
+          end
+        end
+        if (found) begin
+          int bytes;
+          bytes      = int'(offer_bytes[d][c]);
+          take_valid = 1'b1;
+          take_dest  = DestW'(d);
+          take_class = 1'(c);
+          dest_pick  = !dest_pick;
+          @(posedge clk);
+          #0.1;
+          take_valid = 1'b0;
+          read_frame(d, c == 0, bytes);
+        end
+      end
+    end
+  end
+
+  function automatic int count_sent(input int d, input bit resend);
+    int n = 0;
+    foreach (sent_log[i]) if (sent_log[i].d == d && sent_log[i].resend == resend) n++;
+    return n;
+  endfunction
+
+  // ===========================================================================
+  // Timer arms
+  // ===========================================================================
+
+  bpdc_tmr_arm_t arm_log[$];
+
+  always @(posedge clk) begin
+    if (rst_n && tmr_arm_valid && tmr_arm_ready) begin
+      arm_log.push_back(tmr_arm);
+    end
+  end
+
+  function automatic int last_arm(input int d, output bpdc_tmr_arm_t arm);
+    for (int i = arm_log.size() - 1; i >= 0; i--) begin
+      if (int'(arm_log[i].id) == d) begin
+        arm = arm_log[i];
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // ===========================================================================
+  // Sequence and epoch helpers
+  // ===========================================================================
+
+  task automatic expect_grant(input int d, input bit settled);
+    bit            granted;
+    bit            skipped;
+    bpdc_seq_rsp_t rsp;
+    logic   [15:0] stream;
+    request(d, settled, granted, skipped, rsp);
+    stream = settled ? cfg_dest[d].settled_stream : cfg_dest[d].rt_stream;
+    check(granted, $sformatf("grant d%0d s%0d", d, settled));
+    check(rsp.stream == stream, $sformatf("stream d%0d s%0d", d, settled));
+    check(rsp.epoch == cfg_epoch.epoch, "epoch in response");
+    check(rsp.seq == ref_seq[d][settled], $sformatf(
+          "seq d%0d s%0d got %0h want %0h", d, settled, rsp.seq, ref_seq[d][settled]));
+    ref_seq[d][settled]++;
+    // A settled grant is cancelled at once, as a copy that could not be sealed
+    if (settled && granted && !skipped) begin
+      commit(d, 0, 1'b1);
+    end
+  endtask
+
+  task automatic expect_no_grant(input int d, input bit settled, input string why);
+    bit            granted;
+    bit            skipped;
+    bpdc_seq_rsp_t rsp;
+    request(d, settled, granted, skipped, rsp);
+    check(!granted, why);
+  endtask
+
+  task automatic write_epoch(input logic [31:0] value);
+    @(negedge clk);
+    cfg_epoch.epoch       = value;
+    cfg_epoch.epoch_valid = 1'b1;
+    epoch_wr              = 1'b1;
+    seq_req_valid         = 1'b1;
+    seq_req               = '0;
+    #0.5;
+    check(!seq_gnt, "no grant in the epoch write cycle");
+    @(posedge clk);
+    #0.1;
+    epoch_wr      = 1'b0;
+    seq_req_valid = 1'b0;
+    for (int d = 0; d < NumDest; d++) ref_seq[d] = '{0, 0};
+  endtask
+
+  task automatic deposit(input int d, input bit settled, input logic [31:0] value);
+    @(negedge clk);
+    dut.next_seq_q[d][settled] = value;
+    ref_seq[d][settled]        = value;
+  endtask
+
+  task automatic do_reset();
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    for (int d = 0; d < NumDest; d++) begin
+      ent[d].delete();
+      tail_m[d]       = 0;
+      drop_m[d]       = 0;
+      ring_head[d]    = 0;
+      ref_seq[d]      = '{0, 0};
+      peer_sync[d]    = 0;
+      ctl_seq_next[d] = 1;
+      ctl_epoch[d]    = 32'h7000_0000 + 32'(d);
+    end
+    sent_log.delete();
+    arm_log.delete();
+    abandons_m = 0;
+    repeat (2) @(posedge clk);
+  endtask
+
+  // ===========================================================================
+  // Control replay reference
+  // ===========================================================================
+
+  bit          peer_sync [NumDest];
+  logic [31:0] peer_epoch[NumDest];
+  logic [31:0] peer_seq  [NumDest];
+
+  function automatic bit newer(input logic [31:0] a, input logic [31:0] b);
+    logic [31:0] diff = a - b;
+    return diff != 0 && diff < 32'h8000_0000;
+  endfunction
+
+  function automatic bit model_ctl(input int d, input logic [31:0] epoch, input logic [31:0] seq);
+    if (!peer_sync[d] || newer(epoch, peer_epoch[d])) begin
+      peer_sync[d]  = 1'b1;
+      peer_epoch[d] = epoch;
+      peer_seq[d]   = seq;
+      return 1'b0;
+    end
+    if (epoch != peer_epoch[d]) return 1'b1;
+    if (!newer(seq, peer_seq[d])) return 1'b1;
+    peer_seq[d] = seq;
+    return 1'b0;
+  endfunction
+
+  task automatic ctl_case(input int d, input logic [31:0] epoch, input logic [31:0] seq,
+                          input string what);
+    int prior;
+    bit want_reject;
+    want_reject = model_ctl(d, epoch, seq);
+    prior       = events[CNT_TT_CTL_REPLAY];
+    send_ctl(d, (seq[0] ? PTYPE_NAK : PTYPE_ACK), cfg_dest[d].settled_stream, epoch, seq,
+             32'hdead_0000, 32'd0, no_ranges(), 1'b0);
+    repeat (3) @(posedge clk);
+    check((events[CNT_TT_CTL_REPLAY] - prior) == int'(want_reject), $sformatf(
+          "%s: reject %0d want %0d", what, events[CNT_TT_CTL_REPLAY] - prior, want_reject));
+  endtask
+
+  // ===========================================================================
+  // Cases: sequences, limits and control replay
+  // ===========================================================================
+
+  task automatic case_sequences();
+    int stops;
+    int irqs;
+    current = "sequences";
+    expect_no_grant(0, 1'b0, "no grant before the epoch");
+    expect_no_grant(1, 1'b1, "no grant before the epoch, settled");
+    write_epoch(32'h1234_5678);
+    for (int i = 0; i < 40; i++) begin
+      expect_grant(i % 2, 1'(i % 3 == 0));
+    end
+
+    @(negedge clk);
+    cfg_glb.tx_en = 1'b0;
+    expect_no_grant(0, 1'b0, "no grant with tx_en low");
+    @(negedge clk);
+    cfg_glb.tx_en = 1'b1;
+    expect_grant(0, 1'b0);
+
+    write_epoch(32'h1234_5679);
+    expect_grant(0, 1'b0);
+    expect_grant(0, 1'b1);
+    expect_grant(1, 1'b0);
+    expect_grant(1, 1'b1);
+
+    current = "epoch warning";
+    deposit(1, 1'b0, Warn - 2);
+    irqs  = epoch_irqs;
+    stops = events[CNT_TT_LIMIT_STOP];
+    expect_grant(1, 1'b0);
+    @(posedge clk);
+    check(epoch_irqs == irqs, "no warning below 2^30");
+    expect_grant(1, 1'b0);
+    @(posedge clk);
+    check(epoch_irqs == irqs + 1, "warning at 2^30 packets");
+    check(events[CNT_TT_LIMIT_STOP] == stops, "no stop at the warning");
+
+    current = "epoch stop";
+    deposit(0, 1'b1, Limit - 2);
+    irqs = epoch_irqs;
+    expect_grant(0, 1'b1);
+    expect_grant(0, 1'b1);
+    @(posedge clk);
+    check(events[CNT_TT_LIMIT_STOP] == stops + 1, "limit stop counted once");
+    check(epoch_irqs == irqs + 1, "limit interrupt");
+    expect_no_grant(0, 1'b1, "stopped stream");
+    expect_no_grant(0, 1'b0, "stopped, other stream");
+    expect_no_grant(1, 1'b1, "stopped, other destination");
+    write_epoch(32'h2000_0000);
+    expect_grant(0, 1'b1);
+    expect_grant(1, 1'b0);
+    check(events[CNT_TT_LIMIT_STOP] == stops + 1, "no further stop");
+  endtask
+
+  task automatic case_replay();
+    int prior;
+    current = "control replay";
+    ctl_case(0, 32'h9000_0000, 32'h8000_0100, "first packet loads");
+    ctl_case(0, 32'h9000_0000, 32'h8000_0100, "same sequence");
+    ctl_case(0, 32'h9000_0000, 32'h8000_00ff, "older sequence");
+    ctl_case(0, 32'h9000_0000, 32'h8000_0101, "next sequence");
+    ctl_case(0, 32'h9000_0000, 32'h0000_0105, "sequence far ahead compares older");
+    ctl_case(0, 32'h8fff_ffff, 32'h8000_0200, "older epoch");
+    ctl_case(0, 32'h9000_0001, 32'h0000_0003, "newer epoch loads");
+    ctl_case(0, 32'h9000_0001, 32'h0000_0003, "replay in new epoch");
+    ctl_case(0, 32'h9000_0000, 32'h0000_0004, "previous epoch after change");
+    ctl_case(1, 32'h0000_0001, 32'hffff_fffe, "other destination loads separately");
+    ctl_case(1, 32'h0000_0001, 32'hffff_ffff, "prior wrap");
+    ctl_case(1, 32'h0000_0001, 32'h0000_0000, "across wrap");
+    ctl_case(1, 32'h0000_0001, 32'hffff_ffff, "behind wrap");
+    ctl_case(0, 32'h9000_0001, 32'h0000_0004, "destination 0 unaffected by 1");
+
+    // M3 of the message model: the control epoch is compared first
+    current = "M3 control epoch first";
+    ctl_case(0, 32'h9000_0010, 32'd5, "sequence 5 of the old epoch");
+    ctl_case(0, 32'h9000_0010, 32'd6, "sequence 6 of the old epoch");
+    ctl_case(0, 32'h9000_0011, 32'd0, "sequence 0 of the new epoch");
+    ctl_case(0, 32'h9000_0010, 32'd6, "replay of sequence 6 of the old epoch");
+    ctl_case(0, 32'h9000_0011, 32'd0, "replay of sequence 0 of the new epoch");
+    ctl_case(0, 32'h9000_0011, 32'd1, "sequence 1 of the new epoch");
+
+    current = "no destination";
+    prior = events[CNT_TT_CTL_NO_DEST];
+    send_ctl(0, PTYPE_ACK, 16'h0777, 32'h9000_0011, 32'd9, 32'd0, 32'd0, no_ranges(), 1'b0);
+    send_ctl(0, PTYPE_DATA, cfg_dest[0].settled_stream, 32'h9000_0011, 32'd9, 32'd0, 32'd0,
+             no_ranges(), 1'b0);
+    @(negedge clk);
+    cfg_dest[1].enable = 1'b0;
+    send_ctl(1, PTYPE_ACK, cfg_dest[1].settled_stream, 32'h0000_0001, 32'd9, 32'd0, 32'd0,
+             no_ranges(), 1'b0);
+    @(negedge clk);
+    cfg_dest[1].enable = 1'b1;
+    peer_sync[1]       = 0;
+    repeat (3) @(posedge clk);
+    check(events[CNT_TT_CTL_NO_DEST] == prior + 3, "foreign stream, data type and disabled counted");
+
+    current = "back-to-back replay";
+    @(negedge clk);
+    rxc_valid          = 1'b1;
+    rxc_pkt            = '0;
+    rxc_pkt.hdr.ptype  = PTYPE_ACK;
+    rxc_pkt.hdr.stream = cfg_dest[0].settled_stream;
+    rxc_pkt.hdr.epoch  = 32'h9000_0011;
+    rxc_pkt.hdr.seq    = 32'h0000_0010;
+    prior              = events[CNT_TT_CTL_REPLAY];
+    @(negedge clk);
+    rxc_pkt.hdr.seq = 32'h0000_0010;
+    @(negedge clk);
+    rxc_pkt.hdr.seq = 32'h0000_0011;
+    @(negedge clk);
+    rxc_valid = 1'b0;
+    repeat (3) @(posedge clk);
+    check(events[CNT_TT_CTL_REPLAY] == prior + 1, "back-to-back replay caught");
+    void'(model_ctl(0, 32'h9000_0011, 32'h10));
+    void'(model_ctl(0, 32'h9000_0011, 32'h10));
+    void'(model_ctl(0, 32'h9000_0011, 32'h11));
+
+    @(negedge clk);
+    cfg_dest[0].enable = 1'b0;
+    @(negedge clk);
+    cfg_dest[0].enable = 1'b1;
+    peer_sync[0]       = 1'b0;
+    ctl_case(0, 32'h0000_0005, 32'h0000_0001, "reload after re-enable");
+  endtask
+
+  // ===========================================================================
+  // Cases: retransmit buffer
+  // ===========================================================================
+
+  task automatic set_window(input int w);
+    @(negedge clk);
+    cfg_tmr.send_window = 16'(w);
+  endtask
+
+  task automatic wait_sends(input int cycles);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  // Window, acks free entries, identical first send and resend
+  task automatic case_window_and_acks();
+    bit stored;
+    current = "window and acks";
+    do_reset();
+    write_epoch(32'h0000_0100);
+    set_window(4);
+    sched_on = 1;
+    for (int i = 0; i < 10; i++) begin
+      append(0, 234 + 128 * (i % 3), stored);
+    end
+    wait_sends(3000);
+    check(count_sent(0, 0) == 4, $sformatf("window of 4 sends %0d", count_sent(0, 0)));
+    foreach (sent_log[i]) check(sent_log[i].seq == 32'(i), "first sends in sequence order");
+
+    // Ack of 0 and 1 opens the window by two
+    ack_nak(0, 0, 32'h0000_0100, 32'd1, one_range(0, 2), 0);
+    wait_sends(3000);
+    check(count_sent(0, 0) == 6, $sformatf("two more after the ack, %0d", count_sent(0, 0)));
+
+    // NAK of 3 resends exactly its stored bytes
+    ack_nak(0, 1, 32'h0000_0100, 32'd5, one_range(2, 1), 0);
+    wait_sends(3000);
+    check(count_sent(0, 1) == 1, "one resend after the NAK");
+    check(sent_log[$].resend && sent_log[$].seq == 32'd3, "resend of sequence 3");
+
+    // A NAK with the tail flag asks for everything after the high sequence
+    ack_nak(0, 1, 32'h0000_0100, 32'd3, no_ranges(), 1);
+    wait_sends(3000);
+    check(count_sent(0, 1) == 3, $sformatf("tail NAK resends 4 and 5, %0d", count_sent(0, 1)));
+
+    // Ack with high and a separate range
+    ack_nak(0, 0, 32'h0000_0100, 32'd5, one_range(3, 1), 0);
+    wait_sends(3000);
+    model_tail(0);
+    check(count_sent(0, 0) == 7, $sformatf("window moves by one, %0d first sends",
+                                            count_sent(0, 0)));
+
+    // An ack of another epoch changes nothing
+    ack_nak(0, 0, 32'h0000_0099, 32'd4, one_range(0, 5), 0);
+    wait_sends(2000);
+    check(count_sent(0, 0) == 7, "foreign epoch ignored");
+    sched_on = 0;
+    wait_sends(3000);
+  endtask
+
+  // Freed after it was queued for resend, never sent
+  task automatic case_freed_after_queued();
+    bit stored;
+    int resends_prior;
+    current = "freed after queued";
+    do_reset();
+    write_epoch(32'h0000_0200);
+    set_window(8);
+    sched_on = 1;
+    for (int i = 0; i < 6; i++) append(1, 300, stored);
+    wait_sends(3000);
+    check(count_sent(1, 0) == 6, "six first sends");
+    sched_class_mask = '{0, 1};
+    ack_nak(1, 1, 32'h0000_0200, 32'd5, one_range(1, 4), 0);
+    wait_sends(200);
+    check(offer_valid[1][0], "resend offered while held");
+    ack_nak(1, 0, 32'h0000_0200, 32'd5, one_range(0, 6), 0);
+    wait_sends(50);
+    check(!offer_valid[1][0], "no resend offer after the ack");
+    resends_prior = count_sent(1, 1);
+    sched_class_mask = '{1, 1};
+    wait_sends(3000);
+    check(count_sent(1, 1) == resends_prior, "acknowledged entries never sent");
+    sched_on = 0;
+    wait_sends(100);
+  endtask
+
+  // Timeout resends the oldest with backoff, then gives up
+  task automatic case_timeout_giveup();
+    bit            stored;
+    bpdc_tmr_arm_t arm;
+    int            giveups;
+    current = "timeout and give-up";
+    do_reset();
+    write_epoch(32'h0000_0300);
+    set_window(8);
+    @(negedge clk);
+    cfg_tmr.retx_timeout = 24'(Timeout);
+    cfg_tmr.giveup       = 8'd2;
+    sched_on             = 1;
+    for (int i = 0; i < 3; i++) append(0, 500, stored);
+    wait_sends(3000);
+    check(last_arm(0, arm) && !arm.cancel && arm.delay == 24'(Timeout) && arm.kind == TMR_RETX,
+          "armed for the timeout at the first send");
+    giveups = events[CNT_TT_GIVEUP];
+    expire(0);
+    wait_sends(2000);
+    check(sent_log[$].resend && sent_log[$].seq == 32'd0, "timeout resends the oldest");
+    check(last_arm(0, arm) && arm.delay == 24'(2 * Timeout), "delay doubled");
+    expire(0);
+    wait_sends(2000);
+    check(sent_log[$].resend && sent_log[$].seq == 32'd0, "second resend of the oldest");
+    check(last_arm(0, arm) && arm.delay == 24'(4 * Timeout), "delay doubled again");
+    expire(0);
+    wait_sends(200);
+    check(events[CNT_TT_GIVEUP] == giveups + 1, "give-up after two resends");
+    ent[0][0].live = 0;
+    check(last_arm(0, arm) && arm.delay == 24'(Timeout), "restarted delay for the next oldest");
+    expire(0);
+    wait_sends(2000);
+    check(sent_log[$].resend && sent_log[$].seq == 32'd1, "next oldest resent");
+
+    // Acks of everything cancel the timer
+    ack_nak(0, 0, 32'h0000_0300, 32'd2, one_range(0, 2), 0);
+    wait_sends(100);
+    check(last_arm(0, arm) && arm.cancel, "cancel once nothing is outstanding");
+
+    // The backoff stops at 16 times the timeout
+    append(0, 400, stored);
+    wait_sends(2000);
+    @(negedge clk);
+    cfg_tmr.giveup = 8'd20;
+    for (int i = 0; i < 6; i++) begin
+      expire(0);
+      wait_sends(2000);
+    end
+    check(last_arm(0, arm) && arm.delay == 24'(16 * Timeout), "backoff bounded at 16 times");
+    sched_on = 0;
+    wait_sends(100);
+  endtask
+
+  // Abandon rule on ring space and on descriptors
+  task automatic case_abandon();
+    bit stored;
+    int prior;
+    int live_n;
+    current = "abandon on ring space";
+    do_reset();
+    write_epoch(32'h0000_0400);
+    set_window(0);
+    prior = events[CNT_TT_ABANDON];
+    for (int i = 0; i < 30; i++) begin
+      append(0, (i % 4 == 0) ? 9014 : 1000 + 700 * (i % 4), stored);
+      wait_sends(300);
+    end
+    wait_sends(500);
+    check(events[CNT_TT_ABANDON] - prior == abandons_m, $sformatf(
+          "abandons %0d want %0d", events[CNT_TT_ABANDON] - prior, abandons_m));
+    check(abandons_m > 0, "ring pressure abandons");
+
+    // The survivors, and only they, go out in order
+    live_n = 0;
+    foreach (ent[0][i]) live_n += int'(ent[0][i].live);
+    sent_log.delete();
+    set_window(Entries);
+    sched_on = 1;
+    wait_sends(40000);
+    check(count_sent(0, 0) == live_n, $sformatf("survivors sent %0d want %0d",
+                                                 count_sent(0, 0), live_n));
+    sched_on = 0;
+    wait_sends(100);
+
+    current = "abandon on descriptors";
+    do_reset();
+    write_epoch(32'h0000_0401);
+    set_window(0);
+    prior = events[CNT_TT_ABANDON];
+    for (int i = 0; i < Entries + 40; i++) begin
+      append(1, 234, stored);
+      check(stored, "no skip for small frames");
+      wait_sends(10);
+    end
+    wait_sends(500);
+    check(events[CNT_TT_ABANDON] - prior == abandons_m, $sformatf(
+          "abandons %0d want %0d", events[CNT_TT_ABANDON] - prior, abandons_m));
+    check(abandons_m == 41, "one abandon per append past the table");
+
+    // The other destination keeps its own buffer
+    set_window(4);
+    sched_on = 1;
+    append(0, 700, stored);
+    wait_sends(2000);
+    check(count_sent(0, 0) == 1, "other destination unaffected");
+    sched_on = 0;
+    wait_sends(100);
+  endtask
+
+  // A read stalled at the tail is abandoned, finishes, and skips are counted
+  task automatic case_pinned_read();
+    bit stored;
+    int skips;
+    current = "abandon of the entry being read";
+    do_reset();
+    write_epoch(32'h0000_0500);
+    set_window(Entries);
+    rd_stall_pct = 97;
+    sched_on     = 1;
+    skips        = events[CNT_TT_BUF_FULL];
+    append(0, 9014, stored);
+    wait_sends(20);
+    for (int i = 0; i < 8; i++) begin
+      append(0, 9014, stored);
+    end
+    check(events[CNT_TT_BUF_FULL] > skips, "skips while the tail read is held");
+    rd_stall_pct = 0;
+    wait_sends(60000);
+    check(!dut.g_dest[0].u_retx.reading_q, "read finished");
+    sched_on = 0;
+    wait_sends(100);
+  endtask
+
+  // Old-epoch entries go on, new ones wait for them
+  task automatic case_epoch_renewal();
+    bit stored;
+    int first_new;
+    int prior;
+    current = "epoch renewal";
+    do_reset();
+    write_epoch(32'h0000_0600);
+    set_window(16);
+    sched_on = 1;
+    for (int i = 0; i < 4; i++) append(0, 400, stored);
+    wait_sends(3000);
+    check(count_sent(0, 0) == 4, "old epoch sent");
+    write_epoch(32'h0000_0601);
+    for (int i = 0; i < 3; i++) append(0, 400, stored);
+    wait_sends(3000);
+    check(count_sent(0, 0) == 4, "no new-epoch packet while old entries wait");
+
+    // An old-epoch NAK resends unchanged, an old-epoch ack releases the gate
+    ack_nak(0, 1, 32'h0000_0600, 32'd3, one_range(1, 1), 0);
+    wait_sends(3000);
+    check(sent_log[$].resend && sent_log[$].seq == 32'd2 && sent_log[$].epoch == 32'h0000_0600,
+          "old-epoch resend");
+    ack_nak(0, 0, 32'h0000_0600, 32'd3, one_range(0, 3), 0);
+    wait_sends(3000);
+    check(count_sent(0, 0) == 4, "one old entry still unacknowledged");
+    ack_nak(0, 0, 32'h0000_0600, 32'd0, no_ranges(), 0);
+    wait_sends(3000);
+    check(count_sent(0, 0) == 7, "new epoch sent after the old one is done");
+    first_new = -1;
+    foreach (sent_log[i]) if (sent_log[i].epoch == 32'h0000_0601 && first_new < 0) first_new = i;
+    check(first_new >= 0 && sent_log[first_new].seq == 32'd0, "new epoch starts at 0");
+
+    // Two renewals in a row abandon the oldest epoch
+    current = "second renewal";
+    prior = events[CNT_TT_ABANDON];
+    write_epoch(32'h0000_0602);
+    append(0, 400, stored);
+    wait_sends(3000);
+    check(count_sent(0, 0) == 7, "new epoch waits again");
+    write_epoch(32'h0000_0603);
+    append(0, 400, stored);
+    wait_sends(3000);
+    check(events[CNT_TT_ABANDON] - prior == 3, $sformatf(
+          "three entries of the oldest epoch abandoned, %0d", events[CNT_TT_ABANDON] - prior));
+    check(count_sent(0, 0) == 8 && sent_log[$].epoch == 32'h0000_0602,
+          "entry of the now old epoch sent, the newest waits");
+    sched_on = 0;
+    wait_sends(100);
+  endtask
+
+  // Random acks and NAKs against the model, observed by tail NAKs
+  task automatic case_random_spans();
+    bit                          stored;
+    bpdc_range_t [NumRanges-1:0] r;
+    int                          high;
+    int                          live_sent;
+    int                          resends_prior;
+    current = "random spans";
+    do_reset();
+    write_epoch(32'h0000_0700);
+    set_window(96);
+    sched_on = 1;
+    for (int i = 0; i < 100; i++) append(1, 234 + 8 * (i % 5), stored);
+    wait_sends(20000);
+    sched_on = 0;
+    wait_sends(2000);
+    for (int round = 0; round < 12; round++) begin
+      high = $urandom_range(99);
+      r    = '0;
+      for (int k = 0; k < NumRanges; k++) begin
+        r[k].offset = 8'($urandom_range(40));
+        r[k].length = 8'($urandom_range(6));
+      end
+      ack_nak(1, 0, 32'h0000_0700, 32'(high), r, 0);
+    end
+    model_tail(1);
+    live_sent = 0;
+    foreach (ent[1][i]) live_sent += int'(ent[1][i].live && ent[1][i].sent);
+    resends_prior = count_sent(1, 1);
+    ack_nak(1, 1, 32'h0000_0700, 32'hffff_ffff, no_ranges(), 1);
+    sched_on = 1;
+    wait_sends(40000);
+    check(count_sent(1, 1) - resends_prior == live_sent, $sformatf(
+          "tail NAK resends the live entries, %0d want %0d", count_sent(1, 1) - resends_prior, live_sent));
+    sched_on = 0;
+    wait_sends(100);
+  endtask
+
+  // ===========================================================================
+  // Run
+  // ===========================================================================
+
+  initial begin
+    rst_n = 1'b0;
+    idle_inputs();
+    tmr_arm_ready = 1'b1;
+    cfg_glb       = '0;
+    cfg_glb.tx_en = 1'b1;
+    cfg_tmr       = '0;
+    cfg_tmr.send_window  = 16'd64;
+    cfg_tmr.retx_timeout = 24'(Timeout);
+    cfg_tmr.giveup       = 8'd8;
+    cfg_epoch     = '0;
+    cfg_dest      = '0;
+    for (int d = 0; d < NumDest; d++) begin
+      cfg_dest[d].enable         = 1'b1;
+      cfg_dest[d].rt_en          = 1'b1;
+      cfg_dest[d].settled_en     = 1'b1;
+      cfg_dest[d].rt_stream      = 16'h0100 + 16'(2 * d);
+      cfg_dest[d].settled_stream = 16'h0101 + 16'(2 * d);
+      ref_seq[d]                 = '{0, 0};
+      ctl_seq_next[d]            = 1;
+      ctl_epoch[d]               = 32'h7000_0000 + 32'(d);
+    end
+
+    // Reset, with a request and a control packet pending through it
+    seq_req_valid = 1'b1;
+    rxc_valid     = 1'b1;
+    repeat (4) @(posedge clk);
+    check(!seq_gnt && !rxc_ready, "nothing accepted in reset");
+    @(negedge clk);
+    rst_n = 1'b1;
+    #0.5;
+    check(!rxc_ready, "control not accepted resends_prior the first clock");
+    idle_inputs();
+
+    case_sequences();
+    case_replay();
+    case_window_and_acks();
+    case_freed_after_queued();
+    case_timeout_giveup();
+    case_abandon();
+    case_pinned_read();
+    case_epoch_renewal();
+    case_random_spans();
+
+    current = "reset";
+    @(negedge clk);
+    seq_req_valid = 1'b1;
+    seq_req       = '0;
+    rst_n         = 1'b0;
+    #0.5;
+    check(!seq_gnt && !rxc_ready, "nothing accepted in reset");
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    #0.5;
+    check(!seq_gnt, "no grant resends_prior the first clock after reset");
+    @(posedge clk);
+    #0.1;
+    seq_req_valid = 1'b0;
+
+    repeat (5) @(posedge clk);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) begin
+      $fatal(1, "bpdc_tx_transport_tb failed");
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,336 @@
+// =============================================================================
+// bpdc_tx_retx_ack.sv : ack and NAK spans onto table groups
+// =============================================================================
+
+`include "bpdc_assert.svh"
+
+module bpdc_tx_retx_ack
+  import bpdc_pkg::*;
+#(
+    parameter  int unsigned TX_ENTRIES = 1024,
+    localparam int unsigned SlotW      = $clog2(TX_ENTRIES),
+    localparam int unsigned GroupBits  = 64,
+    localparam int unsigned Groups     = TX_ENTRIES / GroupBits,
+    localparam int unsigned GroupW     = $clog2(Groups)
+) (
+    input  logic                        clk_i,
+    // The assertions' disable iff reads the reset as data
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic                        rst_n_i,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // Accepted control packets of this destination
+    input  logic                        pkt_valid_i,
+    // Only the type, tail flag and ack fields are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  bpdc_thdr_t                  pkt_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                        pkt_drop_o,
+
+    // Epoch mapping and pointers
+    input  logic       [          31:0] epoch_i,
+    input  logic       [          31:0] epoch_old_i,
+    input  logic                        old_live_i,
+    input  logic       [          31:0] base_cur_i,
+    input  logic       [          31:0] base_old_i,
+    input  logic       [          31:0] tail_i,
+    input  logic       [          31:0] send_i,
+
+    // One group per cycle
+    output logic                        op_valid_o,
+    output logic                        op_resend_o,
+    output logic       [    GroupW-1:0] op_group_o,
+    output logic       [ GroupBits-1:0] op_mask_o,
+    output logic                        busy_o
+);
+
+  localparam int unsigned QueueDepth = 4;
+  localparam int unsigned NumSpans = NumRanges + 1;
+  localparam int unsigned OffW = SlotW + 1;
+
+  if (TX_ENTRIES < 2 * GroupBits || (1 << SlotW) != TX_ENTRIES) begin : g_bad_entries
+    $error("TX_ENTRIES must be a power of two of at least 128");
+  end
+
+  // ===========================================================================
+  // Packet queue
+  // ===========================================================================
+
+  typedef struct packed {
+    logic                        nak;
+    logic                        tail;
+    logic [31:0]                 ack_epoch;
+    logic [31:0]                 ack_high;
+    bpdc_range_t [NumRanges-1:0] ranges;
+  } ack_pkt_t;
+
+  ack_pkt_t pkt_in;
+  ack_pkt_t pkt;
+  logic     queue_full;
+  logic     queue_empty;
+  logic     pop;
+
+  assign pkt_in = '{
+          nak: (pkt_i.ptype == PTYPE_NAK),
+          tail: pkt_i.flags.tail,
+          ack_epoch: pkt_i.ack_epoch,
+          ack_high: pkt_i.ack_high,
+          ranges: pkt_i.ranges
+      };
+
+  bpdc_fifo_sync #(
+      .WIDTH($bits(ack_pkt_t)),
+      .DEPTH(QueueDepth)
+  ) u_queue (
+      .clk_i  (clk_i),
+      .rst_n_i(rst_n_i),
+      .push_i (pkt_valid_i),
+      .wdata_i(pkt_in),
+      .full_o (queue_full),
+      .pop_i  (pop),
+      .rdata_o(pkt),
+      .empty_o(queue_empty),
+      // Occupancy is not needed here
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count_o()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  assign pkt_drop_o = pkt_valid_i && queue_full;
+
+  // ===========================================================================
+  // Stage A: spans in sequences, tail snapshot
+  // ===========================================================================
+
+  typedef enum logic [1:0] {
+    ST_IDLE,
+    ST_SPANS,
+    ST_CLIP,
+    ST_WALK
+  } state_e;
+
+  state_e                          state_q;
+  logic   [NumSpans-1:0]           span_on_q;
+  logic   [NumSpans-1:0][    31:0] span_lo_q;
+  logic   [NumSpans-1:0][    31:0] span_hi_q;
+  logic   [    31:0]               shift_q;
+  logic   [    OffW-1:0]           sent_q;
+  logic   [   SlotW-1:0]           tail_slot_q;
+  logic                            resend_q;
+  logic                            map_cur;
+  logic                            map_old;
+  logic   [NumSpans-1:0]           span_on;
+  logic   [NumSpans-1:0][    31:0] span_lo;
+  logic   [NumSpans-1:0][    31:0] span_hi;
+
+  assign map_cur = (pkt.ack_epoch == epoch_i);
+  assign map_old = !map_cur && old_live_i && (pkt.ack_epoch == epoch_old_i);
+  assign pop     = (state_q == ST_IDLE) && !queue_empty;
+
+  // Span 0 is the high sequence of an ack, or everything after it for a NAK
+  // with the tail flag. A range covers high - offset - length + 1 up to
+  // high - offset.
+  always_comb begin
+    span_on[0] = (map_cur || map_old) && (!pkt.nak || pkt.tail);
+    span_lo[0] = pkt.ack_high + 32'(pkt.nak);
+    span_hi[0] = pkt.ack_high + (pkt.nak ? 32'(TX_ENTRIES) : 32'd0);
+    for (int r = 0; r < NumRanges; r++) begin
+      span_on[r+1] = (map_cur || map_old) && (pkt.ranges[r].length != 8'd0);
+      span_lo[r+1] = pkt.ack_high - 32'(pkt.ranges[r].offset) - 32'(pkt.ranges[r].length)
+                   + 32'd1;
+      span_hi[r+1] = pkt.ack_high - 32'(pkt.ranges[r].offset);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pop) begin
+      resend_q    <= pkt.nak;
+      tail_slot_q <= tail_i[SlotW-1:0];
+      sent_q      <= OffW'(send_i - tail_i);
+      shift_q     <= (map_cur ? base_cur_i : base_old_i) - tail_i;
+      span_on_q   <= span_on;
+      span_lo_q   <= span_lo;
+      span_hi_q   <= span_hi;
+    end
+  end
+
+  // ===========================================================================
+  // Stage B: offsets from the tail snapshot
+  // ===========================================================================
+
+  logic [NumSpans-1:0][31:0] off_lo_q;
+  logic [NumSpans-1:0][31:0] off_hi_q;
+  logic [NumSpans-1:0]       off_on_q;
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == ST_SPANS) begin
+      for (int s = 0; s < NumSpans; s++) begin
+        off_lo_q[s] <= span_lo_q[s] + shift_q;
+        off_hi_q[s] <= span_hi_q[s] + shift_q;
+        off_on_q[s] <= span_on_q[s];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Stage C: clip to the sent entries and turn into slots
+  // ===========================================================================
+
+  // Offsets are serial distances from the tail. A span whose upper end lies
+  // below the tail or whose lower end lies at or past send touches nothing.
+  logic [NumSpans-1:0]            clip_on;
+  logic [NumSpans-1:0][ OffW-1:0] clip_lo;
+  logic [NumSpans-1:0][ OffW-1:0] clip_hi;
+  logic [NumSpans-1:0]            lo_below;
+  logic [NumSpans-1:0]            hi_below;
+  logic [NumSpans-1:0]            lo_past;
+  logic [NumSpans-1:0]            hi_past;
+
+  always_comb begin
+    for (int s = 0; s < NumSpans; s++) begin
+      lo_below[s] = off_lo_q[s][31];
+      hi_below[s] = off_hi_q[s][31];
+      lo_past[s]  = !lo_below[s] && (off_lo_q[s] >= 32'(sent_q));
+      hi_past[s]  = !hi_below[s] && (off_hi_q[s] >= 32'(sent_q));
+      clip_on[s]  = off_on_q[s] && !hi_below[s] && !lo_past[s] && (sent_q != '0)
+                  && (lo_below[s] || (off_lo_q[s] <= off_hi_q[s]));
+      clip_lo[s]  = lo_below[s] ? '0 : OffW'(off_lo_q[s]);
+      clip_hi[s]  = hi_past[s] ? sent_q - OffW'(1) : OffW'(off_hi_q[s]);
+    end
+  end
+
+  logic [NumSpans-1:0]              walk_on_q;
+  logic [NumSpans-1:0][ SlotW-1:0]  walk_lo_q;
+  logic [NumSpans-1:0][ SlotW-1:0]  walk_hi_q;
+  logic [NumSpans-1:0]              walk_wrap_q;
+  logic [NumSpans-1:0][  GroupW:0]  walk_count_q;
+  logic [NumSpans-1:0][ SlotW-1:0]  lo_slot;
+  logic [NumSpans-1:0][ SlotW-1:0]  hi_slot;
+  logic [NumSpans-1:0][GroupW-1:0]  lo_group;
+  logic [NumSpans-1:0][GroupW-1:0]  hi_group;
+  logic [NumSpans-1:0][  GroupW:0]  group_count;
+
+  // A span that wraps into its own first group visits it twice
+  always_comb begin
+    for (int s = 0; s < NumSpans; s++) begin
+      lo_slot[s]  = tail_slot_q + SlotW'(clip_lo[s]);
+      hi_slot[s]  = tail_slot_q + SlotW'(clip_hi[s]);
+      lo_group[s] = lo_slot[s][SlotW-1-:GroupW];
+      hi_group[s] = hi_slot[s][SlotW-1-:GroupW];
+      if (lo_group[s] == hi_group[s] && lo_slot[s] > hi_slot[s]) begin
+        group_count[s] = (GroupW + 1)'(Groups + 1);
+      end else begin
+        group_count[s] = {1'b0, hi_group[s] - lo_group[s]} + (GroupW + 1)'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == ST_CLIP) begin
+      walk_on_q    <= clip_on;
+      walk_lo_q    <= lo_slot;
+      walk_hi_q    <= hi_slot;
+      walk_count_q <= group_count;
+      for (int s = 0; s < NumSpans; s++) begin
+        walk_wrap_q[s] <= (lo_slot[s] > hi_slot[s]);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Stage D: walk the groups of each span
+  // ===========================================================================
+
+  logic [$clog2(NumSpans)-1:0] span_q;
+  logic [          GroupW-1:0] group_q;
+  logic [            GroupW:0] left_q;
+  logic                        span_first;
+  logic                        span_done;
+  logic                        last_span;
+  logic [          GroupW-1:0] cur_group;
+  logic [       GroupBits-1:0] ge_lo;
+  logic [       GroupBits-1:0] le_hi;
+
+  assign span_first = (left_q == '0);
+  assign cur_group  = span_first ? walk_lo_q[span_q][SlotW-1-:GroupW] : group_q;
+  assign last_span  = (32'(span_q) == NumSpans - 1);
+
+  // Mask of the slots of the current group that lie inside the span
+  function automatic logic [GroupBits-1:0] ge_mask(input logic [GroupW-1:0] group,
+                                                   input logic [SlotW-1:0] slot);
+    logic [GroupW-1:0] slot_group;
+    slot_group = slot[SlotW-1-:GroupW];
+    if (slot_group < group) begin
+      return '1;
+    end else if (slot_group > group) begin
+      return '0;
+    end else begin
+      return ~((GroupBits'(1) << slot[5:0]) - GroupBits'(1));
+    end
+  endfunction
+
+  function automatic logic [GroupBits-1:0] le_mask(input logic [GroupW-1:0] group,
+                                                   input logic [SlotW-1:0] slot);
+    logic [GroupW-1:0] slot_group;
+    slot_group = slot[SlotW-1-:GroupW];
+    if (slot_group > group) begin
+      return '1;
+    end else if (slot_group < group) begin
+      return '0;
+    end else begin
+      return {GroupBits{1'b1}} >> (6'd63 - slot[5:0]);
+    end
+  endfunction
+
+  assign ge_lo     = ge_mask(cur_group, walk_lo_q[span_q]);
+  assign le_hi     = le_mask(cur_group, walk_hi_q[span_q]);
+  assign span_done = !walk_on_q[span_q] || (left_q == walk_count_q[span_q] - (GroupW + 1)'(1));
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      state_q <= ST_IDLE;
+      span_q  <= '0;
+      group_q <= '0;
+      left_q  <= '0;
+    end else begin
+      case (state_q)
+        ST_IDLE:  if (pop) state_q <= ST_SPANS;
+        ST_SPANS: state_q <= ST_CLIP;
+        ST_CLIP: begin
+          state_q <= ST_WALK;
+          span_q  <= '0;
+          left_q  <= '0;
+        end
+        default: begin
+          if (span_done) begin
+            left_q <= '0;
+            if (last_span) begin
+              state_q <= ST_IDLE;
+            end else begin
+              span_q <= span_q + 1'b1;
+            end
+          end else begin
+            left_q  <= left_q + 1'b1;
+            group_q <= cur_group + 1'b1;
+          end
+        end
+      endcase
+    end
+  end
+
+  assign op_valid_o  = (state_q == ST_WALK) && walk_on_q[span_q];
+  assign op_resend_o = resend_q;
+  assign op_group_o  = cur_group;
+  assign op_mask_o   = walk_wrap_q[span_q] ? (ge_lo | le_hi) : (ge_lo & le_hi);
+  assign busy_o      = (state_q != ST_IDLE) || !queue_empty;
+
+  // ===========================================================================
+  // Checks
+  // ===========================================================================
+
+  `BPDC_ASSERT_KNOWN(a_op_known, op_valid_o, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_mask_nonzero, !op_valid_o || (op_mask_o != '0), clk_i, rst_n_i)
+  `BPDC_COVER(c_queue_full, queue_full, clk_i, rst_n_i)
+  `BPDC_COVER(c_wrap_span, op_valid_o && walk_wrap_q[span_q], clk_i, rst_n_i)
+
+endmodule
