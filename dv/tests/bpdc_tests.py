@@ -2,6 +2,7 @@
 # bpdc_tests.py : top-level tests
 # =============================================================================
 
+import importlib
 import json
 import os
 import pathlib
@@ -1329,5 +1330,15 @@ TESTS = {name[5:]: function for name, function in globals().items()
          if name.startswith("test_") and callable(function)}
 
 
+def all_tests():
+    """Tests of this module and of every bpdc_tests_*.py beside it."""
+    tests = dict(TESTS)
+    for path in sorted(pathlib.Path(__file__).resolve().parent.glob("bpdc_tests_*.py")):
+        module = importlib.import_module(path.stem)
+        tests.update({name[5:]: function for name, function in vars(module).items()
+                      if name.startswith("test_") and callable(function)})
+    return tests
+
+
 def run(env, name):
-    TESTS[name](env)
+    all_tests()[name](env)
