@@ -58,6 +58,7 @@ rtl/tx_path/bpdc_tx_reader.sv
 rtl/tx_path/bpdc_tx_sched.sv
 rtl/tx_path/bpdc_tx_sealbuf.sv
 rtl/tx_path/bpdc_tx_segbuf.sv
+rtl/tx_path/bpdc_tx_settle.sv
 rtl/ctrl/bpdc_ctrl.sv
 rtl/ctrl/bpdc_ctrl_cfg.sv
 rtl/ctrl/bpdc_ctrl_events.sv

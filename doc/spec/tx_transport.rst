@@ -307,8 +307,8 @@ the sender rules.
 Counters and interrupts
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The unit drives the events below. Each is a one-cycle pulse, and two events
-of one counter in a cycle count twice.
+The unit drives the events below. Each is a one-cycle pulse. Events of both
+destinations in one cycle are counted one per cycle in the following cycles.
 
 .. table:: Transmit transport events
 
@@ -345,12 +345,13 @@ offer and read ports connect to the transmit path.
    seq_gnt_o, seq_rsp_o                    out        Grant in the same cycle, {stream, epoch,
                                                       seq}
    seq_skip_o                              out        With a settled grant, discard the copy
-   app_valid_i, app_dest_i                 in         Ring word write of the filling entry
-   app_word_i, app_data_i                  in         Word index in the entry (0 to 1,126),
+   app_valid_i[d]                          in         Ring word write of destination d's
+                                                      filling entry
+   app_word_i[d], app_data_i[d]            in         Word index in the entry (0 to 1,126),
                                                       big-endian data
-   app_done_valid_i, app_done_dest_i       in         Commit of the filling entry
-   app_done_bytes_i, app_done_cancel_i     in         Frame length in bytes (60 to 9,014), or
-                                                      cancel (the entry is freed, never sent)
+   app_done_valid_i[d]                     in         Commit of destination d's filling entry
+   app_done_bytes_i[d],                    in         Frame length in bytes (60 to 9,014), or
+   app_done_cancel_i[d]                               cancel (the entry is freed, never sent)
    offer_valid_o[d][c], offer_bytes_o      out        Entry offered by destination d in class c
                                                       (0 resend, 1 first send), frame length
    take_valid_i, take_dest_i, take_class_i in         Offer taken, in a cycle it is offered

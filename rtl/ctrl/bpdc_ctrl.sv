@@ -74,6 +74,7 @@ module bpdc_ctrl
 
     // Events
     input logic [NumCnt-1:0] cnt_evt_i,
+    input logic [NumDest-1:0] dest_sent_i,
     input logic [NumIrq-1:0] irq_evt_i
 );
 
@@ -204,6 +205,7 @@ module bpdc_ctrl
       .hrx_avail_i (hrx_avail),
       .ets_avail_i (ets_rd_valid_i),
       .htx_busy_i  (htx_busy),
+      .dest_sent_i (dest_sent_i),
       .align_en_o  (align_en),
       .span_o      (span),
       .cfg_glb_o   (cfg_glb_o),

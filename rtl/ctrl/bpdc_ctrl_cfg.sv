@@ -39,6 +39,7 @@ module bpdc_ctrl_cfg
     input logic hrx_avail_i,
     input logic ets_avail_i,
     input logic htx_busy_i,
+    input logic [NumDest-1:0] dest_sent_i,
 
     // Configuration
     output logic                          align_en_o,
@@ -143,6 +144,21 @@ module bpdc_ctrl_cfg
 
   assign span_slow_o  = write_i && (addr_i == RegCtrl) && align_rise;
 
+  // Packets sent to each destination, wrapping
+  logic [NumDest-1:0][31:0] dest_tx_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      dest_tx_count_q <= '0;
+    end else begin
+      for (int d = 0; d < NumDest; d++) begin
+        if (dest_sent_i[d]) begin
+          dest_tx_count_q[d] <= dest_tx_count_q[d] + 32'd1;
+        end
+      end
+    end
+  end
+
   // Read data and access rules
   always_comb begin
     hit_o   = 1'b1;
@@ -163,7 +179,10 @@ module bpdc_ctrl_cfg
         DestIp6Base + 12: rdata_o = dest_ip6_q[dest][31:0];
         DestPorts: rdata_o = {dest_port_q[dest], dest_src_port_q[dest]};
         DestStreams: rdata_o = {dest_settled_stream_q[dest], dest_rt_stream_q[dest]};
-        DestTxCount: wr_ok_o = 1'b0;
+        DestTxCount: begin
+          rdata_o = dest_tx_count_q[dest];
+          wr_ok_o = 1'b0;
+        end
         default: hit_o = 1'b0;
       endcase
     end else begin

@@ -491,6 +491,24 @@ module bpdc_top
   bpdc_seq_req_t     seq_req;
   logic              seq_gnt;
   bpdc_seq_rsp_t     seq_rsp;
+  logic              seq_skip;
+  logic [NumDest-1:0]            app_valid;
+  logic [NumDest-1:0][     10:0] app_word;
+  logic [NumDest-1:0][DataW-1:0] app_data;
+  logic [NumDest-1:0]            app_done_valid;
+  logic [NumDest-1:0][     13:0] app_done_bytes;
+  logic [NumDest-1:0]            app_done_cancel;
+  logic [NumDest-1:0][1:0]       ring_valid;
+  logic [NumDest-1:0][1:0][13:0] ring_bytes;
+  logic              take_valid;
+  logic [DestW-1:0]  take_dest;
+  logic              take_class;
+  logic              retx_rd_valid;
+  logic [DataW-1:0]  retx_rd_data;
+  logic [KeepW-1:0]  retx_rd_keep;
+  logic              retx_rd_last;
+  logic              retx_rd_ready;
+  logic [NumDest-1:0] dest_sent;
 
   bpdc_tx_transport #(
     .WINDOW     (WINDOW),
@@ -508,6 +526,23 @@ module bpdc_top
     .seq_req_i       (seq_req),
     .seq_gnt_o       (seq_gnt),
     .seq_rsp_o       (seq_rsp),
+    .seq_skip_o      (seq_skip),
+    .app_valid_i      (app_valid),
+    .app_word_i       (app_word),
+    .app_data_i       (app_data),
+    .app_done_valid_i (app_done_valid),
+    .app_done_bytes_i (app_done_bytes),
+    .app_done_cancel_i(app_done_cancel),
+    .offer_valid_o    (ring_valid),
+    .offer_bytes_o    (ring_bytes),
+    .take_valid_i     (take_valid),
+    .take_dest_i      (take_dest),
+    .take_class_i     (take_class),
+    .rd_valid_o       (retx_rd_valid),
+    .rd_data_o        (retx_rd_data),
+    .rd_keep_o        (retx_rd_keep),
+    .rd_last_o        (retx_rd_last),
+    .rd_ready_i       (retx_rd_ready),
     .rxc_valid_i     (rxc_valid),
     .rxc_ready_o     (rxc_ready),
     .rxc_pkt_i       (rxc_pkt),
@@ -547,6 +582,23 @@ module bpdc_top
     .seq_req_o        (seq_req),
     .seq_gnt_i        (seq_gnt),
     .seq_rsp_i        (seq_rsp),
+    .seq_skip_i       (seq_skip),
+    .app_valid_o      (app_valid),
+    .app_word_o       (app_word),
+    .app_data_o       (app_data),
+    .app_done_valid_o (app_done_valid),
+    .app_done_bytes_o (app_done_bytes),
+    .app_done_cancel_o(app_done_cancel),
+    .ring_valid_i     (ring_valid),
+    .ring_bytes_i     (ring_bytes),
+    .take_valid_o     (take_valid),
+    .take_dest_o      (take_dest),
+    .take_class_o     (take_class),
+    .rd_valid_i       (retx_rd_valid),
+    .rd_data_i        (retx_rd_data),
+    .rd_keep_i        (retx_rd_keep),
+    .rd_last_i        (retx_rd_last),
+    .rd_ready_o       (retx_rd_ready),
     .ctl_valid_i      (ctl_valid),
     .ctl_ready_o      (ctl_ready),
     .ctl_pkt_i        (ctl_pkt),
@@ -569,6 +621,7 @@ module bpdc_top
     .tx_tlast_o       (tx_tlast_o),
     .tx_tuser_o       (tx_tuser_o),
     .tx_tready_i      (tx_tready_i),
+    .dest_sent_o      (dest_sent),
     .cnt_evt_o        (cnt_tx_path),
     .irq_evt_o        (irq_tx_path)
   );
@@ -627,6 +680,7 @@ module bpdc_top
     .htx_ready_i          (htx_ready),
     .htx_beat_o           (htx_beat),
     .cnt_evt_i            (cnt_evt),
+    .dest_sent_i          (dest_sent),
     .irq_evt_i            (irq_evt)
   );
 

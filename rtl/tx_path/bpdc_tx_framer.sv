@@ -21,6 +21,7 @@ module bpdc_tx_framer
     input  logic start_rt_i,
     input  logic start_ctl_i,
     input  logic start_htx_i,
+    input  logic start_ring_i,
     output logic idle_o,
 
     // Sealed real-time packet
@@ -35,6 +36,13 @@ module bpdc_tx_framer
     // Control packet
     input bpdc_ctl_pkt_t        ctl_pkt_i,
     input logic          [31:0] ctl_sum_i,
+
+    // Stored settled frame, complete and big-endian
+    input  logic             ring_valid_i,
+    output logic             ring_ready_o,
+    input  logic [DataW-1:0] ring_data_i,
+    input  logic [KeepW-1:0] ring_keep_i,
+    input  logic             ring_last_i,
 
     // Host and PTP frames
     input  logic               htx_valid_i,
@@ -52,7 +60,8 @@ module bpdc_tx_framer
     output logic done_dropped_o,
     output logic done_rt_o,
     output logic done_ctl_o,
-    output logic done_ptp_o
+    output logic done_ptp_o,
+    output logic done_ring_o
 );
 
   // ===========================================================================
@@ -151,7 +160,8 @@ module bpdc_tx_framer
     FR_HDR,
     FR_PAY,
     FR_TAIL,
-    FR_HTX
+    FR_HTX,
+    FR_RING
   } frame_state_e;
 
   frame_state_e         state_q;
@@ -405,6 +415,7 @@ module bpdc_tx_framer
   logic        out_last;
   logic        pay_fire;
   logic        htx_fire;
+  logic        ring_fire;
   logic        hdr_go;
   logic        start_push;
 
@@ -412,6 +423,8 @@ module bpdc_tx_framer
   assign htx_ready_o    = (state_q == FR_HTX) && !fifo_full_i;
   assign pay_fire       = (state_q == FR_PAY) && pay_valid && !fifo_full_i;
   assign htx_fire       = htx_valid_i && htx_ready_o;
+  assign ring_ready_o   = (state_q == FR_RING) && !fifo_full_i;
+  assign ring_fire      = ring_valid_i && ring_ready_o;
   assign hdr_go         = !fifo_full_i && (hdr_index_q < 3'd3 || sums_ready);
   assign start_push     = start && !fifo_full_i;
 
@@ -448,6 +461,13 @@ module bpdc_tx_framer
         out_sop  = (hdr_index_q == 3'd0);
         out_last = htx_beat_i.last;
       end
+      FR_RING: begin
+        push_o   = ring_fire;
+        out_data = bpdc_lane_swap(ring_data_i);
+        out_keep = ring_keep_i;
+        out_sop  = (hdr_index_q == 3'd0);
+        out_last = ring_last_i;
+      end
       default: ;
     endcase
   end
@@ -477,6 +497,8 @@ module bpdc_tx_framer
           end else if (start_htx_i) begin
             state_q  <= FR_HTX;
             is_ptp_q <= (htx_beat_i.hclass == HCLASS_PTP);
+          end else if (start_ring_i) begin
+            state_q <= FR_RING;
           end
         end
         FR_HDR: begin
@@ -502,6 +524,14 @@ module bpdc_tx_framer
             state_q <= FR_IDLE;
           end
         end
+        FR_RING: begin
+          if (ring_fire) begin
+            hdr_index_q <= 3'd1;
+            if (ring_last_i) begin
+              state_q <= FR_IDLE;
+            end
+          end
+        end
         default: begin
           if (htx_fire) begin
             hdr_index_q <= 3'd1;
@@ -520,14 +550,17 @@ module bpdc_tx_framer
   assign done_rt_o      = (state_q == FR_TAIL) && is_rt_q;
   assign done_ctl_o     = (state_q == FR_TAIL) && !is_rt_q;
   assign done_ptp_o     = (state_q == FR_HTX) && is_ptp_q;
+  assign done_ring_o    = (state_q == FR_RING);
 
   // ===========================================================================
   // Checks
   // ===========================================================================
 
   `BPDC_ASSERT_KNOWN(a_push_known, push_o, clk_i, rst_n_i)
-  `BPDC_ASSERT(a_start_idle, !(start_rt_i || start_ctl_i || start_htx_i) || idle_o, clk_i, rst_n_i)
-  `BPDC_ASSERT(a_start_one, $onehot0({start_rt_i, start_ctl_i, start_htx_i}), clk_i, rst_n_i)
+  `BPDC_ASSERT(a_start_idle, !(start_rt_i || start_ctl_i || start_htx_i || start_ring_i) || idle_o,
+               clk_i, rst_n_i)
+  `BPDC_ASSERT(a_start_one, $onehot0({start_rt_i, start_ctl_i, start_htx_i, start_ring_i}), clk_i,
+               rst_n_i)
   `BPDC_ASSERT(a_htx_start_valid, !start_htx_i || htx_valid_i, clk_i, rst_n_i)
   `BPDC_ASSERT(a_rt_words, !start_rt_i || (rt_words_i >= 12'd8), clk_i, rst_n_i)
   `BPDC_ASSERT(a_sums_ready,

@@ -34,6 +34,27 @@ module bpdc_tx_path
     output bpdc_seq_req_t seq_req_o,
     input  logic          seq_gnt_i,
     input  bpdc_seq_rsp_t seq_rsp_i,
+    input  logic          seq_skip_i,
+
+    // Settled frames into the retransmit buffers
+    output logic [NumDest-1:0]            app_valid_o,
+    output logic [NumDest-1:0][     10:0] app_word_o,
+    output logic [NumDest-1:0][DataW-1:0] app_data_o,
+    output logic [NumDest-1:0]            app_done_valid_o,
+    output logic [NumDest-1:0][     13:0] app_done_bytes_o,
+    output logic [NumDest-1:0]            app_done_cancel_o,
+
+    // Stored frames offered and read back
+    input  logic [NumDest-1:0][1:0]       ring_valid_i,
+    input  logic [NumDest-1:0][1:0][13:0] ring_bytes_i,
+    output logic                          take_valid_o,
+    output logic [  DestW-1:0]            take_dest_o,
+    output logic                          take_class_o,
+    input  logic                          rd_valid_i,
+    input  logic [  DataW-1:0]            rd_data_i,
+    input  logic [  KeepW-1:0]            rd_keep_i,
+    input  logic                          rd_last_i,
+    output logic                          rd_ready_o,
 
     // Control packets from the receive transport
     input  logic          ctl_valid_i,
@@ -67,18 +88,21 @@ module bpdc_tx_path
     output logic             tx_tuser_o,
     input  logic             tx_tready_i,
 
-    output logic [NumCnt-1:0] cnt_evt_o,
-    output logic [NumIrq-1:0] irq_evt_o
+    output logic [NumDest-1:0] dest_sent_o,
+    output logic [ NumCnt-1:0] cnt_evt_o,
+    output logic [ NumIrq-1:0] irq_evt_o
 );
 
   localparam int unsigned FifoDepth = 16;
   localparam int unsigned FifoW = DataW + KeepW + 2;
 
   logic [NumDest-1:0] rt_dest_en;
+  logic [NumDest-1:0] st_dest_en;
 
   always_comb begin
     for (int d = 0; d < NumDest; d++) begin
       rt_dest_en[d] = cfg_dest_i[d].enable && cfg_dest_i[d].rt_en;
+      st_dest_en[d] = cfg_dest_i[d].enable && cfg_dest_i[d].settled_en;
     end
   end
 
@@ -92,6 +116,7 @@ module bpdc_tx_path
   logic             alloc_lead;
   logic             alloc_last_copy;
   logic             alloc_stale;
+  logic             alloc_settled;
   logic [      2:0] seg_drop;
 
   bpdc_tx_segbuf u_segbuf (
@@ -99,6 +124,7 @@ module bpdc_tx_path
       .rst_n_i          (rst_core_n_i),
       .tx_en_i          (cfg_glb_i.tx_en),
       .rt_dest_en_i     (rt_dest_en),
+      .st_dest_en_i     (st_dest_en),
       .rt_deadline_i    (rt_deadline_i),
       .seg_valid_i      (seg_valid_i),
       .seg_ready_o      (seg_ready_o),
@@ -108,6 +134,7 @@ module bpdc_tx_path
       .seq_req_o        (seq_req_o),
       .seq_gnt_i        (seq_gnt_i),
       .seq_rsp_i        (seq_rsp_i),
+      .seq_skip_i       (seq_skip_i),
       .seal_in_valid_o  (seal_in_valid_o),
       .seal_in_ready_i  (seal_in_ready_i),
       .seal_in_beat_o   (seal_in_beat_o),
@@ -118,8 +145,80 @@ module bpdc_tx_path
       .alloc_lead_o     (alloc_lead),
       .alloc_last_copy_o(alloc_last_copy),
       .alloc_stale_o    (alloc_stale),
+      .alloc_settled_o  (alloc_settled),
       .drop_o           (seg_drop)
   );
+
+  // ===========================================================================
+  // Sealed packet routing
+  // ===========================================================================
+
+  // The sealing service returns packets in the order they went in, so a
+  // queue of their kinds and destinations routes its output
+  localparam int unsigned RouteDepth = 4;
+
+  typedef struct packed {
+    logic             settled;
+    logic [DestW-1:0] dest;
+  } route_t;
+
+  route_t route_in;
+  route_t route_head;
+  logic   route_full;
+  logic   route_empty;
+  logic   route_pop;
+  logic   rt_out_valid;
+  logic   rt_out_ready;
+
+  bpdc_fifo_sync #(
+      .WIDTH($bits(route_t)),
+      .DEPTH(RouteDepth)
+  ) u_route (
+      .clk_i  (clk_core_i),
+      .rst_n_i(rst_core_n_i),
+      .push_i (alloc),
+      .wdata_i(route_in),
+      .full_o (route_full),
+      .pop_i  (route_pop),
+      .rdata_o(route_head),
+      .empty_o(route_empty),
+      // Occupancy is not needed here
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count_o()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  assign route_in         = '{settled: alloc_settled, dest: alloc_dest};
+  assign route_pop        = seal_out_valid_i && seal_out_ready_o && seal_out_beat_i.eop;
+  assign rt_out_valid     = seal_out_valid_i && !route_head.settled;
+  assign seal_out_ready_o = rt_out_ready;
+
+  // ===========================================================================
+  // Settled frame writers
+  // ===========================================================================
+
+  for (genvar d = 0; d < NumDest; d++) begin : g_settle
+    bpdc_tx_settle u_settle (
+        .clk_i       (clk_core_i),
+        .rst_n_i     (rst_core_n_i),
+        .cfg_net_i   (cfg_net_i),
+        .cfg_dest_i  (cfg_dest_i[d]),
+        .in_valid_i  (seal_out_valid_i && seal_out_ready_o && route_head.settled
+                      && (route_head.dest == DestW'(d))),
+        .in_beat_i   (seal_out_beat_i),
+        .app_valid_o (app_valid_o[d]),
+        .app_word_o  (app_word_o[d]),
+        .app_data_o  (app_data_o[d]),
+        .done_valid_o(app_done_valid_o[d]),
+        .done_bytes_o(app_done_bytes_o[d]),
+        // Busy is for the checks of the unit testbench
+        /* verilator lint_off PINCONNECTEMPTY */
+        .busy_o      ()
+        /* verilator lint_on PINCONNECTEMPTY */
+    );
+  end
+
+  assign app_done_cancel_o = '0;
 
   // ===========================================================================
   // Sealed packets
@@ -143,14 +242,14 @@ module bpdc_tx_path
       .clk_i            (clk_core_i),
       .rst_n_i          (rst_core_n_i),
       .rt_deadline_i    (rt_deadline_i),
-      .alloc_i          (alloc),
+      .alloc_i          (alloc && !alloc_settled),
       .alloc_dest_i     (alloc_dest),
       .alloc_lead_i     (alloc_lead),
       .alloc_last_copy_i(alloc_last_copy),
       .alloc_stale_i    (alloc_stale),
       .slot_free_o      (slot_free),
-      .seal_out_valid_i (seal_out_valid_i),
-      .seal_out_ready_o (seal_out_ready_o),
+      .seal_out_valid_i (rt_out_valid),
+      .seal_out_ready_o (rt_out_ready),
       .seal_out_beat_i  (seal_out_beat_i),
       .head_ready_o     (head_ready),
       .head_slot_o      (head_slot),
@@ -192,10 +291,13 @@ module bpdc_tx_path
   // Scheduler
   // ===========================================================================
 
-  logic framer_idle;
-  logic start_htx;
-  logic mac_rst;
-  logic hold;
+  logic             framer_idle;
+  logic             start_htx;
+  logic             start_ring;
+  logic [DestW-1:0] ring_dest;
+  logic             ring_class;
+  logic             mac_rst;
+  logic             hold;
 
   bpdc_tx_sched #(
       .FIFO_DEPTH(FifoDepth)
@@ -217,11 +319,20 @@ module bpdc_tx_path
       .ctl_ipv6_i    (ctl_pkt.peer.ipv6),
       .htx_valid_i   (htx_valid_i),
       .htx_hclass_i  (htx_beat_i.hclass),
+      .ring_valid_i  (ring_valid_i),
+      .ring_bytes_i  (ring_bytes_i),
       .start_rt_o    (start_rt),
       .start_ctl_o   (start_ctl),
       .start_htx_o   (start_htx),
+      .start_ring_o  (start_ring),
+      .ring_dest_o   (ring_dest),
+      .ring_class_o  (ring_class),
       .hold_o        (hold)
   );
+
+  assign take_valid_o = start_ring;
+  assign take_dest_o  = ring_dest;
+  assign take_class_o = ring_class;
 
   // ===========================================================================
   // Framer
@@ -235,6 +346,7 @@ module bpdc_tx_path
   logic             done_rt;
   logic             done_ctl;
   logic             done_ptp;
+  logic             done_ring;
 
   bpdc_tx_framer u_framer (
       .clk_i         (clk_core_i),
@@ -244,6 +356,7 @@ module bpdc_tx_path
       .start_rt_i    (start_rt),
       .start_ctl_i   (start_ctl),
       .start_htx_i   (start_htx),
+      .start_ring_i  (start_ring),
       .idle_o        (framer_idle),
       .rt_dest_i     (head_dest),
       .rt_words_i    (head_words),
@@ -254,6 +367,11 @@ module bpdc_tx_path
       .rt_pay_last_i (pay_last),
       .ctl_pkt_i     (ctl_pkt),
       .ctl_sum_i     (ctl_sum),
+      .ring_valid_i  (rd_valid_i),
+      .ring_ready_o  (rd_ready_o),
+      .ring_data_i   (rd_data_i),
+      .ring_keep_i   (rd_keep_i),
+      .ring_last_i   (rd_last_i),
       .htx_valid_i   (htx_valid_i),
       .htx_ready_o   (htx_ready_o),
       .htx_beat_i    (htx_beat_i),
@@ -265,7 +383,8 @@ module bpdc_tx_path
       .done_dropped_o(done_dropped),
       .done_rt_o     (done_rt),
       .done_ctl_o    (done_ctl),
-      .done_ptp_o    (done_ptp)
+      .done_ptp_o    (done_ptp),
+      .done_ring_o   (done_ring)
   );
 
   // ===========================================================================
@@ -360,6 +479,36 @@ module bpdc_tx_path
 
   logic [3:0] drop_pending_q;
   logic [3:0] drop_new;
+  logic       frame_ok;
+  logic [DestW-1:0] sent_dest_q;
+  logic             sent_resend_q;
+  logic [DestW-1:0] rt_dest_q;
+
+  // Destination and class of the frame being framed
+  always_ff @(posedge clk_core_i or negedge rst_core_n_i) begin
+    if (!rst_core_n_i) begin
+      sent_dest_q   <= '0;
+      sent_resend_q <= 1'b0;
+      rt_dest_q     <= '0;
+    end else begin
+      if (start_ring) begin
+        sent_dest_q   <= ring_dest;
+        sent_resend_q <= !ring_class;
+      end
+      if (start_rt) begin
+        rt_dest_q <= head_dest;
+      end
+    end
+  end
+
+  assign frame_ok = done && !done_dropped;
+
+  always_comb begin
+    for (int d = 0; d < NumDest; d++) begin
+      dest_sent_o[d] = frame_ok && ((done_rt && rt_dest_q == DestW'(d))
+                                 || (done_ring && sent_dest_q == DestW'(d)));
+    end
+  end
 
   assign drop_new = {1'b0, seg_drop} + {2'b0, seal_drop};
 
@@ -377,7 +526,9 @@ module bpdc_tx_path
     cnt_evt_o[CNT_TX_RT]         = done && !done_dropped && done_rt;
     cnt_evt_o[CNT_TX_CONTROL]    = done && !done_dropped && done_ctl;
     cnt_evt_o[CNT_TX_PTP]        = done && !done_dropped && done_ptp;
-    cnt_evt_o[CNT_TX_HOST]       = done && !done_dropped && !done_rt && !done_ctl && !done_ptp;
+    cnt_evt_o[CNT_TX_SETTLED]    = frame_ok && done_ring && !sent_resend_q;
+    cnt_evt_o[CNT_TX_RETX]       = frame_ok && done_ring && sent_resend_q;
+    cnt_evt_o[CNT_TX_HOST]       = frame_ok && !done_rt && !done_ctl && !done_ptp && !done_ring;
     cnt_evt_o[CNT_TX_RESET_DROP] = done && done_dropped;
     cnt_evt_o[CNT_TX_ABORT]      = abort_req_core && !abort_ack_q;
     cnt_evt_o[CNT_OB_RT_DROP]    = (drop_pending_q != 4'd0);
@@ -396,7 +547,9 @@ module bpdc_tx_path
                          rst_core_n_i)
   `BPDC_ASSERT_NO_OVERFLOW(a_drop_pending, drop_new != 4'd0, drop_pending_q > 4'd4, clk_core_i,
                            rst_core_n_i)
-  `BPDC_ASSERT(a_hold_no_settled, !hold || !start_ctl, clk_core_i, rst_core_n_i)
+  `BPDC_ASSERT(a_hold_no_settled, !hold || !(start_ctl || start_ring), clk_core_i, rst_core_n_i)
+  `BPDC_ASSERT(a_route_known, !seal_out_valid_i || !route_empty, clk_core_i, rst_core_n_i)
+  `BPDC_ASSERT_NO_OVERFLOW(a_route, alloc, route_full, clk_core_i, rst_core_n_i)
   `BPDC_COVER(c_rt_drop, drop_new != 4'd0, clk_core_i, rst_core_n_i)
 
 endmodule

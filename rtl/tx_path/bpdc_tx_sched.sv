@@ -32,11 +32,19 @@ module bpdc_tx_sched
     input logic                htx_valid_i,
     input bpdc_hclass_e        htx_hclass_i,
 
+    // Settled entries offered by the retransmit buffers, class 0 resend and
+    // class 1 first send
+    input logic [NumDest-1:0][1:0]       ring_valid_i,
+    input logic [NumDest-1:0][1:0][13:0] ring_bytes_i,
+
     // Decision
-    output logic start_rt_o,
-    output logic start_ctl_o,
-    output logic start_htx_o,
-    output logic hold_o
+    output logic             start_rt_o,
+    output logic             start_ctl_o,
+    output logic             start_htx_o,
+    output logic             start_ring_o,
+    output logic [DestW-1:0] ring_dest_o,
+    output logic             ring_class_o,
+    output logic             hold_o
 );
 
   // ===========================================================================
@@ -95,6 +103,41 @@ module bpdc_tx_sched
   end
 
   assign ok_ctl = ctl_ipv6_i ? ok_ctl6_q : ok_ctl4_q;
+
+  // A settled offer is guarded with its own length once that length has
+  // stood for the two cycles of the verdict
+  logic [NumDest-1:0][1:0][13:0] ring_len_q;
+  logic [NumDest-1:0][1:0][ 1:0] ring_age_q;
+  logic [NumDest-1:0][1:0]       ring_ok_q;
+  logic [NumDest-1:0][1:0]       ring_go;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      ring_len_q <= '0;
+      ring_age_q <= '0;
+      ring_ok_q  <= '0;
+    end else begin
+      for (int d = 0; d < NumDest; d++) begin
+        for (int c = 0; c < 2; c++) begin
+          ring_len_q[d][c] <= ring_bytes_i[d][c];
+          ring_ok_q[d][c]  <= (room_q >= $signed({13'd0, ring_len_q[d][c]}));
+          if (!ring_valid_i[d][c] || ring_bytes_i[d][c] != ring_len_q[d][c]) begin
+            ring_age_q[d][c] <= '0;
+          end else if (ring_age_q[d][c] != 2'd2) begin
+            ring_age_q[d][c] <= ring_age_q[d][c] + 2'd1;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int d = 0; d < NumDest; d++) begin
+      for (int c = 0; c < 2; c++) begin
+        ring_go[d][c] = ring_valid_i[d][c] && (ring_age_q[d][c] == 2'd2) && ring_ok_q[d][c];
+      end
+    end
+  end
 
   // The guard's verdicts are three cycles old, which the margin covers while
   // the slack counts down. A sudden drop (a new deadline, a clock step) holds
@@ -182,7 +225,7 @@ module bpdc_tx_sched
   assign htx_is_ptp = (htx_hclass_i == HCLASS_PTP);
   assign promoted   = htx_valid_i && (htx_is_ptp ? (since_ptp_q == 4'(ShareFrames - 1))
                                                  : (since_host_q == 4'(ShareFrames - 1)));
-  assign any_start = start_rt_o || start_ctl_o || start_htx_o;
+  assign any_start = start_rt_o || start_ctl_o || start_htx_o || start_ring_o;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -220,10 +263,34 @@ module bpdc_tx_sched
   assign can_start = alive_q && framer_idle_i && !mac_rst_i && !rt_deadline_i && !slack_drop
                    && (settle_q == 2'd0);
 
+  // Each settled class alternates between the destinations, so a
+  // destination with a long backlog never holds the other back
+  logic [1:0] ring_turn_q;
+  logic [1:0] ring_any;
+  logic [1:0] ring_pick;
+
   always_comb begin
-    start_rt_o  = 1'b0;
-    start_ctl_o = 1'b0;
-    start_htx_o = 1'b0;
+    for (int c = 0; c < 2; c++) begin
+      ring_any[c]  = ring_go[0][c] || ring_go[1][c];
+      ring_pick[c] = ring_go[ring_turn_q[c]][c] ? ring_turn_q[c] : !ring_turn_q[c];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      ring_turn_q <= '0;
+    end else if (start_ring_o) begin
+      ring_turn_q[ring_class_o] <= !ring_dest_o;
+    end
+  end
+
+  always_comb begin
+    start_rt_o   = 1'b0;
+    start_ctl_o  = 1'b0;
+    start_htx_o  = 1'b0;
+    start_ring_o = 1'b0;
+    ring_class_o = 1'b0;
+    ring_dest_o  = ring_pick[0];
     if (can_start) begin
       if (hold_q) begin
         start_rt_o = rt_ready_i && rt_lead_i;
@@ -236,6 +303,12 @@ module bpdc_tx_sched
       end else if (rt_ready_i && !rt_aged) begin
         // A new head waits for its guard verdict rather than yield its turn
         start_rt_o = 1'b0;
+      end else if (ring_any[0]) begin
+        start_ring_o = 1'b1;
+      end else if (ring_any[1]) begin
+        start_ring_o = 1'b1;
+        ring_class_o = 1'b1;
+        ring_dest_o  = ring_pick[1];
       end else if (htx_valid_i && ok_htx_q) begin
         start_htx_o = 1'b1;
       end
@@ -246,9 +319,15 @@ module bpdc_tx_sched
   // Checks
   // ===========================================================================
 
-  `BPDC_ASSERT_KNOWN(a_start_known, {start_rt_o, start_ctl_o, start_htx_o}, clk_i, rst_n_i)
-  `BPDC_ASSERT(a_one_start, $onehot0({start_rt_o, start_ctl_o, start_htx_o}), clk_i, rst_n_i)
-  `BPDC_ASSERT(a_hold_leads_only, !hold_q || !(start_ctl_o || start_htx_o), clk_i, rst_n_i)
+  `BPDC_ASSERT_KNOWN(a_start_known, {start_rt_o, start_ctl_o, start_htx_o, start_ring_o}, clk_i,
+                    rst_n_i)
+  `BPDC_ASSERT(a_one_start, $onehot0({start_rt_o, start_ctl_o, start_htx_o, start_ring_o}), clk_i,
+               rst_n_i)
+  `BPDC_ASSERT(a_hold_leads_only, !hold_q || !(start_ctl_o || start_htx_o || start_ring_o), clk_i,
+               rst_n_i)
+  `BPDC_ASSERT(a_ring_offered, !start_ring_o || ring_valid_i[ring_dest_o][ring_class_o], clk_i,
+               rst_n_i)
+  `BPDC_COVER(c_ring_both, ring_go[0][0] && ring_go[1][0] && can_start, clk_i, rst_n_i)
   `BPDC_COVER(c_promoted, promoted && start_htx_o && ctl_ready_i, clk_i, rst_n_i)
   `BPDC_COVER(c_guard_blocks, ctl_ready_i && !ok_ctl && can_start && !hold_q, clk_i, rst_n_i)
   `BPDC_COVER(c_hold_timeout, hold_q && hold_count_q == 11'(LeadHoldCycles - 1), clk_i, rst_n_i)

@@ -1,5 +1,5 @@
 // =============================================================================
-// bpdc_tx_segbuf.sv : real-time segment buffers and sealer feed
+// bpdc_tx_segbuf.sv : segment buffers and sealer feed
 // =============================================================================
 
 `include "bpdc_assert.svh"
@@ -14,6 +14,7 @@ module bpdc_tx_segbuf
     /* verilator lint_on SYNCASYNCNET */
     input logic               tx_en_i,
     input logic [NumDest-1:0] rt_dest_en_i,
+    input logic [NumDest-1:0] st_dest_en_i,
     input logic               rt_deadline_i,
 
     // Segments from the output builder
@@ -27,6 +28,7 @@ module bpdc_tx_segbuf
     output bpdc_seq_req_t seq_req_o,
     input  logic          seq_gnt_i,
     input  bpdc_seq_rsp_t seq_rsp_i,
+    input  logic          seq_skip_i,
 
     // Sealing service
     output logic            seal_in_valid_o,
@@ -41,6 +43,7 @@ module bpdc_tx_segbuf
     output logic             alloc_lead_o,
     output logic             alloc_last_copy_o,
     output logic             alloc_stale_o,
+    output logic             alloc_settled_o,
 
     // Destination copies dropped at a deadline
     output logic [2:0] drop_o
@@ -94,6 +97,7 @@ module bpdc_tx_segbuf
   half_state_e    [NumHalves-1:0]              state_d;
   logic           [NumHalves-1:0]              stale_q;
   logic           [NumHalves-1:0]              stale_d;
+  logic           [NumHalves-1:0]              settled_q;
   logic           [NumHalves-1:0][NumDest-1:0] pending_q;
   logic           [NumHalves-1:0][NumDest-1:0] pending_d;
   bpdc_seg_meta_t [NumHalves-1:0]              meta_q;
@@ -108,6 +112,11 @@ module bpdc_tx_segbuf
   seal_state_e                                 seal_state_d;
   logic                                        sealing;
   logic                                        push_done;
+  logic                                        skip;
+  logic                                        copy_done;
+  // A segment that arrives with both halves free is taken from the input
+  // in its first cycle, before its description is stored
+  logic                                        direct;
   logic           [    DestW-1:0]              cur_dest_q;
   logic           [    DestW-1:0]              req_dest;
   logic           [  NumDest-1:0]              remaining;
@@ -122,8 +131,8 @@ module bpdc_tx_segbuf
   assign word_index         = seg_beat_i.sop ? 12'd0 : write_index_q;
   assign waddr              = half_base(write_half_q) + RamAddrW'(word_index);
   assign sealing            = (seal_state_q != SEAL_IDLE);
-  assign remaining          = pending_q[read_half_q] & ~(NumDest'(1) << cur_dest_q);
-  assign seg_dests          = seg_meta_i.settled ? '0 : rt_dest_en_i;
+  assign remaining          = pending_q[read_half_q] & ~(NumDest'(1) << req_dest);
+  assign seg_dests          = seg_meta_i.settled ? st_dest_en_i : rt_dest_en_i;
   assign sealing_write_half = sealing && (read_half_q == write_half_q);
 
   always_comb begin
@@ -134,8 +143,8 @@ module bpdc_tx_segbuf
     drop_deadline = 3'd0;
     drop_seal     = 2'd0;
 
-    // Sealer finishes a copy
-    if (push_done) begin
+    // Sealer finishes a copy, or a settled copy is skipped for lack of room
+    if (copy_done) begin
       pending_d[read_half_q] = remaining;
       if (stale_q[read_half_q]) begin
         drop_seal              = copies(remaining);
@@ -151,7 +160,8 @@ module bpdc_tx_segbuf
     if (seg_fire && seg_beat_i.sop) begin
       state_d[write_half_q]   = HALF_FILL;
       stale_d[write_half_q]   = 1'b0;
-      pending_d[write_half_q] = seg_dests;
+      pending_d[write_half_q] = (direct && skip) ? seg_dests & ~(NumDest'(1) << req_dest)
+                                                 : seg_dests;
     end
     if (seg_fire && seg_beat_i.eop) begin
       if (pending_d[write_half_q] == '0) begin
@@ -165,10 +175,12 @@ module bpdc_tx_segbuf
       end
     end
 
-    // Real-time deadline
+    // Real-time deadline, which settled segments ignore
     if (rt_deadline_i) begin
       for (int h = 0; h < NumHalves; h++) begin
-        if (state_d[h] == HALF_FULL && !(sealing && read_half_q == 1'(h))) begin
+        if (settled_d[h]) begin
+          continue;
+        end else if (state_d[h] == HALF_FULL && !(sealing && read_half_q == 1'(h))) begin
           drop_deadline = drop_deadline + {1'b0, copies(pending_d[h])};
           state_d[h]    = HALF_FREE;
           pending_d[h]  = '0;
@@ -219,6 +231,24 @@ module bpdc_tx_segbuf
   always_ff @(posedge clk_i) begin
     if (seg_fire && seg_beat_i.sop) begin
       meta_q[write_half_q] <= seg_meta_i;
+    end
+  end
+
+  // Kind of each half, as the deadline sees it in the cycle of the first word
+  logic [NumHalves-1:0] settled_d;
+
+  always_comb begin
+    settled_d = settled_q;
+    if (seg_fire && seg_beat_i.sop) begin
+      settled_d[write_half_q] = seg_meta_i.settled;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      settled_q <= '0;
+    end else begin
+      settled_q <= settled_d;
     end
   end
 
@@ -282,9 +312,6 @@ module bpdc_tx_segbuf
   logic                         in_fire;
   logic           [  DataW-1:0] hdr_word;
 
-  // A segment that arrives with both halves free is taken from the input
-  // in its first cycle, before its description is stored
-  logic                         direct;
   logic           [NumDest-1:0] head_pending;
 
   assign direct = seg_fire && seg_beat_i.sop && (read_half_q == write_half_q)
@@ -292,7 +319,8 @@ module bpdc_tx_segbuf
   assign head_meta = direct ? seg_meta_i : meta_q[read_half_q];
   assign head_pending = direct ? seg_dests : pending_q[read_half_q];
   assign next_dest = head_pending[0] ? DestW'(0) : DestW'(1);
-  assign can_request = alive_q && tx_en_i && slot_free_i && reader_idle && !rt_deadline_i
+  assign can_request = alive_q && tx_en_i && (slot_free_i || head_meta.settled) && reader_idle
+                     && !rt_deadline_i
                      && (direct || state_q[read_half_q] != HALF_FREE && !stale_q[read_half_q])
                      && head_pending != '0;
 
@@ -301,7 +329,7 @@ module bpdc_tx_segbuf
   assign seq_req_valid_o = (seal_state_q == SEAL_IDLE && can_request) || seal_state_q == SEAL_REQ;
   assign grant = seq_req_valid_o && seq_gnt_i;
   assign seq_req_o.dest = req_dest;
-  assign seq_req_o.settled = 1'b0;
+  assign seq_req_o.settled = head_meta.settled;
 
   // Words the reader may take while the builder is still writing
   logic [11:0] avail;
@@ -344,11 +372,15 @@ module bpdc_tx_segbuf
     endcase
   end
 
+  // A skipped settled copy is not sealed and counts as done at its grant
+  assign skip      = grant && seq_skip_i;
+  assign copy_done = push_done || skip;
+
   always_comb begin
     seal_state_d = seal_state_q;
     case (seal_state_q)
-      SEAL_IDLE: if (can_request) seal_state_d = seq_gnt_i ? SEAL_PUSH : SEAL_REQ;
-      SEAL_REQ:  if (seq_gnt_i) seal_state_d = SEAL_PUSH;
+      SEAL_IDLE: if (can_request) seal_state_d = !seq_gnt_i ? SEAL_REQ : skip ? SEAL_IDLE : SEAL_PUSH;
+      SEAL_REQ:  if (seq_gnt_i) seal_state_d = skip ? SEAL_IDLE : SEAL_PUSH;
       default:   if (push_done) seal_state_d = SEAL_IDLE;
     endcase
   end
@@ -397,7 +429,7 @@ module bpdc_tx_segbuf
   ) u_reader (
       .clk_i  (clk_i),
       .rst_n_i(rst_n_i),
-      .start_i(grant),
+      .start_i(grant && !skip),
       .base_i (half_base(read_half_q)),
       .words_i({1'b0, head_meta.records, 4'd0}),
       .avail_i(avail),
@@ -411,7 +443,8 @@ module bpdc_tx_segbuf
       .last_o (rec_last)
   );
 
-  assign alloc_o           = grant;
+  assign alloc_o           = grant && !skip;
+  assign alloc_settled_o   = head_meta.settled;
   assign alloc_dest_o      = req_dest;
   assign alloc_lead_o      = head_meta.lead;
   assign alloc_last_copy_o = (head_pending & ~(NumDest'(1) << req_dest)) == '0;
@@ -438,8 +471,8 @@ module bpdc_tx_segbuf
       a_length,
       !(seg_fire && seg_beat_i.eop) || seg_meta_i.settled || word_index == {1'b0, seg_meta_i.records, 4'd0} - 12'd1,
       clk_i, rst_n_i)
-  `BPDC_ASSERT(a_sealing_held, !sealing || state_q[read_half_q] != HALF_FREE && !head_meta.settled,
-               clk_i, rst_n_i)
+  `BPDC_ASSERT(a_sealing_held, !sealing || state_q[read_half_q] != HALF_FREE, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_skip_settled, !skip || head_meta.settled, clk_i, rst_n_i)
   `BPDC_ASSERT(a_meta_held, !(seg_fire && !seg_beat_i.sop) || seg_meta_i == meta_q[write_half_q],
                clk_i, rst_n_i)
   `BPDC_ASSERT(a_oldest_first, !grant || direct || !younger_q[read_half_q], clk_i, rst_n_i)

@@ -1,10 +1,10 @@
 // =============================================================================
-// tb_tx_path.sv : unit testbench of the transmit path
+// bpdc_tx_path_tb.sv : unit testbench of the transmit path
 // =============================================================================
 
 `timescale 1ns / 1ps
 
-module tb_tx_path;
+module bpdc_tx_path_tb;
   import bpdc_pkg::*;
 
   localparam realtime CorePeriod = 2.0833;
@@ -69,6 +69,24 @@ module tb_tx_path;
   logic                             tx_tready = 1'b1;
   logic               [ NumCnt-1:0] cnt_evt;
   logic               [ NumIrq-1:0] irq_evt;
+  logic                             seq_skip = 1'b0;
+  logic [NumDest-1:0]               app_valid;
+  logic [NumDest-1:0][        10:0] app_word;
+  logic [NumDest-1:0][   DataW-1:0] app_data;
+  logic [NumDest-1:0]               app_done_valid;
+  logic [NumDest-1:0][        13:0] app_done_bytes;
+  logic [NumDest-1:0]               app_done_cancel;
+  logic [NumDest-1:0][1:0]          ring_valid;
+  logic [NumDest-1:0][1:0][   13:0] ring_bytes;
+  logic                             take_valid;
+  logic               [  DestW-1:0] take_dest;
+  logic                             take_class;
+  logic                             rd_valid;
+  logic               [  DataW-1:0] rd_data;
+  logic               [  KeepW-1:0] rd_keep;
+  logic                             rd_last;
+  logic                             rd_ready;
+  logic [NumDest-1:0]               dest_sent;
 
   bpdc_tx_path dut (
       .clk_core_i      (clk_core),
@@ -88,6 +106,23 @@ module tb_tx_path;
       .seq_req_o       (seq_req),
       .seq_gnt_i       (seq_gnt),
       .seq_rsp_i       (seq_rsp),
+      .seq_skip_i      (seq_skip),
+      .app_valid_o      (app_valid),
+      .app_word_o       (app_word),
+      .app_data_o       (app_data),
+      .app_done_valid_o (app_done_valid),
+      .app_done_bytes_o (app_done_bytes),
+      .app_done_cancel_o(app_done_cancel),
+      .ring_valid_i     (ring_valid),
+      .ring_bytes_i     (ring_bytes),
+      .take_valid_o     (take_valid),
+      .take_dest_o      (take_dest),
+      .take_class_o     (take_class),
+      .rd_valid_i       (rd_valid),
+      .rd_data_i        (rd_data),
+      .rd_keep_i        (rd_keep),
+      .rd_last_i        (rd_last),
+      .rd_ready_o       (rd_ready),
       .ctl_valid_i     (ctl_valid),
       .ctl_ready_o     (ctl_ready),
       .ctl_pkt_i       (ctl_pkt),
@@ -110,6 +145,7 @@ module tb_tx_path;
       .tx_tlast_o      (tx_tlast),
       .tx_tuser_o      (tx_tuser),
       .tx_tready_i     (tx_tready),
+      .dest_sent_o     (dest_sent),
       .cnt_evt_o       (cnt_evt),
       .irq_evt_o       (irq_evt)
   );
@@ -124,6 +160,7 @@ module tb_tx_path;
   longint core_cycle = 0;
   int cnt[NumCnt];
   int irq[NumIrq];
+  int cnt_dest_sent[NumDest];
 
   task automatic check(input bit ok, input string what);
     if (ok) begin
@@ -139,11 +176,12 @@ module tb_tx_path;
     if (rst_core_n) begin
       for (int i = 0; i < NumCnt; i++) cnt[i] += int'(cnt_evt[i]);
       for (int i = 0; i < NumIrq; i++) irq[i] += int'(irq_evt[i]);
+      for (int d = 0; d < NumDest; d++) cnt_dest_sent[d] += int'(dest_sent[d]);
     end
     if (core_cycle > WatchdogCycles) begin
       $error("FAIL watchdog in %s", phase);
       $display("%0d passed, %0d failed", passed, failed + 1);
-      $fatal(1, "tb_tx_path watchdog");
+      $fatal(1, "bpdc_tx_path_tb watchdog");
     end
   end
 
@@ -173,20 +211,117 @@ module tb_tx_path;
   // ===========================================================================
 
   logic [NumDest-1:0][31:0] seq_next;
+  logic [NumDest-1:0][31:0] st_seq_next;
+  bit   [NumDest-1:0]       last_settled;
+  bit   [NumDest-1:0]       filling = '0;
   bit seq_enable = 1'b1;
 
-  assign seq_gnt        = seq_req_valid && seq_enable && rst_core_n;
-  assign seq_rsp.stream = cfg_dest[seq_req.dest].rt_stream;
+  // The transport grants no settled sequence while that destination's
+  // previous frame is still being written
+  assign seq_gnt        = seq_req_valid && seq_enable && rst_core_n
+                        && !(seq_req.settled && filling[seq_req.dest]);
+  assign seq_rsp.stream = seq_req.settled ? cfg_dest[seq_req.dest].settled_stream
+                                          : cfg_dest[seq_req.dest].rt_stream;
   assign seq_rsp.epoch  = Epoch;
-  assign seq_rsp.seq    = seq_next[seq_req.dest];
+  assign seq_rsp.seq    = seq_req.settled ? st_seq_next[seq_req.dest] : seq_next[seq_req.dest];
 
   always @(posedge clk_core) begin
+    for (int d = 0; d < NumDest; d++) begin
+      if (app_done_valid[d]) filling[d] <= 1'b0;
+    end
+    if (!rst_core_n) filling <= '0;
     if (seq_gnt) begin
+      last_settled[seq_req.dest] <= seq_req.settled;
+      if (seq_req.settled) filling[seq_req.dest] <= 1'b1;
       if (seq_req.settled) begin
-        failed++;
-        $error("FAIL settled sequence requested");
+        st_seq_next[seq_req.dest] <= st_seq_next[seq_req.dest] + 1;
+      end else begin
+        seq_next[seq_req.dest] <= seq_next[seq_req.dest] + 1;
       end
-      seq_next[seq_req.dest] <= seq_next[seq_req.dest] + 1;
+    end
+  end
+
+  // ===========================================================================
+  // Retransmit buffer model: stores each committed frame and offers it
+  // ===========================================================================
+
+  typedef struct {
+    int          bytes;
+    logic [63:0] words[$];
+  } stored_t;
+
+  logic    [63:0] fill_words [NumDest][int];
+  stored_t        stored     [NumDest][$];
+  int             first_next [NumDest];
+  int             resend_q   [NumDest][$];
+  bit             ring_on = 1'b1;
+  bit             reading = 1'b0;
+  int             read_dest;
+  int             read_index;
+  int             read_word;
+  int             pop_dest = -1;
+
+  always_comb begin
+    for (int d = 0; d < NumDest; d++) begin
+      ring_valid[d][1] = ring_on && !reading && (first_next[d] < stored[d].size());
+      ring_bytes[d][1] = (first_next[d] < stored[d].size()) ? 14'(stored[d][first_next[d]].bytes)
+                                                            : 14'd0;
+      ring_valid[d][0] = ring_on && !reading && (resend_q[d].size() != 0);
+      ring_bytes[d][0] = (resend_q[d].size() != 0) ? 14'(stored[d][resend_q[d][0]].bytes) : 14'd0;
+    end
+  end
+
+  assign rd_valid = reading;
+  assign rd_data  = reading ? stored[read_dest][read_index].words[read_word] : '0;
+  assign rd_last  = reading && (read_word == stored[read_dest][read_index].words.size() - 1);
+  assign rd_keep  = (rd_last && (stored[read_dest][read_index].bytes % 8 != 0))
+                  ? 8'((1 << (stored[read_dest][read_index].bytes % 8)) - 1) : 8'hFF;
+
+  always @(posedge clk_core or negedge rst_core_n) begin
+    if (!rst_core_n) begin
+      reading <= 1'b0;
+      for (int d = 0; d < NumDest; d++) begin
+        fill_words[d].delete();
+      end
+    end else begin
+      for (int d = 0; d < NumDest; d++) begin
+        if (app_valid[d]) fill_words[d][int'(app_word[d])] = app_data[d];
+        if (app_done_valid[d]) begin
+          automatic stored_t f;
+          f.bytes = int'(app_done_bytes[d]);
+          for (int k = 0; k < (f.bytes + 7) / 8; k++) begin
+            f.words.push_back(fill_words[d].exists(k) ? fill_words[d][k] : 64'hx);
+          end
+          fill_words[d].delete();
+          check(!app_done_cancel[d], "no cancel from the path");
+          stored[d].push_back(f);
+        end
+      end
+      if (reading && rd_ready) begin
+        if (rd_last) reading <= 1'b0;
+        read_word <= read_word + 1;
+      end
+      if (take_valid) begin
+        check(ring_valid[take_dest][take_class], "take of an offered frame");
+        reading    <= 1'b1;
+        read_dest  <= int'(take_dest);
+        read_word  <= 0;
+        if (take_class) begin
+          read_index <= first_next[take_dest];
+          first_next[take_dest] <= first_next[take_dest] + 1;
+        end else begin
+          read_index <= resend_q[take_dest][0];
+          pop_dest = int'(take_dest);
+        end
+      end
+    end
+  end
+
+  // The queue changes after the edge, so the offers seen at the take hold
+  always @(negedge clk_core) begin
+    if (pop_dest >= 0) begin
+      void'(resend_q[pop_dest].pop_front());
+      pop_dest = -1;
     end
   end
 
@@ -223,7 +358,9 @@ module tb_tx_path;
           $error("FAIL seal beat flags at word %0d", seal_in_index);
         end
         if (!seal_in_ctx.clear || seal_in_ctx.nonce[95:80] != seal_stream
-            || seal_in_ctx.nonce[63:0] != {Epoch, seq_next[seal_in_ctx.key_slot[0]] - 32'd1}
+            || seal_in_ctx.nonce[63:0] != {Epoch, (last_settled[seal_in_ctx.key_slot[0]]
+                                                   ? st_seq_next[seal_in_ctx.key_slot[0]]
+                                                   : seq_next[seal_in_ctx.key_slot[0]]) - 32'd1}
             || seal_in_ctx.key_slot[9:1] != 9'd256) begin
           failed++;
           $error("FAIL seal context");
@@ -359,6 +496,7 @@ module tb_tx_path;
   bytes_t        htx_expect     [      $];
   bit            htx_expect_user[      $];
   logic   [31:0] last_seq       [NumDest];
+  bytes_t        settled_seen   [NumDest][int];
   bit            seen_seq       [NumDest];
 
   function automatic logic [63:0] rec_word(input int slot, input int seg, input int i);
@@ -543,7 +681,7 @@ module tb_tx_path;
   endfunction
 
   typedef struct {
-    int kind;  // 0 real-time, 1 control, 2 host or PTP
+    int kind;  // 0 real-time, 1 control, 2 host or PTP, 3 settled
     int dest;
     int key;
     bit lead;
@@ -655,8 +793,11 @@ module tb_tx_path;
       int records;
       int seq;
       seg_info_t info;
-      tag = $sformatf("real-time d%0d", d);
+      bit settled;
+      tag = $sformatf("data d%0d", d);
       check_ip_udp(b, cfg_dest[d].peer, cfg_dest[d].src_port, tag, pay_at);
+      settled = (field(b, pay_at + 2, 2) == cfg_dest[d].settled_stream);
+      if (settled) id.kind = 3;
       slot   = field(b, pay_at + 46, 2);
       seg    = field(b, pay_at + 40, 2);
       id.key = seg_key(slot, seg);
@@ -667,22 +808,33 @@ module tb_tx_path;
       info    = seg_db[id.key];
       id.lead = info.lead;
       records = info.records;
-      tag     = $sformatf("real-time d%0d slot %0d seg %0d", d, slot, seg);
-      check(!info.settled, {tag, " settled segment sent"});
+      tag     = $sformatf("%s d%0d slot %0d seg %0d", settled ? "settled" : "real-time", d, slot,
+                          seg);
+      check(info.settled == settled, {tag, " stream of its kind"});
       check(b.size() == pay_at + 32 + 16 + 128 * records + 16, {tag, " length"});
       check(b[pay_at] == ThdrVersion && b[pay_at+1] == PTYPE_DATA, {tag, " version and type"});
-      check(field(b, pay_at + 2, 2) == cfg_dest[d].rt_stream, {tag, " stream"});
+      check(field(b, pay_at + 2, 2) == (settled ? cfg_dest[d].settled_stream
+                                                : cfg_dest[d].rt_stream), {tag, " stream"});
       check(b[pay_at+4] == 8'h09, {tag, " flags clear and outbound"});
       check(b[pay_at+5] == 8'(records), {tag, " count"});
       check(field(b, pay_at + 6, 2) == 16 + 128 * records, {tag, " transport length"});
       check(field(b, pay_at + 8, 4) == Epoch, {tag, " epoch"});
       seq = field(b, pay_at + 12, 4);
       id.seq = seq;
-      check(!seen_seq[d] || (32'(seq) - last_seq[d]) inside {[1 : 32'h7FFF_FFFF]}, {
-            tag, " sequence increases"});
-      check(32'(seq) < seq_next[d], {tag, " sequence was granted"});
-      seen_seq[d] = 1'b1;
-      last_seq[d] = 32'(seq);
+      if (settled) begin
+        check(32'(seq) < st_seq_next[d], {tag, " settled sequence was granted"});
+        if (settled_seen[d].exists(seq)) begin
+          check(b == settled_seen[d][seq], {tag, " resend identical to the first send"});
+        end else begin
+          settled_seen[d][seq] = b;
+        end
+      end else begin
+        check(!seen_seq[d] || (32'(seq) - last_seq[d]) inside {[1 : 32'h7FFF_FFFF]}, {
+              tag, " sequence increases"});
+        check(32'(seq) < seq_next[d], {tag, " sequence was granted"});
+        seen_seq[d] = 1'b1;
+        last_seq[d] = 32'(seq);
+      end
       check(same_bytes(b, pay_at + 16, 128'd0, 16), {tag, " ack fields zero"});
       check(field(b, pay_at + 32, 4) == 32'h5000 + slot, {tag, " slot seconds"});
       check(field(b, pay_at + 36, 4) == slot * 1000 + 7, {tag, " slot nanoseconds"});
@@ -795,6 +947,12 @@ module tb_tx_path;
 
     configure(1'b0, 1'b1);
     seq_next = '0;
+    st_seq_next = '0;
+    for (int d = 0; d < NumDest; d++) begin
+      stored[d].delete();
+      resend_q[d].delete();
+      first_next[d] = 0;
+    end
     for (int d = 0; d < NumDest; d++) seen_seq[d] = 1'b0;
 
     // -------------------------------------------------------------------------
@@ -1216,6 +1374,18 @@ module tb_tx_path;
       if (frames.size() != 0 && frames[frames.size()-1].user) void'(frames.pop_back());
       frames.delete();
       seq_next = '0;
+      st_seq_next = '0;
+      for (int d = 0; d < NumDest; d++) begin
+        stored[d].delete();
+        resend_q[d].delete();
+        first_next[d] = 0;
+      end
+    st_seq_next = '0;
+    for (int d = 0; d < NumDest; d++) begin
+      stored[d].delete();
+      resend_q[d].delete();
+      first_next[d] = 0;
+    end
       for (int d = 0; d < NumDest; d++) seen_seq[d] = 1'b0;
 
       // The first round leaves reset for three cycles only, which is shorter
@@ -1241,10 +1411,54 @@ module tb_tx_path;
     // -------------------------------------------------------------------------
     // Settled segments are not sent by this path
     // -------------------------------------------------------------------------
-    phase = "settled segments are not sent by this path";
-    send_segment(10, 0, 2, 1'b0, 1'b1, 1'b1);
-    idle_core(400);
-    check(frames.size() == 0, "settled segment not sent");
+    phase = "settled segments framed whole into the retransmit buffers";
+    begin
+      int sizes[3] = '{1, 5, 69};
+      int sent_before[NumDest];
+      int dest_frames[NumDest];
+      for (int d = 0; d < NumDest; d++) sent_before[d] = cnt_dest_sent[d];
+      configure(1'b0, 1'b1);
+      for (int i = 0; i < 3; i++) begin
+        send_segment(10, i, sizes[i], 1'b0, i == 2, 1'b1, 10);
+      end
+      take_frames(6, "settled first sends", ids);
+      for (int d = 0; d < NumDest; d++) dest_frames[d] = 0;
+      foreach (ids[i]) begin
+        check(ids[i].kind == 3, "settled frame");
+        dest_frames[ids[i].dest]++;
+      end
+      check(dest_frames[0] == 3 && dest_frames[1] == 3, "three settled frames to each destination");
+      for (int d = 0; d < NumDest; d++) begin
+        check(stored[d].size() == 3, $sformatf("three frames stored for d%0d", d));
+        check(stored[d][2].bytes == (d == 0 ? 42 : 62) + 32 + 16 + 128 * 69 + 16,
+              $sformatf("frame length stored for d%0d", d));
+        check(cnt_dest_sent[d] - sent_before[d] == 3, $sformatf("packets counted for d%0d", d));
+      end
+
+      // Resends read the stored frames again and must match byte for byte
+      phase = "settled resends shared between the destinations";
+      prior = cnt;
+      @(negedge clk_core);
+      ring_on = 1'b0;
+      resend_q[0].push_back(0);
+      resend_q[0].push_back(1);
+      resend_q[0].push_back(2);
+      resend_q[1].push_back(2);
+      resend_q[1].push_back(1);
+      resend_q[1].push_back(0);
+      send_segment(11, 0, 2, 1'b0, 1'b1, 1'b1);
+      idle_core(400);
+      check(frames.size() == 0, "nothing offered, nothing sent");
+      @(negedge clk_core);
+      ring_on = 1'b1;
+      take_frames(8, "resends", ids);
+      for (int i = 0; i < 6; i++) begin
+        check(ids[i].kind == 3 && ids[i].dest == i % 2, $sformatf(
+              "resend %0d alternates destinations (d%0d)", i, ids[i].dest));
+      end
+      check(ids[6].kind == 3 && ids[7].kind == 3, "first sends after the resends");
+      check(cnt[CNT_TX_RETX] - prior[CNT_TX_RETX] == 6, $sformatf("resends counted, %0d and %0d first sends", cnt[CNT_TX_RETX] - prior[CNT_TX_RETX], cnt[CNT_TX_SETTLED] - prior[CNT_TX_SETTLED]));
+    end
 
     // -------------------------------------------------------------------------
     // Counters
@@ -1252,8 +1466,10 @@ module tb_tx_path;
     phase = "counters";
     check(
         cnt[CNT_TX_FRAMES] == cnt[CNT_TX_RT] + cnt[CNT_TX_CONTROL] + cnt[CNT_TX_PTP]
-          + cnt[CNT_TX_HOST],
+          + cnt[CNT_TX_HOST] + cnt[CNT_TX_SETTLED] + cnt[CNT_TX_RETX],
         "frame counter is the sum of the classes");
+    check(cnt_dest_sent[0] + cnt_dest_sent[1] == cnt[CNT_TX_RT] + cnt[CNT_TX_SETTLED]
+          + cnt[CNT_TX_RETX], "packets per destination are the data frames");
     check(cnt[CNT_TX_PTP] > 0 && cnt[CNT_TX_HOST] > 0 && cnt[CNT_TX_CONTROL] > 0, "class counters");
     check(ctl_db.size() == 0, "every control packet sent");
     check(htx_expect.size() == 0, "every host frame sent");
@@ -1261,7 +1477,7 @@ module tb_tx_path;
     idle_core(10);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
-      $fatal(1, "tb_tx_path failed");
+      $fatal(1, "bpdc_tx_path_tb failed");
     end
     $finish;
   end

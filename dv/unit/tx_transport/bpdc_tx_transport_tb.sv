@@ -36,14 +36,12 @@ module bpdc_tx_transport_tb
   logic                                  seq_gnt;
   bpdc_seq_rsp_t                         seq_rsp;
   logic                                  seq_skip;
-  logic                                  app_valid;
-  logic            [DestW-1:0]           app_dest;
-  logic            [     10:0]           app_word;
-  logic            [DataW-1:0]           app_data;
-  logic                                  done_valid;
-  logic            [DestW-1:0]           done_dest;
-  logic            [     13:0]           done_bytes;
-  logic                                  done_cancel;
+  logic            [NumDest-1:0]            app_valid;
+  logic            [NumDest-1:0][     10:0] app_word;
+  logic            [NumDest-1:0][DataW-1:0] app_data;
+  logic            [NumDest-1:0]            done_valid;
+  logic            [NumDest-1:0][     13:0] done_bytes;
+  logic            [NumDest-1:0]            done_cancel;
   logic            [NumDest-1:0][1:0]      offer_valid;
   logic            [NumDest-1:0][1:0][13:0] offer_bytes;
   logic                                  take_valid;
@@ -87,11 +85,9 @@ module bpdc_tx_transport_tb
       .seq_rsp_o        (seq_rsp),
       .seq_skip_o       (seq_skip),
       .app_valid_i      (app_valid),
-      .app_dest_i       (app_dest),
       .app_word_i       (app_word),
       .app_data_i       (app_data),
       .app_done_valid_i (done_valid),
-      .app_done_dest_i  (done_dest),
       .app_done_bytes_i (done_bytes),
       .app_done_cancel_i(done_cancel),
       .offer_valid_o    (offer_valid),
@@ -228,14 +224,12 @@ module bpdc_tx_transport_tb
     rxc_valid     = 1'b0;
     rxc_pkt       = '0;
     epoch_wr      = 1'b0;
-    app_valid     = 1'b0;
-    app_dest      = '0;
+    app_valid     = '0;
     app_word      = '0;
     app_data      = '0;
-    done_valid    = 1'b0;
-    done_dest     = '0;
+    done_valid    = '0;
     done_bytes    = '0;
-    done_cancel   = 1'b0;
+    done_cancel   = '0;
     take_valid    = 1'b0;
     take_dest     = '0;
     take_class    = 1'b0;
@@ -260,13 +254,12 @@ module bpdc_tx_transport_tb
 
   task automatic commit(input int d, input int bytes, input bit cancel);
     @(negedge clk);
-    done_valid  = 1'b1;
-    done_dest   = DestW'(d);
-    done_bytes  = 14'(bytes);
-    done_cancel = cancel;
+    done_valid[d]  = 1'b1;
+    done_bytes[d]  = 14'(bytes);
+    done_cancel[d] = cancel;
     @(posedge clk);
     #0.1;
-    done_valid = 1'b0;
+    done_valid = '0;
   endtask
 
   // Settled grant, frame words and commit, as the transmit path does
@@ -293,13 +286,13 @@ module bpdc_tx_transport_tb
     ent[d].push_back(e);
     for (int k = words_of(bytes) - 1; k >= 0; k--) begin
       @(negedge clk);
-      app_valid = 1'b1;
-      app_dest  = DestW'(d);
-      app_word  = 11'(k);
-      app_data  = frame_word(d, rsp.epoch, rsp.seq, k);
+      app_valid    = '0;
+      app_valid[d] = 1'b1;
+      app_word[d]  = 11'(k);
+      app_data[d]  = frame_word(d, rsp.epoch, rsp.seq, k);
     end
     @(negedge clk);
-    app_valid = 1'b0;
+    app_valid = '0;
     commit(d, bytes, 1'b0);
     ring_head[d] = (ring_head[d] + words_of(bytes)) % RingWords;
     model_commit(d);
