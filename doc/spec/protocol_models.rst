@@ -20,13 +20,22 @@ five minutes.
 Messages model
 ~~~~~~~~~~~~~~
 
-The sender numbers its data packets from a start sequence of its epoch,
-keeps a descriptor per outstanding packet (sent, acknowledged, abandoned,
-resend requested, retry count) and frees descriptors in order from the
-oldest. A retransmit timeout resends the oldest outstanding packet and a NAK
-marks packets for resend. After the give-up count the oldest packet is
-abandoned. The sender may restart at any time with a newer epoch and a new
-start sequence, and its control receiver then loses its synchronized bit.
+The sender follows the transmit transport's sender rules. Its entries are
+numbered in allocation order across epochs, each with its epoch, its state
+(filled, sent, acknowledged, abandoned) and its resend flag, and the tail,
+drop, send and head pointers of the retransmit buffer. A segment is appended
+at any time while the epoch has data left, and the abandon rule then
+abandons the entry at drop until fewer than TABLE entries lie between drop
+and head. A first send is made from send while it is less than the window
+above the tail and the epoch gate is open. A NAK marks sent entries for
+resend. A retransmit timeout marks the oldest live sent entry for resend
+until the timer's try count reaches the give-up count, and then abandons
+it. The tail moves over entries that are no longer live and restarts the
+try count. The sender may renew its epoch at any time. Old entries keep
+their epoch and are resent unchanged, acks and NAKs of either epoch act on
+their own entries from tail to send, and no entry of the new epoch is sent
+while an old one is still in the buffer. The control receiver keeps its
+state across a renewal.
 
 The receiver keeps the synchronized bit, the epoch, the highest sequence,
 the bitmap and the NAK floor, and applies the receive rules in table order.
@@ -54,16 +63,19 @@ the same file by ``make model``.
    Sequence space                        3 bits           3 bits
    Receive window and send window        2                2
    Data packets per epoch                3                2
-   Sender epochs                         2                2
+   Sender epochs                         2                1
    Receiver (control) epochs             1                2
    Control packets per control epoch     2                2
    Give-up count, sender and receiver    1                1
+   Descriptor table (TABLE)              3                3
    Channel slots per direction           2                2
    ====================================  ===============  ==================
 
 Epoch 0 starts at sequence 7, so the window wraps inside every run. A new
 sender epoch starts either at 7 again, where every old sequence number is
-reused, or at 3.
+reused, or at 3. With three descriptors and three packets per epoch, the
+abandon rule fires whenever the sender appends past two unacknowledged
+entries.
 
 The model checks the properties below.
 
@@ -78,7 +90,11 @@ The model checks the properties below.
    * - Delivery only inside the window
      - Assertions that the serial compare and the window agree with the sender's order
    * - A descriptor is freed only when acknowledged or abandoned, and is never sent after that
-     - Assertion when the oldest entry is freed and at every send
+     - Assertion when the tail passes an entry and at every send
+   * - The descriptor table never overfills
+     - Invariant on head and drop after every append
+   * - No entry of a new epoch is sent while an old-epoch entry is in the buffer
+     - Invariant on every sent or acknowledged entry of the current epoch
    * - An ack never names data that was not delivered
      - Assertion at the sender
    * - An ack or NAK never names a sequence not yet sent
@@ -134,16 +150,18 @@ The model checks the properties below.
 Results
 ~~~~~~~
 
-The runs below were made with ``make model`` on a shared machine, so the
-times are only a guide. Every run ended with no error.
+The runs below were made with the model's own build commands on a shared
+machine that was running simulations at the same time, so the times are
+only a guide. Every run ended with no error. The transport run is close to
+the five-minute limit of ``make model`` on a loaded machine.
 
 .. table:: Model runs
 
    ======================  ============  ============  ========
    Run                     States        Rules fired   Time
    ======================  ============  ============  ========
-   transport               2,007,061     16,908,647    55 s
-   transport_restart       4,169,081     36,400,409    74 s
+   transport               16,686,978    144,700,259   282 s
+   transport_restart       201,532       1,703,317     10 s
    rxt_pipe                2,255,994     13,923,866    83 s
    ======================  ============  ============  ========
 
@@ -164,7 +182,14 @@ the model was run once outside ``make model`` and found no error in
 * The messages model holds one stream, an ack as a bitmap rather than four
   ranges, and at most two epochs on each side. Epoch numbers do not wrap.
 * Receiver restarts and three packets per epoch are run separately, because
-  together they took the run past five minutes.
+  together they took the run past five minutes. The receiver restart run
+  has one sender epoch, so the epoch renewal is checked only with a
+  receiver that keeps its control epoch. With two sender epochs it ran past
+  five minutes.
+* The ring is not modelled. The abandon rule acts on the descriptor count
+  alone, so abandons for ring space, the skip of a grant for lack of room
+  and the pinning of an entry being read are absent. The ack engine applies
+  a control packet in one step.
 * The pipeline model leaves out stream resets, stream enables, epochs, the
   reservation and the timer arm queues. Its sequences do not wrap.
 

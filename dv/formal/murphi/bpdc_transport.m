@@ -11,6 +11,7 @@ const
   EPOCHS        : 2;
   RX_EPOCHS     : 1;
   GIVEUP        : 1;
+  TABLE         : 3;
   DATA_SLOTS    : 2;
   CTL_SLOTS     : 2;
   FIRST_START   : 7;
@@ -21,6 +22,8 @@ type
   RxEpoch    : 0..RX_EPOCHS-1;
   Index      : 0..PER_EPOCH-1;
   Count      : 0..PER_EPOCH;
+  Number     : 0..EPOCHS*PER_EPOCH-1;
+  Pointer    : 0..EPOCHS*PER_EPOCH;
   CtlIndex   : 0..CTL_PER_EPOCH-1;
   CtlCount   : 0..CTL_PER_EPOCH;
   Retry      : 0..GIVEUP;
@@ -29,12 +32,15 @@ type
   CtlSlot    : 1..CTL_SLOTS;
   CtlOrder   : 0..RX_EPOCHS*CTL_PER_EPOCH-1;
 
-  EntryState : enum { ENTRY_SENT, ENTRY_ACKED, ENTRY_ABANDONED };
+  -- An entry is filled when allocated, and sent once it has started on
+  -- the wire. Acked and abandoned entries are no longer live.
+  EntryState : enum { ENTRY_FILLED, ENTRY_SENT, ENTRY_ACKED, ENTRY_ABANDONED };
 
   Entry : record
-    state   : EntryState;
-    resend  : boolean;
-    retries : Retry;
+    state  : EntryState;
+    resend : boolean;
+    epoch  : Epoch;
+    index  : Index;
   end;
 
   -- The wire sequence of a data packet is start[epoch] + index.
@@ -72,9 +78,15 @@ var
 
   tx_epoch      : Epoch;
   start         : array [Epoch] of Seq;
+  epoch_first   : array [Epoch] of Pointer;
   tx_next       : Count;
-  tx_base       : Count;
-  entries       : array [Index] of Entry;
+  tx_tail       : Pointer;
+  tx_drop       : Pointer;
+  tx_send       : Pointer;
+  tx_head       : Pointer;
+  tx_tries      : Retry;
+  sent_count    : array [Epoch] of Count;
+  entries       : array [Number] of Entry;
   peer_synced   : boolean;
   peer_epoch    : RxEpoch;
   peer_last     : Seq;
@@ -220,96 +232,138 @@ end;
 -- Sender
 -- =============================================================================
 
--- Entries below the base are freed. Each one leaves acknowledged or abandoned.
-procedure AdvanceBase();
+-- The tail moves over entries that are no longer live. Each one leaves
+-- acknowledged or abandoned.
+procedure AdvanceTail();
 var moving : boolean;
 begin
   moving := true;
-  while moving & tx_base < tx_next do
-    if entries[tx_base].state = ENTRY_SENT then
+  while moving & tx_tail < tx_head do
+    if entries[tx_tail].state = ENTRY_FILLED | entries[tx_tail].state = ENTRY_SENT then
       moving := false;
     else
-      assert entries[tx_base].state = ENTRY_ACKED
-           | entries[tx_base].state = ENTRY_ABANDONED
+      assert entries[tx_tail].state = ENTRY_ACKED
+           | entries[tx_tail].state = ENTRY_ABANDONED
         "entry freed while still outstanding";
-      undefine entries[tx_base];
-      tx_base := tx_base + 1;
+      undefine entries[tx_tail];
+      tx_tail := tx_tail + 1;
+      tx_tries := 0;
     endif;
   endwhile;
+  if tx_drop < tx_tail then
+    tx_drop := tx_tail;
+  endif;
+  if tx_send < tx_tail then
+    tx_send := tx_tail;
+  endif;
 end;
 
-function OldestSent() : Count;
-var oldest : Count;
+function Live(n : Number) : boolean;
 begin
-  oldest := PER_EPOCH;
-  for k : Index do
-    if oldest = PER_EPOCH & k >= tx_base & k < tx_next then
-      if entries[k].state = ENTRY_SENT then
-        oldest := k;
+  return n >= tx_tail & n < tx_head
+       & (entries[n].state = ENTRY_FILLED | entries[n].state = ENTRY_SENT);
+end;
+
+function OldestSent() : Pointer;
+var oldest : Pointer;
+begin
+  oldest := EPOCHS * PER_EPOCH;
+  for n : Number do
+    if oldest = EPOCHS * PER_EPOCH & Live(n) then
+      if entries[n].state = ENTRY_SENT then
+        oldest := n;
       endif;
     endif;
   endfor;
   return oldest;
 end;
 
-function Live(k : Index) : boolean;
+-- The epoch gate holds while an entry of an older epoch is not reclaimed.
+function Gated() : boolean;
+var gated : boolean;
 begin
-  return k >= tx_base & k < tx_next;
-end;
-
-procedure SendEntry(k : Index);
-begin
-  assert Live(k) "freed entry sent";
-  PutData(tx_epoch, k);
-end;
-
-procedure ApplyAck(p : CtlPacket);
-var seq : Seq;
-    distance : Seq;
-    hit : boolean;
-begin
-  assert tx_next > 0 & !Newer(p.high, WireSeq(tx_epoch, tx_next - 1))
-    "ack for a sequence never sent";
-  for k : Index do
-    if Live(k) then
-      seq := WireSeq(tx_epoch, k);
-      distance := Distance(p.high, seq);
-      hit := distance = 0;
-      for o : Offset do
-        if distance = o & p.bits[o] then
-          hit := true;
-        endif;
-      endfor;
-      if hit & entries[k].state = ENTRY_SENT then
-        assert delivered_ever[tx_epoch][k] "ack for data never delivered";
-        entries[k].state := ENTRY_ACKED;
-        undefine entries[k].resend;
-        undefine entries[k].retries;
+  gated := false;
+  for n : Number do
+    if n >= tx_tail & n < tx_head then
+      if entries[n].epoch != tx_epoch then
+        gated := true;
       endif;
     endif;
   endfor;
-  AdvanceBase();
+  return gated;
+end;
+
+procedure SendEntry(n : Number);
+begin
+  assert Live(n) "freed entry sent";
+  entries[n].state  := ENTRY_SENT;
+  entries[n].resend := false;
+  if entries[n].index + 1 > sent_count[entries[n].epoch] then
+    sent_count[entries[n].epoch] := entries[n].index + 1;
+  endif;
+  PutData(entries[n].epoch, entries[n].index);
+end;
+
+procedure Abandon(n : Number);
+begin
+  entries[n].state := ENTRY_ABANDONED;
+  undefine entries[n].resend;
+end;
+
+-- A sequence maps onto the entries of its epoch from the tail to send only.
+function EntryOf(epoch : Epoch; seq : Seq) : Pointer;
+var found : Pointer;
+begin
+  found := EPOCHS * PER_EPOCH;
+  for n : Number do
+    if n >= tx_tail & n < tx_send then
+      if entries[n].epoch = epoch & WireSeq(epoch, entries[n].index) = seq then
+        found := n;
+      endif;
+    endif;
+  endfor;
+  return found;
+end;
+
+procedure AckOne(epoch : Epoch; seq : Seq);
+var n : Pointer;
+begin
+  n := EntryOf(epoch, seq);
+  if n < EPOCHS * PER_EPOCH then
+    if entries[n].state = ENTRY_SENT then
+      assert delivered_ever[epoch][entries[n].index] "ack for data never delivered";
+      entries[n].state := ENTRY_ACKED;
+      undefine entries[n].resend;
+    endif;
+  endif;
+end;
+
+procedure ApplyAck(p : CtlPacket);
+begin
+  AckOne(p.ack_epoch, p.high);
+  for o : Offset do
+    if p.bits[o] then
+      AckOne(p.ack_epoch, (p.high + SEQ_SPACE - o) % SEQ_SPACE);
+    endif;
+  endfor;
+  AdvanceTail();
 end;
 
 procedure ApplyNak(p : CtlPacket);
 var seq : Seq;
-    distance : Seq;
-    hit : boolean;
 begin
-  assert tx_next > 0 & !Newer(p.high, WireSeq(tx_epoch, tx_next - 1))
-    "NAK for a sequence never sent";
-  for k : Index do
-    if Live(k) then
-      seq := WireSeq(tx_epoch, k);
-      distance := Distance(p.high, seq);
-      hit := p.tail & Newer(seq, p.high);
-      for o : Offset do
-        if distance = o & p.bits[o] then
-          hit := true;
+  for n : Number do
+    if Live(n) & n < tx_send then
+      if entries[n].epoch = p.ack_epoch & entries[n].state = ENTRY_SENT then
+        seq := WireSeq(p.ack_epoch, entries[n].index);
+        if p.tail & Newer(seq, p.high) then
+          entries[n].resend := true;
         endif;
-      endfor;
-      if hit & entries[k].state = ENTRY_SENT then
-        entries[k].resend := true;
+        for o : Offset do
+          if Distance(p.high, seq) = o & p.bits[o] then
+            entries[n].resend := true;
+          endif;
+        endfor;
       endif;
     endif;
   endfor;
@@ -339,7 +393,10 @@ begin
     peer_epoch  := p.epoch;
     peer_last   := p.index;
     peer_order  := order;
-    if p.ack_epoch = tx_epoch then
+    assert p.ack_epoch <= tx_epoch
+         & Distance(p.high, start[p.ack_epoch]) < sent_count[p.ack_epoch]
+      "ack or NAK for a sequence never sent";
+    if p.ack_epoch <= tx_epoch then
       if p.kind = CTL_ACK then
         ApplyAck(p);
       else
@@ -407,9 +464,7 @@ procedure Deliver(epoch : Epoch; index : Index);
 begin
   assert !delivered[epoch][index] "sequence delivered twice";
   delivered[epoch][index] := true;
-  if epoch = tx_epoch then
-    delivered_ever[epoch][index] := true;
-  endif;
+  delivered_ever[epoch][index] := true;
   ack_armed      := rx_ctl_next < CTL_PER_EPOCH;
   watchdog_armed := rx_ctl_next < CTL_PER_EPOCH;
 end;
@@ -518,8 +573,17 @@ begin
   tx_epoch := 0;
   undefine start;
   start[0] := FIRST_START;
+  undefine epoch_first;
+  epoch_first[0] := 0;
   tx_next := 0;
-  tx_base := 0;
+  tx_tail := 0;
+  tx_drop := 0;
+  tx_send := 0;
+  tx_head := 0;
+  tx_tries := 0;
+  for e : Epoch do
+    sent_count[e] := 0;
+  endfor;
   undefine entries;
   peer_synced := false;
   undefine peer_epoch;
@@ -550,57 +614,75 @@ end;
 -- Sender rules
 -- =============================================================================
 
-rule "send new"
-  tx_next < PER_EPOCH & tx_next < tx_base + WINDOW
+-- The builder never waits: a segment is appended whenever the epoch has
+-- data left, and the abandon rule then keeps a descriptor free.
+rule "append"
+  tx_next < PER_EPOCH
 ==>
 begin
-  entries[tx_next].state   := ENTRY_SENT;
-  entries[tx_next].resend  := false;
-  entries[tx_next].retries := 0;
+  entries[tx_head].state  := ENTRY_FILLED;
+  entries[tx_head].resend := false;
+  entries[tx_head].epoch  := tx_epoch;
+  entries[tx_head].index  := tx_next;
   tx_next := tx_next + 1;
-  SendEntry(tx_next - 1);
+  tx_head := tx_head + 1;
+  while tx_head - tx_drop >= TABLE do
+    if Live(tx_drop) then
+      Abandon(tx_drop);
+    endif;
+    tx_drop := tx_drop + 1;
+  endwhile;
+  AdvanceTail();
 end;
 
-ruleset k : Index do
-  rule "resend on NAK or timeout"
-    Live(k) & entries[k].state = ENTRY_SENT & entries[k].retries < GIVEUP
-    & (entries[k].resend | OldestSent() = k)
+rule "first send"
+  tx_send < tx_head & tx_send - tx_tail < WINDOW
+  & !(entries[tx_send].epoch = tx_epoch & Gated())
+==>
+begin
+  if Live(tx_send) then
+    SendEntry(tx_send);
+  endif;
+  tx_send := tx_send + 1;
+end;
+
+ruleset n : Number do
+  rule "resend"
+    Live(n) & entries[n].state = ENTRY_SENT & entries[n].resend
   ==>
   begin
-    entries[k].retries := entries[k].retries + 1;
-    entries[k].resend  := false;
-    SendEntry(k);
+    SendEntry(n);
   end;
 endruleset;
 
-rule "give up on the oldest entry"
-  OldestSent() < PER_EPOCH & entries[OldestSent()].retries = GIVEUP
+rule "retransmit timeout"
+  OldestSent() < EPOCHS * PER_EPOCH
 ==>
-var oldest : Index;
+var oldest : Number;
 begin
   oldest := OldestSent();
-  entries[oldest].state := ENTRY_ABANDONED;
-  undefine entries[oldest].resend;
-  undefine entries[oldest].retries;
-  AdvanceBase();
+  if tx_tries < GIVEUP then
+    entries[oldest].resend := true;
+    tx_tries := tx_tries + 1;
+  else
+    Abandon(oldest);
+    tx_tries := 0;
+    AdvanceTail();
+  endif;
 end;
 
--- The new epoch starts either on the old start or half the space away.
+-- Software writes a new block epoch. Old entries stay, keep their epoch
+-- and are resent unchanged. The new epoch starts on the old start or half
+-- the space away.
 ruleset choice : 0..1 do
-  rule "sender restarts with a new epoch"
+  rule "sender renews its epoch"
     tx_epoch < EPOCHS - 1
   ==>
   begin
     tx_epoch := tx_epoch + 1;
     start[tx_epoch] := (FIRST_START + choice * SEQ_HALF) % SEQ_SPACE;
-    undefine delivered_ever[tx_epoch - 1];
+    epoch_first[tx_epoch] := tx_head;
     tx_next := 0;
-    tx_base := 0;
-    undefine entries;
-    peer_synced := false;
-    undefine peer_epoch;
-    undefine peer_last;
-    undefine peer_order;
   end;
 endruleset;
 
@@ -734,7 +816,7 @@ endruleset;
 -- reported as a deadlock.
 rule "all traffic finished"
   tx_epoch = EPOCHS - 1 & rx_own_epoch = RX_EPOCHS - 1
-  & tx_next = PER_EPOCH & tx_base = PER_EPOCH
+  & tx_next = PER_EPOCH & tx_tail = tx_head
   & !data_channel[1].valid & !ctl_channel[1].valid
   & !ack_armed & !nak_armed & !watchdog_armed
 ==>
@@ -749,15 +831,25 @@ invariant "receiver highest matches its sequence"
   rx_synced -> rx_high = WireSeq(rx_epoch, rx_high_index);
 
 invariant "sender never runs past its window"
-  tx_next <= tx_base + WINDOW;
+  tx_send <= tx_tail + WINDOW | tx_send = tx_head;
 
-invariant "entries between base and next are live"
-  forall k : Index do
-    (k >= tx_base & k < tx_next) -> !isundefined(entries[k].state)
+invariant "entries between tail and head are allocated"
+  forall n : Number do
+    (n >= tx_tail & n < tx_head) -> !isundefined(entries[n].state)
+  end;
+
+invariant "descriptor table never overfills"
+  tx_head - tx_drop < TABLE;
+
+invariant "no new-epoch entry is sent while an old one is kept"
+  forall n : Number do
+    (n >= tx_tail & n < tx_head & entries[n].epoch = tx_epoch
+     & (entries[n].state = ENTRY_SENT | entries[n].state = ENTRY_ACKED)) -> !Gated()
   end;
 
 invariant "sender can always act or is done"
-  (tx_epoch = EPOCHS - 1 & tx_next = PER_EPOCH & tx_base = PER_EPOCH)
-  | (tx_next < PER_EPOCH & tx_next < tx_base + WINDOW)
-  | OldestSent() < PER_EPOCH
+  (tx_epoch = EPOCHS - 1 & tx_next = PER_EPOCH & tx_tail = tx_head)
+  | tx_next < PER_EPOCH
+  | (tx_send < tx_head & tx_send - tx_tail < WINDOW & !(entries[tx_send].epoch = tx_epoch & Gated()))
+  | OldestSent() < EPOCHS * PER_EPOCH
   | tx_epoch < EPOCHS - 1;

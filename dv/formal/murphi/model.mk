@@ -10,8 +10,9 @@ MODEL_LIMIT ?= 300
 
 MODEL_CFLAGS := -O2 -mcx16
 
-# transport_restart is the messages model with a receiver restart and two
-# packets per epoch, derived from the main model by its constants.
+# transport_restart is the messages model with a receiver restart, two
+# packets per epoch and one sender epoch, derived from the main model by its
+# constants. With two sender epochs as well it runs past the time limit.
 MODELS := transport transport_restart rxt_pipe
 
 .PHONY: model
@@ -24,8 +25,10 @@ $(MODEL_OUT)/transport.m: $(MODEL_DIR)/bpdc_transport.m
 
 $(MODEL_OUT)/transport_restart.m: $(MODEL_DIR)/bpdc_transport.m
 	@mkdir -p $(MODEL_OUT)
-	sed -e 's/^\(  PER_EPOCH *: \)3;/\12;/' -e 's/^\(  RX_EPOCHS *: \)1;/\12;/' $< > $@
+	sed -e 's/^\(  PER_EPOCH *: \)3;/\12;/' -e 's/^\(  RX_EPOCHS *: \)1;/\12;/' \
+	  -e 's/^\(  EPOCHS *: \)2;/\11;/' $< > $@
 	grep -q 'RX_EPOCHS     : 2;' $@
+	grep -q '^  EPOCHS        : 1;' $@
 
 $(MODEL_OUT)/rxt_pipe.m: $(MODEL_DIR)/bpdc_rxt_pipe.m
 	@mkdir -p $(MODEL_OUT)
