@@ -864,10 +864,15 @@ def test_reset_mac_settled(env):
 
 def test_close_coincide(env):
     """Real-time and settled closes fall together every slot at 25, 50, 100
-    and 200 reports per second (deadline 20 us, horizon 100 us). The lead of
-    each destination starts within 480 core cycles of its deadline."""
-    bench = SettledBench(env, streams=8, rate=50, deadline_ns=20_000, horizon_ns=100_000,
-                         future_ns=20_000)
+    and 200 reports per second. The lead of each destination starts within
+    480 core cycles of its deadline.
+
+    Time is scaled by 500 here (base length 2 ms, deadline 40 us, horizon
+    200 us), because at a 1 ms base the 5 us slot of 200 per second is
+    shorter than the settled walk's pause threshold and no settled segment
+    would be issued."""
+    bench = SettledBench(env, streams=8, rate=50, base_ns=2_000_000, deadline_ns=40_000,
+                         horizon_ns=200_000, future_ns=40_000, offnom_ns=4_000)
     bench.bring_up()
     for rate in (25, 50, 100, 200):
         if bench.model.align_en:
