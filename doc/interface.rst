@@ -56,7 +56,8 @@ Build parameters
 ----------------
 
 The parameters below size the block. The default build uses the largest value
-of each. Every value inside a range is legal. The proof build uses 4 streams,
+of each. Every value inside a range is legal, except that RETX_BYTES and
+TX_ENTRIES must be powers of two. The proof build uses 4 streams,
 a window of 8 and 16 records.
 
 .. table:: Parameters of bpdc_top

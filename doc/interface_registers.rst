@@ -163,8 +163,14 @@ address is used as DEST_CTRL.IPV6 selects.
                                                       [15:0] source UDP port
    0x24         DEST_STREAMS    RW      0x0000_0000   [31:16] settled stream number,
                                                       [15:0] real-time stream number
-   0x28         DEST_TX_COUNT   RO      0x0000_0000   Reserved, reads 0
+   0x28         DEST_TX_COUNT   RO      0x0000_0000   [31:0] packets sent to the
+                                                      destination
    ===========  ==============  ======  ============  ====================================
+
+DEST_TX_COUNT counts the data packets sent to the destination: every
+real-time copy, settled first send and settled resend whose frame was pushed
+whole towards the MAC. A frame cut off by a MAC reset is not counted. The
+count wraps and is cleared by a core reset.
 
 Time
 ----
@@ -276,10 +282,16 @@ use are listed below, and the others read 0.
    15     CNT_CR_HOLD_FULL      33     CNT_AL_RT_CLOSE       51     CNT_TX_RESET_DROP
    16     CNT_CR_BAD_FRAME      34     CNT_AL_ST_CLOSE       52     CNT_TT_CTL_REPLAY
    17     CNT_RXT_ACCEPT        35     CNT_SB_HELD
+   58     CNT_TT_GIVEUP         59     CNT_TT_CTL_NO_DEST    60     CNT_TT_BUF_FULL
+   61     CNT_TT_CTL_DROP
    =====  ====================  =====  ====================  =====  ====================
 
 CNT_RX_HOST_DROP also counts every frame that the host receive queue drops
-because it does not fit. CNT_RXT_CTL_REPLAY stays 0, because control packets
+because it does not fit. CNT_TT_GIVEUP counts settled entries abandoned after
+GIVEUP retransmit timeouts, CNT_TT_ABANDON those abandoned to make room or
+at an epoch renewal, CNT_TT_BUF_FULL settled copies not stored for lack of
+room, CNT_TT_CTL_NO_DEST packets on the control port that match no enabled
+destination and CNT_TT_CTL_DROP acks and NAKs that found their queue full. CNT_RXT_CTL_REPLAY stays 0, because control packets
 reach the block only from the control centers, and their replays count on
 CNT_TT_CTL_REPLAY.
 

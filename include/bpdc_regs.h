@@ -288,6 +288,10 @@
 #define BPDC_CNT_TT_ABANDON        50u
 #define BPDC_CNT_TX_RESET_DROP     51u
 #define BPDC_CNT_TT_CTL_REPLAY     52u
+#define BPDC_CNT_TT_GIVEUP         58u
+#define BPDC_CNT_TT_CTL_NO_DEST    59u
+#define BPDC_CNT_TT_BUF_FULL       60u
+#define BPDC_CNT_TT_CTL_DROP       61u
 
 /* --------------------------------------------------------------------------
  * Interrupts

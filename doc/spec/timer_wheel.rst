@@ -117,6 +117,46 @@ One sequencer owns the RAMs. An arm holds it for five cycles after it is
 taken (two for a cancel), an empty bucket for three and each timer in a
 walked bucket for two. When both wait, arms and walk steps take turns, and
 the two arm ports take turns as well.
+
+The transmit transport arms one TMR_RETX timer per destination (id 0 or 1)
+for its retransmit timeout, and cancels it when nothing is outstanding. Its
+expiries leave on the tx_tmr_exp port, which the transport takes in the
+cycle they are offered.
+
+Delivery bound
+~~~~~~~~~~~~~~
+
+The bound below follows from the step costs above. N is the number of armed
+timers, at most 3 × NUM_STREAMS + 2. Over any 1,024 consecutive buckets the
+walk makes at most 1,024 + N steps: one per bucket for its head and one per
+timer, because every timer lies in exactly one bucket. Each step costs at most
+3 cycles, and at most one arm of 6 cycles (the cycle it is taken and five
+more) goes between two steps. One round of the wheel therefore takes at most
+
+   W = 9 × 1,024 + 8 × N cycles
+
+of sequencer time. When the tick is at least W / 1,024 cycles, the walk is
+never more than W cycles behind the tick, and a timer leaves the wheel at
+most W cycles after the start of the tick in which it is due, provided its
+expiry port takes each expiry at once. The transmit transport does. The
+receive transport takes an expiry within 4 cycles unless a stream reset goes
+first, which adds at most 4 cycles for each receive timer in the round.
+
+.. table:: Delivery bound
+
+   ============  ======  ===================  ====================  =====================
+   NUM_STREAMS   N       W (cycles)           With receive waits    Shortest tick, cycles
+   ============  ======  ===================  ====================  =====================
+   16            50      9,616                9,808                 16 (the minimum)
+   64            194     10,768               11,536                16 (the minimum)
+   512           1,538   21,520               27,664                22
+   ============  ======  ===================  ====================  =====================
+
+At the reset value of TICK_DIV (480 cycles) a TMR_RETX expiry leaves within
+21,520 cycles (45 µs) of its tick at 512 streams. The bound assumes that no
+arm removes the entry under the walk's cursor at the end of its list, which
+makes the walk start its bucket again. Such a restart is not counted above,
+and the bound has not been proved.
 After reset the sequencer clears the bucket heads and the entries, one word
 per cycle (2^max(10, 2 + log2 NUM_STREAMS) cycles), and takes no arm until
 it is done. The tick starts counting when the clear ends.

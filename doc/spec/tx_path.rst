@@ -1,12 +1,14 @@
 Transmit path
 =============
 
-The transmit path turns real-time segments from the output builder, control
-packets from the receive transport and frames from the host queue into
-Ethernet frames on the MAC transmit port. Real-time segments are stored in a
-double segment buffer, sealed once for each destination through the crypto
-unit's sealing service, and kept sealed in a second double buffer until they
-are framed. The framer adds the Ethernet, IP and UDP headers with both
+The transmit path turns segments from the output builder, control packets
+from the receive transport, stored settled frames from the transmit transport
+and frames from the host queue into Ethernet frames on the MAC transmit port.
+Segments are stored in a double segment buffer and sealed once for each
+destination through the crypto unit's sealing service. A sealed real-time
+copy is kept in a second double buffer until it is framed. A sealed settled
+copy is framed at once and written whole into that destination's retransmit
+buffer, from which every send of it is read. The framer adds the Ethernet, IP and UDP headers with both
 checksums. A scheduler chooses the next frame, and an asynchronous FIFO of 16
 beats carries the frames to the MAC clock domain, where the egress stamp is
 taken.
@@ -15,22 +17,23 @@ Internal words are big-endian (byte 0 in bits 63:56) and become the MAC's
 lane order (byte 0 in bits 7:0) at the FIFO. Host frames arrive and leave in
 lane order unchanged.
 
-Real-time segments
-------------------
+Segments
+--------
 
 Segments arrive as record words with start and end markers. The segment
 description (``seg_meta_i``) is valid from the first word and must hold the
-same value up to the last. A real-time segment is written into the next half
-of the segment buffer (2 × 9,216 bytes), so the builder can fill one half
-while the other is sealed. ``seg_ready_o`` is low only while both halves hold
-segments that are still to be sealed. Settled segments are accepted and
-discarded in this release.
+same value up to the last. A segment of either kind is written into the next
+half of the segment buffer (2 × 9,216 bytes), so the builder can fill one
+half while the other is sealed. ``seg_ready_o`` is low only while both halves
+hold segments that are still to be sealed.
 
-A segment is sealed once for each destination *d* that has ``enable`` and
-``rt_en`` set at its first word, destination 0 first. Segments are sealed in
+A real-time segment is sealed once for each destination *d* that has
+``enable`` and ``rt_en`` set at its first word, and a settled segment once
+for each destination with ``enable`` and ``settled_en`` set, destination 0
+first. Segments are sealed in
 the order they arrive, so the copies to a destination carry consecutive
 sequence numbers in segment order. Sealing does not wait for the last word.
-For each copy the path requests a sequence {d, real-time}, then streams the
+For each copy the path requests a sequence {d, kind}, then streams the
 transport header (four words, marked as associated data), the segment header
 (two words) and the records into the sealing service. When both halves are
 free, the request for the first copy is made in the cycle of the segment's
@@ -51,11 +54,35 @@ pauses. The sealing context of the copy is given below.
    * - ``clear``
      - 1
 
-A copy is sealed only when a slot of the sealed buffer (2 × 9,216 bytes) is
-free, so the sealing service is never held by the path. The sealed words and
+A real-time copy is sealed only when a slot of the sealed buffer (2 × 9,216
+bytes) is free, so the sealing service is never held by the path. A settled
+copy needs no slot. Its sequence is granted only once the destination's
+previous settled frame has been committed to the retransmit buffer, and a
+grant with ``seq_skip_i`` set is not sealed and counts as done. A queue of
+four entries follows the kind and destination of each copy in the sealing
+service, whose packets return in order, and routes its output. The sealed words and
 the two tag words are written into that slot, and the UDP checksum of the
 payload is summed as they arrive. The packet may be framed once the tag has
 arrived, because the UDP checksum covers it.
+
+Settled frames
+--------------
+
+Each destination has a frame writer that turns its sealed settled copy into
+a complete frame in the ring, in the formats of the next section. The
+sealed words are written at their frame offset as they arrive, each split
+across two ring words because the headers end 2 (IPv4) or 6 (IPv6) bytes
+into a word. The UDP checksum of the payload is summed at the same time.
+After the tag the writer adds the pseudo-header, the UDP header and, for
+IPv4, the IP header terms, one 16-bit term per cycle, then writes the header
+words from word 0 and commits the frame with its length. The addresses,
+ports and IP version are those of the destination at the copy's first
+sealed word. The writer takes about 35 cycles after the last tag word, and
+the sealing service is never held.
+
+The frame in the ring is the frame on the wire without FCS. First sends and
+resends read these stored words unchanged. A change of the destination's
+addresses does not change frames already stored.
 
 Frame formats
 -------------
@@ -179,8 +206,8 @@ whole payload including the tag. A computed value of 0 is sent as 0xFFFF.
      - Checksum
      - Always present
 
-The payload of a real-time packet is listed below, with offsets from the start
-of the UDP payload. It holds 72 + 128 × records bytes including the UDP
+The payload of a real-time or settled packet is listed below, with offsets
+from the start of the UDP payload. It holds 72 + 128 × records bytes including the UDP
 header, so a 4-record lead is a 618-byte frame over IPv4 and a 638-byte frame
 over IPv6.
 
@@ -202,7 +229,7 @@ over IPv6.
    * - 2
      - 2
      - stream
-     - From the sequence response
+     - From the sequence response, the settled stream for a settled packet
    * - 4
      - 1
      - flags
@@ -295,6 +322,12 @@ below.
      - Real-time copies
      - Lead copy, or wire guard passed
    * - 5
+     - Settled resends
+     - Wire guard passed for the offered frame
+   * - 6
+     - Settled first sends
+     - Wire guard passed for the offered frame
+   * - 7
      - PTP and host frames
      - Wire guard passed
 
@@ -303,6 +336,17 @@ The class in the first beat decides which share applies, so each class gets at
 least one frame in every sixteen while it has a frame waiting. Real-time copies
 leave in the order they were sealed, so a segment goes to the primary and then
 to the backup before the next segment.
+
+Each settled class is offered by both destinations' retransmit buffers (the
+transmit transport chapter gives which entry each one offers). Within a class
+the destinations take turns: after a frame of destination *d* starts, the
+other destination goes first in that class while it has an offer. One
+destination's backlog of resends therefore takes at most every second
+resend slot, and a destination with nothing to offer never holds the other.
+A settled frame is taken with ``take_valid_o``, ``take_dest_o`` and
+``take_class_o`` (0 resend, 1 first send) in a cycle its offer is valid, and
+its words are then read from ``rd_*`` and pushed unchanged, at one word per
+cycle while the FIFO has room.
 
 Lead hold
 ---------
@@ -326,8 +370,10 @@ may start when
 
 The 24 bytes are the FCS, preamble and gap. ``B`` is 200 bytes, the FIFO and
 MAC output register backlog with a margin for the guard's three-cycle
-pipeline. Host and PTP frames carry no length ahead of their data, so ``L`` is
-taken as 9,018 bytes for them. Lead copies are not guarded. A drop of the
+pipeline. A settled frame is guarded with its own length, which comes with
+its offer, once that length has been offered unchanged for two cycles. Host
+and PTP frames carry no length ahead of their data, so ``L`` is taken as
+9,018 bytes for them. Lead copies are not guarded. A drop of the
 slack by more than 8 ns from one cycle to the next (a new deadline or a clock
 step) holds every start for three cycles.
 
@@ -335,7 +381,8 @@ Deadline drops
 --------------
 
 At each real-time deadline every copy of a real-time segment that has not
-started on the way to the FIFO is dropped. This covers segments in the
+started on the way to the FIFO is dropped. Settled segments and copies are
+never dropped at a deadline. This covers segments in the
 segment buffer, copies waiting in the sealed buffer and copies that are still
 being sealed, which are dropped when their tag arrives. A segment still being
 written by the builder at the deadline is dropped when it is complete. If its
@@ -391,7 +438,9 @@ in ``CNT_TX_RESET_DROP``, and no new frame starts until the flag clears.
 Frames that were already complete in the FIFO are lost without a count. After
 the reset the MAC side skips beats up to the next start of frame.
 
-A core reset alone clears every core-side buffer, and ``seg_ready_o``,
+A core reset alone clears every core-side buffer, including a settled frame
+being written (the transport forgets its entry on the same reset), and
+``seg_ready_o``,
 ``ctl_ready_o``, ``htx_ready_o`` and ``seal_out_ready_o`` are low from the
 reset until the first cycle after it. The MAC side is not in reset and
 behaves as follows.
@@ -501,6 +550,8 @@ domain.
      - A frame has been pushed whole into the FIFO
    * - ``CNT_TX_RT``, ``CNT_TX_CONTROL``, ``CNT_TX_PTP``, ``CNT_TX_HOST``
      - The same, by class
+   * - ``CNT_TX_SETTLED``, ``CNT_TX_RETX``
+     - The same, for a settled first send and a settled resend
    * - ``CNT_TX_RESET_DROP``
      - A frame was dropped by a MAC reset
    * - ``CNT_TX_ABORT``
@@ -509,6 +560,10 @@ domain.
      - Once for each real-time copy dropped at a deadline
    * - ``IRQ_RT_DROP``
      - Copies were dropped in that cycle
+
+``dest_sent_o[d]`` pulses when a real-time, settled or resent frame of
+destination *d* has been pushed whole into the FIFO. The control unit counts
+these pulses in DEST_TX_COUNT.
 
 Ports
 -----
@@ -530,9 +585,24 @@ The ports are listed below. Ports in the MAC clock domain are marked.
    * - ``seg_valid_i``, ``seg_ready_o``, ``seg_beat_i``, ``seg_meta_i``
      - in, out, in, in
      - Segments from the output builder
-   * - ``seq_req_valid_o``, ``seq_req_o``, ``seq_gnt_i``, ``seq_rsp_i``
-     - out, out, in, in
-     - Sequence requests, held until granted
+   * - ``seq_req_valid_o``, ``seq_req_o``, ``seq_gnt_i``, ``seq_rsp_i``,
+       ``seq_skip_i``
+     - out, out, in, in, in
+     - Sequence requests, held until granted, and the skip of a settled copy
+   * - ``app_*``
+     - out
+     - Settled frame words and commits per destination, into the transmit
+       transport
+   * - ``ring_valid_i``, ``ring_bytes_i``
+     - in
+     - Settled offers per destination and class, with the frame length
+   * - ``take_valid_o``, ``take_dest_o``, ``take_class_o``
+     - out
+     - Offer taken
+   * - ``rd_valid_i``, ``rd_data_i``, ``rd_keep_i``, ``rd_last_i``,
+       ``rd_ready_o``
+     - in, in, in, in, out
+     - Words of the taken settled frame
    * - ``ctl_valid_i``, ``ctl_ready_o``, ``ctl_pkt_i``
      - in, out, in
      - Control packets from the receive transport
@@ -548,6 +618,9 @@ The ports are listed below. Ports in the MAC clock domain are marked.
    * - ``tx_t*``
      - out, in (MAC)
      - AXI4-Stream to the MAC, ``tx_tuser_o`` marks an abort
+   * - ``dest_sent_o``
+     - out
+     - A data frame of the destination was sent
    * - ``cnt_evt_o``, ``irq_evt_o``
      - out
      - Counter and interrupt events

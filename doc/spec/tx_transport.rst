@@ -85,10 +85,13 @@ follows.
                                                   to a whole word
    ================  ===========================  ============================
 
-Each descriptor holds the entry's first ring word and its length in bytes, in
-one RAM of TX_ENTRIES words that is written at the commit. Three flags of
-every entry are kept in flops, so every update of them takes effect in one
-cycle and no update reads stale flags.
+Each descriptor holds the entry's first ring word and its length in bytes.
+The first ring word is written into one RAM of TX_ENTRIES words at the
+allocation, and both fields into a second one at the commit. Descriptors are
+never written again while their entry lives, so no read-modify-write
+pipeline exists on them. Three flags of every entry are kept in flops, so
+every update of them takes effect in one cycle and no update reads stale
+flags.
 
 .. table:: Entry flags
 
@@ -119,14 +122,16 @@ The tail moves over an entry that is no longer live at one entry per cycle,
 and its ring space is then free, unless that entry is being read. The tail
 never passes an entry that is being read. Because the sequences of one epoch
 are granted in order with their descriptors, the entry of sequence *s* of an
-epoch is *s* plus the entry number at which that epoch started.
+epoch is *s* plus that epoch's offset, which is the entry number at which
+the epoch started less the sequences skipped in it so far.
 
 Sender rules
 ~~~~~~~~~~~~
 
 A destination's entries are offered to the transmit path's scheduler in two
-classes. The resend class offers the oldest entry with resend set, in entry
-order from the tail. The first-send class offers the entry at send, once it
+classes. The resend class offers the entry with resend set that is nearest
+the tail, found by a search over the flags that is three cycles old when the
+offer appears. The first-send class offers the entry at send, once it
 is committed, when ``send - tail`` is below the send window, and not while
 the epoch gate below holds. An entry at send that is no longer live is
 passed over without being sent. The send window is SEND_WINDOW, limited to
@@ -141,7 +146,9 @@ read. A resend of an entry that is already being read is taken after that
 read ends.
 
 The events below act on the entry flags. Within one cycle, a free wins over
-a resend request for the same entry.
+a resend request for the same entry. A take is checked against the flags as
+they stand before the updates of its own cycle, so a free in the cycle of
+the take lets that send go on, and a later resend is never taken.
 
 .. table:: Sender rules
 
@@ -170,12 +177,16 @@ epoch maps its sequences onto the entries of the current epoch, and one for
 the previous epoch onto the old-epoch entries while any of those remain.
 Any other ack or NAK changes nothing. Only entries in the range from tail to
 send are touched, so sequences that were never sent or that are already
-freed are ignored.
+freed are ignored. A skipped sequence holds no entry, so the offset of the
+current epoch moves back by one at each skip.
 
 The retransmit delay starts at RETX_TIMEOUT ticks and doubles at each
 expiry that requests a resend, up to 16 × RETX_TIMEOUT (saturated at
 2^24 − 1 ticks). A GIVEUP of 0 abandons the oldest entry at its first
-expiry. The timer is TMR_RETX with the destination as its id, and the two
+expiry. While the entry at the tail is no longer live but still being read,
+an expiry only arms the timer again with the same delay. An expiry that
+arrives while a newer arm of the same timer waits for the wheel is ignored,
+because that arm brings its own expiry. The timer is TMR_RETX with the destination as its id, and the two
 destinations' arms take turns on the one arm port. An arm that has not been
 taken is replaced by a newer one of the same destination.
 
@@ -191,7 +202,8 @@ live (counted in CNT_TT_ABANDON), and drop moves one entry on. The entry
 being read may be abandoned like any other, so the rule never waits for a
 read. Its ring space and that of the entries behind it are reclaimed when
 the read ends and the tail moves on. An abandoned entry is never sent again.
-The rule looks at one entry every two cycles. The freed space is available
+The rule looks at one entry every READ_LATENCY + 2 cycles, because it reads
+the first ring word of each entry from the descriptor RAM. The freed space is available
 to the next grant as soon as the tail has passed it.
 
 Epoch renewal
@@ -271,9 +283,10 @@ destination's ack engine takes one packet at a time. The engine turns the
 packet into spans of entries (the high sequence alone and each range of an
 ack, each range and the tail span of a NAK), limits each span to the entries
 from tail to send, and applies them to the flags one group of 64 table slots
-per cycle. A packet takes 3 cycles plus one for each group that a span
-touches, and its spans touch at most 22 groups (17 for the whole table and
-one more for each span), so the engine needs at most 25 cycles per packet.
+per cycle. A packet takes 4 cycles, plus one for each group that a span
+touches and one for each span that touches none. Spans that do not overlap
+touch at most 22 groups (17 for the whole table and one more for each span),
+so the engine needs at most 31 cycles per packet.
 A minimum control packet takes 43.8 core cycles on the wire, so the queue
 never fills at line rate and no ack or NAK is refused. A packet that would
 find the queue full is dropped and counts CNT_TT_CTL_DROP.
@@ -372,7 +385,7 @@ offer and read ports connect to the transmit path.
 
 A take is legal only for an offer that is valid in that cycle, and only
 while no read is in progress. The read port presents words in frame order,
-one per cycle while ``rd_ready_i`` is high, the first word at most four
+one per cycle while ``rd_ready_i`` is high, the first word READ_LATENCY + 2
 cycles after the take. ``rd_keep_o`` is 0xFF except on the last word. A
 write with ``app_valid_i`` must name a destination with a filling entry and
 a word below the maximum frame. A commit names the destination of the
