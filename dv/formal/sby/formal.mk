@@ -7,7 +7,7 @@ FORMAL_OUT    = $(BUILD)/formal
 SBY          ?= sby
 FORMAL_LIMIT ?= 2400
 
-PROOFS := rx_transport timer_wheel record_store
+PROOFS := rx_transport timer_wheel record_store tx_transport
 TASKS  := bmc cover
 
 FORMAL_RUNS := $(foreach p,$(PROOFS),$(foreach t,$(TASKS),formal-$(p)-$(t)))
