@@ -214,8 +214,16 @@ The properties below are required at the proof sizes and are not yet in
 ``make formal``.
 
 * A retransmit entry is freed only when acknowledged or abandoned and is
-  never sent after that (transmit transport). The messages model checks the
-  rule, but no wrapper exists yet.
+  never sent after that (transmit transport). The wrapper
+  ``bpdc_tx_transport_fv`` (``formal-tx_transport-bmc`` and
+  ``-cover``, 128 descriptors, a ring of 8,192 words, window 8, depth 48)
+  checks one half at the ports: a watched sequence whose frame has left and
+  whose ack has been taken is not read for the wire again 32 cycles later.
+  Abandons are not tracked, because the ports do not say which entry was
+  abandoned. Neither run had finished when this was written (the cover run
+  was at step 16 after four minutes), so the proof is undecided and fails
+  ``make formal``. Its concurrent form is not yet bound into a simulation.
+  The messages model checks the whole rule.
 * A record handed out a second time. A released record returns to the tail
   of the free list, so its reuse needs sixteen allocations at two cycles
   each, beyond the record store proof's 33 cycles.

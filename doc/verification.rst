@@ -285,6 +285,41 @@ of each failure.
                                                   and past 2^32 s
    ====================  =======================  ==============================================  ==========
 
+The settled stream tests below are in ``dv/tests/bpdc_tests_settled.py``.
+They use the settled model, the sender rules and the control-center peer of
+``dv/model/bpdc_settled.py``. Every one failed at the time of writing,
+because no settled packet reached the wire in the committed RTL.
+
+.. table:: Settled stream tests
+
+   ==================  ==========================================================
+   Test                Checked
+   ==================  ==========================================================
+   settled_frames      Settled frames of eight slots with missing and late
+                       records, acks freeing every entry, no resend
+   recovery            Recovery figure over 150 slots (``recovery_long``: 3,200
+                       slots, ``make test-recovery``, outside CI)
+   outage_512          512 streams after a 50-slot outage, all measured again
+   ecc_poison          Double-bit error in a late record, flagged substitute,
+                       CNT_RS_POISON, IRQ_POISON, stream drains afterwards
+   nak_replay          NAK resends once, its replay is rejected and counted
+   lost_acks           Half the acks lost, resends by timeout, no abandon
+   dest_stops_acking   Backup silent at MTU 1500, abandon count of the model,
+                       primary and both leads unaffected
+   ring_full           The same at MTU 9000, bounded by the ring
+   table_full          The same at MTU 240, bounded by the descriptor table
+   abandon_giveup      Silent center, each entry sent 1 + GIVEUP times, oldest
+                       first, CNT_TT_GIVEUP
+   epoch_renewal       Old-epoch packet unacknowledged across an epoch write
+   reset_core_settled  Core reset in settled traffic, read in the first cycle
+                       after it, new epoch afterwards
+   reset_mac_settled   MAC reset in settled traffic, cut frames resent
+   close_coincide      Lead latency at 25, 50, 100 and 200 per second with both
+                       closes together (2 ms base)
+   watchdog_loss       Loss at 10 per second found by the arrival watchdog alone
+   window_horizon      Window 16 against the horizon at 240 per second
+   ==================  ==========================================================
+
 The tests below are also in the default set, and ``slot_map_full`` runs
 only with ``make test-top-long``.
 
