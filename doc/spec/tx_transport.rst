@@ -283,18 +283,19 @@ destination's ack engine takes one packet at a time. The engine turns the
 packet into spans of entries (the high sequence alone and each range of an
 ack, each range and the tail span of a NAK), limits each span to the entries
 from tail to send, and applies them to the flags one group of 64 table slots
-per cycle. A packet takes 4 cycles, plus one for each group that a span
+per cycle. A packet takes 5 cycles, plus one for each group that a span
 touches and one for each span that touches none. Spans that do not overlap
 touch at most 22 groups (17 for the whole table and one more for each span),
-so the engine needs at most 31 cycles per packet.
+so the engine needs at most 32 cycles per packet.
 A minimum control packet takes 43.8 core cycles on the wire, so the queue
 never fills at line rate and no ack or NAK is refused. A packet that would
 find the queue full is dropped and counts CNT_TT_CTL_DROP.
 
-The spans are limited with the tail and send of the packet's first cycle.
+The spans are limited with the tail and send of the cycle after the packet
+leaves the queue.
 Entries that the tail passes meanwhile are already free, and a slot that is
 allocated again meanwhile has sent clear until its first send, which comes
-far later than 25 cycles, so the engine never frees or marks a newer entry.
+far later than 32 cycles, so the engine never frees or marks a newer entry.
 
 Destinations
 ~~~~~~~~~~~~

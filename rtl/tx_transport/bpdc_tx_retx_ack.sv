@@ -65,6 +65,7 @@ module bpdc_tx_retx_ack
   } ack_pkt_t;
 
   ack_pkt_t pkt_in;
+  ack_pkt_t head;
   ack_pkt_t pkt;
   logic     queue_full;
   logic     queue_empty;
@@ -88,7 +89,7 @@ module bpdc_tx_retx_ack
       .wdata_i(pkt_in),
       .full_o (queue_full),
       .pop_i  (pop),
-      .rdata_o(pkt),
+      .rdata_o(head),
       .empty_o(queue_empty),
       // Occupancy is not needed here
       /* verilator lint_off PINCONNECTEMPTY */
@@ -102,8 +103,9 @@ module bpdc_tx_retx_ack
   // Stage A: spans in sequences, tail snapshot
   // ===========================================================================
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     ST_IDLE,
+    ST_LOAD,
     ST_SPANS,
     ST_CLIP,
     ST_WALK
@@ -127,6 +129,13 @@ module bpdc_tx_retx_ack
   assign map_old = !map_cur && old_live_i && (pkt.ack_epoch == epoch_old_i);
   assign pop     = (state_q == ST_IDLE) && !queue_empty;
 
+  // The queue's read mux is registered before the span arithmetic
+  always_ff @(posedge clk_i) begin
+    if (pop) begin
+      pkt <= head;
+    end
+  end
+
   // Span 0 is the high sequence of an ack, or everything after it for a NAK
   // with the tail flag. A range covers high - offset - length + 1 up to
   // high - offset.
@@ -143,7 +152,7 @@ module bpdc_tx_retx_ack
   end
 
   always_ff @(posedge clk_i) begin
-    if (pop) begin
+    if (state_q == ST_LOAD) begin
       resend_q    <= pkt.nak;
       tail_slot_q <= tail_i[SlotW-1:0];
       sent_q      <= OffW'(send_i - tail_i);
@@ -294,7 +303,8 @@ module bpdc_tx_retx_ack
       left_q  <= '0;
     end else begin
       case (state_q)
-        ST_IDLE:  if (pop) state_q <= ST_SPANS;
+        ST_IDLE:  if (pop) state_q <= ST_LOAD;
+        ST_LOAD:  state_q <= ST_SPANS;
         ST_SPANS: state_q <= ST_CLIP;
         ST_CLIP: begin
           state_q <= ST_WALK;
