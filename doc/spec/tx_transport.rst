@@ -392,3 +392,45 @@ write with ``app_valid_i`` must name a destination with a filling entry and
 a word below the maximum frame. A commit names the destination of the
 filling entry, and words of the frame that were not written read as
 unknown.
+
+Verification
+~~~~~~~~~~~~
+
+The unit testbench plays the transmit path, the scheduler and the timer
+wheel around the transport, at TX_ENTRIES of 128 and RETX_BYTES of 65,536.
+Its model keeps every granted settled packet with its sequence, length,
+ring position and flags, and applies the sender rules and the abandon rule
+of this chapter on its own. Every frame read back is compared word for word
+with the frame written for that sequence. The cases are listed below. They
+run at windows of 8, 64 and 128, at a RAM read latency of 1 and 2, and once
+from a random register state (``make test-tx_transport``).
+
+.. table:: Transmit transport testbench cases
+
+   ===========================  ===================================================
+   Case                         Check
+   ===========================  ===================================================
+   Sequences and limits         Grants by kind, no grant before the epoch or with
+                                tx_en low, warning at 2^30, stop at 2^31 − WINDOW
+   Control replay               Replay rule, control epoch first (M3),
+                                CNT_TT_CTL_NO_DEST for a foreign stream, a data
+                                packet and a disabled destination
+   Window and acks              Send window, ack of high and ranges, NAK of a
+                                range and with the tail flag, identical resend,
+                                ack of a foreign epoch ignored
+   Freed after queued           A resend request acked before it is taken is
+                                never sent
+   Timeout and give-up          Resend of the oldest, delays of 1, 2 and 4 times
+                                the timeout, give-up counted, restart, cancel,
+                                backoff bounded at 16 times
+   Abandon                      Abandons on ring space and on descriptors equal
+                                the model's, survivors sent in order, the other
+                                destination unaffected
+   Read held at the tail        Skips counted while the MAC holds the oldest read,
+                                the read ends
+   Epoch renewal                Old-epoch resend, new epoch held until the old
+                                entries are acknowledged, second renewal abandons
+                                the oldest epoch
+   Random spans                 Twelve acks of random ranges, then a tail NAK
+                                resends exactly the model's live entries
+   ===========================  ===================================================
