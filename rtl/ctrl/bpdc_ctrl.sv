@@ -44,6 +44,9 @@ module bpdc_ctrl
     output bpdc_cfg_pps_t                 cfg_pps_o,
     output bpdc_cfg_dest_t  [NumDest-1:0] cfg_dest_o,
     output logic                          epoch_wr_o,
+    output logic            [         1:0] ecc_mode_o,
+    output logic            [WordIdxW-1:0] ecc_word_o,
+    input  logic                           ecc_done_i,
 
     // Time unit
     output logic            phc_cmd_valid_o,
@@ -215,7 +218,10 @@ module bpdc_ctrl
       .cfg_out_o   (cfg_out_o),
       .cfg_epoch_o (cfg_epoch_o),
       .cfg_dest_o  (cfg_dest_o),
-      .epoch_wr_o  (epoch_wr_o)
+      .epoch_wr_o  (epoch_wr_o),
+      .ecc_mode_o  (ecc_mode_o),
+      .ecc_word_o  (ecc_word_o),
+      .ecc_done_i  (ecc_done_i)
   );
 
   bpdc_ctrl_stream #(

@@ -51,7 +51,12 @@ module bpdc_ctrl_cfg
     output bpdc_cfg_out_t                 cfg_out_o,
     output bpdc_cfg_epoch_t               cfg_epoch_o,
     output bpdc_cfg_dest_t  [NumDest-1:0] cfg_dest_o,
-    output logic                          epoch_wr_o
+    output logic                          epoch_wr_o,
+
+    // Error injection into the record store
+    output logic [         1:0] ecc_mode_o,
+    output logic [WordIdxW-1:0] ecc_word_o,
+    input  logic                ecc_done_i
 );
 
   // ===========================================================================
@@ -111,6 +116,8 @@ module bpdc_ctrl_cfg
   bpdc_cfg_epoch_t                       epoch_q;
   logic                                  epoch_wr_q;
   logic                                  phc_stepped_q;
+  logic            [         1:0]        ecc_mode_q;
+  logic            [WordIdxW-1:0]        ecc_word_q;
 
   logic            [ NumDest-1:0]        dest_en_q;
   logic            [ NumDest-1:0]        dest_ipv6_q;
@@ -203,6 +210,7 @@ module bpdc_ctrl_cfg
         RegStatus:
         rdata_o = {27'd0, epoch_q.epoch_valid, phc_stepped_q, htx_busy_i, ets_avail_i, hrx_avail_i};
         RegEpoch: rdata_o = epoch_q.epoch;
+        RegEccInject: rdata_o = {12'd0, ecc_word_q, 14'd0, ecc_mode_q};
         RegMacLo: rdata_o = net_q.mac[31:0];
         RegMacHi: rdata_o = {16'd0, net_q.mac[47:32]};
         RegIp4: rdata_o = net_q.ip4;
@@ -341,8 +349,15 @@ module bpdc_ctrl_cfg
       epoch_q <= '0;
       epoch_wr_q <= 1'b0;
       phc_stepped_q <= 1'b0;
+      ecc_mode_q <= '0;
+      ecc_word_q <= '0;
     end else begin
       epoch_wr_q <= 1'b0;
+
+      // A write in the cycle the store takes the request wins
+      if (ecc_done_i) begin
+        ecc_mode_q <= '0;
+      end
 
       // Sticky step flag, set wins over clear
       if (phc_step_i) begin
@@ -367,6 +382,10 @@ module bpdc_ctrl_cfg
           RegEpoch: begin
             epoch_q    <= '{epoch_valid: 1'b1, epoch: wdata_i};
             epoch_wr_q <= 1'b1;
+          end
+          RegEccInject: begin
+            ecc_mode_q <= (wdata_i[1:0] == 2'd3) ? 2'd0 : wdata_i[1:0];
+            ecc_word_q <= wdata_i[19:16];
           end
           RegMacLo:        net_q.mac[31:0] <= wdata_i;
           RegMacHi:        net_q.mac[47:32] <= wdata_i[15:0];
@@ -476,6 +495,8 @@ module bpdc_ctrl_cfg
   assign cfg_out_o   = out_q;
   assign cfg_epoch_o = epoch_q;
   assign epoch_wr_o  = epoch_wr_q;
+  assign ecc_mode_o  = ecc_mode_q;
+  assign ecc_word_o  = ecc_word_q;
 
   // ===========================================================================
   // Checks

@@ -594,6 +594,7 @@ package bpdc_pkg;
   localparam logic [ApbAddrW-1:0] RegIrqStatus    = 16'h0018;
   localparam logic [ApbAddrW-1:0] RegIrqEnable    = 16'h001C;
   localparam logic [ApbAddrW-1:0] RegEpoch        = 16'h0020;
+  localparam logic [ApbAddrW-1:0] RegEccInject    = 16'h0024;
 
   localparam logic [ApbAddrW-1:0] RegMacLo        = 16'h0040;
   localparam logic [ApbAddrW-1:0] RegMacHi        = 16'h0044;

@@ -43,6 +43,11 @@ module bpdc_record_store
     input  logic         rd_ready_i,
     output bpdc_rec_rd_t rd_o,
 
+    // Error injection from the ECC_INJECT register
+    input  logic [         1:0] ecc_mode_i,
+    input  logic [WordIdxW-1:0] ecc_word_i,
+    output logic                ecc_inject_done_o,
+
     // Events
     output logic [NumCnt-1:0] cnt_evt_o,
     output logic [NumIrq-1:0] irq_evt_o
@@ -133,12 +138,54 @@ module bpdc_record_store
   logic                          wr_last;
   logic           [    IdxW-1:0] wr_index;
   logic           [   CodeW-1:0] wr_code;
+  logic           [   CodeW-1:0] enc_code;
   bpdc_arrival_t                 arrival;
 
   bpdc_secded_enc u_enc (
       .data_i(rec_wr_i.data),
-      .code_o(wr_code)
+      .code_o(enc_code)
   );
+
+  // ===========================================================================
+  // Error injection
+  // ===========================================================================
+
+  localparam logic [1:0] InjectOne = 2'd1;
+  localparam logic [1:0] InjectTwo = 2'd2;
+
+  logic [         1:0] inject_mode_q;
+  logic [WordIdxW-1:0] inject_word_q;
+  logic                inject_take;
+  logic [         1:0] inject_mode;
+  logic [WordIdxW-1:0] inject_word;
+  logic [   CodeW-1:0] inject_flip;
+
+  // The request is taken with word 0 and holds for the rest of the record
+  assign inject_take = pop && (ecc_mode_i == InjectOne || ecc_mode_i == InjectTwo);
+  assign inject_mode = (rec_wr_i.word == '0) ? (inject_take ? ecc_mode_i : 2'd0) : inject_mode_q;
+  assign inject_word = (rec_wr_i.word == '0) ? ecc_word_i : inject_word_q;
+
+  always_comb begin
+    inject_flip = '0;
+    if (inject_word == rec_wr_i.word) begin
+      inject_flip[0] = (inject_mode != '0);
+      inject_flip[1] = (inject_mode == InjectTwo);
+    end
+  end
+
+  assign wr_code = enc_code ^ inject_flip;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      inject_mode_q <= '0;
+      inject_word_q <= '0;
+    end else if (pop) begin
+      inject_mode_q <= inject_take ? ecc_mode_i : 2'd0;
+      inject_word_q <= ecc_word_i;
+    end
+  end
+
+  assign ecc_inject_done_o = inject_take;
 
   assign wr_odd = rec_wr_i.word[0];
   assign wr_last = (rec_wr_i.word == LastWord);
@@ -308,5 +355,6 @@ module bpdc_record_store
   `BPDC_ASSERT_KNOWN(a_ready_known, {rec_wr_ready_o, job_ready_o, ref_ready_o}, clk_i, rst_n_i)
   `BPDC_COVER(c_write_waits, row_valid_q && !write_slot, clk_i, rst_n_i)
   `BPDC_COVER(c_both_sides, row_write && rd_valid_o, clk_i, rst_n_i)
+  `BPDC_COVER(c_inject_two, inject_take && ecc_mode_i == InjectTwo, clk_i, rst_n_i)
 
 endmodule

@@ -120,6 +120,7 @@ module bpdc_record_store_read
   bpdc_job_t                    issue_job;
   logic       [       IdxW-1:0] row_index;
   bpdc_rsrc_e                   next_src;
+  logic                         follow;
 
   assign credit = slot_i && (32'(fifo_count) + 32'(flight_count) < RowFifoDepth);
 
@@ -149,15 +150,18 @@ module bpdc_record_store_read
   assign issue_src  = cur_active ? cur_src : next_src;
   assign issue_job  = cur_active ? cur_job : next_job_q;
 
+  // A settled anchor is followed by the later end in the same job
+  assign follow     = (issue_src == RSRC_ANCHOR) && issue_job.next_valid;
+
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       active_q <= 1'b0;
       row_q    <= '0;
       src_q    <= RSRC_NONE;
     end else if (issue) begin
-      active_q <= (issue_row != LastRow);
+      active_q <= (issue_row != LastRow) || follow;
       row_q    <= issue_row + 3'd1;
-      src_q    <= issue_src;
+      src_q    <= (issue_row == LastRow && follow) ? RSRC_NEXT : issue_src;
     end else if (redo_q) begin
       active_q <= 1'b1;
       row_q    <= '0;
@@ -179,11 +183,11 @@ module bpdc_record_store_read
   end
 
   always_comb begin
-    if (issue_src == RSRC_ANCHOR) begin
-      row_index = issue_job.anchor[IdxW-1:0];
-    end else begin
-      row_index = issue_job.index[IdxW-1:0];
-    end
+    unique case (issue_src)
+      RSRC_ANCHOR: row_index = issue_job.anchor[IdxW-1:0];
+      RSRC_NEXT:   row_index = issue_job.next_index[IdxW-1:0];
+      default:     row_index = issue_job.index[IdxW-1:0];
+    endcase
   end
 
   assign ram_re_o   = issue && (issue_src != RSRC_NONE);
@@ -302,7 +306,8 @@ module bpdc_record_store_read
     entry_in.row = decode.row;
     entry_in.src = decode.src;
     entry_in.poison = (decode.row == LastRow) && record_poison;
-    entry_in.job_last = (decode.row == LastRow) && !(decode.check && record_poison);
+    entry_in.job_last = (decode.row == LastRow) && !(decode.check && record_poison)
+        && !(decode.src == RSRC_ANCHOR && decode.job.next_valid);
     entry_in.job = decode.job;
   end
 
@@ -409,6 +414,13 @@ module bpdc_record_store_read
       a_job_anchor_range,
       !(job_valid_i && job_ready_o) || !job_i.anchor_valid || (32'(job_i.anchor) < NUM_RECORDS),
       clk_i, rst_n_i)
+  `BPDC_ASSERT(
+      a_job_next_range,
+      !(job_valid_i && job_ready_o) || !job_i.next_valid || (32'(job_i.next_index) < NUM_RECORDS),
+      clk_i, rst_n_i)
+  `BPDC_ASSERT(a_next_has_anchor,
+               !(job_valid_i && job_ready_o) || !job_i.next_valid || job_i.anchor_valid, clk_i,
+               rst_n_i)
   `BPDC_ASSERT(a_job_known, !job_valid_i || !$isunknown(job_i), clk_i, rst_n_i)
   `BPDC_ASSERT_KNOWN(a_rd_valid_known, rd_valid_o, clk_i, rst_n_i)
   `BPDC_ASSERT(a_single_event, !(single_lo_q && single_hi_qq), clk_i, rst_n_i)
@@ -416,5 +428,7 @@ module bpdc_record_store_read
   `BPDC_COVER(c_anchor_reread, redo, clk_i, rst_n_i)
   `BPDC_COVER(c_requeue, requeue, clk_i, rst_n_i)
   `BPDC_COVER(c_back_to_back, decode_valid && decode.check && !redo && active_q, clk_i, rst_n_i)
+  `BPDC_COVER(c_later_end, issue && issue_src == RSRC_NEXT && issue_row == LastRow, clk_i, rst_n_i)
+  `BPDC_COVER(c_redo_later_end, redo && decode.job.next_valid, clk_i, rst_n_i)
 
 endmodule

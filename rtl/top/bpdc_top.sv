@@ -102,6 +102,9 @@ module bpdc_top
   bpdc_cfg_pps_t                  cfg_pps;
   bpdc_cfg_dest_t [NumDest-1:0]   cfg_dest;
   logic                           epoch_wr;
+  logic [1:0]                     ecc_mode;
+  logic [WordIdxW-1:0]            ecc_word;
+  logic                           ecc_done;
 
   logic [NumCnt-1:0]              cnt_rx_parser;
   logic [NumCnt-1:0]              cnt_crypto;
@@ -390,6 +393,9 @@ module bpdc_top
     .rd_valid_o     (rd_valid),
     .rd_ready_i     (rd_ready),
     .rd_o           (rd),
+    .ecc_mode_i     (ecc_mode),
+    .ecc_word_i     (ecc_word),
+    .ecc_inject_done_o(ecc_done),
     .cnt_evt_o      (cnt_record_store),
     .irq_evt_o      (irq_record_store)
   );
@@ -658,6 +664,9 @@ module bpdc_top
     .cfg_pps_o            (cfg_pps),
     .cfg_dest_o           (cfg_dest),
     .epoch_wr_o           (epoch_wr),
+    .ecc_mode_o           (ecc_mode),
+    .ecc_word_o           (ecc_word),
+    .ecc_done_i           (ecc_done),
     .phc_cmd_valid_o      (phc_cmd_valid),
     .phc_cmd_o            (phc_cmd),
     .phc_inc_o            (phc_inc),

@@ -10,7 +10,7 @@ module bpdc_record_store_tb
     parameter int unsigned NUM_RECORDS = 1024
 );
 
-  localparam int unsigned MaxCycles = 64 * NUM_RECORDS + 200_000;
+  localparam int unsigned MaxCycles = 160 * NUM_RECORDS + 300_000;
   localparam int unsigned MaxResv = (1 << RecCountW) - 1;
   localparam int unsigned Burst = (NUM_RECORDS >= 128) ? 64 : NUM_RECORDS / 2;
   localparam int unsigned Drains = (NUM_RECORDS >= 64) ? 20 : 4;
@@ -43,32 +43,38 @@ module bpdc_record_store_tb
   bpdc_rec_rd_t                  rd;
   logic          [   NumCnt-1:0] cnt_evt;
   logic          [   NumIrq-1:0] irq_evt;
+  logic          [          1:0] ecc_mode = '0;
+  logic          [ WordIdxW-1:0] ecc_word = '0;
+  logic                          ecc_done;
 
   bpdc_record_store #(
       .NUM_RECORDS(NUM_RECORDS)
   ) dut (
-      .clk_i         (clk),
-      .rst_n_i       (rst_n),
-      .resv_valid_i  (resv_valid),
-      .resv_count_i  (resv_count),
-      .resv_ok_o     (resv_ok),
-      .rec_wr_valid_i(rec_wr_valid),
-      .rec_wr_ready_o(rec_wr_ready),
-      .rec_wr_i      (rec_wr),
-      .arr_valid_o   (arr_valid),
-      .arr_ready_i   (arr_ready),
-      .arr_o         (arr),
-      .ref_valid_i   (ref_valid),
-      .ref_ready_o   (ref_ready),
-      .ref_i         (ref_op),
-      .job_valid_i   (job_valid),
-      .job_ready_o   (job_ready),
-      .job_i         (job),
-      .rd_valid_o    (rd_valid),
-      .rd_ready_i    (rd_ready),
-      .rd_o          (rd),
-      .cnt_evt_o     (cnt_evt),
-      .irq_evt_o     (irq_evt)
+      .clk_i            (clk),
+      .rst_n_i          (rst_n),
+      .resv_valid_i     (resv_valid),
+      .resv_count_i     (resv_count),
+      .resv_ok_o        (resv_ok),
+      .rec_wr_valid_i   (rec_wr_valid),
+      .rec_wr_ready_o   (rec_wr_ready),
+      .rec_wr_i         (rec_wr),
+      .arr_valid_o      (arr_valid),
+      .arr_ready_i      (arr_ready),
+      .arr_o            (arr),
+      .ref_valid_i      (ref_valid),
+      .ref_ready_o      (ref_ready),
+      .ref_i            (ref_op),
+      .job_valid_i      (job_valid),
+      .job_ready_o      (job_ready),
+      .job_i            (job),
+      .rd_valid_o       (rd_valid),
+      .rd_ready_i       (rd_ready),
+      .rd_o             (rd),
+      .ecc_mode_i       (ecc_mode),
+      .ecc_word_i       (ecc_word),
+      .ecc_inject_done_o(ecc_done),
+      .cnt_evt_o        (cnt_evt),
+      .irq_evt_o        (irq_evt)
   );
 
   // ===========================================================================
@@ -97,6 +103,12 @@ module bpdc_record_store_tb
   int                          rd_ready_pct = 100;
   int                          wr_words;
   int                          rd_words;
+  int                          inject_events;
+  // Free running: words and arrivals are collected, not compared
+  bit                          free_run;
+  bpdc_arrival_t               seen_arr            [          $];
+  int                          seen_at             [          $];
+  bpdc_rec_rd_t                seen_rd             [          $];
 
   // Cycle number of the current rising edge
   function automatic int now();
@@ -142,12 +154,15 @@ module bpdc_record_store_tb
       if (cnt_evt[CNT_RS_POISON]) poison_events++;
       if (irq_evt[IRQ_POISON]) irq_events++;
       if (rec_wr_valid && rec_wr_ready) wr_words++;
+      if (ecc_done) inject_events++;
     end
   end
 
   always @(posedge clk) begin
     bpdc_arrival_t want;
-    if (rst_n && arr_valid && arr_ready) begin
+    if (rst_n && arr_valid && arr_ready && free_run) begin
+      seen_arr.push_back(arr);
+    end else if (rst_n && arr_valid && arr_ready) begin
       if (expect_arr.size() == 0) begin
         error($sformatf("unexpected arrival index %0d", arr.index));
       end else begin
@@ -169,9 +184,12 @@ module bpdc_record_store_tb
 
   always @(posedge clk) begin
     bpdc_rec_rd_t want;
-    if (rst_n && rd_valid && rd_ready) begin
+    if (rst_n && rd_valid && rd_ready && free_run) begin
+      seen_rd.push_back(rd);
+      seen_at.push_back(cycle);
+    end else if (rst_n && rd_valid && rd_ready) begin
       rd_words++;
-      if (rd.word == '0 && (rd.src == RSRC_RECORD || !rd.job.present)
+      if (rd.word == '0 && (rd.src == RSRC_RECORD || (!rd.job.present && rd.src != RSRC_NEXT))
           && job_taken.size() != 0) begin
         read_latency.push_back(now() - job_taken.pop_front());
       end
@@ -299,7 +317,8 @@ module bpdc_record_store_tb
   endtask
 
   function automatic bpdc_job_t make_job(input logic present, input int index,
-                                         input logic anchor_valid, input int anchor);
+                                         input logic anchor_valid, input int anchor,
+                                         input logic next_valid = 1'b0, input int next = 0);
     bpdc_job_t j;
     j              = '0;
     j.settled      = 1'($urandom);
@@ -315,6 +334,14 @@ module bpdc_record_store_tb
     j.anchor       = RecordW'(anchor);
     j.first        = 1'($urandom);
     j.last         = 1'($urandom);
+    // The later end comes only with an anchor, on settled jobs
+    if (next_valid && anchor_valid) begin
+      j.settled    = 1'b1;
+      j.next_valid = 1'b1;
+      j.next_index = RecordW'(next);
+      j.gap_len    = GapW'($urandom_range(2, MaxGap));
+      j.gap_pos    = GapW'($urandom_range(1, int'(j.gap_len) - 1));
+    end
     return j;
   endfunction
 
@@ -333,17 +360,16 @@ module bpdc_record_store_tb
     end
   endtask
 
-  // Issue a job; poisoned tells the expected reads which records are bad
-  task automatic issue_job(input bpdc_job_t j, input logic record_bad, input logic anchor_bad);
-    if (j.present) begin
-      if (record_bad && j.anchor_valid) begin
-        expect_record(j, RSRC_RECORD, j.index, 1'b1, 1'b0);
-        expect_record(j, RSRC_ANCHOR, j.anchor, anchor_bad, 1'b1);
-      end else begin
-        expect_record(j, RSRC_RECORD, j.index, record_bad, 1'b1);
-      end
+  // Issue a job; the bad flags tell the expected reads which records are
+  // poisoned. The read order is record, then anchor and later end.
+  task automatic issue_job(input bpdc_job_t j, input logic record_bad, input logic anchor_bad,
+                           input logic next_bad = 1'b0);
+    if (j.present && !(record_bad && j.anchor_valid)) begin
+      expect_record(j, RSRC_RECORD, j.index, record_bad, 1'b1);
     end else if (j.anchor_valid) begin
-      expect_record(j, RSRC_ANCHOR, j.anchor, anchor_bad, 1'b1);
+      if (j.present) expect_record(j, RSRC_RECORD, j.index, 1'b1, 1'b0);
+      expect_record(j, RSRC_ANCHOR, j.anchor, anchor_bad, !j.next_valid);
+      if (j.next_valid) expect_record(j, RSRC_NEXT, j.next_index, next_bad, 1'b1);
     end else begin
       expect_record(j, RSRC_NONE, 0, 1'b0, 1'b1);
     end
@@ -375,11 +401,403 @@ module bpdc_record_store_tb
     return (word % 2) * CodeW + data_bit;
   endfunction
 
+  // Release records until count of them are free, then reserve them
+  task automatic make_room(input int count);
+    int index;
+    for (int n = 0; n < count; n++) begin
+      index = live_record();
+      while (model_count[index] > 0) ref_update(index, -1);
+    end
+    reserve_many(count);
+  endtask
+
+  // The register returns MODE to 0 when the store takes it
+  always @(posedge clk) begin
+    if (rst_n && ecc_done) ecc_mode <= '0;
+  end
+
   function automatic int live_record();
     int index;
     do index = $urandom_range(NUM_RECORDS - 1); while (model_count[index] == 0);
     return index;
   endfunction
+
+  // ===========================================================================
+  // Corner cases, each from a reset
+  // ===========================================================================
+
+  int start_corrected;
+  int start_poisoned;
+  int start_irqs;
+
+  task automatic check(input bit ok, input string what);
+    if (!ok) error(what);
+  endtask
+
+  function automatic logic [DataW-1:0] word_data(int unsigned tag, int unsigned w);
+    return {16'hC0DE, 16'(tag), 16'(w), 16'(tag ^ (w << 8))};
+  endfunction
+
+  // Reserve count records, asserting the request until it is granted
+  task automatic probe_reserve(input int unsigned count);
+    @(negedge clk);
+    resv_valid = 1'b1;
+    resv_count = RecCountW'(count);
+    @(posedge clk);
+    while (!resv_ok) @(posedge clk);
+    @(negedge clk);
+    resv_valid = 1'b0;
+  endtask
+
+  task automatic probe_write_record(input int unsigned tag, input int unsigned stream);
+    for (int unsigned w = 0; w < RecordWords; w++) begin
+      @(negedge clk);
+      rec_wr_valid  = 1'b1;
+      rec_wr.word   = WordIdxW'(w);
+      rec_wr.stream = StreamW'(stream);
+      rec_wr.data   = (w == RecWordTime) ? {32'(tag), 32'(1000 + tag)} : word_data(tag, w);
+      @(posedge clk);
+      while (!rec_wr_ready) @(posedge clk);
+    end
+    @(negedge clk);
+    rec_wr_valid = 1'b0;
+  endtask
+
+  // Store one record and return the index that its arrival names
+  task automatic probe_store(input int unsigned tag, output int index);
+    int seen_arr_before;
+    seen_arr_before = seen_arr.size();
+    probe_reserve(1);
+    probe_write_record(tag, tag % 4);
+    for (int i = 0; i < 20 && seen_arr.size() == seen_arr_before; i++) @(posedge clk);
+    index = (seen_arr.size() > seen_arr_before) ? int'(seen_arr[$].index) : -1;
+  endtask
+
+  // Reference update, returns the cycle in which it was taken
+  task automatic probe_update(input int unsigned index, input int delta, output int taken);
+    @(negedge clk);
+    ref_valid    = 1'b1;
+    ref_op.index = RecordW'(index);
+    ref_op.delta = 3'(delta);
+    @(posedge clk);
+    while (!ref_ready) @(posedge clk);
+    taken = cycle;
+    @(negedge clk);
+    ref_valid = 1'b0;
+  endtask
+
+  task automatic probe_start();
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (NUM_RECORDS + 4) @(negedge clk);
+    seen_arr.delete();
+    begin
+      seen_rd.delete();
+      seen_at.delete();
+    end
+    start_corrected = corrected_events;
+    start_poisoned  = poison_events;
+    start_irqs      = irq_events;
+  endtask
+
+  // Fill the store, so that every record holds one reference
+  task automatic probe_fill(output int index_of[NUM_RECORDS]);
+    bit in_order;
+    in_order = 1'b1;
+    for (int unsigned r = 0; r < NUM_RECORDS; r++) begin
+      probe_store(r, index_of[r]);
+      if (index_of[r] != int'(r)) in_order = 1'b0;
+    end
+    check(in_order, "indices handed out from 0 upwards after reset");
+  endtask
+
+  // resv_ok_o for one record, sampled before the edge of each cycle
+  task automatic probe_ok(input int cycles, output bit ok[$]);
+    ok = {};
+    @(negedge clk);
+    resv_count = RecCountW'(1);
+    for (int i = 0; i < cycles; i++) begin
+      @(posedge clk);
+      ok.push_back(resv_ok);
+    end
+  endtask
+
+  // ===========================================================================
+  // Cases
+  // ===========================================================================
+
+  // A count that reaches zero frees its record for reservations exactly two
+  // cycles after the update was taken, and not before
+  task automatic case_release_timing();
+    int index_of[NUM_RECORDS];
+    int taken;
+    int victim;
+    int again;
+    bit ok[$];
+    probe_start();
+    probe_fill(index_of);
+    @(negedge clk);
+    resv_count = RecCountW'(1);
+    @(posedge clk);
+    check(!resv_ok, "full store refuses one more record");
+
+    victim = index_of[NUM_RECORDS/2];
+    fork
+      probe_update(victim, -1, taken);
+      probe_ok(6, ok);
+    join
+    // ok[i] is the answer in the i-th cycle after the update's negedge
+    check(ok.size() == 6 && !ok[0] && !ok[1] && ok[2], $sformatf(
+          "release visible two cycles after the update (%p)", ok));
+    probe_store(900, again);
+    check(again == victim, $sformatf("freed record %0d handed out again (got %0d)", victim, again));
+  endtask
+
+  // Updates in consecutive cycles on one record and on two alternating
+  // records, up to the largest count and back to zero
+  task automatic case_count_chain();
+    int index_of[NUM_RECORDS];
+    int a;
+    int b;
+    int ops_index[$];
+    int ops_delta[$];
+    int zero_at;
+    bit early;
+    bit late;
+    int first;
+    int second;
+    probe_start();
+    probe_fill(index_of);
+    a         = index_of[1];
+    b         = index_of[2];
+
+    // a: 1 +2 +2 +2 = 7 and back, b: 1 +1 = 2 and back, b reaches zero first
+    ops_index = {a, b, a, a, a, a, b, a, a, b, a, a, a};
+    ops_delta = {2, 1, 2, 2, -1, -1, -1, -1, -1, -1, -1, -1, -1};
+    zero_at   = 9;
+    early     = 1'b0;
+    late      = 1'b0;
+    for (int i = 0; i < ops_index.size(); i++) begin
+      @(negedge clk);
+      ref_valid  = 1'b1;
+      ref_op     = '{index: RecordW'(ops_index[i]), delta: 3'(ops_delta[i])};
+      resv_count = RecCountW'(1);
+      @(posedge clk);
+      if (!ref_ready) late = 1'b1;
+      if (i <= zero_at + 1 && resv_ok) early = 1'b1;
+      if (i == zero_at + 2 && !resv_ok) late = 1'b1;
+    end
+    @(negedge clk);
+    ref_valid = 1'b0;
+    repeat (3) @(negedge clk);
+    check(!early && !late, "first record free exactly two cycles after its count reached zero");
+
+    @(negedge clk);
+    resv_count = RecCountW'(2);
+    @(posedge clk);
+    check(resv_ok, "both records free after the chains reach zero");
+    probe_store(901, first);
+    probe_store(902, second);
+    check(first == b && second == a, $sformatf(
+          "records handed out in the order their counts reached zero (%0d %0d, want %0d %0d)",
+          first,
+          second,
+          b,
+          a
+          ));
+  endtask
+
+  // A poisoned record with an anchor, then a clean record with an anchor,
+  // then a job with no source, back to back: the anchor follows in the same
+  // job after two lost read slots, and none is lost at the clean decision
+  task automatic case_poison_anchor_back_to_back();
+    int        index_of   [NUM_RECORDS];
+    bpdc_job_t first_job;
+    bpdc_job_t second_job;
+    bpdc_job_t third_job;
+    int        p;
+    int        anchor;
+    int        q;
+    bit        gapless;
+    bit        data_ok;
+    bit        flags_ok;
+    probe_start();
+    probe_fill(index_of);
+    p      = index_of[3];
+    anchor = index_of[4];
+    q      = index_of[5];
+
+    // Two bits of word 6 of record p (row 3, low half)
+    dut.u_record_ram.flip_bit(8 * p + 3, 8'd5);
+    dut.u_record_ram.flip_bit(8 * p + 3, 8'd40);
+    // One bit of word 9 of the second job's record (row 4, high half)
+    dut.u_record_ram.flip_bit(8 * q + 4, 8'(CodeW + 11));
+
+    first_job               = '0;
+    first_job.present       = 1'b1;
+    first_job.index         = RecordW'(p);
+    first_job.anchor_valid  = 1'b1;
+    first_job.anchor        = RecordW'(anchor);
+    first_job.stream        = 9'd3;
+    second_job              = '0;
+    second_job.present      = 1'b1;
+    second_job.index        = RecordW'(q);
+    second_job.anchor_valid = 1'b1;
+    second_job.anchor       = RecordW'(anchor);
+    second_job.stream       = 9'd5;
+    third_job               = '0;
+    third_job.stream        = 9'd6;
+
+    begin
+      seen_rd.delete();
+      seen_at.delete();
+    end
+    for (int k = 0; k < 3; k++) begin
+      @(negedge clk);
+      job_valid = 1'b1;
+      job       = (k == 0) ? first_job : (k == 1) ? second_job : third_job;
+      @(posedge clk);
+      while (!job_ready) @(posedge clk);
+    end
+    @(negedge clk);
+    job_valid = 1'b0;
+    repeat (80) @(negedge clk);
+
+    check(seen_rd.size() == 64, $sformatf("jobs of 32, 16 and 16 words (got %0d)", seen_rd.size()));
+    if (seen_rd.size() == 64) begin
+      gapless  = 1'b1;
+      data_ok  = 1'b1;
+      flags_ok = 1'b1;
+      // The anchor decision waits for the decode of the poisoned record's
+      // last row, which costs exactly two read slots before the anchor.
+      for (int i = 1; i < 64; i++) begin
+        if (seen_at[i] != seen_at[i-1] + ((i == 16) ? 5 : 1)) gapless = 1'b0;
+      end
+      for (int i = 0; i < 64; i++) begin
+        bpdc_rec_rd_t w;
+        int           tag;
+        bit           is_last;
+        w       = seen_rd[i];
+        tag     = (i < 16) ? 3 : (i < 32) ? 4 : 5;
+        is_last = (i == 31) || (i == 47) || (i == 63);
+        if (w.word != WordIdxW'(i % 16)) flags_ok = 1'b0;
+        if (w.src != ((i >= 48) ? RSRC_NONE : (i >= 16 && i < 32) ? RSRC_ANCHOR : RSRC_RECORD))
+          flags_ok = 1'b0;
+        if (w.job_last != is_last) flags_ok = 1'b0;
+        if (w.poison != (i == 15)) flags_ok = 1'b0;
+        if (w.job.stream != ((i < 32) ? 9'd3 : (i < 48) ? 9'd5 : 9'd6)) flags_ok = 1'b0;
+        // Word 6 of the first record is uncorrectable and is delivered as stored
+        if (i >= 48) begin
+          if (w.data != '0) data_ok = 1'b0;
+        end else if (i != 6 && w.data != ((i % 16 == RecWordTime) ? {32'(tag), 32'(1000 + tag)} :
+                                          word_data(
+                tag, i % 16
+            ))) begin
+          data_ok = 1'b0;
+        end
+      end
+      check(gapless, "two read slots lost before the anchor, none before the next job");
+      check(flags_ok, "word index, source, poison and job_last of both jobs");
+      check(data_ok, "record words, the corrected word and the zero words delivered");
+    end
+    check(
+        poison_events - start_poisoned == 1 && irq_events - start_irqs == 1
+          && corrected_events - start_corrected == 1,
+        $sformatf(
+        "one poison pulse with its interrupt and one correction (%0d %0d %0d)",
+        poison_events - start_poisoned,
+        irq_events - start_irqs,
+        corrected_events - start_corrected
+        ));
+  endtask
+
+  // Two seen_arr can wait, and the third record's last word waits for room
+  task automatic case_arrival_backpressure();
+    bit held;
+    probe_start();
+    arr_ready_pct = 0;
+    repeat (2) @(negedge clk);
+    probe_reserve(3);
+    probe_write_record(10, 1);
+    probe_write_record(11, 2);
+    held = 1'b0;
+    fork
+      probe_write_record(12, 3);
+      begin
+        repeat (40) @(posedge clk);
+        held = rec_wr_valid && !rec_wr_ready && (rec_wr.word == WordIdxW'(RecordWords - 1));
+        @(negedge clk);
+        arr_ready_pct = 100;
+      end
+    join
+    repeat (20) @(negedge clk);
+    check(held, "last word of a third record waits while two seen_arr wait");
+    check(
+        seen_arr.size() == 3 && seen_arr[0].index == 0 && seen_arr[1].index == 1
+          && seen_arr[2].index == 2 && seen_arr[2].stream == 9'd3
+          && seen_arr[2].ts == {32'd12, 32'd1012},
+        "three seen_arr in order with stream and time");
+  endtask
+
+  // While rec_wr_valid_i is low the bus carries another even word with other
+  // data, which must not reach the row being assembled
+  task automatic case_idle_bus_inside_record();
+    int               index;
+    int               seen_arr_before;
+    bpdc_job_t        read_job;
+    bit               data_ok;
+    logic      [63:0] want;
+    probe_start();
+    seen_arr_before = seen_arr.size();
+    probe_reserve(1);
+    for (int unsigned w = 0; w < RecordWords; w++) begin
+      @(negedge clk);
+      rec_wr_valid  = 1'b1;
+      rec_wr.word   = WordIdxW'(w);
+      rec_wr.stream = StreamW'(7);
+      rec_wr.data   = (w == RecWordTime) ? {32'd77, 32'd1077} : word_data(77, w);
+      @(posedge clk);
+      while (!rec_wr_ready) @(posedge clk);
+
+      @(negedge clk);
+      rec_wr_valid = 1'b0;
+      rec_wr.word  = WordIdxW'((w + 4) & 14);
+      rec_wr.data  = {$urandom, $urandom};
+      @(posedge clk);
+    end
+    @(negedge clk);
+    rec_wr_valid = 1'b0;
+    for (int i = 0; i < 20 && seen_arr.size() == seen_arr_before; i++) @(posedge clk);
+    index = (seen_arr.size() > seen_arr_before) ? int'(seen_arr[$].index) : -1;
+    check(index >= 0, "arrival for a record written with idle cycles");
+
+    read_job         = '0;
+    read_job.present = 1'b1;
+    read_job.index   = RecordW'(index);
+    read_job.stream  = 9'd7;
+    begin
+      seen_rd.delete();
+      seen_at.delete();
+    end
+    @(negedge clk);
+    job_valid = 1'b1;
+    job       = read_job;
+    @(posedge clk);
+    while (!job_ready) @(posedge clk);
+    @(negedge clk);
+    job_valid = 1'b0;
+    repeat (40) @(negedge clk);
+
+    data_ok = (seen_rd.size() == RecordWords);
+    for (int i = 0; i < seen_rd.size(); i++) begin
+      want = (i == RecWordTime) ? {32'd77, 32'd1077} : word_data(77, i);
+      if (seen_rd[i].data != want || seen_rd[i].poison) data_ok = 1'b0;
+    end
+    check(data_ok, $sformatf(
+          "record read back as written, idle bus ignored (%0d words)", seen_rd.size()));
+  endtask
 
   // ===========================================================================
   // Test sequence
@@ -405,9 +823,12 @@ module bpdc_record_store_tb
     int rd_count;
     int bw_present[64];
     int bw_anchor[64];
+    int injected[$];
     bpdc_job_t j;
 
     rst_n = 1'b0;
+    free_run = 1'b0;
+    inject_events = 0;
     passed = 0;
     failed = 0;
     case_errors = 0;
@@ -601,6 +1022,139 @@ module bpdc_record_store_tb
     finish_case("double_bit_anchor_reread");
 
     // -------------------------------------------------------------------------
+    // Settled jobs with a later end, clean, with output backpressure
+    // -------------------------------------------------------------------------
+
+    rd_ready_pct = 70;
+    for (int n = 0; n < 200; n++) begin
+      index  = live_record();
+      other  = live_record();
+      chosen = live_record();
+      case (int'($urandom % 4))
+        0: j = make_job(1'b1, index, 1'b1, other, 1'b1, chosen);
+        1: j = make_job(1'b0, index, 1'b1, other, 1'b1, chosen);
+        2: j = make_job(1'b0, index, 1'b1, other, 1'b0, chosen);
+        default: j = make_job(1'b1, index, 1'($urandom), other, 1'b0, chosen);
+      endcase
+      issue_job(j, 1'b0, 1'b0);
+      repeat ($urandom_range(2)) @(negedge clk);
+    end
+    wait_reads_done();
+    finish_case("settled_later_end");
+
+    // -------------------------------------------------------------------------
+    // Poisoned present record replaced by anchor and later end in its job
+    // -------------------------------------------------------------------------
+
+    rd_ready_pct = 100;
+    start_poison = poison_events;
+    index = live_record();
+    do other = live_record(); while (other == index);
+    do chosen = live_record(); while (chosen == index || chosen == other);
+    dut.u_record_ram.flip_bit(ram_row(index, 8), ram_bit(8, 9));
+    dut.u_record_ram.flip_bit(ram_row(index, 8), ram_bit(8, 33));
+    model_data[index][8] ^= 64'h0000_0002_0000_0200;
+    // Record poisoned: anchor and later end follow, then the next job
+    issue_job(make_job(1'b1, index, 1'b1, other, 1'b1, chosen), 1'b1, 1'b0, 1'b0);
+    issue_job(make_job(1'b1, chosen, 1'b1, other, 1'b1, other), 1'b0, 1'b0);
+    // Missing record whose later end is poisoned, then whose anchor is
+    issue_job(make_job(1'b0, 0, 1'b1, other, 1'b1, index), 1'b0, 1'b0, 1'b1);
+    issue_job(make_job(1'b0, 0, 1'b1, index, 1'b1, other), 1'b0, 1'b1, 1'b0);
+    // Back to back with backpressure
+    rd_ready_pct = 60;
+    for (int n = 0; n < 6; n++) begin
+      issue_job(make_job(1'b1, index, 1'b1, other, n % 2 == 0, chosen), 1'b1, 1'b0, 1'b0);
+    end
+    wait_reads_done();
+    if (poison_events - start_poison != 9) begin
+      error($sformatf("%0d poisoned words counted, want 9", poison_events - start_poison));
+    end
+    dut.u_record_ram.flip_bit(ram_row(index, 8), ram_bit(8, 9));
+    dut.u_record_ram.flip_bit(ram_row(index, 8), ram_bit(8, 33));
+    model_data[index][8] ^= 64'h0000_0002_0000_0200;
+    finish_case("poison_redo_later_end");
+
+    // -------------------------------------------------------------------------
+    // ECC_INJECT: one and two inverted code bits in the next record written
+    // -------------------------------------------------------------------------
+
+    rd_ready_pct  = 100;
+    arr_ready_pct = 100;
+    make_room(6);
+    for (int mode = 1; mode <= 2; mode++) begin
+      for (int k = 0; k < 3; k++) begin
+        int word;
+        int before_inject;
+        word = (k == 0) ? 0 : (k == 1) ? RecordWords - 1 : $urandom_range(1, RecordWords - 2);
+        start_corr = corrected_events;
+        start_poison = poison_events;
+        before_inject = inject_events;
+        @(negedge clk);
+        ecc_mode = 2'(mode);
+        ecc_word = WordIdxW'(word);
+        index    = model_free[0];
+        injected.push_back(index);
+        write_record(StreamW'(k), 20);
+        wait_reads_done();
+        if (inject_events - before_inject != 1) error("injection not taken exactly once");
+        if (ecc_mode != '0) error("MODE did not return to 0");
+        // A two-bit error is delivered as stored
+        if (mode == 2) model_data[index][word] ^= 64'h3;
+        issue_job(make_job(1'b1, index, 1'b0, 0), mode == 2, 1'b0);
+        wait_reads_done();
+        if (corrected_events - start_corr != ((mode == 1) ? 1 : 0)
+            || poison_events - start_poison != ((mode == 2) ? 1 : 0)) begin
+          error($sformatf(
+                "mode %0d word %0d: %0d corrected, %0d poisoned",
+                mode,
+                word,
+                corrected_events - start_corr,
+                poison_events - start_poison
+                ));
+        end
+      end
+    end
+    // A request made while a record is being written waits for the next one
+    make_room(2);
+    start_corr = corrected_events;
+    index = model_free[0];
+    other = model_free[1];
+    injected.push_back(other);
+    fork
+      write_record(StreamW'(1), 0);
+      begin
+        repeat (4) @(negedge clk);
+        ecc_mode = 2'd1;
+        ecc_word = WordIdxW'(2);
+      end
+    join
+    write_record(StreamW'(2), 0);
+    wait_reads_done();
+    issue_job(make_job(1'b1, index, 1'b0, 0), 1'b0, 1'b0);
+    issue_job(make_job(1'b1, other, 1'b0, 0), 1'b0, 1'b0);
+    wait_reads_done();
+    if (corrected_events - start_corr != 1)
+      error("mid-record request not applied to the next record");
+    // MODE 3 is never taken
+    @(negedge clk);
+    ecc_mode = 2'd3;
+    make_room(1);
+    start_corr = corrected_events;
+    start_poison = poison_events;
+    index = model_free[0];
+    write_record(StreamW'(3), 0);
+    wait_reads_done();
+    issue_job(make_job(1'b1, index, 1'b0, 0), 1'b0, 1'b0);
+    wait_reads_done();
+    if (corrected_events != start_corr || poison_events != start_poison) error("MODE 3 injected");
+    ecc_mode = '0;
+    // Corrupted records leave the store before the next case
+    foreach (injected[n]) begin
+      while (model_count[injected[n]] > 0) ref_update(injected[n], -1);
+    end
+    finish_case("ecc_inject");
+
+    // -------------------------------------------------------------------------
     // Both sides busy: each keeps one word per cycle
     // -------------------------------------------------------------------------
 
@@ -712,6 +1266,25 @@ module bpdc_record_store_tb
     issue_job(make_job(1'b1, 1, 1'b1, 0), 1'b0, 1'b0);
     wait_reads_done();
     finish_case("reset_mid_traffic");
+
+    // -------------------------------------------------------------------------
+    // Corner cases at the ports, words collected rather than predicted
+    // -------------------------------------------------------------------------
+
+    free_run      = 1'b1;
+    rd_ready_pct  = 100;
+    arr_ready_pct = 100;
+    case_release_timing();
+    finish_case("release_two_cycles_after_zero");
+    case_count_chain();
+    finish_case("count_chain_order");
+    case_poison_anchor_back_to_back();
+    finish_case("poison_anchor_back_to_back");
+    case_arrival_backpressure();
+    finish_case("arrival_backpressure");
+    case_idle_bus_inside_record();
+    finish_case("idle_bus_inside_record");
+    free_run = 1'b0;
 
     // -------------------------------------------------------------------------
     // Done

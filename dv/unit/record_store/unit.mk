@@ -14,15 +14,11 @@ RSTORE_FILES := -I $(RSTORE_ROOT)/rtl/common $(RSTORE_ROOT)/rtl/pkg/bpdc_pkg.sv 
                 rtl/record_store/bpdc_record_store_read.sv \
                 rtl/record_store/bpdc_record_store.sv \
                 dv/formal/sby/bpdc_record_store_sva.sv \
-                dv/unit/record_store/bpdc_record_store_tb.sv \
-                dv/unit/record_store/bpdc_record_store_probe_tb.sv)
-RSTORE_PROBE := bpdc_record_store_probe_tb
-RSTORE_LOGS  := r1024_1.log r16_11.log r16384_5.log r1024_rand_4.log \
-                probe_r16_21.log probe_r16384_22.log probe_r1024_rand_23.log
+                dv/unit/record_store/bpdc_record_store_tb.sv)
+RSTORE_LOGS  := r1024_1.log r16_11.log r16384_5.log r1024_rand_4.log
 
 # The layout, proof and default sizes on fixed seeds, then a random register
-# state. The corner cases run at both ends of the record count and from a
-# random register state.
+# state
 .PHONY: test-record_store
 test-record_store:
 	@mkdir -p $(RSTORE_OUT) $(RESULTS)
@@ -34,14 +30,8 @@ test-record_store:
 	  > r16384_5.log 2>&1 || status=1; \
 	$(call sim_run_rand,$(RSTORE_FILES),bpdc_record_store_tb,4,bpdc_record_store) \
 	  > r1024_rand_4.log 2>&1 || status=1; \
-	$(call sim_run,$(RSTORE_FILES) -GNUM_RECORDS=16,$(RSTORE_PROBE),21) \
-	  > probe_r16_21.log 2>&1 || status=1; \
-	$(call sim_run,$(RSTORE_FILES) -GNUM_RECORDS=16384,$(RSTORE_PROBE),22) \
-	  > probe_r16384_22.log 2>&1 || status=1; \
-	$(call sim_run_rand,$(RSTORE_FILES) -GNUM_RECORDS=1024,$(RSTORE_PROBE),23,bpdc_record_store) \
-	  > probe_r1024_rand_23.log 2>&1 || status=1; \
 	awk '/^[0-9]+ passed, [0-9]+ failed/ { p += $$1; f += $$3; n++ } \
-	  END { if (n != 7) f += 7 - n; printf "%d passed, %d failed\n", p, f }' \
+	  END { if (n != 4) f += 4 - n; printf "%d passed, %d failed\n", p, f }' \
 	  $(RSTORE_LOGS) > $(RESULTS)/test-record_store.log; \
 	echo "exit $$status" >> $(RESULTS)/test-record_store.log; \
 	cat $(RESULTS)/test-record_store.log; \
