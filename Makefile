@@ -34,9 +34,8 @@ UNIT_TESTS :=
 TOP_TESTS  :=
 RESULTS    := $(BUILD)/results
 
-# The output builder is tested beside the substitution datapath
 UNIT_DIRS := common rx_parser time crypto rx_transport timer_wheel record_store aligner \
-             subst tx_transport tx_path ctrl
+             subst out_builder tx_transport tx_path ctrl
 include $(addprefix dv/unit/,$(addsuffix /unit.mk,$(UNIT_DIRS)))
 include dv/tb/top.mk
 include dv/formal/sby/formal.mk

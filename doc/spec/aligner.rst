@@ -256,15 +256,21 @@ A real-time close always passes a settled walk. The settled walk is cut
 into the segments that the output builder will make of its frame, using the
 segment size of the output builder chapter with the MTU taken at the walk's
 first job. Before the first job of each segment, the walk pauses while a
-real-time close is waiting or while rt_slack_ns_i is below 5,600 ns, which
-is the builder's settled guard of 4,800 ns plus 800 ns (384 cycles) for the
-settled jobs still ahead of that job in the output path. A real-time walk
+real-time close is waiting or while rt_slack_ns_i is below the pause
+threshold. The threshold is 5,600 ns, which is the builder's settled guard
+of 4,800 ns plus 800 ns (384 cycles) for the settled jobs still ahead of
+that job in the output path. At a slot period P below 7,467 ns it is 3P/4
+instead (P/2 + P/4, rounded down), so that settled segments still find a
+start in every period. A real-time walk
 runs while the settled walk is paused, and the settled walk continues after
 it. The first job of a real-time close therefore follows at most the
 settled segment that was already issued, and that segment started early
-enough to be built before the deadline. Note that at a slot period shorter
-than 5,600 ns plus the build of one settled segment no settled segment is
-issued.
+enough to be built before the deadline, as long as P is at least
+9,600 ns. The slack is not heeded while the
+timer wheel offers a settled close that must wait for the settled walk in
+hand, because the real-time close queued behind it can be taken only once
+that walk ends. Closes queue up like this only after a forward step of the
+PHC or a stall of the output path.
 
 A write to the MTU register between a settled walk's first job and the
 builder's first word of the same frame can put a pause inside a segment.

@@ -117,11 +117,16 @@ Settled guard
 
 A settled segment starts only if its build ends before the next real-time
 deadline. The first word of a settled segment is not taken while
-rt_slack_ns_i is below 4,800 ns, the time of the longest settled build
-(2,300 cycles). A segment already started is never held, and real-time
-segments do not wait. The aligner issues the first job of a settled segment
-only while the slack is at least 5,600 ns, so this guard holds a segment
-only when the output path has been slowed by the transmit side.
+rt_slack_ns_i is below the guard of 4,800 ns, the time of the longest
+settled build (2,300 cycles). At a slot period P below 9,600 ns the guard
+is P/2 instead, rounded down, because a longer guard would hold settled
+segments in every part of the period. The guard is lifted while the slack
+reads zero, because the real-time close is then due already and its jobs
+can only be queued behind the held segment. A segment already started is
+never held, and real-time segments do not wait. The aligner issues the first job
+of a settled segment only while the slack is above its own pause threshold
+(aligner chapter), so this guard holds a segment only when the output path
+has been slowed by the transmit side.
 
 Late real-time frames
 ~~~~~~~~~~~~~~~~~~~~~

@@ -19,7 +19,9 @@ module bpdc_aligner
     /* verilator lint_off UNUSEDSIGNAL */
     input  bpdc_cfg_glb_t                      cfg_glb_i,
     input  bpdc_cfg_slot_t                     cfg_slot_i,
+    input  bpdc_cfg_out_t                      cfg_out_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic             [           23:0] rt_slack_ns_i,
     input  bpdc_phc_t                          phc_i,
     input  logic             [NUM_STREAMS-1:0] stream_en_i,
     output logic             [NUM_STREAMS-1:0] stream_drained_o,
@@ -46,6 +48,15 @@ module bpdc_aligner
   localparam int unsigned RefDepth = 8;
   localparam int unsigned JobDepth = 4;
 
+  // The builder's settled guard of 4,800 ns plus 384 cycles for the settled
+  // jobs still ahead of a segment's first job in the output path. A short
+  // slot period lowers it to three quarters of the period, so that settled
+  // segments still find a start.
+  localparam logic [23:0] SettledPauseNs = 24'd5600;
+  localparam int unsigned SegOverhead = 40 + 8 + ThdrBytes + SegHdrBytes + TagBytes;
+  localparam int unsigned KindRt = 0;
+  localparam int unsigned KindSt = 1;
+
   // ===========================================================================
   // Input registers
   // ===========================================================================
@@ -54,12 +65,16 @@ module bpdc_aligner
   // are registered once more here so that the horizon subtraction and the
   // slot mapper start from a flop. A settings change reaches the mapper a
   // cycle later, which its own change detection absorbs.
-  bpdc_phc_t      phc_q;
-  bpdc_cfg_slot_t cfg_slot_q;
+  bpdc_phc_t                 phc_q;
+  bpdc_cfg_slot_t            cfg_slot_q;
+  logic           [MtuW-1:0] mtu_q;
+  logic           [    23:0] rt_slack_q;
 
   always_ff @(posedge clk_i) begin
     phc_q      <= phc_i;
     cfg_slot_q <= cfg_slot_i;
+    mtu_q      <= cfg_out_i.mtu;
+    rt_slack_q <= rt_slack_ns_i;
   end
 
   // ===========================================================================
@@ -153,26 +168,29 @@ module bpdc_aligner
 
   typedef struct packed {
     event_e               kind;
+    logic                 settled;
     logic [StreamIdW-1:0] stream;
     logic [RecordW-1:0]   index;
     logic                 drop;
     logic                 future;
   } event_tag_t;
 
-  logic                                 close_busy_q;
-  logic                                 take_arrival;
-  logic                                 take_close;
-  logic        [                   6:0] in_flight_q;
-  logic        [$clog2(ArrDepth+1)-1:0] arr_count;
-  logic        [                  15:0] jobs_out_q;
-  bpdc_close_t                          close_q;
+  // Each close kind has a request of its own, so a real-time close is taken
+  // while a settled walk is in hand
+  logic       [                   1:0] close_busy_q;
+  logic                                take_arrival;
+  logic                                take_close;
+  logic       [                   6:0] in_flight_q;
+  logic       [$clog2(ArrDepth+1)-1:0] arr_count;
+  logic       [                  15:0] jobs_out_q   [2];
+  bpdc_slot_t [                   1:0] close_slot_q;
 
   assign take_arrival = arr_valid_i && arr_ready_o;
   assign take_close = close_valid_i && close_ready_o;
   // While alignment is off every record is taken and dropped as draining
   assign arr_ready_o   = live_q && (active || !enabled) && !take_close
                        && (32'(in_flight_q) + 32'(arr_count) < ArrDepth);
-  assign close_ready_o = active && !close_busy_q && (close_i.settled || jobs_out_q == '0);
+  assign close_ready_o = active && !close_busy_q[close_i.settled];
 
   logic                  e1_valid_q;
   event_tag_t            e1_tag_q;
@@ -194,10 +212,11 @@ module bpdc_aligner
     e1_phc_ns_q  <= phc_i.ns;
     e1_tag_q     <= '0;
     if (take_close) begin
-      e1_tag_q.kind <= EV_CLOSE;
-      e1_sec_q      <= close_i.slot.sec;
-      e1_ns_q       <= 32'(close_i.slot.ns);
-      close_q       <= close_i;
+      e1_tag_q.kind                 <= EV_CLOSE;
+      e1_tag_q.settled              <= close_i.settled;
+      e1_sec_q                      <= close_i.slot.sec;
+      e1_ns_q                       <= 32'(close_i.slot.ns);
+      close_slot_q[close_i.settled] <= close_i.slot;
     end else begin
       e1_tag_q.kind   <= EV_ARRIVAL;
       e1_tag_q.stream <= StreamIdW'(arr_i.stream);
@@ -471,39 +490,84 @@ module bpdc_aligner
   // Dispatch of mapped events
   // ===========================================================================
 
-  logic push_arrival;
-  logic walk_valid_q;
-  logic [15:0] walk_number_q;
-  logic walk_ready;
+  logic             push_arrival;
+  logic             close_mapped;
+  logic [1:0]       walk_pending_q;
+  logic [1:0]       walk_valid;
+  logic [1:0]       walk_ready;
+  logic [1:0][15:0] walk_number_q;
 
   assign push_arrival = p3_valid_q && (p3_tag_q.kind == EV_ARRIVAL);
   assign start_result = p3_valid_q && (p3_tag_q.kind == EV_START);
   assign start_number = p3_start_after_q ? p3_number_q : p3_number_q + 16'd1;
 
-  always_ff @(posedge clk_i or negedge rst_n_i) begin
-    if (!rst_n_i) begin
-      in_flight_q  <= '0;
-      close_busy_q <= 1'b0;
-      walk_valid_q <= 1'b0;
-    end else begin
-      in_flight_q <= in_flight_q + 7'(take_arrival) - 7'(push_arrival);
-      if (take_close) begin
-        close_busy_q <= 1'b1;
-      end else if (walk_valid_q && walk_ready) begin
-        close_busy_q <= 1'b0;
+  assign close_mapped = p3_valid_q && (p3_tag_q.kind == EV_CLOSE);
+
+  // A walk starts once every job of earlier closes of its kind is complete,
+  // so the anchors that its jobs name are still held when they are read
+  for (genvar k = 0; k < 2; k++) begin : g_close
+    // Offered only to an idle walk, because a walk in hand still adds jobs
+    assign walk_valid[k] = walk_pending_q[k] && (jobs_out_q[k] == '0) && walk_ready[k];
+
+    always_ff @(posedge clk_i or negedge rst_n_i) begin
+      if (!rst_n_i) begin
+        close_busy_q[k]   <= 1'b0;
+        walk_pending_q[k] <= 1'b0;
+      end else begin
+        if (take_close && close_i.settled == 1'(k)) begin
+          close_busy_q[k] <= 1'b1;
+        end else if (walk_valid[k] && walk_ready[k]) begin
+          close_busy_q[k] <= 1'b0;
+        end
+        if (close_mapped && p3_tag_q.settled == 1'(k)) begin
+          walk_pending_q[k] <= 1'b1;
+        end else if (walk_valid[k] && walk_ready[k]) begin
+          walk_pending_q[k] <= 1'b0;
+        end
       end
-      if (p3_valid_q && p3_tag_q.kind == EV_CLOSE) begin
-        walk_valid_q <= 1'b1;
-      end else if (walk_ready) begin
-        walk_valid_q <= 1'b0;
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (close_mapped && p3_tag_q.settled == 1'(k)) begin
+        walk_number_q[k] <= p3_number_q;
       end
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (p3_valid_q && p3_tag_q.kind == EV_CLOSE) begin
-      walk_number_q <= p3_number_q;
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      in_flight_q <= '0;
+    end else begin
+      in_flight_q <= in_flight_q + 7'(take_arrival) - 7'(push_arrival);
     end
+  end
+
+  // Settled segment size and pause, one cycle ahead of the table. The slack
+  // is not heeded while a settled close waits at the wheel's output for the
+  // settled walk in hand, because the real-time close queued behind it can
+  // only come once that walk ends.
+  logic [RecCountW-1:0] settled_segment_q;
+  logic                 settled_pause_q;
+  logic                 settled_blocked;
+  logic [      NsW-1:0] pause_period_q;
+  logic [         23:0] pause_ns_q;
+
+  assign settled_blocked = close_valid_i && close_i.settled && close_busy_q[KindSt];
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      settled_segment_q <= RecCountW'(1);
+      settled_pause_q   <= 1'b0;
+    end else begin
+      settled_segment_q <= (mtu_q < MtuW'(SegOverhead + RecordBytes)) ? RecCountW'(1)
+                         : RecCountW'((mtu_q - MtuW'(SegOverhead)) >> 7);
+      settled_pause_q <= close_busy_q[KindRt] || ((rt_slack_q < pause_ns_q) && !settled_blocked);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    pause_period_q <= (cfg_slot_q.period_ns >> 1) + (cfg_slot_q.period_ns >> 2);
+    pause_ns_q <= (pause_period_q < NsW'(SettledPauseNs)) ? 24'(pause_period_q) : SettledPauseNs;
   end
 
   typedef struct packed {
@@ -588,11 +652,12 @@ module bpdc_aligner
       .anc_valid_i       (anc_valid_i && live_q),
       .anc_ready_o       (anc_ready_o),
       .anc_i             (anc_i),
-      .walk_valid_i      (walk_valid_q),
+      .walk_valid_i      (walk_valid),
       .walk_ready_o      (walk_ready),
-      .walk_settled_i    (close_q.settled),
       .walk_number_i     (walk_number_q),
-      .walk_slot_i       (close_q.slot),
+      .walk_slot_i       (close_slot_q),
+      .settled_pause_i   (settled_pause_q),
+      .settled_segment_i (settled_segment_q),
       .ref_space_i       (ref_space),
       .ref_push_o        (ref_push),
       .ref_valid_o       (ref_bundle_valid),
@@ -696,13 +761,15 @@ module bpdc_aligner
 
   assign job_valid_o = !job_empty;
 
-  // Jobs out count from the push until their completion, so a real-time
-  // close can wait until every anchor named by earlier jobs has been read
-  always_ff @(posedge clk_i or negedge rst_n_i) begin
-    if (!rst_n_i) begin
-      jobs_out_q <= '0;
-    end else begin
-      jobs_out_q <= jobs_out_q + 16'(job_push) - 16'(anc_valid_i && anc_ready_o);
+  // Jobs out of each kind count from the push until their completion
+  for (genvar k = 0; k < 2; k++) begin : g_jobs_out
+    always_ff @(posedge clk_i or negedge rst_n_i) begin
+      if (!rst_n_i) begin
+        jobs_out_q[k] <= '0;
+      end else begin
+        jobs_out_q[k] <= jobs_out_q[k] + 16'(job_push && job_new.settled == 1'(k))
+                       - 16'(anc_valid_i && anc_ready_o && anc_i.settled == 1'(k));
+      end
     end
   end
 
@@ -746,13 +813,14 @@ module bpdc_aligner
     end else if (!active) begin
       rt_seen_q <= 1'b0;
       st_seen_q <= 1'b0;
-    end else if (walk_valid_q && walk_ready) begin
-      if (close_q.settled) begin
+    end else begin
+      if (walk_valid[KindSt] && walk_ready[KindSt]) begin
         st_seen_q <= 1'b1;
-        st_last_q <= walk_number_q;
-      end else begin
+        st_last_q <= walk_number_q[KindSt];
+      end
+      if (walk_valid[KindRt] && walk_ready[KindRt]) begin
         rt_seen_q <= 1'b1;
-        rt_last_q <= walk_number_q;
+        rt_last_q <= walk_number_q[KindRt];
       end
     end
   end
@@ -776,19 +844,21 @@ module bpdc_aligner
   `BPDC_ASSERT(a_holds_positive, holds_q >= 0, clk_i, rst_n_i)
   `BPDC_ASSERT(
       a_holds_drained,
-      table_busy || jobs_out_q != '0 || in_flight_q != '0 || !arr_empty || has_entries != '0 || has_anchor != '0 || holds_q == 0,
+      table_busy || jobs_out_q[KindRt] != '0 || jobs_out_q[KindSt] != '0 || in_flight_q != '0 || !arr_empty || has_entries != '0 || has_anchor != '0 || holds_q == 0,
       clk_i, rst_n_i)
-  `BPDC_ASSERT(a_completion_expected, !(anc_valid_i && anc_ready_o) || jobs_out_q != '0, clk_i,
-               rst_n_i)
+  `BPDC_ASSERT(a_completion_expected,
+               !(anc_valid_i && anc_ready_o) || jobs_out_q[anc_i.settled] != '0, clk_i, rst_n_i)
   `BPDC_ASSERT(a_start_inject_free, !(back_done && start_q == START_BACK) || !e4_valid_q, clk_i,
                rst_n_i)
   `BPDC_ASSERT(a_rt_close_order,
-               !(walk_valid_q && walk_ready && !close_q.settled && rt_seen_q) || number_after(
-               walk_number_q, rt_last_q), clk_i, rst_n_i)
+               !(walk_valid[KindRt] && walk_ready[KindRt] && rt_seen_q) || number_after(
+               walk_number_q[KindRt], rt_last_q), clk_i, rst_n_i)
   `BPDC_ASSERT(a_st_close_order,
-               !(walk_valid_q && walk_ready && close_q.settled && st_seen_q) || number_after(
-               walk_number_q, st_last_q), clk_i, rst_n_i)
-  `BPDC_COVER(c_close_waits_for_jobs, close_valid_i && !close_i.settled && jobs_out_q != '0, clk_i,
+               !(walk_valid[KindSt] && walk_ready[KindSt] && st_seen_q) || number_after(
+               walk_number_q[KindSt], st_last_q), clk_i, rst_n_i)
+  `BPDC_COVER(c_close_waits_for_jobs, walk_pending_q[KindRt] && jobs_out_q[KindRt] != '0, clk_i,
               rst_n_i)
+  `BPDC_COVER(c_close_passes_settled, take_close && !close_i.settled && close_busy_q[KindSt],
+              clk_i, rst_n_i)
 
 endmodule

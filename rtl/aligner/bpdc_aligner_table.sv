@@ -10,43 +10,44 @@ module bpdc_aligner_table
     parameter  int unsigned NUM_STREAMS = 512,
     localparam int unsigned StreamIdW   = (NUM_STREAMS > 1) ? $clog2(NUM_STREAMS) : 1
 ) (
-    input  logic                               clk_i,
+    input  logic                                     clk_i,
     // The assertions' disable iff reads the reset as data
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                               rst_n_i,
+    input  logic                                     rst_n_i,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic             [NUM_STREAMS-1:0] stream_en_i,
-    input  logic                               active_i,
-    input  logic                               ring_init_i,
-    input  logic             [           15:0] ring_init_number_i,
-    input  logic                               arr_valid_i,
-    output logic                               arr_ready_o,
-    input  logic             [  StreamIdW-1:0] arr_stream_i,
-    input  logic             [    RecordW-1:0] arr_index_i,
-    input  logic             [           15:0] arr_number_i,
-    input  logic                               arr_offnom_i,
-    input  logic                               arr_future_i,
-    input  logic                               arr_past_i,
-    input  logic                               anc_valid_i,
-    output logic                               anc_ready_o,
-    input  bpdc_anchor_upd_t                   anc_i,
-    input  logic                               walk_valid_i,
-    output logic                               walk_ready_o,
-    input  logic                               walk_settled_i,
-    input  logic             [           15:0] walk_number_i,
-    input  bpdc_slot_t                         walk_slot_i,
-    input  logic                               ref_space_i,
-    output logic                               ref_push_o,
-    output logic             [            3:0] ref_valid_o,
-    output bpdc_ref_op_t     [            3:0] ref_ops_o,
-    output logic signed      [            3:0] hold_change_o,
-    input  logic                               job_space_i,
-    output logic                               job_push_o,
-    output bpdc_job_t                          job_o,
-    output logic             [     NumCnt-1:0] cnt_o,
-    output logic             [NUM_STREAMS-1:0] has_entries_o,
-    output logic             [NUM_STREAMS-1:0] has_anchor_o,
-    output logic                               busy_o
+    input  logic             [NUM_STREAMS-1:0]       stream_en_i,
+    input  logic                                     active_i,
+    input  logic                                     ring_init_i,
+    input  logic             [           15:0]       ring_init_number_i,
+    input  logic                                     arr_valid_i,
+    output logic                                     arr_ready_o,
+    input  logic             [  StreamIdW-1:0]       arr_stream_i,
+    input  logic             [    RecordW-1:0]       arr_index_i,
+    input  logic             [           15:0]       arr_number_i,
+    input  logic                                     arr_offnom_i,
+    input  logic                                     arr_future_i,
+    input  logic                                     arr_past_i,
+    input  logic                                     anc_valid_i,
+    output logic                                     anc_ready_o,
+    input  bpdc_anchor_upd_t                         anc_i,
+    input  logic             [            1:0]       walk_valid_i,
+    output logic             [            1:0]       walk_ready_o,
+    input  logic             [            1:0][15:0] walk_number_i,
+    input  bpdc_slot_t       [            1:0]       walk_slot_i,
+    input  logic                                     settled_pause_i,
+    input  logic             [  RecCountW-1:0]       settled_segment_i,
+    input  logic                                     ref_space_i,
+    output logic                                     ref_push_o,
+    output logic             [            3:0]       ref_valid_o,
+    output bpdc_ref_op_t     [            3:0]       ref_ops_o,
+    output logic signed      [            3:0]       hold_change_o,
+    input  logic                                     job_space_i,
+    output logic                                     job_push_o,
+    output bpdc_job_t                                job_o,
+    output logic             [     NumCnt-1:0]       cnt_o,
+    output logic             [NUM_STREAMS-1:0]       has_entries_o,
+    output logic             [NUM_STREAMS-1:0]       has_anchor_o,
+    output logic                                     busy_o
 );
 
   // ===========================================================================
@@ -58,8 +59,14 @@ module bpdc_aligner_table
   typedef enum logic [1:0] {
     OP_ARRIVAL = 2'd0,
     OP_STEP    = 2'd1,
-    OP_DONE    = 2'd2
+    OP_DONE    = 2'd2,
+    OP_NEXT    = 2'd3
   } op_kind_e;
+
+  // Walks of the two close kinds
+  localparam int unsigned WalkRt = 0;
+  localparam int unsigned WalkSt = 1;
+  localparam int unsigned SearchW = MaxGap - 1;
 
   typedef enum logic [1:0] {
     WALK_NORMAL = 2'd0,
@@ -86,9 +93,19 @@ module bpdc_aligner_table
   } anchor_t;
 
   typedef struct packed {
-    anchor_t settled;
-    anchor_t rt;
+    logic [15:0] settled_slot;
+    anchor_t     settled;
+    anchor_t     rt;
   } anchors_t;
+
+  // Settled job waiting for the entry of its later end
+  typedef struct packed {
+    bpdc_job_t            job;
+    logic [StreamIdW-1:0] stream;
+    logic [RingW-1:0]     pos;
+    logic [SearchW-1:0]   window;
+    logic [GapW-1:0]      gap_pos;
+  } next_req_t;
 
   typedef struct packed {
     op_kind_e             kind;
@@ -136,111 +153,161 @@ module bpdc_aligner_table
     WCTL_WALK  = 2'd2
   } walk_ctl_e;
 
-  walk_ctl_e                              wctl_q;
-  logic                                   walk_settled_q;
-  logic       [                     15:0] walk_number_q;
-  bpdc_slot_t                             walk_slot_q;
-  walk_mode_e                             walk_mode_q;
-  logic                                   walk_rt_done_q;
-  logic       [                RingW-1:0] walk_pos_q;
-  logic                                   walk_start;
-  walk_mode_e                             start_mode;
-  logic       [                RingW-1:0] start_pos;
-  logic                                   walk_busy;
-  logic                                   step_valid;
-  logic                                   step_ready;
-  logic       [            StreamIdW-1:0] step_stream;
-  logic                                   step_job;
-  logic                                   step_first;
-  logic                                   step_last;
-  logic       [$clog2(NUM_STREAMS+1)-1:0] walk_jobs;
-  logic       [          NUM_STREAMS-1:0] visit_mask;
+  walk_ctl_e                              wctl_q         [2];
+  logic       [                     15:0] walk_number_q  [2];
+  bpdc_slot_t                             walk_slot_q    [2];
+  walk_mode_e                             walk_mode_q    [2];
+  logic       [                      1:0] walk_rt_done_q;
+  logic       [                RingW-1:0] walk_pos_q     [2];
+  logic       [                      1:0] walk_start;
+  walk_mode_e                             start_mode     [2];
+  logic       [                RingW-1:0] start_pos      [2];
+  logic       [                      1:0] walk_busy;
+  logic       [                      1:0] step_valid;
+  logic       [                      1:0] step_ready;
+  logic       [            StreamIdW-1:0] step_stream    [2];
+  logic       [                      1:0] step_job;
+  logic       [                      1:0] step_first;
+  logic       [                      1:0] step_last;
+  logic       [$clog2(NUM_STREAMS+1)-1:0] walk_jobs      [2];
+  logic       [          NUM_STREAMS-1:0] visit_mask     [2];
   logic       [          NUM_STREAMS-1:0] job_mask;
+  logic       [                      1:0] walk_finish;
+  logic                                   any_drain;
   logic                                   t1_valid_q;
   op_t                                    t1_q;
-  logic                                   walk_finish;
+  logic                                   next_valid_q;
+  next_req_t                              next_q;
+  logic                                   next_busy;
 
-  assign start_pos    = walk_number_q[RingW-1:0];
-  assign walk_ready_o = (wctl_q == WCTL_IDLE);
+  assign job_mask = stream_en_i;
+  assign any_drain = (wctl_q[WalkRt] == WCTL_DRAIN) || (wctl_q[WalkSt] == WCTL_DRAIN);
 
-  always_comb begin
-    start_mode = WALK_NORMAL;
-    if (stale_q[start_pos] || tag_q[start_pos] != walk_number_q) begin
-      start_mode = (!stale_q[start_pos] && number_after(tag_q[start_pos], walk_number_q)) ?
-          WALK_SKIP : WALK_STALE;
+  // A settled job is pushed by its second pass, so no step may pass it
+  assign next_busy = next_valid_q
+      || (t1_valid_q && t1_q.kind == OP_STEP && t1_q.settled && t1_q.job);
+
+  for (genvar k = 0; k < 2; k++) begin : g_walk
+    assign start_pos[k]    = walk_number_q[k][RingW-1:0];
+    assign walk_ready_o[k] = (wctl_q[k] == WCTL_IDLE);
+
+    always_comb begin
+      start_mode[k] = WALK_NORMAL;
+      if (stale_q[start_pos[k]] || tag_q[start_pos[k]] != walk_number_q[k]) begin
+        start_mode[k] = (!stale_q[start_pos[k]] && number_after(
+                         tag_q[start_pos[k]], walk_number_q[k])) ? WALK_SKIP : WALK_STALE;
+      end
+    end
+
+    always_comb begin
+      visit_mask[k] = stream_en_i | has_entries_o | has_anchor_o;
+      if (start_mode[k] == WALK_SKIP) begin
+        visit_mask[k] = '0;
+      end
+    end
+
+    bpdc_aligner_walk #(
+        .NUM_STREAMS(NUM_STREAMS)
+    ) u_walk (
+        .clk_i           (clk_i),
+        .rst_n_i         (rst_n_i),
+        .start_i         (walk_start[k]),
+        .visit_mask_i    (visit_mask[k]),
+        .job_mask_i      (job_mask),
+        .busy_o          (walk_busy[k]),
+        .step_valid_o    (step_valid[k]),
+        .step_ready_i    (step_ready[k]),
+        .step_stream_o   (step_stream[k]),
+        .step_job_o      (step_job[k]),
+        .step_first_job_o(step_first[k]),
+        .step_last_job_o (step_last[k]),
+        .jobs_o          (walk_jobs[k])
+    );
+
+    always_ff @(posedge clk_i or negedge rst_n_i) begin
+      if (!rst_n_i) begin
+        wctl_q[k]         <= WCTL_IDLE;
+        walk_number_q[k]  <= '0;
+        walk_mode_q[k]    <= WALK_NORMAL;
+        walk_rt_done_q[k] <= 1'b0;
+        walk_pos_q[k]     <= '0;
+      end else begin
+        unique case (wctl_q[k])
+          WCTL_IDLE: begin
+            if (walk_valid_i[k]) begin
+              wctl_q[k]        <= WCTL_DRAIN;
+              walk_number_q[k] <= walk_number_i[k];
+            end
+          end
+          WCTL_DRAIN: begin
+            if (walk_start[k]) begin
+              wctl_q[k]         <= WCTL_WALK;
+              walk_mode_q[k]    <= start_mode[k];
+              walk_rt_done_q[k] <= rt_done_q[start_pos[k]];
+              walk_pos_q[k]     <= start_pos[k];
+            end
+          end
+          WCTL_WALK: if (walk_finish[k]) wctl_q[k] <= WCTL_IDLE;
+          default:   wctl_q[k] <= WCTL_IDLE;
+        endcase
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (wctl_q[k] == WCTL_IDLE && walk_valid_i[k]) begin
+        walk_slot_q[k] <= walk_slot_i[k];
+      end
     end
   end
 
   // One idle cycle lets the last table write land before the masks are taken
-  assign walk_start = (wctl_q == WCTL_DRAIN) && !t1_valid_q;
+  assign walk_start[WalkRt] = (wctl_q[WalkRt] == WCTL_DRAIN) && !t1_valid_q;
+  assign walk_start[WalkSt] = (wctl_q[WalkSt] == WCTL_DRAIN) && !t1_valid_q;
 
-  always_comb begin
-    job_mask = stream_en_i;
-    if (walk_settled_q) begin
-      visit_mask = has_entries_o | (~stream_en_i & has_anchor_o);
-    end else begin
-      visit_mask = stream_en_i | has_entries_o | has_anchor_o;
-    end
-    if (start_mode == WALK_SKIP) begin
-      visit_mask = '0;
-    end
-  end
+  // Each walk ends once its walker is empty and its last job has left T1
+  assign walk_finish[WalkRt] = (wctl_q[WalkRt] == WCTL_WALK) && !walk_busy[WalkRt]
+      && !(t1_valid_q && t1_q.kind == OP_STEP && !t1_q.settled);
+  assign walk_finish[WalkSt] = (wctl_q[WalkSt] == WCTL_WALK) && !walk_busy[WalkSt] && !next_busy
+      && !(t1_valid_q && t1_q.kind == OP_NEXT);
 
-  bpdc_aligner_walk #(
-      .NUM_STREAMS(NUM_STREAMS)
-  ) u_walk (
-      .clk_i           (clk_i),
-      .rst_n_i         (rst_n_i),
-      .start_i         (walk_start),
-      .visit_mask_i    (visit_mask),
-      .job_mask_i      (job_mask),
-      .busy_o          (walk_busy),
-      .step_valid_o    (step_valid),
-      .step_ready_i    (step_ready),
-      .step_stream_o   (step_stream),
-      .step_job_o      (step_job),
-      .step_first_job_o(step_first),
-      .step_last_job_o (step_last),
-      .jobs_o          (walk_jobs)
-  );
+  // ===========================================================================
+  // Settled segments and pause
+  // ===========================================================================
 
-  // The walk ends once the walker is empty and its last step has left T1
-  assign walk_finish = (wctl_q == WCTL_WALK) && !walk_busy && !(t1_valid_q && t1_q.kind == OP_STEP);
+  // The settled walk is cut where the builder will cut its frame. At each
+  // cut it waits while a real-time close is near or in hand.
+  logic [RecCountW-1:0] segment_size_q;
+  logic [RecCountW-1:0] segment_count_q;
+  logic                 segment_cut;
+  logic                 settled_pause;
+  logic                 settled_take_job;
+
+  assign segment_cut   = (segment_count_q == '0);
+  assign settled_pause = settled_pause_i || (wctl_q[WalkRt] != WCTL_IDLE) || walk_valid_i[WalkRt];
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      wctl_q         <= WCTL_IDLE;
-      walk_settled_q <= 1'b0;
-      walk_number_q  <= '0;
-      walk_mode_q    <= WALK_NORMAL;
-      walk_rt_done_q <= 1'b0;
-      walk_pos_q     <= '0;
-    end else begin
-      unique case (wctl_q)
-        WCTL_IDLE: begin
-          if (walk_valid_i) begin
-            wctl_q         <= WCTL_DRAIN;
-            walk_settled_q <= walk_settled_i;
-            walk_number_q  <= walk_number_i;
-          end
-        end
-        WCTL_DRAIN: begin
-          if (walk_start) begin
-            wctl_q         <= WCTL_WALK;
-            walk_mode_q    <= start_mode;
-            walk_rt_done_q <= rt_done_q[start_pos];
-            walk_pos_q     <= start_pos;
-          end
-        end
-        WCTL_WALK: if (walk_finish) wctl_q <= WCTL_IDLE;
-        default:   wctl_q <= WCTL_IDLE;
-      endcase
+      segment_size_q  <= RecCountW'(1);
+      segment_count_q <= '0;
+    end else if (walk_start[WalkSt]) begin
+      segment_size_q  <= (settled_segment_i == '0) ? RecCountW'(1) : settled_segment_i;
+      segment_count_q <= '0;
+    end else if (settled_take_job) begin
+      segment_count_q <= (segment_count_q + RecCountW'(1) == segment_size_q) ? '0
+                       : segment_count_q + RecCountW'(1);
     end
   end
 
+  // Later ends are searched only in positions that serve the slot their
+  // place in the ring gives them, which excludes stale positions
+  logic [RingSlots-1:0] next_ok_q;
+
   always_ff @(posedge clk_i) begin
-    if (wctl_q == WCTL_IDLE && walk_valid_i) begin
-      walk_slot_q <= walk_slot_i;
+    if (walk_start[WalkSt]) begin
+      for (int p = 0; p < RingSlots; p++) begin
+        automatic logic [15:0] ahead = tag_q[p] - walk_number_q[WalkSt];
+        next_ok_q[p] <= !stale_q[p] && (ahead < 16'(RingSlots));
+      end
     end
   end
 
@@ -282,20 +349,21 @@ module bpdc_aligner_table
         end
       end
 
-      if (walk_start && start_mode != WALK_SKIP && !walk_settled_q) begin
-        tag_q[start_pos]     <= walk_number_q;
-        rt_done_q[start_pos] <= 1'b1;
-        stale_q[start_pos]   <= 1'b0;
+      if (walk_start[WalkRt] && start_mode[WalkRt] != WALK_SKIP) begin
+        tag_q[start_pos[WalkRt]]     <= walk_number_q[WalkRt];
+        rt_done_q[start_pos[WalkRt]] <= 1'b1;
+        stale_q[start_pos[WalkRt]]   <= 1'b0;
       end
 
-      if (walk_finish && (walk_settled_q || walk_mode_q == WALK_STALE)
-          && walk_mode_q != WALK_SKIP) begin
-        used_q[walk_pos_q] <= 1'b0;
-        if (walk_settled_q) begin
-          tag_q[walk_pos_q]     <= walk_number_q + 16'(RingSlots);
-          rt_done_q[walk_pos_q] <= 1'b0;
-          stale_q[walk_pos_q]   <= 1'b0;
-        end
+      if (walk_finish[WalkRt] && walk_mode_q[WalkRt] == WALK_STALE) begin
+        used_q[walk_pos_q[WalkRt]] <= 1'b0;
+      end
+
+      if (walk_finish[WalkSt] && walk_mode_q[WalkSt] != WALK_SKIP) begin
+        used_q[walk_pos_q[WalkSt]]    <= 1'b0;
+        tag_q[walk_pos_q[WalkSt]]     <= walk_number_q[WalkSt] + 16'(RingSlots);
+        rt_done_q[walk_pos_q[WalkSt]] <= 1'b0;
+        stale_q[walk_pos_q[WalkSt]]   <= 1'b0;
       end
 
       if (arrival_place) begin
@@ -309,31 +377,48 @@ module bpdc_aligner_table
   // ===========================================================================
 
   logic                   issue_ok;
+  logic                   take_next;
   logic                   take_done;
+  logic                   step_rt_ok;
+  logic                   step_st_ok;
   logic                   take_step;
+  logic                   step_kind;
   logic                   take_arrival;
   op_t                    t0;
   logic       [RingW-1:0] arr_pos;
   logic                   pos_closing;
   placement_e             arr_placement;
+  logic       [RingW-1:0] next_offset;
+
+  // A real-time walk steps only where the settled walk has cut its frame, so
+  // a real-time frame never lands inside a settled segment
+  assign step_rt_ok = (wctl_q[WalkRt] == WCTL_WALK) && step_valid[WalkRt]
+      && ((wctl_q[WalkSt] != WCTL_WALK) || segment_cut);
+  assign step_st_ok = (wctl_q[WalkSt] == WCTL_WALK) && step_valid[WalkSt]
+      && (!segment_cut || !settled_pause);
+  assign step_kind = !step_rt_ok;
 
   // Only walk steps wait for job room. Arrivals and completions issue ref
   // ops alone, so a walk paced by the wire never holds back arrivals.
-  assign issue_ok = ref_space_i && (wctl_q != WCTL_DRAIN);
-  assign take_done = issue_ok && anc_valid_i;
-  assign take_step = issue_ok && job_space_i && !anc_valid_i && (wctl_q == WCTL_WALK)
-                   && step_valid;
-  assign take_arrival = issue_ok && !anc_valid_i && !take_step && arr_valid_i;
+  assign issue_ok = ref_space_i && !any_drain;
+  assign take_next = issue_ok && next_valid_q;
+  assign take_done = issue_ok && !next_valid_q && anc_valid_i;
+  assign take_step = issue_ok && !next_busy && !anc_valid_i && job_space_i
+                   && (step_rt_ok || step_st_ok);
+  assign take_arrival = issue_ok && !next_valid_q && !anc_valid_i && !take_step && arr_valid_i;
   assign anc_ready_o = take_done;
-  assign step_ready = take_step;
+  assign step_ready[WalkRt] = take_step && !step_kind;
+  assign step_ready[WalkSt] = take_step && step_kind;
   assign arr_ready_o = take_arrival;
+  assign settled_take_job = step_ready[WalkSt] && step_job[WalkSt];
 
   assign arr_pos = arr_number_i[RingW-1:0];
 
-  // Records for the position under a settled or stale walk would race the
+  // Records for a position under a settled or stale walk would race the
   // walk's own clears, so they are dropped
-  assign pos_closing = (wctl_q == WCTL_WALK) && (walk_pos_q == arr_pos)
-                     && (walk_settled_q || walk_mode_q == WALK_STALE);
+  assign pos_closing = ((wctl_q[WalkSt] == WCTL_WALK) && (walk_pos_q[WalkSt] == arr_pos))
+      || ((wctl_q[WalkRt] == WCTL_WALK) && (walk_pos_q[WalkRt] == arr_pos)
+          && (walk_mode_q[WalkRt] == WALK_STALE));
 
   always_comb begin
     if (arr_future_i) begin
@@ -351,9 +436,21 @@ module bpdc_aligner_table
     end
   end
 
+  // Earliest later end in the window
+  always_comb begin
+    next_offset = RingW'(1);
+    for (int j = SearchW - 1; j >= 0; j--) begin
+      if (next_q.window[j]) next_offset = RingW'(j + 1);
+    end
+  end
+
   always_comb begin
     t0 = '0;
-    if (take_done) begin
+    if (take_next) begin
+      t0.kind   = OP_NEXT;
+      t0.stream = next_q.stream;
+      t0.pos    = next_q.pos + next_offset;
+    end else if (take_done) begin
       t0.kind    = OP_DONE;
       t0.stream  = StreamIdW'(anc_i.stream);
       t0.index   = anc_i.index;
@@ -361,12 +458,13 @@ module bpdc_aligner_table
       t0.present = anc_i.present;
       t0.clean   = anc_i.clean;
     end else if (take_step) begin
-      t0.kind   = OP_STEP;
-      t0.stream = step_stream;
-      t0.pos    = walk_pos_q;
-      t0.job    = step_job;
-      t0.first  = step_first;
-      t0.last   = step_last;
+      t0.kind    = OP_STEP;
+      t0.settled = step_kind;
+      t0.stream  = step_stream[step_kind];
+      t0.pos     = walk_pos_q[step_kind];
+      t0.job     = step_job[step_kind];
+      t0.first   = step_first[step_kind];
+      t0.last    = step_last[step_kind];
     end else begin
       t0.kind      = OP_ARRIVAL;
       t0.stream    = arr_stream_i;
@@ -380,7 +478,7 @@ module bpdc_aligner_table
 
   logic t0_valid;
 
-  assign t0_valid = take_done || take_step || take_arrival;
+  assign t0_valid = take_next || take_done || take_step || take_arrival;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -508,14 +606,48 @@ module bpdc_aligner_table
   localparam logic signed [2:0] RefKeep = 3'sd0;
   localparam logic signed [2:0] RefDown = -3'sd1;
 
-  logic              here;
-  logic              keep_both;
-  logic              job_here;
-  logic [NumCnt-1:0] cnt;
+  logic                         here;
+  logic                         keep_both;
+  logic                         step_settled;
+  walk_mode_e                   step_mode;
+  logic                         job_here;
+  logic                         sends_record;
+  logic       [     NumCnt-1:0] cnt;
+  logic       [           15:0] anchor_age;
+  logic                         search;
+  logic       [2*RingSlots-1:0] ahead_present;
+  logic                         next_load;
+  bpdc_job_t                    next_job;
+  next_req_t                    next_d;
 
-  assign here      = presence[t1_q.pos];
+  assign here = presence[t1_q.pos];
+  assign step_settled = t1_q.settled;
+  assign step_mode = walk_mode_q[step_settled];
   // A record placed on time still holds the real-time slot until its close
-  assign keep_both = !entry.late && !walk_rt_done_q;
+  assign keep_both = !entry.late && !walk_rt_done_q[step_settled];
+  // A settled job of a record of its own slot keeps the settled hold, which
+  // passes to the anchor or is released at the completion
+  assign sends_record = step_settled && t1_q.job && (step_mode == WALK_NORMAL);
+
+  // Later end of a settled gap: anchor at slot a, close at slot k, end at
+  // the earliest present slot b with k < b <= a + 9
+  assign anchor_age = walk_number_q[WalkSt] - anchors.settled_slot;
+  assign search = anchors.settled.valid && (anchor_age != '0) && (anchor_age <= 16'(SearchW));
+  assign ahead_present = {presence, presence} >> t1_q.pos;
+
+
+  always_comb begin
+    next_d         = '0;
+    next_d.job     = next_job;
+    next_d.stream  = t1_q.stream;
+    next_d.pos     = t1_q.pos;
+    next_d.gap_pos = search ? GapW'(anchor_age) : '0;
+    for (int j = 1; j <= SearchW; j++) begin
+      next_d.window[j-1] = search && ahead_present[j]
+                         && next_ok_q[RingW'(32'(t1_q.pos) + j)]
+                         && (16'(j) + anchor_age <= 16'(MaxGap));
+    end
+  end
 
   always_comb begin
     presence_we    = 1'b0;
@@ -533,6 +665,8 @@ module bpdc_aligner_table
     cnt            = '0;
     arrival_place  = 1'b0;
     arrival_pos    = t1_q.pos;
+    next_load      = 1'b0;
+    next_job       = '0;
 
     if (t1_valid_q) begin
       unique case (t1_q.kind)
@@ -567,11 +701,11 @@ module bpdc_aligner_table
         OP_STEP: begin
           // Entry of this slot
           if (here) begin
-            if (walk_settled_q || walk_mode_q == WALK_STALE) begin
+            if (step_settled || step_mode == WALK_STALE) begin
               presence_we              = 1'b1;
               presence_wdata[t1_q.pos] = 1'b0;
               // The store takes -1 at most, so two holds go as two ops
-              ref_valid_o[0]           = 1'b1;
+              ref_valid_o[0]           = !sends_record;
               ref_ops_o[0].index       = entry.index;
               ref_ops_o[0].delta       = RefDown;
               ref_valid_o[1]           = keep_both;
@@ -597,11 +731,11 @@ module bpdc_aligner_table
           end
 
           // Real-time job
-          if (t1_q.job && !walk_settled_q) begin
-            job_here            = here && !entry.late && (walk_mode_q == WALK_NORMAL);
+          if (t1_q.job && !step_settled) begin
+            job_here            = here && !entry.late && (step_mode == WALK_NORMAL);
             job_push_o          = 1'b1;
-            job_o.settled       = walk_settled_q;
-            job_o.slot          = walk_slot_q;
+            job_o.settled       = 1'b0;
+            job_o.slot          = walk_slot_q[WalkRt];
             job_o.stream        = StreamW'(t1_q.stream);
             job_o.present       = job_here;
             job_o.index         = job_here ? entry.index : '0;
@@ -610,13 +744,42 @@ module bpdc_aligner_table
             job_o.anchor        = anchors.rt.index;
             job_o.first         = t1_q.first;
             job_o.last          = t1_q.last;
-            job_o.frame_records = (StreamW + 1)'(walk_jobs);
+            job_o.frame_records = (StreamW + 1)'(walk_jobs[WalkRt]);
+          end
+
+          // Settled job, pushed by its second pass
+          if (t1_q.job && step_settled) begin
+            job_here               = here && sends_record;
+            next_load              = 1'b1;
+            next_job.settled       = 1'b1;
+            next_job.slot          = walk_slot_q[WalkSt];
+            next_job.stream        = StreamW'(t1_q.stream);
+            next_job.present       = job_here;
+            next_job.index         = job_here ? entry.index : '0;
+            next_job.late          = job_here && entry.late;
+            next_job.offnom        = job_here && entry.offnom;
+            next_job.anchor_valid  = anchors.settled.valid;
+            next_job.anchor        = anchors.settled.index;
+            next_job.first         = t1_q.first;
+            next_job.last          = t1_q.last;
+            next_job.frame_records = (StreamW + 1)'(walk_jobs[WalkSt]);
           end
 
           for (int i = 0; i < 4; i++) begin
             if (ref_valid_o[i]) begin
               hold_change_o = hold_change_o + 4'(ref_ops_o[i].delta);
             end
+          end
+        end
+
+        OP_NEXT: begin
+          job_push_o = 1'b1;
+          job_o      = next_q.job;
+          if (next_q.window != '0) begin
+            job_o.next_valid = 1'b1;
+            job_o.next_index = entry.index;
+            job_o.gap_pos    = next_q.gap_pos;
+            job_o.gap_len    = next_q.gap_pos + GapW'(next_offset);
           end
         end
 
@@ -628,9 +791,10 @@ module bpdc_aligner_table
               // loses a reference
               anchors_we = 1'b1;
               if (t1_q.settled) begin
-                anchors_wdata.settled = '{valid: 1'b1, index: t1_q.index};
-                ref_valid_o[0]        = anchors.settled.valid;
-                ref_ops_o[0].index    = anchors.settled.index;
+                anchors_wdata.settled      = '{valid: 1'b1, index: t1_q.index};
+                anchors_wdata.settled_slot = walk_number_q[WalkSt];
+                ref_valid_o[0]             = anchors.settled.valid;
+                ref_ops_o[0].index         = anchors.settled.index;
               end else begin
                 anchors_wdata.rt   = '{valid: 1'b1, index: t1_q.index};
                 ref_valid_o[0]     = anchors.rt.valid;
@@ -646,6 +810,22 @@ module bpdc_aligner_table
 
         default: ;
       endcase
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      next_valid_q <= 1'b0;
+    end else if (next_load) begin
+      next_valid_q <= 1'b1;
+    end else if (take_next) begin
+      next_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (next_load) begin
+      next_q <= next_d;
     end
   end
 
@@ -674,28 +854,44 @@ module bpdc_aligner_table
   // ===========================================================================
 
   always_comb begin
-    cnt_o = cnt;
-    if (walk_start) begin
-      cnt_o[CNT_AL_RT_CLOSE] = !walk_settled_q;
-      cnt_o[CNT_AL_ST_CLOSE] = walk_settled_q;
-    end
+    cnt_o                  = cnt;
+    cnt_o[CNT_AL_RT_CLOSE] = walk_start[WalkRt];
+    cnt_o[CNT_AL_ST_CLOSE] = walk_start[WalkSt];
   end
 
-  assign busy_o = t1_valid_q || (wctl_q != WCTL_IDLE);
+  assign busy_o = t1_valid_q || next_valid_q || (wctl_q[WalkRt] != WCTL_IDLE)
+                || (wctl_q[WalkSt] != WCTL_IDLE);
 
   // ===========================================================================
   // Checks
   // ===========================================================================
 
-  `BPDC_ASSERT_HANDSHAKE(a_walk_req, walk_valid_i, walk_ready_o, {walk_settled_i, walk_number_i},
-                         clk_i, rst_n_i)
-  `BPDC_ASSERT(a_one_op_at_t0, $onehot0({take_done, take_step, take_arrival}), clk_i, rst_n_i)
-  `BPDC_ASSERT(a_no_job_on_settled, !(job_push_o && walk_settled_q), clk_i, rst_n_i)
+  `BPDC_ASSERT_HANDSHAKE(a_walk_rt_req, walk_valid_i[WalkRt], walk_ready_o[WalkRt],
+                         walk_number_i[WalkRt], clk_i, rst_n_i)
+  `BPDC_ASSERT_HANDSHAKE(a_walk_st_req, walk_valid_i[WalkSt], walk_ready_o[WalkSt],
+                         walk_number_i[WalkSt], clk_i, rst_n_i)
+  `BPDC_ASSERT(a_one_op_at_t0, $onehot0({take_next, take_done, take_step, take_arrival}), clk_i,
+               rst_n_i)
+  `BPDC_ASSERT(a_next_in_order, !(next_load && (next_valid_q || job_push_o)), clk_i, rst_n_i)
+  `BPDC_ASSERT(
+      a_rt_not_in_segment,
+      !(step_ready[WalkRt] && step_job[WalkRt]) || wctl_q[WalkSt] != WCTL_WALK || segment_cut,
+      clk_i, rst_n_i)
+  `BPDC_ASSERT(
+      a_gap_limit,
+      !(job_push_o && job_o.next_valid) || (job_o.anchor_valid && job_o.gap_pos != '0 && job_o.gap_pos < job_o.gap_len && 32'(job_o.gap_len) <= MaxGap),
+      clk_i, rst_n_i)
   `BPDC_ASSERT(a_present_has_entry,
                !t1_valid_q || t1_q.kind != OP_STEP || !here || has_entries_o[t1_q.stream], clk_i,
                rst_n_i)
-  `BPDC_COVER(c_stale_walk, walk_start && start_mode == WALK_STALE, clk_i, rst_n_i)
-  `BPDC_COVER(c_skip_walk, walk_start && start_mode == WALK_SKIP, clk_i, rst_n_i)
+  `BPDC_COVER(c_stale_walk, walk_start[WalkRt] && start_mode[WalkRt] == WALK_STALE, clk_i, rst_n_i)
+  `BPDC_COVER(c_skip_walk, walk_start[WalkRt] && start_mode[WalkRt] == WALK_SKIP, clk_i, rst_n_i)
   `BPDC_COVER(c_presence_forward, presence_fwd_q, clk_i, rst_n_i)
+  `BPDC_COVER(
+      c_settled_paused,
+      wctl_q[WalkSt] == WCTL_WALK && step_valid[WalkSt] && segment_cut && settled_pause && step_rt_ok,
+      clk_i, rst_n_i)
+  `BPDC_COVER(c_later_end, job_push_o && job_o.next_valid && job_o.gap_len == GapW'(MaxGap), clk_i,
+              rst_n_i)
 
 endmodule

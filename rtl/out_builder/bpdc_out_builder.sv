@@ -13,7 +13,7 @@ module bpdc_out_builder
     input logic                  rst_n_i,
     /* verilator lint_on SYNCASYNCNET */
     input bpdc_cfg_out_t         cfg_out_i,
-    // Only the report rate is used, for the segment header
+    // Only the report rate and the period are used
     /* verilator lint_off UNUSEDSIGNAL */
     input bpdc_cfg_slot_t        cfg_slot_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -42,7 +42,9 @@ module bpdc_out_builder
   localparam logic [WordIdxW-1:0] LastWord = WordIdxW'(RecordWords - 1);
 
   // A settled segment of up to 69 interpolated records takes at most 2,300
-  // cycles to build, which is 4,792 ns at 480 MHz.
+  // cycles to build, which is 4,792 ns at 480 MHz. A slot period below twice
+  // that lowers the guard to half the period, or no settled segment would
+  // ever start.
   localparam logic [23:0] SettledBuildNs = 24'd4800;
 
   typedef struct packed {
@@ -58,7 +60,11 @@ module bpdc_out_builder
   logic       [  RecCountW-1:0] records_q;
   logic       [  RecCountW-1:0] seg_records_q;
   logic                         seg_last_q;
-  logic       [FrameCountW-1:0] frame_left_q;
+  // Records left and segment index of the open real-time and settled frame
+  logic       [FrameCountW-1:0] frame_left_q   [2];
+  logic       [           15:0] frame_index_q  [2];
+  logic       [  RecCountW-1:0] settled_cap_q;
+  logic                         kind;
   logic       [            7:0] rate_q;
   logic       [           15:0] seg_index_q;
   logic       [           15:0] first_stream_q;
@@ -86,12 +92,23 @@ module bpdc_out_builder
   logic                         push;
   out_entry_t                   entry;
 
-  assign record_start = (sub_i.word == '0);
+  assign record_start  = (sub_i.word == '0);
   assign segment_start = record_start && !open_q;
 
   // A settled segment may start only if its build ends before the next
   // real-time deadline.
-  assign settled_wait = segment_start && sub_i.job.settled && (rt_slack_ns_i < SettledBuildNs);
+  logic [NsW-1:0] half_period_q;
+  logic [   23:0] guard_ns_q;
+
+  always_ff @(posedge clk_i) begin
+    half_period_q <= cfg_slot_i.period_ns >> 1;
+    guard_ns_q    <= (half_period_q < NsW'(SettledBuildNs)) ? 24'(half_period_q) : SettledBuildNs;
+  end
+
+  // A slack of zero means the real-time close is due already, and its jobs
+  // can only be queued behind this segment, so the guard is lifted
+  assign settled_wait = segment_start && sub_i.job.settled && (rt_slack_ns_i != '0)
+                      && (rt_slack_ns_i < guard_ns_q);
 
   // A real-time frame still open at the next real-time deadline finishes
   // the segment in progress and discards the rest of its records.
@@ -106,16 +123,24 @@ module bpdc_out_builder
   assign mtu_fit = (cfg_out_i.mtu < MtuW'(SegOverhead + RecordBytes)) ? RecCountW'(1)
                  : RecCountW'((cfg_out_i.mtu - MtuW'(SegOverhead)) >> 7);
   assign lead_limit = (cfg_out_i.lead_records == '0) ? RecCountW'(1) : cfg_out_i.lead_records;
-  assign seg_cap = (!sub_i.job.settled && sub_i.job.first && lead_limit < mtu_fit) ? lead_limit
-                 : mtu_fit;
-  assign frame_left = sub_i.job.first ? sub_i.job.frame_records : frame_left_q;
+  // A settled frame keeps the size taken at its first word, where the
+  // aligner also cuts its walk
+  assign kind = sub_i.job.settled;
+  always_comb begin
+    if (sub_i.job.settled) begin
+      seg_cap = sub_i.job.first ? mtu_fit : settled_cap_q;
+    end else begin
+      seg_cap = (sub_i.job.first && lead_limit < mtu_fit) ? lead_limit : mtu_fit;
+    end
+  end
+  assign frame_left = sub_i.job.first ? sub_i.job.frame_records : frame_left_q[kind];
   assign seg_last = (frame_left <= FrameCountW'(seg_cap));
   assign seg_records = seg_last ? RecCountW'(frame_left) : seg_cap;
 
   // A job marked last also ends the segment, so a wrong frame count cannot
   // merge two frames; the assertions below report it
   assign segment_end = (sub_i.word == LastWord) && (records_q == seg_records_q || sub_i.job.last);
-  assign seg_index = sub_i.job.first ? 16'd0 : seg_index_q + 16'd1;
+  assign seg_index = sub_i.job.first ? 16'd0 : frame_index_q[kind] + 16'd1;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -169,13 +194,19 @@ module bpdc_out_builder
       records_q      <= RecCountW'(1);
       seg_records_q  <= seg_records;
       seg_last_q     <= seg_last;
-      frame_left_q   <= frame_left - FrameCountW'(seg_records);
       rate_q         <= cfg_slot_i.rate;
       seg_index_q    <= seg_index;
       first_stream_q <= 16'(sub_i.job.stream);
       lead_q         <= !sub_i.job.settled && sub_i.job.first;
     end else if (sub_take && record_start) begin
       records_q <= records_q + RecCountW'(1);
+    end
+    if (sub_take && segment_start) begin
+      frame_left_q[kind]  <= frame_left - FrameCountW'(seg_records);
+      frame_index_q[kind] <= seg_index;
+      if (sub_i.job.settled && sub_i.job.first) begin
+        settled_cap_q <= mtu_fit;
+      end
     end
   end
 

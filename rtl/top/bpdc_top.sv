@@ -416,6 +416,8 @@ module bpdc_top
     .rst_n_i          (rst_core_n),
     .cfg_glb_i        (cfg_glb),
     .cfg_slot_i       (cfg_slot),
+    .cfg_out_i        (cfg_out),
+    .rt_slack_ns_i    (rt_slack_ns),
     .phc_i            (phc),
     .stream_en_i      (stream_en),
     .stream_drained_o (stream_drained),

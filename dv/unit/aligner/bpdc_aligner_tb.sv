@@ -12,6 +12,9 @@ module bpdc_aligner_tb;
   parameter longint unsigned Horizon = 45_000;
   parameter longint unsigned Future = 25_000;
   parameter longint unsigned Tolerance = 1_500;
+  parameter int unsigned Mtu = 1500;
+  parameter int unsigned Quiet = 1500;
+  parameter bit WantPasses = 1'b0;
 
   localparam int unsigned NumRecords = 1024;
   localparam int unsigned WatchdogCycles = 3_000_000;
@@ -19,6 +22,8 @@ module bpdc_aligner_tb;
   localparam longint unsigned Period = BaseLen / Rate;
   localparam longint unsigned Guard = 64'd600;
   localparam int unsigned Enabled = NumStreams * 3 / 4;
+  localparam int unsigned SegmentRecords = (Mtu < 240) ? 1 : (Mtu - 112) / 128;
+  localparam int unsigned PauseNs = 5600;
 
   int unsigned passed;
   int unsigned failed;
@@ -71,6 +76,9 @@ module bpdc_aligner_tb;
   logic             [    NumCnt-1:0] cnt_evt;
   logic                              rt_deadline;
   logic             [          23:0] rt_slack;
+  logic             [          23:0] dut_slack;
+  logic                              release_walks;
+  bpdc_cfg_out_t                     cfg_out;
   logic                              unused_ready;
   logic                              unused_exp;
   bpdc_tmr_exp_t                     unused_exp_word;
@@ -82,6 +90,9 @@ module bpdc_aligner_tb;
   // never meet inside the aligner and the model stays exact
   assign close_valid = wheel_valid && gate;
   assign wheel_ready = close_ready && gate;
+  // A settled walk paused for a real-time deadline that the closed gate
+  // holds back is released, so the walks end before a burst
+  assign dut_slack   = release_walks ? '1 : rt_slack;
 
   bpdc_timer_wheel #(
       .NUM_STREAMS(NumStreams)
@@ -119,6 +130,8 @@ module bpdc_aligner_tb;
       .rst_n_i         (rst_n),
       .cfg_glb_i       (cfg_glb),
       .cfg_slot_i      (cfg_slot),
+      .cfg_out_i       (cfg_out),
+      .rt_slack_ns_i   (dut_slack),
       .phc_i           (phc),
       .stream_en_i     (stream_en),
       .stream_drained_o(drained),
@@ -227,8 +240,9 @@ module bpdc_aligner_tb;
   } entry_t;
 
   typedef struct {
-    bit          valid;
-    int unsigned index;
+    bit              valid;
+    int unsigned     index;
+    longint unsigned slot;
   } anchor_t;
 
   longint unsigned tag          [        32];
@@ -326,42 +340,73 @@ module bpdc_aligner_tb;
     int unsigned stream;
     bit          present;
     int unsigned index;
+    bit          late;
     bit          offnom;
     bit          anchor_valid;
     int unsigned anchor;
+    bit          next_valid;
+    int unsigned next_index;
+    int unsigned gap_pos;
+    int unsigned gap_len;
     bit          first;
     bit          last;
     int unsigned frame_records;
   } want_job_t;
 
   typedef struct {
-    int unsigned due;
-    int unsigned stream;
-    bit          present;
-    int unsigned index;
-    bit          clean;
+    int unsigned     due;
+    bit              settled;
+    longint unsigned slot;
+    int unsigned     stream;
+    bit              present;
+    int unsigned     index;
+    bit              clean;
   } done_t;
 
-  want_job_t   want_jobs  [$];
-  done_t       dones      [$];
-  int unsigned jobs_seen;
-  int unsigned frame_jobs;
-  int unsigned frame_size;
-  int unsigned rt_closes;
-  int unsigned st_closes;
-  bit          anc_busy;
+  want_job_t       want_jobs     [2] [$];
+  done_t           dones         [$];
+  bpdc_close_t     closes_in     [2] [$];
+  longint unsigned job_slot      [2];
+  int unsigned     st_frame_jobs;
+  int unsigned     st_frame_size;
+  int unsigned     passes;
+  int unsigned     later_ends;
+  int unsigned     jobs_seen;
+  int unsigned     frame_jobs    [2];
+  int unsigned     frame_size    [2];
+  int unsigned     rt_closes;
+  int unsigned     st_closes;
+  bit              anc_busy;
 
   always @(posedge clk) begin
     if (rst_n && job_valid && job_ready) begin
-      want_job_t w;
-      done_t     d;
+      want_job_t   w;
+      done_t       d;
+      int unsigned k;
+      k = job.settled;
       jobs_seen++;
-      if (want_jobs.size() == 0) begin
-        check(1'b0, $sformatf("unexpected job for stream %0d", job.stream));
+      // A real-time frame may pass a settled one only where a segment ends
+      if (!job.settled && job.first && st_frame_jobs != 0 && st_frame_jobs < st_frame_size) begin
+        passes++;
+        check(st_frame_jobs % SegmentRecords == 0, $sformatf(
+              "real-time frame after %0d jobs of a settled frame, segments of %0d",
+              st_frame_jobs,
+              SegmentRecords
+              ));
+      end
+      if (job.settled) begin
+        if (job.first) st_frame_jobs = 0;
+        st_frame_jobs++;
+        st_frame_size = 32'(job.frame_records);
+      end
+      if (want_jobs[k].size() == 0) begin
+        check(1'b0, $sformatf("unexpected job for stream %0d settled %0b", job.stream, job.settled
+              ));
       end else begin
-        w = want_jobs.pop_front();
-        check(job.slot == w.slot && 32'(job.stream) == w.stream && !job.settled, $sformatf(
-              "job stream %0d slot %0d.%0d, want stream %0d slot %0d.%0d",
+        w = want_jobs[k].pop_front();
+        check(job.slot == w.slot && 32'(job.stream) == w.stream, $sformatf(
+              "job settled %0b stream %0d slot %0d.%0d, want stream %0d slot %0d.%0d",
+              job.settled,
               job.stream,
               job.slot.sec,
               job.slot.ns,
@@ -371,26 +416,46 @@ module bpdc_aligner_tb;
               ));
         check(
             job.present == w.present && (!w.present || 32'(job.index) == w.index)
-              && job.offnom == (w.present && w.offnom),
+              && job.offnom == (w.present && w.offnom) && job.late == (w.present && w.late),
             $sformatf(
-            "stream %0d job present %0b index %0d offnom %0b, want %0b %0d %0b",
+            "stream %0d settled %0b job present %0b index %0d offnom %0b late %0b, want %0b %0d %0b %0b",
             w.stream,
+            job.settled,
             job.present,
             job.index,
             job.offnom,
+            job.late,
             w.present,
             w.index,
-            w.offnom
+            w.offnom,
+            w.late
             ));
         check(
             job.anchor_valid == w.anchor_valid && (!w.anchor_valid || 32'(job.anchor) == w.anchor),
             $sformatf(
-            "stream %0d job anchor %0b/%0d, want %0b/%0d",
+            "stream %0d settled %0b job anchor %0b/%0d, want %0b/%0d",
             w.stream,
+            job.settled,
             job.anchor_valid,
             job.anchor,
             w.anchor_valid,
             w.anchor
+            ));
+        check(
+            job.next_valid == w.next_valid && (!w.next_valid || (32'(job.next_index) == w.next_index))
+              && 32'(job.gap_pos) == w.gap_pos && 32'(job.gap_len) == w.gap_len,
+            $sformatf(
+            "stream %0d settled %0b later end %0b/%0d gap %0d of %0d, want %0b/%0d %0d of %0d",
+            w.stream,
+            job.settled,
+            job.next_valid,
+            job.next_index,
+            job.gap_pos,
+            job.gap_len,
+            w.next_valid,
+            w.next_index,
+            w.gap_pos,
+            w.gap_len
             ));
         check(32'(job.frame_records) == w.frame_records, $sformatf(
               "stream %0d frame records %0d, want %0d", w.stream, job.frame_records, w.frame_records
@@ -406,20 +471,27 @@ module bpdc_aligner_tb;
       end
       // Jobs counted from first to last must match the count every job carries
       if (job.first) begin
-        frame_jobs = 0;
-        frame_size = 32'(job.frame_records);
+        frame_jobs[k] = 0;
+        frame_size[k] = 32'(job.frame_records);
       end
-      frame_jobs++;
-      check(32'(job.frame_records) == frame_size, "frame records constant over the frame");
+      frame_jobs[k]++;
+      check(32'(job.frame_records) == frame_size[k], "frame records constant over the frame");
       if (job.last) begin
-        check(frame_jobs == frame_size, $sformatf(
-              "frame of %0d jobs carried frame records %0d", frame_jobs, frame_size));
+        check(frame_jobs[k] == frame_size[k], $sformatf(
+              "frame of %0d jobs carried frame records %0d", frame_jobs[k], frame_size[k]));
       end
       if (job.present) check(refs[job.index] > 0, "job names a freed record");
       if (job.anchor_valid)
         check(refs[job.anchor] > 0, $sformatf(
               "job for stream %0d names freed anchor %0d", job.stream, job.anchor));
+      if (job.next_valid) begin
+        later_ends++;
+        check(refs[job.next_index] > 0, $sformatf(
+              "job for stream %0d names freed later end %0d", job.stream, job.next_index));
+      end
       d.due     = cycle + $urandom_range(2, 40);
+      d.settled = job.settled;
+      d.slot    = job_slot[k];
       d.stream  = 32'(job.stream);
       d.present = job.present;
       d.index   = 32'(job.index);
@@ -435,7 +507,8 @@ module bpdc_aligner_tb;
       if (d.present) begin
         check(refs[d.index] > 0, "completion for a freed record");
         if (d.clean && stream_en[d.stream]) begin
-          rt_anchor[d.stream] = '{1'b1, d.index};
+          if (d.settled) st_anchor[d.stream] = '{1'b1, d.index, d.slot};
+          else rt_anchor[d.stream] = '{1'b1, d.index, d.slot};
         end
       end
     end
@@ -446,7 +519,7 @@ module bpdc_aligner_tb;
     anc       = '0;
     if (dones.size() != 0 && cycle >= dones[0].due) begin
       anc_valid   = 1'b1;
-      anc.settled = 1'b0;
+      anc.settled = dones[0].settled;
       anc.stream  = StreamW'(dones[0].stream);
       anc.present = dones[0].present;
       anc.index   = RecordW'(dones[0].index);
@@ -483,69 +556,119 @@ module bpdc_aligner_tb;
     end
   endtask
 
+  // Earliest later end of a settled gap, as the presence bitmap gives it
+  task automatic later_end(input int unsigned s, input longint unsigned n, inout want_job_t w);
+    longint unsigned a;
+    w.next_valid = 1'b0;
+    w.next_index = 0;
+    w.gap_pos    = 0;
+    w.gap_len    = 0;
+    if (!st_anchor[s].valid) return;
+    a = st_anchor[s].slot;
+    if (n <= a || n - a > 8) return;
+    for (longint unsigned b = n + 1; b <= a + 9; b++) begin
+      if (entries.exists(entry_key(s, b))) begin
+        w.next_valid = 1'b1;
+        w.next_index = entries[entry_key(s, b)].index;
+        w.gap_pos    = int'(n - a);
+        w.gap_len    = int'(b - a);
+        return;
+      end
+    end
+  endtask
+
   always @(posedge clk) begin
     if (rst_n && close_valid && close_ready) begin
       longint unsigned n;
-      int unsigned     p;
-      bit              stale;
-      bit              skip;
       n = close_number(close_evt.slot);
-      p = int'(n % 32);
       check(n > last_close[close_evt.settled], $sformatf(
             "close of slot %0d after slot %0d", n, last_close[close_evt.settled]));
       last_close[close_evt.settled] = n;
-      skip = tag[p] > n;
-      stale = tag[p] < n;
-      if (!close_evt.settled) begin
-        rt_closes++;
-        want_cnt[CNT_AL_RT_CLOSE]++;
-        if (!skip) begin
-          int unsigned last_stream;
-          int unsigned enabled;
-          bit          first;
-          last_stream = NumStreams;
-          enabled     = 0;
-          for (int s = 0; s < NumStreams; s++) begin
-            if (stream_en[s]) begin
-              last_stream = s;
-              enabled++;
-            end
-          end
-          first = 1'b1;
-          if (stale) release_position(p);
-          for (int s = 0; s < NumStreams; s++) begin
-            if (stream_en[s]) begin
-              want_job_t w;
-              w.slot          = close_evt.slot;
-              w.stream        = s;
-              w.present       = entries.exists(entry_key(s, n)) && !entries[entry_key(s, n)].late;
-              w.index         = w.present ? entries[entry_key(s, n)].index : 0;
-              w.offnom        = w.present && entries[entry_key(s, n)].offnom;
-              w.anchor_valid  = rt_anchor[s].valid;
-              w.anchor        = rt_anchor[s].index;
-              w.first         = first;
-              w.last          = (s == last_stream);
-              w.frame_records = enabled;
-              first           = 1'b0;
-              want_jobs.push_back(w);
-            end
-          end
-          release_draining_anchors();
-          tag[p]     = n;
-          rt_done[p] = 1'b1;
-        end
-      end else begin
-        st_closes++;
-        want_cnt[CNT_AL_ST_CLOSE]++;
-        if (!skip) begin
-          release_position(p);
-          release_draining_anchors();
-          tag[p]     = n + 32;
-          rt_done[p] = 1'b0;
+      closes_in[close_evt.settled].push_back(close_evt);
+    end
+  end
+
+  // The jobs of a close are predicted when its walk starts, which the close
+  // counters mark a cycle later
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int k = 0; k < 2; k++) begin
+        if (cnt_evt[k?CNT_AL_ST_CLOSE : CNT_AL_RT_CLOSE]) begin
+          if (closes_in[k].size() == 0) check(1'b0, "walk started without a close");
+          else predict_close(closes_in[k].pop_front());
         end
       end
     end
   end
+
+  task automatic predict_close(input bpdc_close_t c);
+    longint unsigned n;
+    int unsigned     p;
+    int unsigned     k;
+    bit              stale;
+    bit              skip;
+    int unsigned     last_stream;
+    int unsigned     enabled;
+    bit              first;
+    n = close_number(c.slot);
+    p = int'(n % 32);
+    k = c.settled;
+    skip = tag[p] > n;
+    stale = tag[p] < n;
+    if (c.settled) begin
+      st_closes++;
+      want_cnt[CNT_AL_ST_CLOSE]++;
+    end else begin
+      rt_closes++;
+      want_cnt[CNT_AL_RT_CLOSE]++;
+    end
+    if (skip) return;
+    job_slot[k] = n;
+    last_stream = NumStreams;
+    enabled     = 0;
+    for (int s = 0; s < NumStreams; s++) begin
+      if (stream_en[s]) begin
+        last_stream = s;
+        enabled++;
+      end
+    end
+    first = 1'b1;
+    if (stale) release_position(p);
+    for (int s = 0; s < NumStreams; s++) begin
+      if (stream_en[s]) begin
+        want_job_t w;
+        bit        here;
+        here           = entries.exists(entry_key(s, n));
+        w.slot         = c.slot;
+        w.stream       = s;
+        w.present      = here && (c.settled || !entries[entry_key(s, n)].late);
+        w.index        = w.present ? entries[entry_key(s, n)].index : 0;
+        w.offnom       = w.present && entries[entry_key(s, n)].offnom;
+        w.late         = c.settled && w.present && entries[entry_key(s, n)].late;
+        w.anchor_valid = c.settled ? st_anchor[s].valid : rt_anchor[s].valid;
+        w.anchor       = c.settled ? st_anchor[s].index : rt_anchor[s].index;
+        w.next_valid   = 1'b0;
+        w.next_index   = 0;
+        w.gap_pos      = 0;
+        w.gap_len      = 0;
+        if (c.settled) later_end(s, n, w);
+        w.first         = first;
+        w.last          = (s == last_stream);
+        w.frame_records = enabled;
+        first           = 1'b0;
+        want_jobs[k].push_back(w);
+      end
+    end
+    release_draining_anchors();
+    if (c.settled) begin
+      release_position(p);
+      tag[p]     = n + 32;
+      rt_done[p] = 1'b0;
+    end else begin
+      tag[p]     = n;
+      rt_done[p] = 1'b1;
+    end
+  endtask
 
   // ===========================================================================
   // Stimulus
@@ -553,6 +676,23 @@ module bpdc_aligner_tb;
 
   task automatic run_cycles(input int unsigned n);
     repeat (n) @(posedge clk);
+  endtask
+
+  // With the gate closed, wait until every close taken has walked and
+  // issued its jobs
+  task automatic wait_walks();
+    run_cycles(60);
+    for (
+        int i = 0;
+        closes_in[0].size() != 0 || closes_in[1].size() != 0
+         || want_jobs[0].size() != 0 || want_jobs[1].size() != 0;
+        i++
+    ) begin
+      if (i == 400) release_walks = 1'b1;
+      @(posedge clk);
+    end
+    run_cycles(8);
+    release_walks = 1'b0;
   endtask
 
   // Send one record and predict its outcome from the PHC at the handshake
@@ -607,7 +747,7 @@ module bpdc_aligner_tb;
     int unsigned     s;
     @(negedge clk);
     gate = 1'b0;
-    run_cycles(120);
+    wait_walks();
     for (int i = 0; i < count; i++) begin
       at   = phc_now();
       s    = $urandom_range(0, NumStreams - 1);
@@ -665,7 +805,7 @@ module bpdc_aligner_tb;
     tb_time_t at;
     @(negedge clk);
     gate = 1'b0;
-    run_cycles(120);
+    wait_walks();
     at = phc_now();
     send(s, slot_time(slot_of(at.ns) + 1).ns, 1'b0);
     while (awaiting_count != 0) @(posedge clk);
@@ -676,7 +816,7 @@ module bpdc_aligner_tb;
   task automatic traffic(input int unsigned rounds, input int unsigned mix);
     for (int r = 0; r < rounds; r++) begin
       burst($urandom_range(4, 20), mix);
-      run_cycles($urandom_range(400, 1500));
+      run_cycles($urandom_range(400, Quiet));
     end
   endtask
 
@@ -685,7 +825,11 @@ module bpdc_aligner_tb;
     idle = 0;
     while (idle < 300) begin
       @(posedge clk);
-      if (wheel_valid || job_valid || anc_valid || dones.size() != 0 || ref_valid) idle = 0;
+      // A settled walk paused for a deadline issues nothing for a while
+      if (wheel_valid || job_valid || anc_valid || dones.size() != 0 || ref_valid
+          || want_jobs[0].size() != 0 || want_jobs[1].size() != 0 || closes_in[0].size() != 0
+          || closes_in[1].size() != 0)
+        idle = 0;
       else idle++;
     end
   endtask
@@ -716,7 +860,11 @@ module bpdc_aligner_tb;
     arr_valid        = 1'b1;
     arr              = '0;
     dones.delete();
-    want_jobs.delete();
+    want_jobs[0].delete();
+    want_jobs[1].delete();
+    closes_in[0].delete();
+    closes_in[1].delete();
+    st_frame_jobs = 0;
     entries.delete();
     free_pool.delete();
     foreach (refs[i]) begin
@@ -730,8 +878,8 @@ module bpdc_aligner_tb;
       seen_cnt[c] = 0;
     end
     foreach (rt_anchor[i]) begin
-      rt_anchor[i] = '{1'b0, 0};
-      st_anchor[i] = '{1'b0, 0};
+      rt_anchor[i] = '{1'b0, 0, 0};
+      st_anchor[i] = '{1'b0, 0, 0};
     end
     last_close = '{0, 0};
     repeat (6) begin
@@ -751,7 +899,7 @@ module bpdc_aligner_tb;
   task automatic set_enables(input logic [NumStreams-1:0] value);
     @(negedge clk);
     gate = 1'b0;
-    run_cycles(120);
+    wait_walks();
     @(negedge clk);
     stream_en = value;
     run_cycles(2);
@@ -786,6 +934,7 @@ module bpdc_aligner_tb;
     rt_closes        = 0;
     st_closes        = 0;
     gate             = 1'b1;
+    release_walks    = 1'b0;
     arr_valid        = 1'b0;
     arr              = '0;
     anc_valid        = 1'b0;
@@ -796,6 +945,10 @@ module bpdc_aligner_tb;
     cfg_glb          = '0;
     cfg_tmr          = '0;
     cfg_tmr.tick_div = 16'd480;
+    cfg_out          = '{mtu: MtuW'(Mtu), lead_records: RecCountW'(4)};
+    later_ends       = 0;
+    passes           = 0;
+    st_frame_jobs    = 0;
     now.ns           = 64'd200_000 * Billion + 64'd123_456;
     now.frac         = 64'($urandom());
     foreach (refs[i]) begin
@@ -808,8 +961,8 @@ module bpdc_aligner_tb;
       seen_cnt[c] = 0;
     end
     foreach (rt_anchor[s]) begin
-      rt_anchor[s] = '{1'b0, 0};
-      st_anchor[s] = '{1'b0, 0};
+      rt_anchor[s] = '{1'b0, 0, 0};
+      st_anchor[s] = '{1'b0, 0, 0};
     end
     cfg_slot             = '0;
     cfg_slot.rate        = 8'(Rate);
@@ -899,7 +1052,10 @@ module bpdc_aligner_tb;
     check(drained == '1, $sformatf("drained %h", drained));
     check(free_pool.size() == NumRecords, $sformatf(
           "%0d records still held", NumRecords - free_pool.size()));
-    check(want_jobs.size() == 0, $sformatf("%0d jobs never issued", want_jobs.size()));
+    check(want_jobs[0].size() + want_jobs[1].size() == 0, $sformatf(
+          "%0d jobs never issued", want_jobs[0].size() + want_jobs[1].size()));
+    check(later_ends > 0, "no settled job had a later end");
+    if (WantPasses) check(passes > 0, "no real-time frame passed a settled one");
     for (int c = CNT_AL_RECORDS; c <= CNT_AL_ST_CLOSE; c++) begin
       check(seen_cnt[c] == want_cnt[c], $sformatf(
             "counter %0d: %0d, want %0d", c, seen_cnt[c], want_cnt[c]));
@@ -908,7 +1064,8 @@ module bpdc_aligner_tb;
              seen_cnt[CNT_AL_RECORDS], seen_cnt[CNT_AL_LATE], seen_cnt[CNT_AL_OFFNOM],
              seen_cnt[CNT_AL_DUPLICATE], seen_cnt[CNT_AL_FUTURE], seen_cnt[CNT_AL_PAST],
              seen_cnt[CNT_AL_DRAIN_DROP]);
-    $display("closes rt %0d settled %0d, jobs %0d", rt_closes, st_closes, jobs_seen);
+    $display("closes rt %0d settled %0d, jobs %0d, later ends %0d, settled frames passed %0d",
+             rt_closes, st_closes, jobs_seen, later_ends, passes);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "failures");
     $finish;

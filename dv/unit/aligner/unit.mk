@@ -21,9 +21,11 @@ ALIGNER_FULL  := $(ALIGNER_FLAGS) $(addprefix $(ALIGNER_ROOT)/,rtl/common/bpdc_r
 ALIGNER_FAST  := -G Rate=240 -G Deadline=3000 -G Horizon=11000 -G Future=6000 -G Tolerance=300
 ALIGNER_SLOW  := -G Rate=10 -G Deadline=20000 -G Horizon=100000 -G Future=50000 -G Tolerance=1000 \
                  -G NumStreams=64
+ALIGNER_PAUSE := -G NumStreams=64 -G Horizon=39300 -G Mtu=496 -G Quiet=12000 -G WantPasses=1
 ALIGNER_LOGS  := map_1.log map_2.log map_rand_3.log aligner_1.log aligner_2.log \
                  aligner_s4_3.log aligner_s512_4.log aligner_r240_5.log \
-                 aligner_r10_8.log aligner_rand_6.log aligner_table_rand_7.log
+                 aligner_r10_8.log aligner_pause_9.log aligner_rand_6.log \
+                 aligner_table_rand_7.log
 
 # Each run writes its own log, and the target log holds the totals
 .PHONY: test-aligner
@@ -44,12 +46,14 @@ test-aligner:
 	  > aligner_r240_5.log 2>&1 || status=1; \
 	$(call sim_run,$(ALIGNER_FULL) $(ALIGNER_SLOW),bpdc_aligner_tb,8) \
 	  > aligner_r10_8.log 2>&1 || status=1; \
+	$(call sim_run,$(ALIGNER_FULL) $(ALIGNER_PAUSE),bpdc_aligner_tb,9) \
+	  > aligner_pause_9.log 2>&1 || status=1; \
 	$(call sim_run_rand,$(ALIGNER_FULL),bpdc_aligner_tb,6,bpdc_aligner) \
 	  > aligner_rand_6.log 2>&1 || status=1; \
 	$(call sim_run_rand,$(ALIGNER_FULL),bpdc_aligner_tb,7,bpdc_aligner_table) \
 	  > aligner_table_rand_7.log 2>&1 || status=1; \
 	awk '/^[0-9]+ passed, [0-9]+ failed/ { p += $$1; f += $$3; n++ } \
-	  END { if (n != 11) f += 11 - n; printf "%d passed, %d failed\n", p, f }' \
+	  END { if (n != 12) f += 12 - n; printf "%d passed, %d failed\n", p, f }' \
 	  $(ALIGNER_LOGS) > $(RESULTS)/test-aligner.log; \
 	echo "exit $$status" >> $(RESULTS)/test-aligner.log; \
 	cat $(RESULTS)/test-aligner.log; \

@@ -1,10 +1,10 @@
 // =============================================================================
-// bpdc_out_builder_probe_tb.sv : output builder corner cases
+// bpdc_out_builder_tb.sv : output builder unit testbench
 // =============================================================================
 
 `timescale 1ns / 1ps
 
-module bpdc_out_builder_probe_tb;
+module bpdc_out_builder_tb;
   import bpdc_pkg::*;
 
   localparam int unsigned MaxCycles = 200_000;
@@ -20,7 +20,7 @@ module bpdc_out_builder_probe_tb;
   always #1 clk = !clk;
 
   bpdc_cfg_out_t               cfg_out = '{mtu: MtuW'(1500), lead_records: RecCountW'(4)};
-  bpdc_cfg_slot_t              cfg_slot = '{rate: 8'd50, default: '0};
+  bpdc_cfg_slot_t              cfg_slot = '{rate: 8'd50, period_ns: NsW'(20_000), default: '0};
   logic                        rt_deadline = 1'b0;
   logic           [      23:0] rt_slack_ns = 24'hFF_FFFF;
   logic                        sub_valid = 1'b0;
@@ -98,14 +98,24 @@ module bpdc_out_builder_probe_tb;
   bit          seg_drop;
   bit          seg_lead;
   int          seg_records;
+  int          seg_cap;
   int          seg_index;
   int          seg_first_stream;
+  // Segment index of the open frame of each kind, and the settled size
+  int          frame_index       [2];
+  int          settled_cap;
   seg_expect_t seg_beats         [$];
 
   function automatic int fit_records();
     int fit;
     fit = (int'(cfg_out.mtu) - int'(SegOverhead)) / 128;
     return (int'(cfg_out.mtu) < int'(SegOverhead) + 128) ? 1 : fit;
+  endfunction
+
+  function automatic int guard_ns();
+    int half;
+    half = int'(cfg_slot.period_ns) / 2;
+    return (half < int'(SettledBuildNs)) ? half : int'(SettledBuildNs);
   endfunction
 
   function automatic int lead_limit();
@@ -137,13 +147,16 @@ module bpdc_out_builder_probe_tb;
         end
 
         if (sub_word.word == '0 && !seg_open) begin
-          seg_open         = 1'b1;
-          seg_drop         = !job.settled && rt_late;
-          seg_lead         = !job.settled && job.first;
-          seg_records      = 1;
-          seg_index        = job.first ? 0 : seg_index + 1;
-          seg_first_stream = int'(job.stream);
-          if (job.settled && rt_slack_ns < 24'(SettledBuildNs)) guard_errors++;
+          seg_open                 = 1'b1;
+          seg_drop                 = !job.settled && rt_late;
+          seg_lead                 = !job.settled && job.first;
+          seg_records              = 1;
+          seg_index                = job.first ? 0 : frame_index[job.settled] + 1;
+          frame_index[job.settled] = seg_index;
+          seg_first_stream         = int'(job.stream);
+          if (job.settled && job.first) settled_cap = fit_records();
+          seg_cap = job.settled ? settled_cap : seg_lead ? lead_limit() : fit_records();
+          if (job.settled && rt_slack_ns != 0 && int'(rt_slack_ns) < guard_ns()) guard_errors++;
         end else if (sub_word.word == '0) begin
           seg_records++;
         end
@@ -151,9 +164,8 @@ module bpdc_out_builder_probe_tb;
         e = '0;
         e.beat.data = sub_word.data;
         e.beat.sop = (sub_word.word == '0) && (seg_records == 1);
-        if (sub_word.word == WordIdxW'(RecordWords - 1) && (job.last || seg_records ==
-                                                            (seg_lead ? lead_limit() :
-                                                             fit_records()))) begin
+        if (sub_word.word == WordIdxW'(RecordWords - 1) && (job.last || seg_records == seg_cap))
+        begin
           e.beat.eop = 1'b1;
           e.meta.settled = job.settled;
           e.meta.lead = seg_lead;
@@ -219,6 +231,12 @@ module bpdc_out_builder_probe_tb;
 
   task automatic send_frame(input int records, input bit settled, input int slot_index,
                             input int first_stream);
+    send_part(records, settled, slot_index, first_stream, 0, records);
+  endtask
+
+  // Records from and up to, not including, to of a frame of the given size
+  task automatic send_part(input int records, input bit settled, input int slot_index,
+                           input int first_stream, input int from, input int to);
     bpdc_job_t job;
     job               = '0;
     job.settled       = settled;
@@ -226,7 +244,7 @@ module bpdc_out_builder_probe_tb;
     job.slot.ns       = NsW'(20_000 * slot_index);
     job.slot.index    = 16'(slot_index);
     job.frame_records = (StreamW + 1)'(records);
-    for (int r = 0; r < records; r++) begin
+    for (int r = from; r < to; r++) begin
       job.stream = StreamW'(first_stream + r);
       job.first  = (r == 0);
       job.last   = (r == records - 1);
@@ -380,6 +398,50 @@ module bpdc_out_builder_probe_tb;
     wait_drained();
     check_counts("deadline_in_settled");
 
+    // A real-time frame between two segments of a settled frame
+    cfg_out.mtu = MtuW'(1500);
+    send_part(30, 1'b1, 40, 0, 0, 10);
+    send_frame(12, 1'b0, 42, 0);
+    send_part(30, 1'b1, 40, 0, 10, 20);
+    send_frame(3, 1'b0, 43, 100);
+    send_part(30, 1'b1, 40, 0, 20, 30);
+    wait_drained();
+    check_counts("settled_frame_passed");
+
+    // A settled frame keeps the segment size of its first word
+    cfg_out.mtu = MtuW'(1500);
+    send_part(35, 1'b1, 44, 0, 0, 10);
+    cfg_out.mtu = MtuW'(9000);
+    send_part(35, 1'b1, 44, 0, 10, 35);
+    send_frame(20, 1'b0, 45, 0);
+    cfg_out.mtu = MtuW'(1500);
+    wait_drained();
+    check_counts("settled_size_held");
+
+    // Short slot period: the guard is half the period
+    cfg_slot.period_ns = NsW'(6000);
+    repeat (4) @(negedge clk);
+    rt_slack_ns = 24'd2999;
+    fork
+      send_frame(4, 1'b1, 46, 0);
+      begin
+        repeat (60) @(negedge clk);
+        if (seg_valid || expect_seg.size() != 0) error("settled segment started at 2,999 ns");
+        rt_slack_ns = 24'd3000;
+      end
+    join
+    wait_drained();
+    cfg_slot.period_ns = NsW'(20_000);
+    repeat (4) @(negedge clk);
+    check_counts("settled_guard_short_period");
+
+    // A slack of zero lifts the guard
+    rt_slack_ns = 24'd0;
+    send_frame(4, 1'b1, 47, 0);
+    wait_drained();
+    rt_slack_ns = 24'hFF_FFFF;
+    check_counts("settled_guard_due");
+
     // Settled guard at the 4,800 ns boundary
     cfg_out.mtu = MtuW'(1500);
     rt_slack_ns = 24'(SettledBuildNs - 1);
@@ -442,7 +504,7 @@ module bpdc_out_builder_probe_tb;
     finish_case("reset_mid_segment");
 
     $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) $fatal(1, "output builder probe failed");
+    if (failed != 0) $fatal(1, "output builder test failed");
     $finish;
   end
 
