@@ -367,9 +367,12 @@ on both sides.
 
 The aligner testbench drives the real timer wheel for its closes, a PHC that
 advances 2.083 ns a cycle, and a model of the record store that counts every
-record's holders. A gate holds closes back while a burst of arrivals is
-decided, so the model's prediction of each outcome is exact. The runs are
-listed below.
+record's holders and completes every job after a random delay, one in ten
+of them not clean. A gate holds closes back while a burst of arrivals is
+decided, and the bursts start only once every walk has issued its jobs, so
+the model's prediction of each outcome is exact. The model predicts the
+jobs of a close when its walk starts, which the close counter marks. The
+runs are listed below.
 
 .. table:: Aligner testbench runs
 
@@ -385,13 +388,20 @@ listed below.
    4 and 512 streams                   The same at the ends of NUM_STREAMS
    240 per second                      The same with a period that is not whole ns
    10 per second, 64 streams           The same with the longest period
+   64 streams, settled close 5,700 ns  The same with three records per segment, so
+   before a real-time deadline         real-time frames pass settled frames mid-walk
+                                       (at least one such pass is required)
    Random start state                  Flops of the aligner, then of its table, random
    ==================================  ==================================================
 
-Each run checks the delta of every arrival's operation, every job against
-the model's (frame_records included), that the jobs from first to last number
-exactly frame_records, that no operation touches a free record and no count goes
-negative, that every record is free at the end, and every counter total.
+Each run checks the delta of every arrival's operation, every job of both
+kinds against the model's (present, late, off-nominal, anchor, later end,
+gap_pos, gap_len and frame_records), that the jobs from first to last number
+exactly frame_records, that a real-time frame starts inside a settled frame
+only after a whole number of settled segments, that no operation or job
+names a free record and no count goes negative, that every record is free
+at the end, that some settled job had a later end, and every counter
+total.
 Concurrent assertions check the handshakes, the FIFOs, the close order of
 each kind and a count of outstanding holds, which must be zero whenever the
 aligner is idle and holds nothing.

@@ -117,7 +117,7 @@ Settled guard
 
 A settled segment starts only if its build ends before the next real-time
 deadline. The first word of a settled segment is not taken while
-rt_slack_ns_i is below the guard of 4,800 ns, the time of the longest
+rt_slack_ns_i of the cycle before is below the guard of 4,800 ns, the time of the longest
 settled build (2,300 cycles). At a slot period P below 9,600 ns the guard
 is P/2 instead, rounded down, because a longer guard would hold settled
 segments in every part of the period. The guard is lifted while the slack
@@ -152,3 +152,17 @@ segment's last word is taken.
    CNT_OB_SEGMENTS  One per segment sent
    CNT_OB_RT_DROP   One per segment discarded from a late frame
    ===============  ====================================================
+
+Verification
+~~~~~~~~~~~~
+
+The output builder testbench models the segment cut from the words that
+the builder takes and compares every beat and every segment description,
+and the counters, with the model. It runs from a fixed seed and from a
+random register state. It covers MTUs from 0 to 9,000 bytes at both edges
+of the 69-record size, lead sizes of 0 to 127, frames of 1 and 512 records,
+deadline pulses at and inside frame and segment edges, a real-time frame
+between two segments of a settled frame, a settled frame whose MTU changes
+after its first segment, the settled guard at 4,799 and 4,800 ns and at
+half a short slot period, the guard lifted at a slack of zero, random gaps
+and backpressure, and a reset inside a segment.

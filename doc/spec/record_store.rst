@@ -170,3 +170,35 @@ The store keeps no poison state. A poisoned record is treated as missing by
 the substitution datapath, and it is freed by its reference count like any
 other record. Its job's completion is not clean, so it never becomes an
 anchor.
+
+Verification
+~~~~~~~~~~~~
+
+The record store testbench keeps a model of every record's words, count and
+place in the free list, and compares every arrival and every word read with
+it. It runs at 16, 1,024 and 16,384 records and from a random register
+state. Its cases are listed below.
+
+.. table:: Record store testbench cases
+
+   ============================  ======================================================
+   Case                          Contents
+   ============================  ======================================================
+   Sweep and reservations        Free-list sweep after reset, reservations at the limit
+   Writes and reads              Every index written once, real-time and settled jobs
+                                 of every source order with output backpressure, the
+                                 first word 7 or 8 cycles after the job
+   Counts                        Back-to-back updates of one record, release at zero
+                                 exactly two cycles after the update, reuse in release
+                                 order, counts chained up to 7 and back
+   Errors                        Single-bit errors corrected, a poisoned record
+                                 replaced by its anchor and later end in its job, a
+                                 poisoned anchor or later end, back-to-back jobs after
+                                 a poisoned record with two lost read slots
+   ECC_INJECT                    MODE 1 and 2 on words 0, 15 and one between, MODE
+                                 taken once and returned to 0, a request made during a
+                                 record applied to the next one, MODE 3 never taken
+   Ports                         Both sides at one word per cycle, two arrivals
+                                 waiting, idle bus cycles inside a record, a reset in
+                                 mid-traffic with an access in the first cycle after it
+   ============================  ======================================================
