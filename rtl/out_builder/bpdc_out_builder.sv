@@ -99,16 +99,26 @@ module bpdc_out_builder
   // real-time deadline.
   logic [NsW-1:0] half_period_q;
   logic [   23:0] guard_ns_q;
+  logic           guard_hold_q;
 
+  // The compare is registered to keep it off the word handshake, so the
+  // guard acts on the slack of the cycle before. A slack of zero means the
+  // real-time close is due already, and its jobs can only be queued behind
+  // this segment, so the guard is lifted.
   always_ff @(posedge clk_i) begin
     half_period_q <= cfg_slot_i.period_ns >> 1;
     guard_ns_q    <= (half_period_q < NsW'(SettledBuildNs)) ? 24'(half_period_q) : SettledBuildNs;
   end
 
-  // A slack of zero means the real-time close is due already, and its jobs
-  // can only be queued behind this segment, so the guard is lifted
-  assign settled_wait = segment_start && sub_i.job.settled && (rt_slack_ns_i != '0)
-                      && (rt_slack_ns_i < guard_ns_q);
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      guard_hold_q <= 1'b1;
+    end else begin
+      guard_hold_q <= (rt_slack_ns_i != '0) && (rt_slack_ns_i < guard_ns_q);
+    end
+  end
+
+  assign settled_wait = segment_start && sub_i.job.settled && guard_hold_q;
 
   // A real-time frame still open at the next real-time deadline finishes
   // the segment in progress and discards the rest of its records.
