@@ -43,7 +43,9 @@ No request is granted while any of the following holds:
 * the transmit side is stopped by the packet limit,
 * ``epoch_wr_i`` is asserted in that cycle,
 * the unit is in reset or in the first cycle after it,
-* the request is settled and its destination's buffer is filling an entry.
+* the request is settled and its destination's buffer is filling an entry,
+  or is still making room after its last commit (the abandon rule is running
+  or the tail can move), which lasts a few cycles.
 
 A request that is not granted may be held, and it is granted in the first
 cycle in which none of these holds. All four sequence counters restart at 0
@@ -56,8 +58,10 @@ descriptor or the ring has less than one maximum frame (1,127 words) free,
 the grant carries ``seq_skip_o``: the sequence is used up, no descriptor is
 allocated, the transmit path discards that copy, and CNT_TT_BUF_FULL counts
 it. The abandon rule below keeps that room free after every append, so a
-skip can only happen while the MAC holds back the read of the oldest entry
-for longer than two appends take. The builder never waits for the buffer.
+skip can only happen while a read holds ring words that the next append
+needs, that is while the MAC holds back the read of an old frame for longer
+than two appends take. The builder never waits for the buffer longer than
+the few cycles above.
 
 The real-time and settled stream numbers of a destination must differ,
 because both streams are sealed with the destination's key. An assertion
@@ -112,15 +116,18 @@ previous entry. Four pointers describe a destination's buffer.
    =======  ===================================================================
    Pointer  Meaning
    =======  ===================================================================
-   tail     Oldest entry whose ring space is not yet reclaimed
+   tail     Oldest entry whose descriptor is not yet free
    drop     Next entry that the abandon rule looks at, never behind tail
    send     Next entry for its first send
    head     Next entry to allocate
    =======  ===================================================================
 
 The tail moves over an entry that is no longer live at one entry per cycle,
-and its ring space is then free, unless that entry is being read. The tail
-never passes an entry that is being read. Because the sequences of one epoch
+which frees its descriptor and its ring words. A read keeps its frame's
+first ring word and length from the take on, so the descriptor of an entry
+being read may be reused. Its ring words may not: while a frame is being
+read, the ring room counts only up to that frame's first word, so the ring
+tail never passes an entry being read. Because the sequences of one epoch
 are granted in order with their descriptors, the entry of sequence *s* of an
 epoch is *s* plus that epoch's offset, which is the entry number at which
 the epoch started less the sequences skipped in it so far.
@@ -200,8 +207,8 @@ more, or fewer than 2,254 ring words lie between the ring end of head and
 the first ring word of drop, the entry at drop is abandoned if it is still
 live (counted in CNT_TT_ABANDON), and drop moves one entry on. The entry
 being read may be abandoned like any other, so the rule never waits for a
-read. Its ring space and that of the entries behind it are reclaimed when
-the read ends and the tail moves on. An abandoned entry is never sent again.
+read. Its descriptor is free once the tail passes it, and its ring words
+when the read ends. An abandoned entry is never sent again.
 The rule looks at one entry every READ_LATENCY + 2 cycles, because it reads
 the first ring word of each entry from the descriptor RAM. The freed space is available
 to the next grant as soon as the tail has passed it.

@@ -27,7 +27,7 @@ module bpdc_tx_retx
 
     // Allocation at the settled grant
     output logic                         room_o,
-    output logic                         filling_o,
+    output logic                         busy_o,
     input  logic                         alloc_i,
     input  logic                         skip_i,
 
@@ -117,6 +117,9 @@ module bpdc_tx_retx
   logic [   RingAddrW-1:0] ring_head_q;
   logic [   RingAddrW-1:0] ring_tail_q;
   logic [  CountW-1:0] used;
+  logic                reading_q;
+  logic [RingAddrW-1:0] read_base_q;
+  logic [FrameWordW-1:0] read_words_q;
   logic [  CountW-1:0] in_flight;
   logic [  CountW-1:0] drop_used;
   logic [     RingAddrW:0] ring_free;
@@ -131,10 +134,16 @@ module bpdc_tx_retx
   assign empty     = (head_q == tail_q);
 
   // The ring tail lags the tail by a read, which only understates the room
-  assign ring_free = empty ? (RingAddrW + 1)'(RingWords) : {1'b0, ring_tail_q - ring_head_q};
+  // The descriptors of an entry being read may be reused, because the read
+  // holds its base and length, but its ring words are kept until the read ends
+  logic [RingAddrW:0] tail_free;
+  logic [RingAddrW:0] read_free;
+
+  assign tail_free = empty ? (RingAddrW + 1)'(RingWords) : {1'b0, ring_tail_q - ring_head_q};
+  assign read_free = (read_base_q == ring_head_q) ? '0 : {1'b0, read_base_q - ring_head_q};
+  assign ring_free = (reading_q && read_free < tail_free) ? read_free : tail_free;
   assign room_o    = !filling_q && (32'(used) < TX_ENTRIES)
                    && (32'(ring_free) >= MaxFrameWords);
-  assign filling_o = filling_q;
 
   // ===========================================================================
   // Epochs
@@ -432,7 +441,6 @@ module bpdc_tx_retx
   desc_t                    fs_desc_q;
   logic [          CountW:0] window;
   logic                     window_open;
-  logic                     reading_q;
   logic [       SlotW-1:0]  read_slot_q;
   logic                     take_rs;
   logic                     take_fs;
@@ -552,6 +560,8 @@ module bpdc_tx_retx
     if (!rst_n_i) begin
       reading_q     <= 1'b0;
       read_slot_q   <= '0;
+      read_base_q   <= '0;
+      read_words_q  <= '0;
       read_left_q   <= '0;
       read_keep_q   <= '0;
       ring_raddr_q  <= '0;
@@ -563,6 +573,8 @@ module bpdc_tx_retx
       if (take_rs || take_fs) begin
         reading_q    <= 1'b1;
         read_slot_q  <= take_rs ? rs_slot_q : slot_of(send_q);
+        read_base_q  <= take_desc.base;
+        read_words_q <= words_of(take_desc.bytes);
         read_left_q  <= words_of(take_desc.bytes);
         read_keep_q  <= last_keep(take_desc.bytes);
         ring_raddr_q <= take_desc.base;
@@ -814,9 +826,12 @@ module bpdc_tx_retx
     end
   end
 
-  // The tail stops at a live entry, at send and at the entry being read
-  assign tail_move = (tail_q != send_q) && !tail_live
-                   && !(reading_q && (read_slot_q == slot_of(tail_q)));
+  // The tail stops at a live entry and at send
+  assign tail_move = (tail_q != send_q) && !tail_live;
+
+  // A settled grant waits while the buffer is still making room after the
+  // last commit, so it is skipped only for a read that holds the ring
+  assign busy_o = filling_q || walk_req_q || (walk_q != WALK_IDLE) || tail_move;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -882,8 +897,10 @@ module bpdc_tx_retx
   `BPDC_ASSERT(a_take_offered, (take_i & ~offer_valid_o) == 2'b00, clk_i, rst_n_i)
   `BPDC_ASSERT(a_free_not_sent_after, !(take_rs && free_bits[rs_slot_q]), clk_i, rst_n_i)
   `BPDC_ASSERT(a_send_live, !take_fs || live_q[slot_of(send_q)], clk_i, rst_n_i)
-  `BPDC_ASSERT(a_tail_not_past_read, !(tail_move && reading_q && read_slot_q == slot_of(tail_q)),
-               clk_i, rst_n_i)
+  `BPDC_ASSERT(a_write_not_on_read,
+               !(app_valid_i && reading_q)
+               || (32'(RingAddrW'(fill_base_q + RingAddrW'(app_word_i) - read_base_q))
+                   >= 32'(read_words_q)), clk_i, rst_n_i)
   `BPDC_ASSERT(a_out_room, !ring_pipe_q[READ_LATENCY-1] || !out_full, clk_i, rst_n_i)
   `BPDC_ASSERT(a_gate, !take_fs || !gate, clk_i, rst_n_i)
   `BPDC_COVER(c_abandon, walk_abandon, clk_i, rst_n_i)

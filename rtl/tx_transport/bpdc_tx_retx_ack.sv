@@ -115,7 +115,9 @@ module bpdc_tx_retx_ack
   logic   [NumSpans-1:0]           span_on_q;
   logic   [NumSpans-1:0][    31:0] span_lo_q;
   logic   [NumSpans-1:0][    31:0] span_hi_q;
-  logic   [    31:0]               shift_q;
+  logic   [    31:0]               shift_cur_q;
+  logic   [    31:0]               shift_old_q;
+  logic                            use_cur_q;
   logic   [    OffW-1:0]           sent_q;
   logic   [   SlotW-1:0]           tail_slot_q;
   logic                            resend_q;
@@ -156,7 +158,10 @@ module bpdc_tx_retx_ack
       resend_q    <= pkt.nak;
       tail_slot_q <= tail_i[SlotW-1:0];
       sent_q      <= OffW'(send_i - tail_i);
-      shift_q     <= (map_cur ? base_cur_i : base_old_i) - tail_i;
+      // Both offsets are taken, so the epoch compare stays off the subtract
+      shift_cur_q <= base_cur_i - tail_i;
+      shift_old_q <= base_old_i - tail_i;
+      use_cur_q   <= map_cur;
       span_on_q   <= span_on;
       span_lo_q   <= span_lo;
       span_hi_q   <= span_hi;
@@ -174,8 +179,8 @@ module bpdc_tx_retx_ack
   always_ff @(posedge clk_i) begin
     if (state_q == ST_SPANS) begin
       for (int s = 0; s < NumSpans; s++) begin
-        off_lo_q[s] <= span_lo_q[s] + shift_q;
-        off_hi_q[s] <= span_hi_q[s] + shift_q;
+        off_lo_q[s] <= span_lo_q[s] + (use_cur_q ? shift_cur_q : shift_old_q);
+        off_hi_q[s] <= span_hi_q[s] + (use_cur_q ? shift_cur_q : shift_old_q);
         off_on_q[s] <= span_on_q[s];
       end
     end

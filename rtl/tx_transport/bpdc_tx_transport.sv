@@ -115,7 +115,7 @@ module bpdc_tx_transport
   logic                                   kind;
   logic [       31:0]                     granted_seq;
   logic [NumDest-1:0]                     room;
-  logic [NumDest-1:0]                     filling;
+  logic [NumDest-1:0]                     retx_busy;
   logic [NumDest-1:0]                     alloc;
   logic                                   skip;
   logic                                   hit_limit;
@@ -129,7 +129,7 @@ module bpdc_tx_transport
   // No grant in the cycle of an epoch write, so a packet never pairs the
   // new epoch with an old sequence
   assign grant = seq_req_valid_i && alive_q && cfg_epoch_i.epoch_valid && cfg_glb_i.tx_en
-               && !stopped_q && !epoch_wr_i && !(kind && filling[seq_req_i.dest]);
+               && !stopped_q && !epoch_wr_i && !(kind && retx_busy[seq_req_i.dest]);
 
   assign seq_gnt_o = grant;
   assign seq_rsp_o.stream = kind ? cfg_dest_i[seq_req_i.dest].settled_stream
@@ -287,7 +287,7 @@ module bpdc_tx_transport
         .epoch_i       (cfg_epoch_i.epoch),
         .epoch_wr_i    (epoch_wr_i),
         .room_o        (room[d]),
-        .filling_o     (filling[d]),
+        .busy_o        (retx_busy[d]),
         .alloc_i       (alloc[d]),
         .skip_i        (skip && (seq_req_i.dest == DestW'(d))),
         .app_valid_i   (app_valid_i[d]),

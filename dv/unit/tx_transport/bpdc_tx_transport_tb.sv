@@ -161,6 +161,7 @@ module bpdc_tx_transport_tb
     bit          live;
     bit          sent;
     int unsigned base;
+    int          abandon_at;
   } entry_t;
 
   entry_t      ent      [NumDest][$];
@@ -198,7 +199,8 @@ module bpdc_tx_transport_tb
            && ((ent[d].size() - drop_m[d]) >= Entries
                || model_room_free(d, drop_m[d]) < 2 * MaxFrameWords)) begin
       if (ent[d][drop_m[d]].live) begin
-        ent[d][drop_m[d]].live = 0;
+        ent[d][drop_m[d]].live       = 0;
+        ent[d][drop_m[d]].abandon_at = cycles;
         abandons_m++;
       end
       drop_m[d]++;
@@ -268,7 +270,11 @@ module bpdc_tx_transport_tb
     bit            skipped;
     bpdc_seq_rsp_t rsp;
     entry_t        e;
-    do request(d, 1'b1, granted, skipped, rsp); while (!granted);
+    request(d, 1'b1, granted, skipped, rsp);
+    for (int wait_cycles = 0; !granted && wait_cycles < 4000; wait_cycles++) begin
+      request(d, 1'b1, granted, skipped, rsp);
+    end
+    check(granted, "settled grant after the buffer settles");
     check(rsp.seq == ref_seq[d][1], $sformatf("settled seq %0d want %0d", rsp.seq, ref_seq[d][1]));
     ref_seq[d][1]++;
     e.d      = d;
@@ -279,6 +285,7 @@ module bpdc_tx_transport_tb
     e.live   = !skipped;
     e.sent   = 0;
     e.base   = ring_head[d];
+    e.abandon_at = -1;
     stored   = !skipped;
     if (skipped) begin
       return;
@@ -400,7 +407,13 @@ module bpdc_tx_transport_tb
   bit    dest_pick = 0;
 
   // Reads one whole frame and checks it against the stored entry
-  task automatic read_frame(input int d, input bit resend, input int offered_bytes);
+  // The abandon rule acts a few cycles after the commit, so an entry that the
+  // model abandons at a commit may still be taken in those cycles, and one
+  // being read may be abandoned
+  localparam int unsigned AbandonLag = 16;
+
+  task automatic read_frame(input int d, input bit resend, input int offered_bytes,
+                            input int taken_at);
     logic [63:0] w0;
     int          k;
     int          idx;
@@ -432,7 +445,9 @@ module bpdc_tx_transport_tb
           end
           epoch  = ent[d][idx].epoch;
           nwords = words_of(ent[d][idx].bytes);
-          check(ent[d][idx].live, $sformatf("d%0d seq %0d is live when sent", d, seq));
+          check(ent[d][idx].live || (ent[d][idx].abandon_at >= 0
+                                     && taken_at <= ent[d][idx].abandon_at + AbandonLag),
+                $sformatf("d%0d seq %0d is live when taken at %0d", d, seq, taken_at));
           check(offered_bytes == ent[d][idx].bytes, "offered length");
           check(resend == ent[d][idx].sent, $sformatf(
                 "d%0d seq %0d class %0d matches first send", d, seq, resend));
@@ -483,7 +498,7 @@ module bpdc_tx_transport_tb
           @(posedge clk);
           #0.1;
           take_valid = 1'b0;
-          read_frame(d, c == 0, bytes);
+          read_frame(d, c == 0, bytes, cycles);
         end
       end
     end
@@ -526,7 +541,11 @@ module bpdc_tx_transport_tb
     bit            skipped;
     bpdc_seq_rsp_t rsp;
     logic   [15:0] stream;
+    // A settled request waits while the buffer makes room after a commit
     request(d, settled, granted, skipped, rsp);
+    for (int wait_cycles = 0; settled && !granted && wait_cycles < 16; wait_cycles++) begin
+      request(d, settled, granted, skipped, rsp);
+    end
     stream = settled ? cfg_dest[d].settled_stream : cfg_dest[d].rt_stream;
     check(granted, $sformatf("grant d%0d s%0d", d, settled));
     check(rsp.stream == stream, $sformatf("stream d%0d s%0d", d, settled));
@@ -903,6 +922,7 @@ module bpdc_tx_transport_tb
   task automatic case_abandon();
     bit stored;
     int prior;
+    int skips_prior;
     int live_n;
     current = "abandon on ring space";
     do_reset();
@@ -944,6 +964,27 @@ module bpdc_tx_transport_tb
     check(events[CNT_TT_ABANDON] - prior == abandons_m, $sformatf(
           "abandons %0d want %0d", events[CNT_TT_ABANDON] - prior, abandons_m));
     check(abandons_m == 41, "one abandon per append past the table");
+
+    // A resend read held by the MAC does not hold descriptors back
+    current = "abandon on descriptors with a held read";
+    do_reset();
+    write_epoch(32'h0000_0402);
+    set_window(4);
+    rd_stall_pct = 90;
+    sched_on     = 1;
+    prior        = events[CNT_TT_ABANDON];
+    skips_prior  = events[CNT_TT_BUF_FULL];
+    for (int i = 0; i < Entries + 40; i++) begin
+      append(1, 234, stored);
+      if (i % 8 == 7) expire(1);
+    end
+    wait_sends(2000);
+    check(events[CNT_TT_BUF_FULL] == skips_prior, "no skip while a read holds the oldest entry");
+    check(events[CNT_TT_ABANDON] - prior == abandons_m, $sformatf(
+          "abandons %0d want %0d", events[CNT_TT_ABANDON] - prior, abandons_m));
+    rd_stall_pct = 0;
+    sched_on     = 0;
+    wait_sends(20000);
 
     // The other destination keeps its own buffer
     set_window(4);
