@@ -199,21 +199,21 @@ module bpdc_tx_path
 
   for (genvar d = 0; d < NumDest; d++) begin : g_settle
     bpdc_tx_settle u_settle (
-        .clk_i       (clk_core_i),
-        .rst_n_i     (rst_core_n_i),
-        .cfg_net_i   (cfg_net_i),
-        .cfg_dest_i  (cfg_dest_i[d]),
+        .clk_i(clk_core_i),
+        .rst_n_i(rst_core_n_i),
+        .cfg_net_i(cfg_net_i),
+        .cfg_dest_i(cfg_dest_i[d]),
         .in_valid_i  (seal_out_valid_i && seal_out_ready_o && route_head.settled
                       && (route_head.dest == DestW'(d))),
-        .in_beat_i   (seal_out_beat_i),
-        .app_valid_o (app_valid_o[d]),
-        .app_word_o  (app_word_o[d]),
-        .app_data_o  (app_data_o[d]),
+        .in_beat_i(seal_out_beat_i),
+        .app_valid_o(app_valid_o[d]),
+        .app_word_o(app_word_o[d]),
+        .app_data_o(app_data_o[d]),
         .done_valid_o(app_done_valid_o[d]),
         .done_bytes_o(app_done_bytes_o[d]),
         // Busy is for the checks of the unit testbench
         /* verilator lint_off PINCONNECTEMPTY */
-        .busy_o      ()
+        .busy_o()
         /* verilator lint_on PINCONNECTEMPTY */
     );
   end
@@ -477,9 +477,9 @@ module bpdc_tx_path
   // Counters and interrupts
   // ===========================================================================
 
-  logic [3:0] drop_pending_q;
-  logic [3:0] drop_new;
-  logic       frame_ok;
+  logic [      3:0] drop_pending_q;
+  logic [      3:0] drop_new;
+  logic             frame_ok;
   logic [DestW-1:0] sent_dest_q;
   logic             sent_resend_q;
   logic [DestW-1:0] rt_dest_q;

@@ -320,7 +320,7 @@ module bpdc_tx_sched
   // ===========================================================================
 
   `BPDC_ASSERT_KNOWN(a_start_known, {start_rt_o, start_ctl_o, start_htx_o, start_ring_o}, clk_i,
-                    rst_n_i)
+                     rst_n_i)
   `BPDC_ASSERT(a_one_start, $onehot0({start_rt_o, start_ctl_o, start_htx_o, start_ring_o}), clk_i,
                rst_n_i)
   `BPDC_ASSERT(a_hold_leads_only, !hold_q || !(start_ctl_o || start_htx_o || start_ring_o), clk_i,

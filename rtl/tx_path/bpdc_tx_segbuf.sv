@@ -158,8 +158,8 @@ module bpdc_tx_segbuf
     // Builder writes. The copies are fixed at the first word, and sealing
     // may start from there; a half being sealed is freed by the sealer.
     if (seg_fire && seg_beat_i.sop) begin
-      state_d[write_half_q]   = HALF_FILL;
-      stale_d[write_half_q]   = 1'b0;
+      state_d[write_half_q] = HALF_FILL;
+      stale_d[write_half_q] = 1'b0;
       pending_d[write_half_q] = (direct && skip) ? seg_dests & ~(NumDest'(1) << req_dest)
                                                  : seg_dests;
     end
@@ -379,9 +379,10 @@ module bpdc_tx_segbuf
   always_comb begin
     seal_state_d = seal_state_q;
     case (seal_state_q)
-      SEAL_IDLE: if (can_request) seal_state_d = !seq_gnt_i ? SEAL_REQ : skip ? SEAL_IDLE : SEAL_PUSH;
-      SEAL_REQ:  if (seq_gnt_i) seal_state_d = skip ? SEAL_IDLE : SEAL_PUSH;
-      default:   if (push_done) seal_state_d = SEAL_IDLE;
+      SEAL_IDLE:
+      if (can_request) seal_state_d = !seq_gnt_i ? SEAL_REQ : skip ? SEAL_IDLE : SEAL_PUSH;
+      SEAL_REQ: if (seq_gnt_i) seal_state_d = skip ? SEAL_IDLE : SEAL_PUSH;
+      default: if (push_done) seal_state_d = SEAL_IDLE;
     endcase
   end
 

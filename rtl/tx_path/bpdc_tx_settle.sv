@@ -10,25 +10,25 @@ module bpdc_tx_settle
     localparam int unsigned FrameWordW  = 11,
     localparam int unsigned FrameBytesW = 14
 ) (
-    input  logic                   clk_i,
+    input logic           clk_i,
     // The assertions' disable iff reads the reset as data
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                   rst_n_i,
+    input logic           rst_n_i,
     /* verilator lint_on SYNCASYNCNET */
     // The block's UDP port is for control packets only
     /* verilator lint_off UNUSEDSIGNAL */
-    input  bpdc_cfg_net_t          cfg_net_i,
+    input bpdc_cfg_net_t  cfg_net_i,
     /* verilator lint_on UNUSEDSIGNAL */
     // Enables and stream numbers are not used here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  bpdc_cfg_dest_t         cfg_dest_i,
+    input bpdc_cfg_dest_t cfg_dest_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Sealed words of this destination's settled packet
-    input  logic                   in_valid_i,
+    input logic            in_valid_i,
     // The associated-data marker is not needed here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  bpdc_seal_beat_t        in_beat_i,
+    input bpdc_seal_beat_t in_beat_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Ring words and commit
@@ -61,18 +61,18 @@ module bpdc_tx_settle
   state_e                  state_q;
   logic                    open_q;
   logic                    ipv6_q;
-  logic [            47:0] dst_mac_q;
-  logic [            47:0] src_mac_q;
-  logic [           127:0] dst_ip_q;
-  logic [           127:0] src_ip6_q;
-  logic [            31:0] src_ip4_q;
-  logic [            15:0] src_port_q;
-  logic [            15:0] dst_port_q;
-  logic [            47:0] first_q;
-  logic [            47:0] carry_q;
-  logic [ FrameWordW-1:0]  count_q;
+  logic   [          47:0] dst_mac_q;
+  logic   [          47:0] src_mac_q;
+  logic   [         127:0] dst_ip_q;
+  logic   [         127:0] src_ip6_q;
+  logic   [          31:0] src_ip4_q;
+  logic   [          15:0] src_port_q;
+  logic   [          15:0] dst_port_q;
+  logic   [          47:0] first_q;
+  logic   [          47:0] carry_q;
+  logic   [FrameWordW-1:0] count_q;
   logic                    in_fire;
-  logic [ FrameWordW-1:0]  head_words;
+  logic   [FrameWordW-1:0] head_words;
 
   assign in_fire    = in_valid_i && (state_q == ST_PAY);
   assign head_words = ipv6_q ? FrameWordW'(7) : FrameWordW'(5);
@@ -126,21 +126,21 @@ module bpdc_tx_settle
   // Checksums, one term per cycle
   // ===========================================================================
 
-  logic [            15:0] udp_len;
-  logic [            15:0] ip_len;
-  logic [             4:0] term_q;
-  logic [            31:0] udp_acc_q;
-  logic [            31:0] ip_acc_q;
-  logic [            16:0] udp_fold_q;
-  logic [            16:0] ip_fold_q;
-  logic [            15:0] udp_term;
-  logic [            15:0] ip_term;
-  logic [            15:0] udp_sum;
-  logic [            15:0] ip_sum;
-  logic [            15:0] udp_csum;
-  logic [            15:0] ip_csum;
-  logic [             2:0] hdr_index_q;
-  logic                    fold_step_q;
+  logic [15:0] udp_len;
+  logic [15:0] ip_len;
+  logic [ 4:0] term_q;
+  logic [31:0] udp_acc_q;
+  logic [31:0] ip_acc_q;
+  logic [16:0] udp_fold_q;
+  logic [16:0] ip_fold_q;
+  logic [15:0] udp_term;
+  logic [15:0] ip_term;
+  logic [15:0] udp_sum;
+  logic [15:0] ip_sum;
+  logic [15:0] udp_csum;
+  logic [15:0] ip_csum;
+  logic [ 2:0] hdr_index_q;
+  logic        fold_step_q;
 
   assign udp_len = {2'd0, count_q, 3'd0} + 16'd8;
   assign ip_len  = udp_len + 16'd20;
@@ -332,7 +332,7 @@ module bpdc_tx_settle
   assign done_valid_o = (state_q == ST_DONE);
   assign done_bytes_o = FrameBytesW'({count_q, 3'd0}) + (ipv6_q ? FrameBytesW'(62)
                                                                  : FrameBytesW'(42));
-  assign busy_o       = open_q || (state_q != ST_PAY);
+  assign busy_o = open_q || (state_q != ST_PAY);
 
   // ===========================================================================
   // Checks

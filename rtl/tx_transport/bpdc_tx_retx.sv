@@ -7,65 +7,65 @@
 module bpdc_tx_retx
   import bpdc_pkg::*;
 #(
-    parameter  int unsigned RETX_BYTES    = 524288,
-    parameter  int unsigned TX_ENTRIES    = 1024,
-    parameter  int unsigned READ_LATENCY  = 1,
-    localparam int unsigned FrameWordW    = 11,
-    localparam int unsigned FrameBytesW   = 14
+    parameter  int unsigned RETX_BYTES   = 524288,
+    parameter  int unsigned TX_ENTRIES   = 1024,
+    parameter  int unsigned READ_LATENCY = 1,
+    localparam int unsigned FrameWordW   = 11,
+    localparam int unsigned FrameBytesW  = 14
 ) (
-    input  logic                         clk_i,
+    input logic                   clk_i,
     // The assertions' disable iff reads the reset as data
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                         rst_n_i,
+    input logic                   rst_n_i,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic                         active_i,
-    input  logic [                 15:0] send_window_i,
-    input  logic [      TimerDelayW-1:0] retx_timeout_i,
-    input  logic [                  7:0] giveup_i,
-    input  logic [                 31:0] epoch_i,
-    input  logic                         epoch_wr_i,
+    input logic                   active_i,
+    input logic [           15:0] send_window_i,
+    input logic [TimerDelayW-1:0] retx_timeout_i,
+    input logic [            7:0] giveup_i,
+    input logic [           31:0] epoch_i,
+    input logic                   epoch_wr_i,
 
     // Allocation at the settled grant
-    output logic                         room_o,
-    output logic                         busy_o,
-    input  logic                         alloc_i,
-    input  logic                         skip_i,
+    output logic room_o,
+    output logic busy_o,
+    input  logic alloc_i,
+    input  logic skip_i,
 
     // Frame words and commit of the filling entry
-    input  logic                         app_valid_i,
-    input  logic [       FrameWordW-1:0] app_word_i,
-    input  logic [            DataW-1:0] app_data_i,
-    input  logic                         done_valid_i,
-    input  logic [      FrameBytesW-1:0] done_bytes_i,
-    input  logic                         done_cancel_i,
+    input logic                   app_valid_i,
+    input logic [ FrameWordW-1:0] app_word_i,
+    input logic [      DataW-1:0] app_data_i,
+    input logic                   done_valid_i,
+    input logic [FrameBytesW-1:0] done_bytes_i,
+    input logic                   done_cancel_i,
 
     // Accepted acks and NAKs
-    input  logic                         ctl_valid_i,
-    input  bpdc_thdr_t                   ctl_hdr_i,
-    output logic                         ctl_drop_o,
+    input  logic       ctl_valid_i,
+    input  bpdc_thdr_t ctl_hdr_i,
+    output logic       ctl_drop_o,
 
     // Retransmit timer
-    output logic                         arm_valid_o,
-    output logic                         arm_cancel_o,
-    output logic [      TimerDelayW-1:0] arm_delay_o,
-    input  logic                         arm_ready_i,
-    input  logic                         exp_i,
+    output logic                   arm_valid_o,
+    output logic                   arm_cancel_o,
+    output logic [TimerDelayW-1:0] arm_delay_o,
+    input  logic                   arm_ready_i,
+    input  logic                   exp_i,
 
     // Offers, class 0 resend and class 1 first send
-    output logic [                  1:0] offer_valid_o,
-    output logic [1:0][FrameBytesW-1:0]  offer_bytes_o,
-    input  logic [                  1:0] take_i,
+    output logic [1:0]                  offer_valid_o,
+    output logic [1:0][FrameBytesW-1:0] offer_bytes_o,
+    input  logic [1:0]                  take_i,
 
     // Frame words of the taken entry
-    output logic                         rd_active_o,
-    output logic                         rd_valid_o,
-    output logic [            DataW-1:0] rd_data_o,
-    output logic [            KeepW-1:0] rd_keep_o,
-    output logic                         rd_last_o,
-    input  logic                         rd_ready_i,
+    output logic             rd_active_o,
+    output logic             rd_valid_o,
+    output logic [DataW-1:0] rd_data_o,
+    output logic [KeepW-1:0] rd_keep_o,
+    output logic             rd_last_o,
+    input  logic             rd_ready_i,
 
-    output logic                         abandon_o,
-    output logic                         giveup_o
+    output logic abandon_o,
+    output logic giveup_o
 );
 
   // ===========================================================================
@@ -89,7 +89,7 @@ module bpdc_tx_retx
   end
 
   typedef struct packed {
-    logic [RingAddrW-1:0]       base;
+    logic [RingAddrW-1:0]   base;
     logic [FrameBytesW-1:0] bytes;
   } desc_t;
 
@@ -108,22 +108,22 @@ module bpdc_tx_retx
   // Pointers
   // ===========================================================================
 
-  logic [        31:0] head_q;
-  logic [        31:0] send_q;
-  logic [        31:0] tail_q;
-  logic [        31:0] drop_q;
-  logic                filling_q;
-  logic [   RingAddrW-1:0] fill_base_q;
-  logic [   RingAddrW-1:0] ring_head_q;
-  logic [   RingAddrW-1:0] ring_tail_q;
-  logic [  CountW-1:0] used;
-  logic                reading_q;
-  logic [RingAddrW-1:0] read_base_q;
+  logic [          31:0] head_q;
+  logic [          31:0] send_q;
+  logic [          31:0] tail_q;
+  logic [          31:0] drop_q;
+  logic                  filling_q;
+  logic [ RingAddrW-1:0] fill_base_q;
+  logic [ RingAddrW-1:0] ring_head_q;
+  logic [ RingAddrW-1:0] ring_tail_q;
+  logic [    CountW-1:0] used;
+  logic                  reading_q;
+  logic [ RingAddrW-1:0] read_base_q;
   logic [FrameWordW-1:0] read_words_q;
-  logic [  CountW-1:0] in_flight;
-  logic [  CountW-1:0] drop_used;
-  logic [     RingAddrW:0] ring_free;
-  logic                empty;
+  logic [    CountW-1:0] in_flight;
+  logic [    CountW-1:0] drop_used;
+  logic [   RingAddrW:0] ring_free;
+  logic                  empty;
   logic [TX_ENTRIES-1:0] live_q;
   logic [TX_ENTRIES-1:0] sent_q;
   logic [TX_ENTRIES-1:0] resend_q;
@@ -195,17 +195,17 @@ module bpdc_tx_retx
 
   // The base RAM is written at allocation and serves the tail and the abandon
   // rule. The descriptor RAM is written at the commit and serves the offers.
-  logic              base_we;
-  logic              base_re;
-  logic [ SlotW-1:0] base_raddr;
-  logic [ RingAddrW-1:0] base_rdata;
-  logic              desc_we;
-  logic              desc_re;
-  logic [ SlotW-1:0] desc_raddr;
-  desc_t             desc_rdata;
+  logic                  base_we;
+  logic                  base_re;
+  logic  [    SlotW-1:0] base_raddr;
+  logic  [RingAddrW-1:0] base_rdata;
+  logic                  desc_we;
+  logic                  desc_re;
+  logic  [    SlotW-1:0] desc_raddr;
+  desc_t                 desc_rdata;
 
   assign base_we = alloc_i;
-  desc_t             desc_wdata;
+  desc_t desc_wdata;
 
   assign desc_we    = done_valid_i && !done_cancel_i;
   assign desc_wdata = '{base: fill_base_q, bytes: done_bytes_i};
@@ -251,16 +251,16 @@ module bpdc_tx_retx
 
   walk_e                    walk_q;
   logic                     walk_req_q;
-  logic [             31:0] tail_read_q;
-  logic [READ_LATENCY-1:0]  base_pipe_q;
-  logic [READ_LATENCY-1:0]  base_walk_q;
-  logic [             31:0] base_entry_pipe_q[READ_LATENCY];
+  logic  [            31:0] tail_read_q;
+  logic  [READ_LATENCY-1:0] base_pipe_q;
+  logic  [READ_LATENCY-1:0] base_walk_q;
+  logic  [            31:0] base_entry_pipe_q[READ_LATENCY];
   logic                     tail_read_due;
   logic                     walk_read;
-  logic [      RingAddrW-1:0]   drop_base_q;
+  logic  [   RingAddrW-1:0] drop_base_q;
   logic                     walk_abandon;
   logic                     walk_more;
-  logic [        RingAddrW:0]   drop_free;
+  logic  [     RingAddrW:0] drop_free;
   logic                     force_walk;
 
   assign tail_read_due = !empty && (tail_read_q != tail_q);
@@ -291,7 +291,7 @@ module bpdc_tx_retx
 
   // Room counted as if everything before drop were already reclaimed. A
   // filling entry may still take a whole maximum frame.
-  assign drop_free  = {1'b0, drop_base_q - (filling_q ? fill_base_q : ring_head_q)};
+  assign drop_free = {1'b0, drop_base_q - (filling_q ? fill_base_q : ring_head_q)};
   assign force_walk = (force_until_q != drop_q) && ((force_until_q - drop_q) <= 32'(TX_ENTRIES));
   assign walk_more  = (drop_q != head_q) && !(filling_q && (drop_q == head_q - 32'd1))
                     && (force_walk || (32'(drop_used) >= TX_ENTRIES)
@@ -350,33 +350,33 @@ module bpdc_tx_retx
 
   // The tail's own group is searched twice: from the tail up first and below
   // the tail last, so resends leave oldest first.
-  logic [ GroupW-1:0]              tail_group;
-  logic [        5:0]              tail_bit;
-  logic [ GroupBits-1:0]           tail_high_mask;
-  logic [Groups:0]                 group_hit;
-  logic [ GroupW:0]                pick;
-  logic                            pick_found;
-  logic                            search_found_q;
-  logic [ GroupW-1:0]              search_group_q;
-  logic [ GroupBits-1:0]           search_mask_q;
-  logic [ GroupBits-1:0]           search_bits;
-  logic [        5:0]              search_bit;
-  logic                            search_bit_found;
-  logic                            cand_slot_found_q;
-  logic [  SlotW-1:0]              cand_slot_q;
+  logic [   GroupW-1:0] tail_group;
+  logic [          5:0] tail_bit;
+  logic [GroupBits-1:0] tail_high_mask;
+  logic [     Groups:0] group_hit;
+  logic [     GroupW:0] pick;
+  logic                 pick_found;
+  logic                 search_found_q;
+  logic [   GroupW-1:0] search_group_q;
+  logic [GroupBits-1:0] search_mask_q;
+  logic [GroupBits-1:0] search_bits;
+  logic [          5:0] search_bit;
+  logic                 search_bit_found;
+  logic                 cand_slot_found_q;
+  logic [    SlotW-1:0] cand_slot_q;
 
-  assign tail_group     = slot_of(tail_q)[SlotW-1-:GroupW];
-  assign tail_bit       = slot_of(tail_q)[5:0];
+  assign tail_group     = slot_of(tail_q) [SlotW-1-:GroupW];
+  assign tail_bit       = slot_of(tail_q) [5:0];
   assign tail_high_mask = ~((GroupBits'(1) << tail_bit) - GroupBits'(1));
 
   always_comb begin
-    group_hit[0]      = |(resend_q[tail_group*GroupBits+:GroupBits] & tail_high_mask);
+    group_hit[0] = |(resend_q[tail_group*GroupBits+:GroupBits] & tail_high_mask);
     for (int k = 1; k < Groups; k++) begin
-      group_hit[k] = |resend_q[(GroupW'(tail_group + GroupW'(k)))*GroupBits+:GroupBits];
+      group_hit[k] = |resend_q[(GroupW'(tail_group+GroupW'(k)))*GroupBits+:GroupBits];
     end
     group_hit[Groups] = |(resend_q[tail_group*GroupBits+:GroupBits] & ~tail_high_mask);
-    pick       = '0;
-    pick_found = 1'b0;
+    pick              = '0;
+    pick_found        = 1'b0;
     for (int k = Groups; k >= 0; k--) begin
       if (group_hit[k]) begin
         pick       = (GroupW + 1)'(k);
@@ -428,20 +428,20 @@ module bpdc_tx_retx
   // first-send candidate. Each offer is checked against the flags of the
   // cycle in which it is taken.
   logic                     turn_q;
-  logic [READ_LATENCY-1:0]  desc_pipe_q;
-  logic [READ_LATENCY-1:0]  desc_kind_q;
-  logic [       SlotW-1:0]  desc_slot_pipe_q[READ_LATENCY];
-  logic [            31:0]  desc_entry_pipe_q[READ_LATENCY];
+  logic  [READ_LATENCY-1:0] desc_pipe_q;
+  logic  [READ_LATENCY-1:0] desc_kind_q;
+  logic  [       SlotW-1:0] desc_slot_pipe_q [READ_LATENCY];
+  logic  [            31:0] desc_entry_pipe_q[READ_LATENCY];
   logic                     first_ready;
   logic                     rs_valid_q;
-  logic [       SlotW-1:0]  rs_slot_q;
+  logic  [       SlotW-1:0] rs_slot_q;
   desc_t                    rs_desc_q;
   logic                     fs_valid_q;
-  logic [            31:0]  fs_entry_q;
+  logic  [            31:0] fs_entry_q;
   desc_t                    fs_desc_q;
-  logic [          CountW:0] window;
+  logic  [        CountW:0] window;
   logic                     window_open;
-  logic [       SlotW-1:0]  read_slot_q;
+  logic  [       SlotW-1:0] read_slot_q;
   logic                     take_rs;
   logic                     take_fs;
   logic                     skip_send;
@@ -501,11 +501,13 @@ module bpdc_tx_retx
   assign offer_valid_o[0] = active_i && !reading_q && rs_valid_q && resend_q[rs_slot_q]
                           && live_q[rs_slot_q] && sent_q[rs_slot_q];
   assign offer_valid_o[1] = active_i && !reading_q && fs_valid_q && (fs_entry_q == send_q)
-                          && first_ready && live_q[slot_of(send_q)] && window_open && !gate;
+                          && first_ready && live_q[slot_of(
+      send_q
+  )] && window_open && !gate;
   assign offer_bytes_o[0] = rs_desc_q.bytes;
   assign offer_bytes_o[1] = fs_desc_q.bytes;
-  assign take_rs          = take_i[0] && offer_valid_o[0];
-  assign take_fs          = take_i[1] && offer_valid_o[1];
+  assign take_rs = take_i[0] && offer_valid_o[0];
+  assign take_fs = take_i[1] && offer_valid_o[1];
 
   // An entry at send that was freed before its first send is passed over
   assign skip_send = first_ready && !live_q[slot_of(send_q)];
@@ -514,22 +516,22 @@ module bpdc_tx_retx
   // Ring and frame reads
   // ===========================================================================
 
-  logic                    ring_re;
-  logic [       RingAddrW-1:0] ring_raddr_q;
-  logic [       RingAddrW-1:0] ring_raddr;
-  logic [      DataW-1:0]  ring_rdata;
-  logic [  FrameWordW-1:0] read_left_q;
-  logic [       KeepW-1:0] read_keep_q;
-  logic [READ_LATENCY-1:0] ring_pipe_q;
-  logic [READ_LATENCY-1:0] ring_last_pipe_q;
-  logic [             3:0] out_count;
-  logic [             3:0] out_pending_q;
-  logic                    out_full;
-  logic                    out_empty;
-  logic                    out_pop;
-  logic                    read_last;
-  logic                    read_done;
-  desc_t                   take_desc;
+  logic                     ring_re;
+  logic  [   RingAddrW-1:0] ring_raddr_q;
+  logic  [   RingAddrW-1:0] ring_raddr;
+  logic  [       DataW-1:0] ring_rdata;
+  logic  [  FrameWordW-1:0] read_left_q;
+  logic  [       KeepW-1:0] read_keep_q;
+  logic  [READ_LATENCY-1:0] ring_pipe_q;
+  logic  [READ_LATENCY-1:0] ring_last_pipe_q;
+  logic  [             3:0] out_count;
+  logic  [             3:0] out_pending_q;
+  logic                     out_full;
+  logic                     out_empty;
+  logic                     out_pop;
+  logic                     read_last;
+  logic                     read_done;
+  desc_t                    take_desc;
 
   typedef struct packed {
     logic [DataW-1:0] data;
@@ -541,8 +543,8 @@ module bpdc_tx_retx
   out_word_t out_head;
   logic [KeepW-1:0] keep_pipe_q[READ_LATENCY];
 
-  assign take_desc  = take_rs ? rs_desc_q : fs_desc_q;
-  assign read_last  = (read_left_q == FrameWordW'(1));
+  assign take_desc = take_rs ? rs_desc_q : fs_desc_q;
+  assign read_last = (read_left_q == FrameWordW'(1));
   assign ring_re    = reading_q && (read_left_q != '0)
                     && ({1'b0, out_pending_q} + {1'b0, out_count} < 5'(OutDepth));
   assign ring_raddr = ring_raddr_q;
@@ -679,30 +681,30 @@ module bpdc_tx_retx
   // Retransmit timer
   // ===========================================================================
 
-  logic [           7:0] tries_q;
-  logic [           2:0] backoff_q;
-  logic                  timer_run_q;
-  logic                  arm_pend_q;
-  logic                  arm_cancel_q;
-  logic [TimerDelayW-1:0] arm_delay_q;
-  logic                  tail_live;
-  logic                  tail_sent;
-  logic                  outstanding;
-  logic                  tail_move;
-  logic                  progress;
-  logic                  exp_take;
-  logic                  exp_resend;
-  logic                  exp_giveup;
+  logic [                       7:0] tries_q;
+  logic [                       2:0] backoff_q;
+  logic                              timer_run_q;
+  logic                              arm_pend_q;
+  logic                              arm_cancel_q;
+  logic [           TimerDelayW-1:0] arm_delay_q;
+  logic                              tail_live;
+  logic                              tail_sent;
+  logic                              outstanding;
+  logic                              tail_move;
+  logic                              progress;
+  logic                              exp_take;
+  logic                              exp_resend;
+  logic                              exp_giveup;
   logic [TimerDelayW+MaxBackoff-1:0] delay_wide;
-  logic [TimerDelayW-1:0] delay;
+  logic [           TimerDelayW-1:0] delay;
 
-  assign tail_live   = live_q[slot_of(tail_q)];
-  assign tail_sent   = sent_q[slot_of(tail_q)];
+  assign tail_live = live_q[slot_of(tail_q)];
+  assign tail_sent = sent_q[slot_of(tail_q)];
   assign outstanding = (tail_q != send_q);
-  assign exp_take    = exp_i && !(arm_pend_q && !arm_cancel_q);
-  assign exp_resend  = exp_take && outstanding && tail_live && tail_sent && (tries_q < giveup_i);
-  assign exp_giveup  = exp_take && outstanding && tail_live && tail_sent && (tries_q >= giveup_i);
-  assign progress    = tail_move && sent_q[slot_of(tail_q)];
+  assign exp_take = exp_i && !(arm_pend_q && !arm_cancel_q);
+  assign exp_resend = exp_take && outstanding && tail_live && tail_sent && (tries_q < giveup_i);
+  assign exp_giveup = exp_take && outstanding && tail_live && tail_sent && (tries_q >= giveup_i);
+  assign progress = tail_move && sent_q[slot_of(tail_q)];
 
   assign delay_wide = {{MaxBackoff{1'b0}}, retx_timeout_i} << backoff_q;
   assign delay = (delay_wide[TimerDelayW+:MaxBackoff] != '0) ? '1 : delay_wide[TimerDelayW-1:0];
@@ -790,7 +792,7 @@ module bpdc_tx_retx
       free_bits[slot_of(tail_q)] = 1'b1;
     end
     if (cancel) begin
-      free_bits[slot_of(head_q - 32'd1)] = 1'b1;
+      free_bits[slot_of(head_q-32'd1)] = 1'b1;
     end
 
     mark_bits = '0;
@@ -819,8 +821,8 @@ module bpdc_tx_retx
       sent_q   <= '0;
       resend_q <= '0;
     end else begin
-      live_q   <= (live_q & ~free_bits) | alloc_bit;
-      sent_q   <= (sent_q & ~alloc_bit) | take_bit;
+      live_q <= (live_q & ~free_bits) | alloc_bit;
+      sent_q <= (sent_q & ~alloc_bit) | take_bit;
       resend_q <= ((resend_q | (mark_bits & live_q & sent_q)) & ~free_bits & ~take_bit)
                 & ~alloc_bit;
     end
@@ -870,8 +872,7 @@ module bpdc_tx_retx
       if (base_re && !walk_read) begin
         tail_read_q <= tail_q;
       end
-      if (base_pipe_q[READ_LATENCY-1] && !base_walk_q[READ_LATENCY-1]
-          && !(alloc_i && empty)) begin
+      if (base_pipe_q[READ_LATENCY-1] && !base_walk_q[READ_LATENCY-1] && !(alloc_i && empty)) begin
         ring_tail_q <= base_rdata;
       end
     end
@@ -897,10 +898,10 @@ module bpdc_tx_retx
   `BPDC_ASSERT(a_take_offered, (take_i & ~offer_valid_o) == 2'b00, clk_i, rst_n_i)
   `BPDC_ASSERT(a_free_not_sent_after, !(take_rs && free_bits[rs_slot_q]), clk_i, rst_n_i)
   `BPDC_ASSERT(a_send_live, !take_fs || live_q[slot_of(send_q)], clk_i, rst_n_i)
-  `BPDC_ASSERT(a_write_not_on_read,
-               !(app_valid_i && reading_q)
-               || (32'(RingAddrW'(fill_base_q + RingAddrW'(app_word_i) - read_base_q))
-                   >= 32'(read_words_q)), clk_i, rst_n_i)
+  `BPDC_ASSERT(
+      a_write_not_on_read,
+      !(app_valid_i && reading_q) || (32'(RingAddrW'(fill_base_q + RingAddrW'(app_word_i) - read_base_q)) >= 32'(read_words_q)),
+      clk_i, rst_n_i)
   `BPDC_ASSERT(a_out_room, !ring_pipe_q[READ_LATENCY-1] || !out_full, clk_i, rst_n_i)
   `BPDC_ASSERT(a_gate, !take_fs || !gate, clk_i, rst_n_i)
   `BPDC_COVER(c_abandon, walk_abandon, clk_i, rst_n_i)

@@ -13,35 +13,35 @@ module bpdc_tx_retx_ack
     localparam int unsigned Groups     = TX_ENTRIES / GroupBits,
     localparam int unsigned GroupW     = $clog2(Groups)
 ) (
-    input  logic                        clk_i,
+    input logic clk_i,
     // The assertions' disable iff reads the reset as data
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                        rst_n_i,
+    input logic rst_n_i,
     /* verilator lint_on SYNCASYNCNET */
 
     // Accepted control packets of this destination
-    input  logic                        pkt_valid_i,
+    input  logic       pkt_valid_i,
     // Only the type, tail flag and ack fields are read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  bpdc_thdr_t                  pkt_i,
+    input  bpdc_thdr_t pkt_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                        pkt_drop_o,
+    output logic       pkt_drop_o,
 
     // Epoch mapping and pointers
-    input  logic       [          31:0] epoch_i,
-    input  logic       [          31:0] epoch_old_i,
-    input  logic                        old_live_i,
-    input  logic       [          31:0] base_cur_i,
-    input  logic       [          31:0] base_old_i,
-    input  logic       [          31:0] tail_i,
-    input  logic       [          31:0] send_i,
+    input logic [31:0] epoch_i,
+    input logic [31:0] epoch_old_i,
+    input logic        old_live_i,
+    input logic [31:0] base_cur_i,
+    input logic [31:0] base_old_i,
+    input logic [31:0] tail_i,
+    input logic [31:0] send_i,
 
     // One group per cycle
-    output logic                        op_valid_o,
-    output logic                        op_resend_o,
-    output logic       [    GroupW-1:0] op_group_o,
-    output logic       [ GroupBits-1:0] op_mask_o,
-    output logic                        busy_o
+    output logic                 op_valid_o,
+    output logic                 op_resend_o,
+    output logic [   GroupW-1:0] op_group_o,
+    output logic [GroupBits-1:0] op_mask_o,
+    output logic                 busy_o
 );
 
   localparam int unsigned QueueDepth = 4;
@@ -66,7 +66,10 @@ module bpdc_tx_retx_ack
 
   ack_pkt_t pkt_in;
   ack_pkt_t head;
+  // The epoch of the registered packet is compared at the pop already
+  /* verilator lint_off UNUSEDSIGNAL */
   ack_pkt_t pkt;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic     queue_full;
   logic     queue_empty;
   logic     pop;
@@ -111,32 +114,36 @@ module bpdc_tx_retx_ack
     ST_WALK
   } state_e;
 
-  state_e                          state_q;
-  logic   [NumSpans-1:0]           span_on_q;
-  logic   [NumSpans-1:0][    31:0] span_lo_q;
-  logic   [NumSpans-1:0][    31:0] span_hi_q;
-  logic   [    31:0]               shift_cur_q;
-  logic   [    31:0]               shift_old_q;
-  logic                            use_cur_q;
-  logic   [    OffW-1:0]           sent_q;
-  logic   [   SlotW-1:0]           tail_slot_q;
-  logic                            resend_q;
-  logic                            map_cur;
-  logic                            map_old;
-  logic   [NumSpans-1:0]           span_on;
-  logic   [NumSpans-1:0][    31:0] span_lo;
-  logic   [NumSpans-1:0][    31:0] span_hi;
+  state_e                      state_q;
+  logic   [NumSpans-1:0]       span_on_q;
+  logic   [NumSpans-1:0][31:0] span_lo_q;
+  logic   [NumSpans-1:0][31:0] span_hi_q;
+  logic   [        31:0]       shift_q;
+  logic                        map_cur_q;
+  logic                        map_old_q;
+  logic   [    OffW-1:0]       sent_q;
+  logic   [   SlotW-1:0]       tail_slot_q;
+  logic                        resend_q;
+  logic                        map_cur;
+  logic                        map_old;
+  logic   [NumSpans-1:0]       span_on;
+  logic   [NumSpans-1:0][31:0] span_lo;
+  logic   [NumSpans-1:0][31:0] span_hi;
 
-  assign map_cur = (pkt.ack_epoch == epoch_i);
-  assign map_old = !map_cur && old_live_i && (pkt.ack_epoch == epoch_old_i);
-  assign pop     = (state_q == ST_IDLE) && !queue_empty;
+  assign pop = (state_q == ST_IDLE) && !queue_empty;
 
-  // The queue's read mux is registered before the span arithmetic
+  // The queue's read mux and the epoch compares are registered before the
+  // span arithmetic
   always_ff @(posedge clk_i) begin
     if (pop) begin
-      pkt <= head;
+      pkt       <= head;
+      map_cur_q <= (head.ack_epoch == epoch_i);
+      map_old_q <= (head.ack_epoch != epoch_i) && old_live_i && (head.ack_epoch == epoch_old_i);
     end
   end
+
+  assign map_cur = map_cur_q;
+  assign map_old = map_old_q;
 
   // Span 0 is the high sequence of an ack, or everything after it for a NAK
   // with the tail flag. A range covers high - offset - length + 1 up to
@@ -147,8 +154,7 @@ module bpdc_tx_retx_ack
     span_hi[0] = pkt.ack_high + (pkt.nak ? 32'(TX_ENTRIES) : 32'd0);
     for (int r = 0; r < NumRanges; r++) begin
       span_on[r+1] = (map_cur || map_old) && (pkt.ranges[r].length != 8'd0);
-      span_lo[r+1] = pkt.ack_high - 32'(pkt.ranges[r].offset) - 32'(pkt.ranges[r].length)
-                   + 32'd1;
+      span_lo[r+1] = pkt.ack_high - 32'(pkt.ranges[r].offset) - 32'(pkt.ranges[r].length) + 32'd1;
       span_hi[r+1] = pkt.ack_high - 32'(pkt.ranges[r].offset);
     end
   end
@@ -158,10 +164,7 @@ module bpdc_tx_retx_ack
       resend_q    <= pkt.nak;
       tail_slot_q <= tail_i[SlotW-1:0];
       sent_q      <= OffW'(send_i - tail_i);
-      // Both offsets are taken, so the epoch compare stays off the subtract
-      shift_cur_q <= base_cur_i - tail_i;
-      shift_old_q <= base_old_i - tail_i;
-      use_cur_q   <= map_cur;
+      shift_q     <= (map_cur ? base_cur_i : base_old_i) - tail_i;
       span_on_q   <= span_on;
       span_lo_q   <= span_lo;
       span_hi_q   <= span_hi;
@@ -179,8 +182,8 @@ module bpdc_tx_retx_ack
   always_ff @(posedge clk_i) begin
     if (state_q == ST_SPANS) begin
       for (int s = 0; s < NumSpans; s++) begin
-        off_lo_q[s] <= span_lo_q[s] + (use_cur_q ? shift_cur_q : shift_old_q);
-        off_hi_q[s] <= span_hi_q[s] + (use_cur_q ? shift_cur_q : shift_old_q);
+        off_lo_q[s] <= span_lo_q[s] + shift_q;
+        off_hi_q[s] <= span_hi_q[s] + shift_q;
         off_on_q[s] <= span_on_q[s];
       end
     end
@@ -192,37 +195,37 @@ module bpdc_tx_retx_ack
 
   // Offsets are serial distances from the tail. A span whose upper end lies
   // below the tail or whose lower end lies at or past send touches nothing.
-  logic [NumSpans-1:0]            clip_on;
-  logic [NumSpans-1:0][ OffW-1:0] clip_lo;
-  logic [NumSpans-1:0][ OffW-1:0] clip_hi;
-  logic [NumSpans-1:0]            lo_below;
-  logic [NumSpans-1:0]            hi_below;
-  logic [NumSpans-1:0]            lo_past;
-  logic [NumSpans-1:0]            hi_past;
+  logic [NumSpans-1:0]           clip_on;
+  logic [NumSpans-1:0][OffW-1:0] clip_lo;
+  logic [NumSpans-1:0][OffW-1:0] clip_hi;
+  logic [NumSpans-1:0]           lo_below;
+  logic [NumSpans-1:0]           hi_below;
+  logic [NumSpans-1:0]           lo_past;
+  logic [NumSpans-1:0]           hi_past;
 
   always_comb begin
     for (int s = 0; s < NumSpans; s++) begin
       lo_below[s] = off_lo_q[s][31];
       hi_below[s] = off_hi_q[s][31];
-      lo_past[s]  = !lo_below[s] && (off_lo_q[s] >= 32'(sent_q));
-      hi_past[s]  = !hi_below[s] && (off_hi_q[s] >= 32'(sent_q));
+      lo_past[s] = !lo_below[s] && (off_lo_q[s] >= 32'(sent_q));
+      hi_past[s] = !hi_below[s] && (off_hi_q[s] >= 32'(sent_q));
       clip_on[s]  = off_on_q[s] && !hi_below[s] && !lo_past[s] && (sent_q != '0)
                   && (lo_below[s] || (off_lo_q[s] <= off_hi_q[s]));
-      clip_lo[s]  = lo_below[s] ? '0 : OffW'(off_lo_q[s]);
-      clip_hi[s]  = hi_past[s] ? sent_q - OffW'(1) : OffW'(off_hi_q[s]);
+      clip_lo[s] = lo_below[s] ? '0 : OffW'(off_lo_q[s]);
+      clip_hi[s] = hi_past[s] ? sent_q - OffW'(1) : OffW'(off_hi_q[s]);
     end
   end
 
-  logic [NumSpans-1:0]              walk_on_q;
-  logic [NumSpans-1:0][ SlotW-1:0]  walk_lo_q;
-  logic [NumSpans-1:0][ SlotW-1:0]  walk_hi_q;
-  logic [NumSpans-1:0]              walk_wrap_q;
-  logic [NumSpans-1:0][  GroupW:0]  walk_count_q;
-  logic [NumSpans-1:0][ SlotW-1:0]  lo_slot;
-  logic [NumSpans-1:0][ SlotW-1:0]  hi_slot;
-  logic [NumSpans-1:0][GroupW-1:0]  lo_group;
-  logic [NumSpans-1:0][GroupW-1:0]  hi_group;
-  logic [NumSpans-1:0][  GroupW:0]  group_count;
+  logic [NumSpans-1:0]             walk_on_q;
+  logic [NumSpans-1:0][ SlotW-1:0] walk_lo_q;
+  logic [NumSpans-1:0][ SlotW-1:0] walk_hi_q;
+  logic [NumSpans-1:0]             walk_wrap_q;
+  logic [NumSpans-1:0][  GroupW:0] walk_count_q;
+  logic [NumSpans-1:0][ SlotW-1:0] lo_slot;
+  logic [NumSpans-1:0][ SlotW-1:0] hi_slot;
+  logic [NumSpans-1:0][GroupW-1:0] lo_group;
+  logic [NumSpans-1:0][GroupW-1:0] hi_group;
+  logic [NumSpans-1:0][  GroupW:0] group_count;
 
   // A span that wraps into its own first group visits it twice
   always_comb begin

@@ -14,68 +14,68 @@ module bpdc_tx_transport
     localparam int unsigned FrameWordW   = 11,
     localparam int unsigned FrameBytesW  = 14
 ) (
-    input  logic                                        clk_i,
+    input logic                          clk_i,
     // The assertions' disable iff reads the reset as data
     /* verilator lint_off SYNCASYNCNET */
-    input  logic                                        rst_n_i,
+    input logic                          rst_n_i,
     /* verilator lint_on SYNCASYNCNET */
     // Only tx_en gates this unit
     /* verilator lint_off UNUSEDSIGNAL */
-    input  bpdc_cfg_glb_t                               cfg_glb_i,
+    input bpdc_cfg_glb_t                 cfg_glb_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  bpdc_cfg_dest_t  [NumDest-1:0]               cfg_dest_i,
-    input  bpdc_cfg_epoch_t                             cfg_epoch_i,
+    input bpdc_cfg_dest_t  [NumDest-1:0] cfg_dest_i,
+    input bpdc_cfg_epoch_t               cfg_epoch_i,
     // The receive timers are not used here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  bpdc_cfg_tmr_t                               cfg_tmr_i,
+    input bpdc_cfg_tmr_t                 cfg_tmr_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                        epoch_wr_i,
+    input logic                          epoch_wr_i,
 
     // Sequences
-    input  logic                                        seq_req_valid_i,
-    input  bpdc_seq_req_t                               seq_req_i,
-    output logic                                        seq_gnt_o,
-    output bpdc_seq_rsp_t                               seq_rsp_o,
-    output logic                                        seq_skip_o,
+    input  logic          seq_req_valid_i,
+    input  bpdc_seq_req_t seq_req_i,
+    output logic          seq_gnt_o,
+    output bpdc_seq_rsp_t seq_rsp_o,
+    output logic          seq_skip_o,
 
     // Frames into the retransmit buffers
-    input  logic            [NumDest-1:0]                      app_valid_i,
-    input  logic            [NumDest-1:0][ FrameWordW-1:0]     app_word_i,
-    input  logic            [NumDest-1:0][      DataW-1:0]     app_data_i,
-    input  logic            [NumDest-1:0]                      app_done_valid_i,
-    input  logic            [NumDest-1:0][FrameBytesW-1:0]     app_done_bytes_i,
-    input  logic            [NumDest-1:0]                      app_done_cancel_i,
+    input logic [NumDest-1:0]                  app_valid_i,
+    input logic [NumDest-1:0][ FrameWordW-1:0] app_word_i,
+    input logic [NumDest-1:0][      DataW-1:0] app_data_i,
+    input logic [NumDest-1:0]                  app_done_valid_i,
+    input logic [NumDest-1:0][FrameBytesW-1:0] app_done_bytes_i,
+    input logic [NumDest-1:0]                  app_done_cancel_i,
 
     // Offers and reads towards the scheduler
-    output logic            [NumDest-1:0][1:0]          offer_valid_o,
-    output logic            [NumDest-1:0][1:0][FrameBytesW-1:0] offer_bytes_o,
-    input  logic                                        take_valid_i,
-    input  logic            [  DestW-1:0]               take_dest_i,
-    input  logic                                        take_class_i,
-    output logic                                        rd_valid_o,
-    output logic            [  DataW-1:0]               rd_data_o,
-    output logic            [  KeepW-1:0]               rd_keep_o,
-    output logic                                        rd_last_o,
-    input  logic                                        rd_ready_i,
+    output logic [NumDest-1:0][1:0]                  offer_valid_o,
+    output logic [NumDest-1:0][1:0][FrameBytesW-1:0] offer_bytes_o,
+    input  logic                                     take_valid_i,
+    input  logic [  DestW-1:0]                       take_dest_i,
+    input  logic                                     take_class_i,
+    output logic                                     rd_valid_o,
+    output logic [  DataW-1:0]                       rd_data_o,
+    output logic [  KeepW-1:0]                       rd_keep_o,
+    output logic                                     rd_last_o,
+    input  logic                                     rd_ready_i,
 
     // Control packets from the crypto unit
-    input  logic                                        rxc_valid_i,
-    output logic                                        rxc_ready_o,
+    input  logic         rxc_valid_i,
+    output logic         rxc_ready_o,
     // The control center's address is not needed here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  bpdc_rx_pkt_t                                rxc_pkt_i,
+    input  bpdc_rx_pkt_t rxc_pkt_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Retransmit timers
-    output logic                                        tmr_arm_valid_o,
-    input  logic                                        tmr_arm_ready_i,
-    output bpdc_tmr_arm_t                               tmr_arm_o,
-    input  logic                                        tmr_exp_valid_i,
-    output logic                                        tmr_exp_ready_o,
-    input  bpdc_tmr_exp_t                               tmr_exp_i,
+    output logic          tmr_arm_valid_o,
+    input  logic          tmr_arm_ready_i,
+    output bpdc_tmr_arm_t tmr_arm_o,
+    input  logic          tmr_exp_valid_i,
+    output logic          tmr_exp_ready_o,
+    input  bpdc_tmr_exp_t tmr_exp_i,
 
-    output logic            [ NumCnt-1:0]               cnt_evt_o,
-    output logic            [ NumIrq-1:0]               irq_evt_o
+    output logic [NumCnt-1:0] cnt_evt_o,
+    output logic [NumIrq-1:0] irq_evt_o
 );
 
   // ===========================================================================
@@ -166,18 +166,18 @@ module bpdc_tx_transport
   // Control packets from the control centers
   // ===========================================================================
 
-  logic                     rxc_fire;
-  logic [NumDest-1:0]       ctl_match_q;
-  logic                     ctl_none_q;
-  bpdc_thdr_t               ctl_hdr_q;
-  logic [       31:0]       ctl_epoch;
-  logic [       31:0]       ctl_seq;
-  logic [NumDest-1:0]       peer_sync_q;
-  logic [NumDest-1:0][31:0] peer_epoch_q;
-  logic [NumDest-1:0][31:0] peer_seq_q;
-  logic                     ctl_reject;
-  logic [NumDest-1:0]       ctl_load;
-  logic [NumDest-1:0]       ctl_match;
+  logic                           rxc_fire;
+  logic       [NumDest-1:0]       ctl_match_q;
+  logic                           ctl_none_q;
+  bpdc_thdr_t                     ctl_hdr_q;
+  logic       [       31:0]       ctl_epoch;
+  logic       [       31:0]       ctl_seq;
+  logic       [NumDest-1:0]       peer_sync_q;
+  logic       [NumDest-1:0][31:0] peer_epoch_q;
+  logic       [NumDest-1:0][31:0] peer_seq_q;
+  logic                           ctl_reject;
+  logic       [NumDest-1:0]       ctl_load;
+  logic       [NumDest-1:0]       ctl_match;
 
   assign rxc_ready_o = alive_q;
   assign rxc_fire    = rxc_valid_i && rxc_ready_o;
@@ -251,19 +251,19 @@ module bpdc_tx_transport
   // Retransmit buffers
   // ===========================================================================
 
-  logic [NumDest-1:0]                   arm_valid;
-  logic [NumDest-1:0]                   arm_cancel;
-  logic [NumDest-1:0][TimerDelayW-1:0]  arm_delay;
-  logic [NumDest-1:0]                   arm_ready;
-  logic [NumDest-1:0]                   exp;
-  logic [NumDest-1:0]                   rd_active;
-  logic [NumDest-1:0]                   rd_valid;
-  logic [NumDest-1:0][      DataW-1:0]  rd_data;
-  logic [NumDest-1:0][      KeepW-1:0]  rd_keep;
-  logic [NumDest-1:0]                   rd_last;
-  logic [NumDest-1:0]                   abandon;
-  logic [NumDest-1:0]                   giveup;
-  logic [NumDest-1:0]                   ctl_drop;
+  logic [NumDest-1:0]                  arm_valid;
+  logic [NumDest-1:0]                  arm_cancel;
+  logic [NumDest-1:0][TimerDelayW-1:0] arm_delay;
+  logic [NumDest-1:0]                  arm_ready;
+  logic [NumDest-1:0]                  exp;
+  logic [NumDest-1:0]                  rd_active;
+  logic [NumDest-1:0]                  rd_valid;
+  logic [NumDest-1:0][      DataW-1:0] rd_data;
+  logic [NumDest-1:0][      KeepW-1:0] rd_keep;
+  logic [NumDest-1:0]                  rd_last;
+  logic [NumDest-1:0]                  abandon;
+  logic [NumDest-1:0]                  giveup;
+  logic [NumDest-1:0]                  ctl_drop;
 
   for (genvar d = 0; d < NumDest; d++) begin : g_dest
     logic [1:0] take;
@@ -354,7 +354,7 @@ module bpdc_tx_transport
   end
 
   assign tmr_arm_valid_o = |arm_valid;
-  assign tmr_arm_o       = '{
+  assign tmr_arm_o = '{
           kind: TMR_RETX,
           id: TimerIdW'(arm_pick),
           cancel: arm_cancel[arm_pick],
@@ -422,8 +422,9 @@ module bpdc_tx_transport
   `BPDC_ASSERT(a_exp_drained, !tmr_exp_valid_i || tmr_exp_ready_o, clk_i, rst_n_i)
   `BPDC_ASSERT(a_one_read, $onehot0(rd_active), clk_i, rst_n_i)
   `BPDC_ASSERT(a_take_idle, !take_valid_i || (rd_active == '0), clk_i, rst_n_i)
-  `BPDC_ASSERT(a_pend_bound, (abandon_pend_q < 3'd6) && (giveup_pend_q < 3'd6)
-                             && (drop_pend_q < 3'd6), clk_i, rst_n_i)
+  `BPDC_ASSERT(a_pend_bound,
+               (abandon_pend_q < 3'd6) && (giveup_pend_q < 3'd6) && (drop_pend_q < 3'd6), clk_i,
+               rst_n_i)
   `BPDC_COVER(c_skip, skip, clk_i, rst_n_i)
   `BPDC_COVER(c_limit_stop, hit_limit, clk_i, rst_n_i)
   `BPDC_COVER(c_warn, hit_warn, clk_i, rst_n_i)
