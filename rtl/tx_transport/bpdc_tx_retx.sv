@@ -142,8 +142,28 @@ module bpdc_tx_retx
   assign tail_free = empty ? (RingAddrW + 1)'(RingWords) : {1'b0, ring_tail_q - ring_head_q};
   assign read_free = (read_base_q == ring_head_q) ? '0 : {1'b0, read_base_q - ring_head_q};
   assign ring_free = (reading_q && read_free < tail_free) ? read_free : tail_free;
-  assign room_o    = !filling_q && (32'(used) < TX_ENTRIES)
-                   && (32'(ring_free) >= MaxFrameWords);
+  // Room and busy are registered to keep the pointers off the grant. A value
+  // one cycle old is safe: an allocation, a commit and the walk each set busy
+  // in the cycle they happen, and room only grows between them.
+  logic room;
+  logic busy;
+  logic room_q;
+  logic busy_q;
+
+  assign room = !filling_q && (32'(used) < TX_ENTRIES) && (32'(ring_free) >= MaxFrameWords);
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      room_q <= 1'b0;
+      busy_q <= 1'b1;
+    end else begin
+      room_q <= room && !alloc_i;
+      busy_q <= busy || alloc_i || done_valid_i || epoch_wr_i;
+    end
+  end
+
+  assign room_o = room_q;
+  assign busy_o = busy_q;
 
   // ===========================================================================
   // Epochs
@@ -833,7 +853,7 @@ module bpdc_tx_retx
 
   // A settled grant waits while the buffer is still making room after the
   // last commit, so it is skipped only for a read that holds the ring
-  assign busy_o = filling_q || walk_req_q || (walk_q != WALK_IDLE) || tail_move;
+  assign busy = filling_q || walk_req_q || (walk_q != WALK_IDLE) || tail_move;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -887,8 +907,9 @@ module bpdc_tx_retx
 
   `BPDC_ASSERT_KNOWN(a_offer_known, offer_valid_o, clk_i, rst_n_i)
   `BPDC_ASSERT_KNOWN(a_room_known, room_o, clk_i, rst_n_i)
-  `BPDC_ASSERT(a_alloc_room, !alloc_i || room_o, clk_i, rst_n_i)
-  `BPDC_ASSERT(a_skip_no_room, !skip_i || (!room_o && !alloc_i && !epoch_wr_i), clk_i, rst_n_i)
+  `BPDC_ASSERT(a_alloc_room, !alloc_i || room, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_skip_no_room, !skip_i || (!room_o && !busy_o && !alloc_i && !epoch_wr_i), clk_i,
+               rst_n_i)
   `BPDC_ASSERT(a_write_filling, !app_valid_i || filling_q, clk_i, rst_n_i)
   `BPDC_ASSERT(a_write_in_frame, !app_valid_i || (32'(app_word_i) < MaxFrameWords), clk_i, rst_n_i)
   `BPDC_ASSERT(a_done_filling, !done_valid_i || filling_q, clk_i, rst_n_i)

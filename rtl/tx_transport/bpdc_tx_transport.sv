@@ -118,6 +118,7 @@ module bpdc_tx_transport
   logic [NumDest-1:0]                     retx_busy;
   logic [NumDest-1:0]                     alloc;
   logic                                   skip;
+  logic                                   skip_q;
   logic                                   hit_limit;
   logic                                   hit_warn;
 
@@ -380,6 +381,14 @@ module bpdc_tx_transport
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
+      skip_q <= 1'b0;
+    end else begin
+      skip_q <= skip;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
       abandon_pend_q <= '0;
       giveup_pend_q  <= '0;
       drop_pend_q    <= '0;
@@ -397,7 +406,7 @@ module bpdc_tx_transport
     cnt_evt_o[CNT_TT_ABANDON]     = (abandon_pend_q != '0);
     cnt_evt_o[CNT_TT_GIVEUP]      = (giveup_pend_q != '0);
     cnt_evt_o[CNT_TT_CTL_NO_DEST] = ctl_none_q;
-    cnt_evt_o[CNT_TT_BUF_FULL]    = skip;
+    cnt_evt_o[CNT_TT_BUF_FULL]    = skip_q;
     cnt_evt_o[CNT_TT_CTL_DROP]    = (drop_pend_q != '0);
     irq_evt_o                     = '0;
     irq_evt_o[IRQ_EPOCH_LIMIT]    = hit_limit || hit_warn;
