@@ -327,8 +327,11 @@ Draining
 A stream whose enable is cleared while it holds entries or anchors drains.
 Its new records are dropped, and it gets no jobs. A real-time close releases
 the real-time hold of its on-time entry, and a settled close releases the
-settled hold and the presence bit. The first close that visits it releases
-both of its anchors. stream_drained_o is high when the stream is disabled,
+settled hold and the presence bit. The first close that visits it while no
+job of the other close kind is out releases both of its anchors. A job of
+the other kind that was issued before the stream was disabled can still
+name one of them, so a close that visits the stream while such jobs are out
+keeps the anchors for a later close. stream_drained_o is high when the stream is disabled,
 its bitmap is empty and it has no anchor. The register file refuses to
 enable a stream again until then. A completion that arrives for a stream
 after it was disabled releases the record and does not move the anchor.

@@ -658,6 +658,7 @@ module bpdc_aligner
       .walk_slot_i       (close_slot_q),
       .settled_pause_i   (settled_pause_q),
       .settled_segment_i (settled_segment_q),
+      .jobs_idle_i       ({jobs_out_q[KindSt] == '0, jobs_out_q[KindRt] == '0}),
       .ref_space_i       (ref_space),
       .ref_push_o        (ref_push),
       .ref_valid_o       (ref_bundle_valid),

@@ -36,6 +36,7 @@ module bpdc_aligner_table
     input  bpdc_slot_t       [            1:0]       walk_slot_i,
     input  logic                                     settled_pause_i,
     input  logic             [  RecCountW-1:0]       settled_segment_i,
+    input  logic             [            1:0]       jobs_idle_i,
     input  logic                                     ref_space_i,
     output logic                                     ref_push_o,
     output logic             [            3:0]       ref_valid_o,
@@ -718,8 +719,10 @@ module bpdc_aligner_table
             end
           end
 
-          // Anchors of a draining stream, as the walk saw it at its start
-          if (!t1_q.job) begin
+          // Anchors of a draining stream, as the walk saw it at its start. A
+          // job of the other kind issued before the stream was disabled may
+          // still name one of them, so they stay until no such job is out.
+          if (!t1_q.job && jobs_idle_i[!step_settled]) begin
             anchors_we         = anchors.rt.valid || anchors.settled.valid;
             anchors_wdata      = '0;
             ref_valid_o[2]     = anchors.rt.valid;

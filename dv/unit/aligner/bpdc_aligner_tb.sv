@@ -996,7 +996,9 @@ module bpdc_aligner_tb;
     set_enables(stream_en & ~(NumStreams'(1) << 2));
     check(has_content(2), "model: stream 2 held nothing when it was disabled");
     traffic(20, 70);
-    for (int i = 0; i < 40 && has_content(2); i++) traffic(1, 70);
+    // The anchors may outlive the model's by a close while jobs of the other
+    // kind are out
+    for (int i = 0; i < 40 && (has_content(2) || !drained[2]); i++) traffic(1, 70);
     check(!has_content(2), "model: stream 2 still holds records");
     wait_quiet();
     check(drained[2], "stream 2 not drained after its last close");
