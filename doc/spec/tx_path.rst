@@ -382,7 +382,14 @@ Deadline drops
 
 At each real-time deadline every copy of a real-time segment that has not
 started on the way to the FIFO is dropped. Settled segments and copies are
-never dropped at a deadline. This covers segments in the
+never dropped at a deadline.
+
+While ``rt_slack_ns_i`` reads zero, a deadline is due and the aligner has not
+yet taken its close, so the builder can only be finishing the slot before it.
+In that state every real-time segment and copy other than a lead is dropped
+as at a deadline. Without this rule such copies would wait for a wire guard
+that cannot pass before the close is taken, while the close waits for the
+builder, and the builder for room in the path. This covers segments in the
 segment buffer, copies waiting in the sealed buffer and copies that are still
 being sealed, which are dropped when their tag arrives. A segment still being
 written by the builder at the deadline is dropped when it is complete. If its

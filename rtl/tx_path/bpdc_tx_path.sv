@@ -98,6 +98,17 @@ module bpdc_tx_path
 
   logic [NumDest-1:0] rt_dest_en;
   logic [NumDest-1:0] st_dest_en;
+  logic               rt_due_q;
+
+  // A slack of zero means a real-time deadline is due and its close not yet
+  // taken
+  always_ff @(posedge clk_core_i or negedge rst_core_n_i) begin
+    if (!rst_core_n_i) begin
+      rt_due_q <= 1'b0;
+    end else begin
+      rt_due_q <= (rt_slack_ns_i == '0);
+    end
+  end
 
   always_comb begin
     for (int d = 0; d < NumDest; d++) begin
@@ -126,6 +137,7 @@ module bpdc_tx_path
       .rt_dest_en_i     (rt_dest_en),
       .st_dest_en_i     (st_dest_en),
       .rt_deadline_i    (rt_deadline_i),
+      .rt_due_i         (rt_due_q),
       .seg_valid_i      (seg_valid_i),
       .seg_ready_o      (seg_ready_o),
       .seg_beat_i       (seg_beat_i),
@@ -242,6 +254,7 @@ module bpdc_tx_path
       .clk_i            (clk_core_i),
       .rst_n_i          (rst_core_n_i),
       .rt_deadline_i    (rt_deadline_i),
+      .rt_due_i         (rt_due_q),
       .alloc_i          (alloc && !alloc_settled),
       .alloc_dest_i     (alloc_dest),
       .alloc_lead_i     (alloc_lead),

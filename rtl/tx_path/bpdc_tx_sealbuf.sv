@@ -13,6 +13,7 @@ module bpdc_tx_sealbuf
     input logic rst_n_i,
     /* verilator lint_on SYNCASYNCNET */
     input logic rt_deadline_i,
+    input logic rt_due_i,
 
     // Slot allocation by the sealer
     input  logic             alloc_i,
@@ -129,6 +130,7 @@ module bpdc_tx_sealbuf
   logic        [NumSlots-1:0]            stale_d;
   logic        [NumSlots-1:0][DestW-1:0] dest_q;
   logic        [NumSlots-1:0]            lead_q;
+  logic        [NumSlots-1:0]            lead_d;
   logic        [NumSlots-1:0]            last_copy_q;
   logic        [NumSlots-1:0][     11:0] words_q;
   logic        [NumSlots-1:0][     31:0] sum_q;
@@ -138,6 +140,13 @@ module bpdc_tx_sealbuf
   logic                                  pay_done;
   logic        [         1:0]            drop_sealed;
   logic        [         1:0]            drop_deadline;
+
+  always_comb begin
+    lead_d = lead_q;
+    if (alloc_i) begin
+      lead_d[alloc_slot_q] = alloc_lead_i;
+    end
+  end
 
   always_comb begin
     state_d       = state_q;
@@ -164,10 +173,12 @@ module bpdc_tx_sealbuf
       state_d[head_q] = SLOT_SEND;
     end
 
-    // Real-time deadline
-    if (rt_deadline_i) begin
+    // Real-time deadline, and copies other than leads while it is due
+    if (rt_deadline_i || rt_due_i) begin
       for (int s = 0; s < NumSlots; s++) begin
-        if (state_d[s] == SLOT_READY) begin
+        if (!rt_deadline_i && lead_d[s]) begin
+          continue;
+        end else if (state_d[s] == SLOT_READY) begin
           state_d[s]    = SLOT_FREE;
           drop_deadline = drop_deadline + 2'd1;
         end else if (state_d[s] == SLOT_SEAL) begin

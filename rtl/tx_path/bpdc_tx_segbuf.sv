@@ -16,6 +16,7 @@ module bpdc_tx_segbuf
     input logic [NumDest-1:0] rt_dest_en_i,
     input logic [NumDest-1:0] st_dest_en_i,
     input logic               rt_deadline_i,
+    input logic               rt_due_i,
 
     // Segments from the output builder
     input  logic           seg_valid_i,
@@ -98,6 +99,9 @@ module bpdc_tx_segbuf
   logic           [NumHalves-1:0]              stale_q;
   logic           [NumHalves-1:0]              stale_d;
   logic           [NumHalves-1:0]              settled_q;
+  logic           [NumHalves-1:0]              settled_d;
+  logic           [NumHalves-1:0]              lead_q;
+  logic           [NumHalves-1:0]              lead_d;
   logic           [NumHalves-1:0][NumDest-1:0] pending_q;
   logic           [NumHalves-1:0][NumDest-1:0] pending_d;
   bpdc_seg_meta_t [NumHalves-1:0]              meta_q;
@@ -175,10 +179,12 @@ module bpdc_tx_segbuf
       end
     end
 
-    // Real-time deadline, which settled segments ignore
-    if (rt_deadline_i) begin
+    // Real-time deadline, which settled segments ignore. While a deadline is
+    // due and its close not yet taken, the builder can only be finishing the
+    // slot before it, so its segments other than the leads are dropped too.
+    if (rt_deadline_i || rt_due_i) begin
       for (int h = 0; h < NumHalves; h++) begin
-        if (settled_d[h]) begin
+        if (settled_d[h] || (!rt_deadline_i && lead_d[h])) begin
           continue;
         end else if (state_d[h] == HALF_FULL && !(sealing && read_half_q == 1'(h))) begin
           drop_deadline = drop_deadline + {1'b0, copies(pending_d[h])};
@@ -235,20 +241,22 @@ module bpdc_tx_segbuf
   end
 
   // Kind of each half, as the deadline sees it in the cycle of the first word
-  logic [NumHalves-1:0] settled_d;
-
   always_comb begin
     settled_d = settled_q;
+    lead_d    = lead_q;
     if (seg_fire && seg_beat_i.sop) begin
       settled_d[write_half_q] = seg_meta_i.settled;
+      lead_d[write_half_q]    = seg_meta_i.lead;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       settled_q <= '0;
+      lead_q    <= '0;
     end else begin
       settled_q <= settled_d;
+      lead_q    <= lead_d;
     end
   end
 
