@@ -64,6 +64,7 @@ module bpdc_ctrl_tb
   logic                                 htx_ready;
   bpdc_host_tx_beat_t                   htx_beat;
   logic               [     NumCnt-1:0] cnt_evt;
+  logic               [    NumDest-1:0] dest_sent;
   logic               [     NumIrq-1:0] irq_evt;
 
   bpdc_ctrl #(
@@ -116,6 +117,7 @@ module bpdc_ctrl_tb
       .htx_ready_i         (htx_ready),
       .htx_beat_o          (htx_beat),
       .cnt_evt_i           (cnt_evt),
+      .dest_sent_i         (dest_sent),
       .irq_evt_i           (irq_evt)
   );
 
@@ -965,6 +967,23 @@ module bpdc_ctrl_tb
     check(pop_pulses == start + 3, "one pop per entry and none when empty");
   endtask
 
+  // DEST_TX_COUNT counts the transmit path's pulses per destination
+  task automatic test_dest_tx_count();
+    int pulses[NumDest];
+    for (int d = 0; d < NumDest; d++) pulses[d] = 0;
+    for (int c = 0; c < 40; c++) begin
+      @(negedge clk);
+      dest_sent = NumDest'($urandom);
+      for (int d = 0; d < NumDest; d++) pulses[d] += int'(dest_sent[d]);
+    end
+    @(negedge clk);
+    dest_sent = '0;
+    for (int d = 0; d < NumDest; d++) begin
+      rd_check(RegDestBase + RegDestStride * 16'(d) + DestTxCount, 32'(pulses[d]),
+               $sformatf("DEST%0d_TX_COUNT", d));
+    end
+  endtask
+
   task automatic test_counters();
     int unsigned expect_count[NumCnt];
     logic [31:0] data;
@@ -1430,6 +1449,7 @@ module bpdc_ctrl_tb
     hrx_valid        = 1'b0;
     hrx_beat         = '0;
     cnt_evt          = '0;
+    dest_sent        = '0;
     irq_evt          = '0;
     build_table();
 
@@ -1446,6 +1466,7 @@ module bpdc_ctrl_tb
     test_epoch_keys();
     test_time();
     test_counters();
+    test_dest_tx_count();
     test_irq();
     test_host_rx();
     test_host_tx();
