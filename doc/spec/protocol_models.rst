@@ -52,30 +52,31 @@ duplicate and reorder them. A packet sent into a full channel is lost. A
 packet may stay in the channel for any time, so every old packet can be
 replayed.
 
-The constants of the two runs are given below. The second run is made from
-the same file by ``make model``.
+The constants of the three runs are given below. ``make model`` makes the
+second and third runs from the same file.
 
 .. table:: Messages model sizes
 
-   ====================================  ===============  ==================
-   Constant                              ``transport``    ``transport_restart``
-   ====================================  ===============  ==================
-   Sequence space                        3 bits           3 bits
-   Receive window and send window        2                2
-   Data packets per epoch                3                2
-   Sender epochs                         2                1
-   Receiver (control) epochs             1                2
-   Control packets per control epoch     2                2
-   Give-up count, sender and receiver    1                1
-   Descriptor table (TABLE)              3                3
-   Channel slots per direction           2                2
-   ====================================  ===============  ==================
+   ====================================  =============  ===================  =====================
+   Constant                              ``transport``  ``transport_renew``  ``transport_restart``
+   ====================================  =============  ===================  =====================
+   Sequence space                        3 bits         3 bits               3 bits
+   Receive window and send window        2              2                    2
+   Data packets per epoch                3              2                    2
+   Sender epochs                         1              2                    1
+   Receiver (control) epochs             1              1                    2
+   Control packets per control epoch     2              2                    2
+   Give-up count, sender and receiver    1              1                    1
+   Descriptor table (TABLE)              3              3                    3
+   Channel slots per direction           2              2                    2
+   ====================================  =============  ===================  =====================
 
-Epoch 0 starts at sequence 7, so the window wraps inside every run. A new
-sender epoch starts either at 7 again, where every old sequence number is
-reused, or at 3. With three descriptors and three packets per epoch, the
-abandon rule fires whenever the sender appends past two unacknowledged
-entries.
+Epoch 0 starts at sequence 7, so the window wraps inside every run. A
+renewed epoch starts at 7 again, as the block starts every epoch at the
+same sequence, so every old sequence number is reused and only the ack
+epoch tells old entries from new ones. With three descriptors, the abandon
+rule fires whenever the sender appends past two entries that are still in
+the buffer.
 
 The model checks the properties below.
 
@@ -150,18 +151,18 @@ The model checks the properties below.
 Results
 ~~~~~~~
 
-The runs below were made with the model's own build commands on a shared
-machine that was running simulations at the same time, so the times are
-only a guide. Every run ended with no error. The transport run is close to
-the five-minute limit of ``make model`` on a loaded machine.
+The runs below were made with ``make model`` on a shared machine that was
+running simulations at the same time, so the times are only a guide. Every
+run ended with no error.
 
 .. table:: Model runs
 
    ======================  ============  ============  ========
    Run                     States        Rules fired   Time
    ======================  ============  ============  ========
-   transport               16,686,978    144,700,259   282 s
-   transport_restart       201,532       1,703,317     10 s
+   transport               93,564        767,622       7 s
+   transport_renew         408,811       3,326,870     38 s
+   transport_restart       201,532       1,703,317     15 s
    rxt_pipe                2,255,994     13,923,866    83 s
    ======================  ============  ============  ========
 
@@ -181,11 +182,12 @@ the model was run once outside ``make model`` and found no error in
   already covers.
 * The messages model holds one stream, an ack as a bitmap rather than four
   ranges, and at most two epochs on each side. Epoch numbers do not wrap.
-* Receiver restarts and three packets per epoch are run separately, because
-  together they took the run past five minutes. The receiver restart run
-  has one sender epoch, so the epoch renewal is checked only with a
-  receiver that keeps its control epoch. With two sender epochs it ran past
-  five minutes.
+* Receiver restarts, epoch renewals and three packets per epoch are run
+  separately, because any two of them together took a run past five
+  minutes on a loaded machine (the renewal with three packets per epoch
+  reached 16,686,978 states in 282 s once, and did not finish in 300 s
+  another time). The renewal is therefore checked with two packets per
+  epoch and a receiver that keeps its control epoch.
 * The ring is not modelled. The abandon rule acts on the descriptor count
   alone, so abandons for ring space, the skip of a grant for lack of room
   and the pinning of an entry being read are absent. The ack engine applies
@@ -214,8 +216,12 @@ transport protocol or of the receive transport.
   in the model, and it never occurs while the limit below holds.
 * The limit on packets per epoch also protects the highest sequence carried
   in acks and NAKs. At three bits the scaled limit (half the space minus the
-  window) leaves no room for a gap, so the runs use three packets per epoch,
-  which keeps every sequence of an epoch within half the space.
+  window) leaves no room for a gap, so the runs use at most three packets
+  per epoch, which keeps every sequence of an epoch within half the space.
+* An ack or NAK acts only on the entries of the data epoch that it names.
+  Because every epoch of the block starts at the same sequence, a renewed
+  epoch reuses each old sequence number, and the epoch is the only thing
+  that tells the entries apart.
 * Only a packet arms the watchdog, so a watchdog NAK is sent at most once
   per accepted packet.
 
@@ -244,6 +250,11 @@ gives what the model found in each case.
    M4    Packets per epoch within half the space        At six packets per epoch, a duplicated
                                                         stale NAK naming the first sequence is
                                                         read as newer than the sender's newest
+   M5    Acks mapped by their own data epoch            Two old-epoch entries, a renewal, the
+                                                        abandon rule drops both old entries, new
+                                                        sequences 7 and 0 are sent, and a late ack
+                                                        of the old epoch naming 0 frees the new
+                                                        entry 0, which was never delivered
    P1    Forwarding register                            An update issued four cycles after one of
                                                         the same stream reads the RAM in the cycle
                                                         of that write and loses it
@@ -286,6 +297,10 @@ are described below, each with the testbench and case that run it.
   ``case_m4_epoch_limit`` in ``bpdc_rx_transport_model_tb``, which checks the
   receiver. The sender's half needs the retransmit buffer, which is not
   built yet.
+* M5, acks by data epoch. After an epoch renewal, hold back the control
+  center's ack of the new epoch's sequence 0, then send an ack of the old
+  epoch naming sequence 0. The new entry 0 must still be resent by the
+  retransmit timeout. It runs as the top-level test ``ack_epoch``.
 * P1, forwarding at distance four. Drive a packet and then a NAK expiry of
   the same stream so that the expiry issues exactly four cycles after the
   packet, with no other traffic. The expiry must see the packet's gap. It

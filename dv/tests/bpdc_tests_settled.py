@@ -363,6 +363,23 @@ class SettledBench(Bench):
             env.expect_eq(over, [], f"dest {index} entries sent more than 1 + GIVEUP times")
         return counts
 
+    def check_tx_counts(self):
+        """DEST_TX_COUNT, CNT_TX_SETTLED and CNT_TX_RETX against the frames
+        that reached each center, when no reset has cut any."""
+        env = self.env
+        first_sends = resends = 0
+        for center in self.centers:
+            rt = sum(1 for _, header, _ in center.packets
+                     if header.stream == center.rt_stream and header.ptype == bm.PTYPE_DATA)
+            sends = center.settled.sends
+            unique = len({key for _, key, _ in sends})
+            first_sends += unique
+            resends += len(sends) - unique
+            value, _ = env.read(Reg.dest(center.index, Reg.DEST_TX_COUNT))
+            env.expect_eq(value, rt + len(sends), f"DEST_TX_COUNT of dest {center.index}")
+        env.expect_eq(self.counter_at("tx_settled"), first_sends, "counter CNT_TX_SETTLED")
+        env.expect_eq(self.counter_at("tx_retx"), resends, "counter CNT_TX_RETX")
+
     def check_settled_wire(self):
         """IP and UDP fields and checksums of every settled packet, as
         tshark decodes them from the capture."""
@@ -558,6 +575,7 @@ def test_settled_frames(env):
     bench.check_counters(["al_st_close", "al_late", "sb_nodata"])
     for name in ("tt_abandon", "tt_giveup", "tt_buf_full", "tt_ctl_replay", "tt_ctl_drop"):
         env.expect_eq(bench.counter_at(name), 0, f"counter {name}")
+    bench.check_tx_counts()
     bench.check_settled_wire()
 
 
@@ -705,6 +723,7 @@ def test_lost_acks(env):
     for name in ("tt_abandon", "tt_giveup"):
         env.expect_eq(bench.counter_at(name), 0, f"counter {name}")
     bench.check_sender(1)
+    bench.check_tx_counts()
 
 
 def test_dest_stops_acking(env):
@@ -968,3 +987,38 @@ def test_window_horizon(env):
     env.check(record and record[0].code == bm.CODE_NONE,
               "resend near the horizon accepted inside the window")
     env.expect_eq(bench.counter("rxt_too_old"), 0, "counter CNT_RXT_TOO_OLD")
+
+
+def test_ack_epoch(env):
+    """Model counterexample M5. After an epoch renewal the new epoch reuses
+    sequence 0. An ack of the old epoch that names sequence 0 must not free
+    the new epoch's entry 0, which is still resent by timeout."""
+    bench = SettledBench(env, **recovery_parameters(), timers={"RETX_TIMEOUT": 300,
+                                                              "GIVEUP": 60})
+    bench.bring_up(epoch=0x10)
+    peer = bench.centers[0].settled
+    first = bench.first_slot() + 1
+    for slot in range(first, first + 2):
+        bench.send_slot(slot)
+    bench.settle(first + 1)
+    peer.withheld.add((0x11, 0))
+    env.write(Reg.EPOCH, 0x11)
+    for slot in range(first + 2, first + 4):
+        bench.send_slot(slot)
+    bench.settle(first + 3)
+    if not env.check((0x11, 0) in peer.first, "new-epoch sequence 0 sent"):
+        return
+    peer.send_control(bm.PTYPE_ACK, False, [(0, 0)] * 4, ack_epoch=0x10, ack_high=0)
+    bench.advance_to(env.bridge.cycle + cycles(5_000))
+    forged = peer.delivered[-1][0]
+    bench.advance_to(env.bridge.cycle + 4 * bench.tick_cycles(300) + cycles(20_000))
+    resent = [c for c, key, _ in peer.sends if key == (0x11, 0) and c > forged + ACK_SLACK_CYCLES]
+    env.check(resent, "new-epoch entry 0 resent after an old-epoch ack naming sequence 0")
+    peer.withheld.clear()
+    peer.receiver.ack_due = env.bridge.cycle
+    peer.schedule()
+    bench.settle(first + 4)
+    bench.check_sender(0)
+    bench.compare_settled(dests=(0,))
+    env.expect_eq(bench.counter_at("tt_abandon") + bench.counter_at("tt_giveup"), 0,
+                  "no entry abandoned or given up")

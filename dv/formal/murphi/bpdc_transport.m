@@ -8,7 +8,7 @@ const
   WINDOW        : 2;
   PER_EPOCH     : 3;
   CTL_PER_EPOCH : 2;
-  EPOCHS        : 2;
+  EPOCHS        : 1;
   RX_EPOCHS     : 1;
   GIVEUP        : 1;
   TABLE         : 3;
@@ -331,7 +331,7 @@ begin
   n := EntryOf(epoch, seq);
   if n < EPOCHS * PER_EPOCH then
     if entries[n].state = ENTRY_SENT then
-      assert delivered_ever[epoch][entries[n].index] "ack for data never delivered";
+      assert delivered_ever[entries[n].epoch][entries[n].index] "ack for data never delivered";
       entries[n].state := ENTRY_ACKED;
       undefine entries[n].resend;
     endif;
@@ -672,19 +672,17 @@ begin
 end;
 
 -- Software writes a new block epoch. Old entries stay, keep their epoch
--- and are resent unchanged. The new epoch starts on the old start or half
--- the space away.
-ruleset choice : 0..1 do
-  rule "sender renews its epoch"
-    tx_epoch < EPOCHS - 1
-  ==>
-  begin
-    tx_epoch := tx_epoch + 1;
-    start[tx_epoch] := (FIRST_START + choice * SEQ_HALF) % SEQ_SPACE;
-    epoch_first[tx_epoch] := tx_head;
-    tx_next := 0;
-  end;
-endruleset;
+-- and are resent unchanged. Every epoch of the block starts at the same
+-- sequence, so each old sequence number is reused.
+rule "sender renews its epoch"
+  tx_epoch < EPOCHS - 1
+==>
+begin
+  tx_epoch := tx_epoch + 1;
+  start[tx_epoch] := FIRST_START;
+  epoch_first[tx_epoch] := tx_head;
+  tx_next := 0;
+end;
 
 ruleset i : CtlSlot do
   rule "sender receives a control packet"

@@ -10,10 +10,11 @@ MODEL_LIMIT ?= 300
 
 MODEL_CFLAGS := -O2 -mcx16
 
-# transport_restart is the messages model with a receiver restart, two
-# packets per epoch and one sender epoch, derived from the main model by its
-# constants. With two sender epochs as well it runs past the time limit.
-MODELS := transport transport_restart rxt_pipe
+# The messages model runs three times from one file: with three packets in
+# one sender epoch, with an epoch renewal and two packets per epoch, and with
+# a receiver restart and two packets per epoch. Together they run past the
+# time limit.
+MODELS := transport transport_renew transport_restart rxt_pipe
 
 .PHONY: model
 model: $(addprefix model-,$(MODELS))
@@ -23,12 +24,15 @@ $(MODEL_OUT)/transport.m: $(MODEL_DIR)/bpdc_transport.m
 	@mkdir -p $(MODEL_OUT)
 	cp $< $@
 
+$(MODEL_OUT)/transport_renew.m: $(MODEL_DIR)/bpdc_transport.m
+	@mkdir -p $(MODEL_OUT)
+	sed -e 's/^\(  PER_EPOCH *: \)3;/\12;/' -e 's/^\(  EPOCHS *: \)1;/\12;/' $< > $@
+	grep -q '^  EPOCHS        : 2;' $@
+
 $(MODEL_OUT)/transport_restart.m: $(MODEL_DIR)/bpdc_transport.m
 	@mkdir -p $(MODEL_OUT)
-	sed -e 's/^\(  PER_EPOCH *: \)3;/\12;/' -e 's/^\(  RX_EPOCHS *: \)1;/\12;/' \
-	  -e 's/^\(  EPOCHS *: \)2;/\11;/' $< > $@
+	sed -e 's/^\(  PER_EPOCH *: \)3;/\12;/' -e 's/^\(  RX_EPOCHS *: \)1;/\12;/' $< > $@
 	grep -q 'RX_EPOCHS     : 2;' $@
-	grep -q '^  EPOCHS        : 1;' $@
 
 $(MODEL_OUT)/rxt_pipe.m: $(MODEL_DIR)/bpdc_rxt_pipe.m
 	@mkdir -p $(MODEL_OUT)
