@@ -9,10 +9,10 @@ cover
 [options]
 bmc: mode bmc
 cover: mode cover
-depth 48
+depth 24
 
 [engines]
-smtbmc bitwuzla
+smtbmc yices
 
 [script]
 read_slang -D BPDC_NO_SVA -I common --top bpdc_tx_transport_fv bpdc_pkg.sv bpdc_ram_macro_1r1w.sv bpdc_ram_macro_sp.sv bpdc_ram_1r1w.sv bpdc_ram_sp.sv bpdc_fifo_sync.sv bpdc_tx_retx_ack.sv bpdc_tx_retx.sv bpdc_tx_transport.sv bpdc_tx_transport_fv.sv

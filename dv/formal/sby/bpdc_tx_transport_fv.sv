@@ -27,9 +27,13 @@ module bpdc_tx_transport_fv
     input logic            [31:0] watch_seq_i
 );
 
-  localparam int unsigned FrameBytes = 64;
-  localparam int unsigned FrameWords = FrameBytes / 8;
-  localparam int unsigned AckLimit   = 32;
+  // The watched entry is the only one of 64 bytes, so an offer names it
+  localparam int unsigned WatchBytes = 64;
+  localparam int unsigned OtherBytes = 60;
+
+  // The ack engine takes 3 cycles plus one per group for a packet with one
+  // span, after one cycle in its queue. The limit leaves a few cycles more.
+  localparam int unsigned AckLimit   = 8;
 
   // ===========================================================================
   // Environment
@@ -83,7 +87,6 @@ module bpdc_tx_transport_fv
   logic        word_done_q;
   logic [31:0] filling_seq_q;
   logic        reading_q;
-  logic        first_word_q;
 
   always_comb begin
     app_valid            = '0;
@@ -95,7 +98,7 @@ module bpdc_tx_transport_fv
     app_valid[0]         = filling_q && !word_done_q;
     app_data[0]          = {32'd0, filling_seq_q};
     app_done_valid[0]    = filling_q && word_done_q;
-    app_done_bytes[0]    = 14'(FrameBytes);
+    app_done_bytes[0]    = filling_seq_q == watch_seq_i ? 14'(WatchBytes) : 14'(OtherBytes);
     app_done_cancel[0]   = app_done_cancel_i;
   end
 
@@ -105,7 +108,6 @@ module bpdc_tx_transport_fv
       word_done_q   <= 1'b0;
       filling_seq_q <= '0;
       reading_q     <= 1'b0;
-      first_word_q  <= 1'b0;
     end else begin
       if (seq_gnt && !seq_skip) begin
         filling_q     <= 1'b1;
@@ -117,11 +119,9 @@ module bpdc_tx_transport_fv
         filling_q <= 1'b0;
       end
       if (take_valid_i) begin
-        reading_q    <= 1'b1;
-        first_word_q <= 1'b1;
-      end else if (rd_valid && rd_ready_i) begin
-        first_word_q <= 1'b0;
-        if (rd_last) reading_q <= 1'b0;
+        reading_q <= 1'b1;
+      end else if (rd_valid && rd_ready_i && rd_last) begin
+        reading_q <= 1'b0;
       end
     end
   end
@@ -180,18 +180,16 @@ module bpdc_tx_transport_fv
   // Watched entry
   // ===========================================================================
 
-  // The watched sequence is sent once its frame's first word leaves, and
+  // The watched entry is sent when an offer of its length is taken, and
   // freed when an ack that names it arrives after that.
-  logic        first_word;
-  logic        watch_word;
+  logic        watch_take;
   logic        ack_names;
   logic        sent_q;
   logic        acked_q;
   logic [7:0]  since_ack_q;
   logic [7:0]  packets_q;
 
-  assign first_word = rd_valid && rd_ready_i && first_word_q;
-  assign watch_word = first_word && rd_data[31:0] == watch_seq_i;
+  assign watch_take = take_valid_i && offer_bytes[0][take_class_i] == 14'(WatchBytes);
   assign ack_names  = rxc_valid_i && rxc_ready && rxc_pkt_i.hdr.ptype == PTYPE_ACK
                    && rxc_pkt_i.hdr.ack_epoch == epoch_i && rxc_pkt_i.hdr.ack_high == watch_seq_i;
 
@@ -202,7 +200,7 @@ module bpdc_tx_transport_fv
       since_ack_q <= '0;
       packets_q   <= '0;
     end else begin
-      if (watch_word) sent_q <= 1'b1;
+      if (watch_take) sent_q <= 1'b1;
       if (ack_names && sent_q) acked_q <= 1'b1;
       if (acked_q && since_ack_q != 8'hFF) since_ack_q <= since_ack_q + 8'd1;
       if (rxc_valid_i && rxc_ready) packets_q <= packets_q + 8'd1;
@@ -254,14 +252,14 @@ module bpdc_tx_transport_fv
   // An entry freed by its ack is never read for the wire again.
   always_comb begin
     if (rst_n_i && acked_q && since_ack_q > 8'(AckLimit)) begin
-      a_never_sent_after_ack : assert (!watch_word);
+      a_never_sent_after_ack : assert (!watch_take);
     end
   end
 
   always_comb begin
     if (rst_n_i) begin
       c_watch_acked : cover (acked_q && since_ack_q > 8'(AckLimit));
-      c_watch_resent : cover (sent_q && watch_word);
+      c_watch_resent : cover (sent_q && watch_take);
     end
   end
 
