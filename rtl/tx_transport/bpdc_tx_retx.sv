@@ -82,7 +82,6 @@ module bpdc_tx_retx
   localparam int unsigned MaxFrameWords = 1127;
   localparam int unsigned ReserveWords = 2 * MaxFrameWords;
   localparam int unsigned MaxBackoff = 4;
-  localparam int unsigned OutDepth = 8;
 
   if ((1 << RingAddrW) != RingWords || RingWords < 8192 || RingWords > 65536) begin : g_bad_ring
     $error("RETX_BYTES must be a power of two from 65536 to 524288");
@@ -117,9 +116,9 @@ module bpdc_tx_retx
   logic [ RingAddrW-1:0] ring_head_q;
   logic [ RingAddrW-1:0] ring_tail_q;
   logic [    CountW-1:0] used;
-  logic                  reading_q;
-  logic [ RingAddrW-1:0] read_base_q;
-  logic [FrameWordW-1:0] read_words_q;
+  logic                  reading;
+  logic [ RingAddrW-1:0] read_base;
+  logic [FrameWordW-1:0] read_words;
   logic [    CountW-1:0] in_flight;
   logic [    CountW-1:0] drop_used;
   logic [   RingAddrW:0] ring_free;
@@ -140,8 +139,8 @@ module bpdc_tx_retx
   logic [RingAddrW:0] read_free;
 
   assign tail_free = empty ? (RingAddrW + 1)'(RingWords) : {1'b0, ring_tail_q - ring_head_q};
-  assign read_free = (read_base_q == ring_head_q) ? '0 : {1'b0, read_base_q - ring_head_q};
-  assign ring_free = (reading_q && read_free < tail_free) ? read_free : tail_free;
+  assign read_free = (read_base == ring_head_q) ? '0 : {1'b0, read_base - ring_head_q};
+  assign ring_free = (reading && read_free < tail_free) ? read_free : tail_free;
   // Room and busy are registered to keep the pointers off the grant. A value
   // one cycle old is safe: an allocation, a commit and the walk each set busy
   // in the cycle they happen, and room only grows between them.
@@ -518,9 +517,9 @@ module bpdc_tx_retx
     end
   end
 
-  assign offer_valid_o[0] = active_i && !reading_q && rs_valid_q && resend_q[rs_slot_q]
+  assign offer_valid_o[0] = active_i && !reading && rs_valid_q && resend_q[rs_slot_q]
                           && live_q[rs_slot_q] && sent_q[rs_slot_q];
-  assign offer_valid_o[1] = active_i && !reading_q && fs_valid_q && (fs_entry_q == send_q)
+  assign offer_valid_o[1] = active_i && !reading && fs_valid_q && (fs_entry_q == send_q)
                           && first_ready && live_q[slot_of(
       send_q
   )] && window_open && !gate;
@@ -536,132 +535,43 @@ module bpdc_tx_retx
   // Ring and frame reads
   // ===========================================================================
 
-  logic                     ring_re;
-  logic  [   RingAddrW-1:0] ring_raddr_q;
-  logic  [   RingAddrW-1:0] ring_raddr;
-  logic  [       DataW-1:0] ring_rdata;
-  logic  [  FrameWordW-1:0] read_left_q;
-  logic  [       KeepW-1:0] read_keep_q;
-  logic  [READ_LATENCY-1:0] ring_pipe_q;
-  logic  [READ_LATENCY-1:0] ring_last_pipe_q;
-  logic  [             3:0] out_count;
-  logic  [             3:0] out_pending_q;
-  logic                     out_full;
-  logic                     out_empty;
-  logic                     out_pop;
-  logic                     read_last;
-  logic                     read_done;
-  desc_t                    take_desc;
-
-  typedef struct packed {
-    logic [DataW-1:0] data;
-    logic [KeepW-1:0] keep;
-    logic             last;
-  } out_word_t;
-
-  out_word_t out_word;
-  out_word_t out_head;
-  logic [KeepW-1:0] keep_pipe_q[READ_LATENCY];
+  desc_t take_desc;
+  logic  take;
 
   assign take_desc = take_rs ? rs_desc_q : fs_desc_q;
-  assign read_last = (read_left_q == FrameWordW'(1));
-  assign ring_re    = reading_q && (read_left_q != '0)
-                    && ({1'b0, out_pending_q} + {1'b0, out_count} < 5'(OutDepth));
-  assign ring_raddr = ring_raddr_q;
-
-  // Keep of the last word, byte 0 in bit 0
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [KeepW-1:0] last_keep(input logic [FrameBytesW-1:0] bytes);
-    logic [2:0] tail;
-    tail = bytes[2:0];
-    return (tail == 3'd0) ? 8'hFF : ((8'd1 << tail) - 8'd1);
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
+  assign take      = take_rs || take_fs;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      reading_q     <= 1'b0;
-      read_slot_q   <= '0;
-      read_base_q   <= '0;
-      read_words_q  <= '0;
-      read_left_q   <= '0;
-      read_keep_q   <= '0;
-      ring_raddr_q  <= '0;
-      ring_pipe_q   <= '0;
-      out_pending_q <= '0;
-    end else begin
-      ring_pipe_q   <= READ_LATENCY'({ring_pipe_q, ring_re});
-      out_pending_q <= out_pending_q + 4'(ring_re) - 4'(ring_pipe_q[READ_LATENCY-1]);
-      if (take_rs || take_fs) begin
-        reading_q    <= 1'b1;
-        read_slot_q  <= take_rs ? rs_slot_q : slot_of(send_q);
-        read_base_q  <= take_desc.base;
-        read_words_q <= words_of(take_desc.bytes);
-        read_left_q  <= words_of(take_desc.bytes);
-        read_keep_q  <= last_keep(take_desc.bytes);
-        ring_raddr_q <= take_desc.base;
-      end else begin
-        if (ring_re) begin
-          read_left_q  <= read_left_q - FrameWordW'(1);
-          ring_raddr_q <= ring_raddr_q + RingAddrW'(1);
-        end
-        if (read_done) begin
-          reading_q <= 1'b0;
-        end
-      end
+      read_slot_q <= '0;
+    end else if (take) begin
+      read_slot_q <= take_rs ? rs_slot_q : slot_of(send_q);
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    ring_last_pipe_q <= READ_LATENCY'({ring_last_pipe_q, ring_re && read_last});
-    keep_pipe_q[0]   <= (ring_re && read_last) ? read_keep_q : 8'hFF;
-    for (int i = 1; i < READ_LATENCY; i++) begin
-      keep_pipe_q[i] <= keep_pipe_q[i-1];
-    end
-  end
-
-  bpdc_ram_1r1w #(
-      .DEPTH       (RingWords),
-      .WIDTH       (DataW),
+  bpdc_tx_retx_read #(
+      .RING_WORDS  (RingWords),
       .READ_LATENCY(READ_LATENCY)
-  ) u_ring (
-      .clk_i  (clk_i),
-      .we_i   (app_valid_i),
-      .waddr_i(fill_base_q + RingAddrW'(app_word_i)),
-      .wdata_i(app_data_i),
-      .re_i   (ring_re),
-      .raddr_i(ring_raddr),
-      .rdata_o(ring_rdata)
+  ) u_read (
+      .clk_i        (clk_i),
+      .rst_n_i      (rst_n_i),
+      .start_i      (take),
+      .start_base_i (take_desc.base),
+      .start_bytes_i(take_desc.bytes),
+      .app_valid_i  (app_valid_i),
+      .app_addr_i   (fill_base_q + RingAddrW'(app_word_i)),
+      .app_data_i   (app_data_i),
+      .reading_o    (reading),
+      .read_base_o  (read_base),
+      .read_words_o (read_words),
+      .rd_valid_o   (rd_valid_o),
+      .rd_data_o    (rd_data_o),
+      .rd_keep_o    (rd_keep_o),
+      .rd_last_o    (rd_last_o),
+      .rd_ready_i   (rd_ready_i)
   );
 
-  assign out_word = '{
-          data: ring_rdata,
-          keep: keep_pipe_q[READ_LATENCY-1],
-          last: ring_last_pipe_q[READ_LATENCY-1]
-      };
-
-  bpdc_fifo_sync #(
-      .WIDTH($bits(out_word_t)),
-      .DEPTH(OutDepth)
-  ) u_out (
-      .clk_i  (clk_i),
-      .rst_n_i(rst_n_i),
-      .push_i (ring_pipe_q[READ_LATENCY-1]),
-      .wdata_i(out_word),
-      .full_o (out_full),
-      .pop_i  (out_pop),
-      .rdata_o(out_head),
-      .empty_o(out_empty),
-      .count_o(out_count)
-  );
-
-  assign out_pop     = rd_ready_i && !out_empty;
-  assign read_done   = out_pop && out_head.last;
-  assign rd_active_o = reading_q;
-  assign rd_valid_o  = !out_empty;
-  assign rd_data_o   = out_head.data;
-  assign rd_keep_o   = out_head.keep;
-  assign rd_last_o   = out_head.last;
+  assign rd_active_o = reading;
 
   // ===========================================================================
   // Ack engine
@@ -921,14 +831,13 @@ module bpdc_tx_retx
   `BPDC_ASSERT(a_send_live, !take_fs || live_q[slot_of(send_q)], clk_i, rst_n_i)
   `BPDC_ASSERT(
       a_write_not_on_read,
-      !(app_valid_i && reading_q) || (32'(RingAddrW'(fill_base_q + RingAddrW'(app_word_i) - read_base_q)) >= 32'(read_words_q)),
+      !(app_valid_i && reading) || (32'(RingAddrW'(fill_base_q + RingAddrW'(app_word_i) - read_base)) >= 32'(read_words)),
       clk_i, rst_n_i)
-  `BPDC_ASSERT(a_out_room, !ring_pipe_q[READ_LATENCY-1] || !out_full, clk_i, rst_n_i)
   `BPDC_ASSERT(a_gate, !take_fs || !gate, clk_i, rst_n_i)
   `BPDC_COVER(c_abandon, walk_abandon, clk_i, rst_n_i)
   `BPDC_COVER(c_giveup, exp_giveup, clk_i, rst_n_i)
-  `BPDC_COVER(c_abandon_reading, walk_abandon && reading_q && read_slot_q == slot_of(drop_q),
-              clk_i, rst_n_i)
+  `BPDC_COVER(c_abandon_reading, walk_abandon && reading && read_slot_q == slot_of(drop_q), clk_i,
+              rst_n_i)
   `BPDC_COVER(c_gate, gate && fs_valid_q, clk_i, rst_n_i)
 
 endmodule

@@ -1015,7 +1015,7 @@ module bpdc_tx_transport_tb
     check(events[CNT_TT_BUF_FULL] > skips, "skips while the tail read is held");
     rd_stall_pct = 0;
     wait_sends(60000);
-    check(!dut.g_dest[0].u_retx.reading_q, "read finished");
+    check(!dut.g_dest[0].u_retx.rd_active_o, "read finished");
     sched_on = 0;
     wait_sends(100);
   endtask
