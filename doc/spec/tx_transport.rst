@@ -431,8 +431,9 @@ from a random register state (``make test-tx_transport``).
                                 the timeout, give-up counted, restart, cancel,
                                 backoff bounded at 16 times
    Abandon                      Abandons on ring space and on descriptors equal
-                                the model's, survivors sent in order, the other
-                                destination unaffected
+                                the model's, survivors sent in order, no skip
+                                while a held read keeps the oldest descriptor,
+                                the other destination unaffected
    Read held at the tail        Skips counted while the MAC holds the oldest read,
                                 the read ends
    Epoch renewal                Old-epoch resend, new epoch held until the old
@@ -440,4 +441,7 @@ from a random register state (``make test-tx_transport``).
                                 the oldest epoch
    Random spans                 Twelve acks of random ranges, then a tail NAK
                                 resends exactly the model's live entries
+   M4, M5 of the message model  Acks 2^31 away from the entries free nothing, and
+                                an old-epoch ack of sequence 0 leaves the new
+                                epoch's entry 0 to the timeout
    ===========================  ===================================================

@@ -1109,6 +1109,45 @@ module bpdc_tx_transport_tb
     wait_sends(100);
   endtask
 
+  // M4 and M5 of the message model, the sender's half
+  task automatic case_model_counterexamples();
+    bit                          stored;
+    bpdc_range_t [NumRanges-1:0] r;
+    int                          resends_prior;
+    current = "M4 ack far beyond the window";
+    do_reset();
+    write_epoch(32'h0000_0800);
+    set_window(16);
+    sched_on = 1;
+    for (int i = 0; i < 6; i++) append(0, 300, stored);
+    wait_sends(3000);
+    r           = '0;
+    r[0].length = 8'd255;
+    ack_nak(0, 0, 32'h0000_0800, 32'h8000_0002, r, 0);
+    ack_nak(0, 0, 32'h0000_0800, 32'h8000_0000, no_ranges(), 0);
+    resends_prior = count_sent(0, 1);
+    ack_nak(0, 1, 32'h0000_0800, 32'hffff_ffff, no_ranges(), 1);
+    wait_sends(5000);
+    check(count_sent(0, 1) - resends_prior == 6, $sformatf(
+          "acks 2^31 away free nothing, %0d resends", count_sent(0, 1) - resends_prior));
+
+    current = "M5 acks by data epoch";
+    ack_nak(0, 0, 32'h0000_0800, 32'd5, one_range(0, 6), 0);
+    wait_sends(500);
+    write_epoch(32'h0000_0801);
+    append(0, 300, stored);
+    wait_sends(3000);
+    check(sent_log[$].epoch == 32'h0000_0801 && sent_log[$].seq == 32'd0 && !sent_log[$].resend,
+          "new epoch's sequence 0 sent");
+    ack_nak(0, 0, 32'h0000_0800, 32'd0, no_ranges(), 0);
+    expire(0);
+    wait_sends(3000);
+    check(sent_log[$].epoch == 32'h0000_0801 && sent_log[$].seq == 32'd0 && sent_log[$].resend,
+          "an old-epoch ack of sequence 0 leaves the new entry 0 to the timeout");
+    sched_on = 0;
+    wait_sends(100);
+  endtask
+
   // ===========================================================================
   // Run
   // ===========================================================================
@@ -1156,6 +1195,7 @@ module bpdc_tx_transport_tb
     case_pinned_read();
     case_epoch_renewal();
     case_random_spans();
+    case_model_counterexamples();
 
     current = "reset";
     @(negedge clk);
