@@ -60,8 +60,9 @@ allocated, the transmit path discards that copy, and CNT_TT_BUF_FULL counts
 it. The abandon rule below keeps that room free after every append, so a
 skip can only happen while a read holds ring words that the next append
 needs, that is while the MAC holds back the read of an old frame for longer
-than two appends take. The builder never waits for the buffer longer than
-the few cycles above.
+than two appends take. A settled copy therefore waits only for the commit of
+its destination's previous frame (its writer finishes about 35 cycles after
+the last tag word) and the few cycles above, never for room in the buffer.
 
 The real-time and settled stream numbers of a destination must differ,
 because both streams are sealed with the destination's key. An assertion
