@@ -88,14 +88,15 @@ class SettledModel:
 
     def record_written(self, stream, record, now_ns):
         """The first record written after an ECC_INJECT write takes the error.
-        A two-bit error poisons it, a one-bit error is corrected."""
+        A two-bit error poisons it and counts at every read of it, a one-bit
+        error is corrected and counted here. Tests poison only records that
+        no real-time close reads."""
         if not self.inject_mode:
             return
         if self.inject_mode == 2:
             sec = bm.extend_seconds(record.sec, now_ns)
             slot = self.model.slot_map().slot_of(sec * bm.NS_PER_SEC + record.ns)
             self.poisoned.add((stream, slot))
-            self.model.count("rs_poison")
         else:
             self.model.count("rs_corrected")
         self.inject_mode = 0
@@ -147,6 +148,8 @@ class SettledModel:
         out = []
         for stream in model.enabled_streams():
             present = entry["records"].get(stream)
+            if (stream, slot) in self.poisoned and present is not None:
+                model.count("rs_poison")
             if present is not None and (stream, slot) not in self.poisoned:
                 record, offnom, late = present
                 out.append(bm.Record(station=record.station, status=record.status,

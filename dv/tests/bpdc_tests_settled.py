@@ -277,17 +277,27 @@ class SettledBench(Bench):
     def received_frames(self, index):
         return self.centers[index].settled.frames(self.slot_from_header)
 
+    def settled_done(self, margin_ns=20_000):
+        """Settled slots whose frames have had time to reach both centers."""
+        delay = max(center.settled.down.delay for center in self.centers)
+        limit = self.bridge.cycle - delay - cycles(margin_ns)
+        return {slot for slot, expect in self.settled_expected.items()
+                if expect["close_cycle"] <= limit}
+
     def compare_settled(self, dests=(0, 1), skip_slots=(), slots=None):
         """Every settled frame that the model closed, as the center received
-        it, against the model. Returns the frames per destination."""
+        it, against the model. Slots closed too recently for their frames to
+        arrive are left out. Returns the frames per destination."""
         env = self.env
         result = {}
+        done = self.settled_done()
         for index in dests:
             center = self.centers[index]
             frames = self.received_frames(index)
             result[index] = frames
             for slot, expect in sorted(self.settled_expected.items()):
-                if slot in skip_slots or (slots is not None and slot not in slots):
+                if slot in skip_slots or slot not in done or \
+                        (slots is not None and slot not in slots):
                     continue
                 want = expect["packets"].get(index, [])
                 got = frames.get(slot, {})
@@ -465,11 +475,23 @@ def run_recovery(env, slots):
         bench.send_slot_linked(slot)
     bench.settle(first + slots - 1)
 
+    # A record lost before its stream's first accepted packet is never
+    # NAKed, because the receiver marks nothing missing below the packet it
+    # synchronizes on. Such records are counted apart.
     frames = bench.received_frames(0)
-    counted = recovered = 0
+    done = bench.settled_done()
+    first_arrival = {}
+    for station in bench.stations:
+        lost = {slot for s, slot in bench.lost_records if s == station.stream}
+        first_arrival[station.stream] = min(slot for slot in range(first, first + slots)
+                                            if slot not in lost) if len(lost) < slots else None
+    counted = recovered = unsynced = unseen = 0
     codes = {}
     for stream, slot in bench.lost_records:
-        if slot not in bench.settled_expected:
+        if slot not in done:
+            continue
+        if first_arrival[stream] is None or slot < first_arrival[stream]:
+            unsynced += 1
             continue
         found = None
         for _, _, records in frames.get(slot, {}).values():
@@ -477,6 +499,7 @@ def run_recovery(env, slots):
                 if record.stream == stream:
                     found = record
         if found is None:
+            unseen += 1
             continue
         counted += 1
         codes[found.code] = codes.get(found.code, 0) + 1
@@ -485,10 +508,12 @@ def run_recovery(env, slots):
     ratio = recovered / counted if counted else 0.0
     text = (f"recovery: {recovered} of {counted} lost records unflagged in the settled stream "
             f"({100 * ratio:.2f} %), codes {dict(sorted(codes.items()))}, "
+            f"{unsynced} more lost before their stream's first packet arrived, "
             f"{up.dropped} of {up.offered} station packets lost, "
             f"{down.dropped} of {down.offered} acks and NAKs lost")
     env.notes.append(text)
     env.check(counted > 0, "lost records were measured")
+    env.expect_eq(unseen, 0, "lost records whose settled frame never reached the center")
     env.check(ratio >= 0.995, f"at least 99.5 % of lost records unflagged ({100 * ratio:.2f} %)")
     bench.compare()
     bench.compare_settled(dests=(0, 1))
@@ -646,7 +671,8 @@ def test_ecc_poison(env):
         present = [s for s in range(len(bench.stations)) if not (slot == target and s == 5)]
         bench.send_slot(slot, present)
         if slot == target + 1:
-            bench.advance_ns(mapping.slot_time(target) + bench.deadline_ns + 3_000)
+            # Every record of this slot is written before the injection
+            bench.advance_ns(mapping.slot_time(target + 1) + 8_000)
             bench.ecc_inject(2, 5)
             station = bench.stations[5]
             bench.send_record(station, bench.slot_record(station, target))
@@ -712,14 +738,22 @@ def test_lost_acks(env):
     first = bench.first_slot() + 1
     for slot in range(first, first + 20):
         bench.send_slot(slot)
-    bench.settle(first + 19, extra_ns=400_000)
+    bench.settle(first + 19)
+    bench.quiet_point()
+    bench.control(align=False)
+    bench.advance_to(env.bridge.cycle + cycles(2_000_000))
     bench.compare()
     bench.compare_settled()
     counts = bench.check_sender(0)
     resent = sum(count - 1 for count in counts.values())
     env.check(resent > 0, f"primary resent {resent} packets after lost acks")
-    quiet = [c for c, _, _ in bench.centers[0].settled.sends if c > env.bridge.cycle - cycles(100_000)]
-    env.expect_eq(len(quiet), 0, "no settled send in the last 100 us, every entry freed")
+    peer = bench.centers[0].settled
+    acked = set()
+    for _, header, _ in peer.delivered:
+        if header.ptype == bm.PTYPE_ACK:
+            acked |= {(header.ack_epoch, seq) for seq in set(header.sequences()) | {header.ack_high}}
+    unacked = sorted(set(peer.first) - acked)
+    env.expect_eq(unacked[:4], [], "every primary entry acknowledged at the port in the end")
     for name in ("tt_abandon", "tt_giveup"):
         env.expect_eq(bench.counter_at(name), 0, f"counter {name}")
     bench.check_sender(1)
@@ -802,11 +836,14 @@ def test_epoch_renewal(env):
         bench.send_slot(slot)
     bench.settle(first + 4)
     peer.withheld.clear()
-    peer.receiver.ack_due = env.bridge.cycle
+    release = env.bridge.cycle
+    peer.receiver.ack_due = release
     peer.schedule()
     bench.advance_to(env.bridge.cycle + cycles(20_000))
-    acks = [c for c, h, _ in peer.delivered if h.ptype == bm.PTYPE_ACK]
-    released = acks[-1] if acks else env.bridge.cycle
+    acks = [c for c, h, _ in peer.delivered
+            if h.ptype == bm.PTYPE_ACK and c >= release and h.ack_epoch == held[0]
+            and held[1] in set(h.sequences()) | {h.ack_high}]
+    released = acks[0] if acks else env.bridge.cycle
     bench.settle(first + 5, extra_ns=60_000)
 
     new_epoch = [(c, key) for c, key, _ in peer.sends if key[0] == 0x11]
@@ -873,9 +910,11 @@ def test_reset_mac_settled(env):
     bench.settle(first + 5, extra_ns=200_000)
     for index in range(2):
         frames = bench.received_frames(index)
+        done = bench.settled_done()
         complete = [slot for slot, expect in bench.settled_expected.items()
-                    if len(frames.get(slot, {})) == len(expect["packets"].get(index, []))]
-        env.expect_eq(sorted(complete), sorted(bench.settled_expected),
+                    if slot in done and
+                    len(frames.get(slot, {})) == len(expect["packets"].get(index, []))]
+        env.expect_eq(sorted(complete), sorted(done),
                       f"dest {index} every settled frame complete after the MAC reset")
         bench.check_sender(index)
     bench.compare_settled()
@@ -953,12 +992,13 @@ def test_window_horizon(env):
     """Build window 16 at 240 reports per second: a horizon whose span
     reaches the window is refused at the aligner enable, and at the largest
     accepted span a resend that arrives just before the horizon is still
-    inside the window."""
-    bench = SettledBench(env, rate=240, deadline_ns=10_000, horizon_ns=60_000, future_ns=5_000,
-                         offnom_ns=1_000,
-                         station_link={"up": {"delay": cycles(20_000)},
-                                       "down": {"delay": cycles(20_000)}},
-                         timers={"NAK_DELAY": 20, "ARRIVAL_ALLOW": 60})
+    inside the window. A 2 ms base keeps the slot above the settled walk's
+    pause threshold."""
+    bench = SettledBench(env, rate=240, base_ns=2_000_000, deadline_ns=20_000,
+                         horizon_ns=120_000, future_ns=10_000, offnom_ns=2_000,
+                         station_link={"up": {"delay": cycles(45_000)},
+                                       "down": {"delay": cycles(45_000)}},
+                         timers={"NAK_DELAY": 20, "ARRIVAL_ALLOW": 120})
     bench.network()
     bench.set_phc()
     bench.slots()
@@ -969,7 +1009,7 @@ def test_window_horizon(env):
     span = bench.model.span()
     env.check(span >= bench.model.window, f"span {span} reaches the window {bench.model.window}")
     bench.control(expect_err=1)
-    bench.horizon_ns = 55_000
+    bench.horizon_ns = 110_000
     bench.slots()
     env.check(bench.model.span() < bench.model.window, f"span {bench.model.span()} below the window")
     bench.control()
