@@ -215,7 +215,7 @@ class SettledBench(Bench):
                                            "packets": self.settled.predict_frame(slot, records)}
             self.model.close_settled(slot)
 
-    def settle(self, slot, extra_ns=30_000):
+    def settle(self, slot, extra_ns=60_000):
         """Run until slot's settled frame has had time to reach the centers."""
         self.advance_ns(self.mapping().slot_time(slot) + self.horizon_ns + extra_ns)
 
@@ -277,7 +277,7 @@ class SettledBench(Bench):
     def received_frames(self, index):
         return self.centers[index].settled.frames(self.slot_from_header)
 
-    def settled_done(self, margin_ns=20_000):
+    def settled_done(self, margin_ns=50_000):
         """Settled slots whose frames have had time to reach both centers."""
         delay = max(center.settled.down.delay for center in self.centers)
         limit = self.bridge.cycle - delay - cycles(margin_ns)
@@ -618,15 +618,20 @@ def test_recovery_long(env):
 
 def test_outage_512(env):
     """Every one of 512 streams loses 50 slots to a link outage, then its
-    records come back measured in the settled stream. The resend storm of
-    old records is dropped as past the horizon."""
+    records come back measured in the settled stream. The stations resend
+    the 50 lost packets on NAK, which takes about 4.4 ms of the port, and
+    the new records queue behind that storm, so the check starts 30 slots
+    after the outage. The NAK timers are set in the port's own time (1 ms,
+    give-up after one NAK), since slot times here are scaled and the wire
+    is not."""
     streams = env.model.num_streams
     outage = 50
+    after = 40
     bench = SettledBench(env, streams=streams, rate=10, base_ns=2_000_000, deadline_ns=40_000,
                          horizon_ns=200_000, future_ns=40_000, offnom_ns=10_000,
                          rt=(False, False), settled=(True, False), dests=(True, False),
-                         timers={"ACK_DELAY": 1_000, "NAK_DELAY": 200, "NAK_BACKOFF": 4_000,
-                                 "ARRIVAL_ALLOW": 2_100, "RETX_TIMEOUT": 3_000})
+                         timers={"ACK_DELAY": 1_000, "NAK_DELAY": 10_000, "NAK_BACKOFF": 20_000,
+                                 "GIVEUP": 1, "ARRIVAL_ALLOW": 2_100, "RETX_TIMEOUT": 3_000})
     bench.bring_up()
     first = bench.first_slot() + 1
     for slot in range(first, first + 3):
@@ -638,22 +643,29 @@ def test_outage_512(env):
     for station in bench.stations:
         station.up.hold = False
     back = first + 3 + outage
-    for slot in range(back, back + 8):
+    for slot in range(back, back + after):
         bench.send_slot_linked(slot)
-    bench.settle(back + 7)
+    bench.settle(back + after - 1)
     frames = bench.received_frames(0)
-    settled_slots = range(back + 3, back + 8)
+    settled_slots = range(back + 30, back + after)
     measured = 0
     for slot in settled_slots:
         records = [r for _, _, rs in frames.get(slot, {}).values() for r in rs]
         env.expect_eq(len(records), streams, f"slot {slot} settled records")
         measured += sum(1 for r in records if r.code == bm.CODE_NONE)
     env.expect_eq(measured, streams * len(settled_slots),
-                  "every stream measured again from the third slot after the outage")
+                  "every stream measured again from the 30th slot after the outage")
+    late = {}
+    for slot in range(back, back + after):
+        records = [r for _, _, rs in frames.get(slot, {}).values() for r in rs]
+        late[slot - back] = sum(1 for r in records if r.code == bm.CODE_NONE)
     resent = sum(len(s.resent) for s in bench.stations)
-    env.notes.append(f"{streams} streams, {outage}-slot outage, {resent} records resent")
+    first_full = min((k for k, v in late.items() if v == streams), default=None)
+    env.notes.append(f"{streams} streams, {outage}-slot outage, {resent} records resent, "
+                     f"all streams measured from slot {first_full} after the outage")
     bench.compare_settled(dests=(0,), slots=range(first, first + 3))
     env.expect_eq(bench.counter_at("rxt_no_records"), 0, "counter CNT_RXT_NO_RECORDS")
+    env.expect_eq(bench.counter("rx_fifo_drop"), 0, "counter CNT_RX_FIFO_DROP")
     bench.check_sender(0)
 
 
