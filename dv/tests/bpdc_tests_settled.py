@@ -453,7 +453,7 @@ def recovery_parameters():
     return dict(rate=50, deadline_ns=20_000, horizon_ns=100_000, future_ns=20_000)
 
 
-def run_recovery(env, slots):
+def run_recovery(env, slots, streams=16):
     """2 % random loss plus bursts of eight consecutive losses on the
     station links in both directions, round trip a quarter of the horizon.
 
@@ -464,7 +464,7 @@ def run_recovery(env, slots):
     link = {"loss": 0.02, "burst_rate": 1 / 400, "burst": 8, "delay": half_trip}
     up = bs.Link(env.rng, **link)
     down = bs.Link(env.rng, **link)
-    bench = SettledBench(env, **recovery_parameters(),
+    bench = SettledBench(env, streams=streams, **recovery_parameters(),
                          center_link={"up": {"delay": half_trip}, "down": {"delay": half_trip}})
     bench.bring_up()
     for station in bench.stations:
@@ -610,8 +610,10 @@ def test_recovery(env):
 
 
 def test_recovery_long(env):
-    """Recovery target over at least 2,000 lost records."""
-    bench = run_recovery(env, int(os.environ.get("BPDC_RECOVERY_SLOTS", "3200")))
+    """Recovery target over at least 2,000 lost records: 32 streams for
+    1,400 slots, with about 5 % of first sends lost."""
+    bench = run_recovery(env, int(os.environ.get("BPDC_RECOVERY_SLOTS", "1400")),
+                         streams=env.model.num_streams)
     env.check(len(bench.lost_records) >= 2_000,
               f"{len(bench.lost_records)} lost records, at least 2,000")
 
