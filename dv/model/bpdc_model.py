@@ -449,6 +449,7 @@ class Model:
         self.keys = set()
         self.counters = [0] * 64
         self.irq_enable = 0
+        self.settled = None
         self.reset_alignment()
 
     def reset_alignment(self):
@@ -819,12 +820,20 @@ class Model:
         return out
 
     def close_settled(self, slot):
-        """Settled close: the slot releases its records. The settled stream
-        is not built, so nothing is predicted on the wire."""
+        """Settled close: the slot's settled frame, with its substitutes and
+        segments counted whatever the destinations take, then the slot
+        releases its records. Returns the frame's records."""
+        if self.settled is None:
+            import bpdc_settled
+            self.settled = bpdc_settled.SettledModel(self)
+        records = self.settled.close(slot)
+        if records:
+            self.count("ob_segments", len(self.settled.segments(records)))
         self.slots.pop(slot, None)
         self.closed_rt.discard(slot)
         self.count("al_st_close")
         self.release_draining()
+        return records
 
     def release_draining(self):
         for index in list(self.draining):

@@ -5,12 +5,14 @@
 import cmath
 import heapq
 import math
+import os
 from collections import OrderedDict
 from dataclasses import dataclass
 
 import bpdc_model as bm
 
 MAX_GAP = 9
+METHODS = os.environ.get("BPDC_SUBST_METHODS", "full")
 DT_LIMIT_NS = 1 << 30
 INT32_MIN = -(1 << 31)
 INT32_MAX = (1 << 31) - 1
@@ -66,22 +68,16 @@ class SettledModel:
     real-time close. Holds the settled anchor of every stream and the
     records poisoned by ECC_INJECT.
 
-    methods is "full" where the datapath extrapolates and interpolates, and
-    "hold" where every substitute from an anchor is held (code HELD)."""
+    methods is "full" where the datapath extrapolates and interpolates (the
+    substitution chapter), and "hold" where every substitute from an anchor
+    is held (code HELD), as in a release without the CORDIC."""
 
-    def __init__(self, model, methods="full"):
+    def __init__(self, model, methods=None):
         self.model = model
-        self.methods = methods
+        self.methods = methods or METHODS
         self.anchors = {}
         self.poisoned = set()
         self.inject_mode = 0
-        self.settled_seq = [0, 0]
-
-    def reset(self):
-        self.anchors = {}
-        self.poisoned = set()
-        self.inject_mode = 0
-        self.settled_seq = [0, 0]
 
     def ecc_inject(self, data):
         self.inject_mode = data & 0x3
@@ -141,7 +137,7 @@ class SettledModel:
 
     def close(self, slot):
         """Records of the settled frame of slot, one per enabled stream in
-        stream order. Call before the model's own settled close, which
+        stream order. The model's settled close calls this before it
         releases the slot."""
         model = self.model
         entry = model.slots.get(slot, {"records": {}})
@@ -198,7 +194,6 @@ class SettledModel:
                                            rate=model.rate, last=last,
                                            slot_index=mapping.slot_index(slot))
                 result[index].append((header, segment, chunk, dest.ipv6))
-        model.count("ob_segments", len(segments))
         return result
 
 

@@ -17,8 +17,6 @@ TT_COUNTERS = {"tt_abandon": 50, "tt_ctl_replay": 52, "tt_giveup": 58, "tt_ctl_n
                "tt_buf_full": 60, "tt_ctl_drop": 61, "rs_poison": 25, "ob_rt_drop": 40,
                "rxt_no_records": 22, "al_past": 29, "tx_retx": 45, "tx_settled": 43}
 
-# The substitution datapath of this release holds every anchored substitute
-SUBST_METHODS = os.environ.get("BPDC_SUBST_METHODS", "hold")
 
 CYCLES_PER_NS = 0.48
 STEP_CYCLES = 240
@@ -96,7 +94,8 @@ class SettledBench(Bench):
                  station_link=None, center_link=None, timers=None, center_args=None, **kwargs):
         super().__init__(env, **kwargs)
         self.events = bs.Events()
-        self.settled = bs.SettledModel(self.model, methods or SUBST_METHODS)
+        self.settled = self.model.settled = bs.SettledModel(self.model, methods)
+        self.methods = methods
         self.settled_expected = {}
         self.settled_on = settled
         self.rt_on = rt
@@ -163,7 +162,7 @@ class SettledBench(Bench):
         """Bring-up again after a core reset; earlier frames are not compared."""
         env = self.env
         self.model.reset_core()
-        self.settled.reset()
+        self.settled = self.model.settled = bs.SettledModel(self.model, self.methods)
         self.capture_start = sum(1 for _, _, abort in env.bridge.tx if not abort)
         env.peers.clear()
         self.centers.clear()
@@ -210,10 +209,9 @@ class SettledBench(Bench):
             packets = self.model.predict_rt_frame(slot, records)
             self.expected[slot] = {"deadline_cycle": close_cycle, "packets": packets}
         else:
-            records = self.settled.close(slot)
+            records = self.model.close_settled(slot)
             self.settled_expected[slot] = {"close_cycle": close_cycle, "records": records,
                                            "packets": self.settled.predict_frame(slot, records)}
-            self.model.close_settled(slot)
 
     def settle(self, slot, extra_ns=60_000):
         """Run until slot's settled frame has had time to reach the centers."""
@@ -876,7 +874,7 @@ def test_epoch_renewal(env):
     bench.compare_settled(dests=(0,))
 
 
-def reset_in_settled_traffic(env, which):
+def reset_in_settled_traffic(env):
     bench = SettledBench(env, **recovery_parameters())
     bench.bring_up()
     first = bench.first_slot() + 1
@@ -891,7 +889,7 @@ def test_reset_core_settled(env):
     """Core reset while settled packets are on the wire and unacknowledged,
     with an APB read set up in the first cycle after it; then the settled
     stream starts again under a new epoch."""
-    bench, first = reset_in_settled_traffic(env, "core")
+    bench, first = reset_in_settled_traffic(env)
     env.bridge.reset("core", 40)
     env.wait(40)
     value, err = env.read(Reg.ID)
@@ -915,7 +913,7 @@ def test_reset_mac_settled(env):
     """MAC reset while settled packets are on the wire, with a control
     packet queued for the first MAC cycle after it and an APB read right
     after. Settled frames cut by the reset are resent by the sender rules."""
-    bench, first = reset_in_settled_traffic(env, "mac")
+    bench, first = reset_in_settled_traffic(env)
     env.bridge.reset("mac", 30)
     env.wait(4)
     bench.bridge.rx(host_frame(bench, 64, index=98))

@@ -2,10 +2,12 @@
 // bpdc_tx_transport_sva.sv : retransmit entry after its ack, bound for simulation
 // =============================================================================
 
+// An ack can wait behind four queued packets of at most 25 cycles each
+// before the engine applies it, so the limit covers five packets.
 module bpdc_tx_transport_sva
   import bpdc_pkg::*;
 #(
-    parameter int unsigned AckLimit = 32
+    parameter int unsigned AckLimit = 128
 ) (
     input logic                                     clk_i,
     input logic                                     rst_n_i,
