@@ -107,6 +107,7 @@ class SettledBench(Bench):
         self.timer_values.update(timers or {})
         self.center_args = center_args or {}
         self.wire_free = 0
+        self.last_close_ns = 0
         self.lost_records = []
         self.settled_sealed = 0
 
@@ -203,7 +204,8 @@ class SettledBench(Bench):
                 break
 
     def take_close(self, close_cycle):
-        kind, slot, _ = self.model.take_close()
+        kind, slot, time = self.model.take_close()
+        self.last_close_ns = time
         if kind == "rt":
             records = self.model.close_rt(slot)
             packets = self.model.predict_rt_frame(slot, records)
@@ -422,12 +424,20 @@ class SettledBench(Bench):
                   if expect["deadline_cycle"] > self.bridge.cycle - cycles(12_000)}
         super().compare(latency=latency, skip_slots=set(skip_slots) | recent, exact_seq=exact_seq)
 
-    def quiet_point(self, margin_ns=3_000):
-        """Wait until no slot close falls within margin_ns, so a change of
-        CTRL lands on the same side of every close in the block and model."""
-        close = self.model.next_close()
-        if close is not None and close[2] - self.now_ns() < margin_ns:
-            self.advance_ns(close[2] + 1_000)
+    def quiet_point(self, margin_ns=3_000, settle_ns=10_000):
+        """Wait until no slot close falls within margin_ns and the last one
+        was settle_ns ago, so a change of CTRL lands on the same side of
+        every close in the block and the model, after the last close's
+        frames are built."""
+        while True:
+            now = self.now_ns()
+            close = self.model.next_close()
+            if now - self.last_close_ns < settle_ns:
+                self.advance_ns(self.last_close_ns + settle_ns)
+            elif close is not None and close[2] - now < margin_ns:
+                self.advance_ns(close[2] + 1_000)
+            else:
+                return
 
     def lead_latency(self, slots):
         latency = []

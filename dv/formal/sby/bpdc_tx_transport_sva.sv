@@ -51,6 +51,7 @@ module bpdc_tx_transport_sva
   bit       reading;
   int       read_dest;
   int       read_count;
+  longint   take_cycle;
   bit       read_match[int];
   bit       stale_read;
   logic [DataW-1:0] read_words[$];
@@ -67,7 +68,8 @@ module bpdc_tx_transport_sva
   endfunction
 
   // A read is stale when every stored entry with its words was freed by an
-  // ack more than AckLimit cycles before the read started.
+  // ack more than AckLimit cycles before the read was taken. The read
+  // itself can stall for as long as the MAC holds it back.
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       cycle      <= 0;
@@ -113,6 +115,7 @@ module bpdc_tx_transport_sva
 
       if (take_valid_i) begin
         reading    <= 1'b1;
+        take_cycle = cycle;
         read_dest  = int'(take_dest_i);
         read_count = 0;
         read_words.delete();
@@ -135,7 +138,7 @@ module bpdc_tx_transport_sva
           foreach (read_match[k]) begin
             any_candidate = 1'b1;
             if (stored[read_dest][k].freed < 0
-                || cycle - read_count <= stored[read_dest][k].freed + AckLimit)
+                || take_cycle <= stored[read_dest][k].freed + AckLimit)
               live_candidate = 1'b1;
             stored[read_dest][k].sent = 1'b1;
           end
