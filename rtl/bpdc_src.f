@@ -38,6 +38,7 @@ rtl/record_store/bpdc_record_store_free.sv
 rtl/record_store/bpdc_record_store_read.sv
 rtl/aligner/bpdc_aligner.sv
 rtl/aligner/bpdc_aligner_table.sv
+rtl/aligner/bpdc_aligner_gap.sv
 rtl/aligner/bpdc_aligner_walk.sv
 rtl/aligner/bpdc_slot_back.sv
 rtl/aligner/bpdc_slot_delay.sv

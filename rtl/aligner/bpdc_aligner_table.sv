@@ -275,40 +275,21 @@ module bpdc_aligner_table
   // Settled segments and pause
   // ===========================================================================
 
-  // The settled walk is cut where the builder will cut its frame. At each
-  // cut it waits while a real-time close is near or in hand.
-  logic [RecCountW-1:0] segment_size_q;
-  logic [RecCountW-1:0] segment_count_q;
-  logic                 segment_cut;
-  logic                 settled_pause;
-  logic                 settled_take_job;
+  // At each cut of its frame the settled walk waits while a real-time close
+  // is near or in hand
+  logic                       segment_cut;
+  logic                       settled_pause;
+  logic                       settled_take_job;
+  logic [RingSlots-1:0][15:0] tags;
+  logic [  SearchW-1:0]       search_window;
+  logic [     GapW-1:0]       search_gap_pos;
+  logic [    RingW-1:0]       next_offset;
 
-  assign segment_cut   = (segment_count_q == '0);
   assign settled_pause = settled_pause_i || (wctl_q[WalkRt] != WCTL_IDLE) || walk_valid_i[WalkRt];
 
-  always_ff @(posedge clk_i or negedge rst_n_i) begin
-    if (!rst_n_i) begin
-      segment_size_q  <= RecCountW'(1);
-      segment_count_q <= '0;
-    end else if (walk_start[WalkSt]) begin
-      segment_size_q  <= (settled_segment_i == '0) ? RecCountW'(1) : settled_segment_i;
-      segment_count_q <= '0;
-    end else if (settled_take_job) begin
-      segment_count_q <= (segment_count_q + RecCountW'(1) == segment_size_q) ? '0
-                       : segment_count_q + RecCountW'(1);
-    end
-  end
-
-  // Later ends are searched only in positions that serve the slot their
-  // place in the ring gives them, which excludes stale positions
-  logic [RingSlots-1:0] next_ok_q;
-
-  always_ff @(posedge clk_i) begin
-    if (walk_start[WalkSt]) begin
-      for (int p = 0; p < RingSlots; p++) begin
-        automatic logic [15:0] ahead = tag_q[p] - walk_number_q[WalkSt];
-        next_ok_q[p] <= !stale_q[p] && (ahead < 16'(RingSlots));
-      end
+  always_comb begin
+    for (int p = 0; p < RingSlots; p++) begin
+      tags[p] = tag_q[p];
     end
   end
 
@@ -389,7 +370,6 @@ module bpdc_aligner_table
   logic       [RingW-1:0] arr_pos;
   logic                   pos_closing;
   placement_e             arr_placement;
-  logic       [RingW-1:0] next_offset;
 
   // A real-time walk steps only where the settled walk has cut its frame, so
   // a real-time frame never lands inside a settled segment
@@ -434,14 +414,6 @@ module bpdc_aligner_table
       arr_placement = DROP_FUTURE;
     end else begin
       arr_placement = DROP_PAST;
-    end
-  end
-
-  // Earliest later end in the window
-  always_comb begin
-    next_offset = RingW'(1);
-    for (int j = SearchW - 1; j >= 0; j--) begin
-      if (next_q.window[j]) next_offset = RingW'(j + 1);
     end
   end
 
@@ -607,19 +579,16 @@ module bpdc_aligner_table
   localparam logic signed [2:0] RefKeep = 3'sd0;
   localparam logic signed [2:0] RefDown = -3'sd1;
 
-  logic                         here;
-  logic                         keep_both;
-  logic                         step_settled;
-  walk_mode_e                   step_mode;
-  logic                         job_here;
-  logic                         sends_record;
-  logic       [     NumCnt-1:0] cnt;
-  logic       [           15:0] anchor_age;
-  logic                         search;
-  logic       [2*RingSlots-1:0] ahead_present;
-  logic                         next_load;
-  bpdc_job_t                    next_job;
-  next_req_t                    next_d;
+  logic                    here;
+  logic                    keep_both;
+  logic                    step_settled;
+  walk_mode_e              step_mode;
+  logic                    job_here;
+  logic                    sends_record;
+  logic       [NumCnt-1:0] cnt;
+  logic                    next_load;
+  bpdc_job_t               next_job;
+  next_req_t               next_d;
 
   assign here = presence[t1_q.pos];
   assign step_settled = t1_q.settled;
@@ -630,24 +599,34 @@ module bpdc_aligner_table
   // passes to the anchor or is released at the completion
   assign sends_record = step_settled && t1_q.job && (step_mode == WALK_NORMAL);
 
-  // Later end of a settled gap: anchor at slot a, close at slot k, end at
-  // the earliest present slot b with k < b <= a + 9
-  assign anchor_age = walk_number_q[WalkSt] - anchors.settled_slot;
-  assign search = anchors.settled.valid && (anchor_age != '0) && (anchor_age <= 16'(SearchW));
-  assign ahead_present = {presence, presence} >> t1_q.pos;
-
+  // Later end of a settled gap, searched in the presence word of the step
+  bpdc_aligner_gap u_gap (
+      .clk_i           (clk_i),
+      .rst_n_i         (rst_n_i),
+      .walk_start_i    (walk_start[WalkSt]),
+      .walk_number_i   (walk_number_q[WalkSt]),
+      .tags_i          (tags),
+      .stale_i         (stale_q),
+      .segment_i       (settled_segment_i),
+      .take_job_i      (settled_take_job),
+      .segment_cut_o   (segment_cut),
+      .presence_i      (presence),
+      .pos_i           (t1_q.pos),
+      .anchor_valid_i  (anchors.settled.valid),
+      .anchor_slot_i   (anchors.settled_slot),
+      .window_o        (search_window),
+      .gap_pos_o       (search_gap_pos),
+      .pending_window_i(next_q.window),
+      .offset_o        (next_offset)
+  );
 
   always_comb begin
     next_d         = '0;
     next_d.job     = next_job;
     next_d.stream  = t1_q.stream;
     next_d.pos     = t1_q.pos;
-    next_d.gap_pos = search ? GapW'(anchor_age) : '0;
-    for (int j = 1; j <= SearchW; j++) begin
-      next_d.window[j-1] = search && ahead_present[j]
-                         && next_ok_q[RingW'(32'(t1_q.pos) + j)]
-                         && (16'(j) + anchor_age <= 16'(MaxGap));
-    end
+    next_d.window  = search_window;
+    next_d.gap_pos = search_gap_pos;
   end
 
   always_comb begin

@@ -15,6 +15,7 @@ ALIGNER_FULL  := $(ALIGNER_FLAGS) $(addprefix $(ALIGNER_ROOT)/,rtl/common/bpdc_r
                  rtl/common/bpdc_fifo_sync.sv rtl/aligner/bpdc_slot_mul.sv \
                  rtl/aligner/bpdc_slot_delay.sv rtl/aligner/bpdc_slot_map.sv \
                  rtl/aligner/bpdc_slot_back.sv rtl/aligner/bpdc_aligner_walk.sv \
+                 rtl/aligner/bpdc_aligner_gap.sv \
                  rtl/aligner/bpdc_aligner_table.sv rtl/aligner/bpdc_aligner.sv \
                  rtl/timer_wheel/bpdc_close_track.sv rtl/timer_wheel/bpdc_tmr_buckets.sv \
                  rtl/timer_wheel/bpdc_timer_wheel.sv dv/unit/aligner/bpdc_aligner_tb.sv)
