@@ -605,6 +605,7 @@ def test_settled_frames(env):
         counts = bench.check_sender(index)
         resent = sum(count - 1 for count in counts.values())
         env.expect_eq(resent, 0, f"dest {index} resends with every ack delivered")
+    bench.quiet_point()
     bench.check_counters(["al_st_close", "al_late", "sb_nodata"])
     for name in ("tt_abandon", "tt_giveup", "tt_buf_full", "tt_ctl_replay", "tt_ctl_drop"):
         env.expect_eq(bench.counter_at(name), 0, f"counter {name}")
