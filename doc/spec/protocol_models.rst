@@ -288,19 +288,22 @@ are described below, each with the testbench and case that run it.
   of one epoch, then one at sequence 0 of a newer epoch, then replay the ack
   at sequence 6 of the old epoch and the ack at sequence 0 of the new one.
   Both replays must be rejected, the second counted as replayed control, and
-  neither may free a descriptor. It runs as ``case_m3_control_epoch_first``
-  in ``tb_tx_transport_model``. The retransmit buffer is not built yet, so
-  the descriptor check is not made.
+  neither may free a descriptor. It runs as ``case_replay`` (the part named
+  "M3 control epoch first") in ``bpdc_tx_transport_tb``. The descriptor
+  check is not made there, because a control packet frees no descriptor
+  itself.
 * M4, per-epoch limit. Accept sequences 0 and 2^31 - W of one epoch, then
   replay sequence 0 and an ack or NAK whose ack high is 0. Both must be
   rejected (too old at the receiver, ignored at the sender). It runs as
-  ``case_m4_epoch_limit`` in ``bpdc_rx_transport_model_tb``, which checks the
-  receiver. The sender's half needs the retransmit buffer, which is not
-  built yet.
+  ``case_m4_epoch_limit`` in ``bpdc_rx_transport_model_tb`` for the
+  receiver, and as ``case_model_counterexamples`` in ``bpdc_tx_transport_tb``
+  for the sender, where an ack or NAK 2^31 away from the entries frees and
+  marks nothing.
 * M5, acks by data epoch. After an epoch renewal, hold back the control
   center's ack of the new epoch's sequence 0, then send an ack of the old
   epoch naming sequence 0. The new entry 0 must still be resent by the
-  retransmit timeout. It runs as the top-level test ``ack_epoch``.
+  retransmit timeout. It runs as the top-level test ``ack_epoch``, and at
+  the unit as ``case_model_counterexamples`` in ``bpdc_tx_transport_tb``.
 * P1, forwarding at distance four. Drive a packet and then a NAK expiry of
   the same stream so that the expiry issues exactly four cycles after the
   packet, with no other traffic. The expiry must see the packet's gap. It
