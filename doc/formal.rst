@@ -118,6 +118,14 @@ with ``make formal`` or with its own target.
      - Pass
      - 757 s
      - ``formal-record_store-bmc``
+   * - A retransmit entry whose ack was taken after it was sent is not
+       taken for the wire again 8 cycles later (``a_never_sent_after_ack``)
+     - Transmit transport
+     - 128 entries, ring of 8,192 words, window 8
+     - 24 cycles
+     - Pass
+     - 645 s
+     - ``formal-tx_transport-bmc``
 
 The three receive transport properties are checked in one run, and so are
 the two of the record store.
@@ -163,6 +171,10 @@ be empty. The cover runs are listed below.
    * - ``formal-record_store-cover``
      - 6 s
      - Pass, covers reached at cycles 20 and 21
+   * - ``formal-tx_transport-cover``
+     - 1,555 s
+     - Pass. The watched entry acknowledged 9 cycles earlier, and taken a
+       second time, both reached at cycle 19
 
 A forward step counts when the PHC moves by more than one period in one
 cycle. The first runs of the timer wheel proof left the configuration and
@@ -179,7 +191,12 @@ Bind files in simulation
 
 The unit test targets compile each unit's bind file with its testbench, so
 every run of ``test-rx_transport``, ``test-timer_wheel`` and
-``test-record_store`` checks the concurrent form of the properties. A
+``test-record_store`` checks the concurrent form of the properties. The
+transmit transport's bind file is compiled into every top-level test
+instead. Its concurrent form keeps the words of every stored entry, matches
+each frame read for the wire against them, and fails when every entry with
+those words had its ack taken more than 128 cycles before the take (four
+queued control packets and its own, at most 25 cycles each). A
 failed assertion fails the run. The results of the targets with the bind
 files are given below.
 
@@ -213,17 +230,12 @@ Not proved
 The properties below are required at the proof sizes and are not yet in
 ``make formal``.
 
-* A retransmit entry is freed only when acknowledged or abandoned and is
-  never sent after that (transmit transport). The wrapper
-  ``bpdc_tx_transport_fv`` (``formal-tx_transport-bmc`` and
-  ``-cover``, 128 descriptors, a ring of 8,192 words, window 8, depth 48)
-  checks one half at the ports: a watched sequence whose frame has left and
-  whose ack has been taken is not read for the wire again 32 cycles later.
-  Abandons are not tracked, because the ports do not say which entry was
-  abandoned. Neither run had finished when this was written (the cover run
-  was at step 16 after four minutes), so the proof is undecided and fails
-  ``make formal``. Its concurrent form is not yet bound into a simulation.
-  The messages model checks the whole rule.
+* The rest of the retransmit rule: an entry is freed only when acknowledged
+  or abandoned, and an abandoned entry is never sent again. The ports do not
+  say which entry an abandon took, so the wrapper checks only the ack half,
+  with one control packet per trace and 24 cycles. NAKs, a queued ack
+  engine and the abandon rule are checked in simulation (the bound property
+  below and the top-level tests) and by the messages model.
 * A record handed out a second time. A released record returns to the tail
   of the free list, so its reuse needs sixteen allocations at two cycles
   each, beyond the record store proof's 33 cycles.
