@@ -190,6 +190,8 @@ module bpdc_tx_path_tb;
   // ===========================================================================
 
   realtime next_deadline = 1.0e9;
+  // A deadline that is due while its close has not been taken reads zero
+  bit      deadline_due = 1'b0;
   realtime last_deadline = 0.0;
   longint  deadline_cycle = 0;
 
@@ -204,6 +206,7 @@ module bpdc_tx_path_tb;
     end
     slack       = next_deadline - $realtime;
     rt_slack_ns = (slack > 16.0e6) ? 24'hFF_FFFF : 24'(int'(slack));
+    if (deadline_due) rt_slack_ns = '0;
   end
 
   // ===========================================================================
@@ -1189,6 +1192,23 @@ module bpdc_tx_path_tb;
             "segment written across the deadline dropped");
       check(frames.size() == 0, "no copy of a segment written across the deadline");
       idle_core(1100);
+
+      // While the deadline is due, a late segment of the slot before is dropped
+      // and the new slot's lead still goes
+      prior        = cnt;
+      deadline_due = 1'b1;
+      idle_core(4);
+      send_segment(12, 1, 6, 1'b0, 1'b0);
+      idle_core(1500);
+      check(cnt[CNT_OB_RT_DROP] - prior[CNT_OB_RT_DROP] == 2, $sformatf(
+            "late segment dropped while the deadline is due (%0d)",
+            cnt[CNT_OB_RT_DROP] - prior[CNT_OB_RT_DROP]));
+      check(frames.size() == 0, "no copy of a late segment sent");
+      send_segment(13, 0, 4, 1'b1, 1'b0);
+      take_frames(2, "lead while the deadline is due", ids);
+      check(ids.size() == 2 && ids[0].lead && ids[1].lead, "both lead copies sent");
+      deadline_due = 1'b0;
+      idle_core(200);
     end
 
     // -------------------------------------------------------------------------

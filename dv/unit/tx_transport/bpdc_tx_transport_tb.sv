@@ -998,8 +998,11 @@ module bpdc_tx_transport_tb
 
   // A read stalled at the tail is abandoned, finishes, and skips are counted
   task automatic case_pinned_read();
-    bit stored;
-    int skips;
+    bit                          stored;
+    int                          skips;
+    int                          resends_prior;
+    int                          live_sent;
+    bpdc_range_t [NumRanges-1:0] r;
     current = "abandon of the entry being read";
     do_reset();
     write_epoch(32'h0000_0500);
@@ -1016,6 +1019,23 @@ module bpdc_tx_transport_tb
     rd_stall_pct = 0;
     wait_sends(60000);
     check(!dut.g_dest[0].u_retx.rd_active_o, "read finished");
+
+    // Skipped sequences hold no entry, so acks by sequence still find theirs
+    current = "acks after skipped sequences";
+    append(0, 500, stored);
+    append(0, 500, stored);
+    check(stored, "entries stored after the skips");
+    wait_sends(3000);
+    r = '0;
+    ack_nak(0, 0, 32'h0000_0500, ref_seq[0][1] - 32'd1, r, 0);
+    live_sent = 0;
+    foreach (ent[0][i]) live_sent += int'(ent[0][i].live && ent[0][i].sent);
+    resends_prior = count_sent(0, 1);
+    ack_nak(0, 1, 32'h0000_0500, 32'hffff_ffff, no_ranges(), 1);
+    wait_sends(40000);
+    check(count_sent(0, 1) - resends_prior == live_sent, $sformatf(
+          "the ack of the newest sequence freed its own entry, %0d resent, want %0d",
+          count_sent(0, 1) - resends_prior, live_sent));
     sched_on = 0;
     wait_sends(100);
   endtask
