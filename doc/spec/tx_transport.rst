@@ -436,7 +436,8 @@ from a random register state (``make test-tx_transport``).
                                 while a held read keeps the oldest descriptor,
                                 the other destination unaffected
    Read held at the tail        Skips counted while the MAC holds the oldest read,
-                                the read ends
+                                the read ends, and an ack of the newest sequence
+                                after the skips frees exactly its own entry
    Epoch renewal                Old-epoch resend, new epoch held until the old
                                 entries are acknowledged, second renewal abandons
                                 the oldest epoch
