@@ -549,6 +549,12 @@ def stop_acking_run(env, mtu, slots=40):
     for slot in range(first, first + slots):
         bench.send_slot(slot)
     bench.settle(first + slots - 1)
+
+    # Stop the closes, so every settled frame the model closed is stored
+    # before the abandon count is read
+    bench.quiet_point()
+    bench.control(align=False)
+    bench.advance_to(env.bridge.cycle + cycles(50_000))
     for slot, expect in sorted(bench.settled_expected.items()):
         for _, _, records, _ in expect["packets"].get(1, []):
             sender.append(bs.frame_words(len(records)))
