@@ -52,12 +52,12 @@ Reset and free list
 
 After reset the unit writes every index into the free list, one per cycle,
 so the sweep takes NUM_RECORDS cycles. During the sweep resv_ok_o is low and
-rec_wr_ready_o, ref_ready_o and job_ready_o are deasserted. The free list is
-a FIFO. After reset it hands out indices from 0 upwards, and later it hands
-out records in the order their counts reached zero. Because no job is taken
-during the sweep, a slot whose real-time deadline falls within NUM_RECORDS
-cycles of the release of the core reset (34 us at the default size) is sent
-late, once the sweep is over.
+rec_wr_ready_o and ref_ready_o are deasserted. Jobs are taken from the
+second cycle after reset, during the sweep as well, because no record
+exists before the first write, so every job then reads as RSRC_NONE. A slot
+whose deadline falls within the sweep is therefore not delayed by it. The
+free list is a FIFO. After reset it hands out indices from 0 upwards, and
+later it hands out records in the order their counts reached zero.
 
 Reservations
 ~~~~~~~~~~~~

@@ -281,10 +281,21 @@ module bpdc_record_store
   // ===========================================================================
 
   logic                rd_re;
+  logic                read_live_q;
   logic [RowAddrW-1:0] rd_addr;
   logic [    RowW-1:0] ram_rdata;
   logic                corrected;
   logic                poisoned;
+
+  // Jobs are taken during the free-list sweep, because no record exists
+  // before the first write and every job read then has no source
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      read_live_q <= 1'b0;
+    end else begin
+      read_live_q <= 1'b1;
+    end
+  end
 
   bpdc_record_store_read #(
       .NUM_RECORDS (NUM_RECORDS),
@@ -292,7 +303,7 @@ module bpdc_record_store
   ) u_read (
       .clk_i      (clk_i),
       .rst_n_i    (rst_n_i),
-      .enable_i   (init_done),
+      .enable_i   (read_live_q),
       .slot_i     (read_slot),
       .job_valid_i(job_valid_i),
       .job_ready_o(job_ready_o),

@@ -842,6 +842,18 @@ module bpdc_record_store_tb
     // Free list sweep after reset
     // -------------------------------------------------------------------------
 
+    // A job with no source is read during the sweep
+    rd_ready_pct = 100;
+    fork
+      begin
+        int sweep_job_at;
+        issue_job(make_job(1'b0, 0, 1'b0, 0), 1'b0, 1'b0);
+        sweep_job_at = cycle;
+        if (sweep_job_at > NUM_RECORDS / 2 + 12) begin
+          error($sformatf("job taken %0d cycles after reset, during the sweep", sweep_job_at));
+        end
+      end
+    join_none
     resv_count = RecCountW'(1);
     seed_cycle = 0;
     while (!resv_ok && seed_cycle < 2 * NUM_RECORDS) begin
@@ -854,6 +866,7 @@ module bpdc_record_store_tb
     end
     for (int i = 0; i < NUM_RECORDS; i++) model_free.push_back(i);
     model_avail = NUM_RECORDS;
+    wait_reads_done();
     finish_case("init_sweep");
 
     // -------------------------------------------------------------------------
