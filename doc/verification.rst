@@ -287,38 +287,51 @@ of each failure.
 
 The settled stream tests below are in ``dv/tests/bpdc_tests_settled.py``.
 They use the settled model, the sender rules and the control-center peer of
-``dv/model/bpdc_settled.py``. Every one failed at the time of writing,
-because no settled packet reached the wire in the committed RTL.
+``dv/model/bpdc_settled.py``. The status gives the result on this branch's
+RTL, and on the same RTL with the substitution datapath that interpolates
+and extrapolates (the merged tree). This branch's datapath holds every
+substitute and makes a missing record with a later end out of the later
+end's words, so the tests that see settled substitutes fail on it.
 
 .. table:: Settled stream tests
 
-   ==================  ==========================================================
-   Test                Checked
-   ==================  ==========================================================
-   settled_frames      Settled frames of eight slots with missing and late
-                       records, acks freeing every entry, no resend
-   recovery            Recovery figure over 150 slots (``recovery_long``: 3,200
-                       slots, ``make test-recovery``, outside CI)
-   outage_512          512 streams after a 50-slot outage, all measured again
-   ecc_poison          Double-bit error in a late record, flagged substitute,
+   ==================  ========================================================  ===============
+   Test                Checked                                                   Status
+   ==================  ========================================================  ===============
+   settled_frames      Settled frames of eight slots with missing and late       passes merged
+                       records, acks freeing every entry, no resend, packet
+                       counters
+   recovery            Recovery figure over 150 slots (``recovery_long``: 32     passes
+                       streams and 1,400 slots, ``make test-recovery``, outside
+                       CI)
+   outage_512          512 streams after a 50-slot outage, all measured again    not finished
+                       once the resend storm has drained
+   ecc_poison          Double-bit error in a late record, flagged substitute,    passes merged
                        CNT_RS_POISON, IRQ_POISON, stream drains afterwards
-   nak_replay          NAK resends once, its replay is rejected and counted
-   lost_acks           Half the acks lost, resends by timeout, no abandon
-   dest_stops_acking   Backup silent at MTU 1500, abandon count of the model,
+   nak_replay          NAK resends once, its replay is rejected and counted      passes
+   lost_acks           Half the acks lost, resends by timeout, every entry       passes merged
+                       acknowledged in the end, no abandon
+   dest_stops_acking   Backup silent at MTU 1500, abandon count of the model,    see Results
                        primary and both leads unaffected
-   ring_full           The same at MTU 9000, bounded by the ring
-   table_full          The same at MTU 240, bounded by the descriptor table
-   abandon_giveup      Silent center, each entry sent 1 + GIVEUP times, oldest
+   ring_full           The same at MTU 9000, bounded by the ring                 see Results
+   table_full          The same at MTU 240, bounded by the descriptor table      see Results
+   abandon_giveup      Silent center, each entry sent 1 + GIVEUP times, oldest   passes
                        first, CNT_TT_GIVEUP
-   epoch_renewal       Old-epoch packet unacknowledged across an epoch write
-   reset_core_settled  Core reset in settled traffic, read in the first cycle
+   epoch_renewal       Old-epoch packet unacknowledged across an epoch write     passes merged
+   ack_epoch           Counterexample M5: an old-epoch ack does not free the     passes merged
+                       new epoch's entry of the same sequence
+   reset_core_settled  Core reset in settled traffic, read in the first cycle    passes
                        after it, new epoch afterwards
-   reset_mac_settled   MAC reset in settled traffic, cut frames resent
-   close_coincide      Lead latency at 25, 50, 100 and 200 per second with both
+   reset_mac_settled   MAC reset in settled traffic, cut frames resent           passes merged
+   close_coincide      Lead latency at 25, 50, 100 and 200 per second with both  passes merged
                        closes together (2 ms base)
-   watchdog_loss       Loss at 10 per second found by the arrival watchdog alone
-   window_horizon      Window 16 against the horizon at 240 per second
-   ==================  ==========================================================
+   watchdog_loss       Loss at 10 per second found by the arrival watchdog alone passes
+   window_horizon      Window 16 against the horizon at 240 per second (2 ms     passes merged
+                       base)
+   ==================  ========================================================  ===============
+
+Every top-level test also checks the transmit transport's retransmit
+property (``a_never_sent_after_ack``), which is bound into the testbench.
 
 The tests below are also in the default set, and ``slot_map_full`` runs
 only with ``make test-top-long``.
