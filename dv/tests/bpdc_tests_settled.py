@@ -425,16 +425,20 @@ class SettledBench(Bench):
         super().compare(latency=latency, skip_slots=set(skip_slots) | recent, exact_seq=exact_seq)
 
     def quiet_point(self, margin_ns=3_000, settle_ns=10_000):
-        """Wait until no slot close falls within margin_ns and the last one
-        was settle_ns ago, so a change of CTRL lands on the same side of
-        every close in the block and the model, after the last close's
-        frames are built."""
+        """Wait until the last close was settle_ns ago and the next one is
+        margin_ns away, both limited to fractions of the gap between them,
+        so a change of CTRL lands on the same side of every close in the
+        block and the model, after the last close's frames are built."""
         while True:
             now = self.now_ns()
             close = self.model.next_close()
-            if now - self.last_close_ns < settle_ns:
-                self.advance_ns(self.last_close_ns + settle_ns)
-            elif close is not None and close[2] - now < margin_ns:
+            if close is None:
+                return
+            gap = close[2] - self.last_close_ns
+            wait = min(settle_ns, gap / 2)
+            if now - self.last_close_ns < wait:
+                self.advance_ns(self.last_close_ns + wait)
+            elif close[2] - now < min(margin_ns, gap / 4):
                 self.advance_ns(close[2] + 1_000)
             else:
                 return
