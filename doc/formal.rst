@@ -172,7 +172,7 @@ be empty. The cover runs are listed below.
      - 6 s
      - Pass, covers reached at cycles 20 and 21
    * - ``formal-tx_transport-cover``
-     - 1,555 s
+     - 1,345 s
      - Pass. The watched entry acknowledged 9 cycles earlier, and taken a
        second time, both reached at cycle 19
 
