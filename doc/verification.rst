@@ -311,10 +311,10 @@ end's words, so the tests that see settled substitutes fail on it.
    nak_replay          NAK resends once, its replay is rejected and counted      passes
    lost_acks           Half the acks lost, resends by timeout, every entry       passes merged
                        acknowledged in the end, no abandon
-   dest_stops_acking   Backup silent at MTU 1500, abandon count of the model,    see Results
+   dest_stops_acking   Backup silent at MTU 1500, abandon count of the model,    passes merged
                        primary and both leads unaffected
-   ring_full           The same at MTU 9000, bounded by the ring                 see Results
-   table_full          The same at MTU 240, bounded by the descriptor table      see Results
+   ring_full           The same at MTU 9000, bounded by the ring                 passes merged
+   table_full          The same at MTU 240, bounded by the descriptor table      passes merged
    abandon_giveup      Silent center, each entry sent 1 + GIVEUP times, oldest   passes
                        first, CNT_TT_GIVEUP
    epoch_renewal       Old-epoch packet unacknowledged across an epoch write     passes merged
