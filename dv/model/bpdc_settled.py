@@ -6,7 +6,6 @@ import cmath
 import heapq
 import math
 import os
-from collections import OrderedDict
 from dataclasses import dataclass
 
 import bpdc_model as bm

@@ -170,5 +170,70 @@ check(mapping.slot_ns(59) == (0, 983_333) and mapping.slot_ns(60) == (0, 1_000_0
       "slot times restart at each base period")
 check(mapping.slot_time(3) > bm.Fraction(50_000), "rounded-up period lies above the exact one")
 
+# =============================================================================
+# Settled sender rules
+# =============================================================================
+
+import bpdc_settled as bs  # noqa: E402
+
+
+def control(kind, epoch, high, ranges=(), tail=False):
+    ranges = list(ranges) + [(0, 0)] * (4 - len(ranges))
+    return bm.TransportHeader(ptype=kind, ack_epoch=epoch, ack_high=high, ranges=ranges,
+                              flags=bm.FLAG_TAIL if tail else 0)
+
+
+sender = bs.TxSender(entries=128, ring_bytes=65536, window=2, giveup=1)
+sender.renew_epoch(0x10)
+for _ in range(4):
+    sender.append(bs.frame_words(1))
+check(sender.first_send_offer() == 0, "first send offers entry 0")
+sender.take(0)
+sender.take(sender.first_send_offer())
+check(sender.first_send_offer() is None, "window of 2 holds entry 2 back")
+check(sender.ack(control(bm.PTYPE_ACK, 0x10, 0)) == [0], "ack of sequence 0 frees entry 0")
+check(sender.first_send_offer() == 2, "freed entry opens the window")
+check(sender.ack(control(bm.PTYPE_ACK, 0x11, 1)) == [], "ack of another epoch frees nothing")
+check(sender.ack(control(bm.PTYPE_ACK, 0x10, 3)) == [], "ack of an unsent sequence frees nothing")
+check(sender.nak(control(bm.PTYPE_NAK, 0x10, 0, tail=True)) == [1],
+      "tail NAK marks every sent entry after ack high")
+check(sender.resend_offer() == 1, "resend class offers the marked entry")
+sender.take(1)
+check(sender.expire() == ("resend", 1), "timeout resends the oldest sent entry")
+check(sender.expire() == ("giveup", 1) and sender.given_up == 1,
+      "timeout at the give-up count abandons it")
+
+sender.renew_epoch(0x11)
+sender.append(bs.frame_words(1))
+sender.take(sender.first_send_offer())
+sender.take(sender.first_send_offer())
+check(sender.first_send_offer() is None, "epoch gate holds the new epoch while old entries stay")
+sender.ack(control(bm.PTYPE_ACK, 0x10, 3, [(1, 1)]))
+check(sender.first_send_offer() == 4, "new epoch starts once the old entries are freed")
+
+sender = bs.TxSender(entries=128, ring_bytes=65536)
+sender.renew_epoch(1)
+for _ in range(300):
+    sender.append(bs.frame_words(1))
+check(sender.head - sender.drop == 127 and sender.abandoned == 173,
+      "table of 128 keeps 127 entries")
+sender = bs.TxSender(entries=1024, ring_bytes=65536)
+sender.renew_epoch(1)
+for _ in range(100):
+    sender.append(bs.frame_words(16))
+check(sender.head - sender.drop == 21, "ring keeps 2,254 words free")
+
+receiver = bs.SettledReceiver(window=8, ack_delay=10, nak_delay=10, nak_backoff=40, giveup=1)
+check(receiver.receive(5, 100, 0) == "accept", "first packet synchronizes")
+check(receiver.receive(5, 103, 1) == "accept" and receiver.missing() == [102, 101],
+      "a gap marks sequences missing")
+check(receiver.expire(10) == [(bm.PTYPE_ACK, False, [(0, 1), (3, 1), (0, 0), (0, 0)])],
+      "ack lists the received runs")
+check(receiver.expire(11) == [(bm.PTYPE_NAK, False, [(1, 2), (0, 0), (0, 0), (0, 0)])],
+      "NAK lists the missing run")
+check(receiver.expire(31) == [] and receiver.floor == 103, "give-up moves the NAK floor")
+check(receiver.receive(5, 101, 31) == "accept", "a late resend inside the window is accepted")
+check(receiver.receive(5, 101, 32) == "duplicate", "and only once")
+
 print(f"{passed} passed, {failed} failed")
 sys.exit(1 if failed else 0)
