@@ -12,6 +12,7 @@ HERE = pathlib.Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE.parent / "model"))
 
 import bpdc_model as bm  # noqa: E402
+import bpdc_settled as bs  # noqa: E402
 
 passed = 0
 failed = 0
@@ -173,8 +174,6 @@ check(mapping.slot_time(3) > bm.Fraction(50_000), "rounded-up period lies above 
 # =============================================================================
 # Settled sender rules
 # =============================================================================
-
-import bpdc_settled as bs  # noqa: E402
 
 
 def control(kind, epoch, high, ranges=(), tail=False):
