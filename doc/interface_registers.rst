@@ -49,6 +49,7 @@ The registers below identify the build and hold the global mode bits.
    0x0018   IRQ_STATUS   W1C     0x0000_0000   [7:0] one bit per interrupt source
    0x001C   IRQ_ENABLE   RW      0x0000_0000   [7:0] one enable per interrupt source
    0x0020   EPOCH        RW      0x0000_0000   [31:0] transmit epoch
+   0x0024   ECC_INJECT   RW      0x0000_0000   [1:0] MODE, [19:16] WORD
    =======  ===========  ======  ============  ===========================================
 
 CLEAR_EN accepts clear-text transport packets. ALIGN_EN enables the aligner,
@@ -64,6 +65,12 @@ transmit queue holds words or frames not yet sent. PHC_STEP is set by every
 step of the PHC and is cleared by writing 1. EPOCH_VALID is set by the first
 write to EPOCH after reset. A write to EPOCH also gives the transmit
 transport a one-cycle ``epoch_wr`` pulse.
+
+ECC_INJECT corrupts the next record written into the record store, for
+software tests of the SECDED check and of poison handling. MODE 1 inverts
+bit 0 and MODE 2 bits 0 and 1 of the stored code of word WORD (0 to 15) of
+that record. MODE reads 0 again once the store has taken it, at word 0 of
+the record. A write of MODE 3 leaves MODE at 0.
 
 Network
 -------
@@ -158,8 +165,14 @@ the destination's key that seals its real-time and settled data packets.
                                                       [15:0] source UDP port
    0x24         DEST_STREAMS    RW      0x0000_0000   [31:16] settled stream number,
                                                       [15:0] real-time stream number
-   0x28         DEST_TX_COUNT   RO      0x0000_0000   Reserved, reads 0
+   0x28         DEST_TX_COUNT   RO      0x0000_0000   [31:0] packets sent to the
+                                                      destination
    ===========  ==============  ======  ============  ====================================
+
+DEST_TX_COUNT counts the data packets sent to the destination: every
+real-time copy, settled first send and settled resend whose frame was pushed
+whole towards the MAC. A frame cut off by a MAC reset is not counted. The
+count wraps and is cleared by a core reset.
 
 Time
 ----
@@ -277,10 +290,10 @@ use are listed below, and the others read 0.
    7      CNT_RX_HOST           23     CNT_RXT_DISABLED      39     CNT_OB_SEGMENTS       55     CNT_RX_RESET_DROP
    8      CNT_RX_PTP            24     CNT_RS_CORRECTED      40     CNT_OB_RT_DROP
    9      CNT_RX_HOST_DROP      25     CNT_RS_POISON         41     CNT_TX_FRAMES
-   10     CNT_CR_DATA           26     CNT_AL_RECORDS        42     CNT_TX_RT
-   11     CNT_CR_CONTROL        27     CNT_AL_DUPLICATE      43     CNT_TX_SETTLED
-   12     CNT_CR_CLEAR_REFUSED  28     CNT_AL_FUTURE         44     CNT_TX_CONTROL
-   13     CNT_CR_AUTH_FAIL      29     CNT_AL_PAST           45     CNT_TX_RETX
+   10     CNT_CR_DATA           26     CNT_AL_RECORDS        42     CNT_TX_RT             58     CNT_TT_GIVEUP
+   11     CNT_CR_CONTROL        27     CNT_AL_DUPLICATE      43     CNT_TX_SETTLED        59     CNT_TT_CTL_NO_DEST
+   12     CNT_CR_CLEAR_REFUSED  28     CNT_AL_FUTURE         44     CNT_TX_CONTROL        60     CNT_TT_BUF_FULL
+   13     CNT_CR_AUTH_FAIL      29     CNT_AL_PAST           45     CNT_TX_RETX           61     CNT_TT_CTL_DROP
    14     CNT_CR_NO_KEY         30     CNT_AL_LATE           46     CNT_TX_PTP
    15     CNT_CR_HOLD_FULL      31     CNT_AL_OFFNOM         47     CNT_TX_HOST
    =====  ====================  =====  ====================  =====  ====================  =====  ====================
@@ -289,7 +302,12 @@ CNT_RX_HOST_DROP also counts every frame that the host receive queue drops
 because it does not fit. CNT_RXT_CTL_REPLAY stays 0, because control packets
 reach the block only from the control centers, and their replays count on
 CNT_TT_CTL_REPLAY. CNT_CR_TX_NO_KEY counts every packet the block did not
-send because the key phase chosen for it holds no key.
+send because the key phase chosen for it holds no key. CNT_TT_GIVEUP counts
+settled entries abandoned after GIVEUP retransmit timeouts, CNT_TT_ABANDON
+those abandoned to make room or at an epoch renewal, CNT_TT_BUF_FULL settled
+copies not stored for lack of room, CNT_TT_CTL_NO_DEST packets on the control
+port that match no enabled destination and CNT_TT_CTL_DROP acks and NAKs that
+found their queue full.
 
 Interrupts
 ----------

@@ -17,8 +17,17 @@
 #define BPDC_REG_IRQ_STATUS  0x0018u
 #define BPDC_REG_IRQ_ENABLE  0x001Cu
 #define BPDC_REG_EPOCH       0x0020u
+#define BPDC_REG_ECC_INJECT  0x0024u
 
 #define BPDC_ID_VALUE  0x42504443u
+
+#define BPDC_ECC_INJECT_MODE_SHIFT  0u
+#define BPDC_ECC_INJECT_MODE_MASK   0x00000003u
+#define BPDC_ECC_INJECT_MODE_OFF    0u
+#define BPDC_ECC_INJECT_MODE_ONE    1u
+#define BPDC_ECC_INJECT_MODE_TWO    2u
+#define BPDC_ECC_INJECT_WORD_SHIFT  16u
+#define BPDC_ECC_INJECT_WORD_MASK   0x000F0000u
 
 #define BPDC_BUILD0_WINDOW_SHIFT    24u
 #define BPDC_BUILD0_WINDOW_MASK     0xFF000000u
@@ -288,6 +297,10 @@
 #define BPDC_CNT_TT_CTL_REPLAY     52u
 #define BPDC_CNT_CR_TX_NO_KEY      53u
 #define BPDC_CNT_RX_RESET_DROP     55u
+#define BPDC_CNT_TT_GIVEUP         58u
+#define BPDC_CNT_TT_CTL_NO_DEST    59u
+#define BPDC_CNT_TT_BUF_FULL       60u
+#define BPDC_CNT_TT_CTL_DROP       61u
 
 /* --------------------------------------------------------------------------
  * Interrupts

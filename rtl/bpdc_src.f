@@ -46,6 +46,7 @@ rtl/record_store/bpdc_record_store_free.sv
 rtl/record_store/bpdc_record_store_read.sv
 rtl/aligner/bpdc_aligner.sv
 rtl/aligner/bpdc_aligner_table.sv
+rtl/aligner/bpdc_aligner_gap.sv
 rtl/aligner/bpdc_aligner_walk.sv
 rtl/aligner/bpdc_slot_back.sv
 rtl/aligner/bpdc_slot_delay.sv
@@ -62,6 +63,9 @@ rtl/subst/bpdc_subst_angle.sv
 rtl/subst/bpdc_subst.sv
 rtl/subst/bpdc_subst_fill.sv
 rtl/out_builder/bpdc_out_builder.sv
+rtl/tx_transport/bpdc_tx_retx_ack.sv
+rtl/tx_transport/bpdc_tx_retx_read.sv
+rtl/tx_transport/bpdc_tx_retx.sv
 rtl/tx_transport/bpdc_tx_transport.sv
 rtl/tx_path/bpdc_tx_csum_acc.sv
 rtl/tx_path/bpdc_tx_ctlbuf.sv
@@ -72,6 +76,7 @@ rtl/tx_path/bpdc_tx_reader.sv
 rtl/tx_path/bpdc_tx_sched.sv
 rtl/tx_path/bpdc_tx_sealbuf.sv
 rtl/tx_path/bpdc_tx_segbuf.sv
+rtl/tx_path/bpdc_tx_settle.sv
 rtl/ctrl/bpdc_ctrl.sv
 rtl/ctrl/bpdc_ctrl_cfg.sv
 rtl/ctrl/bpdc_ctrl_events.sv

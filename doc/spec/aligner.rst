@@ -8,9 +8,10 @@ Aligner
 
 The aligner (``bpdc_aligner``) places each arriving record in the slot of
 its timestamp, closes slots when the timer wheel says so, and issues one job
-per enabled stream at each real-time close. It keeps the slot table, a
-presence bitmap per stream and two anchors per stream, and it sends each
-change of a record's holders to the record store as a reference operation.
+per enabled stream at each real-time and each settled close. It keeps the
+slot table, a presence bitmap per stream and two anchors per stream, and it
+sends each change of a record's holders to the record store as a reference
+operation.
 
 Arrivals, closes and completions share one table pipeline that takes one
 operation per cycle. A completion is taken before a walk step, and a walk
@@ -36,6 +37,8 @@ The unit's ports are listed below. Every port runs on the core clock.
    ref_valid_o, ref_o                  out        Reference operation (bpdc_ref_op_t)
    ref_ready_i                         in         Operation taken
    close_valid_i, close_i              in         Slot close from the timer wheel (bpdc_close_t)
+   rt_slack_ns_i                       in         ns to the next real-time close
+   cfg_out_i                           in         MTU, for the settled walk's segments
    close_ready_o                       out        Close taken
    job_valid_o, job_o                  out        Output job (bpdc_job_t)
    job_ready_i                         in         Job taken
@@ -149,32 +152,28 @@ first substitutes after a restart can come from records held before it.
 Closing
 ~~~~~~~
 
-The aligner takes a real-time close only when all jobs of earlier closes
-have come back as completions. The anchor named in a job is then still held
-when the record store reads it. A settled close is taken whenever no other
-close is being handled. A close is mapped to its slot number, the table
-pipeline is left empty for one cycle, and the walk starts.
+Each slot is closed twice, and each close issues one job per enabled stream
+in stream index order. A close is taken from the timer wheel into a request
+register of its kind, one for real-time and one for settled closes, and is
+mapped to its slot number on the way. A walk of either kind starts only when
+every job of earlier closes of the same kind has come back as a completion,
+so the anchor named in a job is still held when the record store reads it,
+and a settled job names the anchor left by the settled close before it. The
+table pipeline is left empty for one cycle before a walk starts.
 
 The walk visits, in stream index order, the enabled streams and the
 disabled streams that still hold entries or anchors. It finds the next
 stream with a find-first over 64-stream groups, so streams that are not
-visited cost no cycles, and each visited group costs one extra cycle. At a
-real-time close each enabled stream gets one job. The job's fields are set
-as in the table below.
+visited cost no cycles, and each visited group costs one extra cycle. The
+fields that both kinds of job share are set as below.
 
-.. table:: Real-time job fields
+.. table:: Job fields of both kinds
 
    ===============  ===========================================================
    Field            Value
    ===============  ===========================================================
-   settled          0
    slot             Slot of the close (seconds, ns rounded down, slot index j)
    stream           Stream
-   present, index   Record placed on time in this slot, if any
-   offnom           Off-nominal flag of that record
-   late             0
-   anchor_valid     Real-time anchor of the stream exists
-   anchor           Real-time anchor, the substitute's source
    first, last      First and last job of this close
    frame_records    Number of jobs of this close, the same in every job
    ===============  ===========================================================
@@ -185,20 +184,109 @@ leaves. It therefore equals the number of jobs issued even when an enable
 changes during the walk, and the output builder can size every segment from
 the first job of the frame.
 
-A late entry is left for the settled close, and its real-time job is sent
-as missing. In the normal case the first job is offered 38 cycles after the
-close is taken.
+Real-time closes
+~~~~~~~~~~~~~~~~
 
-The settled close releases the settled hold of each present entry, clears
-the presence bits of its position and retags the position. The settled
-stream is not sent in this release, so a settled close issues no jobs.
+A real-time job has the fields below. A late entry is left for the settled
+close, and its real-time job is sent as missing. In the normal case the
+first job is offered 38 cycles after the close is taken.
+
+.. table:: Real-time job fields
+
+   ================================  ===========================================
+   Field                             Value
+   ================================  ===========================================
+   settled                           0
+   present, index                    Record placed on time in this slot, if any
+   offnom                            Off-nominal flag of that record
+   late                              0
+   anchor_valid, anchor              Real-time anchor of the stream
+   next_valid, gap_pos, gap_len      0
+   ================================  ===========================================
+
+Settled closes
+~~~~~~~~~~~~~~
+
+A settled close sends every record of its slot, on time or late, and a
+substitute job for each enabled stream that has none. It releases the
+presence bits of its position as it walks and retags the position to the
+slot 32 above once the walk is done. A settled job has the fields below.
+
+.. table:: Settled job fields
+
+   ================================  ===========================================
+   Field                             Value
+   ================================  ===========================================
+   settled                           1
+   present, index                    Record placed in this slot, on time or late
+   offnom                            Off-nominal flag of that record
+   late                              Set when that record was placed after the
+                                     real-time close of its slot
+   anchor_valid, anchor              Settled anchor of the stream
+   next_valid, next_index            Later end of the gap, found as below
+   gap_pos                           Slot of the close minus the settled
+                                     anchor's slot, when next_valid is set
+   gap_len                           Slot of the later end minus the settled
+                                     anchor's slot, when next_valid is set
+   ================================  ===========================================
+
+The settled anchor keeps the slot number of the record that it names. With
+the close at slot k and the anchor at slot a, the later end is the record in
+the earliest slot b with k < b <= a + 9 for which the stream's presence bit
+is set and whose ring position serves slot b. It is searched only when the
+anchor exists and 1 <= k - a <= 8. Then next_valid is set, gap_pos is k - a
+(1 to 8) and gap_len is b - a (2 to 9), so at most eight slots between the
+two ends lack a clean record. Otherwise next_valid, next_index, gap_pos and
+gap_len are 0. A present job gets the same later end, which the substitution
+datapath needs only if the record reads back poisoned.
+
+The later end comes from the presence word that the step reads in any case.
+The eight bits after position k mod 32 are taken, masked to the positions
+that serve their slot, limited to b <= a + 9 and passed through a
+find-first. The entry of the slot found is read in a second pass through
+the table pipeline two cycles later, so a settled job takes three table
+cycles. A record placed between the two passes in a slot before b is not
+used as the later end. The record at b stays held by its settled slot, which
+is not released before this close's completions are in.
+
+Real-time and settled closes together
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A real-time close always passes a settled walk. The settled walk is cut
+into the segments that the output builder will make of its frame, using the
+segment size of the output builder chapter with the MTU taken at the walk's
+first job. Before the first job of each segment, the walk pauses while a
+real-time close is waiting or while rt_slack_ns_i is below the pause
+threshold. The threshold is 5,600 ns, which is the builder's settled guard
+of 4,800 ns plus 800 ns (384 cycles) for the settled jobs still ahead of
+that job in the output path. At a slot period P below 7,467 ns it is 3P/4
+instead (P/2 + P/4, rounded down), so that settled segments still find a
+start in every period. A real-time walk
+runs while the settled walk is paused, and the settled walk continues after
+it. The first job of a real-time close therefore follows at most the
+settled segment that was already issued, and that segment started early
+enough to be built before the deadline, as long as P is at least
+9,600 ns. The slack is not heeded while the
+timer wheel offers a settled close that must wait for the settled walk in
+hand, because the real-time close queued behind it can be taken only once
+that walk ends. Closes queue up like this only after a forward step of the
+PHC or a stall of the output path.
+
+A write to the MTU register between a settled walk's first job and the
+builder's first word of the same frame can put a pause inside a segment.
+The frame stays correct, because the builder finishes the open settled
+segment before it takes the real-time records, but the lead of the next
+real-time frame is then late by the rest of that segment.
+
+Closes after a clock step
+~~~~~~~~~~~~~~~~~~~~~~~~~
 
 After a forward step of the PHC a close can find its position still serving
-an older slot. A real-time close then releases all entries of that position
-(both holds of an entry whose real-time close never came) and sends all
-jobs as missing. A close whose position already serves a later slot is
-counted and does nothing else. CNT_AL_RT_CLOSE and CNT_AL_ST_CLOSE count
-the closes taken.
+an older slot. The close then releases all entries of that position (both
+holds of an entry whose real-time close never came) and sends all jobs as
+missing. A settled close in this case still looks for a later end. A close
+whose position already serves a later slot is counted and does nothing
+else. CNT_AL_RT_CLOSE and CNT_AL_ST_CLOSE count the closes taken.
 
 Anchors and reference counts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -211,22 +299,27 @@ operations keep the count equal to the number of holders listed below.
    ==================  =================================  ==========================================
    Holder              Taken                              Released
    ==================  =================================  ==========================================
-   Real-time slot      Placement on time (+1)             Completion of its job, or the close of a
-                                                          draining stream
-   Settled slot        Arrival (the store's initial 1)    Settled close, or a stale release
-   Real-time anchor    Clean completion (from the slot)   Next clean completion, or a close that
-                                                          visits the stream while it drains
-   Settled anchor      Clean settled completion           As the real-time anchor
+   Real-time slot      Placement on time (+1)             Completion of its real-time job, or a
+                                                          close that sends no job for the entry
+   Settled slot        Arrival (the store's initial 1)    Completion of its settled job, or a
+                                                          settled close that sends no job for the
+                                                          entry (draining or stale)
+   Real-time anchor    Clean real-time completion         Next clean real-time completion, or a
+                       (from the slot)                    close that visits the stream while it
+                                                          drains
+   Settled anchor      Clean settled completion           As the real-time anchor, with settled
+                       (from the slot)                    completions
    ==================  =================================  ==========================================
 
 A completion with present set and clean set, for a stream that is enabled,
 makes the record the anchor of its kind. The slot's hold passes to the
 anchor, so the only operation is -1 on the old anchor. Any other completion
 of a present record sends -1 for the record. An anchor moves only after a
-clean read. Every operation has a delta of -1, 0 or +1, so releasing two
-holds at once takes two operations. Operations leave in the order the table
-pipeline made them, and the +1 of a placement always leaves before any
-release of that record.
+clean read. A settled anchor takes the slot number of the settled close
+whose completions are coming in. Every operation has a delta of -1, 0 or
++1, so releasing two holds at once takes two operations. Operations leave
+in the order the table pipeline made them, and the +1 of a placement always
+leaves before any release of that record.
 
 Draining
 ~~~~~~~~
@@ -234,8 +327,11 @@ Draining
 A stream whose enable is cleared while it holds entries or anchors drains.
 Its new records are dropped, and it gets no jobs. A real-time close releases
 the real-time hold of its on-time entry, and a settled close releases the
-settled hold and the presence bit. The first close that visits it releases
-both of its anchors. stream_drained_o is high when the stream is disabled,
+settled hold and the presence bit. The first close that visits it while no
+job of the other close kind is out releases both of its anchors. A job of
+the other kind that was issued before the stream was disabled can still
+name one of them, so a close that visits the stream while such jobs are out
+keeps the anchors for a later close. stream_drained_o is high when the stream is disabled,
 its bitmap is empty and it has no anchor. The register file refuses to
 enable a stream again until then. A completion that arrives for a stream
 after it was disabled releases the record and does not move the anchor.
@@ -274,9 +370,12 @@ on both sides.
 
 The aligner testbench drives the real timer wheel for its closes, a PHC that
 advances 2.083 ns a cycle, and a model of the record store that counts every
-record's holders. A gate holds closes back while a burst of arrivals is
-decided, so the model's prediction of each outcome is exact. The runs are
-listed below.
+record's holders and completes every job after a random delay, one in ten
+of them not clean. A gate holds closes back while a burst of arrivals is
+decided, and the bursts start only once every walk has issued its jobs, so
+the model's prediction of each outcome is exact. The model predicts the
+jobs of a close when its walk starts, which the close counter marks. The
+runs are listed below.
 
 .. table:: Aligner testbench runs
 
@@ -292,13 +391,20 @@ listed below.
    4 and 512 streams                   The same at the ends of NUM_STREAMS
    240 per second                      The same with a period that is not whole ns
    10 per second, 64 streams           The same with the longest period
+   64 streams, settled close 5,700 ns  The same with three records per segment, so
+   before a real-time deadline         real-time frames pass settled frames mid-walk
+                                       (at least one such pass is required)
    Random start state                  Flops of the aligner, then of its table, random
    ==================================  ==================================================
 
-Each run checks the delta of every arrival's operation, every job against
-the model's (frame_records included), that the jobs from first to last number
-exactly frame_records, that no operation touches a free record and no count goes
-negative, that every record is free at the end, and every counter total.
+Each run checks the delta of every arrival's operation, every job of both
+kinds against the model's (present, late, off-nominal, anchor, later end,
+gap_pos, gap_len and frame_records), that the jobs from first to last number
+exactly frame_records, that a real-time frame starts inside a settled frame
+only after a whole number of settled segments, that no operation or job
+names a free record and no count goes negative, that every record is free
+at the end, that some settled job had a later end, and every counter
+total.
 Concurrent assertions check the handshakes, the FIFOs, the close order of
 each kind and a count of outstanding holds, which must be zero whenever the
 aligner is idle and holds nothing.

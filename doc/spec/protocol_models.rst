@@ -20,13 +20,22 @@ five minutes.
 Messages model
 ~~~~~~~~~~~~~~
 
-The sender numbers its data packets from a start sequence of its epoch,
-keeps a descriptor per outstanding packet (sent, acknowledged, abandoned,
-resend requested, retry count) and frees descriptors in order from the
-oldest. A retransmit timeout resends the oldest outstanding packet and a NAK
-marks packets for resend. After the give-up count the oldest packet is
-abandoned. The sender may restart at any time with a newer epoch and a new
-start sequence, and its control receiver then loses its synchronized bit.
+The sender follows the transmit transport's sender rules. Its entries are
+numbered in allocation order across epochs, each with its epoch, its state
+(filled, sent, acknowledged, abandoned) and its resend flag, and the tail,
+drop, send and head pointers of the retransmit buffer. A segment is appended
+at any time while the epoch has data left, and the abandon rule then
+abandons the entry at drop until fewer than TABLE entries lie between drop
+and head. A first send is made from send while it is less than the window
+above the tail and the epoch gate is open. A NAK marks sent entries for
+resend. A retransmit timeout marks the oldest live sent entry for resend
+until the timer's try count reaches the give-up count, and then abandons
+it. The tail moves over entries that are no longer live and restarts the
+try count. The sender may renew its epoch at any time. Old entries keep
+their epoch and are resent unchanged, acks and NAKs of either epoch act on
+their own entries from tail to send, and no entry of the new epoch is sent
+while an old one is still in the buffer. The control receiver keeps its
+state across a renewal.
 
 The receiver keeps the synchronized bit, the epoch, the highest sequence,
 the bitmap and the NAK floor, and applies the receive rules in table order.
@@ -43,27 +52,31 @@ duplicate and reorder them. A packet sent into a full channel is lost. A
 packet may stay in the channel for any time, so every old packet can be
 replayed.
 
-The constants of the two runs are given below. The second run is made from
-the same file by ``make model``.
+The constants of the three runs are given below. ``make model`` makes the
+second and third runs from the same file.
 
 .. table:: Messages model sizes
 
-   ====================================  ===============  ==================
-   Constant                              ``transport``    ``transport_restart``
-   ====================================  ===============  ==================
-   Sequence space                        3 bits           3 bits
-   Receive window and send window        2                2
-   Data packets per epoch                3                2
-   Sender epochs                         2                2
-   Receiver (control) epochs             1                2
-   Control packets per control epoch     2                2
-   Give-up count, sender and receiver    1                1
-   Channel slots per direction           2                2
-   ====================================  ===============  ==================
+   ====================================  =============  ===================  =====================
+   Constant                              ``transport``  ``transport_renew``  ``transport_restart``
+   ====================================  =============  ===================  =====================
+   Sequence space                        3 bits         3 bits               3 bits
+   Receive window and send window        2              2                    2
+   Data packets per epoch                3              2                    2
+   Sender epochs                         1              2                    1
+   Receiver (control) epochs             1              1                    2
+   Control packets per control epoch     2              2                    2
+   Give-up count, sender and receiver    1              1                    1
+   Descriptor table (TABLE)              3              3                    3
+   Channel slots per direction           2              2                    2
+   ====================================  =============  ===================  =====================
 
-Epoch 0 starts at sequence 7, so the window wraps inside every run. A new
-sender epoch starts either at 7 again, where every old sequence number is
-reused, or at 3.
+Epoch 0 starts at sequence 7, so the window wraps inside every run. A
+renewed epoch starts at 7 again, as the block starts every epoch at the
+same sequence, so every old sequence number is reused and only the ack
+epoch tells old entries from new ones. With three descriptors, the abandon
+rule fires whenever the sender appends past two entries that are still in
+the buffer.
 
 The model checks the properties below.
 
@@ -78,7 +91,11 @@ The model checks the properties below.
    * - Delivery only inside the window
      - Assertions that the serial compare and the window agree with the sender's order
    * - A descriptor is freed only when acknowledged or abandoned, and is never sent after that
-     - Assertion when the oldest entry is freed and at every send
+     - Assertion when the tail passes an entry and at every send
+   * - The descriptor table never overfills
+     - Invariant on head and drop after every append
+   * - No entry of a new epoch is sent while an old-epoch entry is in the buffer
+     - Invariant on every sent or acknowledged entry of the current epoch
    * - An ack never names data that was not delivered
      - Assertion at the sender
    * - An ack or NAK never names a sequence not yet sent
@@ -134,16 +151,18 @@ The model checks the properties below.
 Results
 ~~~~~~~
 
-The runs below were made with ``make model`` on a shared machine, so the
-times are only a guide. Every run ended with no error.
+The runs below were made with ``make model`` on a shared machine that was
+running simulations at the same time, so the times are only a guide. Every
+run ended with no error.
 
 .. table:: Model runs
 
    ======================  ============  ============  ========
    Run                     States        Rules fired   Time
    ======================  ============  ============  ========
-   transport               2,007,061     16,908,647    55 s
-   transport_restart       4,169,081     36,400,409    74 s
+   transport               93,564        767,622       7 s
+   transport_renew         408,811       3,326,870     38 s
+   transport_restart       201,532       1,703,317     15 s
    rxt_pipe                2,255,994     13,923,866    83 s
    ======================  ============  ============  ========
 
@@ -163,8 +182,16 @@ the model was run once outside ``make model`` and found no error in
   already covers.
 * The messages model holds one stream, an ack as a bitmap rather than four
   ranges, and at most two epochs on each side. Epoch numbers do not wrap.
-* Receiver restarts and three packets per epoch are run separately, because
-  together they took the run past five minutes.
+* Receiver restarts, epoch renewals and three packets per epoch are run
+  separately, because any two of them together took a run past five
+  minutes on a loaded machine (the renewal with three packets per epoch
+  reached 16,686,978 states in 282 s once, and did not finish in 300 s
+  another time). The renewal is therefore checked with two packets per
+  epoch and a receiver that keeps its control epoch.
+* The ring is not modelled. The abandon rule acts on the descriptor count
+  alone, so abandons for ring space, the skip of a grant for lack of room
+  and the pinning of an entry being read are absent. The ack engine applies
+  a control packet in one step.
 * The pipeline model leaves out stream resets, stream enables, epochs, the
   reservation and the timer arm queues. Its sequences do not wrap.
 
@@ -189,8 +216,12 @@ transport protocol or of the receive transport.
   in the model, and it never occurs while the limit below holds.
 * The limit on packets per epoch also protects the highest sequence carried
   in acks and NAKs. At three bits the scaled limit (half the space minus the
-  window) leaves no room for a gap, so the runs use three packets per epoch,
-  which keeps every sequence of an epoch within half the space.
+  window) leaves no room for a gap, so the runs use at most three packets
+  per epoch, which keeps every sequence of an epoch within half the space.
+* An ack or NAK acts only on the entries of the data epoch that it names.
+  Because every epoch of the block starts at the same sequence, a renewed
+  epoch reuses each old sequence number, and the epoch is the only thing
+  that tells the entries apart.
 * Only a packet arms the watchdog, so a watchdog NAK is sent at most once
   per accepted packet.
 
@@ -219,6 +250,11 @@ gives what the model found in each case.
    M4    Packets per epoch within half the space        At six packets per epoch, a duplicated
                                                         stale NAK naming the first sequence is
                                                         read as newer than the sender's newest
+   M5    Acks mapped by their own data epoch            Two old-epoch entries, a renewal, the
+                                                        abandon rule drops both old entries, new
+                                                        sequences 7 and 0 are sent, and a late ack
+                                                        of the old epoch naming 0 frees the new
+                                                        entry 0, which was never delivered
    P1    Forwarding register                            An update issued four cycles after one of
                                                         the same stream reads the RAM in the cycle
                                                         of that write and loses it
@@ -252,15 +288,22 @@ are described below, each with the testbench and case that run it.
   of one epoch, then one at sequence 0 of a newer epoch, then replay the ack
   at sequence 6 of the old epoch and the ack at sequence 0 of the new one.
   Both replays must be rejected, the second counted as replayed control, and
-  neither may free a descriptor. It runs as ``case_m3_control_epoch_first``
-  in ``tb_tx_transport_model``. The retransmit buffer is not built yet, so
-  the descriptor check is not made.
+  neither may free a descriptor. It runs as ``case_replay`` (the part named
+  "M3 control epoch first") in ``bpdc_tx_transport_tb``. The descriptor
+  check is not made there, because a control packet frees no descriptor
+  itself.
 * M4, per-epoch limit. Accept sequences 0 and 2^31 - W of one epoch, then
   replay sequence 0 and an ack or NAK whose ack high is 0. Both must be
   rejected (too old at the receiver, ignored at the sender). It runs as
-  ``case_m4_epoch_limit`` in ``bpdc_rx_transport_model_tb``, which checks the
-  receiver. The sender's half needs the retransmit buffer, which is not
-  built yet.
+  ``case_m4_epoch_limit`` in ``bpdc_rx_transport_model_tb`` for the
+  receiver, and as ``case_model_counterexamples`` in ``bpdc_tx_transport_tb``
+  for the sender, where an ack or NAK 2^31 away from the entries frees and
+  marks nothing.
+* M5, acks by data epoch. After an epoch renewal, hold back the control
+  center's ack of the new epoch's sequence 0, then send an ack of the old
+  epoch naming sequence 0. The new entry 0 must still be resent by the
+  retransmit timeout. It runs as the top-level test ``ack_epoch``, and at
+  the unit as ``case_model_counterexamples`` in ``bpdc_tx_transport_tb``.
 * P1, forwarding at distance four. Drive a packet and then a NAK expiry of
   the same stream so that the expiry issues exactly four cycles after the
   packet, with no other traffic. The expiry must see the packet's gap. It

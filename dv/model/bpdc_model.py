@@ -471,6 +471,7 @@ class Model:
         self.counters = [0] * 64
         self.irq_enable = 0
         self.ecc_inject = 0
+        self.settled = None
         self.reset_alignment()
 
     def reset_alignment(self):
@@ -936,14 +937,23 @@ class Model:
         return out
 
     def close_settled(self, slot):
-        """Settled close: the slot releases its records. The settled stream
-        is not built, so nothing is predicted on the wire, and the records
-        it would carry are kept in settled_out."""
+        """Settled close: the slot's settled frame, with its substitutes and
+        segments counted whatever the destinations take, then the slot
+        releases its records. Returns the frame's records. The substitutes
+        of the frame are also predicted by the float64 substitution model
+        into settled_out, for the substitution tests."""
         self.settled_out[slot] = self.settled_records(slot)
+        if self.settled is None:
+            import bpdc_settled
+            self.settled = bpdc_settled.SettledModel(self)
+        records = self.settled.close(slot)
+        if records:
+            self.count("ob_segments", len(self.settled.segments(records)))
         self.slots.pop(slot, None)
         self.closed_rt.discard(slot)
         self.count("al_st_close")
         self.release_draining()
+        return records
 
     def settled_records(self, slot):
         """Records of a settled close in stream order, and the settled

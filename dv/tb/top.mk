@@ -26,6 +26,13 @@ TOP_CASES := bringup align_hold ingress_ip checksums mac_errors clear_refused na
              gcm_tx_no_key gcm_key_busy gcm_large gcm_jumbo gcm_rate_rekey \
              gcm_ack_no_key gcm_phase_regs gcm_cut_mac
 
+TOP_SETTLED_CASES := settled_frames recovery ecc_poison nak_replay lost_acks dest_stops_acking \
+                     ring_full table_full abandon_giveup epoch_renewal reset_core_settled \
+                     reset_mac_settled close_coincide watchdog_loss window_horizon outage_512 \
+                     ack_epoch
+
+TOP_CASES += $(TOP_SETTLED_CASES)
+
 TOP_LONG_CASES := slot_map_full
 
 top-gcm_rate_rekey: TOP_PARAMS = -GNUM_STREAMS=512 -GWINDOW=64 -GNUM_RECORDS=16384 \
@@ -65,11 +72,25 @@ TOP_END_CASES_streams512 := $(TOP_END_CASES) slot_map latency
 top_end_cases = $(or $(TOP_END_CASES_$(1)),$(TOP_END_CASES))
 TOP_END_TARGETS := $(foreach end,$(TOP_ENDS),$(addprefix topend-$(end)-,$(call top_end_cases,$(end))))
 
+# All streams recover after an outage at the full stream count
+top-outage_512: TOP_PARAMS = -GNUM_STREAMS=512 -GWINDOW=64 -GNUM_RECORDS=16384 -GNUM_PHASORS=12 \
+                             -GRETX_BYTES=65536 -GTX_ENTRIES=128
+
+# 1,400 slots of 20 us at 32 streams run past the default watchdog
+top-recovery_long: TOP_EXTRA = +max_cycles=40000000
+top-recovery_long: TOP_PARAMS = -GNUM_STREAMS=32 -GWINDOW=64 -GNUM_RECORDS=1024 -GNUM_PHASORS=12 \
+                                -GRETX_BYTES=65536 -GTX_ENTRIES=128
+
+# The receive window against the horizon needs the smallest window
+top-window_horizon: TOP_PARAMS = -GNUM_STREAMS=16 -GWINDOW=16 -GNUM_RECORDS=1024 -GNUM_PHASORS=12 \
+                                 -GRETX_BYTES=65536 -GTX_ENTRIES=128
+
+# The retransmit property of the transmit transport is bound into every run
 TOP_SOURCES = --timescale 1ps/1ps -Irtl/common -f $(TOP_FILELIST) \
-              dv/tb/bpdc_tb.sv dv/tb/bpdc_bridge.c
+              dv/formal/sby/bpdc_tx_transport_sva.sv dv/tb/bpdc_tb.sv dv/tb/bpdc_bridge.c
 
 # $(call TOP_PLUSARGS,TEST,DIR): the capture of TEST goes to DIR
-TOP_PLUSARGS = +test=$(1) +peer=$(TOP_PEER) +pcap=$(2)/$(1).pcap +seed=$(TOP_SEED)
+TOP_PLUSARGS = +test=$(1) +peer=$(TOP_PEER) +pcap=$(2)/$(1).pcap +seed=$(TOP_SEED) $(TOP_EXTRA)
 
 # -----------------------------------------------------------------------------
 # Targets
@@ -150,6 +171,14 @@ top-latency-seeds:
 	  $(addprefix $(TOP_BUILD)/top-latency-seed,$(addsuffix .log,$(TOP_LATENCY_SEEDS))) \
 	  > $(RESULTS)/top-latency-seeds.log; status=$$?; \
 	  cat $(RESULTS)/top-latency-seeds.log; exit $$status
+
+# The recovery target over at least 2,000 lost records, outside CI
+test-recovery: top-recovery_long
+	@mkdir -p $(RESULTS)
+	@$(PYTHON) scripts/summarize.py $(TOP_BUILD) top-recovery_long \
+	  > $(RESULTS)/test-recovery.log 2>&1; echo "exit $$?" >> $(RESULTS)/test-recovery.log
+	@grep -h 'recovery:' $(TOP_BUILD)/top-recovery_long.log || true
+	@cat $(RESULTS)/test-recovery.log
 
 TOP_TESTS += test-top test-top-ends
 

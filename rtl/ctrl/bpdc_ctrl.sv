@@ -35,15 +35,18 @@ module bpdc_ctrl
     output logic                irq_o,
 
     // Configuration
-    output bpdc_cfg_glb_t                 cfg_glb_o,
-    output bpdc_cfg_net_t                 cfg_net_o,
-    output bpdc_cfg_slot_t                cfg_slot_o,
-    output bpdc_cfg_tmr_t                 cfg_tmr_o,
-    output bpdc_cfg_out_t                 cfg_out_o,
-    output bpdc_cfg_epoch_t               cfg_epoch_o,
-    output bpdc_cfg_pps_t                 cfg_pps_o,
-    output bpdc_cfg_dest_t  [NumDest-1:0] cfg_dest_o,
-    output logic                          epoch_wr_o,
+    output bpdc_cfg_glb_t                  cfg_glb_o,
+    output bpdc_cfg_net_t                  cfg_net_o,
+    output bpdc_cfg_slot_t                 cfg_slot_o,
+    output bpdc_cfg_tmr_t                  cfg_tmr_o,
+    output bpdc_cfg_out_t                  cfg_out_o,
+    output bpdc_cfg_epoch_t                cfg_epoch_o,
+    output bpdc_cfg_pps_t                  cfg_pps_o,
+    output bpdc_cfg_dest_t  [ NumDest-1:0] cfg_dest_o,
+    output logic                           epoch_wr_o,
+    output logic            [         1:0] ecc_mode_o,
+    output logic            [WordIdxW-1:0] ecc_word_o,
+    input  logic                           ecc_done_i,
 
     // Time unit
     output logic            phc_cmd_valid_o,
@@ -75,8 +78,9 @@ module bpdc_ctrl
     output bpdc_host_tx_beat_t htx_beat_o,
 
     // Events
-    input logic [NumCnt-1:0] cnt_evt_i,
-    input logic [NumIrq-1:0] irq_evt_i
+    input logic [ NumCnt-1:0] cnt_evt_i,
+    input logic [NumDest-1:0] dest_sent_i,
+    input logic [ NumIrq-1:0] irq_evt_i
 );
 
   localparam int unsigned NumBlocks = 6;
@@ -229,6 +233,7 @@ module bpdc_ctrl
       .hrx_avail_i (hrx_avail),
       .ets_avail_i (ets_rd_valid_i),
       .htx_busy_i  (htx_busy),
+      .dest_sent_i (dest_sent_i),
       .align_en_o  (align_en),
       .span_o      (span),
       .cfg_glb_o   (cfg_glb_o),
@@ -238,7 +243,10 @@ module bpdc_ctrl
       .cfg_out_o   (cfg_out_o),
       .cfg_epoch_o (cfg_epoch_o),
       .cfg_dest_o  (cfg_dest_o),
-      .epoch_wr_o  (epoch_wr_o)
+      .epoch_wr_o  (epoch_wr_o),
+      .ecc_mode_o  (ecc_mode_o),
+      .ecc_word_o  (ecc_word_o),
+      .ecc_done_i  (ecc_done_i)
   );
 
   bpdc_ctrl_stream #(

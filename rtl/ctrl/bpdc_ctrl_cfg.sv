@@ -40,6 +40,7 @@ module bpdc_ctrl_cfg
     input logic hrx_avail_i,
     input logic ets_avail_i,
     input logic htx_busy_i,
+    input logic [NumDest-1:0] dest_sent_i,
 
     // Configuration
     output logic                          align_en_o,
@@ -51,7 +52,12 @@ module bpdc_ctrl_cfg
     output bpdc_cfg_out_t                 cfg_out_o,
     output bpdc_cfg_epoch_t               cfg_epoch_o,
     output bpdc_cfg_dest_t  [NumDest-1:0] cfg_dest_o,
-    output logic                          epoch_wr_o
+    output logic                          epoch_wr_o,
+
+    // Error injection into the record store
+    output logic [         1:0] ecc_mode_o,
+    output logic [WordIdxW-1:0] ecc_word_o,
+    input  logic                ecc_done_i
 );
 
   // ===========================================================================
@@ -111,6 +117,8 @@ module bpdc_ctrl_cfg
   bpdc_cfg_epoch_t                       epoch_q;
   logic                                  epoch_wr_q;
   logic                                  phc_stepped_q;
+  logic            [         1:0]        ecc_mode_q;
+  logic            [WordIdxW-1:0]        ecc_word_q;
 
   logic            [ NumDest-1:0]        dest_en_q;
   logic            [ NumDest-1:0]        dest_ipv6_q;
@@ -145,6 +153,21 @@ module bpdc_ctrl_cfg
 
   assign span_slow_o  = write_i && (addr_i == RegCtrl) && align_rise;
 
+  // Packets sent to each destination, wrapping
+  logic [NumDest-1:0][31:0] dest_tx_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      dest_tx_count_q <= '0;
+    end else begin
+      for (int d = 0; d < NumDest; d++) begin
+        if (dest_sent_i[d]) begin
+          dest_tx_count_q[d] <= dest_tx_count_q[d] + 32'd1;
+        end
+      end
+    end
+  end
+
   logic                read_in_dest;
   logic [   DestW-1:0] read_dest;
   logic [ApbAddrW-1:0] read_dest_offset;
@@ -171,7 +194,7 @@ module bpdc_ctrl_cfg
     end else begin
       unique case (addr_i)
         RegId, RegBuild0, RegBuild1, RegSlotSpan: wr_ok_o = 1'b0;
-        RegCtrl, RegStatus, RegEpoch, RegMacLo, RegMacHi, RegIp4, RegUdpPort, RegIp6Base,
+        RegCtrl, RegStatus, RegEpoch, RegEccInject, RegMacLo, RegMacHi, RegIp4, RegUdpPort, RegIp6Base,
             RegIp6Base + 4, RegIp6Base + 8, RegIp6Base + 12, RegSlotRate, RegSlotBase,
             RegSlotRecip, RegSlotPeriod, RegSlotFrac, RegDeadline, RegHorizon, RegFuture,
             RegOffnomTol, RegTickDiv, RegAckDelay, RegNakDelay, RegNakBackoff, RegGiveup,
@@ -208,6 +231,7 @@ module bpdc_ctrl_cfg
         DestIp6Base + 12: rdata_o = dest_ip6_q[read_dest][31:0];
         DestPorts: rdata_o = {dest_port_q[read_dest], dest_src_port_q[read_dest]};
         DestStreams: rdata_o = {dest_settled_stream_q[read_dest], dest_rt_stream_q[read_dest]};
+        DestTxCount: rdata_o = dest_tx_count_q[read_dest];
         default: ;
       endcase
     end else begin
@@ -219,6 +243,7 @@ module bpdc_ctrl_cfg
         RegStatus:
         rdata_o = {27'd0, epoch_q.epoch_valid, phc_stepped_q, htx_busy_i, ets_avail_i, hrx_avail_i};
         RegEpoch: rdata_o = epoch_q.epoch;
+        RegEccInject: rdata_o = {12'd0, ecc_word_q, 14'd0, ecc_mode_q};
         RegMacLo: rdata_o = net_q.mac[31:0];
         RegMacHi: rdata_o = {16'd0, net_q.mac[47:32]};
         RegIp4: rdata_o = net_q.ip4;
@@ -351,8 +376,15 @@ module bpdc_ctrl_cfg
       epoch_q <= '0;
       epoch_wr_q <= 1'b0;
       phc_stepped_q <= 1'b0;
+      ecc_mode_q <= '0;
+      ecc_word_q <= '0;
     end else begin
       epoch_wr_q <= 1'b0;
+
+      // A write in the cycle the store takes the request wins
+      if (ecc_done_i) begin
+        ecc_mode_q <= '0;
+      end
 
       // Sticky step flag, set wins over clear
       if (phc_step_i) begin
@@ -377,6 +409,10 @@ module bpdc_ctrl_cfg
           RegEpoch: begin
             epoch_q    <= '{epoch_valid: 1'b1, epoch: wdata_i};
             epoch_wr_q <= 1'b1;
+          end
+          RegEccInject: begin
+            ecc_mode_q <= (wdata_i[1:0] == 2'd3) ? 2'd0 : wdata_i[1:0];
+            ecc_word_q <= wdata_i[19:16];
           end
           RegMacLo:        net_q.mac[31:0] <= wdata_i;
           RegMacHi:        net_q.mac[47:32] <= wdata_i[15:0];
@@ -488,6 +524,8 @@ module bpdc_ctrl_cfg
   assign cfg_out_o   = out_q;
   assign cfg_epoch_o = epoch_q;
   assign epoch_wr_o  = epoch_wr_q;
+  assign ecc_mode_o  = ecc_mode_q;
+  assign ecc_word_o  = ecc_word_q;
 
   // ===========================================================================
   // Checks

@@ -563,7 +563,11 @@ package bpdc_pkg;
     CNT_TX_RESET_DROP    = 51,
     CNT_TT_CTL_REPLAY    = 52,
     CNT_CR_TX_NO_KEY     = 53,
-    CNT_RX_RESET_DROP    = 55
+    CNT_RX_RESET_DROP    = 55,
+    CNT_TT_GIVEUP        = 58,
+    CNT_TT_CTL_NO_DEST   = 59,
+    CNT_TT_BUF_FULL      = 60,
+    CNT_TT_CTL_DROP      = 61
   } bpdc_cnt_e;
 
   localparam int unsigned NumCnt = 64;
@@ -593,6 +597,7 @@ package bpdc_pkg;
   localparam logic [ApbAddrW-1:0] RegIrqStatus = 16'h0018;
   localparam logic [ApbAddrW-1:0] RegIrqEnable = 16'h001C;
   localparam logic [ApbAddrW-1:0] RegEpoch = 16'h0020;
+  localparam logic [ApbAddrW-1:0] RegEccInject = 16'h0024;
 
   localparam logic [ApbAddrW-1:0] RegMacLo = 16'h0040;
   localparam logic [ApbAddrW-1:0] RegMacHi = 16'h0044;

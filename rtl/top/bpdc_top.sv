@@ -93,31 +93,34 @@ module bpdc_top
   // Configuration and events
   // ===========================================================================
 
-  bpdc_cfg_glb_t                 cfg_glb;
-  bpdc_cfg_net_t                 cfg_net;
-  bpdc_cfg_slot_t                cfg_slot;
-  bpdc_cfg_tmr_t                 cfg_tmr;
-  bpdc_cfg_out_t                 cfg_out;
-  bpdc_cfg_epoch_t               cfg_epoch;
-  bpdc_cfg_pps_t                 cfg_pps;
-  bpdc_cfg_dest_t  [NumDest-1:0] cfg_dest;
-  logic                          epoch_wr;
+  bpdc_cfg_glb_t                  cfg_glb;
+  bpdc_cfg_net_t                  cfg_net;
+  bpdc_cfg_slot_t                 cfg_slot;
+  bpdc_cfg_tmr_t                  cfg_tmr;
+  bpdc_cfg_out_t                  cfg_out;
+  bpdc_cfg_epoch_t                cfg_epoch;
+  bpdc_cfg_pps_t                  cfg_pps;
+  bpdc_cfg_dest_t  [ NumDest-1:0] cfg_dest;
+  logic                           epoch_wr;
+  logic            [         1:0] ecc_mode;
+  logic            [WordIdxW-1:0] ecc_word;
+  logic                           ecc_done;
 
-  logic            [ NumCnt-1:0] cnt_rx_parser;
-  logic            [ NumCnt-1:0] cnt_crypto;
-  logic            [ NumCnt-1:0] cnt_rx_transport;
-  logic            [ NumCnt-1:0] cnt_record_store;
-  logic            [ NumCnt-1:0] cnt_aligner;
-  logic            [ NumCnt-1:0] cnt_subst;
-  logic            [ NumCnt-1:0] cnt_out_builder;
-  logic            [ NumCnt-1:0] cnt_tx_transport;
-  logic            [ NumCnt-1:0] cnt_tx_path;
-  logic            [ NumCnt-1:0] cnt_evt;
+  logic            [  NumCnt-1:0] cnt_rx_parser;
+  logic            [  NumCnt-1:0] cnt_crypto;
+  logic            [  NumCnt-1:0] cnt_rx_transport;
+  logic            [  NumCnt-1:0] cnt_record_store;
+  logic            [  NumCnt-1:0] cnt_aligner;
+  logic            [  NumCnt-1:0] cnt_subst;
+  logic            [  NumCnt-1:0] cnt_out_builder;
+  logic            [  NumCnt-1:0] cnt_tx_transport;
+  logic            [  NumCnt-1:0] cnt_tx_path;
+  logic            [  NumCnt-1:0] cnt_evt;
 
-  logic            [ NumIrq-1:0] irq_record_store;
-  logic            [ NumIrq-1:0] irq_tx_transport;
-  logic            [ NumIrq-1:0] irq_tx_path;
-  logic            [ NumIrq-1:0] irq_evt;
+  logic            [  NumIrq-1:0] irq_record_store;
+  logic            [  NumIrq-1:0] irq_tx_transport;
+  logic            [  NumIrq-1:0] irq_tx_path;
+  logic            [  NumIrq-1:0] irq_evt;
 
   // Every unit drives only its own counter and interrupt bits
   assign cnt_evt = cnt_rx_parser | cnt_crypto | cnt_rx_transport | cnt_record_store
@@ -393,28 +396,31 @@ module bpdc_top
   bpdc_record_store #(
       .NUM_RECORDS(NUM_RECORDS)
   ) u_record_store (
-      .clk_i         (clk_core_i),
-      .rst_n_i       (rst_core_n),
-      .resv_valid_i  (resv_valid),
-      .resv_count_i  (resv_count),
-      .resv_ok_o     (resv_ok),
-      .rec_wr_valid_i(rec_wr_valid),
-      .rec_wr_ready_o(rec_wr_ready),
-      .rec_wr_i      (rec_wr),
-      .arr_valid_o   (arr_valid),
-      .arr_ready_i   (arr_ready),
-      .arr_o         (arr),
-      .ref_valid_i   (ref_valid),
-      .ref_ready_o   (ref_ready),
-      .ref_i         (ref_op),
-      .job_valid_i   (job_valid),
-      .job_ready_o   (job_ready),
-      .job_i         (job),
-      .rd_valid_o    (rd_valid),
-      .rd_ready_i    (rd_ready),
-      .rd_o          (rd),
-      .cnt_evt_o     (cnt_record_store),
-      .irq_evt_o     (irq_record_store)
+      .clk_i            (clk_core_i),
+      .rst_n_i          (rst_core_n),
+      .resv_valid_i     (resv_valid),
+      .resv_count_i     (resv_count),
+      .resv_ok_o        (resv_ok),
+      .rec_wr_valid_i   (rec_wr_valid),
+      .rec_wr_ready_o   (rec_wr_ready),
+      .rec_wr_i         (rec_wr),
+      .arr_valid_o      (arr_valid),
+      .arr_ready_i      (arr_ready),
+      .arr_o            (arr),
+      .ref_valid_i      (ref_valid),
+      .ref_ready_o      (ref_ready),
+      .ref_i            (ref_op),
+      .job_valid_i      (job_valid),
+      .job_ready_o      (job_ready),
+      .job_i            (job),
+      .rd_valid_o       (rd_valid),
+      .rd_ready_i       (rd_ready),
+      .rd_o             (rd),
+      .ecc_mode_i       (ecc_mode),
+      .ecc_word_i       (ecc_word),
+      .ecc_inject_done_o(ecc_done),
+      .cnt_evt_o        (cnt_record_store),
+      .irq_evt_o        (irq_record_store)
   );
 
   // ===========================================================================
@@ -433,6 +439,8 @@ module bpdc_top
       .rst_n_i         (rst_core_n),
       .cfg_glb_i       (cfg_glb),
       .cfg_slot_i      (cfg_slot),
+      .cfg_out_i       (cfg_out),
+      .rt_slack_ns_i   (rt_slack_ns),
       .phc_i           (phc),
       .stream_en_i     (stream_en),
       .stream_drained_o(stream_drained),
@@ -510,38 +518,73 @@ module bpdc_top
   // Transmit transport
   // ===========================================================================
 
-  logic          seq_req_valid;
-  bpdc_seq_req_t seq_req;
-  logic          seq_gnt;
-  bpdc_seq_rsp_t seq_rsp;
+  logic                                         seq_req_valid;
+  bpdc_seq_req_t                                seq_req;
+  logic                                         seq_gnt;
+  bpdc_seq_rsp_t                                seq_rsp;
+  logic                                         seq_skip;
+  logic          [NumDest-1:0]                  app_valid;
+  logic          [NumDest-1:0][     10:0]       app_word;
+  logic          [NumDest-1:0][DataW-1:0]       app_data;
+  logic          [NumDest-1:0]                  app_done_valid;
+  logic          [NumDest-1:0][     13:0]       app_done_bytes;
+  logic          [NumDest-1:0]                  app_done_cancel;
+  logic          [NumDest-1:0][      1:0]       ring_valid;
+  logic          [NumDest-1:0][      1:0][13:0] ring_bytes;
+  logic                                         take_valid;
+  logic          [  DestW-1:0]                  take_dest;
+  logic                                         take_class;
+  logic                                         retx_rd_valid;
+  logic          [  DataW-1:0]                  retx_rd_data;
+  logic          [  KeepW-1:0]                  retx_rd_keep;
+  logic                                         retx_rd_last;
+  logic                                         retx_rd_ready;
+  logic          [NumDest-1:0]                  dest_sent;
 
   bpdc_tx_transport #(
       .WINDOW    (WINDOW),
       .RETX_BYTES(RETX_BYTES),
       .TX_ENTRIES(TX_ENTRIES)
   ) u_tx_transport (
-      .clk_i          (clk_core_i),
-      .rst_n_i        (rst_core_n),
-      .cfg_glb_i      (cfg_glb),
-      .cfg_dest_i     (cfg_dest),
-      .cfg_epoch_i    (cfg_epoch),
-      .cfg_tmr_i      (cfg_tmr),
-      .epoch_wr_i     (epoch_wr),
-      .seq_req_valid_i(seq_req_valid),
-      .seq_req_i      (seq_req),
-      .seq_gnt_o      (seq_gnt),
-      .seq_rsp_o      (seq_rsp),
-      .rxc_valid_i    (rxc_valid),
-      .rxc_ready_o    (rxc_ready),
-      .rxc_pkt_i      (rxc_pkt),
-      .tmr_arm_valid_o(tx_tmr_arm_valid),
-      .tmr_arm_ready_i(tx_tmr_arm_ready),
-      .tmr_arm_o      (tx_tmr_arm),
-      .tmr_exp_valid_i(tx_tmr_exp_valid),
-      .tmr_exp_ready_o(tx_tmr_exp_ready),
-      .tmr_exp_i      (tx_tmr_exp),
-      .cnt_evt_o      (cnt_tx_transport),
-      .irq_evt_o      (irq_tx_transport)
+      .clk_i            (clk_core_i),
+      .rst_n_i          (rst_core_n),
+      .cfg_glb_i        (cfg_glb),
+      .cfg_dest_i       (cfg_dest),
+      .cfg_epoch_i      (cfg_epoch),
+      .cfg_tmr_i        (cfg_tmr),
+      .epoch_wr_i       (epoch_wr),
+      .seq_req_valid_i  (seq_req_valid),
+      .seq_req_i        (seq_req),
+      .seq_gnt_o        (seq_gnt),
+      .seq_rsp_o        (seq_rsp),
+      .seq_skip_o       (seq_skip),
+      .app_valid_i      (app_valid),
+      .app_word_i       (app_word),
+      .app_data_i       (app_data),
+      .app_done_valid_i (app_done_valid),
+      .app_done_bytes_i (app_done_bytes),
+      .app_done_cancel_i(app_done_cancel),
+      .offer_valid_o    (ring_valid),
+      .offer_bytes_o    (ring_bytes),
+      .take_valid_i     (take_valid),
+      .take_dest_i      (take_dest),
+      .take_class_i     (take_class),
+      .rd_valid_o       (retx_rd_valid),
+      .rd_data_o        (retx_rd_data),
+      .rd_keep_o        (retx_rd_keep),
+      .rd_last_o        (retx_rd_last),
+      .rd_ready_i       (retx_rd_ready),
+      .rxc_valid_i      (rxc_valid),
+      .rxc_ready_o      (rxc_ready),
+      .rxc_pkt_i        (rxc_pkt),
+      .tmr_arm_valid_o  (tx_tmr_arm_valid),
+      .tmr_arm_ready_i  (tx_tmr_arm_ready),
+      .tmr_arm_o        (tx_tmr_arm),
+      .tmr_exp_valid_i  (tx_tmr_exp_valid),
+      .tmr_exp_ready_o  (tx_tmr_exp_ready),
+      .tmr_exp_i        (tx_tmr_exp),
+      .cnt_evt_o        (cnt_tx_transport),
+      .irq_evt_o        (irq_tx_transport)
   );
 
   // ===========================================================================
@@ -555,56 +598,74 @@ module bpdc_top
   bpdc_tx_path #(
       .NUM_STREAMS(NUM_STREAMS)
   ) u_tx_path (
-      .clk_core_i      (clk_core_i),
-      .rst_core_n_i    (rst_core_n),
-      .clk_mac_i       (clk_mac_i),
-      .rst_mac_n_i     (rst_mac_n),
-      .cfg_glb_i       (cfg_glb),
-      .cfg_net_i       (cfg_net),
-      .cfg_dest_i      (cfg_dest),
-      .rt_deadline_i   (rt_deadline),
-      .rt_slack_ns_i   (rt_slack_ns),
-      .seg_valid_i     (seg_valid),
-      .seg_ready_o     (seg_ready),
-      .seg_beat_i      (seg_beat),
-      .seg_meta_i      (seg_meta),
-      .seq_req_valid_o (seq_req_valid),
-      .seq_req_o       (seq_req),
-      .seq_gnt_i       (seq_gnt),
-      .seq_rsp_i       (seq_rsp),
-      .ctl_valid_i     (ctl_valid),
-      .ctl_ready_o     (ctl_ready),
-      .ctl_pkt_i       (ctl_pkt),
-      .htx_valid_i     (htx_valid),
-      .htx_ready_o     (htx_ready),
-      .htx_beat_i      (htx_beat),
-      .seal_in_valid_o (seal_in_valid),
-      .seal_in_ready_i (seal_in_ready),
-      .seal_in_beat_o  (seal_in_beat),
-      .seal_in_ctx_o   (seal_in_ctx),
-      .seal_out_valid_i(seal_out_valid),
-      .seal_out_ready_o(seal_out_ready),
-      .seal_out_beat_i (seal_out_beat),
-      .seal_out_fail_i (seal_out_fail),
-      .ctl_seal_valid_o(ctl_seal_valid),
-      .ctl_seal_ready_i(ctl_seal_ready),
-      .ctl_seal_hdr_o  (ctl_seal_hdr),
-      .ctl_seal_ctx_o  (ctl_seal_ctx),
-      .ctl_tag_valid_i (ctl_tag_valid),
-      .ctl_tag_ready_o (ctl_tag_ready),
-      .ctl_tag_i       (ctl_tag),
-      .ctl_tag_fail_i  (ctl_tag_fail),
-      .mac_time_i      (mac_time),
-      .ets_valid_o     (ets_valid),
-      .ets_o           (ets),
-      .tx_tvalid_o     (tx_tvalid_o),
-      .tx_tdata_o      (tx_tdata_o),
-      .tx_tkeep_o      (tx_tkeep_o),
-      .tx_tlast_o      (tx_tlast_o),
-      .tx_tuser_o      (tx_tuser_o),
-      .tx_tready_i     (tx_tready_i),
-      .cnt_evt_o       (cnt_tx_path),
-      .irq_evt_o       (irq_tx_path)
+      .clk_core_i       (clk_core_i),
+      .rst_core_n_i     (rst_core_n),
+      .clk_mac_i        (clk_mac_i),
+      .rst_mac_n_i      (rst_mac_n),
+      .cfg_glb_i        (cfg_glb),
+      .cfg_net_i        (cfg_net),
+      .cfg_dest_i       (cfg_dest),
+      .rt_deadline_i    (rt_deadline),
+      .rt_slack_ns_i    (rt_slack_ns),
+      .seg_valid_i      (seg_valid),
+      .seg_ready_o      (seg_ready),
+      .seg_beat_i       (seg_beat),
+      .seg_meta_i       (seg_meta),
+      .seq_req_valid_o  (seq_req_valid),
+      .seq_req_o        (seq_req),
+      .seq_gnt_i        (seq_gnt),
+      .seq_rsp_i        (seq_rsp),
+      .seq_skip_i       (seq_skip),
+      .app_valid_o      (app_valid),
+      .app_word_o       (app_word),
+      .app_data_o       (app_data),
+      .app_done_valid_o (app_done_valid),
+      .app_done_bytes_o (app_done_bytes),
+      .app_done_cancel_o(app_done_cancel),
+      .ring_valid_i     (ring_valid),
+      .ring_bytes_i     (ring_bytes),
+      .take_valid_o     (take_valid),
+      .take_dest_o      (take_dest),
+      .take_class_o     (take_class),
+      .rd_valid_i       (retx_rd_valid),
+      .rd_data_i        (retx_rd_data),
+      .rd_keep_i        (retx_rd_keep),
+      .rd_last_i        (retx_rd_last),
+      .rd_ready_o       (retx_rd_ready),
+      .ctl_valid_i      (ctl_valid),
+      .ctl_ready_o      (ctl_ready),
+      .ctl_pkt_i        (ctl_pkt),
+      .htx_valid_i      (htx_valid),
+      .htx_ready_o      (htx_ready),
+      .htx_beat_i       (htx_beat),
+      .seal_in_valid_o  (seal_in_valid),
+      .seal_in_ready_i  (seal_in_ready),
+      .seal_in_beat_o   (seal_in_beat),
+      .seal_in_ctx_o    (seal_in_ctx),
+      .seal_out_valid_i (seal_out_valid),
+      .seal_out_ready_o (seal_out_ready),
+      .seal_out_beat_i  (seal_out_beat),
+      .seal_out_fail_i  (seal_out_fail),
+      .ctl_seal_valid_o (ctl_seal_valid),
+      .ctl_seal_ready_i (ctl_seal_ready),
+      .ctl_seal_hdr_o   (ctl_seal_hdr),
+      .ctl_seal_ctx_o   (ctl_seal_ctx),
+      .ctl_tag_valid_i  (ctl_tag_valid),
+      .ctl_tag_ready_o  (ctl_tag_ready),
+      .ctl_tag_i        (ctl_tag),
+      .ctl_tag_fail_i   (ctl_tag_fail),
+      .mac_time_i       (mac_time),
+      .ets_valid_o      (ets_valid),
+      .ets_o            (ets),
+      .tx_tvalid_o      (tx_tvalid_o),
+      .tx_tdata_o       (tx_tdata_o),
+      .tx_tkeep_o       (tx_tkeep_o),
+      .tx_tlast_o       (tx_tlast_o),
+      .tx_tuser_o       (tx_tuser_o),
+      .tx_tready_i      (tx_tready_i),
+      .dest_sent_o      (dest_sent),
+      .cnt_evt_o        (cnt_tx_path),
+      .irq_evt_o        (irq_tx_path)
   );
 
   // ===========================================================================
@@ -639,6 +700,9 @@ module bpdc_top
       .cfg_pps_o           (cfg_pps),
       .cfg_dest_o          (cfg_dest),
       .epoch_wr_o          (epoch_wr),
+      .ecc_mode_o          (ecc_mode),
+      .ecc_word_o          (ecc_word),
+      .ecc_done_i          (ecc_done),
       .phc_cmd_valid_o     (phc_cmd_valid),
       .phc_cmd_o           (phc_cmd),
       .phc_inc_o           (phc_inc),
@@ -663,6 +727,7 @@ module bpdc_top
       .htx_ready_i         (htx_ready),
       .htx_beat_o          (htx_beat),
       .cnt_evt_i           (cnt_evt),
+      .dest_sent_i         (dest_sent),
       .irq_evt_i           (irq_evt)
   );
 

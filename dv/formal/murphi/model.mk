@@ -10,9 +10,11 @@ MODEL_LIMIT ?= 300
 
 MODEL_CFLAGS := -O2 -mcx16
 
-# transport_restart is the messages model with a receiver restart and two
-# packets per epoch, derived from the main model by its constants.
-MODELS := transport transport_restart rxt_pipe
+# The messages model runs three times from one file: with three packets in
+# one sender epoch, with an epoch renewal and two packets per epoch, and with
+# a receiver restart and two packets per epoch. Together they run past the
+# time limit.
+MODELS := transport transport_renew transport_restart rxt_pipe
 
 .PHONY: model
 model: $(addprefix model-,$(MODELS))
@@ -21,6 +23,11 @@ model: $(addprefix model-,$(MODELS))
 $(MODEL_OUT)/transport.m: $(MODEL_DIR)/bpdc_transport.m
 	@mkdir -p $(MODEL_OUT)
 	cp $< $@
+
+$(MODEL_OUT)/transport_renew.m: $(MODEL_DIR)/bpdc_transport.m
+	@mkdir -p $(MODEL_OUT)
+	sed -e 's/^\(  PER_EPOCH *: \)3;/\12;/' -e 's/^\(  EPOCHS *: \)1;/\12;/' $< > $@
+	grep -q '^  EPOCHS        : 2;' $@
 
 $(MODEL_OUT)/transport_restart.m: $(MODEL_DIR)/bpdc_transport.m
 	@mkdir -p $(MODEL_OUT)

@@ -68,6 +68,7 @@ module bpdc_ctrl_tb
   logic                                 htx_ready;
   bpdc_host_tx_beat_t                   htx_beat;
   logic               [     NumCnt-1:0] cnt_evt;
+  logic               [    NumDest-1:0] dest_sent;
   logic               [     NumIrq-1:0] irq_evt;
 
   bpdc_ctrl #(
@@ -121,6 +122,7 @@ module bpdc_ctrl_tb
       .htx_ready_i         (htx_ready),
       .htx_beat_o          (htx_beat),
       .cnt_evt_i           (cnt_evt),
+      .dest_sent_i         (dest_sent),
       .irq_evt_i           (irq_evt)
   );
 
@@ -977,6 +979,23 @@ module bpdc_ctrl_tb
     rd_check(RegEtsStatus, 32'h0, "ETS_STATUS empty");
     wr(RegEtsPop, 32'h1);
     check(pop_pulses == start + 3, "one pop per entry and none when empty");
+  endtask
+
+  // DEST_TX_COUNT counts the transmit path's pulses per destination
+  task automatic test_dest_tx_count();
+    int pulses[NumDest];
+    for (int d = 0; d < NumDest; d++) pulses[d] = 0;
+    for (int c = 0; c < 40; c++) begin
+      @(negedge clk);
+      dest_sent = NumDest'($urandom);
+      for (int d = 0; d < NumDest; d++) pulses[d] += int'(dest_sent[d]);
+    end
+    @(negedge clk);
+    dest_sent = '0;
+    for (int d = 0; d < NumDest; d++) begin
+      rd_check(RegDestBase + RegDestStride * 16'(d) + DestTxCount, 32'(pulses[d]),
+               $sformatf("DEST%0d_TX_COUNT", d));
+    end
   endtask
 
   task automatic test_counters();
@@ -1977,6 +1996,7 @@ module bpdc_ctrl_tb
     hrx_valid        = 1'b0;
     hrx_beat         = '0;
     cnt_evt          = '0;
+    dest_sent        = '0;
     irq_evt          = '0;
     build_table();
 
@@ -1993,6 +2013,7 @@ module bpdc_ctrl_tb
     test_epoch_keys();
     test_time();
     test_counters();
+    test_dest_tx_count();
     test_irq();
     test_host_rx();
     test_host_tx();
