@@ -302,7 +302,7 @@ end's words, so the tests that see settled substitutes fail on it.
                        records, acks freeing every entry, no resend, packet
                        counters
    recovery            Recovery figure over 150 slots (``recovery_long``: 32     passes
-                       streams and 1,400 slots, ``make test-recovery``, outside
+                       streams and 1,550 slots, ``make test-recovery``, outside
                        CI)
    outage_512          512 streams after a 50-slot outage, all measured again    not finished
                        once the resend storm has drained
@@ -332,6 +332,25 @@ end's words, so the tests that see settled substitutes fail on it.
 
 Every top-level test also checks the transmit transport's retransmit
 property (``a_never_sent_after_ack``), which is bound into the testbench.
+
+The settled figures below were measured on the merged tree. The recovery
+run had 1,400 slots then, which gave 1,938 lost records, so it fell short
+of the 2,000 that the target asks for. The test now runs 1,550 slots, and
+that length has not been run yet.
+
+.. table:: Settled stream figures
+
+   ==============================================  ==============================  ======================
+   Figure                                          Result                          Make target
+   ==============================================  ==============================  ======================
+   Lost records unflagged in the settled stream    1,935 of 1,938 (99.85 %), the   ``test-recovery``
+   (2 % loss and bursts of eight both ways, round  other 3 interpolated
+   trip a quarter of the horizon)
+   Lead latency with both closes together at 25,   155 to 157 (primary), 395 to    ``top-close_coincide``
+   50, 100 and 200 per second, core cycles         397 (backup)
+   Lead latency with the backup not acking, core   156 to 157 and 395 to 397       ``top-dest_stops_acking``
+   cycles, MTU 1500
+   ==============================================  ==============================  ======================
 
 The tests below are also in the default set, and ``slot_map_full`` runs
 only with ``make test-top-long``.

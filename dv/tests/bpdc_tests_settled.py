@@ -630,8 +630,8 @@ def test_recovery(env):
 
 def test_recovery_long(env):
     """Recovery target over at least 2,000 lost records: 32 streams for
-    1,400 slots, with about 5 % of first sends lost."""
-    bench = run_recovery(env, int(os.environ.get("BPDC_RECOVERY_SLOTS", "1400")),
+    1,550 slots, with about 4.3 % of first sends lost."""
+    bench = run_recovery(env, int(os.environ.get("BPDC_RECOVERY_SLOTS", "1550")),
                          streams=env.model.num_streams)
     env.check(len(bench.lost_records) >= 2_000,
               f"{len(bench.lost_records)} lost records, at least 2,000")
