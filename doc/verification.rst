@@ -320,7 +320,7 @@ exactly. Each prints the worst phasor error it saw.
    subst_extrap           Missing records extrapolated over one to four slots at  passes
                           frequency deviations up to the 32-bit ends, a stream
                           with no anchor, every record and the CNT_SB counters
-   subst_extrap_long_gap  Streams missing one to ten 100 µs slots at 10 per      passes
+   subst_extrap_long_gap  Streams missing one to ten 100 µs slots at 10 per       passes
                           second, more than a turn of rotation
    subst_hold_toggle      HOLD_MODE set and cleared between slots, each slot's    passes
                           substitutes held or extrapolated by the bit at its
@@ -426,10 +426,12 @@ The substitution figures below name the target that measured them.
    ==============================================  ===================  ===========================
    Worst substituted phasor error, interpolated    563 LSB (limit       ``test-subst-accuracy``
                                                    2,048)
-   Worst substituted phasor error, extrapolated    379 LSB              ``test-subst-accuracy``
-   Worst phasor error over 20,096 jobs,            596 LSB and 435 LSB  ``test-subst-accuracy-long``
+   Worst substituted phasor error, extrapolated    500 LSB              ``test-subst-accuracy``
+   Worst phasor error over 20,100 jobs,            596 LSB and 341 LSB  ``test-subst-accuracy-long``
    interpolated and extrapolated
    Worst phasor error in the real-time stream      243 LSB              ``top-subst_extrap``
+   Worst phasor error over gaps of up to ten       285 LSB              ``top-subst_extrap_long_gap``
+   slots
    Lead latency with every lead record             186 to 188 and 426   ``top-subst_latency``
    extrapolated, primary and backup (clear text)   to 428 core cycles
    ==============================================  ===================  ===========================
