@@ -608,7 +608,23 @@ The substitution figures below name the target that measured them.
 
 .. table:: Substitution figures
 
-   ==============================================  ===================  ====================checks the abort counter after three core resets in a row, and it passes
+   ==============================================  ===================  ===========================
+   Figure                                          Result               Target
+   ==============================================  ===================  ===========================
+   Worst substituted phasor error, interpolated    563 LSB (limit       ``test-subst-accuracy``
+                                                   2,048)
+   Worst substituted phasor error, extrapolated    500 LSB              ``test-subst-accuracy``
+   Worst phasor error over 20,100 jobs,            596 LSB and 341 LSB  ``test-subst-accuracy-long``
+   interpolated and extrapolated
+   Worst phasor error in the real-time stream      243 LSB              ``top-subst_extrap``
+   Worst phasor error over gaps of up to ten       285 LSB              ``top-subst_extrap_long_gap``
+   slots
+   Lead latency with every lead record             186 to 188 and 426   ``top-subst_latency``
+   extrapolated, primary and backup (clear text)   to 428 core cycles
+   ==============================================  ===================  ===========================
+
+No test of the default set fails at seed 1. The core reset test
+checks the abort counter after three core resets in a row, and it passes
 because the abort is reported after the last of them. The order of the
 resets makes the check sensitive to their spacing.
 
