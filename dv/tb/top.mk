@@ -28,12 +28,13 @@ TOP_CASES := bringup align_hold ingress_ip checksums mac_errors clear_refused na
 
 TOP_SETTLED_CASES := settled_frames recovery ecc_poison nak_replay lost_acks dest_stops_acking \
                      ring_full table_full abandon_giveup epoch_renewal reset_core_settled \
-                     reset_mac_settled close_coincide watchdog_loss window_horizon outage_512 \
+                     reset_mac_settled close_coincide watchdog_loss window_horizon \
                      ack_epoch
 
 TOP_CASES += $(TOP_SETTLED_CASES)
 
-TOP_LONG_CASES := slot_map_full
+# The 50-slot outage at 512 streams runs for about half an hour
+TOP_LONG_CASES := slot_map_full outage_512
 
 top-gcm_rate_rekey: TOP_PARAMS = -GNUM_STREAMS=512 -GWINDOW=64 -GNUM_RECORDS=16384 \
                                  -GNUM_PHASORS=12 -GRETX_BYTES=65536 -GTX_ENTRIES=128
