@@ -182,7 +182,7 @@ class SettledModel:
                 continue
             result[index] = []
             for seg_index, (first, chunk, last) in enumerate(segments):
-                flags = bm.FLAG_DIR_OUT | (bm.FLAG_CLEAR if model.clear_en else 0)
+                flags, _ = model.seal_key(model.num_streams + index, dest.key_phase)
                 header = bm.TransportHeader(ptype=bm.PTYPE_DATA, stream=dest.settled_stream,
                                             flags=flags,
                                             count=len(chunk),

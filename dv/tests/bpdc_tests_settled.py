@@ -131,6 +131,8 @@ class SettledBench(Bench):
                         nak_delay=cycles(3_000), nak_backoff=cycles(25_000),
                         giveup=self.timer_values["GIVEUP"], watchdog=cycles(25_000))
             args.update(self.center_args.get(index, {}))
+            if not self.clear:
+                args.setdefault("key", self.rekey(center, 0))
             bs.SettledCenter(self, center,
                              down=bs.Link(self.env.rng, **link.get("down", {})),
                              up=bs.Link(self.env.rng, **link.get("up", {})), **args)
@@ -139,6 +141,7 @@ class SettledBench(Bench):
 
     def enable_streams(self, count=None, first=0, **station_args):
         count = self.stream_count if count is None else count
+        station_args.setdefault("clear", self.clear)
         for index in range(first, first + count):
             self.env.write(Reg.STREAM_SEL, index)
             self.env.write(Reg.STREAM_CTRL, 1)
@@ -147,6 +150,8 @@ class SettledBench(Bench):
                                     bs.Link(self.env.rng, **self.station_link.get("down", {})),
                                     **station_args)
             station.wire_hook = self.on_wire
+            if not station_args["clear"]:
+                self.rekey(station, 0)
             self.stations.append(station)
 
     def bring_up(self, epoch=0x10, **station_args):
@@ -239,13 +244,12 @@ class SettledBench(Bench):
         station.transmit(packet)
 
     def on_wire(self, station, packet):
-        header = bm.TransportHeader.unpack(packet)
-        body = packet[bm.THDR_BYTES:-bm.TAG_BYTES]
-        records = [bm.Record.unpack(body[128 * k:128 * (k + 1)]) for k in range(len(body) // 128)]
         now = self.now_ns()
-        verdict = self.model.receive_data(header, records, now_ns=now)
-        if verdict == "accept" and records:
-            self.settled.record_written(header.stream, records[0], now)
+        failed, header, payload = self.model.open_packet(packet)
+        verdict = self.model.receive(packet, now_ns=now)
+        if verdict == "accept" and failed is None and header.count:
+            self.settled.record_written(header.stream, bm.Record.unpack(payload[:bm.RECORD_BYTES]),
+                                        now)
 
     def send_slot_linked(self, slot, streams=None, lead_ns=1_000):
         """Every listed station sends its record of slot over its up link.

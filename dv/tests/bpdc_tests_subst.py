@@ -240,9 +240,12 @@ def settled_observed(bench):
             if decoded["eth.dst"].lower() != bm.mac_text(center.mac) or \
                     header.stream != center.settled_stream or header.ptype != bm.PTYPE_DATA:
                 continue
-            segment = bm.SegmentHeader.unpack(payload[bm.THDR_BYTES:])
+            plain = center.keys.open(payload)
+            if plain is None:
+                continue
+            segment = bm.SegmentHeader.unpack(plain)
             slot = bench.slot_from_header(segment)
-            body = payload[bm.THDR_BYTES + bm.SEG_HDR_BYTES:-bm.TAG_BYTES]
+            body = plain[bm.SEG_HDR_BYTES:]
             for position in range(len(body) // bm.RECORD_BYTES):
                 record = bm.Record.unpack(body[128 * position:128 * (position + 1)])
                 found.setdefault((center.index, slot, record.stream), record)
@@ -261,6 +264,7 @@ def test_subst_settled_interp(env):
     for index in range(2):
         center = bp.ControlCenter(env, index)
         bench.centers.append(center)
+        bench.rekey(center, 0)
         bench.program_destination(center, True, rt=True, settled=True)
     bench.enable_streams()
     env.write(Reg.EPOCH, 0x10)
