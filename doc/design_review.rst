@@ -14,9 +14,7 @@ Findings
 
 The plan was reviewed before design work by working concrete cases through
 it. Each finding below gives the failing case, its severity, the fix that
-the design carries and the test or run that covers it. A covering entry of
-"not built yet" means the part of the design that the case exercises does
-not exist in this release, and the rule is in the specification.
+the design carries and the test or run that covers it.
 
 .. list-table:: Findings on the first review of the plan
    :header-rows: 1
@@ -36,7 +34,7 @@ not exist in this release, and the rule is in the specification.
      - high
      - At 50 reports/s a settled close and a real-time close fall in one cycle every slot, and the settled walk delays the real-time lead past 1 µs
      - Real-time close first on a tie, and a settled segment starts only if it ends before the next real-time deadline
-     - test-timer_wheel (tie order), test-subst (settled build guard); the settled walk is not built yet
+     - test-timer_wheel (tie order), test-aligner (settled walk paused for a real-time close), test-out_builder (settled guard), top-close_coincide (25, 50, 100 and 200 per second)
    * - DR-3
      - high
      - The lead budget covered one destination, so the backup's lead started about 2.5 µs after the deadline
@@ -46,7 +44,7 @@ not exist in this release, and the rule is in the specification.
      - high
      - A transmit descriptor table of W entries fills long before the ring, and the builder waits or overwrites a live descriptor
      - A descriptor table of TX_ENTRIES with its own send window, and abandon-oldest until a descriptor and two segments are free
-     - not built yet (retransmit buffer)
+     - test-tx_transport (abandon on ring space, on descriptors and with a held read), top-table_full, top-ring_full, top-dest_stops_acking
    * - DR-5
      - high
      - A stream disabled with records awaiting settlement leaks them, and on re-enable a stale present bit sends an old record
@@ -71,12 +69,12 @@ not exist in this release, and the rule is in the specification.
      - medium
      - Loss found only by the next arrival misses the horizon at low report rates
      - An arrival watchdog per stream that sends a tail NAK
-     - test-rx_transport (watchdog tail NAK), top-nak_resend
+     - test-rx_transport (watchdog tail NAK), top-nak_resend, top-watchdog_loss
    * - DR-10
      - medium
      - With W = 16 at 240/s a lost sequence leaves the window before its resend arrives
-     - span below W, refused at the register       t write
-     - est-ctrl (span against WINDOW at the boundary), top-slot_rules
+     - span below W, refused at the register write
+     - test-ctrl (span against WINDOW at the boundary), top-slot_rules, top-window_horizon
    * - DR-11
      - medium
      - After 2^31 + 2 packets a replay of the first one compares as newer
@@ -86,7 +84,7 @@ not exist in this release, and the rule is in the specification.
      - medium
      - A double-bit error found at the settled read leaves nothing to send, and the anchor may already point at the poisoned record
      - Every job carries its substitute's source, the poisoned record is replaced within the job, and anchors move only on a clean read
-     - test-record_store (double-bit error, anchor read in the same job), test-subst
+     - test-record_store (double-bit error, anchor and later end read in the same job), test-subst, top-ecc_poison
    * - DR-13
      - low
      - A destination's two streams share a key and would reuse nonces with one stream number
@@ -132,7 +130,7 @@ test or a rule of the specification.
      - medium
      - Renewing the epoch at the packet limit stopped protection traffic, and a buffered settled packet of the old epoch was rejected as stale
      - An early interrupt at 2^30 packets. Old epoch settled entries are resent unchanged and the new epoch waits for them
-     - test-tx_transport (warning at 2^30); the settled rule is not built yet
+     - test-tx_transport (warning at 2^30, epoch renewal), top-epoch_renewal
    * - SR-5
      - high
      - A core reset cut a transmit frame without TLAST, so the next frame joined it
@@ -143,6 +141,139 @@ test or a rule of the specification.
      - Duplicates were not acknowledged, so one lost ack stalled a sender until give-up
      - A duplicate or too-old packet of the current epoch arms the ack timer
      - test-rx_transport (duplicate after a lost ack)
+
+Later work
+==========
+
+The sealing, the settled stream and the substitution methods changed the
+architecture, and were reviewed the same way while they were built. The
+cases below were found by working them through the design or by the
+tests, and each is fixed in the design or listed in the known issues.
+
+.. list-table:: Findings on the sealing, settled stream and substitution
+   :header-rows: 1
+   :widths: 6 8 30 30 26
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - LR-1
+     - high
+     - A sealed packet cut by the next start of packet left its counter block and GHASH result queued, so every later sealed packet was checked against the wrong tag
+     - The cutting start of packet releases the cut packet's tag entries and unused keystream
+     - test-crypto (sealed packet cut at every length)
+   * - LR-2
+     - high
+     - Destination packets were sealed with key slot 512 + d at every stream count, out of range below 512 streams
+     - Key slot NUM_STREAMS + d
+     - top-sealed, top-latency (16 streams)
+   * - LR-3
+     - medium
+     - Two-word sealed packets cut back to back at one word per cycle could put 19 packets with tag entries into the 36-cycle delay, over the 16-entry queues
+     - A packet cut in the cycle after its second word is not opened
+     - none (the unit testbench leaves an idle cycle between packets)
+   * - LR-4
+     - medium
+     - A transmit packet whose plaintext is shorter than its header length hung the sealing service
+     - The length block flushes the GHASH engine, and the length is asserted
+     - assertion a_length_matches
+   * - LR-5
+     - medium
+     - A key commit could starve while both directions used the shared pipeline on every cycle
+     - A commit goes before the direction that does not own the cycle
+     - top-gcm_rate_rekey, test-gcm (commits under traffic)
+   * - LR-6
+     - high
+     - The time from a real-time close to its leads depended on which records were missing
+     - One fixed-latency pipeline per job kind, which present records pass too
+     - test-subst (latency of every kind), top-subst_latency
+   * - LR-7
+     - medium
+     - Real-time words could overtake or collide with settled words in the shared rotation CORDIC
+     - A real-time job waits until the last settled word has left the rotation
+     - test-subst (settled then real-time, random backpressure)
+   * - LR-8
+     - medium
+     - The vectoring angle of a small anchor kept few bits and spoiled interpolation toward a large one
+     - The parts are normalized before vectoring
+     - test-subst, test-subst-accuracy (small and one-LSB phasors)
+   * - LR-9
+     - high
+     - A resend read of the oldest entry held its descriptor, so 144 settled copies were skipped when the table filled
+     - Descriptors are freed past a frame being read while its ring words stay held
+     - test-tx_transport (abandon with a held read), top-table_full
+   * - LR-10
+     - high
+     - A skipped settled sequence shifted every later ack onto the wrong entry
+     - The epoch's sequence offset moves with each skip
+     - test-tx_transport (acks after skipped sequences)
+   * - LR-11
+     - high
+     - A real-time walk running past the next deadline left non-lead copies waiting for a wire guard that could not pass while the close waited for the builder
+     - Non-lead real-time copies are dropped while a deadline is due
+     - test-tx_path (deadline due), top-phc_step
+   * - LR-12
+     - high
+     - An entry freed after it was queued for resend was sent
+     - The offer is checked against the entry's flags in the cycle it is taken
+     - test-tx_transport (freed after queued), formal-tx_transport-bmc, the bound property in every top-level run
+   * - LR-13
+     - medium
+     - An ack or NAK of a long span could back up into the receive path
+     - A queue of four, one 64-entry group per cycle and at most 32 cycles per packet, overflow counted
+     - test-tx_transport (random spans)
+   * - LR-14
+     - high
+     - A settled guard of 4,800 ns at a slot period below it held settled segments forever
+     - The guard is the smaller of 4,800 ns and half the period, the pause the smaller of 5,600 ns and three quarters of it
+     - test-aligner (240 per second), test-out_builder (guard at a short period)
+   * - LR-15
+     - high
+     - After a PHC step the piled-up closes waited for a slack that could not rise, and the output path stopped
+     - The guard lifts at zero slack, and the pause is waived while a settled close waits for the walk in hand
+     - top-phc_step
+   * - LR-16
+     - high
+     - A real-time frame between two segments of a settled frame overwrote the builder's state of the settled frame
+     - Records left and segment index kept per kind
+     - test-out_builder (settled frame passed by a real-time frame)
+   * - LR-17
+     - medium
+     - A draining stream's anchor could be released while a job of the other close kind still named it
+     - The release waits until no job of the other kind is out
+     - none (found by reasoning, listed in the known issues)
+   * - LR-18
+     - high
+     - At 512 streams the first close after ALIGN_EN waited for the record store's reset sweep and its leads left 2,051 and 2,291 cycles after the deadline
+     - The store takes jobs during its reset sweep
+     - topend-streams512-latency
+   * - LR-19
+     - high
+     - A settled copy that the crypto unit could not seal (no key in its phase) would have been committed to the ring
+     - The frame writer's commit is cancelled for such a copy, so it is never stored or sent
+     - none directed; top-gcm_tx_no_key covers the real-time case
+   * - LR-20
+     - medium
+     - The APB read path missed 480 MHz by 79 ps after placement
+     - Reads take one wait state from a registered address
+     - synth-place-unit-ctrl, test-ctrl and test-top (one wait state checked on every read)
+   * - LR-21
+     - medium
+     - With the read wait state an HRX_DATA read could return a word without advancing when a frame committed between setup and access
+     - The word follows what the setup cycle saw
+     - test-ctrl (host receive race at every offset)
+   * - LR-22
+     - low
+     - A PHC set could not load the fraction
+     - PHC_FRAC is staged and loaded with seconds and nanoseconds
+     - top-phc_frac, test-time
+   * - LR-23
+     - low
+     - A frame starting in the first MAC cycle after a MAC reset was dropped without a count
+     - It counts on CNT_RX_RESET_DROP, and frames lost whole in the FIFO to a MAC reset are specified as uncounted
+     - top-reset_mac, test-rx_parser
 
 Model counterexamples
 =====================
@@ -180,6 +311,11 @@ keeps every rule, and each counterexample is a directed test.
      - More than half the sequence space per epoch lets a stale NAK read as newer than the newest sequence
      - At most 2^31 minus the window packets per epoch
      - test-rx_transport (model case M4), test-tx_transport (limit stop), make model
+   * - M5
+     - high
+     - With acks applied to any epoch, an ack of the old epoch frees the new epoch's entry with the same sequence
+     - Acks and NAKs act only on entries of the data epoch they name
+     - test-tx_transport (model case M5), top-ack_epoch, make model
    * - P1
      - high
      - Without the forwarding register an update issued four cycles after another of the same stream reads the RAM in the cycle of its write and loses it

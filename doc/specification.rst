@@ -152,8 +152,8 @@ A settled packet of an old epoch that is still waiting for its ack must be
 resent unchanged, with the old epoch. A new epoch therefore takes effect for
 settled data only once every old-epoch entry has been acknowledged or
 abandoned, and the receiving control center keeps accepting resends of the
-previous epoch until then. The settled stream is not built yet, and this
-rule is recorded here for it.
+previous epoch until then. The transmit transport chapter gives the gate
+that holds new-epoch settled packets back.
 
 Resets
 ======

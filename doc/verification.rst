@@ -178,9 +178,9 @@ The model covers the parts listed below.
                            on a tie, draining
    Substitution            Measured, held, extrapolated and no-data records
                            with their words, in the real-time stream.
-                           Interpolation in the settled stream, whose records
-                           are predicted but not yet sent. Poison and corrected
-                           errors from ECC_INJECT
+                           Interpolated and extrapolated records in the
+                           settled stream. Poison and corrected errors from
+                           ECC_INJECT
    Output builder          Segment size from the MTU with the IPv6 header, lead
                            size, segment headers, copies per destination
    Transmit                Destination stream numbers, sequences restarting at

@@ -69,6 +69,9 @@ module bpdc_ctrl_tb
   bpdc_host_tx_beat_t                   htx_beat;
   logic               [     NumCnt-1:0] cnt_evt;
   logic               [    NumDest-1:0] dest_sent;
+  logic               [            1:0] ecc_mode;
+  logic               [   WordIdxW-1:0] ecc_word;
+  logic                                 ecc_done = 1'b0;
   logic               [     NumIrq-1:0] irq_evt;
 
   bpdc_ctrl #(
@@ -99,6 +102,9 @@ module bpdc_ctrl_tb
       .cfg_pps_o           (cfg_pps),
       .cfg_dest_o          (cfg_dest),
       .epoch_wr_o          (epoch_wr),
+      .ecc_mode_o          (ecc_mode),
+      .ecc_word_o          (ecc_word),
+      .ecc_done_i          (ecc_done),
       .phc_cmd_valid_o     (phc_cmd_valid),
       .phc_cmd_o           (phc_cmd),
       .phc_inc_o           (phc_inc),
@@ -701,7 +707,7 @@ module bpdc_ctrl_tb
     logic [31:0] data;
     holes = '{
         16'h000C,
-        16'h0024,
+        16'h0028,
         16'h003C,
         16'h0060,
         16'h00A8,
@@ -996,6 +1002,24 @@ module bpdc_ctrl_tb
       rd_check(RegDestBase + RegDestStride * 16'(d) + DestTxCount, 32'(pulses[d]),
                $sformatf("DEST%0d_TX_COUNT", d));
     end
+  endtask
+
+  // ECC_INJECT holds its request until the store takes it, and MODE 3 is
+  // taken as off
+  task automatic test_ecc_inject();
+    rd_check(RegEccInject, 32'h0, "ECC_INJECT at reset");
+    wr(RegEccInject, 32'h000B_0002);
+    rd_check(RegEccInject, 32'h000B_0002, "ECC_INJECT armed");
+    check(ecc_mode == 2'd2 && ecc_word == WordIdxW'(11),
+          $sformatf("ECC request %0d word %0d, expected 2 word 11", ecc_mode, ecc_word));
+    @(negedge clk);
+    ecc_done = 1'b1;
+    @(negedge clk);
+    ecc_done = 1'b0;
+    rd_check(RegEccInject, 32'h000B_0000, "ECC_INJECT MODE cleared once taken");
+    wr(RegEccInject, 32'h0003_0003);
+    rd_check(RegEccInject, 32'h0003_0000, "ECC_INJECT MODE 3 taken as off");
+    wr(RegEccInject, 32'h0);
   endtask
 
   task automatic test_counters();
@@ -2014,6 +2038,7 @@ module bpdc_ctrl_tb
     test_time();
     test_counters();
     test_dest_tx_count();
+    test_ecc_inject();
     test_irq();
     test_host_rx();
     test_host_tx();

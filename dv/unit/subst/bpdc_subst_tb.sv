@@ -1249,9 +1249,13 @@ module bpdc_subst_tb;
     // Settled segments wait for real-time slack
     // -------------------------------------------------------------------------
 
-    cfg_out.mtu  = MtuW'(1500);
-    rt_slack_ns  = 24'd1000;
-    beats_before = seg_beats;
+    // A 1 ms period, so the builder's guard is its full 4,800 ns
+    cfg_out.mtu        = MtuW'(1500);
+    cfg_slot.period_ns = NsW'(1_000_000);
+    rt_slack_ns        = 24'd1000;
+    beats_before       = seg_beats;
+    // The guard compares the slack of the cycle before
+    repeat (4) @(negedge clk);
     fork
       send_frame(25, 1'b1, 0, 0);
       begin
