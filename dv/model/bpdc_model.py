@@ -427,11 +427,6 @@ class Model:
     slot closes as the PHC passes them, and compare its predictions with the
     egress capture and the readbacks."""
 
-    # Settled closes issue jobs, which read records and count their codes,
-    # only once the settled stream is built. Until then the records they
-    # would carry are predicted into settled_out and nothing is counted.
-    SETTLED_JOBS = False
-
     def __init__(self, params):
         self.num_streams = params.get("NUM_STREAMS", 16)
         self.window = params.get("WINDOW", 64)
@@ -966,7 +961,7 @@ class Model:
         out = []
         for stream in self.enabled_streams():
             present = entry["records"].get(stream)
-            if present is not None and self.settled_read(present[0]):
+            if present is not None and self.read_clean(present[0]):
                 record, offnom, late = present
                 result = Record(station=record.station, status=record.status,
                                 phasor_count=record.phasor_count, code=CODE_NONE, late=late,
@@ -979,8 +974,8 @@ class Model:
 
             anchor, anchor_slot = self.settled_anchors.get(stream, (None, slot))
             later, length = self.later_end(stream, slot, anchor_slot) if anchor else (None, 0)
-            anchor_clean = anchor is not None and self.settled_read(anchor)
-            later_clean = later is not None and self.settled_read(later)
+            anchor_clean = anchor is not None and self.read_clean(anchor)
+            later_clean = later is not None and self.read_clean(later)
             if anchor_clean:
                 code, phasors = sm.settled(anchor, later if later_clean else None,
                                            slot - anchor_slot, length, slot_sec, slot_ns,
@@ -989,16 +984,9 @@ class Model:
             else:
                 result = Record(station=0, status=0, phasor_count=0, code=CODE_NODATA,
                                 stream=stream, sec=slot_sec, ns=slot_ns, phasors=[(0, 0)] * 12)
-            if self.SETTLED_JOBS:
-                self.count(SUBST_COUNTERS[result.code])
+            self.count(SUBST_COUNTERS[result.code])
             out.append(result)
         return out
-
-    def settled_read(self, record):
-        """A settled job's read, counted only where settled jobs are issued."""
-        if self.SETTLED_JOBS:
-            return self.read_clean(record)
-        return getattr(record, "ecc_mode", 0) != 2
 
     def later_end(self, stream, slot, anchor_slot):
         """The stream's next present record after slot and its distance in

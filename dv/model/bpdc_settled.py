@@ -83,17 +83,15 @@ class SettledModel:
 
     def record_written(self, stream, record, now_ns):
         """The first record written after an ECC_INJECT write takes the error.
-        A two-bit error poisons it and counts at every read of it, a one-bit
-        error is corrected and counted here. Tests poison only records that
-        no real-time close reads."""
+        A two-bit error poisons it. The model's settled_records counts the
+        reads of either kind of error. Tests poison only records that no
+        real-time close reads."""
         if not self.inject_mode:
             return
         if self.inject_mode == 2:
             sec = bm.extend_seconds(record.sec, now_ns)
             slot = self.model.slot_map().slot_of(sec * bm.NS_PER_SEC + record.ns)
             self.poisoned.add((stream, slot))
-        else:
-            self.model.count("rs_corrected")
         self.inject_mode = 0
 
     def later_end(self, stream, slot, anchor_slot):
@@ -110,7 +108,6 @@ class SettledModel:
         slot_time = mapping.slot_time(slot)
         anchor = self.anchors.get(stream)
         if anchor is None:
-            model.count("sb_nodata")
             return bm.Record(station=0, status=0, phasor_count=0, code=bm.CODE_NODATA,
                              stream=stream, sec=slot_sec, ns=slot_ns, phasors=[(0, 0)] * 12)
         record, anchor_slot, anchor_ns = anchor
@@ -124,13 +121,10 @@ class SettledModel:
             later_ns = later_sec * bm.NS_PER_SEC + later.ns
             phasors = interpolated(record, later, anchor_ns, later_ns, slot - anchor_slot,
                                    later_slot - anchor_slot)
-            model.count("sb_interp")
             return bm.Record(code=bm.CODE_INTERP, phasors=phasors, **base)
         dt = slot_time - anchor_ns
         if self.methods == "full" and not model.hold_mode and 0 <= dt < DT_LIMIT_NS:
-            model.count("sb_extrap")
             return bm.Record(code=bm.CODE_EXTRAP, phasors=extrapolated(record, dt), **base)
-        model.count("sb_held")
         return bm.Record(code=bm.CODE_HELD, phasors=list(record.phasors[:record.phasor_count]),
                          **base)
 
@@ -143,8 +137,6 @@ class SettledModel:
         out = []
         for stream in model.enabled_streams():
             present = entry["records"].get(stream)
-            if (stream, slot) in self.poisoned and present is not None:
-                model.count("rs_poison")
             if present is not None and (stream, slot) not in self.poisoned:
                 record, offnom, late = present
                 out.append(bm.Record(station=record.station, status=record.status,

@@ -248,7 +248,6 @@ check(sm.extrapolated(bm.Record(phasors=[(5, 0)], sec=0, ns=0), 1, 73_741_823, F
 model = bm.Model({"NUM_STREAMS": 16, "NUM_PHASORS": 12})
 model.rate, model.base_ns = 50, 1_000_000
 model.streams[0].enabled = True
-model.SETTLED_JOBS = True
 mapping = model.slot_map()
 phase = {100: (1 << 30, 0), 103: (0, 1 << 30), 106: (-(1 << 30), 0), 116: (1 << 30, 0)}
 for slot, phasor in phase.items():
