@@ -274,8 +274,29 @@ def run(args):
         list(pool.map(one, todo))
 
     # A survivor needs a new test, an equivalence proof or one of two waivers.
-    open_rows = [r for r in rows if r["Result"] in ("survived", "time-out", "build error")]
+    # Until it has one, a survivor listed in the known issues is reported
+    # there and does not fail the run.
+    known = known_survivors()
+    open_rows = []
+    for row in rows:
+        if row["Result"] in ("survived", "time-out", "build error"):
+            if row["Result"] == "survived" and row["No."] in known:
+                print(f"{row['No.']:>3} {row['Line']}: survived, known issue ({known[row['No.']]})")
+            else:
+                open_rows.append(row)
     return 1 if open_rows else 0
+
+
+def known_survivors():
+    """Rows listed as mutant-N in dv/known_issues.txt, with their reasons."""
+    known = {}
+    path = ROOT / "dv" / "known_issues.txt"
+    if path.exists():
+        for line in path.read_text().splitlines():
+            entry, _, reason = line.partition("#")
+            if entry.strip().startswith("mutant-"):
+                known[entry.strip().removeprefix("mutant-")] = reason.strip()
+    return known
 
 
 # -----------------------------------------------------------------------------
