@@ -588,17 +588,19 @@ and were not measured again.
    ==============================================  ===============================
    Figure                                          Result
    ==============================================  ===============================
-   Lead latency, primary (IPv4, 4 records,         193 to 196 core cycles
+   Lead latency, primary (IPv4, 4 records,         224 to 226 core cycles
    sealed, seeds 1 to 5)
-   Lead latency, backup (IPv4, 4 records,          433 to 435 core cycles
+   Lead latency, backup (IPv4, 4 records,          464 to 466 core cycles
    sealed, seeds 1 to 5)
    Ingress stamp minus PHC at the first beat       0.6 to 5.1 ns
    Egress stamp minus PHC at the first beat        -7.4 to -6.9 ns
    Sealed receive at 10 Gb/s, 512 streams          1,024 one-record packets and 64
                                                    control packets, none dropped
-   64 key commits under line-rate sealed traffic   4,611 core cycles, none dropped
-   Lead latency with a 9,000-byte MTU, 128         193 to 195 (primary) and 433 to
-   streams (``gcm_jumbo``)                         435 (backup) core cycles
+   64 key commits under line-rate sealed traffic   4,800 core cycles, none dropped
+   Lead latency with a 9,000-byte MTU, 128         measured before the substitution
+   streams (``gcm_jumbo``)                         datapath was merged: 193 to 195
+                                                   (primary) and 433 to 435 (backup)
+                                                   core cycles
    Default set, six jobs in parallel               65 s, 198 s of processor time
    Line coverage of the default set (Verilator)    93.5 %
    Branch coverage of the default set (Verilator)  94.7 %
