@@ -551,12 +551,16 @@ module bpdc_crypto_tb
   endtask
 
   task automatic write_key(int unsigned slot, bit phase);
+    commit_key(slot, phase, {8{$urandom}});
+  endtask
+
+  task automatic commit_key(int unsigned slot, bit phase, logic [255:0] key);
     @(negedge clk);
     while (key_busy) @(negedge clk);
     key_wr_valid = 1'b1;
     key_wr.slot  = KeySlotW'(slot);
     key_wr.phase = phase;
-    key_wr.key   = {8{$urandom}};
+    key_wr.key   = key;
     @(negedge clk);
     key_wr_valid  = 1'b0;
     commit_cycles = 1;
@@ -853,6 +857,113 @@ module bpdc_crypto_tb
     check_counts("core reset");
   endtask
 
+  // A sealed packet whose lookup falls inside a commit of its own slot and
+  // phase finds no key, although the slot held one before the commit
+  task automatic case_lookup_in_commit();
+    write_key(9, 1'b1);
+    @(negedge clk);
+    key_wr_valid    = 1'b1;
+    key_wr.slot     = KeySlotW'(9);
+    key_wr.phase    = 1'b1;
+    key_wr.key      = {8{$urandom}};
+    key_valid[9][1] = 1'b0;
+    queue_packet(sealed_packet(9, 1'b1), 2);
+    @(negedge clk);
+    key_wr_valid = 1'b0;
+    while (key_busy) @(negedge clk);
+    key_valid[9][1] = 1'b1;
+    queue_packet(sealed_packet(9, 1'b1), 1);
+    quiesce();
+    check(got_cnt[CNT_CR_NO_KEY] > 0, "lookup inside the commit finds no key");
+    check_counts("lookup during a commit");
+  endtask
+
+  // The first sealed data packet of the cipher cases, whose tag and plain
+  // records come from the reference cipher, under the key its case commits
+  task automatic case_sealed_vector();
+    string        path = "gcm_unit.txt";
+    string        token;
+    string        rest;
+    int           fd;
+    int           slot;
+    int           phase;
+    int           id;
+    int           good;
+    int           accept;
+    int           result;
+    int           gaps;
+    int           count;
+    logic [255:0] key;
+    logic [255:0] keys      [int];
+    bit           background[int];
+    logic [ 63:0] value;
+    packet_t      pkt;
+    bpdc_rx_pkt_t handed;
+    logic [ 63:0] records   [$];
+    bit           found = 1'b0;
+
+    void'($value$plusargs("cases=%s", path));
+    fd = $fopen(path, "r");
+    check(fd != 0, $sformatf("cipher cases %s opened", path));
+    if (fd == 0) return;
+    while (!found && $fscanf(fd, "%s", token) == 1) begin
+      if (token == "key" || token == "bgkey") begin
+        void'($fscanf(fd, "%d %d", slot, phase));
+        if (token == "bgkey") void'($fscanf(fd, "%d", gaps));
+        void'($fscanf(fd, "%h", key));
+        if (token == "key") keys[2*slot+phase] = key;
+        else background[2*slot+phase] = 1'b1;
+      end else if (token == "rx") begin
+        void'($fscanf(fd, "%d %d %d %d %d %d", id, good, accept, result, gaps, count));
+        pkt.words.delete();
+        for (int k = 0; k < count; k++) begin
+          void'($fscanf(fd, "%h", value));
+          pkt.words.push_back(value);
+        end
+        for (int k = 0; k < ThdrWords; k++) pkt.hdr[255-64*k-:64] = pkt.words[k];
+        slot = int'(pkt.hdr.stream);
+        phase = int'(pkt.hdr.flags.key_phase);
+        found = good == 1 && result == 0 && pkt.hdr.ptype == PTYPE_DATA && !pkt.hdr.flags.clear
+            && slot < NUM_STREAMS && keys.exists(2*slot+phase) && !background.exists(2*slot+phase);
+      end else if (token == "plain" || token == "group" || token == "end" || token == "tx"
+                   || token == "txout" || token == "ctl" || token == "ctltag"
+                   || token.substr(0, 0) == "#") begin
+        void'($fgets(rest, fd));
+      end else begin
+        check(1'b0, $sformatf("cipher cases: unknown item %s", token));
+        break;
+      end
+    end
+    if (found) begin
+      void'($fscanf(fd, "%s %d %d", token, id, count));
+      for (int k = 0; k < count; k++) begin
+        void'($fscanf(fd, "%h", value));
+        records.push_back(value);
+      end
+      found = token == "plain" && count == RecordWords * pkt.hdr.count;
+    end
+    $fclose(fd);
+    check(found, "sealed data case with its key and plain records found");
+    if (!found) return;
+
+    commit_key(slot, phase[0], keys[2*slot+phase]);
+    pkt.peer   = bpdc_peer_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom,
+                               $urandom});
+    pkt.good   = 1'b1;
+    pkt.no_eop = 1'b0;
+    tp_queue.push_back(pkt);
+    gap_queue.push_back(1);
+    handed.hdr  = pkt.hdr;
+    handed.peer = pkt.peer;
+    exp_cnt[CNT_CR_DATA]++;
+    exp_rxd.push_back(handed);
+    may_drop.push_back(1'b0);
+    verdict_plan.push_back(1'b1);
+    exp_records.push_back(records);
+    quiesce();
+    check_counts("sealed cipher case");
+  endtask
+
   // ===========================================================================
   // Random traffic
   // ===========================================================================
@@ -917,6 +1028,8 @@ module bpdc_crypto_tb
     case_cut_packet();
     case_cut_sealed();
     case_key_timing();
+    case_lookup_in_commit();
+    case_sealed_vector();
     case_wrap();
     case_seal_short();
     case_reset_mid_traffic();

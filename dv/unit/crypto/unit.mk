@@ -23,19 +23,20 @@ CRYPTO_FILES := -I $(CRYPTO_ROOT)/rtl/common $(CRYPTO_ROOT)/rtl/pkg/bpdc_pkg.sv 
                 rtl/crypto/bpdc_crypto.sv \
                 dv/unit/crypto/bpdc_crypto_tb.sv)
 CRYPTO_TB    := bpdc_crypto_tb
+CRYPTO_ARGS   = $(CRYPTO_FILES) +cases=$(GCM_CASES)
 CRYPTO_LOGS  := seed_1.log seed_2.log s512_3.log rand_4.log
 
 # Two fixed seeds, the largest stream count, then one from a random
-# register state
+# register state. The sealed data case reads the cipher cases.
 .PHONY: test-crypto
 test-crypto:
 	@mkdir -p $(CRYPTO_OUT) $(RESULTS)
 	@cd $(CRYPTO_OUT) && status=0; \
-	$(call sim_run,$(CRYPTO_FILES),$(CRYPTO_TB),1) > seed_1.log 2>&1 || status=1; \
-	$(call sim_run,$(CRYPTO_FILES),$(CRYPTO_TB),2) > seed_2.log 2>&1 || status=1; \
-	$(call sim_run,$(CRYPTO_FILES) -GNUM_STREAMS=512,$(CRYPTO_TB),3) \
+	$(call sim_run,$(CRYPTO_ARGS),$(CRYPTO_TB),1) > seed_1.log 2>&1 || status=1; \
+	$(call sim_run,$(CRYPTO_ARGS),$(CRYPTO_TB),2) > seed_2.log 2>&1 || status=1; \
+	$(call sim_run,$(CRYPTO_ARGS) -GNUM_STREAMS=512,$(CRYPTO_TB),3) \
 	  > s512_3.log 2>&1 || status=1; \
-	$(call sim_run_rand,$(CRYPTO_FILES),$(CRYPTO_TB),4,bpdc_crypto) > rand_4.log 2>&1 \
+	$(call sim_run_rand,$(CRYPTO_ARGS),$(CRYPTO_TB),4,bpdc_crypto) > rand_4.log 2>&1 \
 	  || status=1; \
 	awk '/^[0-9]+ passed, [0-9]+ failed/ { p += $$1; f += $$3; n++ } \
 	  END { if (n != 4) f += 4 - n; printf "%d passed, %d failed\n", p, f }' \
