@@ -1129,6 +1129,38 @@ module bpdc_tx_transport_tb
     wait_sends(100);
   endtask
 
+  // Ring space freed by acks at the tail is granted again
+  task automatic case_ring_reclaim();
+    bit stored;
+    int prior;
+    int skips_prior;
+    current = "ring space reclaimed by acks";
+    do_reset();
+    write_epoch(32'h0000_0900);
+    set_window(Entries);
+    sched_on    = 1;
+    prior       = events[CNT_TT_ABANDON];
+    skips_prior = events[CNT_TT_BUF_FULL];
+    for (int i = 0; i < 5; i++) append(0, 9014, stored);
+    wait_sends(8000);
+    check(count_sent(0, 0) == 5, $sformatf("five first sends, %0d", count_sent(0, 0)));
+
+    // Four acked frames leave room for four more without an abandon
+    ack_nak(0, 0, 32'h0000_0900, 32'd3, one_range(0, 4), 0);
+    for (int i = 0; i < 4; i++) begin
+      append(0, 9014, stored);
+      check(stored, "stored in the reclaimed ring");
+    end
+    wait_sends(8000);
+    check(abandons_m == 0, "model abandons nothing");
+    check(events[CNT_TT_ABANDON] - prior == abandons_m, $sformatf(
+          "abandons %0d want %0d", events[CNT_TT_ABANDON] - prior, abandons_m));
+    check(events[CNT_TT_BUF_FULL] == skips_prior, "no skip after the acks");
+    check(count_sent(0, 0) == 9, $sformatf("nine first sends, %0d", count_sent(0, 0)));
+    sched_on = 0;
+    wait_sends(100);
+  endtask
+
   // M4 and M5 of the message model, the sender's half
   task automatic case_model_counterexamples();
     bit                          stored;
@@ -1216,6 +1248,7 @@ module bpdc_tx_transport_tb
     case_epoch_renewal();
     case_random_spans();
     case_model_counterexamples();
+    case_ring_reclaim();
 
     current = "reset";
     @(negedge clk);
