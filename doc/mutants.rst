@@ -48,9 +48,9 @@ The table lists every drawn mutant and its last result.
    29, "rx_transport", "rtl/rx_transport/bpdc_rx_transport.sv:449", "verdict_o.accept <= (s4_class_q == CLS_ACCEPT) && s4_granted;", "verdict_o.accept <= (s4_class_q == CLS_ACCEPT) || s4_granted;", "test-rx_transport", "killed"
    30, "rx_transport", "rtl/rx_transport/bpdc_rx_transport.sv:177", "init_addr_q <= init_addr_q + AddrW'(1);", "init_addr_q <= init_addr_q - AddrW'(1);", "test-rx_transport", "killed"
    31, "crypto", "rtl/crypto/bpdc_crypto_ghash.sv:112", "flush_pending_q <= 1'b0;", "flush_pending_q <= 1'b1;", "test-crypto", "survived"
-   32, "crypto", "rtl/crypto/bpdc_crypto_keys.sv:208", "end else if (state_q == COMMIT_IDLE && key_wr_valid_i) begin", "end else if (state_q != COMMIT_IDLE && key_wr_valid_i) begin", "test-crypto", "survived"
+   32, "crypto", "rtl/crypto/bpdc_crypto_keys.sv:208", "end else if (state_q == COMMIT_IDLE && key_wr_valid_i) begin", "end else if (state_q != COMMIT_IDLE && key_wr_valid_i) begin", "test-crypto", "killed"
    33, "crypto", "rtl/crypto/bpdc_crypto_seal.sv:454", "hash_flush_o <= cur_q.sealed && (out_state_q == OUT_LENGTH);", "hash_flush_o <= cur_q.sealed && (out_state_q != OUT_LENGTH);", "test-crypto", "killed"
-   34, "crypto", "rtl/crypto/bpdc_crypto_ghash.sv:131", "remaining_q <= remaining_q - COUNT_W'(1);", "remaining_q <= remaining_q + COUNT_W'(1);", "test-crypto", "survived"
+   34, "crypto", "rtl/crypto/bpdc_crypto_ghash.sv:131", "remaining_q <= remaining_q - COUNT_W'(1);", "remaining_q <= remaining_q + COUNT_W'(1);", "test-crypto", "killed"
    35, "crypto", "rtl/crypto/bpdc_crypto_rx.sv:116", "slot_ok0 = 32'(hdr0.stream) < NUM_STREAMS;", "slot_ok0 = 32'(hdr0.stream) <= NUM_STREAMS;", "test-crypto", "killed"
    36, "subst", "rtl/subst/bpdc_subst.sv:691", "assign sub_take    = sub_valid_o && sub_ready_i;", "assign sub_take    = sub_valid_o || sub_ready_i;", "test-subst", "killed"
    37, "subst", "rtl/subst/bpdc_subst_front.sv:198", "assign context_pop = vec_a_valid && (vec_a_word == LastWord);", "assign context_pop = vec_a_valid && (vec_a_word != LastWord);", "test-subst", "killed"
