@@ -362,56 +362,54 @@ of each failure.
 
 The settled stream tests below are in ``dv/tests/bpdc_tests_settled.py``.
 They use the settled model, the sender rules and the control-center peer of
-``dv/model/bpdc_settled.py``. The status gives the result on this branch's
-RTL, and on the same RTL with the substitution datapath that interpolates
-and extrapolates (the merged tree). This branch's datapath holds every
-substitute and makes a missing record with a later end out of the later
-end's words, so the tests that see settled substitutes fail on it.
+``dv/model/bpdc_settled.py``, and seal every packet. The status is the
+result of the default set on this release.
 
 .. table:: Settled stream tests
 
    ==================  ========================================================  ===============
    Test                Checked                                                   Status
    ==================  ========================================================  ===============
-   settled_frames      Settled frames of eight slots with missing and late       passes merged
+   settled_frames      Settled frames of eight slots with missing and late       passes
                        records, acks freeing every entry, no resend, packet
                        counters
-   recovery            Recovery figure over 150 slots (``recovery_long``: 32     passes
-                       streams and 1,550 slots, ``make test-recovery``, outside
-                       CI)
+   recovery            Recovery figure over 150 slots (``recovery_long``: 32     fails (91 of
+                       streams and 1,550 slots, ``make test-recovery``, outside  92), known
+                       CI)                                                       issue
    outage_512          512 streams after a 50-slot outage, all measured again    not finished
-                       once the resend storm has drained
-   ecc_poison          Double-bit error in a late record, flagged substitute,    passes merged
+                       once the resend storm has drained (long set)
+   ecc_poison          Double-bit error in a late record, flagged substitute,    passes
                        CNT_RS_POISON, IRQ_POISON, stream drains afterwards
    nak_replay          NAK resends once, its replay is rejected and counted      passes
-   lost_acks           Half the acks lost, resends by timeout, every entry       passes merged
+   lost_acks           Half the acks lost, resends by timeout, every entry       passes
                        acknowledged in the end, no abandon
-   dest_stops_acking   Backup silent at MTU 1500, abandon count of the model,    passes merged
+   dest_stops_acking   Backup silent at MTU 1500, abandon count of the model,    passes
                        primary and both leads unaffected
-   ring_full           The same at MTU 9000, bounded by the ring                 passes merged
-   table_full          The same at MTU 240, bounded by the descriptor table      passes merged
+   ring_full           The same at MTU 9000, bounded by the ring                 passes
+   table_full          The same at MTU 240, bounded by the descriptor table      passes
    abandon_giveup      Silent center, each entry sent 1 + GIVEUP times, oldest   passes
                        first, CNT_TT_GIVEUP
-   epoch_renewal       Old-epoch packet unacknowledged across an epoch write     passes merged
-   ack_epoch           Counterexample M5: an old-epoch ack does not free the     passes merged
+   epoch_renewal       Old-epoch packet unacknowledged across an epoch write     passes
+   ack_epoch           Counterexample M5: an old-epoch ack does not free the     passes
                        new epoch's entry of the same sequence
    reset_core_settled  Core reset in settled traffic, read in the first cycle    passes
                        after it, new epoch afterwards
-   reset_mac_settled   MAC reset in settled traffic, cut frames resent           passes merged
-   close_coincide      Lead latency at 25, 50, 100 and 200 per second with both  passes merged
+   reset_mac_settled   MAC reset in settled traffic, cut frames resent           passes
+   close_coincide      Lead latency at 25, 50, 100 and 200 per second with both  passes
                        closes together (2 ms base)
    watchdog_loss       Loss at 10 per second found by the arrival watchdog alone passes
-   window_horizon      Window 16 against the horizon at 240 per second (2 ms     passes merged
+   window_horizon      Window 16 against the horizon at 240 per second (2 ms     passes
                        base)
    ==================  ========================================================  ===============
 
 Every top-level test also checks the transmit transport's retransmit
 property (``a_never_sent_after_ack``), which is bound into the testbench.
 
-The settled figures below were measured on the merged tree. The recovery
-run had 1,400 slots then, which gave 1,938 lost records, so it fell short
-of the 2,000 that the target asks for. The test now runs 1,550 slots, and
-that length has not been run yet.
+The settled figures below were measured with clear-text packets before the
+settled stream was merged with the sealing. The recovery run had 1,400
+slots then, which gave 1,938 lost records, so it fell short of the 2,000
+that the target asks for. The test now runs 1,550 slots, and that length
+has not been run yet.
 
 .. table:: Settled stream figures
 
