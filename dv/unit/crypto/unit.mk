@@ -6,7 +6,8 @@ UNIT_TESTS += test-crypto
 
 CRYPTO_ROOT  := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
 CRYPTO_OUT    = $(BUILD)/unit/crypto
-CRYPTO_FILES := -I $(CRYPTO_ROOT)/rtl/common $(CRYPTO_ROOT)/rtl/pkg/bpdc_pkg.sv \
+CRYPTO_FILES := -I $(CRYPTO_ROOT)/rtl/common -I $(CRYPTO_ROOT)/dv/unit/crypto \
+                $(CRYPTO_ROOT)/rtl/pkg/bpdc_pkg.sv \
                 $(addprefix $(CRYPTO_ROOT)/,rtl/crypto/bpdc_crypto_pkg.sv \
                 rtl/common/bpdc_ram_1r1w.sv \
                 rtl/common/bpdc_fifo_sync.sv \
