@@ -397,7 +397,8 @@ result of the default set on this release.
    reset_mac_settled   MAC reset in settled traffic, cut frames resent           passes
    close_coincide      Lead latency at 25, 50, 100 and 200 per second with both  passes
                        closes together (2 ms base)
-   watchdog_loss       Loss at 10 per second found by the arrival watchdog alone passes
+   watchdog_loss       Loss at 10 per second found by the arrival watchdog       passes
+                       alone
    window_horizon      Window 16 against the horizon at 240 per second (2 ms     passes
                        base)
    ==================  ========================================================  ===============
@@ -452,19 +453,19 @@ exactly. Each prints the worst phasor error it saw.
    subst_extrap           Missing records extrapolated over one to four slots at  passes
                           frequency deviations up to the 32-bit ends, a stream
                           with no anchor, every record and the CNT_SB counters
-   subst_extrap_long_gap  Streams missing one to ten 100 µs slots at 10 per      passes
+   subst_extrap_long_gap  Streams missing one to ten 100 µs slots at 10 per       passes
                           second, more than a turn of rotation
    subst_hold_toggle      HOLD_MODE set and cleared between slots, each slot's    passes
                           substitutes held or extrapolated by the bit at its
                           deadline
-   subst_poison           Records poisoned through ECC_INJECT: the first record   fails
+   subst_poison           Records poisoned through ECC_INJECT: the first record   passes
                           of a stream gives no data, a poisoned record is
                           extrapolated from the older anchor and never becomes
                           the anchor, a one-bit error is corrected, counters and
                           the poison interrupt
    subst_latency          Lead latency of both destinations with every lead       passes
                           record extrapolated, limit 480 core cycles
-   subst_settled_interp   Settled frames over gaps of one to nine slots at a      fails
+   subst_settled_interp   Settled frames over gaps of one to nine slots at a      passes
                           200 µs horizon: interpolated up to eight, extrapolated
                           past the gap limit, a late record with the late bit,
                           a poisoned later end
@@ -488,7 +489,7 @@ random jobs, real-time and settled in turn, one in ten in hold mode.
 
 .. table:: Edges of the accuracy cases
 
-   ========================  ===========================================
+   ========================  ==================================================
    Edge                      Cases
    ========================  ==================================================
    Magnitude                 Full scale on both parts, zero, 1 LSB, 2^12 beside

@@ -334,20 +334,20 @@ destinations in one cycle are counted one per cycle in the following cycles.
 
 .. table:: Transmit transport events
 
-   =================  =============================================================
-   Event              Pulsed when
-   =================  =============================================================
-   CNT_TT_LIMIT_STOP  A stream reaches 2^31 − WINDOW packets and the transmit side
-                      stops
-   CNT_TT_ABANDON     A live entry is abandoned by the abandon rule or by an epoch
-                      renewal
-   CNT_TT_CTL_REPLAY  A control packet is rejected by the replay rule
-   CNT_TT_GIVEUP      An entry is abandoned after GIVEUP retransmit timeouts
-   CNT_TT_CTL_NO_DEST A packet on the control port matches no enabled destination
-   CNT_TT_BUF_FULL    A settled grant is skipped for lack of buffer room
-   CNT_TT_CTL_DROP    An accepted control packet finds its destination's queue full
-   IRQ_EPOCH_LIMIT    A stream reaches 2^30 packets, or the stop above
-   =================  =============================================================
+   ==================  =============================================================
+   Event               Pulsed when
+   ==================  =============================================================
+   CNT_TT_LIMIT_STOP   A stream reaches 2^31 − WINDOW packets and the transmit side
+                       stops
+   CNT_TT_ABANDON      A live entry is abandoned by the abandon rule or by an epoch
+                       renewal
+   CNT_TT_CTL_REPLAY   A control packet is rejected by the replay rule
+   CNT_TT_GIVEUP       An entry is abandoned after GIVEUP retransmit timeouts
+   CNT_TT_CTL_NO_DEST  A packet on the control port matches no enabled destination
+   CNT_TT_BUF_FULL     A settled grant is skipped for lack of buffer room
+   CNT_TT_CTL_DROP     An accepted control packet finds its destination's queue full
+   IRQ_EPOCH_LIMIT     A stream reaches 2^30 packets, or the stop above
+   ==================  =============================================================
 
 Ports
 ~~~~~
