@@ -528,7 +528,7 @@ resets the unit in the middle of a job.
    ``test-subst-accuracy-long``  20,000 fresh random jobs, outside CI
    ``subst-accuracy-cases``      Regenerates the committed cases
    ============================  ==============================================
-=======
+
 Cipher unit testbench
 ---------------------
 

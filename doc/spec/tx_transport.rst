@@ -357,40 +357,40 @@ offer and read ports connect to the transmit path.
 
 .. table:: Transmit transport ports
 
-   ======================================  =========  ==========================================
-   Port                                    Direction  Use
-   ======================================  =========  ==========================================
-   cfg_glb_i, cfg_dest_i, cfg_epoch_i      in         Configuration
-   cfg_tmr_i                               in         retx_timeout, giveup and send_window
-   epoch_wr_i                              in         Pulse on a write of the epoch register
-   seq_req_valid_i, seq_req_i              in         Sequence request {dest, settled}
-   seq_gnt_o, seq_rsp_o                    out        Grant in the same cycle, {stream, epoch,
-                                                      seq}
-   seq_skip_o                              out        With a settled grant, discard the copy
-   app_valid_i[d]                          in         Ring word write of destination d's
-                                                      filling entry
-   app_word_i[d], app_data_i[d]            in         Word index in the entry (0 to 1,126),
-                                                      big-endian data
-   app_done_valid_i[d]                     in         Commit of destination d's filling entry
-   app_done_bytes_i[d],                    in         Frame length in bytes (60 to 9,014), or
-   app_done_cancel_i[d]                               cancel (the entry is freed, never sent)
-   offer_valid_o[d][c], offer_bytes_o      out        Entry offered by destination d in class c
-                                                      (0 resend, 1 first send), frame length
-   take_valid_i, take_dest_i, take_class_i in         Offer taken, in a cycle it is offered
-   rd_valid_o, rd_data_o, rd_keep_o,       out        Frame words of the taken entry, keep bit
-   rd_last_o                                          i for byte i (byte 0 in bits 63:56)
-   rd_ready_i                              in         Word taken
-   rxc_valid_i, rxc_ready_o, rxc_pkt_i     in, out,   Committed control packets from the crypto
-                                           in         unit, ready from the first cycle after
-                                                      reset
-   tmr_arm_valid_o, tmr_arm_o              out        Arm or cancel of TMR_RETX, id the
-                                                      destination
-   tmr_arm_ready_i                         in         Arm taken
-   tmr_exp_valid_i, tmr_exp_i              in         Expiry of TMR_RETX
-   tmr_exp_ready_o                         out        Expiry taken, high from the first cycle
-                                                      after reset
-   cnt_evt_o, irq_evt_o                    out        Counter and interrupt events
-   ======================================  =========  ==========================================
+   ========================================  =========  ==========================================
+   Port                                      Direction  Use
+   ========================================  =========  ==========================================
+   cfg_glb_i, cfg_dest_i, cfg_epoch_i        in         Configuration
+   cfg_tmr_i                                 in         retx_timeout, giveup and send_window
+   epoch_wr_i                                in         Pulse on a write of the epoch register
+   seq_req_valid_i, seq_req_i                in         Sequence request {dest, settled}
+   seq_gnt_o, seq_rsp_o                      out        Grant in the same cycle, {stream, epoch,
+                                                        seq}
+   seq_skip_o                                out        With a settled grant, discard the copy
+   app_valid_i[d]                            in         Ring word write of destination d's
+                                                        filling entry
+   app_word_i[d], app_data_i[d]              in         Word index in the entry (0 to 1,126),
+                                                        big-endian data
+   app_done_valid_i[d]                       in         Commit of destination d's filling entry
+   app_done_bytes_i[d],                      in         Frame length in bytes (60 to 9,014), or
+   app_done_cancel_i[d]                                 cancel (the entry is freed, never sent)
+   offer_valid_o[d][c], offer_bytes_o        out        Entry offered by destination d in class c
+                                                        (0 resend, 1 first send), frame length
+   take_valid_i, take_dest_i, take_class_i   in         Offer taken, in a cycle it is offered
+   rd_valid_o, rd_data_o, rd_keep_o,         out        Frame words of the taken entry, keep bit
+   rd_last_o                                            i for byte i (byte 0 in bits 63:56)
+   rd_ready_i                                in         Word taken
+   rxc_valid_i, rxc_ready_o, rxc_pkt_i       in, out,   Committed control packets from the crypto
+                                             in         unit, ready from the first cycle after
+                                                        reset
+   tmr_arm_valid_o, tmr_arm_o                out        Arm or cancel of TMR_RETX, id the
+                                                        destination
+   tmr_arm_ready_i                           in         Arm taken
+   tmr_exp_valid_i, tmr_exp_i                in         Expiry of TMR_RETX
+   tmr_exp_ready_o                           out        Expiry taken, high from the first cycle
+                                                        after reset
+   cnt_evt_o, irq_evt_o                      out        Counter and interrupt events
+   ========================================  =========  ==========================================
 
 A take is legal only for an offer that is valid in that cycle, and only
 while no read is in progress. The read port presents words in frame order,
