@@ -87,6 +87,11 @@ ports and IP version are those of the destination at the copy's first
 sealed word. The writer takes about 35 cycles after the last tag word, and
 the sealing service is never held.
 
+A copy that the sealing service marks as failed, because its key phase
+holds no key, is written like any other, but its commit is cancelled, so the
+transport frees the entry and never sends it. The crypto unit counts it on
+CNT_CR_TX_NO_KEY.
+
 The frame in the ring is the frame on the wire without FCS. First sends and
 resends read these stored words unchanged. A change of the destination's
 addresses does not change frames already stored.
