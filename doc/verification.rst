@@ -407,19 +407,19 @@ Every top-level test also checks the transmit transport's retransmit
 property (``a_never_sent_after_ack``), which is bound into the testbench.
 
 The settled figures below were measured with clear-text packets before the
-settled stream was merged with the sealing. The recovery run had 1,400
-slots then, which gave 1,938 lost records, so it fell short of the 2,000
-that the target asks for. The test now runs 1,550 slots, and that length
-has not been run yet.
+settled stream was merged with the sealing, except the recovery figure of
+the 1,550-slot run. That run, sealed, on the RTL of this release, saw 2,082
+of 2,086 lost records unflagged in the settled stream (99.81 %) and the
+other 4 interpolated (``make test-recovery``).
 
 .. table:: Settled stream figures
 
    ==============================================  ==============================  ======================
    Figure                                          Result                          Make target
    ==============================================  ==============================  ======================
-   Lost records unflagged in the settled stream    1,935 of 1,938 (99.85 %), the   ``test-recovery``
-   (2 % loss and bursts of eight both ways, round  other 3 interpolated
-   trip a quarter of the horizon)
+   Lost records unflagged in the settled stream    2,082 of 2,086 (99.81 %), the   ``test-recovery``
+   (2 % loss and bursts of eight both ways, round  other 4 interpolated (sealed,
+   trip a quarter of the horizon)                  this release)
    Lead latency with both closes together at 25,   155 to 157 (primary), 395 to    ``top-close_coincide``
    50, 100 and 200 per second, core cycles         397 (backup)
    Lead latency with the backup not acking, core   156 to 157 and 395 to 397       ``top-dest_stops_acking``
