@@ -654,6 +654,13 @@ its log and capture under ``$(BUILD)/top`` and ends with the line
                             annotation
    =======================  ======================================================
 
+One region of the RTL is excluded from coverage. The AES S-box table is
+marked off for Verilator's coverage, because each of its 256 entries in
+every instance of the AES pipeline would be a cover point of its own, and
+the coverage build would take over an hour to compile. The table is checked
+against the cryptography package by ``test-gcm`` and by every sealed
+top-level test.
+
 The build is the one below unless ``TOP_PARAMS`` is given.
 
 .. table:: Parameters of the top-level build

@@ -9,6 +9,10 @@ module bpdc_aes_sbox (
     output logic [7:0] out_o
 );
 
+  // Coverage is off over the table, because each of its 256 entries in
+  // every instance of the pipeline would be a cover point of its own, and
+  // the coverage build would take over an hour to compile
+  // verilator coverage_off
   always_comb begin
     case (in_i)
       8'h00:   out_o = 8'h63;
@@ -269,5 +273,6 @@ module bpdc_aes_sbox (
       default: out_o = 8'h16;
     endcase
   end
+  // verilator coverage_on
 
 endmodule

@@ -48,11 +48,16 @@ module bpdc_aes_sbox (
     output logic [7:0] out_o
 );
 
+  // Coverage is off over the table, because each of its 256 entries in
+  // every instance of the pipeline would be a cover point of its own, and
+  // the coverage build would take over an hour to compile
+  // verilator coverage_off
   always_comb begin
     case (in_i)
 {rows}
     endcase
   end
+  // verilator coverage_on
 
 endmodule
 """
