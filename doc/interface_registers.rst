@@ -371,6 +371,20 @@ above four times the number of words pushed, or if 16 frames already wait.
 A frame stops waiting once its last beat has moved into the transmit output
 stage of four beats. Words pushed past LENGTH are discarded.
 
+Queued frames, PTP and host alike, leave on tx_t* in the order they were
+sent. Ahead of a real-time deadline a frame starts only if it leaves the wire
+before the lead segments of that slot. With L equal to LENGTH, or 60 if
+LENGTH is below 60, the frame starts only while
+
+   (L + 224) × 0.8 ns ≤ T
+
+where T is the time left to the deadline when the frame could start (it is
+at the head of the queue and the port is free). The 224 bytes cover the FCS,
+preamble and gap, and the beats that can still be ahead of the frame in the
+transmit path. A frame that does not fit waits, and starts after the lead
+segments of that slot. Because the bound is taken from a time value a few
+core cycles old, a test should leave 20 ns on either side of it.
+
 Shared registers
 ----------------
 

@@ -83,8 +83,10 @@ after an odd number of words pads the last beat. Up to 16 queued frames wait
 in a descriptor FIFO. Beats are read from the RAM into an output stage of four
 beats, and frames leave on ``htx_valid_o`` in the order they were sent, one
 beat per cycle while ``htx_ready_i`` is high, with ``keep`` all ones except on
-the last beat. A frame leaves the descriptor FIFO, and its space in the RAM is
-freed, once its last beat has been read into the output stage.
+the last beat. Every beat also carries the frame's LENGTH (``length``), so
+the transmit path can guard a frame from its first beat. A frame leaves the
+descriptor FIFO, and its space in the RAM is freed, once its last beat has
+been read into the output stage.
 
 Counters and interrupts
 ~~~~~~~~~~~~~~~~~~~~~~~

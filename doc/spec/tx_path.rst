@@ -332,7 +332,8 @@ below.
      - Only class allowed while the lead hold is set
    * - 2
      - PTP or host frame whose share is due
-     - 15 frames have started since the last frame of its class
+     - 15 frames have started since the last frame of its class, and wire
+       guard passed
    * - 3
      - Control packets
      - Wire guard passed
@@ -389,11 +390,15 @@ may start when
 The 24 bytes are the FCS, preamble and gap. ``B`` is 200 bytes, the FIFO and
 MAC output register backlog with a margin for the guard's three-cycle
 pipeline. A settled frame is guarded with its own length, which comes with
-its offer, once that length has been offered unchanged for two cycles. Host
-and PTP frames carry no length ahead of their data, so ``L`` is taken as
-9,018 bytes for them. Lead copies are not guarded. A drop of the
-slack by more than 8 ns from one cycle to the next (a new deadline or a clock
-step) holds every start for three cycles.
+its offer, once that length has been offered unchanged for two cycles. A host
+or PTP frame is guarded with the LENGTH that software gave it in HTX_SEND,
+which the host queue repeats on every beat (``htx_beat_i.length``). Its
+verdict is used once the head beat has been valid with that length for three
+cycles. A frame shorter than 60 bytes counts as 60, because the MAC pads it
+to that length. A host frame longer than 9,018 bytes, which HTX_SEND accepts,
+is held back for its whole length as well. Lead copies are not guarded. A
+drop of the slack by more than 8 ns from one cycle to the next (a new
+deadline or a clock step) holds every start for three cycles.
 
 Deadline drops
 --------------
@@ -633,7 +638,8 @@ The ports are listed below. Ports in the MAC clock domain are marked.
      - Control packets from the receive transport
    * - ``htx_valid_i``, ``htx_ready_o``, ``htx_beat_i``
      - in, out, in
-     - Host and PTP frames in lane order
+     - Host and PTP frames in lane order, with the frame length on every
+       beat
    * - ``seal_in_*``, ``seal_out_*``
      - out, in
      - Sealing service of the crypto unit
