@@ -35,7 +35,7 @@ module bpdc_ctrl_host_tx
   localparam int unsigned Beats = QueueBytes / KeepW;
   localparam int unsigned BeatW = $clog2(Beats);
   localparam int unsigned PtrW = BeatW + 1;
-  localparam int unsigned LenW = 14;
+  localparam int unsigned LenW = HostLenW;
   localparam int unsigned WordsW = BeatW + 2;
   localparam int unsigned FreeW = $clog2(QueueBytes + 1);
   localparam int unsigned MinLength = 14;
@@ -199,7 +199,8 @@ module bpdc_ctrl_host_tx
           data: '0,
           keep: issue_last ? tail_keep : '1,
           last: issue_last,
-          hclass: desc_head.ptp ? HCLASS_PTP : HCLASS_HOST
+          hclass: desc_head.ptp ? HCLASS_PTP : HCLASS_HOST,
+          length: desc_head.length
       };
     end
   end
@@ -276,6 +277,7 @@ module bpdc_ctrl_host_tx
   `BPDC_ASSERT(a_beat_in_frame, !desc_empty |-> beat_q <= desc_head.last_beat, clk_i, rst_n_i)
   `BPDC_ASSERT_KNOWN(a_ready_known, htx_ready_i, clk_i, rst_n_i)
   `BPDC_ASSERT(a_beat_known, !htx_valid_o || !$isunknown
-               ({htx_beat_o.keep, htx_beat_o.last, htx_beat_o.hclass}), clk_i, rst_n_i)
+               ({htx_beat_o.keep, htx_beat_o.last, htx_beat_o.hclass, htx_beat_o.length}), clk_i,
+               rst_n_i)
 
 endmodule

@@ -33,6 +33,7 @@ package bpdc_pkg;
   localparam int unsigned TagBytes = 16;
   localparam int unsigned MtuMax = 9000;
   localparam int unsigned MtuW = 14;
+  localparam int unsigned HostLenW = 14;
   localparam int unsigned MaxSegRecords = 69;
   localparam int unsigned RecCountW = 7;
 
@@ -235,11 +236,13 @@ package bpdc_pkg;
     bpdc_tstamp_t     stamp;
   } bpdc_host_beat_t;
 
+  // The frame's length stands on every beat for the transmit wire guard
   typedef struct packed {
-    logic [DataW-1:0] data;
-    logic [KeepW-1:0] keep;
-    logic             last;
-    bpdc_hclass_e     hclass;
+    logic [DataW-1:0]    data;
+    logic [KeepW-1:0]    keep;
+    logic                last;
+    bpdc_hclass_e        hclass;
+    logic [HostLenW-1:0] length;
   } bpdc_host_tx_beat_t;
 
   // Committed packet handed from the crypto unit to a transport

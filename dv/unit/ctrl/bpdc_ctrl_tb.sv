@@ -479,6 +479,10 @@ module bpdc_ctrl_tb
   int unsigned  tx_lengths   [$];
   bit           tx_ptp       [$];
   int unsigned  tx_current;
+  // LENGTH as the beats carry it, or all ones when the beats of a frame differ
+  int unsigned  tx_carried   [$];
+  int unsigned  tx_carried_now;
+  bit           tx_carried_bad;
   int unsigned  tx_ready_pct;
 
   always @(negedge clk) begin
@@ -487,6 +491,12 @@ module bpdc_ctrl_tb
 
   always @(posedge clk) begin
     if (rst_n && htx_valid && htx_ready) begin
+      if (tx_current == 0) begin
+        tx_carried_now = int'(htx_beat.length);
+        tx_carried_bad = 1'b0;
+      end else if (int'(htx_beat.length) != tx_carried_now) begin
+        tx_carried_bad = 1'b1;
+      end
       for (int b = 0; b < KeepW; b++) begin
         if (htx_beat.keep[b]) begin
           tx_bytes.push_back(htx_beat.data[8*b+:8]);
@@ -495,6 +505,7 @@ module bpdc_ctrl_tb
       end
       if (htx_beat.last) begin
         tx_lengths.push_back(tx_current);
+        tx_carried.push_back(tx_carried_bad ? 32'hFFFF_FFFF : tx_carried_now);
         tx_ptp.push_back(htx_beat.hclass == HCLASS_PTP);
         tx_current = 0;
         tx_frames++;
@@ -1336,6 +1347,7 @@ module bpdc_ctrl_tb
     for (int t = 0; t < 20000 && tx_frames < lengths.size(); t++) @(posedge clk);
     check_eq(64'(tx_frames), 64'(lengths.size()), "frames sent");
     check(tx_lengths == lengths, "frame lengths");
+    check(tx_carried == lengths, "LENGTH carried on every beat");
     check(tx_ptp == ptps, "frame classes");
     same = (tx_bytes.size() == sent.size());
     for (int i = 0; same && i < sent.size(); i++) same = (tx_bytes[i] == sent[i]);
@@ -1354,6 +1366,7 @@ module bpdc_ctrl_tb
     for (int t = 0; t < 5000 && tx_frames < lengths.size() + 1; t++) @(posedge clk);
     check_eq(64'(tx_frames), 64'(lengths.size() + 1), "full-size frame sent");
     check_eq(64'(tx_lengths[$]), 64'(HostBytes - 4), "full-size frame length");
+    check_eq(64'(tx_carried[$]), 64'(HostBytes - 4), "full-size frame LENGTH on every beat");
     same = (tx_bytes.size() == sent.size() + HostBytes - 4);
     for (int w = 0; same && w < HostBytes / 4 - 1; w++) begin
       word = (w == 0) ? 32'h4 : (w == 1) ? 32'h5 : 32'(w - 2);
@@ -1420,6 +1433,7 @@ module bpdc_ctrl_tb
     check(pready === 1'b0, "PREADY low during reset");
     tx_bytes.delete();
     tx_lengths.delete();
+    tx_carried.delete();
     tx_ptp.delete();
     tx_current = 0;
     frames     = tx_frames;
@@ -1443,6 +1457,7 @@ module bpdc_ctrl_tb
     for (int t = 0; t < 200 && tx_frames == frames; t++) @(posedge clk);
     check(tx_frames == frames + 1 && tx_lengths.size() == 1 && tx_lengths[0] == 20 && tx_ptp[0],
           "frame sent after reset");
+    check(tx_carried.size() == 1 && tx_carried[0] == 20, "LENGTH of the frame sent after reset");
     same = (tx_bytes.size() == 20);
     for (int i = 0; same && i < 20; i++) same = (tx_bytes[i] == 8'(i / 4 + 1));
     check(same, "bytes of the frame sent after reset");
