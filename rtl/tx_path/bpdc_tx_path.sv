@@ -380,6 +380,7 @@ module bpdc_tx_path
       .ctl_ipv6_i    (ctl_pkt.peer.ipv6),
       .htx_valid_i   (htx_valid_i),
       .htx_hclass_i  (htx_beat_i.hclass),
+      .htx_length_i  (htx_beat_i.length),
       .ring_valid_i  (ring_valid_i),
       .ring_bytes_i  (ring_bytes_i),
       .start_rt_o    (start_rt),

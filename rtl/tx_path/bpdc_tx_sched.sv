@@ -21,16 +21,17 @@ module bpdc_tx_sched
     input logic               framer_idle_i,
 
     // Candidates
-    input logic                rt_ready_i,
-    input logic                rt_slot_i,
-    input logic                rt_lead_i,
-    input logic                rt_last_copy_i,
-    input logic         [11:0] rt_words_i,
-    input logic                rt_ipv6_i,
-    input logic                ctl_ready_i,
-    input logic                ctl_ipv6_i,
-    input logic                htx_valid_i,
-    input bpdc_hclass_e        htx_hclass_i,
+    input logic                        rt_ready_i,
+    input logic                        rt_slot_i,
+    input logic                        rt_lead_i,
+    input logic                        rt_last_copy_i,
+    input logic         [        11:0] rt_words_i,
+    input logic                        rt_ipv6_i,
+    input logic                        ctl_ready_i,
+    input logic                        ctl_ipv6_i,
+    input logic                        htx_valid_i,
+    input bpdc_hclass_e                htx_hclass_i,
+    input logic         [HostLenW-1:0] htx_length_i,
 
     // Settled entries offered by the retransmit buffers, class 0 resend and
     // class 1 first send
@@ -59,9 +60,8 @@ module bpdc_tx_sched
   localparam int unsigned Backlog = 8 * (FIFO_DEPTH + 1) + 2 * WireExtra + 16;
   localparam int unsigned GuardFixed = WireExtra + Backlog;
 
-  // Host frames carry no length ahead of their data, so the guard assumes
-  // the longest one
-  localparam int unsigned HostMaxBytes = MtuMax + 18;
+  // The MAC pads a shorter frame to this length
+  localparam int unsigned MinFrameBytes = 60;
   localparam int unsigned Ctl4Bytes = 42 + ThdrBytes + TagBytes;
   localparam int unsigned Ctl6Bytes = 62 + ThdrBytes + TagBytes;
 
@@ -78,7 +78,6 @@ module bpdc_tx_sched
   logic               ok_rt_q;
   logic               ok_ctl4_q;
   logic               ok_ctl6_q;
-  logic               ok_htx_q;
   logic               ok_ctl;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
@@ -89,7 +88,6 @@ module bpdc_tx_sched
       ok_rt_q       <= 1'b0;
       ok_ctl4_q     <= 1'b0;
       ok_ctl6_q     <= 1'b0;
-      ok_htx_q      <= 1'b0;
     end else begin
       // 1.25 bytes per ns at 10 Gb/s
       slack_bytes_q <= {2'd0, rt_slack_ns_i} + {4'd0, rt_slack_ns_i[23:2]};
@@ -98,14 +96,13 @@ module bpdc_tx_sched
       ok_rt_q       <= (room_q >= $signed({11'd0, rt_len_q}));
       ok_ctl4_q     <= (room_q >= $signed(27'(Ctl4Bytes)));
       ok_ctl6_q     <= (room_q >= $signed(27'(Ctl6Bytes)));
-      ok_htx_q      <= (room_q >= $signed(27'(HostMaxBytes)));
     end
   end
 
   assign ok_ctl = ctl_ipv6_i ? ok_ctl6_q : ok_ctl4_q;
 
   // A settled offer is guarded with its own length once that length has
-  // stood for the two cycles of the verdict
+  // stood for the two cycles of the verdict and still stands
   logic [NumDest-1:0][1:0][13:0] ring_len_q;
   logic [NumDest-1:0][1:0][ 1:0] ring_age_q;
   logic [NumDest-1:0][1:0]       ring_ok_q;
@@ -134,10 +131,43 @@ module bpdc_tx_sched
   always_comb begin
     for (int d = 0; d < NumDest; d++) begin
       for (int c = 0; c < 2; c++) begin
-        ring_go[d][c] = ring_valid_i[d][c] && (ring_age_q[d][c] == 2'd2) && ring_ok_q[d][c];
+        ring_go[d][c] = ring_valid_i[d][c] && (ring_bytes_i[d][c] == ring_len_q[d][c])
+                      && (ring_age_q[d][c] == 2'd2) && ring_ok_q[d][c];
       end
     end
   end
+
+  // A host or PTP frame is guarded with its own length once the head beat
+  // has shown that length for three cycles. The length is taken only with
+  // valid, because the host queue's output is unknown while it is empty.
+  logic [HostLenW-1:0] htx_len_q;
+  logic [HostLenW-1:0] htx_wire_q;
+  logic                htx_steady_q;
+  logic                htx_ok_q;
+  logic                htx_same;
+  logic                htx_go;
+
+  assign htx_same = htx_valid_i && (htx_length_i == htx_len_q);
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      htx_len_q    <= '0;
+      htx_wire_q   <= HostLenW'(MinFrameBytes);
+      htx_steady_q <= 1'b0;
+      htx_ok_q     <= 1'b0;
+    end else begin
+      htx_len_q    <= htx_valid_i ? htx_length_i : '0;
+      htx_steady_q <= htx_same;
+      htx_ok_q     <= (room_q >= $signed({13'd0, htx_wire_q}));
+      if (htx_valid_i && htx_length_i > HostLenW'(MinFrameBytes)) begin
+        htx_wire_q <= htx_length_i;
+      end else begin
+        htx_wire_q <= HostLenW'(MinFrameBytes);
+      end
+    end
+  end
+
+  assign htx_go = htx_same && htx_steady_q && htx_ok_q;
 
   // The guard's verdicts are three cycles old, which the margin covers while
   // the slack counts down. A sudden drop (a new deadline, a clock step) holds
@@ -294,7 +324,7 @@ module bpdc_tx_sched
     if (can_start) begin
       if (hold_q) begin
         start_rt_o = rt_ready_i && rt_lead_i;
-      end else if (promoted && ok_htx_q) begin
+      end else if (promoted && htx_go) begin
         start_htx_o = 1'b1;
       end else if (ctl_ready_i && ok_ctl) begin
         start_ctl_o = 1'b1;
@@ -309,7 +339,7 @@ module bpdc_tx_sched
         start_ring_o = 1'b1;
         ring_class_o = 1'b1;
         ring_dest_o  = ring_pick[1];
-      end else if (htx_valid_i && ok_htx_q) begin
+      end else if (htx_go) begin
         start_htx_o = 1'b1;
       end
     end
@@ -330,6 +360,8 @@ module bpdc_tx_sched
   `BPDC_COVER(c_ring_both, ring_go[0][0] && ring_go[1][0] && can_start, clk_i, rst_n_i)
   `BPDC_COVER(c_promoted, promoted && start_htx_o && ctl_ready_i, clk_i, rst_n_i)
   `BPDC_COVER(c_guard_blocks, ctl_ready_i && !ok_ctl && can_start && !hold_q, clk_i, rst_n_i)
+  `BPDC_COVER(c_htx_guard_blocks, htx_same && htx_steady_q && !htx_ok_q && can_start && !hold_q,
+              clk_i, rst_n_i)
   `BPDC_COVER(c_hold_timeout, hold_q && hold_count_q == 11'(LeadHoldCycles - 1), clk_i, rst_n_i)
 
 endmodule

@@ -607,6 +607,7 @@ module bpdc_tx_path_tb;
       htx_beat.data   = '0;
       htx_beat.keep   = '0;
       htx_beat.hclass = hclass;
+      htx_beat.length = HostLenW'(frame.size());
       htx_beat.last   = (i == beats - 1);
       for (int b = 0; b < 8; b++) begin
         if (8 * i + b < frame.size()) begin
@@ -933,6 +934,50 @@ module bpdc_tx_path_tb;
     repeat (cycles) @(negedge clk_core);
   endtask
 
+  // One host or PTP frame queued with the deadline a given spare time past
+  // the guard's bound for that frame, followed by the lead of the slot. A
+  // frame that fits leaves before the deadline and one that does not
+  // leaves after both leads.
+  task automatic guard_case(input bytes_t frame, input bpdc_hclass_e hclass, input realtime spare,
+                            input int slot, input string what);
+    frame_id_t ids[$];
+    int        wire_bytes;
+    realtime   bound;
+    bit        fits;
+    wire_bytes     = (frame.size() < 60) ? 60 : frame.size();
+    bound          = (wire_bytes + 224) * 0.8;
+    fits           = (spare > 0.0);
+    guard_errors   = 0;
+    host_start     = 0.0;
+    next_deadline  = $realtime + bound + spare;
+    guard_deadline = next_deadline;
+    fork
+      send_htx(frame, hclass);
+      begin
+        @(posedge rt_deadline);
+        repeat (BuilderFixed) @(negedge clk_core);
+        send_segment(slot, 0, 4, 1'b1, 1'b0);
+      end
+    join
+    take_frames(3, what, ids);
+    check(guard_errors == 0, $sformatf("%s: no frame overlaps the deadline", what));
+    if (ids.size() != 3) return;
+    if (fits) begin
+      check(ids[0].kind == 2 && host_start < guard_deadline, $sformatf(
+            "%s: sent ahead of the deadline with %0.0f ns to spare", what, spare));
+    end else begin
+      check(ids[2].kind == 2 && host_start >= guard_deadline, $sformatf(
+            "%s: held past the deadline, %0.0f ns short", what, -spare));
+    end
+    for (int i = 0; i < 3; i++) begin
+      if (ids[i].kind == 0) begin
+        check(ids[i].lead && (ids[i].t_first - guard_deadline) / CorePeriod <= LeadBudget,
+              $sformatf("%s: lead to d%0d within %0d cycles (%0.0f)", what, ids[i].dest,
+                        LeadBudget, (ids[i].t_first - guard_deadline) / CorePeriod));
+      end
+    end
+  endtask
+
   // ===========================================================================
   // Configuration
   // ===========================================================================
@@ -1134,7 +1179,7 @@ module bpdc_tx_path_tb;
           guard_count++;
           idle_core(40);
         end
-        send_htx(host_frame(20, 1500), HCLASS_HOST);
+        send_htx(host_frame(20, 9018), HCLASS_HOST);
         begin
           @(posedge rt_deadline);
           repeat (BuilderFixed) @(negedge clk_core);
@@ -1162,6 +1207,20 @@ module bpdc_tx_path_tb;
             guard_deadline - guard_latest
             ));
     end
+
+    // Short frames by their own length, padded to 60 bytes, and a frame
+    // longer than the MTU by its whole length
+    phase = "wire guard of short frames";
+    idle_core(200);
+    guard_case(ptp_frame(0, 0, 16'h0101), HCLASS_PTP, 20.0, 20, "short PTP frame, fits");
+    guard_case(ptp_frame(0, 0, 16'h0102), HCLASS_PTP, -20.0, 21, "short PTP frame, too late");
+    guard_case(ptp_frame(4, 1, 16'h0103), HCLASS_PTP, 20.0, 22, "IPv4 PTP frame, fits");
+    guard_case(host_frame(21, 300), HCLASS_HOST, 20.0, 23, "300-byte frame, fits");
+    guard_case(host_frame(22, 300), HCLASS_HOST, -20.0, 24, "300-byte frame, too late");
+    guard_case(host_frame(23, 1500), HCLASS_HOST, 20.0, 25, "1,500-byte frame, fits");
+    guard_case(host_frame(24, 1500), HCLASS_HOST, -20.0, 26, "1,500-byte frame, too late");
+    guard_case(host_frame(25, 12000), HCLASS_HOST, -20.0, 27, "12,000-byte frame, too late");
+    guard_check = 1'b0;
 
     // -------------------------------------------------------------------------
     // Unsent real-time segments dropped at the deadline
