@@ -63,6 +63,7 @@ module bpdc_crypto_tb
   bpdc_rec_wr_t        exp_rec     [                    $];
   packet_t             tp_queue    [                    $];
   int unsigned         gap_queue   [                    $];
+  bit                  tight_queue [                    $];
   bit                  verdict_plan[                    $];
   bit                  may_drop    [                    $];
 
@@ -177,14 +178,17 @@ module bpdc_crypto_tb
   endfunction
 
   // With drop_ok a data packet may also be dropped as hold-full, which the
-  // hand-off check then accepts in place of its commit.
+  // hand-off check then accepts in place of its commit. A tight packet
+  // starts in the cycle after the last word of the one before it, where
+  // others leave at least one idle cycle.
   task automatic queue_packet(packet_t pkt, int unsigned gap = 0, bit fits = 1'b1,
-                              bit accept = 1'b1, bit drop_ok = 1'b0);
+                              bit accept = 1'b1, bit drop_ok = 1'b0, bit tight = 1'b0);
     bpdc_cnt_e    result;
     bpdc_rx_pkt_t handed;
     logic [63:0]  records[$];
     tp_queue.push_back(pkt);
     gap_queue.push_back(gap);
+    tight_queue.push_back(tight);
     if (pkt.no_eop) begin
       exp_cnt[CNT_CR_BAD_FRAME]++;
       return;
@@ -230,11 +234,12 @@ module bpdc_crypto_tb
     forever begin
       @(negedge clk);
       tp_valid = 1'b0;
-      if (tp_queue.size() > 0) begin
+      while (tp_queue.size() > 0) begin
         packet_t pkt;
         int unsigned gap;
         pkt = tp_queue.pop_front();
         gap = gap_queue.pop_front();
+        void'(tight_queue.pop_front());
         repeat (gap) @(negedge clk);
         for (int k = 0; k < pkt.words.size() && rst_n; k++) begin
           while (gaps_inside && $urandom_range(
@@ -252,6 +257,7 @@ module bpdc_crypto_tb
           @(negedge clk);
         end
         tp_valid = 1'b0;
+        if (tight_queue.size() == 0 || !tight_queue[0]) break;
       end
     end
   end
@@ -302,6 +308,10 @@ module bpdc_crypto_tb
     exp_cnt[CNT_CR_HOLD_FULL]++;
     dropped_whole++;
   endfunction
+
+  // Start-of-packet cycles, so a case can check the spacing it drove
+  bit                 sop_log;
+  int unsigned        sop_cycles     [$];
 
   logic        [63:0] current        [$];
   bit                 current_accept;
@@ -366,6 +376,7 @@ module bpdc_crypto_tb
       for (int i = 0; i < NumCnt; i++) begin
         if (cnt_evt[i]) got_cnt[i]++;
       end
+      if (sop_log && tp_valid && tp_beat.sop) sop_cycles.push_back(cycle);
     end
   end
 
@@ -733,6 +744,7 @@ module bpdc_crypto_tb
     rst_n = 1'b0;
     tp_queue.delete();
     gap_queue.delete();
+    tight_queue.delete();
     verdict_plan.delete();
     verdict_queue.delete();
     exp_rxd.delete();
@@ -774,8 +786,16 @@ module bpdc_crypto_tb
   endtask
 
   // The first sealed data packet of the cipher cases, whose tag and plain
-  // records come from the reference cipher, under the key its case commits
-  task automatic case_sealed_vector();
+  // records come from the reference cipher, with the key its case commits
+  typedef struct {
+    packet_t      pkt;
+    logic [63:0]  records[$];
+    int           slot;
+    int           phase;
+    logic [255:0] key;
+  } vector_t;
+
+  task automatic load_vector(output vector_t vec, output bit found);
     string        path = "gcm_unit.txt";
     string        token;
     string        rest;
@@ -793,10 +813,8 @@ module bpdc_crypto_tb
     bit           background[int];
     logic [ 63:0] value;
     packet_t      pkt;
-    bpdc_rx_pkt_t handed;
-    logic [ 63:0] records   [$];
-    bit           found = 1'b0;
 
+    found = 1'b0;
     void'($value$plusargs("cases=%s", path));
     fd = $fopen(path, "r");
     check(fd != 0, $sformatf("cipher cases %s opened", path));
@@ -829,34 +847,95 @@ module bpdc_crypto_tb
         break;
       end
     end
+    vec.records.delete();
     if (found) begin
       void'($fscanf(fd, "%s %d %d", token, id, count));
       for (int k = 0; k < count; k++) begin
         void'($fscanf(fd, "%h", value));
-        records.push_back(value);
+        vec.records.push_back(value);
       end
       found = token == "plain" && count == RecordWords * pkt.hdr.count;
     end
     $fclose(fd);
     check(found, "sealed data case with its key and plain records found");
     if (!found) return;
+    vec.pkt   = pkt;
+    vec.slot  = slot;
+    vec.phase = phase;
+    vec.key   = keys[2*slot+phase];
+  endtask
 
-    commit_key(slot, phase[0], keys[2*slot+phase]);
+  // The vector must commit with its plain records
+  task automatic queue_vector(vector_t vec, int unsigned gap = 1, bit tight = 1'b0);
+    packet_t      pkt = vec.pkt;
+    bpdc_rx_pkt_t handed;
     pkt.peer   = bpdc_peer_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom,
                                $urandom});
     pkt.good   = 1'b1;
     pkt.no_eop = 1'b0;
     tp_queue.push_back(pkt);
-    gap_queue.push_back(1);
+    gap_queue.push_back(gap);
+    tight_queue.push_back(tight);
     handed.hdr  = pkt.hdr;
     handed.peer = pkt.peer;
     exp_cnt[CNT_CR_DATA]++;
     exp_rxd.push_back(handed);
     may_drop.push_back(1'b0);
     verdict_plan.push_back(1'b1);
-    exp_records.push_back(records);
+    exp_records.push_back(vec.records);
+  endtask
+
+  task automatic case_sealed_vector();
+    vector_t vec;
+    bit      found;
+    load_vector(vec, found);
+    if (!found) return;
+    commit_key(vec.slot, vec.phase[0], vec.key);
+    queue_vector(vec);
     quiesce();
     check_counts("sealed cipher case");
+  endtask
+
+  // Sealed packets under the vector's key cut after two and after three
+  // words, each starting in the cycle after the last word of the one before,
+  // more than the tag queues hold. A packet cut after its second word is
+  // never opened. The vector then cuts the last of them and must commit.
+  task automatic case_tight_cuts();
+    vector_t     vec;
+    bit          found;
+    packet_t     cut;
+    int unsigned bad_before;
+    load_vector(vec, found);
+    if (!found) return;
+    busy_ready  = 1'b0;
+    gaps_inside = 1'b0;
+    commit_key(vec.slot, vec.phase[0], vec.key);
+    for (int len = 2; len <= 3; len++) begin
+      int unsigned spacing_errors = 0;
+      bad_before = got_cnt[CNT_CR_BAD_FRAME];
+      sop_cycles.delete();
+      sop_log = 1'b1;
+      for (int n = 0; n < 40; n++) begin
+        cut        = sealed_packet(vec.slot, vec.phase[0]);
+        cut.no_eop = 1'b1;
+        while (cut.words.size() > len) void'(cut.words.pop_back());
+        queue_packet(cut, 0, 1'b1, 1'b1, 1'b0, n != 0);
+      end
+      queue_vector(vec, 0, 1'b1);
+      queue_packet(sealed_packet(vec.slot, vec.phase[0]), 0);
+      quiesce();
+      sop_log = 1'b0;
+      for (int i = 1; i <= 40 && i < sop_cycles.size(); i++) begin
+        if (sop_cycles[i] - sop_cycles[i-1] != len) spacing_errors++;
+      end
+      check(sop_cycles.size() == 42 && spacing_errors == 0, $sformatf(
+            "packets started every %0d cycles (%0d starts, %0d spacings off)", len,
+            sop_cycles.size(), spacing_errors));
+      check(got_cnt[CNT_CR_BAD_FRAME] - bad_before == 40, $sformatf(
+            "40 cuts after word %0d counted as bad frames (%0d)", len,
+            got_cnt[CNT_CR_BAD_FRAME] - bad_before));
+      check_counts($sformatf("tight cuts after word %0d", len));
+    end
   endtask
 
   // ===========================================================================
@@ -893,6 +972,7 @@ module bpdc_crypto_tb
     hold_verdicts              = 1'b0;
     hold_control               = 1'b0;
     slow_drain                 = 1'b0;
+    sop_log                    = 1'b0;
     handed_data                = 0;
     commit_max                 = 0;
     dropped_whole              = 0;
@@ -933,6 +1013,7 @@ module bpdc_crypto_tb
     gaps_inside   = 1'b1;
     verdict_delay = 12;
     random_traffic(PACKETS);
+    case_tight_cuts();
 
     $display(
         "%0d data, %0d control, %0d bad, %0d refused, %0d no key, %0d auth, %0d full, %0d sealed",
