@@ -244,68 +244,46 @@ module bpdc_fifo_async_tb #(
     SEQ_SHORT_READ
   } seq_e;
 
-  task automatic apply(input int p, input seq_e seq);
+  // One step of a sequence sets both resets, waits for edges of the clock of
+  // the side it holds in reset, then for a delay in ps
+  typedef struct {
+    bit          wr_n;
+    bit          rd_n;
+    int unsigned edges;
+    int unsigned delay;
+  } step_t;
+
+  // The short sequences last two cycles of the fast side, shorter than one
+  // period of the slow side, and release on the side's own edge as its reset
+  // synchronizer does
+  function automatic void steps_of(input seq_e seq, output step_t steps[$]);
     case (seq)
-      SEQ_WRITE_ONLY: begin
-        wr_rst_n[p] = 1'b0;
-        #(20000);
-        wr_rst_n[p] = 1'b1;
-      end
-      SEQ_READ_ONLY: begin
-        rd_rst_n[p] = 1'b0;
-        #(20000);
-        rd_rst_n[p] = 1'b1;
-      end
-      SEQ_WRITE_THEN_READ: begin
-        wr_rst_n[p] = 1'b0;
-        #(7300);
-        rd_rst_n[p] = 1'b0;
-        #(9100);
-        wr_rst_n[p] = 1'b1;
-        #(11900);
-        rd_rst_n[p] = 1'b1;
-      end
-      SEQ_READ_THEN_WRITE: begin
-        rd_rst_n[p] = 1'b0;
-        #(5200);
-        wr_rst_n[p] = 1'b0;
-        #(13700);
-        rd_rst_n[p] = 1'b1;
-        #(3300);
-        wr_rst_n[p] = 1'b1;
-      end
-      SEQ_WRITE_INSIDE_READ: begin
-        rd_rst_n[p] = 1'b0;
-        #(4100);
-        wr_rst_n[p] = 1'b0;
-        #(2200);
-        wr_rst_n[p] = 1'b1;
-        #(15500);
-        rd_rst_n[p] = 1'b1;
-      end
-      SEQ_BOTH_AT_ONCE: begin
-        wr_rst_n[p] = 1'b0;
-        rd_rst_n[p] = 1'b0;
-        #(17000);
-        wr_rst_n[p] = 1'b1;
-        rd_rst_n[p] = 1'b1;
-      end
-      // Two cycles of the fast side, shorter than one period of the slow side,
-      // asserted at any time and released on the side's own edge as its reset
-      // synchronizer does
-      SEQ_SHORT_WRITE: begin
-        wr_rst_n[p] = 1'b0;
-        repeat (2) @(posedge wr_clk[p]);
-        #(50);
-        wr_rst_n[p] = 1'b1;
-      end
-      default: begin
-        rd_rst_n[p] = 1'b0;
-        repeat (2) @(posedge rd_clk[p]);
-        #(50);
-        rd_rst_n[p] = 1'b1;
-      end
+      SEQ_WRITE_ONLY:        steps = '{'{0, 1, 0, 20000}, '{1, 1, 0, 0}};
+      SEQ_READ_ONLY:         steps = '{'{1, 0, 0, 20000}, '{1, 1, 0, 0}};
+      SEQ_WRITE_THEN_READ:
+      steps = '{'{0, 1, 0, 7300}, '{0, 0, 0, 9100}, '{1, 0, 0, 11900}, '{1, 1, 0, 0}};
+      SEQ_READ_THEN_WRITE:
+      steps = '{'{1, 0, 0, 5200}, '{0, 0, 0, 13700}, '{0, 1, 0, 3300}, '{1, 1, 0, 0}};
+      SEQ_WRITE_INSIDE_READ:
+      steps = '{'{1, 0, 0, 4100}, '{0, 0, 0, 2200}, '{1, 0, 0, 15500}, '{1, 1, 0, 0}};
+      SEQ_BOTH_AT_ONCE:      steps = '{'{0, 0, 0, 17000}, '{1, 1, 0, 0}};
+      SEQ_SHORT_WRITE:       steps = '{'{0, 1, 2, 50}, '{1, 1, 0, 0}};
+      default:               steps = '{'{1, 0, 2, 50}, '{1, 1, 0, 0}};
     endcase
+  endfunction
+
+  task automatic apply(input int p, input seq_e seq);
+    step_t steps[$];
+    steps_of(seq, steps);
+    foreach (steps[i]) begin
+      wr_rst_n[p] = steps[i].wr_n;
+      rd_rst_n[p] = steps[i].rd_n;
+      repeat (steps[i].edges) begin
+        if (!steps[i].wr_n) @(posedge wr_clk[p]);
+        else @(posedge rd_clk[p]);
+      end
+      if (steps[i].delay != 0) #(steps[i].delay);
+    end
   endtask
 
   // Cycles of each clock from the later release until both peer flags clear
