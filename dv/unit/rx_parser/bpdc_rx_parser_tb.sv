@@ -592,15 +592,20 @@ module bpdc_rx_parser_tb;
     end
   endtask
 
-  task automatic send(input bytes_t b, input bit user, input int gap);
+  function automatic exp_t expect_frame(input bytes_t b, input bit user);
     exp_t e;
-    int   beats;
-    e.id = frames_sent++;
-    e.frame = b;
-    e.r = reference(b, user);
-    dump(e);
+    e.id       = frames_sent++;
+    e.frame    = b;
+    e.r        = reference(b, user);
     e.optional = optional_window || (e.r.rclass == EXP_TRANSPORT && !e.r.good);
-    beats = (b.size() + 7) / 8;
+    return e;
+  endfunction
+
+  // Beats of one frame, each set just after its MAC edge. The frame is
+  // expected from its first beat on, with the stamp of that beat.
+  task automatic drive_frame(input exp_t e, input bit user);
+    int beats;
+    beats = (e.frame.size() + 7) / 8;
     for (int k = 0; k < beats; k++) begin
       @(posedge clk_mac);
       #0.2;
@@ -622,12 +627,19 @@ module bpdc_rx_parser_tb;
       rx_tdata = '0;
       rx_tkeep = '0;
       for (int i = 0; i < 8; i++) begin
-        if (8 * k + i < b.size()) begin
-          rx_tdata[8*i+:8] = b[8*k+i];
+        if (8 * k + i < e.frame.size()) begin
+          rx_tdata[8*i+:8] = e.frame[8*k+i];
           rx_tkeep[i] = 1'b1;
         end
       end
     end
+  endtask
+
+  task automatic send(input bytes_t b, input bit user, input int gap);
+    exp_t e;
+    e = expect_frame(b, user);
+    dump(e);
+    drive_frame(e, user);
     @(posedge clk_mac);
     #0.2;
     rx_tvalid = 1'b0;
@@ -640,49 +652,30 @@ module bpdc_rx_parser_tb;
 
   // Back-to-back frames with no idle cycle between them
   task automatic send_burst(input bytes_t frames[$]);
-    foreach (frames[f]) begin
-      exp_t e;
-      int   beats;
-      e.id = frames_sent++;
-      e.frame = frames[f];
-      e.r = reference(frames[f], 0);
-      e.optional = optional_window || (e.r.rclass == EXP_TRANSPORT && !e.r.good);
-      beats = (frames[f].size() + 7) / 8;
-      for (int k = 0; k < beats; k++) begin
-        if (!(f == 0 && k == 0)) begin
-          @(posedge clk_mac);
-          #0.2;
-        end else begin
-          @(posedge clk_mac);
-          #0.2;
-        end
-        if (k == 0) begin
-          e.stamp = mac_time;
-          if (e.r.rclass == EXP_TRANSPORT) exp_tp.push_back(e);
-          else if (e.r.rclass != EXP_DROP) exp_hrx.push_back(e);
-          for (int i = 0; i < NumCnt; i++) cnt_expect[i] += longint'(e.r.counts[i]);
-        end
-        rx_tvalid = 1'b1;
-        rx_tlast  = (k == beats - 1);
-        rx_tuser  = 1'b0;
-        if (rx_tlast) begin
-          if (e.r.rclass == EXP_TRANSPORT) exp_tp[$].last_time = $realtime;
-          else if (e.r.rclass != EXP_DROP) exp_hrx[$].last_time = $realtime;
-        end
-        rx_tdata = '0;
-        rx_tkeep = '0;
-        for (int i = 0; i < 8; i++) begin
-          if (8 * k + i < frames[f].size()) begin
-            rx_tdata[8*i+:8] = frames[f][8*k+i];
-            rx_tkeep[i] = 1'b1;
-          end
-        end
-      end
-    end
+    foreach (frames[f]) drive_frame(expect_frame(frames[f], 1'b0), 1'b0);
     @(posedge clk_mac);
     #0.2;
     rx_tvalid = 1'b0;
     rx_tlast  = 1'b0;
+  endtask
+
+  // Reset pulses, asserted and released just after an edge of their own clock
+  task automatic pulse_core_reset(input int after, input int cycles);
+    repeat (after) @(posedge clk_core);
+    #0.2;
+    rst_core_n = 1'b0;
+    repeat (cycles) @(posedge clk_core);
+    #0.2;
+    rst_core_n = 1'b1;
+  endtask
+
+  task automatic pulse_mac_reset(input int after, input int cycles);
+    repeat (after) @(posedge clk_mac);
+    #0.2;
+    rst_mac_n = 1'b0;
+    repeat (cycles) @(posedge clk_mac);
+    #0.2;
+    rst_mac_n = 1'b1;
   endtask
 
   task automatic drain();
@@ -767,14 +760,19 @@ module bpdc_rx_parser_tb;
     return cnt_seen[index] - case_cnt[index];
   endfunction
 
+  // One frame alone, with the counts taken around it
+  task automatic send_case(input bytes_t b);
+    case_start();
+    send(b, 1'b0, 4);
+    drain();
+  endtask
+
   // A UDP length of 2^15 or more never fits a frame, so the frame is
   // malformed whatever the low bits of the length say
   task automatic case_udp_length_beyond_frame(input bit ipv6);
     bytes_t b;
-    case_start();
     b = udp_frame(ipv6, LocalPort, 64, 16'(32768 + 8 + 64), 0, 1'b0);
-    send(b, 1'b0, 4);
-    drain();
+    send_case(b);
     check(case_count(CNT_RX_FRAMES) == 1 && case_count(CNT_RX_MALFORMED) == 1, $sformatf(
           "UDP length 32840 in a %0d-byte frame (ipv6 %0d) counts CNT_RX_MALFORMED", b.size(),
           ipv6));
@@ -785,10 +783,8 @@ module bpdc_rx_parser_tb;
   // The same with a length that ends one byte past the frame
   task automatic case_udp_length_one_past(input bit ipv6);
     bytes_t b;
-    case_start();
     b = udp_frame(ipv6, LocalPort, 64, 16'(8 + 64 + 1), 0, 1'b0);
-    send(b, 1'b0, 4);
-    drain();
+    send_case(b);
     check(case_count(CNT_RX_MALFORMED) == 1 && tp_frames - case_tp == tp_bad_frames - case_tp_bad,
           $sformatf("UDP length one byte past the frame (ipv6 %0d) is malformed", ipv6));
   endtask
@@ -797,10 +793,8 @@ module bpdc_rx_parser_tb;
   // length excludes from the checksum
   task automatic case_ptp_padding(input bit ipv6);
     bytes_t b;
-    case_start();
     b = udp_frame(ipv6, 16'd319, 0, 16'd8, (ipv6 ? 72 : 60), 1'b1);
-    send(b, 1'b0, 4);
-    drain();
+    send_case(b);
     check(hrx_frames - case_hrx == 1 && case_count(CNT_RX_PTP) == 1
             && case_count(CNT_RX_UDP_CSUM) == 0 && case_count(CNT_RX_MALFORMED) == 0,
           $sformatf("padded empty PTP over UDP (ipv6 %0d) delivered good", ipv6));
@@ -809,10 +803,8 @@ module bpdc_rx_parser_tb;
   // A good transport frame between the cases, so a stuck state shows
   task automatic case_good_transport(input bit ipv6);
     bytes_t b;
-    case_start();
     b = udp_frame(ipv6, LocalPort, 48, 16'd56, 0, 1'b1);
-    send(b, 1'b0, 4);
-    drain();
+    send_case(b);
     check(tp_frames - case_tp == 1 && tp_bad_frames == case_tp_bad, $sformatf(
           "good 48-byte transport payload (ipv6 %0d)", ipv6));
   endtask
@@ -885,42 +877,56 @@ module bpdc_rx_parser_tb;
   // Tests
   // ===========================================================================
 
+  // Transport frames of the directed test, sent in table order
+  typedef enum int {
+    TP_PLAIN,
+    TP_BAD_IP_CSUM,
+    TP_BAD_UDP_CSUM,
+    TP_ZERO_UDP_CSUM,
+    TP_FRAME_ERROR
+  } tp_case_e;
+
+  typedef struct {
+    bit       ipv6;
+    bit       vlan;
+    int       len;
+    tp_case_e kind;
+  } tp_case_t;
+
+  localparam tp_case_t TransportCases[16] = '{
+      // Header offsets
+      '{0, 0, 64, TP_PLAIN},
+      '{0, 1, 48, TP_PLAIN},
+      '{1, 0, 256, TP_PLAIN},
+      '{1, 1, 1024, TP_PLAIN},
+      // Checksums
+      '{0, 0, 64, TP_BAD_IP_CSUM},
+      '{0, 1, 64, TP_BAD_UDP_CSUM},
+      '{1, 0, 64, TP_BAD_UDP_CSUM},
+      '{0, 0, 64, TP_ZERO_UDP_CSUM},
+      '{1, 1, 64, TP_ZERO_UDP_CSUM},
+      // Frame error
+      '{0, 0, 64, TP_FRAME_ERROR},
+      '{1, 0, 128, TP_FRAME_ERROR},
+      // Short and odd-length payloads
+      '{0, 0, 40, TP_PLAIN},
+      '{0, 0, 53, TP_PLAIN},
+      '{1, 1, 49, TP_PLAIN},
+      '{0, 1, 0, TP_PLAIN},
+      '{0, 0, 7, TP_PLAIN}
+  };
+
   task automatic directed();
     frame_desc_t s;
 
-    // Transport at the four header offsets
-    send(build(transport_desc(0, 0, 64)), 0, 2);
-    send(build(transport_desc(0, 1, 48)), 0, 1);
-    send(build(transport_desc(1, 0, 256)), 0, 1);
-    send(build(transport_desc(1, 1, 1024)), 0, 1);
-
-    // Checksums
-    s = transport_desc(0, 0, 64);
-    s.bad_ip_csum = 1;
-    send(build(s), 0, 1);
-    s = transport_desc(0, 1, 64);
-    s.bad_udp_csum = 1;
-    send(build(s), 0, 1);
-    s = transport_desc(1, 0, 64);
-    s.bad_udp_csum = 1;
-    send(build(s), 0, 1);
-    s = transport_desc(0, 0, 64);
-    s.zero_udp_csum = 1;
-    send(build(s), 0, 1);
-    s = transport_desc(1, 1, 64);
-    s.zero_udp_csum = 1;
-    send(build(s), 0, 1);
-
-    // Frame error
-    send(build(transport_desc(0, 0, 64)), 1, 1);
-    send(build(transport_desc(1, 0, 128)), 1, 1);
-
-    // Short and odd-length payloads
-    send(build(transport_desc(0, 0, 40)), 0, 1);
-    send(build(transport_desc(0, 0, 53)), 0, 1);
-    send(build(transport_desc(1, 1, 49)), 0, 1);
-    send(build(transport_desc(0, 1, 0)), 0, 1);
-    send(build(transport_desc(0, 0, 7)), 0, 1);
+    // The first frame leaves a two-cycle gap behind it
+    foreach (TransportCases[i]) begin
+      s = transport_desc(TransportCases[i].ipv6, TransportCases[i].vlan, TransportCases[i].len);
+      s.bad_ip_csum   = (TransportCases[i].kind == TP_BAD_IP_CSUM);
+      s.bad_udp_csum  = (TransportCases[i].kind == TP_BAD_UDP_CSUM);
+      s.zero_udp_csum = (TransportCases[i].kind == TP_ZERO_UDP_CSUM);
+      send(build(s), TransportCases[i].kind == TP_FRAME_ERROR, (i == 0) ? 2 : 1);
+    end
 
     // PTP over Ethernet, UDP over IPv4 and IPv6, with padding
     s = default_desc();
@@ -1041,14 +1047,7 @@ module bpdc_rx_parser_tb;
         send(build(transport_desc(0, 0, 512)), 0, 1);
         optional_window = 0;
       end
-      begin
-        repeat (30) @(posedge clk_mac);
-        #0.2;
-        rst_mac_n = 1'b0;
-        repeat (4) @(posedge clk_mac);
-        #0.2;
-        rst_mac_n = 1'b1;
-      end
+      pulse_mac_reset(30, 4);
     join
   endtask
 
@@ -1061,14 +1060,7 @@ module bpdc_rx_parser_tb;
         send(build(transport_desc(0, 0, 64)), 0, 1);
         optional_window = 0;
       end
-      begin
-        repeat (90) @(posedge clk_core);
-        #0.2;
-        rst_core_n = 1'b0;
-        repeat (6) @(posedge clk_core);
-        #0.2;
-        rst_core_n = 1'b1;
-      end
+      pulse_core_reset(90, 6);
     join
   endtask
 
@@ -1143,12 +1135,7 @@ module bpdc_rx_parser_tb;
 
     // First cycle after a core reset: the frame may be dropped whole while the
     // MAC side still sees the core in reset, and is never delivered bad
-    @(posedge clk_core);
-    #0.2;
-    rst_core_n = 1'b0;
-    repeat (6) @(posedge clk_core);
-    #0.2;
-    rst_core_n = 1'b1;
+    pulse_core_reset(1, 6);
     hrx_before = hrx_frames;
     optional_window = 1;
     send(build(transport_desc(0, 0, 64)), 0, 0);
