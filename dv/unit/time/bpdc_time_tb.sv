@@ -226,6 +226,23 @@ module bpdc_time_tb;
   // The register file keeps the last command on phc_cmd_i after the strobe
   bit hold_cmd = 1'b0;
 
+  // One command strobe, from the next core edge unless at_once is set. The
+  // fields clear after the strobe unless keep is set.
+  task automatic strobe_cmd(input bpdc_phc_cmd_t cmd, input bit at_once = 1'b0,
+                            input bit keep = 1'b0);
+    if (!at_once) begin
+      @(posedge clk_core);
+      #0.1;
+    end
+    phc_cmd_valid = 1'b1;
+    phc_cmd = cmd;
+    pending.push_back(cmd);
+    @(posedge clk_core);
+    #0.1;
+    phc_cmd_valid = 1'b0;
+    if (!keep) phc_cmd = '0;
+  endtask
+
   // ADD ignores the fraction, so it gets a random one
   task automatic send_cmd(input bpdc_phc_op_e op, input bit negative, input longint sec,
                           input longint ns, input logic [31:0] frac = 32'h0);
@@ -235,15 +252,7 @@ module bpdc_time_tb;
     cmd.sec = 48'(sec);
     cmd.ns = 30'(ns);
     cmd.frac = (op == PHC_CMD_SET) ? frac : $urandom;
-    @(posedge clk_core);
-    #0.1;
-    phc_cmd_valid = 1'b1;
-    phc_cmd = cmd;
-    pending.push_back(cmd);
-    @(posedge clk_core);
-    #0.1;
-    phc_cmd_valid = 1'b0;
-    if (!hold_cmd) phc_cmd = '0;
+    strobe_cmd(cmd, 1'b0, hold_cmd);
   endtask
 
   task automatic set_inc(input int ns, input logic [31:0] frac);
@@ -254,11 +263,11 @@ module bpdc_time_tb;
     quiet = 8;
   endtask
 
-  task automatic core_reset();
+  task automatic core_reset(input int cycles = 5);
     @(posedge clk_core);
     #0.1;
     rst_core_n = 1'b0;
-    core_cycles(5);
+    core_cycles(cycles);
     #0.1;
     rst_core_n = 1'b1;
   endtask
@@ -463,14 +472,51 @@ module bpdc_time_tb;
     measure_relock("core reset", cycles);
 
     // A core reset long enough that a request goes unanswered
-    @(posedge clk_core);
-    #0.1;
-    rst_core_n = 1'b0;
-    core_cycles(300);
-    #0.1;
-    rst_core_n = 1'b1;
+    core_reset(300);
     measure_relock("long core reset", cycles);
     set_inc(2, 32'h1555_5555);
+  endtask
+
+  // The capture of an edge raised at at_rise must arrive within 40 cycles
+  task automatic expect_capture(input bpdc_phc_t at_rise, input string what);
+    fork
+      begin
+        @(posedge pps_cap_valid);
+        #0.1;
+        check(pps_cap.sec == at_rise.sec && pps_cap.ns == at_rise.ns, $sformatf(
+              "%s %0d.%09d, PHC at the edge %0d.%09d",
+              what,
+              pps_cap.sec,
+              pps_cap.ns,
+              at_rise.sec,
+              at_rise.ns
+              ));
+      end
+      begin
+        core_cycles(40);
+      end
+    join_any
+    disable fork;
+  endtask
+
+  // Captures over the next ten cycles, each checked against at_rise
+  task automatic count_captures(input bpdc_phc_t at_rise, input string what,
+                                output int captures);
+    captures = 0;
+    repeat (10) begin
+      @(posedge clk_core);
+      if (pps_cap_valid) begin
+        captures++;
+        check(pps_cap.sec == at_rise.sec && pps_cap.ns == at_rise.ns, $sformatf(
+              "%s at %0d.%09d captured as %0d.%09d",
+              what,
+              at_rise.sec,
+              at_rise.ns,
+              pps_cap.sec,
+              pps_cap.ns
+              ));
+      end
+    end
   endtask
 
   task automatic test_pps();
@@ -485,23 +531,7 @@ module bpdc_time_tb;
       #($urandom_range(50, 1900) / 1000.0);
       pps_in  = 1'b1;
       at_rise = phc;
-      fork
-        begin
-          @(posedge pps_cap_valid);
-          #0.1;
-          check(pps_cap.sec == at_rise.sec && pps_cap.ns == at_rise.ns, $sformatf(
-                "PPS capture %0d.%09d, PHC at the edge %0d.%09d",
-                pps_cap.sec,
-                pps_cap.ns,
-                at_rise.sec,
-                at_rise.ns
-                ));
-        end
-        begin
-          core_cycles(40);
-        end
-      join_any
-      disable fork;
+      expect_capture(at_rise, "PPS capture");
       core_cycles(10);
       pps_in = 1'b0;
     end
@@ -513,23 +543,7 @@ module bpdc_time_tb;
       #0.5;
       pps_in  = 1'b1;
       at_rise = phc;
-      fork
-        begin
-          @(posedge pps_cap_valid);
-          #0.1;
-          check(pps_cap.sec == at_rise.sec && pps_cap.ns == at_rise.ns, $sformatf(
-                "PPS capture across a second %0d.%09d, PHC at the edge %0d.%09d",
-                pps_cap.sec,
-                pps_cap.ns,
-                at_rise.sec,
-                at_rise.ns
-                ));
-        end
-        begin
-          core_cycles(40);
-        end
-      join_any
-      disable fork;
+      expect_capture(at_rise, "PPS capture across a second");
       core_cycles(10);
       pps_in = 1'b0;
       core_cycles(10);
@@ -677,17 +691,7 @@ module bpdc_time_tb;
     bpdc_phc_inc_t         inc;
     logic          [127:0] expect_total;
     logic          [127:0] offset;
-    if (!at_once) begin
-      @(posedge clk_core);
-      #0.1;
-    end
-    phc_cmd_valid = 1'b1;
-    phc_cmd       = '{op: op, negative: negative, sec: sec, ns: ns, frac: '0};
-    pending.push_back(phc_cmd);
-    @(posedge clk_core);
-    #0.1;
-    phc_cmd_valid = 1'b0;
-    phc_cmd       = '0;
+    strobe_cmd('{op: op, negative: negative, sec: sec, ns: ns, frac: '0}, at_once);
     for (int c = 0; c < 6; c++) begin
       prior = phc;
       inc   = phc_inc;
@@ -753,12 +757,7 @@ module bpdc_time_tb;
 
   // A command in the first core cycle after a core reset
   task automatic case_command_after_reset();
-    @(posedge clk_core);
-    #0.1;
-    rst_core_n = 1'b0;
-    core_cycles(3);
-    #0.1;
-    rst_core_n = 1'b1;
+    core_reset(3);
     command(PHC_CMD_SET, 1'b0, 48'd123, 30'd999_999_999, "set in the first cycle after reset",
             1'b1);
     command(PHC_CMD_ADD, 1'b0, 48'd1, 30'd1, "add right after");
@@ -785,23 +784,8 @@ module bpdc_time_tb;
       #0.1;
       at_rise  = phc;
       pps_in   = 1'b1;
-      captures = 0;
       fork
-        begin
-          repeat (10) begin
-            @(posedge clk_core);
-            if (pps_cap_valid) begin
-              captures++;
-              check(pps_cap.sec == at_rise.sec && pps_cap.ns == at_rise.ns, $sformatf(
-                    "PPS at %0d.%09d captured as %0d.%09d",
-                    at_rise.sec,
-                    at_rise.ns,
-                    pps_cap.sec,
-                    pps_cap.ns
-                    ));
-            end
-          end
-        end
+        count_captures(at_rise, "PPS", captures);
         begin
           core_cycles(4);
           #0.1;
@@ -814,33 +798,12 @@ module bpdc_time_tb;
 
     // An edge one cycle ahead of a step
     command(PHC_CMD_SET, 1'b0, 48'd50, 30'd500_000_000, "set ahead of a stepped PPS edge");
-    @(posedge clk_core);
-    #0.1;
-    phc_cmd_valid = 1'b1;
-    phc_cmd       = '{op: PHC_CMD_ADD, negative: 1'b0, sec: 48'd10, ns: 30'd0, frac: '0};
-    pending.push_back(phc_cmd);
-    @(posedge clk_core);
-    #0.1;
-    phc_cmd_valid = 1'b0;
-    phc_cmd       = '0;
+    strobe_cmd('{op: PHC_CMD_ADD, negative: 1'b0, sec: 48'd10, ns: 30'd0, frac: '0});
     core_cycles(5);
     #0.1;
     at_rise  = phc;
     pps_in   = 1'b1;
-    captures = 0;
-    repeat (10) begin
-      @(posedge clk_core);
-      if (pps_cap_valid) begin
-        captures++;
-        check(pps_cap.sec == at_rise.sec && pps_cap.ns == at_rise.ns, $sformatf(
-              "PPS edge ahead of a step at %0d.%09d captured as %0d.%09d",
-              at_rise.sec,
-              at_rise.ns,
-              pps_cap.sec,
-              pps_cap.ns
-              ));
-      end
-    end
+    count_captures(at_rise, "PPS edge ahead of a step", captures);
     check(captures == 1, "one capture for the edge ahead of a step");
     pps_in = 1'b0;
     core_cycles(4);
@@ -862,12 +825,7 @@ module bpdc_time_tb;
       #0.1;
       rst_core_n = 1'b1;
     end else begin
-      @(posedge clk_mac);
-      #0.1;
-      rst_mac_n = 1'b0;
-      mac_cycles(3);
-      #0.1;
-      rst_mac_n = 1'b1;
+      mac_reset();
     end
 
     // The first push is in the first MAC cycle after the release
