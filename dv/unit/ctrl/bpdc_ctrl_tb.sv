@@ -513,6 +513,11 @@ module bpdc_ctrl_tb
     end
   end
 
+  // Wait until count frames have left, or limit cycles
+  task automatic wait_tx_frames(input int unsigned count, input int unsigned limit);
+    for (int t = 0; t < limit && tx_frames < count; t++) @(posedge clk);
+  endtask
+
   // ===========================================================================
   // Host receive driver
   // ===========================================================================
@@ -1344,7 +1349,7 @@ module bpdc_ctrl_tb
     wr(RegHtxSend, 16'h0005, 1'b1, "send of five bytes");
 
     // Wait for the frames and compare
-    for (int t = 0; t < 20000 && tx_frames < lengths.size(); t++) @(posedge clk);
+    wait_tx_frames(lengths.size(), 20000);
     check_eq(64'(tx_frames), 64'(lengths.size()), "frames sent");
     check(tx_lengths == lengths, "frame lengths");
     check(tx_carried == lengths, "LENGTH carried on every beat");
@@ -1363,7 +1368,7 @@ module bpdc_ctrl_tb
     wr(RegHtxData, 32'h0, 1'b1, "push to a full queue");
     wr(RegHtxSend, HostBytes - 4, 1'b0, "send of a full queue");
     tx_ready_pct = 100;
-    for (int t = 0; t < 5000 && tx_frames < lengths.size() + 1; t++) @(posedge clk);
+    wait_tx_frames(lengths.size() + 1, 5000);
     check_eq(64'(tx_frames), 64'(lengths.size() + 1), "full-size frame sent");
     check_eq(64'(tx_lengths[$]), 64'(HostBytes - 4), "full-size frame length");
     check_eq(64'(tx_carried[$]), 64'(HostBytes - 4), "full-size frame LENGTH on every beat");
@@ -1395,13 +1400,13 @@ module bpdc_ctrl_tb
       end
     end
     tx_ready_pct = 100;
-    for (int t = 0; t < 2000 && tx_frames < lengths.size(); t++) @(posedge clk);
+    wait_tx_frames(lengths.size(), 2000);
     check_eq(64'(tx_frames), 64'(lengths.size()), "frames sent after the frame limit");
     wr(RegHtxSend, 16, 1'b0, "send of the words left by the refused send");
     lengths.push_back(16);
     ptps.push_back(1'b0);
     for (int i = 0; i < 16; i++) sent.push_back(8'hxx);
-    for (int t = 0; t < 2000 && tx_frames < lengths.size(); t++) @(posedge clk);
+    wait_tx_frames(lengths.size(), 2000);
     same = (tx_bytes.size() == sent.size());
     for (int i = 0; same && i < sent.size() - 16; i++) same = (tx_bytes[i] == sent[i]);
     check(same, "bytes of the frames around the frame limit");
@@ -1454,7 +1459,7 @@ module bpdc_ctrl_tb
     tx_ready_pct = 100;
     for (int w = 0; w < 5; w++) wr(RegHtxData, 32'h0101_0101 * (w + 1));
     wr(RegHtxSend, 20 | (1 << 16));
-    for (int t = 0; t < 200 && tx_frames == frames; t++) @(posedge clk);
+    wait_tx_frames(frames + 1, 200);
     check(tx_frames == frames + 1 && tx_lengths.size() == 1 && tx_lengths[0] == 20 && tx_ptp[0],
           "frame sent after reset");
     check(tx_carried.size() == 1 && tx_carried[0] == 20, "LENGTH of the frame sent after reset");
@@ -1517,6 +1522,23 @@ module bpdc_ctrl_tb
     return value;
   endfunction
 
+  // Slot shape in the order period, horizon, future
+  task automatic write_shape(input logic [31:0] period, input logic [31:0] horizon,
+                             input logic [31:0] future, input string what);
+    wr(RegSlotPeriod, period, 1'b0, what);
+    wr(RegHorizon, horizon, 1'b0, what);
+    wr(RegFuture, future, 1'b0, what);
+  endtask
+
+  // The corner cases' shape, whose span check holds PREADY low for a while
+  task automatic corner_shape(input string what);
+    write_shape(32'd1000, 32'(1000 * (CornerSpan - 1)), 32'd500, what);
+  endtask
+
+  task automatic reset_shape(input string what);
+    write_shape(32'd20_000_000, 32'd100_000_000, 32'd20_000_000, what);
+  endtask
+
   // A period of 0 must be refused even when horizon and future are 0
   task automatic case_period_zero();
     wr(RegHorizon, 32'd0, 1'b0, "period zero");
@@ -1558,17 +1580,12 @@ module bpdc_ctrl_tb
     end
 
     // Largest horizon and future with the largest period
-    wr(RegSlotPeriod, 32'h3FFF_FFFF, 1'b0, "span edges");
-    wr(RegHorizon, 32'h3FFF_FFFF, 1'b0, "span edges");
-    wr(RegFuture, 32'h3FFF_FFFF, 1'b0, "span edges");
+    write_shape(32'h3FFF_FFFF, 32'h3FFF_FFFF, 32'h3FFF_FFFF, "span edges");
     wr(RegCtrl, 32'h2, 1'b0, "ALIGN_EN at the largest times");
     rd_check(RegSlotSpan, 32'd2, "span at the largest times");
     wr(RegCtrl, 32'h0, 1'b0, "span edges");
 
-    // Restore the reset shape
-    wr(RegSlotPeriod, 32'd20_000_000, 1'b0, "span edges");
-    wr(RegHorizon, 32'd100_000_000, 1'b0, "span edges");
-    wr(RegFuture, 32'd20_000_000, 1'b0, "span edges");
+    reset_shape("span edges");
   endtask
 
   // A host drop and a counter pulse on the same bit in one cycle count twice
@@ -1783,9 +1800,7 @@ module bpdc_ctrl_tb
     rd_err(RegCntBase + 16'(4 * CNT_RS_POISON), count_start, err);
     wr(RegIrqStatus, 32'hFF, 1'b0, "events in span");
     wr(RegStatus, 32'h8, 1'b0, "events in span");
-    wr(RegSlotPeriod, 32'd1000, 1'b0, "events in span");
-    wr(RegHorizon, 32'(1000 * (CornerSpan - 1)), 1'b0, "events in span");
-    wr(RegFuture, 32'd500, 1'b0, "events in span");
+    corner_shape("events in span");
     fork
       apb(1'b1, RegCtrl, 32'h2, 4'hF, unused, err);
       begin
@@ -1811,9 +1826,7 @@ module bpdc_ctrl_tb
     wr(RegHrxPop, 32'h1, 1'b0, "events in span cleanup");
     wr(RegCtrl, 32'h0, 1'b0, "events in span cleanup");
     wr(RegIrqStatus, 32'hFF, 1'b0, "events in span cleanup");
-    wr(RegSlotPeriod, 32'd20_000_000, 1'b0, "events in span cleanup");
-    wr(RegHorizon, 32'd100_000_000, 1'b0, "events in span cleanup");
-    wr(RegFuture, 32'd20_000_000, 1'b0, "events in span cleanup");
+    reset_shape("events in span cleanup");
   endtask
 
   // Reset with frames in both host queues and one arriving
@@ -1878,9 +1891,7 @@ module bpdc_ctrl_tb
   task automatic case_reset_in_span();
     logic [31:0] data;
     logic [31:0] ctrl_after;
-    wr(RegSlotPeriod, 32'd1000, 1'b0, "reset in span");
-    wr(RegHorizon, 32'(1000 * (CornerSpan - 1)), 1'b0, "reset in span");
-    wr(RegFuture, 32'd500, 1'b0, "reset in span");
+    corner_shape("reset in span");
     @(negedge clk);
     psel    = 1'b1;
     penable = 1'b0;
@@ -1916,15 +1927,11 @@ module bpdc_ctrl_tb
     rd_check(RegSlotPeriod, 32'd20_000_000, "SLOT_PERIOD after reset");
 
     // The span engine starts clean
-    wr(RegSlotPeriod, 32'd1000, 1'b0, "after reset");
-    wr(RegHorizon, 32'(1000 * (CornerSpan - 1)), 1'b0, "after reset");
-    wr(RegFuture, 32'd500, 1'b0, "after reset");
+    corner_shape("after reset");
     wr(RegCtrl, 32'h2, 1'b0, "ALIGN_EN after reset");
     rd_check(RegSlotSpan, 32'(CornerSpan), "SLOT_SPAN after the first check");
     wr(RegCtrl, 32'h0, 1'b0, "after reset cleanup");
-    wr(RegSlotPeriod, 32'd20_000_000, 1'b0, "after reset cleanup");
-    wr(RegHorizon, 32'd100_000_000, 1'b0, "after reset cleanup");
-    wr(RegFuture, 32'd20_000_000, 1'b0, "after reset cleanup");
+    reset_shape("after reset cleanup");
   endtask
 
   // The egress timestamp entry after a pop is shown by the next transfer
