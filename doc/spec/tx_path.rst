@@ -390,11 +390,12 @@ may start when
 The 24 bytes are the FCS, preamble and gap. ``B`` is 200 bytes, the FIFO and
 MAC output register backlog with a margin for the guard's three-cycle
 pipeline. A settled frame is guarded with its own length, which comes with
-its offer, once that length has been offered unchanged for two cycles. A host
-or PTP frame is guarded with the LENGTH that software gave it in HTX_SEND,
-which the host queue repeats on every beat (``htx_beat_i.length``). Its
-verdict is used once the head beat has been valid with that length for three
-cycles. A frame shorter than 60 bytes counts as 60, because the MAC pads it
+its offer. Its verdict is used once that length has been offered unchanged
+for two cycles and only while it still is, so an offer that changes in the
+cycle a start becomes possible waits for its own verdict. A host or PTP frame
+is guarded with the LENGTH that software gave it in HTX_SEND, which the host
+queue repeats on every beat (``htx_beat_i.length``). Its verdict is used once
+the head beat has been valid with that length for three cycles. A frame shorter than 60 bytes counts as 60, because the MAC pads it
 to that length. A host frame longer than 9,018 bytes, which HTX_SEND accepts,
 is held back for its whole length as well. Lead copies are not guarded. A
 drop of the slack by more than 8 ns from one cycle to the next (a new

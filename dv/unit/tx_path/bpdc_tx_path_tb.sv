@@ -1220,6 +1220,31 @@ module bpdc_tx_path_tb;
     guard_case(host_frame(23, 1500), HCLASS_HOST, 20.0, 25, "1,500-byte frame, fits");
     guard_case(host_frame(24, 1500), HCLASS_HOST, -20.0, 26, "1,500-byte frame, too late");
     guard_case(host_frame(25, 12000), HCLASS_HOST, -20.0, 27, "12,000-byte frame, too late");
+
+    // A long frame right behind a short one is guarded with its own length,
+    // although the scheduler is free in the cycle it reaches the head
+    guard_errors   = 0;
+    next_deadline  = $realtime + 3000.0;
+    guard_deadline = next_deadline;
+    fork
+      begin
+        send_htx(host_frame(26, 300), HCLASS_HOST);
+        send_htx(host_frame(27, 9018), HCLASS_HOST);
+      end
+      begin
+        @(posedge rt_deadline);
+        repeat (BuilderFixed) @(negedge clk_core);
+        send_segment(29, 0, 4, 1'b1, 1'b0);
+      end
+    join
+    take_frames(4, "long frame behind a short one", ids);
+    check(guard_errors == 0, "long frame behind a short one: no frame overlaps the deadline");
+    if (ids.size() == 4) begin
+      check(ids[0].kind == 2 && ids[0].key == 26 && ids[0].t_first < guard_deadline,
+            "short frame sent ahead of the deadline");
+      check(ids[3].kind == 2 && ids[3].key == 27 && ids[3].t_first >= guard_deadline,
+            "long frame behind it held until after the leads");
+    end
     guard_check = 1'b0;
 
     // -------------------------------------------------------------------------
@@ -1562,6 +1587,58 @@ module bpdc_tx_path_tb;
       end
       check(ids[6].kind == 3 && ids[7].kind == 3, "first sends after the resends");
       check(cnt[CNT_TX_RETX] - prior[CNT_TX_RETX] == 6, $sformatf("resends counted, %0d and %0d first sends", cnt[CNT_TX_RETX] - prior[CNT_TX_RETX], cnt[CNT_TX_SETTLED] - prior[CNT_TX_SETTLED]));
+    end
+
+    // -------------------------------------------------------------------------
+    // A settled offer that changes in the cycle the scheduler is free again
+    // -------------------------------------------------------------------------
+    // Drops of the slack hold every start. A short resend is offered while
+    // they last, and in the first cycle a start is allowed again the offer
+    // becomes the 69-record frame, which does not fit before the deadline.
+    phase = "settled offer changed in the first free cycle";
+    begin
+      int drops;
+      drops = 12;
+      @(negedge clk_core);
+      ring_on        = 1'b0;
+      guard_check    = 1'b1;
+      guard_errors   = 0;
+      next_deadline  = $realtime + 5000.0;
+      guard_deadline = next_deadline;
+      idle_core(20);
+      #0.1;
+      for (int i = 0; i < drops; i++) begin
+        next_deadline  = next_deadline - 10.0;
+        guard_deadline = next_deadline;
+        if (i == 2) begin
+          resend_q[0].push_back(0);
+          ring_on = 1'b1;
+        end
+        @(negedge clk_core);
+        #0.1;
+      end
+      // The last drop shows at the next falling edge, and starts are held
+      // for the three cycles after the rising edge that sees it
+      idle_core(4);
+      check(frames.size() == 0 && !reading, "nothing started while the slack drops");
+      resend_q[0].push_front(2);
+      fork
+        begin
+          @(posedge rt_deadline);
+          repeat (BuilderFixed) @(negedge clk_core);
+          send_segment(28, 0, 4, 1'b1, 1'b0);
+        end
+      join
+      take_frames(4, "offer changed in the first free cycle", ids);
+      check(guard_errors == 0, "no settled frame overlaps the deadline after its offer changed");
+      if (ids.size() == 4) begin
+        check(ids[0].kind == 0 && ids[0].lead && ids[1].kind == 0 && ids[1].lead, $sformatf(
+              "both leads first (kinds %0d, %0d)", ids[0].kind, ids[1].kind));
+        check(ids[2].kind == 3 && ids[2].t_first >= guard_deadline, $sformatf(
+              "69-record resend held past the deadline (kind %0d at %0.0f ns to the deadline)",
+              ids[2].kind, guard_deadline - ids[2].t_first));
+      end
+      guard_check = 1'b0;
     end
 
     // -------------------------------------------------------------------------
