@@ -381,8 +381,8 @@ LENGTH is below 60, the frame starts only while
 where T is the time left to the deadline when the frame could start (it is
 at the head of the queue and the port is free). The 224 bytes cover the FCS,
 preamble and gap, and the beats that can still be ahead of the frame in the
-transmit path. A frame that does not fit waits, and starts after the lead
-segments of that slot. Because the bound is taken from a time value a few
+transmit path. A frame that does not fit waits until the deadline has
+passed and the lead segments of that slot have started. Because the bound is taken from a time value a few
 core cycles old, a test should leave 20 ns on either side of it.
 
 Shared registers
