@@ -837,6 +837,25 @@ module bpdc_rx_parser_tb;
     return s;
   endfunction
 
+  // Ethernet frame of raw_len bytes with no UDP
+  function automatic frame_desc_t raw_desc(input logic [15:0] etype, input logic [47:0] dst_mac,
+                                           input int raw_len);
+    frame_desc_t s;
+    s = default_desc();
+    s.udp = 0;
+    s.etype = etype;
+    s.dst_mac = dst_mac;
+    s.raw_len = raw_len;
+    return s;
+  endfunction
+
+  // PTP event port at the PTP multicast addresses of the frame's family
+  function automatic void to_ptp_multicast(ref frame_desc_t s);
+    s.dport = 16'd319;
+    s.dst_mac = s.ipv6 ? 48'h33_33_00_00_01_81 : 48'h01_00_5E_00_01_81;
+    s.dst_ip = s.ipv6 ? 128'hFF0E_0000_0000_0000_0000_0000_0000_0181 : 128'hE000_0181;
+  endfunction
+
   function automatic bytes_t random_frame();
     frame_desc_t s;
     int    pick;
@@ -861,10 +880,8 @@ module bpdc_rx_parser_tb;
         s.raw_len = $urandom_range(60, 100);
       end
       6: begin
-        s.dport = 16'd319;
         s.payload_len = $urandom_range(20, 60);
-        s.dst_mac = s.ipv6 ? 48'h33_33_00_00_01_81 : 48'h01_00_5E_00_01_81;
-        s.dst_ip = s.ipv6 ? 128'hFF0E_0000_0000_0000_0000_0000_0000_0181 : 128'hE000_0181;
+        to_ptp_multicast(s);
       end
       7: s.dport = 16'd5353;
       8: s.zero_udp_csum = 1;
@@ -929,39 +946,25 @@ module bpdc_rx_parser_tb;
     end
 
     // PTP over Ethernet, UDP over IPv4 and IPv6, with padding
-    s = default_desc();
-    s.udp = 0;
-    s.etype = 16'h88F7;
-    s.dst_mac = 48'h01_1B_19_00_00_00;
-    s.raw_len = 58;
+    s = raw_desc(16'h88F7, 48'h01_1B_19_00_00_00, 58);
     send(build(s), 0, 1);
     s.vlan = 1;
     s.dst_mac = 48'h01_80_C2_00_00_0E;
     send(build(s), 0, 1);
-    s = default_desc();
-    s.dport = 16'd319;
-    s.payload_len = 10;
-    s.dst_mac = 48'h01_00_5E_00_01_81;
-    s.dst_ip = 128'hE000_0181;
+    s = transport_desc(0, 0, 10);
+    to_ptp_multicast(s);
     send(build(s), 0, 1);
     s.dport = 16'd320;
     s.payload_len = 44;
     send(build(s), 0, 1);
     s = transport_desc(1, 0, 34);
-    s.dport = 16'd319;
-    s.dst_mac = 48'h33_33_00_00_01_81;
-    s.dst_ip = 128'hFF0E_0000_0000_0000_0000_0000_0000_0181;
+    to_ptp_multicast(s);
     send(build(s), 0, 1);
     s.bad_udp_csum = 1;
     send(build(s), 0, 1);
 
     // Host frames
-    s = default_desc();
-    s.udp = 0;
-    s.etype = 16'h0806;
-    s.dst_mac = '1;
-    s.raw_len = 60;
-    send(build(s), 0, 1);
+    send(build(raw_desc(16'h0806, '1, 60)), 0, 1);
     s = default_desc();
     s.dport = 16'd5353;
     send(build(s), 0, 1);
@@ -974,18 +977,11 @@ module bpdc_rx_parser_tb;
     s = transport_desc(1, 0, 64);
     s.ip6_ext = 1;
     send(build(s), 0, 1);
-    s = default_desc();
-    s.udp = 0;
-    s.etype = 16'h0806;
-    s.dst_mac = '1;
-    send(build(s), 1, 1);
+    send(build(raw_desc(16'h0806, '1, 60)), 1, 1);
     s = default_desc();
     s.dst_ip = 128'h0A00_0009;
     send(build(s), 0, 1);
-    s = default_desc();
-    s.udp = 0;
-    s.etype = 16'h1234;
-    s.raw_len = 61;
+    s = raw_desc(16'h1234, LocalMac, 61);
     send(build(s), 0, 1);
     s.raw_len = 9000;
     send(build(s), 0, 1);
@@ -994,11 +990,7 @@ module bpdc_rx_parser_tb;
     s = default_desc();
     s.dst_mac = 48'h02_00_00_00_00_99;
     send(build(s), 0, 1);
-    s = default_desc();
-    s.udp = 0;
-    s.dst_mac = 48'h01_00_5E_00_00_01;
-    s.raw_len = 64;
-    send(build(s), 0, 1);
+    send(build(raw_desc(16'h0800, 48'h01_00_5E_00_00_01, 64)), 0, 1);
     s = transport_desc(1, 0, 64);
     s.dst_mac = 48'h33_33_00_00_01_81;
     send(build(s), 0, 1);
