@@ -361,9 +361,12 @@ of each failure.
    ====================  =======================  ==============================================  ==========
 
 The settled stream tests below are in ``dv/tests/bpdc_tests_settled.py``.
-They use the settled model, the sender rules and the control-center peer of
-``dv/model/bpdc_settled.py``, and seal every packet. The status is the
-result of the default set on this release.
+They use the sender rules and the control-center peer of
+``dv/model/bpdc_settled.py`` and seal every packet. The expected settled
+frames come from the reference model, whose substitutes are those of the
+float64 substitution model, so phasors of interpolated and extrapolated
+records are compared within 2,048 LSB and every other field exactly. The
+status is the result of the default set on this release.
 
 .. table:: Settled stream tests
 

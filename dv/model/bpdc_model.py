@@ -466,7 +466,6 @@ class Model:
         self.counters = [0] * 64
         self.irq_enable = 0
         self.ecc_inject = 0
-        self.settled = None
         self.reset_alignment()
 
     def reset_alignment(self):
@@ -633,7 +632,7 @@ class Model:
 
     def stream_holds_records(self, index):
         return any(index in slot["records"] for slot in self.slots.values()) or \
-            index in self.anchors
+            index in self.anchors or index in self.settled_anchors
 
     def drained(self, index):
         return not self.streams[index].enabled and index not in self.draining
@@ -934,16 +933,12 @@ class Model:
     def close_settled(self, slot):
         """Settled close: the slot's settled frame, with its substitutes and
         segments counted whatever the destinations take, then the slot
-        releases its records. Returns the frame's records. The substitutes
-        of the frame are also predicted by the float64 substitution model
-        into settled_out, for the substitution tests."""
-        self.settled_out[slot] = self.settled_records(slot)
-        if self.settled is None:
-            import bpdc_settled
-            self.settled = bpdc_settled.SettledModel(self)
-        records = self.settled.close(slot)
+        releases its records. Returns the frame's records, which are also
+        kept in settled_out."""
+        records = self.settled_records(slot)
+        self.settled_out[slot] = records
         if records:
-            self.count("ob_segments", len(self.settled.segments(records)))
+            self.count("ob_segments", len(self.settled_segments(records)))
         self.slots.pop(slot, None)
         self.closed_rt.discard(slot)
         self.count("al_st_close")
@@ -1064,6 +1059,43 @@ class Model:
                                         slot_index=mapping.slot_index(slot))
                 result[index].append((header, segment, chunk, dest.ipv6, key))
         self.count("ob_segments", len(segments))
+        return result
+
+
+    def settled_segments(self, records):
+        """Settled frames have no lead segment."""
+        per = self.records_per_segment()
+        return [(records[k].stream, records[k:k + per], k + per >= len(records))
+                for k in range(0, len(records), per)]
+
+    def predict_settled_frame(self, slot, records):
+        """Expected settled segments per destination as (TransportHeader,
+        SegmentHeader, records, ipv6). Sequences are those of first sends
+        and are not predicted. A copy whose key phase holds no key takes its
+        sequence, is never stored or sent, and counts CNT_CR_TX_NO_KEY."""
+        mapping = self.slot_map()
+        slot_sec, slot_ns = mapping.slot_ns(slot)
+        result = {}
+        if not records or not self.tx_en or self.epoch is None:
+            return result
+        segments = self.settled_segments(records)
+        for index, dest in enumerate(self.dests):
+            if not (dest.enable and dest.settled_en):
+                continue
+            result[index] = []
+            for seg_index, (first, chunk, last) in enumerate(segments):
+                flags, key = self.seal_key(self.num_streams + index, dest.key_phase)
+                if key is False:
+                    self.count("cr_tx_no_key")
+                    continue
+                header = TransportHeader(ptype=PTYPE_DATA, stream=dest.settled_stream,
+                                         flags=flags, count=len(chunk),
+                                         length=SEG_HDR_BYTES + RECORD_BYTES * len(chunk),
+                                         epoch=self.epoch, seq=None)
+                segment = SegmentHeader(slot_sec=slot_sec, slot_ns=slot_ns, seg_index=seg_index,
+                                        first_stream=first, rate=self.rate, last=last,
+                                        slot_index=mapping.slot_index(slot))
+                result[index].append((header, segment, chunk, dest.ipv6))
         return result
 
 

@@ -289,7 +289,8 @@ class Bench:
                 packets = self.model.predict_rt_frame(slot, records)
                 self.expected[slot] = {"deadline_cycle": close_cycle, "packets": packets}
             else:
-                self.model.close_settled(slot)
+                records = self.model.close_settled(slot)
+                self.model.predict_settled_frame(slot, records)
         if cycle > self.bridge.cycle:
             self.bridge.wait(cycle - self.bridge.cycle)
 
