@@ -22,7 +22,6 @@ CYCLES_PER_NS = 0.48
 STEP_CYCLES = 240
 GUARD_CYCLES = 720
 ACK_SLACK_CYCLES = 1_500
-PHASOR_TOLERANCE = 2_048
 
 
 def cycles(ns):
@@ -90,12 +89,10 @@ class SettledBench(Bench):
     """Bench with the settled stream on, control centers that ack and NAK,
     and an event queue for link delays and the centers' timers."""
 
-    def __init__(self, env, settled=(True, True), rt=(True, True), methods=None,
-                 station_link=None, center_link=None, timers=None, center_args=None, **kwargs):
+    def __init__(self, env, settled=(True, True), rt=(True, True), station_link=None,
+                 center_link=None, timers=None, center_args=None, **kwargs):
         super().__init__(env, **kwargs)
         self.events = bs.Events()
-        self.settled = self.model.settled = bs.SettledModel(self.model, methods)
-        self.methods = methods
         self.settled_expected = {}
         self.settled_on = settled
         self.rt_on = rt
@@ -168,7 +165,6 @@ class SettledBench(Bench):
         """Bring-up again after a core reset; earlier frames are not compared."""
         env = self.env
         self.model.reset_core()
-        self.settled = self.model.settled = bs.SettledModel(self.model, self.methods)
         self.capture_start = sum(1 for _, _, abort in env.bridge.tx if not abort)
         env.peers.clear()
         self.centers.clear()
@@ -218,7 +214,8 @@ class SettledBench(Bench):
         else:
             records = self.model.close_settled(slot)
             self.settled_expected[slot] = {"close_cycle": close_cycle, "records": records,
-                                           "packets": self.settled.predict_frame(slot, records)}
+                                           "packets": self.model.predict_settled_frame(slot,
+                                                                                       records)}
 
     def settle(self, slot, extra_ns=60_000):
         """Run until slot's settled frame has had time to reach the centers."""
@@ -244,12 +241,7 @@ class SettledBench(Bench):
         station.transmit(packet)
 
     def on_wire(self, station, packet):
-        now = self.now_ns()
-        failed, header, payload = self.model.open_packet(packet)
-        verdict = self.model.receive(packet, now_ns=now)
-        if verdict == "accept" and failed is None and header.count:
-            self.settled.record_written(header.stream, bm.Record.unpack(payload[:bm.RECORD_BYTES]),
-                                        now)
+        return self.model.receive(packet, now_ns=self.now_ns())
 
     def send_slot_linked(self, slot, streams=None, lead_ns=1_000):
         """Every listed station sends its record of slot over its up link.
@@ -266,9 +258,7 @@ class SettledBench(Bench):
                 self.lost_records.append((station.stream, slot))
 
     def ecc_inject(self, mode, word):
-        err = self.bridge.apb_write(ECC_INJECT, mode | (word << 16))
-        self.env.expect_eq(err, 0, "ECC_INJECT write PSLVERR")
-        self.settled.ecc_inject(mode)
+        self.env.write(ECC_INJECT, mode | (word << 16), expect_err=0)
 
     # -------------------------------------------------------------------------
     # Comparison
@@ -323,27 +313,15 @@ class SettledBench(Bench):
                     if not env.expect_eq(len(got_records), len(records), f"{where} records"):
                         continue
                     for got_record, want_record in zip(got_records, records):
-                        self.compare_settled_record(f"{where} stream {want_record.stream}",
-                                                    got_record, want_record)
+                        self.compare_record(f"{where} stream {want_record.stream}",
+                                            got_record, want_record)
         return result
 
-    def compare_settled_record(self, where, got, want):
-        env = self.env
-        for name in ("code", "late", "offnom", "stream", "station", "status", "phasor_count",
-                     "sec", "ns", "freq", "rocof", "low_flags"):
-            env.expect_eq(getattr(got, name), getattr(want, name, 0), f"{where} {name}")
-        expected = [tuple(p) for p in want.phasors] + [(0, 0)] * (12 - len(want.phasors))
-        if want.code in (bm.CODE_EXTRAP, bm.CODE_INTERP):
-            error = max(abs(g - w) for gp, wp in zip(got.phasors, expected)
-                        for g, w in zip(gp, wp))
-            env.check(error <= PHASOR_TOLERANCE, f"{where} phasor error {error} LSB")
-        else:
-            env.expect_eq(got.phasors, expected, f"{where} phasors")
-
-    def check_sender(self, index, giveup_bound=None):
+    def check_sender(self, index, giveup_bound=None, skipped=0):
         """Sender rules seen at the wire: each resend is the first send byte
-        for byte, first sends of an epoch are consecutive from 0, and nothing
-        is sent once an ack that names it has reached the port."""
+        for byte, first sends of an epoch are consecutive from 0 but for
+        skipped sequences taken by copies that were never stored, and
+        nothing is sent once an ack that names it has reached the port."""
         env = self.env
         peer = self.centers[index].settled
         first = {}
@@ -361,8 +339,13 @@ class SettledBench(Bench):
         for epoch, seq in first:
             by_epoch.setdefault(epoch, []).append(seq)
         for epoch, seqs in by_epoch.items():
-            env.expect_eq(sorted(seqs), list(range(len(seqs))),
-                          f"dest {index} epoch {epoch:#x} first sends consecutive from 0")
+            if skipped:
+                gaps = sorted(set(range(max(seqs) + 1)) - set(seqs))
+                env.expect_eq(len(gaps), skipped,
+                              f"dest {index} epoch {epoch:#x} sequences never sent ({gaps[:8]})")
+            else:
+                env.expect_eq(sorted(seqs), list(range(len(seqs))),
+                              f"dest {index} epoch {epoch:#x} first sends consecutive from 0")
         freed_at = {}
         for cycle, header, _ in peer.delivered:
             if header.ptype != bm.PTYPE_ACK:
@@ -1099,3 +1082,4 @@ def test_ack_epoch(env):
     bench.compare_settled(dests=(0,))
     env.expect_eq(bench.counter_at("tt_abandon") + bench.counter_at("tt_giveup"), 0,
                   "no entry abandoned or given up")
+
