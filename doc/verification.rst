@@ -404,6 +404,15 @@ status is the result of the default set on this release.
                        alone
    window_horizon      Window 16 against the horizon at 240 per second (2 ms     passes
                        base)
+   settled_no_key      Backup's key phase without a key for two settled          passes
+                       closes: copies not sent, their sequences skipped,
+                       CNT_CR_TX_NO_KEY, the center's NAKs of the gap up to
+                       its give-up resend nothing, later frames unaffected
+   stream_drain_       Stream disabled just after a real-time and a settled      passes
+   settled             close that both name its anchor, with a record still
+                       waiting for its settled close: nothing emitted after,
+                       enable refused until drained, then an older epoch
+                       accepted and no data until its first record
    ==================  ========================================================  ===============
 
 Every top-level test also checks the transmit transport's retransmit

@@ -29,7 +29,7 @@ TOP_CASES := bringup align_hold ingress_ip checksums mac_errors clear_refused na
 TOP_SETTLED_CASES := settled_frames recovery ecc_poison nak_replay lost_acks dest_stops_acking \
                      ring_full table_full abandon_giveup epoch_renewal reset_core_settled \
                      reset_mac_settled close_coincide watchdog_loss window_horizon \
-                     ack_epoch
+                     ack_epoch settled_no_key stream_drain_settled
 
 TOP_CASES += $(TOP_SETTLED_CASES)
 

@@ -1083,3 +1083,180 @@ def test_ack_epoch(env):
     env.expect_eq(bench.counter_at("tt_abandon") + bench.counter_at("tt_giveup"), 0,
                   "no entry abandoned or given up")
 
+
+def test_settled_no_key(env):
+    """The backup's key phase is switched to a phase that holds no key for
+    the settled closes of two slots. Those copies take their sequences but
+    are never stored or sent, and count CNT_CR_TX_NO_KEY. The backup's
+    center NAKs the gap until its give-up count, the block resends nothing
+    for it, and the primary and the later backup frames are unaffected."""
+    bench = SettledBench(env, **recovery_parameters(), rt=(True, False))
+    bench.bring_up()
+    backup = bench.centers[1]
+    first = bench.first_slot() + 1
+    mapping = bench.mapping()
+    keyless = (first + 2, first + 3)
+    for slot in range(first, first + 12):
+        bench.send_slot(slot)
+
+        # The settled close of this slot was taken just now, so each switch
+        # lands between two settled closes
+        closed = mapping.slot_of(int(bench.now_ns() - bench.horizon_ns))
+        if closed == keyless[0] - 1:
+            bench.quiet_point()
+            bench.set_dest_phase(backup, 1)
+        elif closed == keyless[-1]:
+            bench.quiet_point()
+            bench.set_dest_phase(backup, 0)
+    bench.settle(first + 11, extra_ns=400_000)
+
+    cancelled = bench.model.counters[bm.COUNTER_INDEX["cr_tx_no_key"]]
+    env.check(cancelled > 0, f"model: {cancelled} backup settled copies with no key")
+    for slot in keyless:
+        expect = bench.settled_expected.get(slot, {}).get("packets", {})
+        env.expect_eq(expect.get(1), [], f"model: no backup settled segment of slot {slot}")
+    bench.compare()
+    bench.compare_settled()
+    bench.check_sender(0)
+    bench.check_sender(1, skipped=cancelled)
+    bench.check_counters(["cr_tx_no_key"])
+
+    peer = backup.settled
+    naks = [header for _, header, _ in peer.delivered
+            if header.ptype == bm.PTYPE_NAK and not header.flags & bm.FLAG_TAIL]
+    env.expect_eq(len(naks), bench.timer_values["GIVEUP"],
+                  "backup center NAKs the gap up to its give-up count")
+    env.expect_eq(peer.receiver.missing(), [], "backup center gave up on the gap")
+    resent = sum(1 for center in bench.centers for _, key, _ in center.settled.sends) - \
+        sum(len({key for _, key, _ in center.settled.sends}) for center in bench.centers)
+    env.expect_eq(resent, 0, "settled resends after the NAKs of sequences never stored")
+    for name in ("tt_abandon", "tt_giveup", "tt_buf_full"):
+        env.expect_eq(bench.counter_at(name), 0, f"counter {name}")
+    bench.check_tx_counts()
+
+
+def records_of(segment):
+    body = segment[bm.SEG_HDR_BYTES:]
+    return [bm.Record.unpack(body[bm.RECORD_BYTES * k:bm.RECORD_BYTES * (k + 1)])
+            for k in range(len(body) // bm.RECORD_BYTES)]
+
+
+def frame_streams(env, where, got, want, dropped):
+    """Records of one frame against the model by stream, where the block
+    may have left out the streams in dropped. Returns the streams seen."""
+    streams = [record.stream for record in got]
+    wanted = [record.stream for record in want]
+    env.check(streams in (wanted, [s for s in wanted if s not in dropped]),
+              f"{where} streams {streams}, expected {wanted} or without {sorted(dropped)}")
+    by_stream = {record.stream: record for record in want}
+    return streams, by_stream
+
+
+def test_stream_drain_settled(env):
+    """Stream 4 is disabled just after a real-time close that extrapolates
+    from its anchor and a settled close that interpolates towards the same
+    record, while that record still waits for its own settled close. The
+    two frames of that instant may or may not carry stream 4, and no later
+    frame does. Its new packets are refused, an enable is refused until it
+    has drained, and once enabled again it starts from a cleared transport
+    state (an older epoch and a lower sequence are accepted) and with no
+    anchor (its first missing record gives no data)."""
+    bench = SettledBench(env, **recovery_parameters())
+    bench.bring_up()
+    station = bench.stations[4]
+    station.epoch = 9
+    first = bench.first_slot() + 1
+    mapping = bench.mapping()
+    behind = int(bench.horizon_ns // mapping.period)
+    absent = {first + 3} | set(range(first + 5, first + 12))
+    others = [s for s in range(len(bench.stations)) if s != 4]
+    disable_rt = first + 7
+    disable_st = disable_rt - behind + 1
+    for slot in range(first, disable_rt + 1):
+        bench.send_slot(slot, others if slot in absent else None)
+
+    # Both closes fall on one cycle; the disable follows the start of their walks
+    close = mapping.slot_time(disable_rt) + bench.deadline_ns
+    env.check(close == mapping.slot_time(disable_st) + bench.horizon_ns,
+              "real-time and settled closes coincide")
+    env.write(Reg.STREAM_SEL, 4)
+    bench.advance_to(bench.phc.cycle_of(close) + 300)
+    env.write(Reg.STREAM_CTRL, 0)
+    env.expect_eq(env.read(Reg.STREAM_CTRL)[0], bench.model.stream_state(4),
+                  "stream 4 disabled and draining")
+    env.write(Reg.STREAM_CTRL, 1, expect_err=1)
+    env.expect_eq(env.read(Reg.STREAM_CTRL)[0], bench.model.stream_state(4),
+                  "refused enable changed nothing")
+    env.expect_eq(env.read(Reg.STREAMS_ON)[0], len(others), "STREAMS_ON while draining")
+
+    # Stream 4 keeps sending while it drains
+    drained_at = None
+    slot = disable_rt + 1
+    while drained_at is None and slot < disable_rt + 3 * behind:
+        bench.send_slot(slot)
+        env.write(Reg.STREAM_SEL, 4)
+        state = env.read(Reg.STREAM_CTRL)[0]
+        env.expect_eq(state, bench.model.stream_state(4), f"stream 4 state at slot {slot}")
+        if state & 0x2:
+            drained_at = slot
+        else:
+            env.write(Reg.STREAM_CTRL, 1, expect_err=1)
+        slot += 1
+    if not env.check(drained_at is not None, "stream 4 drained"):
+        return
+    env.check(drained_at > first + 4 + behind - 1,
+              f"stream 4 drained at slot {drained_at}, after the settled close of its last record")
+
+    # Enable again with an older epoch and a lower sequence, and skip one slot
+    bench.quiet_point()
+    env.write(Reg.STREAM_SEL, 4)
+    env.write(Reg.STREAM_CTRL, 1)
+    enabled_slot = bench.model.rt_next
+    station.epoch = 2
+    station.next_seq = 5
+    restart = bench.model.rt_next + 1
+    bench.send_slot(restart, others)
+    for slot in range(restart + 1, restart + 4):
+        bench.send_slot(slot)
+    bench.settle(restart + 3)
+
+    # The two frames of the disable, by stream
+    for kind, slot in (("real-time", disable_rt), ("settled", disable_st)):
+        for index in range(2):
+            if kind == "real-time":
+                want = [r for packet in bench.expected[slot]["packets"].get(index, [])
+                        for r in packet[2]]
+                got = [r for cycle, decoded, header, payload, plain in bench.observed()[index]
+                       if bench.slot_from_header(bm.SegmentHeader.unpack(plain[bm.THDR_BYTES:]))
+                       == slot
+                       for r in records_of(plain[bm.THDR_BYTES:])]
+            else:
+                want = bench.settled_expected[slot]["records"]
+                got = [r for _, (_, _, records) in
+                       sorted(bench.received_frames(index).get(slot, {}).items())
+                       for r in records]
+            where = f"dest {index} {kind} slot {slot}"
+            streams, by_stream = frame_streams(env, where, got, want, {4})
+            for record in got:
+                if record.stream in by_stream:
+                    bench.compare_record(f"{where} stream {record.stream}", record,
+                                         by_stream[record.stream])
+            env.notes.append(f"{where}: stream 4 {'sent' if 4 in streams else 'left out'}")
+
+    bench.compare(skip_slots=(disable_rt,))
+    bench.compare_settled(skip_slots=(disable_st,))
+    for slot in range(disable_rt + 1, restart):
+        records = [r for _, _, rs, *_ in bench.expected[slot]["packets"].get(0, []) for r in rs]
+        env.check(all(r.stream != 4 for r in records) or slot >= enabled_slot,
+                  f"model: slot {slot} without stream 4")
+    codes = {slot: [r.code for _, _, rs, *_ in bench.expected[slot]["packets"].get(0, [])
+                    for r in rs if r.stream == 4] for slot in range(restart, restart + 2)}
+    env.expect_eq(codes, {restart: [bm.CODE_NODATA], restart + 1: [bm.CODE_NONE]},
+                  "model: stream 4 has no anchor after the drain, then a record")
+    env.check([h for _, h in station.acks if h.ack_epoch == 2],
+              "stream 4 acknowledged under its older epoch after the enable")
+    bench.quiet_point()
+    bench.check_counters(["rxt_disabled", "al_drain_drop", "rxt_accept", "rxt_stale",
+                          "sb_nodata", "sb_interp", "sb_extrap", "al_rt_close", "al_st_close"])
+    for index in range(2):
+        bench.check_sender(index)
