@@ -320,6 +320,12 @@ of each failure.
    Replay                replay                   Replay inside and below the window              passes
    Latency               latency                  Deadline to each lead at the port, both         passes
                                                   destinations, acks and a host frame waiting
+   Wire guard            wire_guard_short         PTP and host frames of 60 to 1,500 bytes        fails on
+                                                  queued 100 ns before their wire bound leave     the RTL of
+                                                  ahead of the deadline and clear the wire        this
+                                                  before the lead, those queued 20 ns after it    release
+                                                  wait for both leads, leads within the limit     (fixed
+                                                                                                  guard)
    PTP time              ptp_time                 Alignment and PHC snapshot at 1,767,225,600 s   passes
                                                   and past 2^32 s
    Tampering             gcm_tamper               Header, ciphertext and tag each tampered, a     passes

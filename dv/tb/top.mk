@@ -18,7 +18,8 @@ TOP_PARAMS ?= -GNUM_STREAMS=16 -GWINDOW=64 -GNUM_RECORDS=1024 -GNUM_PHASORS=12 \
 TOP_CASES := bringup align_hold ingress_ip checksums mac_errors clear_refused nak_resend \
              host_rx host_tx slot_map late_past duplicates stream_drain slot_rules \
              dest_ip6 backpressure reset_core reset_mac phc_step seq_wrap \
-             epoch_change replay latency lossy ptp_time sealed line_rate align_restart \
+             epoch_change replay latency wire_guard_short lossy ptp_time sealed line_rate \
+             align_restart \
              phc_frac phc_adjust pps_out pps_capture egress_fifo \
              subst_extrap subst_extrap_long_gap subst_hold_toggle subst_poison \
              subst_latency subst_settled_interp \

@@ -1357,6 +1357,93 @@ def test_latency(env):
                   "latency measured for every slot and destination")
 
 
+
+PTP_ETHERTYPE = bytes.fromhex("88f7")
+
+
+def wire_bound_ns(length):
+    """Shortest time left to a deadline at which a queued frame of length
+    bytes may still start ahead of it."""
+    return (max(length, 60) + 224) * Fraction(4, 5)
+
+
+def test_wire_guard_short(env):
+    """PTP and host frames of 60 to 1,500 bytes queued shortly before a
+    real-time deadline: one queued 100 ns before its own bound leaves ahead
+    of the deadline and ends on the wire before the lead segment starts, one
+    queued 20 ns after its bound waits until both lead segments have
+    started, and every lead starts within the latency limit. Acks and the
+    arrival watchdog are set out of reach, so the port is free when each
+    frame is queued."""
+    bench = Bench(env)
+    bench.network()
+    bench.set_phc()
+    env.write(Reg.ACK_DELAY, 0xFFFFFF)
+    env.write(Reg.ARRIVAL_ALLOW, 0xFFFFFF)
+    bench.slots()
+    bench.destinations()
+    bench.enable_streams()
+    env.write(Reg.EPOCH, 0x10)
+    bench.control()
+    first = bench.first_slot() + 1
+    mapping = bench.mapping()
+    cases = [(ptp, length, fits) for ptp, length in ((True, 60), (False, 64), (False, 400),
+                                                   (True, 400), (False, 1500))
+             for fits in (True, False)]
+    queued = []
+    for number, (ptp, length, fits) in enumerate(cases):
+        slot = first + number
+        bench.send_slot(slot)
+        if ptp:
+            frame = host_frame(bench, 0, ptp=True, index=0x40 + number)
+            frame += bytes(k & 0xFF for k in range(length - len(frame)))
+        else:
+            frame = host_frame(bench, length, index=0x40 + number)
+        padded = frame + bytes(-len(frame) % 4)
+        for k in range(0, len(padded), 4):
+            env.write(Reg.HTX_DATA, int.from_bytes(padded[k:k + 4], "little"))
+        deadline = mapping.slot_time(slot) + bench.deadline_ns
+        lead = wire_bound_ns(len(frame)) + (100 if fits else -20)
+        bench.wait_ns(deadline - lead - 2)
+        env.write(Reg.HTX_SEND, len(frame) | (int(ptp) << 16))
+        left = deadline - bench.phc.at(env.bridge.cycle_of_last_access)
+        queued.append((slot, frame, fits, left))
+        if ptp:
+            bench.end_slot(slot)
+            env.write(Reg.ETS_POP, 1)
+    bench.end_slot(first + len(cases) - 1)
+
+    latency = []
+    bench.compare(latency=latency)
+    for dest, slot, cycles in latency:
+        env.check(0 <= cycles <= LATENCY_LIMIT, f"dest {dest} slot {slot} lead latency {cycles} cycles")
+    env.expect_eq(len([1 for _, s, _ in latency if first <= s < first + len(cases)]),
+                  2 * len(cases), "latency measured for every slot and destination")
+    leads = {}
+    for dest, slot, cycles in latency:
+        deadline_cycle = bench.expected[slot]["deadline_cycle"]
+        leads.setdefault(slot, []).append(deadline_cycle + cycles)
+    sent = {bytes(frame): cycle for cycle, frame, abort in env.bridge.tx if not abort}
+    for slot, frame, fits, left in queued:
+        kind = "PTP" if frame[12:14] == PTP_ETHERTYPE else "host"
+        where = (f"{kind} frame of {len(frame)} bytes "
+                 f"queued {float(left):.0f} ns before the deadline of slot {slot} "
+                 f"(bound {float(wire_bound_ns(len(frame))):.0f} ns)")
+        cycle = sent.get(bytes(frame))
+        if not env.check(cycle is not None and slot in leads, f"{where}: sent"):
+            continue
+        deadline_cycle = bench.expected[slot]["deadline_cycle"]
+        end = bench.phc.at(cycle) + (len(frame) + 24) * Fraction(4, 5)
+        env.log(f"{where}: first beat {cycle - deadline_cycle:+d} cycles from the deadline")
+        if fits:
+            if env.check(cycle < deadline_cycle, f"{where}: starts ahead of the deadline"):
+                env.check(end <= bench.phc.at(min(leads[slot])),
+                          f"{where}: off the wire before the lead starts")
+        else:
+            env.check(cycle > max(leads[slot]), f"{where}: starts after both leads")
+    env.notes.append(f"{len(queued)} short frames around their wire bound, lead latency "
+                     f"{min(c for _, _, c in latency)} to {max(c for _, _, c in latency)} cycles")
+
 def test_nak_resend(env):
     """A lost packet is NAKed by the block and resent by its station in time
     for the real-time deadline."""
