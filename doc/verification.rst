@@ -697,3 +697,42 @@ The build is the one below unless ``TOP_PARAMS`` is given.
 The slot period is scaled through a base length of 1 ms, so 50 reports per
 second gives a 20 µs slot. The tests use a 10 µs real-time deadline, a 40 µs
 settled horizon and a 10 µs future window unless they say otherwise.
+
+Parameter ends
+--------------
+
+``make test-top-ends`` runs bringup, reset_core, reset_mac, seq_wrap,
+epoch_change and replay at each end of the four parameter ranges, and
+slot_map and latency as well at 512 streams. At 512 streams the tests
+bringup, latency, reset_core and reset_mac enable every stream, and the
+model checks the record of every stream in every frame. Their slots last
+400 µs of a 20 ms base (50 per base, a 120 µs deadline and a 160 µs horizon),
+because one slot must carry a record of every stream into the port and two
+real-time frames of 512 records out of it. slot_map over every stream runs
+in ``make test-top-long`` as ``topend-streams512-slot_map_all``. It keeps the
+six rates over a 20 ms base, steps the PHC to just before each base period,
+lets a share of the streams send in each slot so that their records take at
+most half a period on the port, and sets the stations' acks and arrival
+watchdogs out of reach. The other tests of the ends enable 16 streams.
+
+The run times below were measured with two simulations at a time on the
+shared machine, seed 1.
+
+.. table:: Tests over every stream at 512 streams
+
+   =====================================  ==========  ===========  ========  ===============
+   Target                                 Checks      Run time     16        Set
+                                                                   streams
+   =====================================  ==========  ===========  ========  ===============
+   ``topend-streams512-bringup``          6,785       18 s         \-        test-top-ends
+   ``topend-streams512-latency``          133,780     72 s         17 s      test-top-ends
+   ``topend-streams512-reset_core``       82,709      52 s         21 s      test-top-ends
+   ``topend-streams512-reset_mac``        94,029      42 s         17 s      test-top-ends
+   ``topend-streams512-slot_map_all``     268,905     339 s        80 s      test-top-long
+   =====================================  ==========  ===========  ========  ===============
+
+The four tests of the ends set add about 110 s of processor time. The
+longest of them (72 s) is shorter than slot_map at 512 streams with 16
+streams enabled (80 s), so on eight cores the set should take well under a
+minute longer. bringup enabled 508 streams before, and its earlier time was
+not measured apart.

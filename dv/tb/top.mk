@@ -63,13 +63,18 @@ TOP_END_PARAMS_window128    := -GNUM_STREAMS=16 -GWINDOW=128 -GNUM_RECORDS=1024 
 TOP_END_PARAMS_records16384 := -GNUM_STREAMS=16 -GWINDOW=64 -GNUM_RECORDS=16384 -GNUM_PHASORS=12
 TOP_END_PARAMS_phasors4     := -GNUM_STREAMS=16 -GWINDOW=64 -GNUM_RECORDS=1024 -GNUM_PHASORS=4
 
-# The tests enable 16 streams at every size, so the 512-stream build runs
-# its stream tables and walks at full size with the same traffic. The
-# line-rate test of the default set drives all 512.
+# The tests enable 16 streams at every size, except those named below at
+# 512 streams, which enable every stream in a longer time base. slot_map over
+# every stream runs for about six minutes, so it is in the long set as
+# slot_map_all.
 TOP_ENDS := streams512 window16 window128 records16384 phasors4
 
 TOP_END_CASES := bringup reset_core reset_mac seq_wrap epoch_change replay
 TOP_END_CASES_streams512 := $(TOP_END_CASES) slot_map latency
+
+TOP_END_ALL_STREAMS := bringup latency reset_core reset_mac slot_map_all
+$(addprefix topend-streams512-,$(TOP_END_ALL_STREAMS)): export BPDC_ALL_STREAMS = 1
+TOP_END_LONG := topend-streams512-slot_map_all
 
 top_end_cases = $(or $(TOP_END_CASES_$(1)),$(TOP_END_CASES))
 TOP_END_TARGETS := $(foreach end,$(TOP_ENDS),$(addprefix topend-$(end)-,$(call top_end_cases,$(end))))
@@ -135,9 +140,10 @@ test-top-ends: $(TOP_END_TARGETS)
 	  > $(RESULTS)/test-top-ends.log 2>&1; echo "exit $$?" >> $(RESULTS)/test-top-ends.log
 	@cat $(RESULTS)/test-top-ends.log
 
-test-top-long: $(addprefix top-,$(TOP_LONG_CASES))
+test-top-long: $(addprefix top-,$(TOP_LONG_CASES)) $(TOP_END_LONG)
 	@mkdir -p $(RESULTS)
 	@$(PYTHON) scripts/summarize.py $(TOP_BUILD) $(addprefix top-,$(TOP_LONG_CASES)) \
+	  $(addprefix ends/,$(TOP_END_LONG)) \
 	  > $(RESULTS)/test-top-long.log 2>&1; echo "exit $$?" >> $(RESULTS)/test-top-long.log
 	@cat $(RESULTS)/test-top-long.log
 

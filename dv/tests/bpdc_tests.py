@@ -5,6 +5,7 @@
 import hashlib
 import importlib
 import json
+import math
 import os
 import pathlib
 import sys
@@ -24,6 +25,14 @@ PHC_START_SEC = int(os.environ.get("BPDC_PHC_SEC", "0"))
 # PTP seconds of early 2026, and a time past 2^32 seconds
 PTP_TIMES = (1_767_225_600, (1 << 32) + 100)
 LATENCY_LIMIT = 480
+
+# With BPDC_ALL_STREAMS=1 (the 512-stream end) the tests that support it
+# enable every stream of the build. Their slots then last 400 us of a 20 ms
+# base, which holds a record of every stream on the way in and both
+# real-time frames on the way out.
+ALL_STREAMS = os.environ.get("BPDC_ALL_STREAMS", "0") == "1"
+ALL_STREAMS_BASE_NS = 20_000_000
+RECORD_PACKET_NS = 200
 
 
 CTRL_CLEAR = 0x1
@@ -301,7 +310,10 @@ class Bench:
         return self.model.rt_next
 
     def end_slot(self, slot, extra_ns=1_000):
-        """Run until slot's real-time frame has left the port."""
+        """Run until slot's real-time frame has left the port. Both copies
+        of a frame of every stream take about 250 ns per record."""
+        if ALL_STREAMS:
+            extra_ns += 250 * self.stream_count
         self.advance_ns(self.mapping().slot_time(slot) + self.deadline_ns + 8_000 + extra_ns)
 
     # -------------------------------------------------------------------------
@@ -510,6 +522,31 @@ class Bench:
 # Helpers
 # =============================================================================
 
+def traffic_shape(env):
+    """Bench arguments of the all-streams runs, none otherwise."""
+    if not ALL_STREAMS:
+        return {}
+    return dict(streams=env.model.num_streams, base_ns=ALL_STREAMS_BASE_NS,
+                deadline_ns=120_000, horizon_ns=160_000, future_ns=20_000, offnom_ns=20_000)
+
+
+def step_before_boundary(env, bench, period):
+    """Step the PHC forward to three periods before the next base period,
+    so that a long base is not waited out. The aligner must be off."""
+    now = bench.now_ns()
+    boundary = (int(now) // bench.base_ns + 1) * bench.base_ns
+    target = boundary - 3 * period - 20_000
+    if target <= now:
+        target += bench.base_ns
+    step = int(target - now)
+    env.write(Reg.PHC_SEC_HI, 0)
+    env.write(Reg.PHC_SEC_LO, step // bm.NS_PER_SEC)
+    env.write(Reg.PHC_NS, step % bm.NS_PER_SEC)
+    env.write(Reg.PHC_CMD, PHC_ADD)
+    bench.phc.step(env.bridge.cycle_of_last_access + 8, step)
+    env.wait(16)
+
+
 def host_frame(bench, length, ptp=False, index=0, udp=False):
     """A host frame to the block's MAC, or a two-step PTP Sync with sequence
     ID index over layer 2 or over UDP to port 319."""
@@ -580,7 +617,8 @@ def test_smoke(env):
 
 
 def test_bringup(env):
-    bench = Bench(env, streams=env.model.num_streams - 4)
+    streams = env.model.num_streams if ALL_STREAMS else env.model.num_streams - 4
+    bench = Bench(env, streams=streams)
     model = env.model
     env.expect_eq(env.read(Reg.ID), (bm.BLOCK_ID, 0), "block ID")
     build0, _ = env.read(Reg.BUILD0)
@@ -627,13 +665,21 @@ def test_bringup(env):
     env.expect_eq(env.read(Reg.dest(1, Reg.DEST_STREAMS))[0],
                   (center.settled_stream << 16) | center.rt_stream, "dest 1 streams readback")
     env.expect_eq(env.read(Reg.dest(0, Reg.DEST_CTRL))[0], 0x5, "dest 0 control readback")
+    last = model.num_streams - 1
+    env.write(Reg.STREAM_SEL, last)
+    env.expect_eq(env.read(Reg.STREAM_CTRL)[0], 0x2, f"stream {last} disabled and drained")
     bench.enable_streams()
     env.expect_eq(env.read(Reg.STREAMS_ON)[0], bench.stream_count, "STREAMS_ON")
     env.write(Reg.STREAM_SEL, 3)
-    env.expect_eq(env.read(Reg.STREAM_CTRL)[0] & 1, 1, "stream 3 enabled")
     env.write(Reg.STREAM_CTRL, 1)
-    env.write(Reg.STREAM_SEL, bench.stream_count)
-    env.expect_eq(env.read(Reg.STREAM_CTRL)[0], 0x2, "unused stream reads disabled and drained")
+    wrong = []
+    for stream in range(model.num_streams):
+        env.write(Reg.STREAM_SEL, stream)
+        value, err = env.read(Reg.STREAM_CTRL)
+        if (value, err) != (model.stream_state(stream), 0):
+            wrong.append((stream, value, err))
+    env.expect_eq(wrong[:4], [], f"STREAM_CTRL of all {model.num_streams} streams "
+                                 f"({bench.stream_count} enabled)")
 
     # Epoch and the aligner enable
     env.expect_eq(env.read(Reg.STATUS)[0] & 0x10, 0, "EPOCH_VALID clear after reset")
@@ -894,11 +940,21 @@ def run_rate(env, bench, rate, slots_each):
     with records has passed its horizon. Returns the slots closed before
     the first one with records."""
     period = Fraction(bench.base_ns, rate)
-    bench.deadline_ns = int(period / 2) + 6_000
+
+    # Every spread-th station sends in each slot, so that a slot's records
+    # take at most half a period on the port
+    spread = 1
+    ingress_ns = 0
+    if ALL_STREAMS:
+        spread = math.ceil(len(bench.stations) * RECORD_PACKET_NS / (period / 2))
+        ingress_ns = -(-len(bench.stations) // spread) * RECORD_PACKET_NS
+    bench.deadline_ns = int(period / 2) + 6_000 + ingress_ns
     bench.horizon_ns = bench.deadline_ns + int(2 * period)
     bench.future_ns = int(period)
     bench.offnom_ns = int(period / 8)
     bench.slots(rate=rate)
+    if ALL_STREAMS:
+        step_before_boundary(env, bench, period)
     bench.control()
     mapping = bench.mapping()
 
@@ -912,6 +968,8 @@ def run_rate(env, bench, rate, slots_each):
     for k, slot in enumerate(range(first, first + slots_each)):
         bench.advance_ns(mapping.slot_time(slot) + period / 2 + 100)
         for station in bench.stations:
+            if (station.stream + k) % spread:
+                continue
             offset = int(cases[(station.stream + k) % len(cases)] * period)
             bench.send_record(station, bench.slot_record(station, slot, offset_ns=offset))
 
@@ -923,7 +981,7 @@ def run_rate(env, bench, rate, slots_each):
 def finish_rate(env, bench, skip):
     """Stop the aligner, let the last frames leave, compare the phase."""
     bench.control(align=False)
-    env.wait(10_000)
+    env.wait(10_000 + (120 * bench.stream_count if ALL_STREAMS else 0))
     bench.compare(skip_slots=skip)
     bench.capture_start = sum(1 for _, _, abort in env.bridge.tx if not abort)
     bench.expected = {}
@@ -933,12 +991,20 @@ def test_slot_map(env, slots_each=3):
     """Slot mapping at every rate through the scaled base length, including
     periods that are not whole ns and the ends of each base period. Only
     the primary is enabled, since two copies at 240 slots per ms would
-    need more than the port."""
-    bench = Bench(env, dests=(True, False))
+    need more than the port. Over all streams the base is 20 ms, a slot
+    carries records of some of the streams, and the stations' acks and
+    arrival watchdogs are set out of reach, because most streams send only
+    now and then."""
+    shape = traffic_shape(env)
+    shape.pop("deadline_ns", None)
+    bench = Bench(env, dests=(True, False), **shape)
     bench.network()
     bench.set_phc()
     bench.destinations()
     bench.enable_streams()
+    if ALL_STREAMS:
+        env.write(Reg.ACK_DELAY, 0xFFFFFF)
+        env.write(Reg.ARRIVAL_ALLOW, 0xFFFFFF)
     env.write(Reg.EPOCH, 0x10)
     for rate in (10, 25, 50, 60, 120, 240):
         env.log(f"rate {rate} per {bench.base_ns} ns")
@@ -949,6 +1015,12 @@ def test_slot_map(env, slots_each=3):
 
 def test_slot_map_full(env):
     test_slot_map(env, slots_each=8)
+
+
+def test_slot_map_all(env):
+    """slot_map at 512 streams with every stream enabled, in the long set.
+    It is the same test as slot_map where BPDC_ALL_STREAMS is not set."""
+    test_slot_map(env)
 
 
 def test_ptp_time(env):
@@ -1132,7 +1204,7 @@ def test_backpressure(env):
 def test_reset_core(env):
     """Core reset in mid-traffic with an APB read queued in it, which
     completes in the first cycle after; then a fresh bring-up."""
-    bench = Bench(env)
+    bench = Bench(env, **traffic_shape(env))
     bench.bring_up()
     first = bench.first_slot() + 1
     bench.send_slot(first)
@@ -1179,7 +1251,7 @@ def test_reset_mac(env):
     """MAC reset in mid-traffic with frames queued during it: the one that
     starts in the first cycle after the reset is dropped and counted, and
     the rest arrive."""
-    bench = Bench(env)
+    bench = Bench(env, **traffic_shape(env))
     bench.bring_up()
     first = bench.first_slot() + 1
     mapping = bench.mapping()
@@ -1323,12 +1395,13 @@ def test_replay(env):
 def test_latency(env):
     """Deadline to the first beat of each destination's lead segment, with
     acks to the stations falling due at the deadline and a host frame
-    waiting for the port."""
-    bench = Bench(env)
+    waiting for the port. Over all streams the ack delay is stretched so
+    that the acks of the last records still fall due at the deadline."""
+    bench = Bench(env, **traffic_shape(env))
     bench.network()
     bench.set_phc()
     env.write(Reg.TICK_DIV, 48)
-    env.write(Reg.ACK_DELAY, 85)
+    env.write(Reg.ACK_DELAY, 200 if ALL_STREAMS else 85)
     bench.slots()
     bench.destinations()
     bench.enable_streams()
