@@ -376,50 +376,50 @@ status is the result of the default set on this release.
 
 .. table:: Settled stream tests
 
-   ==================  ========================================================  ===============
-   Test                Checked                                                   Status
-   ==================  ========================================================  ===============
-   settled_frames      Settled frames of eight slots with missing and late       passes
-                       records, acks freeing every entry, no resend, packet
-                       counters
-   recovery            Recovery figure over 150 slots (``recovery_long``: 32     fails (91 of
-                       streams and 1,550 slots, ``make test-recovery``, outside  92), known
-                       CI)                                                       issue
-   outage_512          512 streams after a 50-slot outage, all measured again    fails (938
-                       once the resend storm has drained (long set)              of 56,752)
-   ecc_poison          Double-bit error in a late record, flagged substitute,    passes
-                       CNT_RS_POISON, IRQ_POISON, stream drains afterwards
-   nak_replay          NAK resends once, its replay is rejected and counted      passes
-   lost_acks           Half the acks lost, resends by timeout, every entry       passes
-                       acknowledged in the end, no abandon
-   dest_stops_acking   Backup silent at MTU 1500, abandon count of the model,    passes
-                       primary and both leads unaffected
-   ring_full           The same at MTU 9000, bounded by the ring                 passes
-   table_full          The same at MTU 240, bounded by the descriptor table      passes
-   abandon_giveup      Silent center, each entry sent 1 + GIVEUP times, oldest   passes
-                       first, CNT_TT_GIVEUP
-   epoch_renewal       Old-epoch packet unacknowledged across an epoch write     passes
-   ack_epoch           Counterexample M5: an old-epoch ack does not free the     passes
-                       new epoch's entry of the same sequence
-   reset_core_settled  Core reset in settled traffic, read in the first cycle    passes
-                       after it, new epoch afterwards
-   reset_mac_settled   MAC reset in settled traffic, cut frames resent           passes
-   close_coincide      Lead latency at 25, 50, 100 and 200 per second with both  passes
-                       closes together (2 ms base)
-   watchdog_loss       Loss at 10 per second found by the arrival watchdog       passes
-                       alone
-   window_horizon      Window 16 against the horizon at 240 per second (2 ms     passes
-                       base)
-   settled_no_key      Backup's key phase without a key for two settled          passes
-                       closes: copies not sent, their sequences skipped,
-                       CNT_CR_TX_NO_KEY, the center's NAKs of the gap up to
-                       its give-up resend nothing, later frames unaffected
-   stream_drain_       Stream disabled just after a real-time and a settled      passes
-   settled             close that both name its anchor, with a record still
-                       waiting for its settled close: nothing emitted after,
-                       enable refused until drained, then an older epoch
-                       accepted and no data until its first record
-   ==================  ========================================================  ===============
+   ====================  ========================================================  ===============
+   Test                  Checked                                                   Status
+   ====================  ========================================================  ===============
+   settled_frames        Settled frames of eight slots with missing and late       passes
+                         records, acks freeing every entry, no resend, packet
+                         counters
+   recovery              Recovery figure over 150 slots (``recovery_long``: 32     fails (91 of
+                         streams and 1,550 slots, ``make test-recovery``, outside  92), known
+                         CI)                                                       issue
+   outage_512            512 streams after a 50-slot outage, all measured again    fails (938
+                         once the resend storm has drained (long set)              of 56,752)
+   ecc_poison            Double-bit error in a late record, flagged substitute,    passes
+                         CNT_RS_POISON, IRQ_POISON, stream drains afterwards
+   nak_replay            NAK resends once, its replay is rejected and counted      passes
+   lost_acks             Half the acks lost, resends by timeout, every entry       passes
+                         acknowledged in the end, no abandon
+   dest_stops_acking     Backup silent at MTU 1500, abandon count of the model,    passes
+                         primary and both leads unaffected
+   ring_full             The same at MTU 9000, bounded by the ring                 passes
+   table_full            The same at MTU 240, bounded by the descriptor table      passes
+   abandon_giveup        Silent center, each entry sent 1 + GIVEUP times, oldest   passes
+                         first, CNT_TT_GIVEUP
+   epoch_renewal         Old-epoch packet unacknowledged across an epoch write     passes
+   ack_epoch             Counterexample M5: an old-epoch ack does not free the     passes
+                         new epoch's entry of the same sequence
+   reset_core_settled    Core reset in settled traffic, read in the first cycle    passes
+                         after it, new epoch afterwards
+   reset_mac_settled     MAC reset in settled traffic, cut frames resent           passes
+   close_coincide        Lead latency at 25, 50, 100 and 200 per second with both  passes
+                         closes together (2 ms base)
+   watchdog_loss         Loss at 10 per second found by the arrival watchdog       passes
+                         alone
+   window_horizon        Window 16 against the horizon at 240 per second (2 ms     passes
+                         base)
+   settled_no_key        Backup's key phase without a key for two settled          passes
+                         closes: copies not sent, their sequences skipped,
+                         CNT_CR_TX_NO_KEY, the center's NAKs of the gap up to
+                         its give-up resend nothing, later frames unaffected
+   stream_drain_settled  Stream disabled just after a real-time and a settled      passes
+                         close that both name its anchor, with a record still
+                         waiting for its settled close: nothing emitted after,
+                         enable refused until drained, then an older epoch
+                         accepted and no data until its first record
+   ====================  ========================================================  ===============
 
 Every top-level test also checks the transmit transport's retransmit
 property (``a_never_sent_after_ack``), which is bound into the testbench.
