@@ -269,6 +269,19 @@ check(model.settled_anchors[0][1] == 116, "poisoned record never the settled anc
 counts = [model.counters[bm.COUNTER_INDEX[name]] for name in ("sb_interp", "sb_extrap", "rs_poison")]
 check(counts == [2, 12, 3], f"settled codes and poisoned reads counted: {counts}")
 
+# Settled copies: two segments of 16 records at MTU 1500, none for a phase without a key
+model.streams = [bm.StreamState() for _ in range(16)]
+for stream in model.streams:
+    stream.enabled = True
+model.tx_en, model.epoch, model.keys = True, 0x10, {(16, 0): bytes(32)}
+for index, dest in enumerate(model.dests):
+    dest.enable = dest.settled_en = True
+    dest.key_phase = index
+model.slots[200] = {"records": {}}
+frame = model.predict_settled_frame(200, model.settled_records(200))
+check([len(frame[0]), len(frame[1])] == [2, 0], "settled copies of a phase without a key dropped")
+check(model.counters[bm.COUNTER_INDEX["cr_tx_no_key"]] == 2, "and counted once per segment")
+
 # =============================================================================
 # Settled sender rules
 # =============================================================================
