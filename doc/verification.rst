@@ -371,7 +371,8 @@ They use the sender rules and the control-center peer of
 ``dv/model/bpdc_settled.py`` and seal every packet. The expected settled
 frames come from the reference model, whose substitutes are those of the
 float64 substitution model, so phasors of interpolated and extrapolated
-records are compared within 2,048 LSB and every other field exactly. The
+records are compared within 2,048 LSB (an interpolated phasor at a wrap tie
+by its magnitude alone) and every other field exactly. The
 status is the result of the default set on this release.
 
 .. table:: Settled stream tests

@@ -976,6 +976,8 @@ class Model:
                                            slot - anchor_slot, length, slot_sec, slot_ns,
                                            self.hold_mode, self.num_phasors)
                 result = self.substitute(anchor, stream, slot_sec, slot_ns, code, phasors)
+                if code == CODE_INTERP:
+                    result.wrap_ties = sm.wrap_ties(anchor, later, self.num_phasors)
             else:
                 result = Record(station=0, status=0, phasor_count=0, code=CODE_NODATA,
                                 stream=stream, sec=slot_sec, ns=slot_ns, phasors=[(0, 0)] * 12)

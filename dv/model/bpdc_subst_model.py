@@ -16,6 +16,10 @@ MIN_GAP = 2
 MAX_GAP = 9
 MAX_PHASORS = 12
 
+# An interpolated phasor whose residual lies this near half a turn may take
+# either wrap, so only its magnitude is held to the target
+WRAP_TIE_TURNS = 2.0 ** -20
+
 # One turn is 1e15 when a frequency in µHz multiplies a time in ns
 TURN = 10 ** 15
 
@@ -166,6 +170,23 @@ def settled(earlier, later, pos, length, slot_sec, slot_ns, hold_mode,
             within_limit(delta_ns(later.sec, later.ns, earlier.sec, earlier.ns)):
         return interpolated(earlier, later, pos, length, num_phasors)
     return extrapolated(earlier, slot_sec, slot_ns, hold_mode, num_phasors)
+
+
+def wrap_ties(earlier, later, num_phasors=MAX_PHASORS):
+    """Phasors of an interpolated substitute whose wrap is a tie. Ends on
+    the axes are exact and never tie."""
+    count = phasor_count(earlier, num_phasors)
+    span = delta_ns(later.sec, later.ns, earlier.sec, earlier.ns)
+    margin = wrap_margin(earlier.phasors, later.phasors, earlier.freq, later.freq, span, count)
+    points_a = list(earlier.phasors)[:count]
+    points_b = list(later.phasors)[:count] + [(0, 0)] * count
+    return [k for k in range(count) if margin[k] < WRAP_TIE_TURNS and
+            not (0 in points_a[k] and 0 in points_b[k])]
+
+
+def magnitude_error(observed, expected):
+    """Difference of the magnitudes of two phasors in LSB."""
+    return abs(np.hypot(*observed) - np.hypot(*expected))
 
 
 def phasor_error(observed, expected):

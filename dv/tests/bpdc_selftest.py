@@ -239,6 +239,9 @@ turns = sm.interpolate([(1 << 30, 0)], [(0, 1 << 30)], 32_000_000, 33_000_000, 1
                        2, 1)[0]
 check(turns == (-759250125, -759250125), f"1.625 turns halfway through 3.25: {turns}")
 check(sm.delta_ns(0, 5, 0xFFFFFFFF, 999_999_995) == 10, "age across the 32-bit seconds wrap")
+earlier = bm.Record(phasors=[(1 << 30, 0), (1 << 30, 0)], phasor_count=2, sec=0, ns=0)
+later = bm.Record(phasors=[(-(1 << 30), 1), (0, 1 << 30)], phasor_count=2, sec=0, ns=40_000_000)
+check(sm.wrap_ties(earlier, later) == [0], "a residual a hair from half a turn is a wrap tie")
 check(sm.extrapolated(bm.Record(phasors=[(5, 0)], sec=0, ns=0), 1, 73_741_824, False)[0] ==
       sm.CODE_HELD, "age 2^30 ns is held")
 check(sm.extrapolated(bm.Record(phasors=[(5, 0)], sec=0, ns=0), 1, 73_741_823, False)[0] ==

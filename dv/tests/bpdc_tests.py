@@ -475,7 +475,15 @@ class Bench:
             env.expect_eq(getattr(got, name), expected, f"{where} {name}")
         expected = [tuple(p) for p in want.phasors] + [(0, 0)] * (12 - len(want.phasors))
         if want.code in (bm.CODE_EXTRAP, bm.CODE_INTERP):
-            error = sm.phasor_error(got.phasors, expected)
+            # A phasor at a wrap tie is held to the target by its magnitude alone
+            ties = getattr(want, "wrap_ties", [])
+            for k in ties:
+                error = sm.magnitude_error(got.phasors[k], expected[k])
+                env.check(error <= sm.TOLERANCE_LSB,
+                          f"{where} phasor {k} at a wrap tie: magnitude {error:.0f} LSB from the "
+                          f"model, limit {sm.TOLERANCE_LSB}")
+            error = sm.phasor_error([p for k, p in enumerate(got.phasors) if k not in ties],
+                                    [p for k, p in enumerate(expected) if k not in ties])
             self.worst_phasor_error = max(self.worst_phasor_error, error)
             env.check(error <= sm.TOLERANCE_LSB,
                       f"{where} phasors {error} LSB from the model, limit {sm.TOLERANCE_LSB}: "
