@@ -320,6 +320,12 @@ of each failure.
    Replay                replay                   Replay inside and below the window              passes
    Latency               latency                  Deadline to each lead at the port, both         passes
                                                   destinations, acks and a host frame waiting
+   Wire guard            wire_guard_short         PTP and host frames of 60 to 1,500 bytes        fails on
+                                                  queued 100 ns before their wire bound leave     the RTL of
+                                                  ahead of the deadline and clear the wire        this
+                                                  before the lead, those queued 20 ns after it    release
+                                                  wait for both leads, leads within the limit     (fixed
+                                                                                                  guard)
    PTP time              ptp_time                 Alignment and PHC snapshot at 1,767,225,600 s   passes
                                                   and past 2^32 s
    Tampering             gcm_tamper               Header, ciphertext and tag each tampered, a     passes
@@ -361,47 +367,60 @@ of each failure.
    ====================  =======================  ==============================================  ==========
 
 The settled stream tests below are in ``dv/tests/bpdc_tests_settled.py``.
-They use the settled model, the sender rules and the control-center peer of
-``dv/model/bpdc_settled.py``, and seal every packet. The status is the
-result of the default set on this release.
+They use the sender rules and the control-center peer of
+``dv/model/bpdc_settled.py`` and seal every packet. The expected settled
+frames come from the reference model, whose substitutes are those of the
+float64 substitution model, so phasors of interpolated and extrapolated
+records are compared within 2,048 LSB (an interpolated phasor at a wrap tie
+by its magnitude alone) and every other field exactly. The
+status is the result of the default set on this release.
 
 .. table:: Settled stream tests
 
-   ==================  ========================================================  ===============
-   Test                Checked                                                   Status
-   ==================  ========================================================  ===============
-   settled_frames      Settled frames of eight slots with missing and late       passes
-                       records, acks freeing every entry, no resend, packet
-                       counters
-   recovery            Recovery figure over 150 slots (``recovery_long``: 32     fails (91 of
-                       streams and 1,550 slots, ``make test-recovery``, outside  92), known
-                       CI)                                                       issue
-   outage_512          512 streams after a 50-slot outage, all measured again    fails (938
-                       once the resend storm has drained (long set)              of 56,752)
-   ecc_poison          Double-bit error in a late record, flagged substitute,    passes
-                       CNT_RS_POISON, IRQ_POISON, stream drains afterwards
-   nak_replay          NAK resends once, its replay is rejected and counted      passes
-   lost_acks           Half the acks lost, resends by timeout, every entry       passes
-                       acknowledged in the end, no abandon
-   dest_stops_acking   Backup silent at MTU 1500, abandon count of the model,    passes
-                       primary and both leads unaffected
-   ring_full           The same at MTU 9000, bounded by the ring                 passes
-   table_full          The same at MTU 240, bounded by the descriptor table      passes
-   abandon_giveup      Silent center, each entry sent 1 + GIVEUP times, oldest   passes
-                       first, CNT_TT_GIVEUP
-   epoch_renewal       Old-epoch packet unacknowledged across an epoch write     passes
-   ack_epoch           Counterexample M5: an old-epoch ack does not free the     passes
-                       new epoch's entry of the same sequence
-   reset_core_settled  Core reset in settled traffic, read in the first cycle    passes
-                       after it, new epoch afterwards
-   reset_mac_settled   MAC reset in settled traffic, cut frames resent           passes
-   close_coincide      Lead latency at 25, 50, 100 and 200 per second with both  passes
-                       closes together (2 ms base)
-   watchdog_loss       Loss at 10 per second found by the arrival watchdog       passes
-                       alone
-   window_horizon      Window 16 against the horizon at 240 per second (2 ms     passes
-                       base)
-   ==================  ========================================================  ===============
+   ====================  ========================================================  ===============
+   Test                  Checked                                                   Status
+   ====================  ========================================================  ===============
+   settled_frames        Settled frames of eight slots with missing and late       passes
+                         records, acks freeing every entry, no resend, packet
+                         counters
+   recovery              Recovery figure over 150 slots (``recovery_long``: 32     fails (91 of
+                         streams and 1,550 slots, ``make test-recovery``, outside  92), known
+                         CI)                                                       issue
+   outage_512            512 streams after a 50-slot outage, all measured again    fails (938
+                         once the resend storm has drained (long set)              of 56,752)
+   ecc_poison            Double-bit error in a late record, flagged substitute,    passes
+                         CNT_RS_POISON, IRQ_POISON, stream drains afterwards
+   nak_replay            NAK resends once, its replay is rejected and counted      passes
+   lost_acks             Half the acks lost, resends by timeout, every entry       passes
+                         acknowledged in the end, no abandon
+   dest_stops_acking     Backup silent at MTU 1500, abandon count of the model,    passes
+                         primary and both leads unaffected
+   ring_full             The same at MTU 9000, bounded by the ring                 passes
+   table_full            The same at MTU 240, bounded by the descriptor table      passes
+   abandon_giveup        Silent center, each entry sent 1 + GIVEUP times, oldest   passes
+                         first, CNT_TT_GIVEUP
+   epoch_renewal         Old-epoch packet unacknowledged across an epoch write     passes
+   ack_epoch             Counterexample M5: an old-epoch ack does not free the     passes
+                         new epoch's entry of the same sequence
+   reset_core_settled    Core reset in settled traffic, read in the first cycle    passes
+                         after it, new epoch afterwards
+   reset_mac_settled     MAC reset in settled traffic, cut frames resent           passes
+   close_coincide        Lead latency at 25, 50, 100 and 200 per second with both  passes
+                         closes together (2 ms base)
+   watchdog_loss         Loss at 10 per second found by the arrival watchdog       passes
+                         alone
+   window_horizon        Window 16 against the horizon at 240 per second (2 ms     passes
+                         base)
+   settled_no_key        Backup's key phase without a key for two settled          passes
+                         closes: copies not sent, their sequences skipped,
+                         CNT_CR_TX_NO_KEY, the center's NAKs of the gap up to
+                         its give-up resend nothing, later frames unaffected
+   stream_drain_settled  Stream disabled just after a real-time and a settled      passes
+                         close that both name its anchor, with a record still
+                         waiting for its settled close: nothing emitted after,
+                         enable refused until drained, then an older epoch
+                         accepted and no data until its first record
+   ====================  ========================================================  ===============
 
 Every top-level test also checks the transmit transport's retransmit
 property (``a_never_sent_after_ack``), which is bound into the testbench.
@@ -679,3 +698,42 @@ The build is the one below unless ``TOP_PARAMS`` is given.
 The slot period is scaled through a base length of 1 ms, so 50 reports per
 second gives a 20 µs slot. The tests use a 10 µs real-time deadline, a 40 µs
 settled horizon and a 10 µs future window unless they say otherwise.
+
+Parameter ends
+--------------
+
+``make test-top-ends`` runs bringup, reset_core, reset_mac, seq_wrap,
+epoch_change and replay at each end of the four parameter ranges, and
+slot_map and latency as well at 512 streams. At 512 streams the tests
+bringup, latency, reset_core and reset_mac enable every stream, and the
+model checks the record of every stream in every frame. Their slots last
+400 µs of a 20 ms base (50 per base, a 120 µs deadline and a 160 µs horizon),
+because one slot must carry a record of every stream into the port and two
+real-time frames of 512 records out of it. slot_map over every stream runs
+in ``make test-top-long`` as ``topend-streams512-slot_map_all``. It keeps the
+six rates over a 20 ms base, steps the PHC to just before each base period,
+lets a share of the streams send in each slot so that their records take at
+most half a period on the port, and sets the stations' acks and arrival
+watchdogs out of reach. The other tests of the ends enable 16 streams.
+
+The run times below were measured with two simulations at a time on the
+shared machine, seed 1.
+
+.. table:: Tests over every stream at 512 streams
+
+   =====================================  ==========  ===========  ========  ===============
+   Target                                 Checks      Run time     16        Set
+                                                                   streams
+   =====================================  ==========  ===========  ========  ===============
+   ``topend-streams512-bringup``          6,785       18 s         \-        test-top-ends
+   ``topend-streams512-latency``          133,780     72 s         17 s      test-top-ends
+   ``topend-streams512-reset_core``       82,709      52 s         21 s      test-top-ends
+   ``topend-streams512-reset_mac``        94,029      42 s         17 s      test-top-ends
+   ``topend-streams512-slot_map_all``     268,905     339 s        80 s      test-top-long
+   =====================================  ==========  ===========  ========  ===============
+
+The four tests of the ends set add about 110 s of processor time. The
+longest of them (72 s) is shorter than slot_map at 512 streams with 16
+streams enabled (80 s), so on eight cores the set should take well under a
+minute longer. bringup enabled 508 streams before, and its earlier time was
+not measured apart.

@@ -239,6 +239,9 @@ turns = sm.interpolate([(1 << 30, 0)], [(0, 1 << 30)], 32_000_000, 33_000_000, 1
                        2, 1)[0]
 check(turns == (-759250125, -759250125), f"1.625 turns halfway through 3.25: {turns}")
 check(sm.delta_ns(0, 5, 0xFFFFFFFF, 999_999_995) == 10, "age across the 32-bit seconds wrap")
+earlier = bm.Record(phasors=[(1 << 30, 0), (1 << 30, 0)], phasor_count=2, sec=0, ns=0)
+later = bm.Record(phasors=[(-(1 << 30), 1), (0, 1 << 30)], phasor_count=2, sec=0, ns=40_000_000)
+check(sm.wrap_ties(earlier, later) == [0], "a residual a hair from half a turn is a wrap tie")
 check(sm.extrapolated(bm.Record(phasors=[(5, 0)], sec=0, ns=0), 1, 73_741_824, False)[0] ==
       sm.CODE_HELD, "age 2^30 ns is held")
 check(sm.extrapolated(bm.Record(phasors=[(5, 0)], sec=0, ns=0), 1, 73_741_823, False)[0] ==
@@ -268,6 +271,19 @@ check(settled[101].phasors[0] == (929887697, 536870912), f"a third of a quarter 
 check(model.settled_anchors[0][1] == 116, "poisoned record never the settled anchor")
 counts = [model.counters[bm.COUNTER_INDEX[name]] for name in ("sb_interp", "sb_extrap", "rs_poison")]
 check(counts == [2, 12, 3], f"settled codes and poisoned reads counted: {counts}")
+
+# Settled copies: two segments of 16 records at MTU 1500, none for a phase without a key
+model.streams = [bm.StreamState() for _ in range(16)]
+for stream in model.streams:
+    stream.enabled = True
+model.tx_en, model.epoch, model.keys = True, 0x10, {(16, 0): bytes(32)}
+for index, dest in enumerate(model.dests):
+    dest.enable = dest.settled_en = True
+    dest.key_phase = index
+model.slots[200] = {"records": {}}
+frame = model.predict_settled_frame(200, model.settled_records(200))
+check([len(frame[0]), len(frame[1])] == [2, 0], "settled copies of a phase without a key dropped")
+check(model.counters[bm.COUNTER_INDEX["cr_tx_no_key"]] == 2, "and counted once per segment")
 
 # =============================================================================
 # Settled sender rules

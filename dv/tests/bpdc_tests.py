@@ -5,6 +5,7 @@
 import hashlib
 import importlib
 import json
+import math
 import os
 import pathlib
 import sys
@@ -24,6 +25,14 @@ PHC_START_SEC = int(os.environ.get("BPDC_PHC_SEC", "0"))
 # PTP seconds of early 2026, and a time past 2^32 seconds
 PTP_TIMES = (1_767_225_600, (1 << 32) + 100)
 LATENCY_LIMIT = 480
+
+# With BPDC_ALL_STREAMS=1 (the 512-stream end) the tests that support it
+# enable every stream of the build. Their slots then last 400 us of a 20 ms
+# base, which holds a record of every stream on the way in and both
+# real-time frames on the way out.
+ALL_STREAMS = os.environ.get("BPDC_ALL_STREAMS", "0") == "1"
+ALL_STREAMS_BASE_NS = 20_000_000
+RECORD_PACKET_NS = 200
 
 
 CTRL_CLEAR = 0x1
@@ -289,7 +298,8 @@ class Bench:
                 packets = self.model.predict_rt_frame(slot, records)
                 self.expected[slot] = {"deadline_cycle": close_cycle, "packets": packets}
             else:
-                self.model.close_settled(slot)
+                records = self.model.close_settled(slot)
+                self.model.predict_settled_frame(slot, records)
         if cycle > self.bridge.cycle:
             self.bridge.wait(cycle - self.bridge.cycle)
 
@@ -300,7 +310,10 @@ class Bench:
         return self.model.rt_next
 
     def end_slot(self, slot, extra_ns=1_000):
-        """Run until slot's real-time frame has left the port."""
+        """Run until slot's real-time frame has left the port. Both copies
+        of a frame of every stream take about 250 ns per record."""
+        if ALL_STREAMS:
+            extra_ns += 250 * self.stream_count
         self.advance_ns(self.mapping().slot_time(slot) + self.deadline_ns + 8_000 + extra_ns)
 
     # -------------------------------------------------------------------------
@@ -462,7 +475,15 @@ class Bench:
             env.expect_eq(getattr(got, name), expected, f"{where} {name}")
         expected = [tuple(p) for p in want.phasors] + [(0, 0)] * (12 - len(want.phasors))
         if want.code in (bm.CODE_EXTRAP, bm.CODE_INTERP):
-            error = sm.phasor_error(got.phasors, expected)
+            # A phasor at a wrap tie is held to the target by its magnitude alone
+            ties = getattr(want, "wrap_ties", [])
+            for k in ties:
+                error = sm.magnitude_error(got.phasors[k], expected[k])
+                env.check(error <= sm.TOLERANCE_LSB,
+                          f"{where} phasor {k} at a wrap tie: magnitude {error:.0f} LSB from the "
+                          f"model, limit {sm.TOLERANCE_LSB}")
+            error = sm.phasor_error([p for k, p in enumerate(got.phasors) if k not in ties],
+                                    [p for k, p in enumerate(expected) if k not in ties])
             self.worst_phasor_error = max(self.worst_phasor_error, error)
             env.check(error <= sm.TOLERANCE_LSB,
                       f"{where} phasors {error} LSB from the model, limit {sm.TOLERANCE_LSB}: "
@@ -508,6 +529,31 @@ class Bench:
 # =============================================================================
 # Helpers
 # =============================================================================
+
+def traffic_shape(env):
+    """Bench arguments of the all-streams runs, none otherwise."""
+    if not ALL_STREAMS:
+        return {}
+    return dict(streams=env.model.num_streams, base_ns=ALL_STREAMS_BASE_NS,
+                deadline_ns=120_000, horizon_ns=160_000, future_ns=20_000, offnom_ns=20_000)
+
+
+def step_before_boundary(env, bench, period):
+    """Step the PHC forward to three periods before the next base period,
+    so that a long base is not waited out. The aligner must be off."""
+    now = bench.now_ns()
+    boundary = (int(now) // bench.base_ns + 1) * bench.base_ns
+    target = boundary - 3 * period - 20_000
+    if target <= now:
+        target += bench.base_ns
+    step = int(target - now)
+    env.write(Reg.PHC_SEC_HI, 0)
+    env.write(Reg.PHC_SEC_LO, step // bm.NS_PER_SEC)
+    env.write(Reg.PHC_NS, step % bm.NS_PER_SEC)
+    env.write(Reg.PHC_CMD, PHC_ADD)
+    bench.phc.step(env.bridge.cycle_of_last_access + 8, step)
+    env.wait(16)
+
 
 def host_frame(bench, length, ptp=False, index=0, udp=False):
     """A host frame to the block's MAC, or a two-step PTP Sync with sequence
@@ -579,7 +625,8 @@ def test_smoke(env):
 
 
 def test_bringup(env):
-    bench = Bench(env, streams=env.model.num_streams - 4)
+    streams = env.model.num_streams if ALL_STREAMS else env.model.num_streams - 4
+    bench = Bench(env, streams=streams)
     model = env.model
     env.expect_eq(env.read(Reg.ID), (bm.BLOCK_ID, 0), "block ID")
     build0, _ = env.read(Reg.BUILD0)
@@ -626,13 +673,21 @@ def test_bringup(env):
     env.expect_eq(env.read(Reg.dest(1, Reg.DEST_STREAMS))[0],
                   (center.settled_stream << 16) | center.rt_stream, "dest 1 streams readback")
     env.expect_eq(env.read(Reg.dest(0, Reg.DEST_CTRL))[0], 0x5, "dest 0 control readback")
+    last = model.num_streams - 1
+    env.write(Reg.STREAM_SEL, last)
+    env.expect_eq(env.read(Reg.STREAM_CTRL)[0], 0x2, f"stream {last} disabled and drained")
     bench.enable_streams()
     env.expect_eq(env.read(Reg.STREAMS_ON)[0], bench.stream_count, "STREAMS_ON")
     env.write(Reg.STREAM_SEL, 3)
-    env.expect_eq(env.read(Reg.STREAM_CTRL)[0] & 1, 1, "stream 3 enabled")
     env.write(Reg.STREAM_CTRL, 1)
-    env.write(Reg.STREAM_SEL, bench.stream_count)
-    env.expect_eq(env.read(Reg.STREAM_CTRL)[0], 0x2, "unused stream reads disabled and drained")
+    wrong = []
+    for stream in range(model.num_streams):
+        env.write(Reg.STREAM_SEL, stream)
+        value, err = env.read(Reg.STREAM_CTRL)
+        if (value, err) != (model.stream_state(stream), 0):
+            wrong.append((stream, value, err))
+    env.expect_eq(wrong[:4], [], f"STREAM_CTRL of all {model.num_streams} streams "
+                                 f"({bench.stream_count} enabled)")
 
     # Epoch and the aligner enable
     env.expect_eq(env.read(Reg.STATUS)[0] & 0x10, 0, "EPOCH_VALID clear after reset")
@@ -893,11 +948,21 @@ def run_rate(env, bench, rate, slots_each):
     with records has passed its horizon. Returns the slots closed before
     the first one with records."""
     period = Fraction(bench.base_ns, rate)
-    bench.deadline_ns = int(period / 2) + 6_000
+
+    # Every spread-th station sends in each slot, so that a slot's records
+    # take at most half a period on the port
+    spread = 1
+    ingress_ns = 0
+    if ALL_STREAMS:
+        spread = math.ceil(len(bench.stations) * RECORD_PACKET_NS / (period / 2))
+        ingress_ns = -(-len(bench.stations) // spread) * RECORD_PACKET_NS
+    bench.deadline_ns = int(period / 2) + 6_000 + ingress_ns
     bench.horizon_ns = bench.deadline_ns + int(2 * period)
     bench.future_ns = int(period)
     bench.offnom_ns = int(period / 8)
     bench.slots(rate=rate)
+    if ALL_STREAMS:
+        step_before_boundary(env, bench, period)
     bench.control()
     mapping = bench.mapping()
 
@@ -911,6 +976,8 @@ def run_rate(env, bench, rate, slots_each):
     for k, slot in enumerate(range(first, first + slots_each)):
         bench.advance_ns(mapping.slot_time(slot) + period / 2 + 100)
         for station in bench.stations:
+            if (station.stream + k) % spread:
+                continue
             offset = int(cases[(station.stream + k) % len(cases)] * period)
             bench.send_record(station, bench.slot_record(station, slot, offset_ns=offset))
 
@@ -922,7 +989,7 @@ def run_rate(env, bench, rate, slots_each):
 def finish_rate(env, bench, skip):
     """Stop the aligner, let the last frames leave, compare the phase."""
     bench.control(align=False)
-    env.wait(10_000)
+    env.wait(10_000 + (120 * bench.stream_count if ALL_STREAMS else 0))
     bench.compare(skip_slots=skip)
     bench.capture_start = sum(1 for _, _, abort in env.bridge.tx if not abort)
     bench.expected = {}
@@ -932,12 +999,20 @@ def test_slot_map(env, slots_each=3):
     """Slot mapping at every rate through the scaled base length, including
     periods that are not whole ns and the ends of each base period. Only
     the primary is enabled, since two copies at 240 slots per ms would
-    need more than the port."""
-    bench = Bench(env, dests=(True, False))
+    need more than the port. Over all streams the base is 20 ms, a slot
+    carries records of some of the streams, and the stations' acks and
+    arrival watchdogs are set out of reach, because most streams send only
+    now and then."""
+    shape = traffic_shape(env)
+    shape.pop("deadline_ns", None)
+    bench = Bench(env, dests=(True, False), **shape)
     bench.network()
     bench.set_phc()
     bench.destinations()
     bench.enable_streams()
+    if ALL_STREAMS:
+        env.write(Reg.ACK_DELAY, 0xFFFFFF)
+        env.write(Reg.ARRIVAL_ALLOW, 0xFFFFFF)
     env.write(Reg.EPOCH, 0x10)
     for rate in (10, 25, 50, 60, 120, 240):
         env.log(f"rate {rate} per {bench.base_ns} ns")
@@ -948,6 +1023,12 @@ def test_slot_map(env, slots_each=3):
 
 def test_slot_map_full(env):
     test_slot_map(env, slots_each=8)
+
+
+def test_slot_map_all(env):
+    """slot_map at 512 streams with every stream enabled, in the long set.
+    It is the same test as slot_map where BPDC_ALL_STREAMS is not set."""
+    test_slot_map(env)
 
 
 def test_ptp_time(env):
@@ -1131,7 +1212,7 @@ def test_backpressure(env):
 def test_reset_core(env):
     """Core reset in mid-traffic with an APB read queued in it, which
     completes in the first cycle after; then a fresh bring-up."""
-    bench = Bench(env)
+    bench = Bench(env, **traffic_shape(env))
     bench.bring_up()
     first = bench.first_slot() + 1
     bench.send_slot(first)
@@ -1178,7 +1259,7 @@ def test_reset_mac(env):
     """MAC reset in mid-traffic with frames queued during it: the one that
     starts in the first cycle after the reset is dropped and counted, and
     the rest arrive."""
-    bench = Bench(env)
+    bench = Bench(env, **traffic_shape(env))
     bench.bring_up()
     first = bench.first_slot() + 1
     mapping = bench.mapping()
@@ -1322,12 +1403,13 @@ def test_replay(env):
 def test_latency(env):
     """Deadline to the first beat of each destination's lead segment, with
     acks to the stations falling due at the deadline and a host frame
-    waiting for the port."""
-    bench = Bench(env)
+    waiting for the port. Over all streams the ack delay is stretched so
+    that the acks of the last records still fall due at the deadline."""
+    bench = Bench(env, **traffic_shape(env))
     bench.network()
     bench.set_phc()
     env.write(Reg.TICK_DIV, 48)
-    env.write(Reg.ACK_DELAY, 85)
+    env.write(Reg.ACK_DELAY, 200 if ALL_STREAMS else 85)
     bench.slots()
     bench.destinations()
     bench.enable_streams()
@@ -1355,6 +1437,93 @@ def test_latency(env):
     env.expect_eq(len([1 for _, s, _ in latency if s in slots]), 2 * len(slots),
                   "latency measured for every slot and destination")
 
+
+
+PTP_ETHERTYPE = bytes.fromhex("88f7")
+
+
+def wire_bound_ns(length):
+    """Shortest time left to a deadline at which a queued frame of length
+    bytes may still start ahead of it."""
+    return (max(length, 60) + 224) * Fraction(4, 5)
+
+
+def test_wire_guard_short(env):
+    """PTP and host frames of 60 to 1,500 bytes queued shortly before a
+    real-time deadline: one queued 100 ns before its own bound leaves ahead
+    of the deadline and ends on the wire before the lead segment starts, one
+    queued 20 ns after its bound waits until both lead segments have
+    started, and every lead starts within the latency limit. Acks and the
+    arrival watchdog are set out of reach, so the port is free when each
+    frame is queued."""
+    bench = Bench(env)
+    bench.network()
+    bench.set_phc()
+    env.write(Reg.ACK_DELAY, 0xFFFFFF)
+    env.write(Reg.ARRIVAL_ALLOW, 0xFFFFFF)
+    bench.slots()
+    bench.destinations()
+    bench.enable_streams()
+    env.write(Reg.EPOCH, 0x10)
+    bench.control()
+    first = bench.first_slot() + 1
+    mapping = bench.mapping()
+    cases = [(ptp, length, fits) for ptp, length in ((True, 60), (False, 64), (False, 400),
+                                                   (True, 400), (False, 1500))
+             for fits in (True, False)]
+    queued = []
+    for number, (ptp, length, fits) in enumerate(cases):
+        slot = first + number
+        bench.send_slot(slot)
+        if ptp:
+            frame = host_frame(bench, 0, ptp=True, index=0x40 + number)
+            frame += bytes(k & 0xFF for k in range(length - len(frame)))
+        else:
+            frame = host_frame(bench, length, index=0x40 + number)
+        padded = frame + bytes(-len(frame) % 4)
+        for k in range(0, len(padded), 4):
+            env.write(Reg.HTX_DATA, int.from_bytes(padded[k:k + 4], "little"))
+        deadline = mapping.slot_time(slot) + bench.deadline_ns
+        lead = wire_bound_ns(len(frame)) + (100 if fits else -20)
+        bench.wait_ns(deadline - lead - 2)
+        env.write(Reg.HTX_SEND, len(frame) | (int(ptp) << 16))
+        left = deadline - bench.phc.at(env.bridge.cycle_of_last_access)
+        queued.append((slot, frame, fits, left))
+        if ptp:
+            bench.end_slot(slot)
+            env.write(Reg.ETS_POP, 1)
+    bench.end_slot(first + len(cases) - 1)
+
+    latency = []
+    bench.compare(latency=latency)
+    for dest, slot, cycles in latency:
+        env.check(0 <= cycles <= LATENCY_LIMIT, f"dest {dest} slot {slot} lead latency {cycles} cycles")
+    env.expect_eq(len([1 for _, s, _ in latency if first <= s < first + len(cases)]),
+                  2 * len(cases), "latency measured for every slot and destination")
+    leads = {}
+    for dest, slot, cycles in latency:
+        deadline_cycle = bench.expected[slot]["deadline_cycle"]
+        leads.setdefault(slot, []).append(deadline_cycle + cycles)
+    sent = {bytes(frame): cycle for cycle, frame, abort in env.bridge.tx if not abort}
+    for slot, frame, fits, left in queued:
+        kind = "PTP" if frame[12:14] == PTP_ETHERTYPE else "host"
+        where = (f"{kind} frame of {len(frame)} bytes "
+                 f"queued {float(left):.0f} ns before the deadline of slot {slot} "
+                 f"(bound {float(wire_bound_ns(len(frame))):.0f} ns)")
+        cycle = sent.get(bytes(frame))
+        if not env.check(cycle is not None and slot in leads, f"{where}: sent"):
+            continue
+        deadline_cycle = bench.expected[slot]["deadline_cycle"]
+        end = bench.phc.at(cycle) + (len(frame) + 24) * Fraction(4, 5)
+        env.log(f"{where}: first beat {cycle - deadline_cycle:+d} cycles from the deadline")
+        if fits:
+            if env.check(cycle < deadline_cycle, f"{where}: starts ahead of the deadline"):
+                env.check(end <= bench.phc.at(min(leads[slot])),
+                          f"{where}: off the wire before the lead starts")
+        else:
+            env.check(cycle > max(leads[slot]), f"{where}: starts after both leads")
+    env.notes.append(f"{len(queued)} short frames around their wire bound, lead latency "
+                     f"{min(c for _, _, c in latency)} to {max(c for _, _, c in latency)} cycles")
 
 def test_nak_resend(env):
     """A lost packet is NAKed by the block and resent by its station in time
