@@ -443,6 +443,10 @@ from a random register state (``make test-tx_transport``).
                                 the oldest epoch
    Random spans                 Twelve acks of random ranges, then a tail NAK
                                 resends exactly the model's live entries
+   Resend order                 A NAK range that wraps into the tail's own group
+                                marks entries on both sides of the tail in one
+                                cycle, and the resends leave oldest first, at
+                                both phases of the offer alternation
    M4, M5 of the message model  Acks 2^31 away from the entries free nothing, and
                                 an old-epoch ack of sequence 0 leaves the new
                                 epoch's entry 0 to the timeout

@@ -1161,6 +1161,52 @@ module bpdc_tx_transport_tb
     wait_sends(100);
   endtask
 
+  // One NAK range that wraps into the tail's own group marks entries on both
+  // sides of the tail in one cycle. The second pass sends the NAK one cycle
+  // later, so the offer alternation meets the marking in both phases.
+  task automatic case_resend_order();
+    bit          stored;
+    int          first;
+    int          resends;
+    bit          ascending;
+    logic [31:0] epoch;
+    for (int phase = 0; phase < 2; phase++) begin
+      current = $sformatf("resend order, phase %0d", phase);
+      epoch   = 32'h0000_0A00 + 32'(phase);
+      do_reset();
+      write_epoch(epoch);
+      set_window(Entries);
+      sched_on = 1;
+
+      // Tail at slot 10, entries 10 to 136 sent, the last nine in slots 0 to 8
+      for (int i = 0; i < 10; i++) append(0, 64, stored);
+      wait_sends(1000);
+      ack_nak(0, 0, epoch, 32'd9, one_range(0, 10), 0);
+      for (int i = 0; i < Entries - 1; i++) append(0, 64, stored);
+      wait_sends(4000);
+      check(count_sent(0, 0) == 9 + Entries, $sformatf("first sends %0d", count_sent(0, 0)));
+
+      // Sequences 12 to 130
+      first = sent_log.size();
+      repeat (phase) @(posedge clk);
+      ack_nak(0, 1, epoch, 32'd130, one_range(0, 119), 0);
+      wait_sends(6000);
+      resends = sent_log.size() - first;
+      check(resends == 119, $sformatf("resends %0d want 119", resends));
+      if (resends > 0) begin
+        check(sent_log[first].seq == 32'd12, $sformatf(
+              "oldest resent first, sequence %0d", sent_log[first].seq));
+      end
+      ascending = 1;
+      for (int i = first + 1; i < sent_log.size(); i++) begin
+        if (!sent_log[i].resend || sent_log[i].seq != sent_log[i-1].seq + 32'd1) ascending = 0;
+      end
+      check(ascending, "resends in sequence order");
+      sched_on = 0;
+      wait_sends(100);
+    end
+  endtask
+
   // M4 and M5 of the message model, the sender's half
   task automatic case_model_counterexamples();
     bit                          stored;
@@ -1249,6 +1295,7 @@ module bpdc_tx_transport_tb
     case_random_spans();
     case_model_counterexamples();
     case_ring_reclaim();
+    case_resend_order();
 
     current = "reset";
     @(negedge clk);
