@@ -399,21 +399,22 @@ class TxSender:
 # =============================================================================
 
 class Events:
-    """Callbacks due at core cycles, run in order of their cycle."""
+    """Callbacks due at core cycles, run in order of their cycle, then of
+    their rank, then as they were queued."""
 
     def __init__(self):
         self.heap = []
         self.order = 0
 
-    def at(self, cycle, action):
+    def at(self, cycle, action, rank=1):
         self.order += 1
-        heapq.heappush(self.heap, (int(cycle), self.order, action))
+        heapq.heappush(self.heap, (int(cycle), rank, self.order, action))
 
     def next_cycle(self):
         return self.heap[0][0] if self.heap else None
 
     def pop(self):
-        return heapq.heappop(self.heap)[2]
+        return heapq.heappop(self.heap)[3]
 
 
 class Link:

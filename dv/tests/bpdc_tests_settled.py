@@ -228,20 +228,28 @@ class SettledBench(Bench):
     # Stimulus
     # -------------------------------------------------------------------------
 
-    def deliver_station(self, station, packet):
-        """A station packet reaches the port. One that would reach the
-        receive transport within the guard of a slot close waits until just
-        after it, so the model and the block place it on the same side."""
+    def deliver_station(self, station, packet, rank=1):
+        """A station packet takes the next free turn on the wire and reaches
+        the port in it, so the model takes it in the cycle the block does.
+        One that would reach the receive transport within the guard of a
+        slot close waits until just after it, so the model and the block
+        place it on the same side. A lower rank goes first among the packets
+        that waited for the same close."""
         now = self.bridge.cycle
+        start = max(now, self.wire_free)
+        arrival = start + len(packet) * 0.4 + 40
         close = self.model.next_close()
-        arrival = max(now, self.wire_free) + len(packet) * 0.4 + 40
         if close is not None:
             close_cycle = self.phc.cycle_of(close[2])
             if close_cycle - arrival < GUARD_CYCLES:
-                self.events.at(close_cycle + 120, lambda: self.deliver_station(station, packet))
+                self.events.at(close_cycle + 120,
+                               lambda: self.deliver_station(station, packet, rank), rank)
                 return
         self.wire_free = arrival
-        station.transmit(packet)
+        if start > now:
+            self.events.at(start, lambda: station.transmit(packet), rank)
+        else:
+            station.transmit(packet)
 
     def on_wire(self, station, packet):
         now = self.now_ns()
@@ -253,15 +261,16 @@ class SettledBench(Bench):
 
     def send_slot_linked(self, slot, streams=None, lead_ns=1_000):
         """Every listed station sends its record of slot over its up link.
-        Records whose first send is lost are kept for the recovery figure."""
+        First sends take the wire ahead of every resend still waiting for
+        its turn. Records whose first send is lost are kept for the recovery
+        figure."""
         streams = range(len(self.stations)) if streams is None else streams
         self.advance_ns(self.mapping().slot_time(slot) + lead_ns)
         for index in streams:
             station = self.stations[index]
             packet = station.packet([self.slot_record(station, slot)])
             if station.up.passes():
-                self.wire_free = max(self.bridge.cycle, self.wire_free) + len(packet) * 0.4 + 40
-                station.transmit(packet)
+                self.deliver_station(station, packet, rank=0)
             else:
                 self.lost_records.append((station.stream, slot))
 
@@ -670,7 +679,9 @@ def test_outage_512(env):
     back = first + 3 + outage
     for slot in range(back, back + after):
         bench.send_slot_linked(slot)
-    bench.settle(back + after - 1)
+    # The last frame of 512 records takes about 57 us on the wire alone
+    frame_ns = streams * bm.RECORD_BYTES * 8 // 10
+    bench.settle(back + after - 1, extra_ns=60_000 + frame_ns)
     frames = bench.received_frames(0)
     settled_slots = range(back + 30, back + after)
     measured = 0
@@ -687,7 +698,8 @@ def test_outage_512(env):
     resent = sum(len(s.resent) for s in bench.stations)
     first_full = min((k for k, v in late.items() if v == streams), default=None)
     env.notes.append(f"{streams} streams, {outage}-slot outage, {resent} records resent, "
-                     f"all streams measured from slot {first_full} after the outage")
+                     f"all streams measured from slot {first_full} after the outage, "
+                     f"{bench.counter_at('tt_abandon')} settled entries abandoned")
     bench.compare_settled(dests=(0,), slots=range(first, first + 3))
     env.expect_eq(bench.counter_at("rxt_no_records"), 0, "counter CNT_RXT_NO_RECORDS")
     env.expect_eq(bench.counter("rx_fifo_drop"), 0, "counter CNT_RX_FIFO_DROP")
