@@ -214,6 +214,33 @@ The rule looks at one entry every READ_LATENCY + 2 cycles, because it reads
 the first ring word of each entry from the descriptor RAM. The freed space is available
 to the next grant as soon as the tail has passed it.
 
+Buffer sizing
+~~~~~~~~~~~~~
+
+An entry holds its ring words from its commit until its ack reaches the
+block. That time is its wait for the port, its time on the wire and the
+control center's round trip, including the center's own ack delay. The ring
+must hold the settled data written in that time beside the 2,254 words that
+the abandon rule keeps free, or the oldest entries are abandoned and counted
+in CNT_TT_ABANDON. A settled frame may be larger than the ring, because its
+first segments are acknowledged while the rest is still written and sent.
+
+The table below gives the settled data of one destination at an MTU of
+1,500 over IPv4 (10 records per segment), and the time that the ring holds
+at 240 slots per second. A resend needs the round trip and the retransmit
+timeout within that time. The time shrinks about in proportion to the
+number of streams and the slot rate.
+
+.. table:: Settled data against the ring
+
+   =======  ===============  ===========  =================  ==================
+   Streams  Words per frame  Words per    Held by 64 KiB     Held by 512 KiB
+                             ms at 240/s  (5,938 words)      (63,282 words)
+   =======  ===============  ===========  =================  ==================
+   64       1,122            269          22.0 ms            235 ms
+   512      8,920            2,141        2.77 ms            29.6 ms
+   =======  ===============  ===========  =================  ==================
+
 Epoch renewal
 ~~~~~~~~~~~~~
 
