@@ -653,9 +653,11 @@ def test_recovery_long(env):
 def test_outage_512(env):
     """Every one of 512 streams loses 50 slots to a link outage, then its
     records come back measured in the settled stream. The stations resend
-    the 50 lost packets on NAK, which takes about 4.4 ms of the port, and
-    the new records queue behind that storm, so the check starts 30 slots
-    after the outage. The NAK timers are set in the port's own time (1 ms,
+    the lost packets on NAK in the port time that first sends leave free,
+    and every stream is checked from the 30th slot after the outage. The
+    last frame of 512 records is read once it has left the port. The 64 KiB
+    ring is smaller than that frame, and the note gives the abandon count.
+    The NAK timers are set in the port's own time (1 ms,
     give-up after one NAK), since slot times here are scaled and the wire
     is not."""
     streams = env.model.num_streams
