@@ -376,8 +376,8 @@ result of the default set on this release.
    recovery            Recovery figure over 150 slots (``recovery_long``: 32     fails (91 of
                        streams and 1,550 slots, ``make test-recovery``, outside  92), known
                        CI)                                                       issue
-   outage_512          512 streams after a 50-slot outage, all measured again    fails (938
-                       once the resend storm has drained (long set)              of 56,752)
+   outage_512          512 streams after a 50-slot outage, all measured again    passes
+                       once the resend storm has drained (long set)
    ecc_poison          Double-bit error in a late record, flagged substitute,    passes
                        CNT_RS_POISON, IRQ_POISON, stream drains afterwards
    nak_replay          NAK resends once, its replay is rejected and counted      passes
