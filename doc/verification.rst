@@ -373,9 +373,9 @@ result of the default set on this release.
    settled_frames      Settled frames of eight slots with missing and late       passes
                        records, acks freeing every entry, no resend, packet
                        counters
-   recovery            Recovery figure over 150 slots (``recovery_long``: 32     fails (91 of
-                       streams and 1,550 slots, ``make test-recovery``, outside  92), known
-                       CI)                                                       issue
+   recovery            Recovery figure over 150 slots (``recovery_long``: 32     passes (144
+                       streams, 1,550 slots and on until 2,000 first sends are   of 144)
+                       lost, ``make test-recovery``, outside CI)
    outage_512          512 streams after a 50-slot outage, all measured again    passes
                        once the resend storm has drained (long set)
    ecc_poison          Double-bit error in a late record, flagged substitute,    passes
@@ -408,17 +408,17 @@ property (``a_never_sent_after_ack``), which is bound into the testbench.
 
 The settled figures below were measured with clear-text packets before the
 settled stream was merged with the sealing, except the recovery figure of
-the 1,550-slot run. That run, sealed, on the RTL of this release, saw 2,082
-of 2,086 lost records unflagged in the settled stream (99.81 %) and the
-other 4 interpolated (``make test-recovery``).
+the long run. That run, sealed, on the RTL of this release, saw 1,992 of
+1,998 lost records unflagged in the settled stream (99.70 %) and the other
+6 interpolated (``make test-recovery``).
 
 .. table:: Settled stream figures
 
    ==============================================  ==============================  ======================
    Figure                                          Result                          Make target
    ==============================================  ==============================  ======================
-   Lost records unflagged in the settled stream    2,082 of 2,086 (99.81 %), the   ``test-recovery``
-   (2 % loss and bursts of eight both ways, round  other 4 interpolated (sealed,
+   Lost records unflagged in the settled stream    1,992 of 1,998 (99.70 %), the   ``test-recovery``
+   (2 % loss and bursts of eight both ways, round  other 6 interpolated (sealed,
    trip a quarter of the horizon)                  this release)
    Lead latency with both closes together at 25,   155 to 157 (primary), 395 to    ``top-close_coincide``
    50, 100 and 200 per second, core cycles         397 (backup)

@@ -478,9 +478,11 @@ def recovery_parameters():
     return dict(rate=50, deadline_ns=20_000, horizon_ns=100_000, future_ns=20_000)
 
 
-def run_recovery(env, slots, streams=16):
+def run_recovery(env, slots, streams=16, min_lost=0):
     """2 % random loss plus bursts of eight consecutive losses on the
     station links in both directions, round trip a quarter of the horizon.
+    The run goes on past slots until min_lost first sends are lost, up to
+    twice as many slots.
 
     A burst drops eight consecutive packets on one direction of the shared
     station path, and one starts with probability 1/400 per packet, so
@@ -496,8 +498,11 @@ def run_recovery(env, slots, streams=16):
         station.up = up
         station.down = down
     first = bench.first_slot() + 1
-    for slot in range(first, first + slots):
-        bench.send_slot_linked(slot)
+    sent = 0
+    while sent < slots or (len(bench.lost_records) < min_lost and sent < 2 * slots):
+        bench.send_slot_linked(first + sent)
+        sent += 1
+    slots = sent
     bench.settle(first + slots - 1)
 
     # A record lost before its stream's first accepted packet is never
@@ -643,9 +648,10 @@ def test_recovery(env):
 
 def test_recovery_long(env):
     """Recovery target over at least 2,000 lost records: 32 streams for
-    1,550 slots, with about 4.3 % of first sends lost."""
+    1,550 slots, with about 4 % of first sends lost, and on until 2,000
+    first sends are lost."""
     bench = run_recovery(env, int(os.environ.get("BPDC_RECOVERY_SLOTS", "1550")),
-                         streams=env.model.num_streams)
+                         streams=env.model.num_streams, min_lost=2_000)
     env.check(len(bench.lost_records) >= 2_000,
               f"{len(bench.lost_records)} lost records, at least 2,000")
 
