@@ -377,23 +377,67 @@ status is the result of the default set on this release.
 
 .. table:: Settled stream tests
 
-   ====================  ========================================================  ========
+   ====================  ========================================================  ===============
+   Test                  Checked                                                   Status
+   ====================  ========================================================  ===============
+   settled_frames        Settled frames of eight slots with missing and late       passes
+                         records, acks freeing every entry, no resend, packet
+                         counters
+   recovery              Recovery figure over 150 slots (``recovery_long``: 32     passes (144
+                         streams, 1,550 slots and on until 2,000 lost records are  of 144)
+                         counted, ``make test-recovery``, outside CI)
+   outage_512            512 streams after a 50-slot outage, all measured again    passes
+                         once the resend storm has drained (long set)
+   ecc_poison            Double-bit error in a late record, flagged substitute,    passes
+                         CNT_RS_POISON, IRQ_POISON, stream drains afterwards
+   nak_replay            NAK resends once, its replay is rejected and counted      passes
+   lost_acks             Half the acks lost, resends by timeout, every entry       passes
+                         acknowledged in the end, no abandon
+   dest_stops_acking     Backup silent at MTU 1500, abandon count of the model,    passes
+                         primary and both leads unaffected
+   ring_full             The same at MTU 9000, bounded by the ring                 passes
+   table_full            The same at MTU 240, bounded by the descriptor table      passes
+   abandon_giveup        Silent center, each entry sent 1 + GIVEUP times, oldest   passes
+                         first, CNT_TT_GIVEUP
+   epoch_renewal         Old-epoch packet unacknowledged across an epoch write     passes
+   ack_epoch             Counterexample M5: an old-epoch ack does not free the     passes
+                         new epoch's entry of the same sequence
+   reset_core_settled    Core reset in settled traffic, read in the first cycle    passes
+                         after it, new epoch afterwards
+   reset_mac_settled     MAC reset in settled traffic, cut frames resent           passes
+   close_coincide        Lead latency at 25, 50, 100 and 200 per second with both  passes
+                         closes together (2 ms base)
+   watchdog_loss         Loss at 10 per second found by the arrival watchdog       passes
+                         alone
+   window_horizon        Window 16 against the horizon at 240 per second (2 ms     passes
+                         base)
+   settled_no_key        Backup's key phase without a key for two settled          passes
+                         closes: copies not sent, their sequences skipped,
+                         CNT_CR_TX_NO_KEY, the center's NAKs of the gap up to
+                         its give-up resend nothing, later frames unaffected
+   stream_drain_settled  Stream disabled just after a real-time and a settled      passes
+                         close that both name its anchor, with a record still
+                         waiting for its settled close: nothing emitted after,
+                         enable refused until drained, then an older epoch
+                         accepted and no data until its first record
+   ====================  ========================================================  ===============
+
 Every top-level test also checks the transmit transport's retransmit
 property (``a_never_sent_after_ack``), which is bound into the testbench.
 
 The settled figures below were measured with clear-text packets before the
 settled stream was merged with the sealing, except the recovery figure of
-the 1,550-slot run. That run, sealed, on the RTL of this release, saw 2,082
-of 2,086 lost records unflagged in the settled stream (99.81 %) and the
-other 4 interpolated (``make test-recovery``).
+the long run. That run, sealed, on the RTL of this release, saw 1,992 of
+1,998 lost records unflagged in the settled stream (99.70 %) and the other
+6 interpolated (``make test-recovery``).
 
 .. table:: Settled stream figures
 
    ==============================================  ==============================  ======================
    Figure                                          Result                          Make target
    ==============================================  ==============================  ======================
-   Lost records unflagged in the settled stream    2,082 of 2,086 (99.81 %), the   ``test-recovery``
-   (2 % loss and bursts of eight both ways, round  other 4 interpolated (sealed,
+   Lost records unflagged in the settled stream    1,992 of 1,998 (99.70 %), the   ``test-recovery``
+   (2 % loss and bursts of eight both ways, round  other 6 interpolated (sealed,
    trip a quarter of the horizon)                  this release)
    Lead latency with both closes together at 25,   155 to 157 (primary), 395 to    ``top-close_coincide``
    50, 100 and 200 per second, core cycles         397 (backup)
