@@ -6,6 +6,7 @@ rtl/time/bpdc_time_pkg.sv
 rtl/crypto/bpdc_crypto_pkg.sv
 rtl/common/bpdc_fifo_async.sv
 rtl/common/bpdc_fifo_sync.sv
+rtl/common/bpdc_mul_pipe.sv
 rtl/common/bpdc_ram_1r1w.sv
 rtl/common/bpdc_ram_macro_1r1w.sv
 rtl/common/bpdc_ram_macro_sp.sv
@@ -51,8 +52,6 @@ rtl/aligner/bpdc_aligner_walk.sv
 rtl/aligner/bpdc_slot_back.sv
 rtl/aligner/bpdc_slot_delay.sv
 rtl/aligner/bpdc_slot_map.sv
-rtl/aligner/bpdc_slot_mul.sv
-rtl/subst/bpdc_subst_mul.sv
 rtl/subst/bpdc_subst_cordic_stage.sv
 rtl/subst/bpdc_subst_rotate.sv
 rtl/subst/bpdc_subst_vector.sv

@@ -128,7 +128,7 @@ module bpdc_slot_map
 
   assign rate_twice = {rate, 1'b0};
 
-  bpdc_slot_mul #(
+  bpdc_mul_pipe #(
       .A_W(32),
       .B_W(9)
   ) u_mul_scale (
@@ -138,7 +138,7 @@ module bpdc_slot_map
       .p_o  (scale)
   );
 
-  bpdc_slot_mul #(
+  bpdc_mul_pipe #(
       .A_W(QuotW),
       .B_W(8)
   ) u_mul_sps (
@@ -210,7 +210,7 @@ module bpdc_slot_map
   logic [      SecW-1:0] sec_s1;
   logic [       NsW-1:0] ns_s1;
 
-  bpdc_slot_mul #(
+  bpdc_mul_pipe #(
       .A_W(NsW),
       .B_W(32)
   ) u_mul_recip (
@@ -220,7 +220,7 @@ module bpdc_slot_map
       .p_o  (recip_product)
   );
 
-  bpdc_slot_mul #(
+  bpdc_mul_pipe #(
       .A_W(NsW),
       .B_W(ScaleW)
   ) u_mul_scaled (
@@ -230,7 +230,7 @@ module bpdc_slot_map
       .p_o  (scale_product)
   );
 
-  bpdc_slot_mul #(
+  bpdc_mul_pipe #(
       .A_W(NsW),
       .B_W(9)
   ) u_mul_twice (
@@ -287,7 +287,7 @@ module bpdc_slot_map
   assign base_est  = recip_product_d[RecipShift+:QuotW];
   assign count_est = scale_product[RecipShift+:CountW];
 
-  bpdc_slot_mul #(
+  bpdc_mul_pipe #(
       .A_W(QuotW),
       .B_W(NsW)
   ) u_mul_base_back (
@@ -297,7 +297,7 @@ module bpdc_slot_map
       .p_o  (base_back)
   );
 
-  bpdc_slot_mul #(
+  bpdc_mul_pipe #(
       .A_W(CountW),
       .B_W(NsW)
   ) u_mul_count_back (
@@ -367,7 +367,7 @@ module bpdc_slot_map
   logic [  SecW-1:0] sec_s5;
   logic [   NsW-1:0] ns_s5;
 
-  bpdc_slot_mul #(
+  bpdc_mul_pipe #(
       .A_W(QuotW),
       .B_W(8)
   ) u_mul_base_slots (
@@ -445,7 +445,7 @@ module bpdc_slot_map
   logic [     SecW-1:0] sec_s8;
   logic [         31:0] ns_adjusted_s8;
 
-  bpdc_slot_mul #(
+  bpdc_mul_pipe #(
       .A_W(QuotW),
       .B_W(NsW)
   ) u_mul_base_start (
@@ -455,7 +455,7 @@ module bpdc_slot_map
       .p_o  (base_start)
   );
 
-  bpdc_slot_mul #(
+  bpdc_mul_pipe #(
       .A_W(8),
       .B_W(PeriodW)
   ) u_mul_offset (
@@ -465,7 +465,7 @@ module bpdc_slot_map
       .p_o  (offset)
   );
 
-  bpdc_slot_mul #(
+  bpdc_mul_pipe #(
       .A_W(16),
       .B_W(16)
   ) u_mul_number (

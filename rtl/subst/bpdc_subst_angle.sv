@@ -121,9 +121,11 @@ module bpdc_subst_angle
   logic valid_d[Mul1Latency+Mul2Latency+1];
   tag_t tag_d[Mul1Latency+Mul2Latency+1];
 
-  bpdc_subst_mul #(
-      .A_W(FreqW),
-      .B_W(30)
+  bpdc_mul_pipe #(
+      .A_W     (FreqW),
+      .B_W     (30),
+      .SIGNED_A(1'b1),
+      .DIGIT_W (8)
   ) u_span_mul (
       .clk_i(clk_i),
       .a_i  (freq_d2_q),
@@ -131,9 +133,11 @@ module bpdc_subst_angle
       .p_o  (product)
   );
 
-  bpdc_subst_mul #(
-      .A_W(ProductW),
-      .B_W(ConstW)
+  bpdc_mul_pipe #(
+      .A_W     (ProductW),
+      .B_W     (ConstW),
+      .SIGNED_A(1'b1),
+      .DIGIT_W (8)
   ) u_turns_mul (
       .clk_i(clk_i),
       .a_i  (product),

@@ -52,9 +52,11 @@ module bpdc_subst_back #(
 
   assign gain = double_gain_i ? GainDouble : GainSingle;
 
-  bpdc_subst_mul #(
-      .A_W(WIDTH),
-      .B_W(32)
+  bpdc_mul_pipe #(
+      .A_W     (WIDTH),
+      .B_W     (32),
+      .SIGNED_A(1'b1),
+      .DIGIT_W (8)
   ) u_x_mul (
       .clk_i(clk_i),
       .a_i  (x_i),
@@ -62,9 +64,11 @@ module bpdc_subst_back #(
       .p_o  (x_product)
   );
 
-  bpdc_subst_mul #(
-      .A_W(WIDTH),
-      .B_W(32)
+  bpdc_mul_pipe #(
+      .A_W     (WIDTH),
+      .B_W     (32),
+      .SIGNED_A(1'b1),
+      .DIGIT_W (8)
   ) u_y_mul (
       .clk_i(clk_i),
       .a_i  (y_i),

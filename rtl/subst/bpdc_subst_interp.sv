@@ -85,9 +85,11 @@ module bpdc_subst_interp #(
   logic signed [DiffW+31:0] gap_product;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  bpdc_subst_mul #(
-      .A_W(32),
-      .B_W(32)
+  bpdc_mul_pipe #(
+      .A_W     (32),
+      .B_W     (32),
+      .SIGNED_A(1'b1),
+      .DIGIT_W (8)
   ) u_step_mul (
       .clk_i(clk_i),
       .a_i  (step_q),
@@ -95,9 +97,11 @@ module bpdc_subst_interp #(
       .p_o  (step_product)
   );
 
-  bpdc_subst_mul #(
-      .A_W(DiffW),
-      .B_W(32)
+  bpdc_mul_pipe #(
+      .A_W     (DiffW),
+      .B_W     (32),
+      .SIGNED_A(1'b1),
+      .DIGIT_W (8)
   ) u_gap_mul (
       .clk_i(clk_i),
       .a_i  (gap_q),

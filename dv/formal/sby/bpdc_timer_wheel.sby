@@ -15,7 +15,7 @@ depth 110
 smtbmc yices
 
 [script]
-read_slang -D BPDC_NO_SVA -I common --top bpdc_timer_wheel_fv bpdc_pkg.sv bpdc_ram_1r1w.sv bpdc_fifo_sync.sv bpdc_slot_mul.sv bpdc_slot_delay.sv bpdc_slot_map.sv bpdc_slot_back.sv bpdc_close_track.sv bpdc_tmr_buckets.sv bpdc_timer_wheel.sv bpdc_timer_wheel_fv.sv
+read_slang -D BPDC_NO_SVA -I common --top bpdc_timer_wheel_fv bpdc_pkg.sv bpdc_ram_1r1w.sv bpdc_fifo_sync.sv bpdc_mul_pipe.sv bpdc_slot_delay.sv bpdc_slot_map.sv bpdc_slot_back.sv bpdc_close_track.sv bpdc_tmr_buckets.sv bpdc_timer_wheel.sv bpdc_timer_wheel_fv.sv
 prep -top bpdc_timer_wheel_fv
 
 [files]
@@ -23,7 +23,7 @@ common/bpdc_assert.svh ../../../rtl/common/bpdc_assert.svh
 ../../../rtl/pkg/bpdc_pkg.sv
 ../../../rtl/common/bpdc_ram_1r1w.sv
 ../../../rtl/common/bpdc_fifo_sync.sv
-../../../rtl/aligner/bpdc_slot_mul.sv
+../../../rtl/common/bpdc_mul_pipe.sv
 ../../../rtl/aligner/bpdc_slot_delay.sv
 ../../../rtl/aligner/bpdc_slot_map.sv
 ../../../rtl/aligner/bpdc_slot_back.sv

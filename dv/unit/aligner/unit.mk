@@ -8,11 +8,11 @@ ALIGNER_ROOT  := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
 ALIGNER_OUT    = $(BUILD)/unit/aligner
 ALIGNER_FLAGS := -I $(ALIGNER_ROOT)/rtl/common $(ALIGNER_ROOT)/rtl/pkg/bpdc_pkg.sv
 
-ALIGNER_MAP   := $(ALIGNER_FLAGS) $(addprefix $(ALIGNER_ROOT)/,rtl/aligner/bpdc_slot_mul.sv \
+ALIGNER_MAP   := $(ALIGNER_FLAGS) $(addprefix $(ALIGNER_ROOT)/,rtl/common/bpdc_mul_pipe.sv \
                  rtl/aligner/bpdc_slot_delay.sv rtl/aligner/bpdc_slot_map.sv \
                  dv/unit/aligner/bpdc_slot_map_tb.sv)
 ALIGNER_FULL  := $(ALIGNER_FLAGS) $(addprefix $(ALIGNER_ROOT)/,rtl/common/bpdc_ram_1r1w.sv \
-                 rtl/common/bpdc_fifo_sync.sv rtl/aligner/bpdc_slot_mul.sv \
+                 rtl/common/bpdc_fifo_sync.sv rtl/common/bpdc_mul_pipe.sv \
                  rtl/aligner/bpdc_slot_delay.sv rtl/aligner/bpdc_slot_map.sv \
                  rtl/aligner/bpdc_slot_back.sv rtl/aligner/bpdc_aligner_walk.sv \
                  rtl/aligner/bpdc_aligner_gap.sv \

@@ -49,3 +49,5 @@ test-common:
 	echo "exit $$status" >> $(RESULTS)/test-common.log; \
 	cat $(RESULTS)/test-common.log; \
 	exit $$status
+
+include $(COMMON_ROOT)/dv/unit/common/mul.mk

@@ -10,6 +10,7 @@ ACCURACY_CASES := $(ACCURACY_ROOT)/dv/tests/cases/subst_accuracy.txt
 ACCURACY_P4    := $(ACCURACY_ROOT)/dv/tests/cases/subst_accuracy_p4.txt
 ACCURACY_FILES := -I $(ACCURACY_ROOT)/rtl/common $(ACCURACY_ROOT)/rtl/pkg/bpdc_pkg.sv \
                   $(wildcard $(ACCURACY_ROOT)/rtl/subst/*.sv) \
+                  $(ACCURACY_ROOT)/rtl/common/bpdc_mul_pipe.sv \
                   $(ACCURACY_ROOT)/rtl/common/bpdc_ram_1r1w.sv \
                   $(ACCURACY_ROOT)/rtl/common/bpdc_fifo_sync.sv \
                   $(ACCURACY_ROOT)/dv/unit/subst/bpdc_subst_accuracy_tb.sv

@@ -8,7 +8,7 @@ SUBST_ROOT  := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
 SUBST_OUT    = $(BUILD)/unit/subst
 SUBST_FILES := -I $(SUBST_ROOT)/rtl/common $(SUBST_ROOT)/rtl/pkg/bpdc_pkg.sv \
                $(addprefix $(SUBST_ROOT)/,rtl/common/bpdc_ram_1r1w.sv \
-               rtl/common/bpdc_fifo_sync.sv rtl/subst/bpdc_subst_mul.sv \
+               rtl/common/bpdc_fifo_sync.sv rtl/common/bpdc_mul_pipe.sv \
                rtl/subst/bpdc_subst_cordic_stage.sv rtl/subst/bpdc_subst_rotate.sv \
                rtl/subst/bpdc_subst_vector.sv rtl/subst/bpdc_subst_interp.sv \
                rtl/subst/bpdc_subst_front.sv \

@@ -8,7 +8,7 @@ WHEEL_ROOT    := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
 WHEEL_OUT      = $(BUILD)/unit/timer_wheel
 WHEEL_FLAGS   := -I $(WHEEL_ROOT)/rtl/common $(WHEEL_ROOT)/rtl/pkg/bpdc_pkg.sv
 WHEEL_FILES   := $(WHEEL_FLAGS) $(addprefix $(WHEEL_ROOT)/,rtl/common/bpdc_ram_1r1w.sv \
-                 rtl/common/bpdc_fifo_sync.sv rtl/aligner/bpdc_slot_mul.sv \
+                 rtl/common/bpdc_fifo_sync.sv rtl/common/bpdc_mul_pipe.sv \
                  rtl/aligner/bpdc_slot_delay.sv rtl/aligner/bpdc_slot_map.sv \
                  rtl/aligner/bpdc_slot_back.sv rtl/timer_wheel/bpdc_close_track.sv \
                  rtl/timer_wheel/bpdc_tmr_buckets.sv rtl/timer_wheel/bpdc_timer_wheel.sv \

@@ -1,0 +1,145 @@
+// =============================================================================
+// bpdc_mul_pipe.sv : pipelined carry-save multiplier
+// =============================================================================
+
+module bpdc_mul_pipe #(
+    parameter  int unsigned A_W        = 32,
+    parameter  int unsigned B_W        = 32,
+    parameter  bit          SIGNED_A   = 1'b0,
+    parameter  int unsigned DIGIT_W    = 16,
+    parameter  int unsigned ADD_STAGES = (A_W + B_W + 31) / 32,
+    localparam int unsigned P_W        = A_W + B_W
+) (
+    input  logic           clk_i,
+    input  logic [A_W-1:0] a_i,
+    input  logic [B_W-1:0] b_i,
+    output logic [P_W-1:0] p_o
+);
+
+  localparam int unsigned MaxAddW = 32;
+  localparam int unsigned AddW = (P_W + ADD_STAGES - 1) / ADD_STAGES;
+  localparam int unsigned SumW = ADD_STAGES * AddW;
+  localparam int unsigned MagW = SIGNED_A ? A_W - 1 : A_W;
+  localparam int unsigned DigitsA = (MagW + DIGIT_W - 1) / DIGIT_W;
+  localparam int unsigned DigitsB = (B_W + DIGIT_W - 1) / DIGIT_W;
+  localparam int unsigned ProductW = 2 * DIGIT_W;
+  localparam int unsigned SignRows = SIGNED_A ? 2 : 0;
+  localparam int unsigned Rows = 2 * DigitsB + SignRows;
+
+  if (ADD_STAGES < 1 || AddW > MaxAddW) begin : g_bad_stages
+    $error("ADD_STAGES leaves a carry-propagate add wider than 32 bits");
+  end
+
+  if (DIGIT_W < 1 || DIGIT_W > 16) begin : g_bad_digit
+    $error("DIGIT_W out of range");
+  end
+
+  // ===========================================================================
+  // Partial products
+  // ===========================================================================
+
+  logic [DIGIT_W*DigitsA-1:0] a_wide;
+  logic [DIGIT_W*DigitsB-1:0] b_wide;
+  logic [       ProductW-1:0] partial_q[DigitsA*DigitsB];
+
+  assign a_wide = (DIGIT_W * DigitsA)'(a_i[MagW-1:0]);
+  assign b_wide = (DIGIT_W * DigitsB)'(b_i);
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < DigitsA; i++) begin
+      for (int k = 0; k < DigitsB; k++) begin
+        partial_q[i*DigitsB+k] <= a_wide[DIGIT_W*i+:DIGIT_W] * b_wide[DIGIT_W*k+:DIGIT_W];
+      end
+    end
+  end
+
+  // The sign bit of a_i weighs -2^(A_W-1), so a negative a_i adds the row
+  // -(b << (A_W-1)), kept as its complement and a one.
+  logic [SumW-1:0] sign_row_q;
+  logic            sign_q;
+
+  if (SIGNED_A) begin : g_sign
+    always_ff @(posedge clk_i) begin
+      sign_q     <= a_i[A_W-1];
+      sign_row_q <= a_i[A_W-1] ? ~(SumW'(b_i) << MagW) : '0;
+    end
+  end else begin : g_no_sign
+    assign sign_q     = 1'b0;
+    assign sign_row_q = '0;
+  end
+
+  // ===========================================================================
+  // Carry-save reduction to two rows
+  // ===========================================================================
+
+  // Products of every other digit of a_i do not overlap, so each digit of b_i
+  // fills two rows.
+  logic [SumW-1:0] rows       [Rows];
+  logic [SumW-1:0] save_sum;
+  logic [SumW-1:0] save_carry;
+  logic [SumW-1:0] sum_q;
+  logic [SumW-1:0] carry_q;
+
+  always_comb begin
+    for (int r = 0; r < Rows; r++) begin
+      rows[r] = '0;
+    end
+    for (int k = 0; k < DigitsB; k++) begin
+      for (int i = 0; i < DigitsA; i++) begin
+        rows[2*k+(i%2)] = rows[2*k+(i%2)] | (SumW'(partial_q[i*DigitsB+k]) << (DIGIT_W * (i + k)));
+      end
+    end
+    if (SIGNED_A) begin
+      rows[Rows-2] = sign_row_q;
+      rows[Rows-1] = SumW'(sign_q);
+    end
+  end
+
+  always_comb begin
+    logic [SumW-1:0] next_sum;
+    save_sum   = rows[0];
+    save_carry = rows[1];
+    for (int r = 2; r < Rows; r++) begin
+      next_sum   = save_sum ^ save_carry ^ rows[r];
+      save_carry = ((save_sum & save_carry) | (save_sum & rows[r]) | (save_carry & rows[r])) << 1;
+      save_sum   = next_sum;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    sum_q   <= save_sum;
+    carry_q <= save_carry;
+  end
+
+  // ===========================================================================
+  // Carry-propagate add, one chunk per stage
+  // ===========================================================================
+
+  logic [SumW-1:0] stage_sum  [ADD_STAGES+1];
+  logic [SumW-1:0] stage_carry[ADD_STAGES+1];
+  logic [SumW-1:0] stage_out  [ADD_STAGES+1];
+  logic            stage_cin  [ADD_STAGES+1];
+
+  assign stage_sum[0]   = sum_q;
+  assign stage_carry[0] = carry_q;
+  assign stage_out[0]   = '0;
+  assign stage_cin[0]   = 1'b0;
+
+  for (genvar c = 0; c < ADD_STAGES; c++) begin : g_chunk
+    logic [AddW:0] chunk_total;
+
+    assign chunk_total = {1'b0, stage_sum[c][AddW*c+:AddW]} + {1'b0, stage_carry[c][AddW*c+:AddW]}
+                       + (AddW + 1)'(stage_cin[c]);
+
+    always_ff @(posedge clk_i) begin
+      stage_sum[c+1]               <= stage_sum[c];
+      stage_carry[c+1]             <= stage_carry[c];
+      stage_out[c+1]               <= stage_out[c];
+      stage_out[c+1][AddW*c+:AddW] <= chunk_total[AddW-1:0];
+      stage_cin[c+1]               <= chunk_total[AddW];
+    end
+  end
+
+  assign p_o = stage_out[ADD_STAGES][P_W-1:0];
+
+endmodule
