@@ -59,6 +59,8 @@ rtl/subst/bpdc_subst_interp.sv
 rtl/subst/bpdc_subst_front.sv
 rtl/subst/bpdc_subst_back.sv
 rtl/subst/bpdc_subst_angle.sv
+rtl/subst/bpdc_subst_issue.sv
+rtl/subst/bpdc_subst_out.sv
 rtl/subst/bpdc_subst.sv
 rtl/subst/bpdc_subst_fill.sv
 rtl/out_builder/bpdc_out_builder.sv

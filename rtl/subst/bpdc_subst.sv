@@ -48,15 +48,8 @@ module bpdc_subst
   localparam int unsigned OutCntW = $clog2(OutDepth + 1);
   localparam int unsigned JobQueueDepth = 8;
   localparam int unsigned BufAddrW = WordIdxW + 1;
-  localparam int unsigned ConstW = 44;
   localparam logic [WordIdxW-1:0] LastWord = WordIdxW'(RecordWords - 1);
-  localparam logic [WordIdxW-1:0] FreqWord = WordIdxW'(RecWordFreq);
   localparam logic [WordIdxW-1:0] FirstPhasor = WordIdxW'(RecWordPh0);
-
-  // Angle products of a job
-  localparam logic [1:0] AngleTheta = 2'd0;
-  localparam logic [1:0] AngleRot = 2'd1;
-  localparam logic [1:0] AngleWeightedRot = 2'd2;
 
   if (NUM_PHASORS < 4 || NUM_PHASORS > MaxPhasors) begin : g_bad_phasors
     $error("NUM_PHASORS out of range");
@@ -67,63 +60,6 @@ module bpdc_subst
     bpdc_subst_e code;
     bpdc_job_t   job;
   } desc_t;
-
-  typedef struct packed {
-    logic [1:0] kind;
-    logic       slot;
-  } angle_tag_t;
-
-  // Turns per uHz ns, scaled by 2^93: round(c x 2^93) with c = 1e-15 for the
-  // extrapolation angle, 1e-15 / 2 for R and j / (2n) x 1e-15 for w x R
-  function automatic logic [ConstW-1:0] turns_of(
-      input logic [1:0] kind, input logic [GapW-1:0] gap_len, input logic [GapW-1:0] gap_pos);
-    if (kind == AngleTheta) begin
-      return 44'h901d7cf73ab;
-    end else if (kind == AngleRot) begin
-      return 44'h480ebe7b9d6;
-    end
-    unique case ({
-      gap_len, gap_pos
-    })
-      {4'd2, 4'd1} : return 44'h24075f3dceb;
-      {4'd3, 4'd1} : return 44'h1804ea29347;
-      {4'd3, 4'd2} : return 44'h3009d45268e;
-      {4'd4, 4'd1} : return 44'h1203af9ee75;
-      {4'd4, 4'd2} : return 44'h24075f3dceb;
-      {4'd4, 4'd3} : return 44'h360b0edcb60;
-      {4'd5, 4'd1} : return 44'h0e69594bec4;
-      {4'd5, 4'd2} : return 44'h1cd2b297d89;
-      {4'd5, 4'd3} : return 44'h2b3c0be3c4d;
-      {4'd5, 4'd4} : return 44'h39a5652fb11;
-      {4'd6, 4'd1} : return 44'h0c0275149a4;
-      {4'd6, 4'd2} : return 44'h1804ea29347;
-      {4'd6, 4'd3} : return 44'h24075f3dceb;
-      {4'd6, 4'd4} : return 44'h3009d45268e;
-      {4'd6, 4'd5} : return 44'h3c0c4967032;
-      {4'd7, 4'd1} : return 44'h0a4b3fc8843;
-      {4'd7, 4'd2} : return 44'h14967f91086;
-      {4'd7, 4'd3} : return 44'h1ee1bf598c9;
-      {4'd7, 4'd4} : return 44'h292cff2210c;
-      {4'd7, 4'd5} : return 44'h33783eea94f;
-      {4'd7, 4'd6} : return 44'h3dc37eb3192;
-      {4'd8, 4'd1} : return 44'h0901d7cf73b;
-      {4'd8, 4'd2} : return 44'h1203af9ee75;
-      {4'd8, 4'd3} : return 44'h1b05876e5b0;
-      {4'd8, 4'd4} : return 44'h24075f3dceb;
-      {4'd8, 4'd5} : return 44'h2d09370d425;
-      {4'd8, 4'd6} : return 44'h360b0edcb60;
-      {4'd8, 4'd7} : return 44'h3f0ce6ac29b;
-      {4'd9, 4'd1} : return 44'h0801a363118;
-      {4'd9, 4'd2} : return 44'h100346c622f;
-      {4'd9, 4'd3} : return 44'h1804ea29347;
-      {4'd9, 4'd4} : return 44'h20068d8c45f;
-      {4'd9, 4'd5} : return 44'h280830ef577;
-      {4'd9, 4'd6} : return 44'h3009d45268e;
-      {4'd9, 4'd7} : return 44'h380b77b57a6;
-      {4'd9, 4'd8} : return 44'h400d1b188be;
-      default: return '0;
-    endcase
-  endfunction
 
   // ===========================================================================
   // Capture
@@ -155,6 +91,9 @@ module bpdc_subst
   desc_t                  desc_in;
   bpdc_anchor_upd_t       anc_in;
   logic             [3:0] code_evt_q;
+  logic                   theta_span;
+  logic                   rot_span;
+  logic                   span_ok;
 
   assign rd_ready_o = !busy_q[slot_in_q] && (!rd_i.job_last || (!anc_full && !job_full));
   assign rd_take = rd_valid_i && rd_ready_o;
@@ -194,123 +133,6 @@ module bpdc_subst
     anc_in.present = rd_i.job.present;
     anc_in.index = rd_i.job.index;
     anc_in.clean = rd_i.job.present && record_ok;
-  end
-
-  // ===========================================================================
-  // Angle products
-  // ===========================================================================
-
-  // An anchor asks for its extrapolation angle at word 2. A later end asks
-  // for R at word 2 and for w x R in the next cycle.
-  bpdc_rec_time_t            anchor_time_q;
-  bpdc_rec_time_t            next_time_q;
-  logic signed    [    31:0] anchor_freq_q;
-  logic signed    [    31:0] next_freq_q;
-  logic                      weighted_pending_q;
-  logic           [GapW-1:0] gap_len_q;
-  logic           [GapW-1:0] gap_pos_q;
-  logic                      issue_theta;
-  logic                      issue_rot;
-  logic                      issue;
-  logic           [     1:0] issue_kind;
-  angle_tag_t                issue_tag;
-  logic signed    [    31:0] issue_freq_a;
-  logic signed    [    31:0] issue_freq_b;
-  bpdc_rec_time_t            issue_late;
-  bpdc_rec_time_t            slot_time;
-  logic signed    [    31:0] freq_in;
-  logic                      span_valid;
-  // The span result names its kind, its slot being the current one
-  /* verilator lint_off UNUSEDSIGNAL */
-  angle_tag_t                span_tag;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                      span_ok;
-  logic                      angle_valid;
-  angle_tag_t                angle_tag;
-  logic           [    31:0] angle;
-
-  assign freq_in       = rd_i.data[63:32];
-  assign slot_time.sec = rd_i.job.slot.sec;
-  assign slot_time.ns  = 32'(rd_i.job.slot.ns);
-  assign issue_theta   = rd_take && (rd_i.word == FreqWord) && (rd_i.src == RSRC_ANCHOR);
-  assign issue_rot     = rd_take && (rd_i.word == FreqWord) && (rd_i.src == RSRC_NEXT);
-  assign issue         = issue_theta || issue_rot || weighted_pending_q;
-
-  always_comb begin
-    issue_kind   = AngleWeightedRot;
-    issue_freq_a = anchor_freq_q;
-    issue_freq_b = next_freq_q;
-    issue_late   = next_time_q;
-    if (issue_theta) begin
-      issue_kind   = AngleTheta;
-      issue_freq_a = freq_in;
-      issue_freq_b = '0;
-      issue_late   = slot_time;
-    end else if (issue_rot) begin
-      issue_kind   = AngleRot;
-      issue_freq_b = freq_in;
-    end
-    issue_tag.kind = issue_kind;
-    issue_tag.slot = slot_in_q;
-  end
-
-  bpdc_subst_angle #(
-      .TAG_W($bits(angle_tag_t))
-  ) u_angle (
-      .clk_i        (clk_i),
-      .rst_n_i      (rst_n_i),
-      .issue_i      (issue),
-      .freq_a_i     (issue_freq_a),
-      .freq_b_i     (issue_freq_b),
-      .late_i       (issue_late),
-      .early_i      (anchor_time_q),
-      .turns_i      (turns_of(issue_kind, gap_len_q, gap_pos_q)),
-      .tag_i        (issue_tag),
-      .span_valid_o (span_valid),
-      .span_tag_o   (span_tag),
-      .span_ok_o    (span_ok),
-      .angle_valid_o(angle_valid),
-      .angle_tag_o  (angle_tag),
-      .angle_o      (angle)
-  );
-
-  logic [31:0] theta_q       [2];
-  logic [31:0] rot_q         [2];
-  logic [31:0] weighted_rot_q[2];
-
-  // Reset so that a job without a product passes known values on
-  always_ff @(posedge clk_i or negedge rst_n_i) begin
-    if (!rst_n_i) begin
-      theta_q        <= '{default: '0};
-      rot_q          <= '{default: '0};
-      weighted_rot_q <= '{default: '0};
-    end else if (angle_valid) begin
-      unique case (angle_tag.kind)
-        AngleTheta: theta_q[angle_tag.slot] <= angle;
-        AngleRot:   rot_q[angle_tag.slot] <= angle;
-        default:    weighted_rot_q[angle_tag.slot] <= angle;
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (rd_take && rd_i.word == WordIdxW'(RecWordTime)) begin
-      if (rd_i.src == RSRC_NEXT) begin
-        next_time_q <= rd_i.data;
-      end else begin
-        anchor_time_q <= rd_i.data;
-      end
-    end
-    if (issue_theta) begin
-      anchor_freq_q <= freq_in;
-    end
-    if (issue_rot) begin
-      next_freq_q <= freq_in;
-    end
-    if (rd_take) begin
-      gap_len_q <= rd_i.job.gap_len;
-      gap_pos_q <= rd_i.job.gap_pos;
-    end
   end
 
   // ===========================================================================
@@ -403,11 +225,8 @@ module bpdc_subst
   logic [  DrainW-1:0] drain_q;
   logic [   OutCntW:0] in_flight_q;
   logic [ OutCntW-1:0] out_count;
-  logic                out_full;
-  logic                out_empty;
   logic                out_push;
   logic                jobs_full;
-  logic                jobs_empty;
   logic                context_push;
   logic                emit;
 
@@ -421,20 +240,19 @@ module bpdc_subst
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      busy_q             <= '0;
-      slot_in_q          <= 1'b0;
-      first_q            <= 1'b1;
-      hold_q             <= 1'b0;
-      anchor_clean_q     <= 1'b0;
-      record_clean_q     <= 1'b0;
-      theta_ok_q         <= 1'b0;
-      span_ok_q          <= 1'b0;
-      last_src_q         <= RSRC_NONE;
-      weighted_pending_q <= 1'b0;
-      emit_word_q        <= '0;
-      drain_q            <= '0;
-      in_flight_q        <= '0;
-      code_evt_q         <= '0;
+      busy_q         <= '0;
+      slot_in_q      <= 1'b0;
+      first_q        <= 1'b1;
+      hold_q         <= 1'b0;
+      anchor_clean_q <= 1'b0;
+      record_clean_q <= 1'b0;
+      theta_ok_q     <= 1'b0;
+      span_ok_q      <= 1'b0;
+      last_src_q     <= RSRC_NONE;
+      emit_word_q    <= '0;
+      drain_q        <= '0;
+      in_flight_q    <= '0;
+      code_evt_q     <= '0;
     end else begin
       if (job_end) begin
         busy_q[slot_in_q] <= 1'b1;
@@ -465,15 +283,13 @@ module bpdc_subst
         if (rd_take && rd_i.src == RSRC_ANCHOR && rd_i.word == LastWord) begin
           anchor_clean_q <= !rd_i.poison;
         end
-        if (span_valid && span_tag.kind == AngleTheta) begin
+        if (theta_span) begin
           theta_ok_q <= span_ok;
         end
-        if (span_valid && span_tag.kind == AngleRot) begin
+        if (rot_span) begin
           span_ok_q <= span_ok;
         end
       end
-
-      weighted_pending_q <= issue_rot;
 
       if (emit) begin
         emit_word_q <= emit_word_q + WordIdxW'(1);
@@ -497,6 +313,30 @@ module bpdc_subst
       end
     end
   end
+
+  // ===========================================================================
+  // Angle products
+  // ===========================================================================
+
+  logic [31:0] theta;
+  logic [31:0] rot;
+  logic [31:0] weighted_rot;
+
+  bpdc_subst_issue u_issue (
+      .clk_i         (clk_i),
+      .rst_n_i       (rst_n_i),
+      .take_i        (rd_take),
+      .rd_i          (rd_i),
+      .slot_i        (slot_in_q),
+      .theta_span_o  (theta_span),
+      .rot_span_o    (rot_span),
+      .span_ok_o     (span_ok),
+      .read_slot_i   (desc.slot),
+      .first_phasor_i(emit && emit_word_q == FirstPhasor),
+      .theta_o       (theta),
+      .rot_o         (rot),
+      .weighted_rot_o(weighted_rot)
+  );
 
   // ===========================================================================
   // Word rewrite
@@ -528,7 +368,7 @@ module bpdc_subst
       emit_code_q  <= desc.code;
       emit_index_q <= emit_word_q;
       emit_job_q   <= desc.job;
-      emit_theta_q <= theta_q[desc.slot];
+      emit_theta_q <= theta;
     end
   end
 
@@ -580,9 +420,9 @@ module bpdc_subst
       .interp_i      (desc.code == SUBST_INTERP),
       .gap_len_i     (desc.job.gap_len),
       .gap_pos_i     (desc.job.gap_pos),
-      .theta_i       (theta_q[desc.slot]),
-      .rot_i         (rot_q[desc.slot]),
-      .weighted_rot_i(weighted_rot_q[desc.slot]),
+      .theta_i       (theta),
+      .rot_i         (rot),
+      .weighted_rot_i(weighted_rot),
       .valid_o       (front_valid),
       .bypass_o      (front_bypass),
       .data_o        (front_data),
@@ -595,109 +435,36 @@ module bpdc_subst
   // Rotation and output
   // ===========================================================================
 
-  logic                       back_valid;
-  logic                       back_bypass;
-  logic        [   DataW-1:0] back_data;
-  logic signed [ CordicW-1:0] back_x;
-  logic signed [ CordicW-1:0] back_y;
-  logic        [        31:0] back_angle;
-  logic                       back_double;
-  logic        [WordIdxW-1:0] back_word;
-  logic        [   DataW-1:0] out_data;
-  logic        [WordIdxW-1:0] out_word;
-  logic        [WordIdxW-1:0] out_index_q;
-  logic                       sub_take;
-  logic                       direct_in;
-
-  assign direct_in = entry_valid && !entry_settled;
-
-  always_comb begin
-    if (front_valid) begin
-      back_valid  = 1'b1;
-      back_bypass = front_bypass;
-      back_data   = front_data;
-      back_x      = front_mag;
-      back_y      = '0;
-      back_angle  = front_angle;
-      back_double = 1'b1;
-      back_word   = front_word;
-    end else begin
-      back_valid  = direct_in;
-      back_bypass = !entry_compute;
-      back_data   = entry_data;
-      back_x      = CordicW'(signed'(entry_data[63:32])) <<< CordicFrac;
-      back_y      = CordicW'(signed'(entry_data[31:0])) <<< CordicFrac;
-      back_angle  = entry_theta;
-      back_double = 1'b0;
-      back_word   = entry_word;
-    end
-  end
-
-  bpdc_subst_back #(
-      .ITERS (Iters),
-      .WIDTH (CordicW),
-      .FRAC  (CordicFrac),
-      .SIDE_W(WordIdxW)
-  ) u_back (
-      .clk_i        (clk_i),
-      .rst_n_i      (rst_n_i),
-      .valid_i      (back_valid),
-      .bypass_i     (back_bypass),
-      .data_i       (back_data),
-      .x_i          (back_x),
-      .y_i          (back_y),
-      .angle_i      (back_angle),
-      .double_gain_i(back_double),
-      .side_i       (back_word),
-      .valid_o      (out_push),
-      .data_o       (out_data),
-      .side_o       (out_word)
+  bpdc_subst_out #(
+      .ITERS    (Iters),
+      .WIDTH    (CordicW),
+      .FRAC     (CordicFrac),
+      .OUT_DEPTH(OutDepth),
+      .JOB_DEPTH(JobQueueDepth)
+  ) u_out (
+      .clk_i          (clk_i),
+      .rst_n_i        (rst_n_i),
+      .front_valid_i  (front_valid),
+      .front_bypass_i (front_bypass),
+      .front_data_i   (front_data),
+      .front_mag_i    (front_mag),
+      .front_angle_i  (front_angle),
+      .front_word_i   (front_word),
+      .entry_valid_i  (entry_valid),
+      .entry_settled_i(entry_settled),
+      .entry_compute_i(entry_compute),
+      .entry_word_i   (entry_word),
+      .entry_data_i   (entry_data),
+      .entry_theta_i  (entry_theta),
+      .job_push_i     (emit && emit_word_q == '0),
+      .job_i          (desc.job),
+      .jobs_full_o    (jobs_full),
+      .out_push_o     (out_push),
+      .out_count_o    (out_count),
+      .sub_valid_o    (sub_valid_o),
+      .sub_ready_i    (sub_ready_i),
+      .sub_o          (sub_o)
   );
-
-  bpdc_fifo_sync #(
-      .WIDTH(DataW),
-      .DEPTH(OutDepth)
-  ) u_out_fifo (
-      .clk_i  (clk_i),
-      .rst_n_i(rst_n_i),
-      .push_i (out_push),
-      .wdata_i(out_data),
-      .full_o (out_full),
-      .pop_i  (sub_take),
-      .rdata_o(sub_o.data),
-      .empty_o(out_empty),
-      .count_o(out_count)
-  );
-
-  // Jobs leave the queue below when their word 15 leaves on sub_o
-  bpdc_fifo_sync #(
-      .WIDTH($bits(bpdc_job_t)),
-      .DEPTH(JobQueueDepth)
-  ) u_out_jobs (
-      .clk_i  (clk_i),
-      .rst_n_i(rst_n_i),
-      .push_i (emit && emit_word_q == '0),
-      .wdata_i(desc.job),
-      .full_o (jobs_full),
-      .pop_i  (sub_take && out_index_q == LastWord),
-      .rdata_o(sub_o.job),
-      .empty_o(jobs_empty),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count_o()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
-
-  assign sub_valid_o = !out_empty;
-  assign sub_take    = sub_valid_o && sub_ready_i;
-  assign sub_o.word  = out_index_q;
-
-  always_ff @(posedge clk_i or negedge rst_n_i) begin
-    if (!rst_n_i) begin
-      out_index_q <= '0;
-    end else if (sub_take) begin
-      out_index_q <= out_index_q + WordIdxW'(1);
-    end
-  end
 
   always_comb begin
     cnt_evt_o                = '0;
@@ -711,38 +478,8 @@ module bpdc_subst
   // Checks
   // ===========================================================================
 
-  // Angle products still due for each job buffer, which must be none once
-  // the job's first phasor is emitted
-  logic [1:0] angles_due_q[2];
-
-  always_ff @(posedge clk_i or negedge rst_n_i) begin
-    if (!rst_n_i) begin
-      angles_due_q <= '{default: '0};
-    end else begin
-      for (int b = 0; b < 2; b++) begin
-        angles_due_q[b] <= angles_due_q[b] + 2'(issue && issue_tag.slot == 1'(b))
-                         - 2'(angle_valid && angle_tag.slot == 1'(b));
-      end
-    end
-  end
-
-  logic out_word_q_valid;
-  logic [WordIdxW-1:0] out_word_next_q;
-
-  always_ff @(posedge clk_i or negedge rst_n_i) begin
-    if (!rst_n_i) begin
-      out_word_next_q <= '0;
-    end else if (out_push) begin
-      out_word_next_q <= out_word + WordIdxW'(1);
-    end
-  end
-
-  assign out_word_q_valid = !out_push || (out_word == out_word_next_q);
-
-  `BPDC_ASSERT_HANDSHAKE(a_sub_hs, sub_valid_o, sub_ready_i, sub_o, clk_i, rst_n_i)
   `BPDC_ASSERT_HANDSHAKE(a_anc_hs, anc_valid_o, anc_ready_i, anc_o, clk_i, rst_n_i)
   `BPDC_ASSERT_HANDSHAKE(a_rd_hs, rd_valid_i, rd_ready_o, rd_i, clk_i, rst_n_i)
-  `BPDC_ASSERT_NO_OVERFLOW(a_out_room, out_push, out_full, clk_i, rst_n_i)
   `BPDC_ASSERT_NO_OVERFLOW(a_job_room, job_end, job_full, clk_i, rst_n_i)
   `BPDC_ASSERT_NO_OVERFLOW(a_anc_room, job_end, anc_full, clk_i, rst_n_i)
   `BPDC_ASSERT(a_desc_slot_busy, job_empty || busy_q[desc.slot], clk_i, rst_n_i)
@@ -754,12 +491,6 @@ module bpdc_subst
       clk_i, rst_n_i)
   `BPDC_ASSERT(a_source_steady, !rd_take || rd_i.word == '0 || rd_i.src == last_src_q, clk_i,
                rst_n_i)
-  `BPDC_ASSERT(a_back_one_source, !(front_valid && direct_in), clk_i, rst_n_i)
-  `BPDC_ASSERT(a_angles_ready,
-               !(emit && emit_word_q == FirstPhasor) || angles_due_q[desc.slot] == '0, clk_i,
-               rst_n_i)
-  `BPDC_ASSERT(a_jobs_ready, !sub_valid_o || !jobs_empty, clk_i, rst_n_i)
-  `BPDC_ASSERT(a_words_in_order, out_word_q_valid, clk_i, rst_n_i)
   `BPDC_ASSERT(a_rd_known, !rd_valid_i || !$isunknown(rd_i), clk_i, rst_n_i)
   `BPDC_ASSERT_KNOWN(a_valid_known, {sub_valid_o, anc_valid_o, rd_ready_o}, clk_i, rst_n_i)
   `BPDC_COVER(c_reread, job_end && rd_i.src == RSRC_ANCHOR && last_src_q == RSRC_RECORD, clk_i,
