@@ -4,6 +4,7 @@ rtl/rx_parser/bpdc_rx_pkg.sv
 rtl/rx_transport/bpdc_rxt_pkg.sv
 rtl/time/bpdc_time_pkg.sv
 rtl/crypto/bpdc_crypto_pkg.sv
+rtl/aligner/bpdc_aligner_pkg.sv
 rtl/common/bpdc_fifo_async.sv
 rtl/common/bpdc_fifo_sync.sv
 rtl/common/bpdc_mul_pipe.sv
@@ -45,8 +46,13 @@ rtl/timer_wheel/bpdc_tmr_buckets.sv
 rtl/record_store/bpdc_record_store.sv
 rtl/record_store/bpdc_record_store_free.sv
 rtl/record_store/bpdc_record_store_read.sv
+rtl/aligner/bpdc_aligner_intake.sv
+rtl/aligner/bpdc_aligner_horizon.sv
+rtl/aligner/bpdc_aligner_refs.sv
 rtl/aligner/bpdc_aligner.sv
 rtl/aligner/bpdc_aligner_table.sv
+rtl/aligner/bpdc_aligner_walks.sv
+rtl/aligner/bpdc_aligner_store.sv
 rtl/aligner/bpdc_aligner_gap.sv
 rtl/aligner/bpdc_aligner_walk.sv
 rtl/aligner/bpdc_slot_back.sv

@@ -6,6 +6,7 @@
 
 module bpdc_aligner
   import bpdc_pkg::*;
+  import bpdc_aligner_pkg::*;
 #(
     parameter int unsigned NUM_STREAMS = 512,
     parameter int unsigned NUM_RECORDS = 16384
@@ -160,30 +161,14 @@ module bpdc_aligner
   // Intake, seconds extension and future limit
   // ===========================================================================
 
-  typedef enum logic [1:0] {
-    EV_ARRIVAL = 2'd0,
-    EV_CLOSE   = 2'd1,
-    EV_START   = 2'd2
-  } event_e;
-
-  typedef struct packed {
-    event_e               kind;
-    logic                 settled;
-    logic [StreamIdW-1:0] stream;
-    logic [RecordW-1:0]   index;
-    logic                 drop;
-    logic                 future;
-  } event_tag_t;
-
   // Each close kind has a request of its own, so a real-time close is taken
   // while a settled walk is in hand
-  logic       [                   1:0] close_busy_q;
-  logic                                take_arrival;
-  logic                                take_close;
-  logic       [                   6:0] in_flight_q;
-  logic       [$clog2(ArrDepth+1)-1:0] arr_count;
-  logic       [                  15:0] jobs_out_q   [2];
-  bpdc_slot_t [                   1:0] close_slot_q;
+  logic [                   1:0] close_busy_q;
+  logic                          take_arrival;
+  logic                          take_close;
+  logic [                   6:0] in_flight_q;
+  logic [$clog2(ArrDepth+1)-1:0] arr_count;
+  logic [                  15:0] jobs_out_q   [2];
 
   assign take_arrival = arr_valid_i && arr_ready_o;
   assign take_close = close_valid_i && close_ready_o;
@@ -192,135 +177,29 @@ module bpdc_aligner
                        && (32'(in_flight_q) + 32'(arr_count) < ArrDepth);
   assign close_ready_o = active && !close_busy_q[close_i.settled];
 
-  logic                  e1_valid_q;
-  event_tag_t            e1_tag_q;
-  logic       [    31:0] e1_sec_q;
-  logic       [    31:0] e1_ns_q;
-  logic       [SecW-1:0] e1_phc_sec_q;
-  logic       [ NsW-1:0] e1_phc_ns_q;
+  logic                  e4_valid;
+  event_tag_t            e4_tag;
+  logic       [SecW-1:0] e4_sec;
+  logic       [ NsW-1:0] e4_ns;
+  bpdc_slot_t [     1:0] close_slot;
 
-  always_ff @(posedge clk_i or negedge rst_n_i) begin
-    if (!rst_n_i) begin
-      e1_valid_q <= 1'b0;
-    end else begin
-      e1_valid_q <= take_arrival || take_close;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    e1_phc_sec_q <= phc_i.sec;
-    e1_phc_ns_q  <= phc_i.ns;
-    e1_tag_q     <= '0;
-    if (take_close) begin
-      e1_tag_q.kind                 <= EV_CLOSE;
-      e1_tag_q.settled              <= close_i.settled;
-      e1_sec_q                      <= close_i.slot.sec;
-      e1_ns_q                       <= 32'(close_i.slot.ns);
-      close_slot_q[close_i.settled] <= close_i.slot;
-    end else begin
-      e1_tag_q.kind   <= EV_ARRIVAL;
-      e1_tag_q.stream <= StreamIdW'(arr_i.stream);
-      e1_tag_q.index  <= arr_i.index;
-      e1_sec_q        <= arr_i.ts.sec;
-      e1_ns_q         <= arr_i.ts.ns;
-    end
-  end
-
-  logic                  e2_valid_q;
-  event_tag_t            e2_tag_q;
-  logic        [   31:0] e2_sec_q;
-  logic        [   32:0] e2_diff_q;
-  logic        [   15:0] e2_high_q;
-  logic        [   15:0] e2_high_up_q;
-  logic        [   15:0] e2_high_down_q;
-  logic signed [   32:0] e2_dns_q;
-  logic        [NsW-1:0] e2_ns_q;
-
-  always_ff @(posedge clk_i or negedge rst_n_i) begin
-    if (!rst_n_i) begin
-      e2_valid_q <= 1'b0;
-    end else begin
-      e2_valid_q <= e1_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    e2_tag_q       <= e1_tag_q;
-    e2_sec_q       <= e1_sec_q;
-    e2_diff_q      <= {1'b0, e1_sec_q} - {1'b0, e1_phc_sec_q[31:0]};
-    e2_high_q      <= e1_phc_sec_q[SecW-1:32];
-    e2_high_up_q   <= e1_phc_sec_q[SecW-1:32] + 16'd1;
-    e2_high_down_q <= e1_phc_sec_q[SecW-1:32] - 16'd1;
-    e2_dns_q       <= signed'({1'b0, e1_ns_q}) - signed'(33'(e1_phc_ns_q));
-    e2_ns_q        <= e1_ns_q[NsW-1:0];
-    if (e1_ns_q >= NsPerSec) begin
-      e2_tag_q.drop <= 1'b1;
-      e2_ns_q       <= '0;
-    end
-  end
-
-  // The record's 32-bit seconds take the PHC's upper bits that put it
-  // nearest to the PHC
-  logic                   e3_valid_q;
-  event_tag_t             e3_tag_q;
-  logic        [SecW-1:0] e3_sec_q;
-  logic        [ NsW-1:0] e3_ns_q;
-  logic                   e3_ahead_far_q;
-  logic                   e3_behind_q;
-  logic signed [    33:0] e3_ahead_ns_q;
-  logic                   e2_borrow;
-  logic                   e2_behind;
-  logic        [    31:0] e2_diff;
-
-  assign e2_borrow = e2_diff_q[32];
-  assign e2_diff   = e2_diff_q[31:0];
-  assign e2_behind = e2_diff[31];
-
-  always_ff @(posedge clk_i or negedge rst_n_i) begin
-    if (!rst_n_i) begin
-      e3_valid_q <= 1'b0;
-    end else begin
-      e3_valid_q <= e2_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    e3_tag_q <= e2_tag_q;
-    e3_ns_q  <= e2_ns_q;
-    if (e2_behind && !e2_borrow) begin
-      e3_sec_q <= {e2_high_down_q, e2_sec_q};
-    end else if (!e2_behind && e2_borrow) begin
-      e3_sec_q <= {e2_high_up_q, e2_sec_q};
-    end else begin
-      e3_sec_q <= {e2_high_q, e2_sec_q};
-    end
-    e3_behind_q    <= e2_behind;
-    e3_ahead_far_q <= !e2_behind && (e2_diff > 32'd1);
-    e3_ahead_ns_q  <= 34'(e2_dns_q) + ((e2_diff == 32'd1) ? 34'sd1_000_000_000 : 34'sd0);
-  end
-
-  // Too far ahead when T - PHC > future_ns. The PHC fraction cannot change
-  // the outcome because T is a whole number of ns.
-  logic                  e4_valid_q;
-  event_tag_t            e4_tag_q;
-  logic       [SecW-1:0] e4_sec_q;
-  logic       [ NsW-1:0] e4_ns_q;
-
-  always_ff @(posedge clk_i or negedge rst_n_i) begin
-    if (!rst_n_i) begin
-      e4_valid_q <= 1'b0;
-    end else begin
-      e4_valid_q <= e3_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    e4_tag_q <= e3_tag_q;
-    e4_sec_q <= e3_sec_q;
-    e4_ns_q <= e3_ns_q;
-    e4_tag_q.future <= (e3_tag_q.kind == EV_ARRIVAL) && (e3_ahead_far_q
-                     || (!e3_behind_q && e3_ahead_ns_q > signed'(34'(cfg_slot_q.future_ns))));
-  end
+  bpdc_aligner_intake #(
+      .NUM_STREAMS(NUM_STREAMS)
+  ) u_intake (
+      .clk_i         (clk_i),
+      .rst_n_i       (rst_n_i),
+      .take_arrival_i(take_arrival),
+      .arr_i         (arr_i),
+      .take_close_i  (take_close),
+      .close_i       (close_i),
+      .phc_i         (phc_i),
+      .future_ns_i   (cfg_slot_q.future_ns),
+      .e4_valid_o    (e4_valid),
+      .e4_tag_o      (e4_tag),
+      .e4_sec_o      (e4_sec),
+      .e4_ns_o       (e4_ns),
+      .close_slot_o  (close_slot)
+  );
 
   // ===========================================================================
   // Slot mapping
@@ -345,10 +224,10 @@ module bpdc_aligner
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
-    map_in_valid = e4_valid_q;
-    map_in_sec   = e4_sec_q;
-    map_in_ns    = e4_ns_q;
-    map_in_tag   = e4_tag_q;
+    map_in_valid = e4_valid;
+    map_in_sec   = e4_sec;
+    map_in_ns    = e4_ns;
+    map_in_tag   = e4_tag;
     if (back_done && start_q == START_BACK) begin
       map_in_valid    = 1'b1;
       map_in_sec      = back_time.sec;
@@ -385,106 +264,35 @@ module bpdc_aligner
   // Past the settled horizon
   // ===========================================================================
 
-  // Past when PHC - S >= horizon, with S the slot time
-  logic               p1_valid_q;
-  event_tag_t         p1_tag_q;
-  logic        [15:0] p1_number_q;
-  logic               p1_offnom_q;
-  logic               p1_high_gt_q;
-  logic               p1_high_lt_q;
-  logic signed [32:0] p1_dsec_q;
-  logic signed [31:0] p1_dns_q;
-  logic               p1_frac_ge_q;
-  logic               p1_start_after_q;
+  logic              mapped_valid;
+  event_tag_t        mapped_tag;
+  logic       [15:0] mapped_number;
+  logic              mapped_offnom;
+  logic              mapped_past;
+  logic              mapped_start_after;
 
-  logic               start_sec_gt;
-  logic               start_sec_eq;
-  logic               start_ns_gt;
-  logic               start_ns_eq;
-  logic               start_frac_gt;
-
-  assign start_sec_gt  = map_sec > start_time_q.sec;
-  assign start_sec_eq  = map_sec == start_time_q.sec;
-  assign start_ns_gt   = map_ns > start_time_q.ns;
-  assign start_ns_eq   = map_ns == start_time_q.ns;
-  assign start_frac_gt = map_frac > start_time_q.frac;
-
-  always_ff @(posedge clk_i or negedge rst_n_i) begin
-    if (!rst_n_i) begin
-      p1_valid_q <= 1'b0;
-    end else begin
-      p1_valid_q <= map_valid;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    p1_tag_q <= map_tag;
-    p1_number_q <= map_number;
-    p1_offnom_q <= map_offnom;
-    p1_high_gt_q <= phc_q.sec[SecW-1:32] > map_sec[SecW-1:32];
-    p1_high_lt_q <= phc_q.sec[SecW-1:32] < map_sec[SecW-1:32];
-    p1_dsec_q <= signed'({1'b0, phc_q.sec[31:0]}) - signed'({1'b0, map_sec[31:0]});
-    p1_dns_q <= signed'(32'(phc_q.ns)) - signed'(32'(map_ns));
-    p1_frac_ge_q <= phc_q.frac >= map_frac;
-    p1_start_after_q <= start_sec_gt || (start_sec_eq && (start_ns_gt
-                        || (start_ns_eq && start_frac_gt)));
-  end
-
-  logic               p2_valid_q;
-  event_tag_t         p2_tag_q;
-  logic        [15:0] p2_number_q;
-  logic               p2_offnom_q;
-  logic               p2_far_q;
-  logic               p2_behind_q;
-  logic signed [33:0] p2_gap_q;
-  logic               p2_frac_ge_q;
-  logic               p2_start_after_q;
-
-  always_ff @(posedge clk_i or negedge rst_n_i) begin
-    if (!rst_n_i) begin
-      p2_valid_q <= 1'b0;
-    end else begin
-      p2_valid_q <= p1_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    p2_tag_q         <= p1_tag_q;
-    p2_number_q      <= p1_number_q;
-    p2_offnom_q      <= p1_offnom_q;
-    p2_far_q         <= p1_high_gt_q || (!p1_high_lt_q && p1_dsec_q > 33'sd1);
-    p2_behind_q      <= p1_high_lt_q || p1_dsec_q < 33'sd0;
-    p2_gap_q         <= 34'(p1_dns_q) + ((p1_dsec_q == 33'sd1) ? 34'sd1_000_000_000 : 34'sd0);
-    p2_frac_ge_q     <= p1_frac_ge_q;
-    p2_start_after_q <= p1_start_after_q;
-  end
-
-  logic               p3_valid_q;
-  event_tag_t         p3_tag_q;
-  logic        [15:0] p3_number_q;
-  logic               p3_offnom_q;
-  logic               p3_past_q;
-  logic               p3_start_after_q;
-  logic signed [33:0] horizon;
-
-  assign horizon = 34'(cfg_slot_q.horizon_ns);
-
-  always_ff @(posedge clk_i or negedge rst_n_i) begin
-    if (!rst_n_i) begin
-      p3_valid_q <= 1'b0;
-    end else begin
-      p3_valid_q <= p2_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    p3_tag_q <= p2_tag_q;
-    p3_number_q <= p2_number_q;
-    p3_offnom_q <= p2_offnom_q;
-    p3_past_q        <= p2_far_q || (!p2_behind_q && (p2_gap_q > horizon
-                        || (p2_gap_q == horizon && p2_frac_ge_q)));
-    p3_start_after_q <= p2_start_after_q;
-  end
+  bpdc_aligner_horizon #(
+      .TAG_W($bits(event_tag_t))
+  ) u_horizon (
+      .clk_i        (clk_i),
+      .rst_n_i      (rst_n_i),
+      .phc_i        (phc_q),
+      .start_time_i (start_time_q),
+      .horizon_ns_i (cfg_slot_q.horizon_ns),
+      .in_valid_i   (map_valid),
+      .in_tag_i     (map_tag),
+      .in_sec_i     (map_sec),
+      .in_ns_i      (map_ns),
+      .in_frac_i    (map_frac),
+      .in_number_i  (map_number),
+      .in_offnom_i  (map_offnom),
+      .valid_o      (mapped_valid),
+      .tag_o        (mapped_tag),
+      .number_o     (mapped_number),
+      .offnom_o     (mapped_offnom),
+      .past_o       (mapped_past),
+      .start_after_o(mapped_start_after)
+  );
 
   // ===========================================================================
   // Dispatch of mapped events
@@ -497,11 +305,11 @@ module bpdc_aligner
   logic [1:0]       walk_ready;
   logic [1:0][15:0] walk_number_q;
 
-  assign push_arrival = p3_valid_q && (p3_tag_q.kind == EV_ARRIVAL);
-  assign start_result = p3_valid_q && (p3_tag_q.kind == EV_START);
-  assign start_number = p3_start_after_q ? p3_number_q : p3_number_q + 16'd1;
+  assign push_arrival = mapped_valid && (mapped_tag.kind == EV_ARRIVAL);
+  assign start_result = mapped_valid && (mapped_tag.kind == EV_START);
+  assign start_number = mapped_start_after ? mapped_number : mapped_number + 16'd1;
 
-  assign close_mapped = p3_valid_q && (p3_tag_q.kind == EV_CLOSE);
+  assign close_mapped = mapped_valid && (mapped_tag.kind == EV_CLOSE);
 
   // A walk starts once every job of earlier closes of its kind is complete,
   // so the anchors that its jobs name are still held when they are read
@@ -519,7 +327,7 @@ module bpdc_aligner
         end else if (walk_valid[k] && walk_ready[k]) begin
           close_busy_q[k] <= 1'b0;
         end
-        if (close_mapped && p3_tag_q.settled == 1'(k)) begin
+        if (close_mapped && mapped_tag.settled == 1'(k)) begin
           walk_pending_q[k] <= 1'b1;
         end else if (walk_valid[k] && walk_ready[k]) begin
           walk_pending_q[k] <= 1'b0;
@@ -528,8 +336,8 @@ module bpdc_aligner
     end
 
     always_ff @(posedge clk_i) begin
-      if (close_mapped && p3_tag_q.settled == 1'(k)) begin
-        walk_number_q[k] <= p3_number_q;
+      if (close_mapped && mapped_tag.settled == 1'(k)) begin
+        walk_number_q[k] <= mapped_number;
       end
     end
   end
@@ -587,12 +395,12 @@ module bpdc_aligner
 
   always_comb begin
     arr_push        = '0;
-    arr_push.stream = p3_tag_q.stream;
-    arr_push.index  = p3_tag_q.index;
-    arr_push.number = p3_number_q;
-    arr_push.offnom = p3_offnom_q;
-    arr_push.future = p3_tag_q.future || p3_tag_q.drop;
-    arr_push.past   = p3_past_q;
+    arr_push.stream = StreamIdW'(mapped_tag.stream);
+    arr_push.index  = mapped_tag.index;
+    arr_push.number = mapped_number;
+    arr_push.offnom = mapped_offnom;
+    arr_push.future = mapped_tag.future || mapped_tag.drop;
+    arr_push.past   = mapped_past;
   end
 
   bpdc_fifo_sync #(
@@ -655,7 +463,7 @@ module bpdc_aligner
       .walk_valid_i      (walk_valid),
       .walk_ready_o      (walk_ready),
       .walk_number_i     (walk_number_q),
-      .walk_slot_i       (close_slot_q),
+      .walk_slot_i       (close_slot),
       .settled_pause_i   (settled_pause_q),
       .settled_segment_i (settled_segment_q),
       .jobs_idle_i       ({jobs_out_q[KindSt] == '0, jobs_out_q[KindRt] == '0}),
@@ -687,56 +495,19 @@ module bpdc_aligner
   // Reference operations, one bundle at a time
   // ===========================================================================
 
-  typedef struct packed {
-    logic [3:0]         valid;
-    bpdc_ref_op_t [3:0] ops;
-  } ref_bundle_t;
-
-  ref_bundle_t       ref_head;
-  logic              ref_empty;
-  logic              ref_full;
-  logic              ref_pop;
-  logic        [3:0] ref_sent_q;
-  logic        [3:0] ref_left;
-  logic        [1:0] ref_pick;
-
-  bpdc_fifo_sync #(
-      .WIDTH($bits(ref_bundle_t)),
+  bpdc_aligner_refs #(
       .DEPTH(RefDepth)
-  ) u_ref_fifo (
-      .clk_i  (clk_i),
-      .rst_n_i(rst_n_i),
-      .push_i (ref_push),
-      .wdata_i({ref_bundle_valid, ref_bundle}),
-      .full_o (ref_full),
-      .pop_i  (ref_pop),
-      .rdata_o(ref_head),
-      .empty_o(ref_empty),
-      .count_o(ref_count)
+  ) u_refs (
+      .clk_i      (clk_i),
+      .rst_n_i    (rst_n_i),
+      .push_i     (ref_push),
+      .valid_i    (ref_bundle_valid),
+      .ops_i      (ref_bundle),
+      .count_o    (ref_count),
+      .ref_valid_o(ref_valid_o),
+      .ref_ready_i(ref_ready_i),
+      .ref_o      (ref_o)
   );
-
-  assign ref_left = ref_head.valid & ~ref_sent_q;
-
-  always_comb begin
-    ref_pick = 2'd0;
-    for (int i = 3; i >= 0; i--) begin
-      if (ref_left[i]) ref_pick = 2'(i);
-    end
-  end
-
-  assign ref_valid_o = !ref_empty;
-  assign ref_o       = ref_head.ops[ref_pick];
-  assign ref_pop     = ref_valid_o && ref_ready_i && ((ref_left & ~(4'd1 << ref_pick)) == '0);
-
-  always_ff @(posedge clk_i or negedge rst_n_i) begin
-    if (!rst_n_i) begin
-      ref_sent_q <= '0;
-    end else if (ref_pop) begin
-      ref_sent_q <= '0;
-    end else if (ref_valid_o && ref_ready_i) begin
-      ref_sent_q <= ref_sent_q | (4'd1 << ref_pick);
-    end
-  end
 
   // ===========================================================================
   // Jobs
@@ -794,12 +565,6 @@ module bpdc_aligner
   // Close order
   // ===========================================================================
 
-  function automatic logic number_after(input logic [15:0] a, input logic [15:0] b);
-    logic [15:0] diff;
-    diff = a - b;
-    return (diff != '0) && !diff[15];
-  endfunction
-
   logic        rt_seen_q;
   logic        st_seen_q;
   logic [15:0] rt_last_q;
@@ -831,17 +596,12 @@ module bpdc_aligner
   // ===========================================================================
 
   `BPDC_ASSERT_KNOWN(a_arr_ready_known, arr_ready_o, clk_i, rst_n_i)
-  `BPDC_ASSERT_KNOWN(a_ref_valid_known, ref_valid_o, clk_i, rst_n_i)
   `BPDC_ASSERT_KNOWN(a_job_valid_known, job_valid_o, clk_i, rst_n_i)
-  `BPDC_ASSERT_HANDSHAKE(a_ref, ref_valid_o, ref_ready_i, ref_o, clk_i, rst_n_i)
   `BPDC_ASSERT_HANDSHAKE(a_job, job_valid_o, job_ready_i, job_o, clk_i, rst_n_i)
   `BPDC_ASSERT_NO_OVERFLOW(a_arr_fifo, push_arrival, arr_full, clk_i, rst_n_i)
-  `BPDC_ASSERT_NO_OVERFLOW(a_ref_fifo, ref_push, ref_full, clk_i, rst_n_i)
   `BPDC_ASSERT_NO_OVERFLOW(a_job_fifo, job_push, job_full, clk_i, rst_n_i)
   `BPDC_ASSERT(a_arr_index_range, !arr_valid_i || 32'(arr_i.index) < NUM_RECORDS, clk_i, rst_n_i)
   `BPDC_ASSERT(a_arr_stream_range, !arr_valid_i || 32'(arr_i.stream) < NUM_STREAMS, clk_i, rst_n_i)
-  `BPDC_ASSERT(a_ref_delta_range, !ref_valid_o || (ref_o.delta >= -3'sd1 && ref_o.delta <= 3'sd1),
-               clk_i, rst_n_i)
   `BPDC_ASSERT(a_holds_positive, holds_q >= 0, clk_i, rst_n_i)
   `BPDC_ASSERT(
       a_holds_drained,
@@ -849,7 +609,7 @@ module bpdc_aligner
       clk_i, rst_n_i)
   `BPDC_ASSERT(a_completion_expected,
                !(anc_valid_i && anc_ready_o) || jobs_out_q[anc_i.settled] != '0, clk_i, rst_n_i)
-  `BPDC_ASSERT(a_start_inject_free, !(back_done && start_q == START_BACK) || !e4_valid_q, clk_i,
+  `BPDC_ASSERT(a_start_inject_free, !(back_done && start_q == START_BACK) || !e4_valid, clk_i,
                rst_n_i)
   `BPDC_ASSERT(a_rt_close_order,
                !(walk_valid[KindRt] && walk_ready[KindRt] && rt_seen_q) || number_after(

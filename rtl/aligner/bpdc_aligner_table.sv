@@ -6,6 +6,7 @@
 
 module bpdc_aligner_table
   import bpdc_pkg::*;
+  import bpdc_aligner_pkg::*;
 #(
     parameter  int unsigned NUM_STREAMS = 512,
     localparam int unsigned StreamIdW   = (NUM_STREAMS > 1) ? $clog2(NUM_STREAMS) : 1
@@ -55,49 +56,8 @@ module bpdc_aligner_table
   // Types
   // ===========================================================================
 
-  localparam int unsigned EntryAddrW = RingW + StreamIdW;
-
-  typedef enum logic [1:0] {
-    OP_ARRIVAL = 2'd0,
-    OP_STEP    = 2'd1,
-    OP_DONE    = 2'd2,
-    OP_NEXT    = 2'd3
-  } op_kind_e;
-
-  // Walks of the two close kinds
-  localparam int unsigned WalkRt = 0;
-  localparam int unsigned WalkSt = 1;
   localparam int unsigned SearchW = MaxGap - 1;
-
-  typedef enum logic [1:0] {
-    WALK_NORMAL = 2'd0,
-    WALK_STALE  = 2'd1,
-    WALK_SKIP   = 2'd2
-  } walk_mode_e;
-
-  typedef enum logic [1:0] {
-    PLACE_ON_TIME = 2'd0,
-    PLACE_LATE    = 2'd1,
-    DROP_FUTURE   = 2'd2,
-    DROP_PAST     = 2'd3
-  } placement_e;
-
-  typedef struct packed {
-    logic [RecordW-1:0] index;
-    logic               late;
-    logic               offnom;
-  } entry_t;
-
-  typedef struct packed {
-    logic               valid;
-    logic [RecordW-1:0] index;
-  } anchor_t;
-
-  typedef struct packed {
-    logic [15:0] settled_slot;
-    anchor_t     settled;
-    anchor_t     rt;
-  } anchors_t;
+  localparam int unsigned JobCountW = $clog2(NUM_STREAMS + 1);
 
   // Settled job waiting for the entry of its later end
   typedef struct packed {
@@ -128,148 +88,82 @@ module bpdc_aligner_table
   } op_t;
 
   // ===========================================================================
-  // Ring state
+  // Walks and ring state
   // ===========================================================================
 
-  logic [         15:0] tag_q        [RingSlots];
-  logic [RingSlots-1:0] rt_done_q;
-  logic [RingSlots-1:0] stale_q;
-  logic [RingSlots-1:0] used_q;
-  logic                 ring_valid_q;
+  walk_ctl_e  [          1:0]                wctl;
+  logic       [          1:0]                walk_start;
+  logic       [          1:0][         15:0] walk_number;
+  bpdc_slot_t [          1:0]                walk_slot;
+  walk_mode_e [          1:0]                walk_mode;
+  logic       [          1:0]                walk_rt_done;
+  logic       [          1:0][    RingW-1:0] walk_pos;
+  logic       [          1:0]                step_valid;
+  logic       [          1:0]                step_ready;
+  logic       [          1:0][StreamIdW-1:0] step_stream;
+  logic       [          1:0]                step_job;
+  logic       [          1:0]                step_first;
+  logic       [          1:0]                step_last;
+  logic       [          1:0][JobCountW-1:0] walk_jobs;
+  logic       [RingSlots-1:0][         15:0] tags;
+  logic       [RingSlots-1:0]                stale;
+  logic       [RingSlots-1:0]                rt_done;
+  logic                                      ring_valid;
+  logic                                      any_drain;
+  logic                                      t1_valid_q;
+  op_t                                       t1_q;
+  logic                                      next_valid_q;
+  next_req_t                                 next_q;
+  logic                                      next_busy;
+  logic                                      arrival_place;
+  logic       [    RingW-1:0]                arrival_pos;
 
-  // Serial compare on the 16-bit slot number: a is after b
-  function automatic logic number_after(input logic [15:0] a, input logic [15:0] b);
-    logic [15:0] diff;
-    diff = a - b;
-    return (diff != '0) && !diff[15];
-  endfunction
-
-  // ===========================================================================
-  // Walk control
-  // ===========================================================================
-
-  typedef enum logic [1:0] {
-    WCTL_IDLE  = 2'd0,
-    WCTL_DRAIN = 2'd1,
-    WCTL_WALK  = 2'd2
-  } walk_ctl_e;
-
-  walk_ctl_e                              wctl_q         [2];
-  logic       [                     15:0] walk_number_q  [2];
-  bpdc_slot_t                             walk_slot_q    [2];
-  walk_mode_e                             walk_mode_q    [2];
-  logic       [                      1:0] walk_rt_done_q;
-  logic       [                RingW-1:0] walk_pos_q     [2];
-  logic       [                      1:0] walk_start;
-  walk_mode_e                             start_mode     [2];
-  logic       [                RingW-1:0] start_pos      [2];
-  logic       [                      1:0] walk_busy;
-  logic       [                      1:0] step_valid;
-  logic       [                      1:0] step_ready;
-  logic       [            StreamIdW-1:0] step_stream    [2];
-  logic       [                      1:0] step_job;
-  logic       [                      1:0] step_first;
-  logic       [                      1:0] step_last;
-  logic       [$clog2(NUM_STREAMS+1)-1:0] walk_jobs      [2];
-  logic       [          NUM_STREAMS-1:0] visit_mask     [2];
-  logic       [          NUM_STREAMS-1:0] job_mask;
-  logic       [                      1:0] walk_finish;
-  logic                                   any_drain;
-  logic                                   t1_valid_q;
-  op_t                                    t1_q;
-  logic                                   next_valid_q;
-  next_req_t                              next_q;
-  logic                                   next_busy;
-
-  assign job_mask = stream_en_i;
-  assign any_drain = (wctl_q[WalkRt] == WCTL_DRAIN) || (wctl_q[WalkSt] == WCTL_DRAIN);
+  assign any_drain = (wctl[WalkRt] == WCTL_DRAIN) || (wctl[WalkSt] == WCTL_DRAIN);
 
   // A settled job is pushed by its second pass, so no step may pass it
   assign next_busy = next_valid_q
       || (t1_valid_q && t1_q.kind == OP_STEP && t1_q.settled && t1_q.job);
 
-  for (genvar k = 0; k < 2; k++) begin : g_walk
-    assign start_pos[k]    = walk_number_q[k][RingW-1:0];
-    assign walk_ready_o[k] = (wctl_q[k] == WCTL_IDLE);
-
-    always_comb begin
-      start_mode[k] = WALK_NORMAL;
-      if (stale_q[start_pos[k]] || tag_q[start_pos[k]] != walk_number_q[k]) begin
-        start_mode[k] = (!stale_q[start_pos[k]] && number_after(
-                         tag_q[start_pos[k]], walk_number_q[k])) ? WALK_SKIP : WALK_STALE;
-      end
-    end
-
-    always_comb begin
-      visit_mask[k] = stream_en_i | has_entries_o | has_anchor_o;
-      if (start_mode[k] == WALK_SKIP) begin
-        visit_mask[k] = '0;
-      end
-    end
-
-    bpdc_aligner_walk #(
-        .NUM_STREAMS(NUM_STREAMS)
-    ) u_walk (
-        .clk_i           (clk_i),
-        .rst_n_i         (rst_n_i),
-        .start_i         (walk_start[k]),
-        .visit_mask_i    (visit_mask[k]),
-        .job_mask_i      (job_mask),
-        .busy_o          (walk_busy[k]),
-        .step_valid_o    (step_valid[k]),
-        .step_ready_i    (step_ready[k]),
-        .step_stream_o   (step_stream[k]),
-        .step_job_o      (step_job[k]),
-        .step_first_job_o(step_first[k]),
-        .step_last_job_o (step_last[k]),
-        .jobs_o          (walk_jobs[k])
-    );
-
-    always_ff @(posedge clk_i or negedge rst_n_i) begin
-      if (!rst_n_i) begin
-        wctl_q[k]         <= WCTL_IDLE;
-        walk_number_q[k]  <= '0;
-        walk_mode_q[k]    <= WALK_NORMAL;
-        walk_rt_done_q[k] <= 1'b0;
-        walk_pos_q[k]     <= '0;
-      end else begin
-        unique case (wctl_q[k])
-          WCTL_IDLE: begin
-            if (walk_valid_i[k]) begin
-              wctl_q[k]        <= WCTL_DRAIN;
-              walk_number_q[k] <= walk_number_i[k];
-            end
-          end
-          WCTL_DRAIN: begin
-            if (walk_start[k]) begin
-              wctl_q[k]         <= WCTL_WALK;
-              walk_mode_q[k]    <= start_mode[k];
-              walk_rt_done_q[k] <= rt_done_q[start_pos[k]];
-              walk_pos_q[k]     <= start_pos[k];
-            end
-          end
-          WCTL_WALK: if (walk_finish[k]) wctl_q[k] <= WCTL_IDLE;
-          default:   wctl_q[k] <= WCTL_IDLE;
-        endcase
-      end
-    end
-
-    always_ff @(posedge clk_i) begin
-      if (wctl_q[k] == WCTL_IDLE && walk_valid_i[k]) begin
-        walk_slot_q[k] <= walk_slot_i[k];
-      end
-    end
-  end
-
-  // One idle cycle lets the last table write land before the masks are taken
-  assign walk_start[WalkRt] = (wctl_q[WalkRt] == WCTL_DRAIN) && !t1_valid_q;
-  assign walk_start[WalkSt] = (wctl_q[WalkSt] == WCTL_DRAIN) && !t1_valid_q;
-
-  // Each walk ends once its walker is empty and its last job has left T1
-  assign walk_finish[WalkRt] = (wctl_q[WalkRt] == WCTL_WALK) && !walk_busy[WalkRt]
-      && !(t1_valid_q && t1_q.kind == OP_STEP && !t1_q.settled);
-  assign walk_finish[WalkSt] = (wctl_q[WalkSt] == WCTL_WALK) && !walk_busy[WalkSt] && !next_busy
-      && !(t1_valid_q && t1_q.kind == OP_NEXT);
+  bpdc_aligner_walks #(
+      .NUM_STREAMS(NUM_STREAMS)
+  ) u_walks (
+      .clk_i             (clk_i),
+      .rst_n_i           (rst_n_i),
+      .stream_en_i       (stream_en_i),
+      .has_entries_i     (has_entries_o),
+      .has_anchor_i      (has_anchor_o),
+      .active_i          (active_i),
+      .ring_init_i       (ring_init_i),
+      .ring_init_number_i(ring_init_number_i),
+      .walk_valid_i      (walk_valid_i),
+      .walk_ready_o      (walk_ready_o),
+      .walk_number_i     (walk_number_i),
+      .walk_slot_i       (walk_slot_i),
+      .t1_valid_i        (t1_valid_q),
+      .t1_rt_step_i      (t1_valid_q && t1_q.kind == OP_STEP && !t1_q.settled),
+      .t1_next_i         (t1_valid_q && t1_q.kind == OP_NEXT),
+      .next_busy_i       (next_busy),
+      .arrival_place_i   (arrival_place),
+      .arrival_pos_i     (arrival_pos),
+      .wctl_o            (wctl),
+      .walk_start_o      (walk_start),
+      .walk_number_o     (walk_number),
+      .walk_slot_o       (walk_slot),
+      .walk_mode_o       (walk_mode),
+      .walk_rt_done_o    (walk_rt_done),
+      .walk_pos_o        (walk_pos),
+      .step_valid_o      (step_valid),
+      .step_ready_i      (step_ready),
+      .step_stream_o     (step_stream),
+      .step_job_o        (step_job),
+      .step_first_o      (step_first),
+      .step_last_o       (step_last),
+      .walk_jobs_o       (walk_jobs),
+      .tags_o            (tags),
+      .stale_o           (stale),
+      .rt_done_o         (rt_done),
+      .ring_valid_o      (ring_valid)
+  );
 
   // ===========================================================================
   // Settled segments and pause
@@ -277,82 +171,14 @@ module bpdc_aligner_table
 
   // At each cut of its frame the settled walk waits while a real-time close
   // is near or in hand
-  logic                       segment_cut;
-  logic                       settled_pause;
-  logic                       settled_take_job;
-  logic [RingSlots-1:0][15:0] tags;
-  logic [  SearchW-1:0]       search_window;
-  logic [     GapW-1:0]       search_gap_pos;
-  logic [    RingW-1:0]       next_offset;
+  logic               segment_cut;
+  logic               settled_pause;
+  logic               settled_take_job;
+  logic [SearchW-1:0] search_window;
+  logic [   GapW-1:0] search_gap_pos;
+  logic [  RingW-1:0] next_offset;
 
-  assign settled_pause = settled_pause_i || (wctl_q[WalkRt] != WCTL_IDLE) || walk_valid_i[WalkRt];
-
-  always_comb begin
-    for (int p = 0; p < RingSlots; p++) begin
-      tags[p] = tag_q[p];
-    end
-  end
-
-  // ===========================================================================
-  // Ring state updates
-  // ===========================================================================
-
-  logic             arrival_place;
-  logic [RingW-1:0] arrival_pos;
-
-  always_ff @(posedge clk_i or negedge rst_n_i) begin
-    if (!rst_n_i) begin
-      for (int p = 0; p < RingSlots; p++) begin
-        tag_q[p] <= '0;
-      end
-      rt_done_q    <= '0;
-      stale_q      <= '0;
-      used_q       <= '0;
-      ring_valid_q <= 1'b0;
-    end else begin
-      if (!active_i && !ring_init_i) begin
-        ring_valid_q <= 1'b0;
-      end else if (ring_init_i) begin
-        // Positions that still hold records from before keep their tag and
-        // are released by their first close
-        ring_valid_q <= 1'b1;
-        for (int p = 0; p < RingSlots; p++) begin
-          if (used_q[p]) begin
-            stale_q[p] <= 1'b1;
-          end else begin
-            tag_q[p] <= {
-              ring_init_number_i[15:RingW] + ((p < 32'(ring_init_number_i[RingW-1:0]))
-                             ? 11'd1 : 11'd0),
-              RingW'(p)
-            };
-            rt_done_q[p] <= 1'b0;
-            stale_q[p] <= 1'b0;
-          end
-        end
-      end
-
-      if (walk_start[WalkRt] && start_mode[WalkRt] != WALK_SKIP) begin
-        tag_q[start_pos[WalkRt]]     <= walk_number_q[WalkRt];
-        rt_done_q[start_pos[WalkRt]] <= 1'b1;
-        stale_q[start_pos[WalkRt]]   <= 1'b0;
-      end
-
-      if (walk_finish[WalkRt] && walk_mode_q[WalkRt] == WALK_STALE) begin
-        used_q[walk_pos_q[WalkRt]] <= 1'b0;
-      end
-
-      if (walk_finish[WalkSt] && walk_mode_q[WalkSt] != WALK_SKIP) begin
-        used_q[walk_pos_q[WalkSt]]    <= 1'b0;
-        tag_q[walk_pos_q[WalkSt]]     <= walk_number_q[WalkSt] + 16'(RingSlots);
-        rt_done_q[walk_pos_q[WalkSt]] <= 1'b0;
-        stale_q[walk_pos_q[WalkSt]]   <= 1'b0;
-      end
-
-      if (arrival_place) begin
-        used_q[arrival_pos] <= 1'b1;
-      end
-    end
-  end
+  assign settled_pause = settled_pause_i || (wctl[WalkRt] != WCTL_IDLE) || walk_valid_i[WalkRt];
 
   // ===========================================================================
   // T0 arbitration, decision and reads
@@ -373,9 +199,9 @@ module bpdc_aligner_table
 
   // A real-time walk steps only where the settled walk has cut its frame, so
   // a real-time frame never lands inside a settled segment
-  assign step_rt_ok = (wctl_q[WalkRt] == WCTL_WALK) && step_valid[WalkRt]
-      && ((wctl_q[WalkSt] != WCTL_WALK) || segment_cut);
-  assign step_st_ok = (wctl_q[WalkSt] == WCTL_WALK) && step_valid[WalkSt]
+  assign step_rt_ok = (wctl[WalkRt] == WCTL_WALK) && step_valid[WalkRt]
+      && ((wctl[WalkSt] != WCTL_WALK) || segment_cut);
+  assign step_st_ok = (wctl[WalkSt] == WCTL_WALK) && step_valid[WalkSt]
       && (!segment_cut || !settled_pause);
   assign step_kind = !step_rt_ok;
 
@@ -397,20 +223,20 @@ module bpdc_aligner_table
 
   // Records for a position under a settled or stale walk would race the
   // walk's own clears, so they are dropped
-  assign pos_closing = ((wctl_q[WalkSt] == WCTL_WALK) && (walk_pos_q[WalkSt] == arr_pos))
-      || ((wctl_q[WalkRt] == WCTL_WALK) && (walk_pos_q[WalkRt] == arr_pos)
-          && (walk_mode_q[WalkRt] == WALK_STALE));
+  assign pos_closing = ((wctl[WalkSt] == WCTL_WALK) && (walk_pos[WalkSt] == arr_pos))
+      || ((wctl[WalkRt] == WCTL_WALK) && (walk_pos[WalkRt] == arr_pos)
+          && (walk_mode[WalkRt] == WALK_STALE));
 
   always_comb begin
     if (arr_future_i) begin
       arr_placement = DROP_FUTURE;
     end else if (arr_past_i || pos_closing) begin
       arr_placement = DROP_PAST;
-    end else if (stale_q[arr_pos]) begin
+    end else if (stale[arr_pos]) begin
       arr_placement = DROP_FUTURE;
-    end else if (tag_q[arr_pos] == arr_number_i) begin
-      arr_placement = rt_done_q[arr_pos] ? PLACE_LATE : PLACE_ON_TIME;
-    end else if (number_after(arr_number_i, tag_q[arr_pos])) begin
+    end else if (tags[arr_pos] == arr_number_i) begin
+      arr_placement = rt_done[arr_pos] ? PLACE_LATE : PLACE_ON_TIME;
+    end else if (number_after(arr_number_i, tags[arr_pos])) begin
       arr_placement = DROP_FUTURE;
     end else begin
       arr_placement = DROP_PAST;
@@ -434,7 +260,7 @@ module bpdc_aligner_table
       t0.kind    = OP_STEP;
       t0.settled = step_kind;
       t0.stream  = step_stream[step_kind];
-      t0.pos     = walk_pos_q[step_kind];
+      t0.pos     = walk_pos[step_kind];
       t0.job     = step_job[step_kind];
       t0.first   = step_first[step_kind];
       t0.last    = step_last[step_kind];
@@ -444,7 +270,7 @@ module bpdc_aligner_table
       t0.pos       = arr_pos;
       t0.index     = arr_index_i;
       t0.offnom    = arr_offnom_i;
-      t0.drain     = !stream_en_i[arr_stream_i] || !ring_valid_q;
+      t0.drain     = !stream_en_i[arr_stream_i] || !ring_valid;
       t0.placement = arr_placement;
     end
   end
@@ -466,110 +292,41 @@ module bpdc_aligner_table
   end
 
   // ===========================================================================
-  // RAMs with one-deep forwarding
+  // RAMs
   // ===========================================================================
 
-  logic     [ RingSlots-1:0] presence_rd;
-  logic     [ RingSlots-1:0] presence_wdata;
-  logic                      presence_we;
-  entry_t                    entry_rd;
-  entry_t                    entry_wdata;
-  logic                      entry_we;
-  anchors_t                  anchors_rd;
-  anchors_t                  anchors_wdata;
-  logic                      anchors_we;
-  logic     [EntryAddrW-1:0] t1_entry_addr;
-
-  assign t1_entry_addr = {t1_q.pos, t1_q.stream};
-
-  bpdc_ram_1r1w #(
-      .DEPTH(1 << StreamIdW),
-      .WIDTH(RingSlots)
-  ) u_presence (
-      .clk_i  (clk_i),
-      .we_i   (presence_we),
-      .waddr_i(t1_q.stream),
-      .wdata_i(presence_wdata),
-      .re_i   (t0_valid),
-      .raddr_i(t0.stream),
-      .rdata_o(presence_rd)
-  );
-
-  bpdc_ram_1r1w #(
-      .DEPTH(1 << EntryAddrW),
-      .WIDTH($bits(entry_t))
-  ) u_entries (
-      .clk_i  (clk_i),
-      .we_i   (entry_we),
-      .waddr_i(t1_entry_addr),
-      .wdata_i(entry_wdata),
-      .re_i   (t0_valid),
-      .raddr_i({t0.pos, t0.stream}),
-      .rdata_o(entry_rd)
-  );
-
-  bpdc_ram_1r1w #(
-      .DEPTH(1 << StreamIdW),
-      .WIDTH($bits(anchors_t))
-  ) u_anchors (
-      .clk_i  (clk_i),
-      .we_i   (anchors_we),
-      .waddr_i(t1_q.stream),
-      .wdata_i(anchors_wdata),
-      .re_i   (t0_valid),
-      .raddr_i(t0.stream),
-      .rdata_o(anchors_rd)
-  );
-
-  // The op now in T1 read its address in the cycle the previous op wrote
-  // it, and the RAM returns the old word then
-  logic                     presence_fwd_q;
-  logic     [RingSlots-1:0] presence_fwd_data_q;
-  logic                     entry_fwd_q;
-  entry_t                   entry_fwd_data_q;
-  logic                     anchors_fwd_q;
-  anchors_t                 anchors_fwd_data_q;
+  logic     [RingSlots-1:0] presence_wdata;
+  logic                     presence_we;
+  entry_t                   entry_wdata;
+  logic                     entry_we;
+  anchors_t                 anchors_wdata;
+  logic                     anchors_we;
   logic     [RingSlots-1:0] presence;
   entry_t                   entry;
   anchors_t                 anchors;
 
-  always_ff @(posedge clk_i or negedge rst_n_i) begin
-    if (!rst_n_i) begin
-      presence_fwd_q <= 1'b0;
-      entry_fwd_q    <= 1'b0;
-      anchors_fwd_q  <= 1'b0;
-    end else begin
-      presence_fwd_q <= presence_we && t0_valid && (t0.stream == t1_q.stream);
-      entry_fwd_q    <= entry_we && t0_valid && ({t0.pos, t0.stream} == t1_entry_addr);
-      anchors_fwd_q  <= anchors_we && t0_valid && (t0.stream == t1_q.stream);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    presence_fwd_data_q <= presence_wdata;
-    entry_fwd_data_q    <= entry_wdata;
-    anchors_fwd_data_q  <= anchors_wdata;
-  end
-
-  // The RAMs are not reset, so a stream that holds nothing reads as empty
-  always_comb begin
-    if (presence_fwd_q) begin
-      presence = presence_fwd_data_q;
-    end else if (has_entries_o[t1_q.stream]) begin
-      presence = presence_rd;
-    end else begin
-      presence = '0;
-    end
-    if (anchors_fwd_q) begin
-      anchors = anchors_fwd_data_q;
-    end else if (has_anchor_o[t1_q.stream]) begin
-      anchors = anchors_rd;
-    end else begin
-      anchors = '0;
-    end
-  end
-
-  assign entry = entry_fwd_q ? entry_fwd_data_q : entry_rd;
+  bpdc_aligner_store #(
+      .NUM_STREAMS(NUM_STREAMS)
+  ) u_store (
+      .clk_i           (clk_i),
+      .rst_n_i         (rst_n_i),
+      .rd_i            (t0_valid),
+      .rd_stream_i     (t0.stream),
+      .rd_pos_i        (t0.pos),
+      .wr_stream_i     (t1_q.stream),
+      .wr_pos_i        (t1_q.pos),
+      .presence_we_i   (presence_we),
+      .presence_wdata_i(presence_wdata),
+      .entry_we_i      (entry_we),
+      .entry_wdata_i   (entry_wdata),
+      .anchors_we_i    (anchors_we),
+      .anchors_wdata_i (anchors_wdata),
+      .presence_o      (presence),
+      .entry_o         (entry),
+      .anchors_o       (anchors),
+      .has_entries_o   (has_entries_o),
+      .has_anchor_o    (has_anchor_o)
+  );
 
   // ===========================================================================
   // T1 outcome of each op
@@ -592,9 +349,9 @@ module bpdc_aligner_table
 
   assign here = presence[t1_q.pos];
   assign step_settled = t1_q.settled;
-  assign step_mode = walk_mode_q[step_settled];
+  assign step_mode = walk_mode[step_settled];
   // A record placed on time still holds the real-time slot until its close
-  assign keep_both = !entry.late && !walk_rt_done_q[step_settled];
+  assign keep_both = !entry.late && !walk_rt_done[step_settled];
   // A settled job of a record of its own slot keeps the settled hold, which
   // passes to the anchor or is released at the completion
   assign sends_record = step_settled && t1_q.job && (step_mode == WALK_NORMAL);
@@ -604,9 +361,9 @@ module bpdc_aligner_table
       .clk_i           (clk_i),
       .rst_n_i         (rst_n_i),
       .walk_start_i    (walk_start[WalkSt]),
-      .walk_number_i   (walk_number_q[WalkSt]),
+      .walk_number_i   (walk_number[WalkSt]),
       .tags_i          (tags),
-      .stale_i         (stale_q),
+      .stale_i         (stale),
       .segment_i       (settled_segment_i),
       .take_job_i      (settled_take_job),
       .segment_cut_o   (segment_cut),
@@ -717,7 +474,7 @@ module bpdc_aligner_table
             job_here            = here && !entry.late && (step_mode == WALK_NORMAL);
             job_push_o          = 1'b1;
             job_o.settled       = 1'b0;
-            job_o.slot          = walk_slot_q[WalkRt];
+            job_o.slot          = walk_slot[WalkRt];
             job_o.stream        = StreamW'(t1_q.stream);
             job_o.present       = job_here;
             job_o.index         = job_here ? entry.index : '0;
@@ -734,7 +491,7 @@ module bpdc_aligner_table
             job_here               = here && sends_record;
             next_load              = 1'b1;
             next_job.settled       = 1'b1;
-            next_job.slot          = walk_slot_q[WalkSt];
+            next_job.slot          = walk_slot[WalkSt];
             next_job.stream        = StreamW'(t1_q.stream);
             next_job.present       = job_here;
             next_job.index         = job_here ? entry.index : '0;
@@ -774,7 +531,7 @@ module bpdc_aligner_table
               anchors_we = 1'b1;
               if (t1_q.settled) begin
                 anchors_wdata.settled      = '{valid: 1'b1, index: t1_q.index};
-                anchors_wdata.settled_slot = walk_number_q[WalkSt];
+                anchors_wdata.settled_slot = walk_number[WalkSt];
                 ref_valid_o[0]             = anchors.settled.valid;
                 ref_ops_o[0].index         = anchors.settled.index;
               end else begin
@@ -814,24 +571,6 @@ module bpdc_aligner_table
   assign ref_push_o = |ref_valid_o;
 
   // ===========================================================================
-  // Per-stream occupancy
-  // ===========================================================================
-
-  always_ff @(posedge clk_i or negedge rst_n_i) begin
-    if (!rst_n_i) begin
-      has_entries_o <= '0;
-      has_anchor_o  <= '0;
-    end else begin
-      if (presence_we) begin
-        has_entries_o[t1_q.stream] <= (presence_wdata != '0);
-      end
-      if (anchors_we) begin
-        has_anchor_o[t1_q.stream] <= anchors_wdata.rt.valid || anchors_wdata.settled.valid;
-      end
-    end
-  end
-
-  // ===========================================================================
   // Counters
   // ===========================================================================
 
@@ -841,24 +580,20 @@ module bpdc_aligner_table
     cnt_o[CNT_AL_ST_CLOSE] = walk_start[WalkSt];
   end
 
-  assign busy_o = t1_valid_q || next_valid_q || (wctl_q[WalkRt] != WCTL_IDLE)
-                || (wctl_q[WalkSt] != WCTL_IDLE);
+  assign busy_o = t1_valid_q || next_valid_q || (wctl[WalkRt] != WCTL_IDLE)
+                || (wctl[WalkSt] != WCTL_IDLE);
 
   // ===========================================================================
   // Checks
   // ===========================================================================
 
-  `BPDC_ASSERT_HANDSHAKE(a_walk_rt_req, walk_valid_i[WalkRt], walk_ready_o[WalkRt],
-                         walk_number_i[WalkRt], clk_i, rst_n_i)
-  `BPDC_ASSERT_HANDSHAKE(a_walk_st_req, walk_valid_i[WalkSt], walk_ready_o[WalkSt],
-                         walk_number_i[WalkSt], clk_i, rst_n_i)
   `BPDC_ASSERT(a_one_op_at_t0, $onehot0({take_next, take_done, take_step, take_arrival}), clk_i,
                rst_n_i)
   `BPDC_ASSERT(a_next_in_order, !(next_load && (next_valid_q || job_push_o)), clk_i, rst_n_i)
   `BPDC_ASSERT(
       a_rt_not_in_segment,
-      !(step_ready[WalkRt] && step_job[WalkRt]) || wctl_q[WalkSt] != WCTL_WALK || segment_cut,
-      clk_i, rst_n_i)
+      !(step_ready[WalkRt] && step_job[WalkRt]) || wctl[WalkSt] != WCTL_WALK || segment_cut, clk_i,
+      rst_n_i)
   `BPDC_ASSERT(
       a_gap_limit,
       !(job_push_o && job_o.next_valid) || (job_o.anchor_valid && job_o.gap_pos != '0 && job_o.gap_pos < job_o.gap_len && 32'(job_o.gap_len) <= MaxGap),
@@ -866,12 +601,9 @@ module bpdc_aligner_table
   `BPDC_ASSERT(a_present_has_entry,
                !t1_valid_q || t1_q.kind != OP_STEP || !here || has_entries_o[t1_q.stream], clk_i,
                rst_n_i)
-  `BPDC_COVER(c_stale_walk, walk_start[WalkRt] && start_mode[WalkRt] == WALK_STALE, clk_i, rst_n_i)
-  `BPDC_COVER(c_skip_walk, walk_start[WalkRt] && start_mode[WalkRt] == WALK_SKIP, clk_i, rst_n_i)
-  `BPDC_COVER(c_presence_forward, presence_fwd_q, clk_i, rst_n_i)
   `BPDC_COVER(
       c_settled_paused,
-      wctl_q[WalkSt] == WCTL_WALK && step_valid[WalkSt] && segment_cut && settled_pause && step_rt_ok,
+      wctl[WalkSt] == WCTL_WALK && step_valid[WalkSt] && segment_cut && settled_pause && step_rt_ok,
       clk_i, rst_n_i)
   `BPDC_COVER(c_later_end, job_push_o && job_o.next_valid && job_o.gap_len == GapW'(MaxGap), clk_i,
               rst_n_i)

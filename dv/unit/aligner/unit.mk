@@ -11,11 +11,14 @@ ALIGNER_FLAGS := -I $(ALIGNER_ROOT)/rtl/common $(ALIGNER_ROOT)/rtl/pkg/bpdc_pkg.
 ALIGNER_MAP   := $(ALIGNER_FLAGS) $(addprefix $(ALIGNER_ROOT)/,rtl/common/bpdc_mul_pipe.sv \
                  rtl/aligner/bpdc_slot_delay.sv rtl/aligner/bpdc_slot_map.sv \
                  dv/unit/aligner/bpdc_slot_map_tb.sv)
-ALIGNER_FULL  := $(ALIGNER_FLAGS) $(addprefix $(ALIGNER_ROOT)/,rtl/common/bpdc_ram_1r1w.sv \
+ALIGNER_FULL  := $(ALIGNER_FLAGS) $(addprefix $(ALIGNER_ROOT)/,rtl/aligner/bpdc_aligner_pkg.sv \
+                 rtl/common/bpdc_ram_1r1w.sv \
                  rtl/common/bpdc_fifo_sync.sv rtl/common/bpdc_mul_pipe.sv \
                  rtl/aligner/bpdc_slot_delay.sv rtl/aligner/bpdc_slot_map.sv \
                  rtl/aligner/bpdc_slot_back.sv rtl/aligner/bpdc_aligner_walk.sv \
-                 rtl/aligner/bpdc_aligner_gap.sv \
+                 rtl/aligner/bpdc_aligner_gap.sv rtl/aligner/bpdc_aligner_intake.sv \
+                 rtl/aligner/bpdc_aligner_horizon.sv rtl/aligner/bpdc_aligner_refs.sv \
+                 rtl/aligner/bpdc_aligner_walks.sv rtl/aligner/bpdc_aligner_store.sv \
                  rtl/aligner/bpdc_aligner_table.sv rtl/aligner/bpdc_aligner.sv \
                  rtl/timer_wheel/bpdc_close_track.sv rtl/timer_wheel/bpdc_tmr_buckets.sv \
                  rtl/timer_wheel/bpdc_timer_wheel.sv dv/unit/aligner/bpdc_aligner_tb.sv)

@@ -1,0 +1,270 @@
+// =============================================================================
+// bpdc_aligner_walks.sv : close walks and slot ring state
+// =============================================================================
+
+`include "bpdc_assert.svh"
+
+module bpdc_aligner_walks
+  import bpdc_pkg::*;
+  import bpdc_aligner_pkg::*;
+#(
+    parameter  int unsigned NUM_STREAMS = 512,
+    localparam int unsigned StreamIdW   = (NUM_STREAMS > 1) ? $clog2(NUM_STREAMS) : 1,
+    localparam int unsigned JobCountW   = $clog2(NUM_STREAMS + 1)
+) (
+    input logic clk_i,
+    // The assertions' disable iff reads the reset as data
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_n_i,
+    /* verilator lint_on SYNCASYNCNET */
+
+    input logic [NUM_STREAMS-1:0] stream_en_i,
+    input logic [NUM_STREAMS-1:0] has_entries_i,
+    input logic [NUM_STREAMS-1:0] has_anchor_i,
+    input logic                   active_i,
+    input logic                   ring_init_i,
+    input logic [           15:0] ring_init_number_i,
+
+    // Close requests of each kind
+    input  logic       [1:0]       walk_valid_i,
+    output logic       [1:0]       walk_ready_o,
+    input  logic       [1:0][15:0] walk_number_i,
+    input  bpdc_slot_t [1:0]       walk_slot_i,
+
+    // State of the table pipeline that a walk waits on
+    input logic t1_valid_i,
+    input logic t1_rt_step_i,
+    input logic t1_next_i,
+    input logic next_busy_i,
+    input logic arrival_place_i,
+    input logic [RingW-1:0] arrival_pos_i,
+
+    // Walk in hand of each kind
+    output walk_ctl_e  [1:0]            wctl_o,
+    output logic       [1:0]            walk_start_o,
+    output logic       [1:0][     15:0] walk_number_o,
+    output bpdc_slot_t [1:0]            walk_slot_o,
+    output walk_mode_e [1:0]            walk_mode_o,
+    output logic       [1:0]            walk_rt_done_o,
+    output logic       [1:0][RingW-1:0] walk_pos_o,
+
+    // Steps of each walk
+    output logic [1:0]                step_valid_o,
+    input  logic [1:0]                step_ready_i,
+    output logic [1:0][StreamIdW-1:0] step_stream_o,
+    output logic [1:0]                step_job_o,
+    output logic [1:0]                step_first_o,
+    output logic [1:0]                step_last_o,
+    output logic [1:0][JobCountW-1:0] walk_jobs_o,
+
+    // Ring positions
+    output logic [RingSlots-1:0][15:0] tags_o,
+    output logic [RingSlots-1:0]       stale_o,
+    output logic [RingSlots-1:0]       rt_done_o,
+    output logic                       ring_valid_o
+);
+
+  // ===========================================================================
+  // Ring state
+  // ===========================================================================
+
+  logic       [           15:0] tag_q          [RingSlots];
+  logic       [  RingSlots-1:0] rt_done_q;
+  logic       [  RingSlots-1:0] stale_q;
+  logic       [  RingSlots-1:0] used_q;
+  logic                         ring_valid_q;
+
+  // ===========================================================================
+  // Walk control
+  // ===========================================================================
+
+  walk_ctl_e                    wctl_q         [        2];
+  logic       [           15:0] walk_number_q  [        2];
+  bpdc_slot_t                   walk_slot_q    [        2];
+  walk_mode_e                   walk_mode_q    [        2];
+  logic       [            1:0] walk_rt_done_q;
+  logic       [      RingW-1:0] walk_pos_q     [        2];
+  logic       [            1:0] walk_start;
+  walk_mode_e                   start_mode     [        2];
+  logic       [      RingW-1:0] start_pos      [        2];
+  logic       [            1:0] walk_busy;
+  logic       [NUM_STREAMS-1:0] visit_mask     [        2];
+  logic       [NUM_STREAMS-1:0] job_mask;
+  logic       [            1:0] walk_finish;
+
+  assign job_mask = stream_en_i;
+
+  for (genvar k = 0; k < 2; k++) begin : g_walk
+    assign start_pos[k]    = walk_number_q[k][RingW-1:0];
+    assign walk_ready_o[k] = (wctl_q[k] == WCTL_IDLE);
+
+    always_comb begin
+      start_mode[k] = WALK_NORMAL;
+      if (stale_q[start_pos[k]] || tag_q[start_pos[k]] != walk_number_q[k]) begin
+        start_mode[k] = (!stale_q[start_pos[k]] && number_after(
+                         tag_q[start_pos[k]], walk_number_q[k])) ? WALK_SKIP : WALK_STALE;
+      end
+    end
+
+    always_comb begin
+      visit_mask[k] = stream_en_i | has_entries_i | has_anchor_i;
+      if (start_mode[k] == WALK_SKIP) begin
+        visit_mask[k] = '0;
+      end
+    end
+
+    bpdc_aligner_walk #(
+        .NUM_STREAMS(NUM_STREAMS)
+    ) u_walk (
+        .clk_i           (clk_i),
+        .rst_n_i         (rst_n_i),
+        .start_i         (walk_start[k]),
+        .visit_mask_i    (visit_mask[k]),
+        .job_mask_i      (job_mask),
+        .busy_o          (walk_busy[k]),
+        .step_valid_o    (step_valid_o[k]),
+        .step_ready_i    (step_ready_i[k]),
+        .step_stream_o   (step_stream_o[k]),
+        .step_job_o      (step_job_o[k]),
+        .step_first_job_o(step_first_o[k]),
+        .step_last_job_o (step_last_o[k]),
+        .jobs_o          (walk_jobs_o[k])
+    );
+
+    always_ff @(posedge clk_i or negedge rst_n_i) begin
+      if (!rst_n_i) begin
+        wctl_q[k]         <= WCTL_IDLE;
+        walk_number_q[k]  <= '0;
+        walk_mode_q[k]    <= WALK_NORMAL;
+        walk_rt_done_q[k] <= 1'b0;
+        walk_pos_q[k]     <= '0;
+      end else begin
+        unique case (wctl_q[k])
+          WCTL_IDLE: begin
+            if (walk_valid_i[k]) begin
+              wctl_q[k]        <= WCTL_DRAIN;
+              walk_number_q[k] <= walk_number_i[k];
+            end
+          end
+          WCTL_DRAIN: begin
+            if (walk_start[k]) begin
+              wctl_q[k]         <= WCTL_WALK;
+              walk_mode_q[k]    <= start_mode[k];
+              walk_rt_done_q[k] <= rt_done_q[start_pos[k]];
+              walk_pos_q[k]     <= start_pos[k];
+            end
+          end
+          WCTL_WALK: if (walk_finish[k]) wctl_q[k] <= WCTL_IDLE;
+          default:   wctl_q[k] <= WCTL_IDLE;
+        endcase
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (wctl_q[k] == WCTL_IDLE && walk_valid_i[k]) begin
+        walk_slot_q[k] <= walk_slot_i[k];
+      end
+    end
+  end
+
+  // One idle cycle lets the last table write land before the masks are taken
+  assign walk_start[WalkRt] = (wctl_q[WalkRt] == WCTL_DRAIN) && !t1_valid_i;
+  assign walk_start[WalkSt] = (wctl_q[WalkSt] == WCTL_DRAIN) && !t1_valid_i;
+
+  // Each walk ends once its walker is empty and its last job has left T1
+  assign walk_finish[WalkRt] = (wctl_q[WalkRt] == WCTL_WALK) && !walk_busy[WalkRt] && !t1_rt_step_i;
+  assign walk_finish[WalkSt] = (wctl_q[WalkSt] == WCTL_WALK) && !walk_busy[WalkSt] && !next_busy_i
+      && !t1_next_i;
+
+  // ===========================================================================
+  // Ring state updates
+  // ===========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      for (int p = 0; p < RingSlots; p++) begin
+        tag_q[p] <= '0;
+      end
+      rt_done_q    <= '0;
+      stale_q      <= '0;
+      used_q       <= '0;
+      ring_valid_q <= 1'b0;
+    end else begin
+      if (!active_i && !ring_init_i) begin
+        ring_valid_q <= 1'b0;
+      end else if (ring_init_i) begin
+        // Positions that still hold records from before keep their tag and
+        // are released by their first close
+        ring_valid_q <= 1'b1;
+        for (int p = 0; p < RingSlots; p++) begin
+          if (used_q[p]) begin
+            stale_q[p] <= 1'b1;
+          end else begin
+            tag_q[p] <= {
+              ring_init_number_i[15:RingW] + ((p < 32'(ring_init_number_i[RingW-1:0]))
+                             ? 11'd1 : 11'd0),
+              RingW'(p)
+            };
+            rt_done_q[p] <= 1'b0;
+            stale_q[p] <= 1'b0;
+          end
+        end
+      end
+
+      if (walk_start[WalkRt] && start_mode[WalkRt] != WALK_SKIP) begin
+        tag_q[start_pos[WalkRt]]     <= walk_number_q[WalkRt];
+        rt_done_q[start_pos[WalkRt]] <= 1'b1;
+        stale_q[start_pos[WalkRt]]   <= 1'b0;
+      end
+
+      if (walk_finish[WalkRt] && walk_mode_q[WalkRt] == WALK_STALE) begin
+        used_q[walk_pos_q[WalkRt]] <= 1'b0;
+      end
+
+      if (walk_finish[WalkSt] && walk_mode_q[WalkSt] != WALK_SKIP) begin
+        used_q[walk_pos_q[WalkSt]]    <= 1'b0;
+        tag_q[walk_pos_q[WalkSt]]     <= walk_number_q[WalkSt] + 16'(RingSlots);
+        rt_done_q[walk_pos_q[WalkSt]] <= 1'b0;
+        stale_q[walk_pos_q[WalkSt]]   <= 1'b0;
+      end
+
+      if (arrival_place_i) begin
+        used_q[arrival_pos_i] <= 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Outputs
+  // ===========================================================================
+
+  for (genvar k = 0; k < 2; k++) begin : g_out
+    assign wctl_o[k]        = wctl_q[k];
+    assign walk_number_o[k] = walk_number_q[k];
+    assign walk_slot_o[k]   = walk_slot_q[k];
+    assign walk_mode_o[k]   = walk_mode_q[k];
+    assign walk_pos_o[k]    = walk_pos_q[k];
+  end
+
+  for (genvar p = 0; p < RingSlots; p++) begin : g_tags
+    assign tags_o[p] = tag_q[p];
+  end
+
+  assign walk_start_o   = walk_start;
+  assign walk_rt_done_o = walk_rt_done_q;
+  assign stale_o        = stale_q;
+  assign rt_done_o      = rt_done_q;
+  assign ring_valid_o   = ring_valid_q;
+
+  // ===========================================================================
+  // Checks
+  // ===========================================================================
+
+  `BPDC_ASSERT_HANDSHAKE(a_walk_rt_req, walk_valid_i[WalkRt], walk_ready_o[WalkRt],
+                         walk_number_i[WalkRt], clk_i, rst_n_i)
+  `BPDC_ASSERT_HANDSHAKE(a_walk_st_req, walk_valid_i[WalkSt], walk_ready_o[WalkSt],
+                         walk_number_i[WalkSt], clk_i, rst_n_i)
+  `BPDC_COVER(c_stale_walk, walk_start[WalkRt] && start_mode[WalkRt] == WALK_STALE, clk_i, rst_n_i)
+  `BPDC_COVER(c_skip_walk, walk_start[WalkRt] && start_mode[WalkRt] == WALK_SKIP, clk_i, rst_n_i)
+
+endmodule
