@@ -571,6 +571,35 @@ CNT_CR_TX_NO_KEY must equal the generator's totals, and CNT_CR_HOLD_FULL
 must be 0. ``make test-gcm`` runs the cases with two seeds and once from a
 random register state.
 
+Multiplier unit testbench
+-------------------------
+
+``bpdc_mul_pipe_tb`` feeds ``bpdc_mul_pipe`` one pair of operands in every
+cycle and compares each product, exactly ADD_STAGES + 2 cycles later, with
+the simulator's own multiply of the operands, the first one extended by its
+sign when SIGNED_A is set. A product that arrives a cycle early or late
+therefore fails as well. Each run starts with the 36 pairs of six edge
+values per operand, among them zero, one, all ones, the top bit alone and
+half-width runs of ones, and goes on with 20,000 random pairs. ``make
+test-mul_pipe`` runs the shapes below, which cover those of the aligner and
+the substitution datapath.
+
+.. table:: Multiplier runs
+
+   ======================  ========  ==========  ============
+   Operands (a x b)        Signed a  Digit bits  Add stages
+   ======================  ========  ==========  ============
+   32 x 32                 yes       8           2
+   37 x 30                 yes       8           3
+   48 x 32                 yes       8           3
+   32 x 9                  no        16          2
+   64 x 32                 no        16          3
+   8 x 30                  no        16          2
+   48 x 32                 no        16          3 (at most
+                                                 27 bits each)
+   20 x 12                 yes       5           1
+   ======================  ========  ==========  ============
+
 Results
 =======
 
