@@ -4,8 +4,10 @@ rtl/rx_parser/bpdc_rx_pkg.sv
 rtl/rx_transport/bpdc_rxt_pkg.sv
 rtl/time/bpdc_time_pkg.sv
 rtl/crypto/bpdc_crypto_pkg.sv
+rtl/aligner/bpdc_aligner_pkg.sv
 rtl/common/bpdc_fifo_async.sv
 rtl/common/bpdc_fifo_sync.sv
+rtl/common/bpdc_mul_pipe.sv
 rtl/common/bpdc_ram_1r1w.sv
 rtl/common/bpdc_ram_macro_1r1w.sv
 rtl/common/bpdc_ram_macro_sp.sv
@@ -44,15 +46,18 @@ rtl/timer_wheel/bpdc_tmr_buckets.sv
 rtl/record_store/bpdc_record_store.sv
 rtl/record_store/bpdc_record_store_free.sv
 rtl/record_store/bpdc_record_store_read.sv
+rtl/aligner/bpdc_aligner_intake.sv
+rtl/aligner/bpdc_aligner_horizon.sv
+rtl/aligner/bpdc_aligner_refs.sv
 rtl/aligner/bpdc_aligner.sv
 rtl/aligner/bpdc_aligner_table.sv
+rtl/aligner/bpdc_aligner_walks.sv
+rtl/aligner/bpdc_aligner_store.sv
 rtl/aligner/bpdc_aligner_gap.sv
 rtl/aligner/bpdc_aligner_walk.sv
 rtl/aligner/bpdc_slot_back.sv
 rtl/aligner/bpdc_slot_delay.sv
 rtl/aligner/bpdc_slot_map.sv
-rtl/aligner/bpdc_slot_mul.sv
-rtl/subst/bpdc_subst_mul.sv
 rtl/subst/bpdc_subst_cordic_stage.sv
 rtl/subst/bpdc_subst_rotate.sv
 rtl/subst/bpdc_subst_vector.sv
@@ -60,6 +65,8 @@ rtl/subst/bpdc_subst_interp.sv
 rtl/subst/bpdc_subst_front.sv
 rtl/subst/bpdc_subst_back.sv
 rtl/subst/bpdc_subst_angle.sv
+rtl/subst/bpdc_subst_issue.sv
+rtl/subst/bpdc_subst_out.sv
 rtl/subst/bpdc_subst.sv
 rtl/subst/bpdc_subst_fill.sv
 rtl/out_builder/bpdc_out_builder.sv
