@@ -7,7 +7,8 @@ the product, and runs against the named unit test. A row is killed when
 that test fails, including by its cycle watchdog. A build error or a
 wall-clock time-out is not a kill. Rows are drawn once with shuf, half
 of them on control lines, and a row leaves the table only when it no
-longer builds or its line is gone. Later draws only add rows. A
+longer builds or its line is gone. A row whose line moves into another
+file when a module is split follows it there. Later draws only add rows. A
 survivor gets a new test, or its result names the equivalence proof
 (equivalent) or the reason for one of at most two waivers (waived).
 
@@ -38,7 +39,7 @@ The table lists every drawn mutant and its last result.
    19, "ctrl", "rtl/ctrl/bpdc_ctrl_host_rx.sv:131", "for (int b = 0; b < KeepW; b++) begin", "for (int b = 0; b <= KeepW; b++) begin", "test-ctrl", "equivalent: eqy proof eqy-host_rx_19 (dv/formal/eqy/bpdc_ctrl_host_rx.eqy): the extra pass writes past beat_data and reads past keep, which changes no bit"
    20, "time", "rtl/time/bpdc_time_phc.sv:232", "carry_up_q <= 1'b0;", "carry_up_q <= 1'b1;", "test-time", "killed"
    21, "rx_parser", "rtl/rx_parser/bpdc_rx_csum.sv:110", "udp_acc_a_q <= (pair_first_q ? '0 : udp_acc_a_q) + AccW'(udp_pair_a_q);", "udp_acc_a_q <= (pair_first_q ? '0 : udp_acc_a_q) - AccW'(udp_pair_a_q);", "test-rx_parser", "killed"
-   22, "aligner", "rtl/aligner/bpdc_aligner.sv:405", "p1_high_gt_q <= phc_q.sec[SecW-1:32] > map_sec[SecW-1:32];", "p1_high_gt_q <= phc_q.sec[SecW-1:32] >= map_sec[SecW-1:32];", "test-aligner", "killed"
+   22, "aligner", "rtl/aligner/bpdc_aligner_horizon.sv:83", "p1_high_gt_q <= phc_i.sec[SecW-1:32] > in_sec_i[SecW-1:32];", "p1_high_gt_q <= phc_i.sec[SecW-1:32] >= in_sec_i[SecW-1:32];", "test-aligner", "killed"
    23, "tx_path", "rtl/tx_path/bpdc_tx_mac_side.sv:223", "frame_end_q <= 1'b0;", "frame_end_q <= 1'b1;", "test-tx_path", "waived: frame_end_q differs only in the first cycle after reset, when end_beat_q is 0, so no stamp can be valid. The equivalence checker starts both copies from any state rather than from reset, so no proof was run"
    24, "ctrl", "rtl/ctrl/bpdc_ctrl_host_rx.sv:138", "ptp: in_beat_q.sop ? (in_beat_q.hclass == HCLASS_PTP) : ptp_q,", "ptp: in_beat_q.sop ? (in_beat_q.hclass != HCLASS_PTP) : ptp_q,", "test-ctrl", "killed"
    25, "rx_transport", "rtl/rx_transport/bpdc_rxt_rules.sv:64", "assign behind_in  = behind_i < 32'(WINDOW);", "assign behind_in  = behind_i <= 32'(WINDOW);", "test-rx_transport", "killed"
@@ -52,14 +53,14 @@ The table lists every drawn mutant and its last result.
    33, "crypto", "rtl/crypto/bpdc_crypto_seal.sv:454", "hash_flush_o <= cur_q.sealed && (out_state_q == OUT_LENGTH);", "hash_flush_o <= cur_q.sealed && (out_state_q != OUT_LENGTH);", "test-crypto", "killed"
    34, "crypto", "rtl/crypto/bpdc_crypto_ghash.sv:131", "remaining_q <= remaining_q - COUNT_W'(1);", "remaining_q <= remaining_q + COUNT_W'(1);", "test-crypto", "killed"
    35, "crypto", "rtl/crypto/bpdc_crypto_rx.sv:116", "slot_ok0 = 32'(hdr0.stream) < NUM_STREAMS;", "slot_ok0 = 32'(hdr0.stream) <= NUM_STREAMS;", "test-crypto", "killed"
-   36, "subst", "rtl/subst/bpdc_subst.sv:691", "assign sub_take    = sub_valid_o && sub_ready_i;", "assign sub_take    = sub_valid_o || sub_ready_i;", "test-subst", "killed"
+   36, "subst", "rtl/subst/bpdc_subst_out.sv:158", "assign sub_take    = sub_valid_o && sub_ready_i;", "assign sub_take    = sub_valid_o || sub_ready_i;", "test-subst", "killed"
    37, "subst", "rtl/subst/bpdc_subst_front.sv:198", "assign context_pop = vec_a_valid && (vec_a_word == LastWord);", "assign context_pop = vec_a_valid && (vec_a_word != LastWord);", "test-subst", "killed"
    38, "subst", "rtl/subst/bpdc_subst.sv:416", "&& (emit_word_q != '0 || !jobs_full);", "&& (emit_word_q == '0 || !jobs_full);", "test-subst", "survived"
    39, "subst", "rtl/subst/bpdc_subst.sv:484", "drain_q <= drain_q - DrainW'(1);", "drain_q <= drain_q + DrainW'(1);", "test-subst", "killed"
    40, "subst", "rtl/subst/bpdc_subst_angle.sv:88", "assign span = SpanW'(ns_d1_q) + second_ns;", "assign span = SpanW'(ns_d1_q) - second_ns;", "test-subst", "killed"
    41, "tx_transport", "rtl/tx_transport/bpdc_tx_retx.sv:634", "assign exp_take = exp_i && !(arm_pend_q && !arm_cancel_q);", "assign exp_take = exp_i || !(arm_pend_q && !arm_cancel_q);", "test-tx_transport", "killed"
    42, "tx_transport", "rtl/tx_transport/bpdc_tx_retx.sv:805", "if (base_pipe_q[READ_LATENCY-1] && !base_walk_q[READ_LATENCY-1] && !(alloc_i && empty)) begin", "if (base_pipe_q[READ_LATENCY-1] && base_walk_q[READ_LATENCY-1] && !(alloc_i && empty)) begin", "test-tx_transport", "survived"
-   43, "tx_transport", "rtl/tx_transport/bpdc_tx_retx.sv:396", "group_hit[Groups] = |(resend_q[tail_group*GroupBits+:GroupBits] & ~tail_high_mask);", "group_hit[Groups] = |(resend_q[tail_group*GroupBits+:GroupBits] | ~tail_high_mask);", "test-tx_transport", "survived"
+   43, "tx_transport", "rtl/tx_transport/bpdc_tx_retx.sv:396", "group_hit[Groups] = |(resend_q[tail_group*GroupBits+:GroupBits] & ~tail_high_mask);", "group_hit[Groups] = |(resend_q[tail_group*GroupBits+:GroupBits] | ~tail_high_mask);", "test-tx_transport", "killed"
    44, "tx_transport", "rtl/tx_transport/bpdc_tx_retx.sv:542", "assign take      = take_rs || take_fs;", "assign take      = take_rs && take_fs;", "test-tx_transport", "killed"
    45, "tx_path", "rtl/tx_path/bpdc_tx_framer.sv:551", "assign idle_o         = (state_q == FR_IDLE);", "assign idle_o         = (state_q != FR_IDLE);", "test-tx_path", "killed"
    46, "tx_path", "rtl/tx_path/bpdc_tx_framer.sv:239", "ip_len_q <= {1'b0, words, 3'd0} + 16'd28;", "ip_len_q <= {1'b1, words, 3'd0} + 16'd28;", "test-tx_path", "killed"
