@@ -449,9 +449,14 @@ module bpdc_tx_retx
   logic                     turn_q;
   logic  [READ_LATENCY-1:0] desc_pipe_q;
   logic  [READ_LATENCY-1:0] desc_kind_q;
+  logic  [READ_LATENCY-1:0] desc_stale_q;
   logic  [       SlotW-1:0] desc_slot_pipe_q [READ_LATENCY];
   logic  [            31:0] desc_entry_pipe_q[READ_LATENCY];
   logic                     first_ready;
+  logic  [       SlotW-1:0] alloc_slot;
+  logic                     rs_arrive;
+  logic                     rs_load;
+  logic                     rs_stale;
   logic                     rs_valid_q;
   logic  [       SlotW-1:0] rs_slot_q;
   desc_t                    rs_desc_q;
@@ -476,20 +481,34 @@ module bpdc_tx_retx
 
   assign window_open = ({1'b0, in_flight} < window);
 
+  // A slot changes occupant only when it is allocated, so a resend descriptor
+  // of that slot, held or still in the RAM pipeline, is dropped there. Kept,
+  // it would pass the flag check as soon as the new occupant is marked.
+  assign alloc_slot = slot_of(head_q);
+  assign rs_arrive = desc_pipe_q[READ_LATENCY-1] && !desc_kind_q[READ_LATENCY-1];
+  assign rs_load    = rs_arrive && !desc_stale_q[READ_LATENCY-1]
+                    && !(alloc_i && (alloc_slot == desc_slot_pipe_q[READ_LATENCY-1]));
+  assign rs_stale = alloc_i && rs_valid_q && (alloc_slot == rs_slot_q);
+
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      turn_q      <= 1'b0;
-      desc_pipe_q <= '0;
-      desc_kind_q <= '0;
-      rs_valid_q  <= 1'b0;
-      fs_valid_q  <= 1'b0;
+      turn_q       <= 1'b0;
+      desc_pipe_q  <= '0;
+      desc_kind_q  <= '0;
+      desc_stale_q <= '0;
+      rs_valid_q   <= 1'b0;
+      fs_valid_q   <= 1'b0;
     end else begin
-      turn_q      <= !turn_q;
-      desc_pipe_q <= READ_LATENCY'({desc_pipe_q, desc_re});
-      desc_kind_q <= READ_LATENCY'({desc_kind_q, turn_q});
-      if (desc_pipe_q[READ_LATENCY-1] && !desc_kind_q[READ_LATENCY-1]) begin
+      turn_q          <= !turn_q;
+      desc_pipe_q     <= READ_LATENCY'({desc_pipe_q, desc_re});
+      desc_kind_q     <= READ_LATENCY'({desc_kind_q, turn_q});
+      desc_stale_q[0] <= alloc_i && (alloc_slot == desc_raddr);
+      for (int i = 1; i < READ_LATENCY; i++) begin
+        desc_stale_q[i] <= desc_stale_q[i-1] || (alloc_i && (alloc_slot == desc_slot_pipe_q[i-1]));
+      end
+      if (rs_load) begin
         rs_valid_q <= 1'b1;
-      end else if (take_rs) begin
+      end else if (take_rs || rs_stale) begin
         rs_valid_q <= 1'b0;
       end
       if (desc_pipe_q[READ_LATENCY-1] && desc_kind_q[READ_LATENCY-1]) begin
@@ -507,7 +526,7 @@ module bpdc_tx_retx
       desc_slot_pipe_q[i]  <= desc_slot_pipe_q[i-1];
       desc_entry_pipe_q[i] <= desc_entry_pipe_q[i-1];
     end
-    if (desc_pipe_q[READ_LATENCY-1] && !desc_kind_q[READ_LATENCY-1]) begin
+    if (rs_load) begin
       rs_slot_q <= desc_slot_pipe_q[READ_LATENCY-1];
       rs_desc_q <= desc_rdata;
     end
@@ -834,10 +853,27 @@ module bpdc_tx_retx
       !(app_valid_i && reading) || (32'(RingAddrW'(fill_base_q + RingAddrW'(app_word_i) - read_base)) >= 32'(read_words)),
       clk_i, rst_n_i)
   `BPDC_ASSERT(a_gate, !take_fs || !gate, clk_i, rst_n_i)
+
+  // Descriptor last committed to each slot
+`ifndef BPDC_NO_SVA
+  desc_t desc_last_q[TX_ENTRIES];
+
+  always_ff @(posedge clk_i) begin
+    if (desc_we) begin
+      desc_last_q[slot_of(head_q-32'd1)] <= desc_wdata;
+    end
+  end
+
+  `BPDC_ASSERT(a_resend_desc_current, !take_rs || (rs_desc_q == desc_last_q[rs_slot_q]), clk_i,
+               rst_n_i)
+`endif
+
   `BPDC_COVER(c_abandon, walk_abandon, clk_i, rst_n_i)
   `BPDC_COVER(c_giveup, exp_giveup, clk_i, rst_n_i)
   `BPDC_COVER(c_abandon_reading, walk_abandon && reading && read_slot_q == slot_of(drop_q), clk_i,
               rst_n_i)
   `BPDC_COVER(c_gate, gate && fs_valid_q, clk_i, rst_n_i)
+  `BPDC_COVER(c_resend_stale, rs_stale, clk_i, rst_n_i)
+  `BPDC_COVER(c_resend_read_stale, rs_arrive && !rs_load, clk_i, rst_n_i)
 
 endmodule

@@ -1200,6 +1200,96 @@ module bpdc_tx_transport_tb
     wait_sends(100);
   endtask
 
+  // A resend offer held for a slot whose entry was given up must not come back
+  // for the slot's next occupant
+  task automatic case_reused_slot_resend();
+    bit          stored;
+    int          giveups;
+    int          offered;
+    int          wait_cycles;
+    int unsigned newest;
+    current = "resend offer of a reused slot";
+    do_reset();
+    write_epoch(32'h0000_0a00);
+    set_window(Entries);
+    @(negedge clk);
+    cfg_tmr.giveup   = 8'd1;
+    sched_class_mask = '{0, 1};
+    sched_on         = 1;
+    giveups          = events[CNT_TT_GIVEUP];
+
+    // Entry 0 marked for resend and held untaken, then given up
+    append(0, 64, stored);
+    wait_sends(300);
+    check(ent[0][0].sent, "entry 0 sent once");
+    expire(0);
+    wait_sends(20);
+    check(offer_valid[0][0] && int'(offer_bytes[0][0]) == 64, "entry 0 offered for resend");
+    expire(0);
+    ent[0][0].live = 0;
+    check(!offer_valid[0][0], "no resend offer after the give-up");
+
+    // Entries 1 to 127 sent and given up without a resend request
+    @(negedge clk);
+    cfg_tmr.giveup = 8'd0;
+    for (int i = 1; i < Entries; i++) begin
+      append(0, 72, stored);
+      wait_sends(200);
+      check(ent[0][i].sent, $sformatf("entry %0d sent once", i));
+      expire(0);
+      ent[0][i].live = 0;
+    end
+    check(events[CNT_TT_GIVEUP] - giveups == Entries, $sformatf(
+          "give-ups %0d want %0d", events[CNT_TT_GIVEUP] - giveups, Entries));
+
+    // Entry 128 reuses slot 0, is sent and then marked for resend
+    append(0, 72, stored);
+    newest = Entries;
+    check(stored && ent[0].size() == Entries + 1, "entry 128 stored");
+    wait_sends(300);
+    check(ent[0][newest].sent && !dut.g_dest[0].u_retx.rd_active_o, "entry 128 sent and read");
+    sched_on = 0;
+    wait_sends(20);
+    @(negedge clk);
+    cfg_tmr.giveup = 8'd8;
+    tmr_exp_valid  = 1'b1;
+    tmr_exp.kind   = TMR_RETX;
+    tmr_exp.id     = TimerIdW'(0);
+    @(posedge clk);
+    #0.1;
+    check(tmr_exp_ready, "expiry taken");
+    tmr_exp_valid = 1'b0;
+
+    // The first resend offer after the mark is taken. The take is driven a
+    // little after the falling edge, where the scheduler clears it.
+    wait_cycles = 0;
+    @(negedge clk);
+    while (!offer_valid[0][0] && wait_cycles < 40) begin
+      @(negedge clk);
+      wait_cycles++;
+    end
+    check(offer_valid[0][0], "entry 128 offered for resend");
+    offered = int'(offer_bytes[0][0]);
+    check(offered == ent[0][newest].bytes, $sformatf("offered length %0d want %0d", offered,
+                                                       ent[0][newest].bytes));
+    #0.2;
+    take_valid = 1'b1;
+    take_dest  = DestW'(0);
+    take_class = 1'b0;
+    @(posedge clk);
+    #0.1;
+    take_valid = 1'b0;
+    check(int'(dut.g_dest[0].u_retx.u_read.read_base_o) == int'(ent[0][newest].base), $sformatf(
+          "read base %0d want %0d", dut.g_dest[0].u_retx.u_read.read_base_o, ent[0][newest].base));
+    read_frame(0, 1'b1, offered, cycles);
+    check(sent_log[$].resend && sent_log[$].seq == ent[0][newest].seq, $sformatf(
+          "resent sequence %0d want %0d", sent_log[$].seq, ent[0][newest].seq));
+
+    @(negedge clk);
+    sched_class_mask = '{1, 1};
+    wait_sends(100);
+  endtask
+
   // ===========================================================================
   // Run
   // ===========================================================================
@@ -1249,6 +1339,7 @@ module bpdc_tx_transport_tb
     case_random_spans();
     case_model_counterexamples();
     case_ring_reclaim();
+    case_reused_slot_resend();
 
     current = "reset";
     @(negedge clk);
