@@ -147,11 +147,15 @@ TX_ENTRIES, and software must set it no larger than the control center's
 receive window. A value of 0 sends nothing.
 
 Each offer carries the frame's length in bytes for the wire guard. The offer
-is checked against the flags in the cycle it is taken, so an entry freed
-after it was offered is never sent. Taking an offer sets sent, clears resend
+is checked against the flags in the cycle it is taken, so an entry freed after
+it was offered is never sent. A resend offer always describes the current
+entry of its table slot. When the slot is allocated to a new entry, the held
+resend descriptor of that slot and any read of it still in the descriptor RAM
+are dropped in that cycle, and the search loads the new entry's descriptor
+once the entry is marked for resend. Taking an offer sets sent, clears resend
 and starts the read, and the entry stays pinned until its last word has been
-read. A resend of an entry that is already being read is taken after that
-read ends.
+read. A resend of an entry that is already being read is taken after that read
+ends.
 
 The events below act on the entry flags. Within one cycle, a free wins over
 a resend request for the same entry. A take is checked against the flags as
