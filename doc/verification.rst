@@ -427,8 +427,8 @@ property (``a_never_sent_after_ack``), which is bound into the testbench.
 
 The settled figures below were measured with clear-text packets before the
 settled stream was merged with the sealing, except the recovery figure of
-the long run. That run, sealed, on the RTL of this release, saw 1,992 of
-1,998 lost records unflagged in the settled stream (99.70 %) and the other
+the long run. That run, sealed, on the RTL of this release, saw 2,092 of
+2,098 lost records unflagged in the settled stream (99.71 %) and the other
 6 interpolated (``make test-recovery``).
 
 .. table:: Settled stream figures
@@ -436,7 +436,7 @@ the long run. That run, sealed, on the RTL of this release, saw 1,992 of
    ==============================================  ==============================  ======================
    Figure                                          Result                          Make target
    ==============================================  ==============================  ======================
-   Lost records unflagged in the settled stream    1,992 of 1,998 (99.70 %), the   ``test-recovery``
+   Lost records unflagged in the settled stream    2,092 of 2,098 (99.71 %), the   ``test-recovery``
    (2 % loss and bursts of eight both ways, round  other 6 interpolated (sealed,
    trip a quarter of the horizon)                  this release)
    Lead latency with both closes together at 25,   155 to 157 (primary), 395 to    ``top-close_coincide``
