@@ -9,6 +9,11 @@
 # Design
 # -----------------------------------------------------------------------------
 
+# Threads are capped on a shared machine, and left to the tool otherwise
+if {[info exists ::env(PLACE_THREADS)]} {
+  set_thread_count $::env(PLACE_THREADS)
+}
+
 read_lef $::env(TECH_LEF)
 read_lef $::env(SC_LEF)
 foreach lef $::env(ADDITIONAL_LEFS) {
