@@ -11,6 +11,7 @@ rtl/common/bpdc_ram_macro_1r1w.sv
 rtl/common/bpdc_ram_macro_sp.sv
 rtl/common/bpdc_ram_read_stage.sv
 rtl/common/bpdc_ram_sp.sv
+rtl/common/bpdc_rst_stage.sv
 rtl/common/bpdc_rst_sync.sv
 rtl/common/bpdc_secded_dec.sv
 rtl/common/bpdc_secded_enc.sv

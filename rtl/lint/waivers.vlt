@@ -10,6 +10,7 @@ lint_off -rule UNUSEDPARAM -file "*bpdc_pkg.sv"
 // The released reset drives the asynchronous resets of its domain and is also
 // sampled as data by the peer-reset synchronizers of the asynchronous FIFOs
 lint_off -rule SYNCASYNCNET -file "*bpdc_rst_sync.sv"
+lint_off -rule SYNCASYNCNET -file "*bpdc_rst_stage.sv"
 
 // The RAM wrappers register their enables only from read latency 2, so at
 // latency 1 the reset has no flop to clear

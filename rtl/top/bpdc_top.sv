@@ -89,6 +89,33 @@ module bpdc_top
       .rst_n_o(rst_mac_n)
   );
 
+  // One release register per unit behind the core synchronizer. Every unit
+  // leaves reset on the same edge, one cycle after the synchronizer, and the
+  // release reaches each unit from a register placed among its own loads.
+  localparam int unsigned RstTime = 0;
+  localparam int unsigned RstRxParser = 1;
+  localparam int unsigned RstCrypto = 2;
+  localparam int unsigned RstTimerWheel = 3;
+  localparam int unsigned RstRxTransport = 4;
+  localparam int unsigned RstRecordStore = 5;
+  localparam int unsigned RstAligner = 6;
+  localparam int unsigned RstSubst = 7;
+  localparam int unsigned RstOutBuilder = 8;
+  localparam int unsigned RstTxTransport = 9;
+  localparam int unsigned RstTxPath = 10;
+  localparam int unsigned RstCtrl = 11;
+  localparam int unsigned RstUnits = 12;
+
+  logic [RstUnits-1:0] rst_unit_n;
+
+  for (genvar u = 0; u < RstUnits; u++) begin : g_rst_unit
+    bpdc_rst_stage u_rst_stage (
+        .clk_i  (clk_core_i),
+        .rst_n_i(rst_core_n),
+        .rst_n_o(rst_unit_n[u])
+    );
+  end
+
   // ===========================================================================
   // Configuration and events
   // ===========================================================================
@@ -148,7 +175,7 @@ module bpdc_top
 
   bpdc_time u_time (
       .clk_core_i     (clk_core_i),
-      .rst_core_n_i   (rst_core_n),
+      .rst_core_n_i   (rst_unit_n[RstTime]),
       .clk_mac_i      (clk_mac_i),
       .rst_mac_n_i    (rst_mac_n),
       .phc_cmd_valid_i(phc_cmd_valid),
@@ -183,7 +210,7 @@ module bpdc_top
       .clk_mac_i   (clk_mac_i),
       .rst_mac_n_i (rst_mac_n),
       .clk_core_i  (clk_core_i),
-      .rst_core_n_i(rst_core_n),
+      .rst_core_n_i(rst_unit_n[RstRxParser]),
       .rx_tvalid_i (rx_tvalid_i),
       .rx_tdata_i  (rx_tdata_i),
       .rx_tkeep_i  (rx_tkeep_i),
@@ -238,7 +265,7 @@ module bpdc_top
       .NUM_STREAMS(NUM_STREAMS)
   ) u_crypto (
       .clk_i           (clk_core_i),
-      .rst_n_i         (rst_core_n),
+      .rst_n_i         (rst_unit_n[RstCrypto]),
       .cfg_glb_i       (cfg_glb),
       .cfg_dest_i      (cfg_dest),
       .key_wr_valid_i  (key_wr_valid),
@@ -303,7 +330,7 @@ module bpdc_top
       .NUM_STREAMS(NUM_STREAMS)
   ) u_timer_wheel (
       .clk_i             (clk_core_i),
-      .rst_n_i           (rst_core_n),
+      .rst_n_i           (rst_unit_n[RstTimerWheel]),
       .cfg_glb_i         (cfg_glb),
       .cfg_slot_i        (cfg_slot),
       .cfg_tmr_i         (cfg_tmr),
@@ -348,7 +375,7 @@ module bpdc_top
       .WINDOW     (WINDOW)
   ) u_rx_transport (
       .clk_i               (clk_core_i),
-      .rst_n_i             (rst_core_n),
+      .rst_n_i             (rst_unit_n[RstRxTransport]),
       .cfg_tmr_i           (cfg_tmr),
       .cfg_epoch_i         (cfg_epoch),
       .stream_en_i         (stream_en),
@@ -397,7 +424,7 @@ module bpdc_top
       .NUM_RECORDS(NUM_RECORDS)
   ) u_record_store (
       .clk_i            (clk_core_i),
-      .rst_n_i          (rst_core_n),
+      .rst_n_i          (rst_unit_n[RstRecordStore]),
       .resv_valid_i     (resv_valid),
       .resv_count_i     (resv_count),
       .resv_ok_o        (resv_ok),
@@ -436,7 +463,7 @@ module bpdc_top
       .NUM_RECORDS(NUM_RECORDS)
   ) u_aligner (
       .clk_i           (clk_core_i),
-      .rst_n_i         (rst_core_n),
+      .rst_n_i         (rst_unit_n[RstAligner]),
       .cfg_glb_i       (cfg_glb),
       .cfg_slot_i      (cfg_slot),
       .cfg_out_i       (cfg_out),
@@ -474,7 +501,7 @@ module bpdc_top
       .NUM_PHASORS(NUM_PHASORS)
   ) u_subst (
       .clk_i      (clk_core_i),
-      .rst_n_i    (rst_core_n),
+      .rst_n_i    (rst_unit_n[RstSubst]),
       .cfg_glb_i  (cfg_glb),
       .rd_valid_i (rd_valid),
       .rd_ready_o (rd_ready),
@@ -499,7 +526,7 @@ module bpdc_top
 
   bpdc_out_builder u_out_builder (
       .clk_i        (clk_core_i),
-      .rst_n_i      (rst_core_n),
+      .rst_n_i      (rst_unit_n[RstOutBuilder]),
       .cfg_out_i    (cfg_out),
       .cfg_slot_i   (cfg_slot),
       .rt_deadline_i(rt_deadline),
@@ -547,7 +574,7 @@ module bpdc_top
       .TX_ENTRIES(TX_ENTRIES)
   ) u_tx_transport (
       .clk_i            (clk_core_i),
-      .rst_n_i          (rst_core_n),
+      .rst_n_i          (rst_unit_n[RstTxTransport]),
       .cfg_glb_i        (cfg_glb),
       .cfg_dest_i       (cfg_dest),
       .cfg_epoch_i      (cfg_epoch),
@@ -599,7 +626,7 @@ module bpdc_top
       .NUM_STREAMS(NUM_STREAMS)
   ) u_tx_path (
       .clk_core_i       (clk_core_i),
-      .rst_core_n_i     (rst_core_n),
+      .rst_core_n_i     (rst_unit_n[RstTxPath]),
       .clk_mac_i        (clk_mac_i),
       .rst_mac_n_i      (rst_mac_n),
       .cfg_glb_i        (cfg_glb),
@@ -679,7 +706,7 @@ module bpdc_top
       .NUM_PHASORS(NUM_PHASORS)
   ) u_ctrl (
       .clk_i               (clk_core_i),
-      .rst_n_i             (rst_core_n),
+      .rst_n_i             (rst_unit_n[RstCtrl]),
       .psel_i              (psel_i),
       .penable_i           (penable_i),
       .pwrite_i            (pwrite_i),
