@@ -20,6 +20,11 @@ pointers, timer and ack engine. Nothing is shared between the two buffers
 except the read port towards the transmit path, which serves one frame at a
 time, so a destination that stops acknowledging never holds the other back.
 
+The ring and the descriptor table answer a read READ_LATENCY cycles after it
+is issued (1 to 4, and 4 in the default build). At the default size a ring
+spans 512 RAM tiles, so a latency of 4 registers the write port, the read
+address and each stage of the read mux near the tiles.
+
 Sequence allocation
 ~~~~~~~~~~~~~~~~~~~
 
@@ -410,7 +415,7 @@ Its model keeps every granted settled packet with its sequence, length,
 ring position and flags, and applies the sender rules and the abandon rule
 of this chapter on its own. Every frame read back is compared word for word
 with the frame written for that sequence. The cases are listed below. They
-run at windows of 8, 64 and 128, at a RAM read latency of 1 and 2, and once
+run at windows of 8, 64 and 128, at a RAM read latency of 1, 2 and 4, and once
 from a random register state (``make test-tx_transport``).
 
 .. table:: Transmit transport testbench cases

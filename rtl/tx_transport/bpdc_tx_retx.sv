@@ -235,6 +235,7 @@ module bpdc_tx_retx
       .READ_LATENCY(READ_LATENCY)
   ) u_base_ram (
       .clk_i  (clk_i),
+      .rst_n_i(rst_n_i),
       .we_i   (base_we),
       .waddr_i(slot_of(head_q)),
       .wdata_i(ring_head_q),
@@ -249,6 +250,7 @@ module bpdc_tx_retx
       .READ_LATENCY(READ_LATENCY)
   ) u_desc_ram (
       .clk_i  (clk_i),
+      .rst_n_i(rst_n_i),
       .we_i   (desc_we),
       .waddr_i(slot_of(head_q - 32'd1)),
       .wdata_i(desc_wdata),

@@ -143,6 +143,7 @@ module bpdc_tx_retx_read
       .READ_LATENCY(READ_LATENCY)
   ) u_ring (
       .clk_i  (clk_i),
+      .rst_n_i(rst_n_i),
       .we_i   (app_valid_i),
       .waddr_i(app_addr_i),
       .wdata_i(app_data_i),

@@ -10,7 +10,7 @@ module bpdc_tx_transport
     parameter  int unsigned WINDOW       = 64,
     parameter  int unsigned RETX_BYTES   = 524288,
     parameter  int unsigned TX_ENTRIES   = 1024,
-    parameter  int unsigned READ_LATENCY = 1,
+    parameter  int unsigned READ_LATENCY = 4,
     localparam int unsigned FrameWordW   = 11,
     localparam int unsigned FrameBytesW  = 14
 ) (
