@@ -161,6 +161,13 @@ Resets
 Each domain has its own reset, and either can be asserted alone. No port
 accepts a transfer while the logic behind it is in reset.
 
+Both resets assert asynchronously. The MAC reset is released by a two-flop
+synchronizer. The core reset is released by a two-flop synchronizer and then
+by one release register per unit, placed among that unit's logic, so every
+core unit leaves reset on the same edge. That is the third rising edge of
+``clk_core_i`` after ``rst_core_n_i`` rises, or the fourth where the release
+falls close to an edge.
+
 .. table:: Effect of a reset of one domain
 
    ==============  ================================================================
