@@ -50,6 +50,10 @@ free in every cycle unless the table below limits or ties it.
        search, and then takes any value in a window of 2^17 ns that spans
        the start of second 2. Each cycle may therefore step it forward or
        backward by up to eight ring spans. The transport timers are idle.
+   * - Transmit transport
+     - The RAMs of the retransmit buffers answer a read in one cycle
+       (READ_LATENCY of 1), where the default build takes four, so that the
+       proof depth covers whole sends.
 
 Properties
 ----------

@@ -130,10 +130,12 @@ module bpdc_tx_transport_fv
   // Unit under proof
   // ===========================================================================
 
+  // The proof keeps a one-cycle RAM read, so its depth covers whole sends
   bpdc_tx_transport #(
-      .WINDOW    (WINDOW),
-      .RETX_BYTES(RETX_BYTES),
-      .TX_ENTRIES(TX_ENTRIES)
+      .WINDOW      (WINDOW),
+      .RETX_BYTES  (RETX_BYTES),
+      .TX_ENTRIES  (TX_ENTRIES),
+      .READ_LATENCY(1)
   ) u_dut (
       .clk_i            (clk_i),
       .rst_n_i          (rst_n_i),
