@@ -296,10 +296,10 @@ destination's ack engine takes one packet at a time. The engine turns the
 packet into spans of entries (the high sequence alone and each range of an
 ack, each range and the tail span of a NAK), limits each span to the entries
 from tail to send, and applies them to the flags one group of 64 table slots
-per cycle. A packet takes 5 cycles, plus one for each group that a span
+per cycle. A packet takes 7 cycles, plus one for each group that a span
 touches and one for each span that touches none. Spans that do not overlap
 touch at most 22 groups (17 for the whole table and one more for each span),
-so the engine needs at most 32 cycles per packet.
+so the engine needs at most 34 cycles per packet.
 A minimum control packet takes 43.8 core cycles on the wire, so the queue
 never fills at line rate and no ack or NAK is refused. A packet that would
 find the queue full is dropped and counts CNT_TT_CTL_DROP.

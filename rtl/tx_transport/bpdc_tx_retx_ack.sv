@@ -109,7 +109,9 @@ module bpdc_tx_retx_ack
   typedef enum logic [2:0] {
     ST_IDLE,
     ST_LOAD,
+    ST_SHIFT,
     ST_SPANS,
+    ST_OFFSET,
     ST_CLIP,
     ST_WALK
   } state_e;
@@ -118,7 +120,10 @@ module bpdc_tx_retx_ack
   logic   [NumSpans-1:0]       span_on_q;
   logic   [NumSpans-1:0][31:0] span_lo_q;
   logic   [NumSpans-1:0][31:0] span_hi_q;
+  logic   [        31:0]       base_q;
+  logic   [        31:0]       tail_q;
   logic   [        31:0]       shift_q;
+  logic                        shift_carry_q;
   logic                        map_cur_q;
   logic                        map_old_q;
   logic   [    OffW-1:0]       sent_q;
@@ -164,7 +169,8 @@ module bpdc_tx_retx_ack
       resend_q    <= pkt.nak;
       tail_slot_q <= tail_i[SlotW-1:0];
       sent_q      <= OffW'(send_i - tail_i);
-      shift_q     <= (map_cur ? base_cur_i : base_old_i) - tail_i;
+      base_q      <= map_cur ? base_cur_i : base_old_i;
+      tail_q      <= tail_i;
       span_on_q   <= span_on;
       span_lo_q   <= span_lo;
       span_hi_q   <= span_hi;
@@ -175,16 +181,34 @@ module bpdc_tx_retx_ack
   // Stage B: offsets from the tail snapshot
   // ===========================================================================
 
+  // The shift and the offsets are 32-bit serial sums. Each is formed in two
+  // 16-bit halves on consecutive cycles with the carry registered between,
+  // because synthesis built each whole sum as one carry chain that missed the
+  // clock.
   logic [NumSpans-1:0][31:0] off_lo_q;
   logic [NumSpans-1:0][31:0] off_hi_q;
+  logic [NumSpans-1:0]       off_lo_carry_q;
+  logic [NumSpans-1:0]       off_hi_carry_q;
   logic [NumSpans-1:0]       off_on_q;
 
   always_ff @(posedge clk_i) begin
+    if (state_q == ST_SHIFT) begin
+      {shift_carry_q, shift_q[15:0]} <= {1'b0, base_q[15:0]} + {1'b0, ~tail_q[15:0]} + 17'd1;
+    end
     if (state_q == ST_SPANS) begin
+      shift_q[31:16] <= base_q[31:16] + ~tail_q[31:16] + 16'(shift_carry_q);
       for (int s = 0; s < NumSpans; s++) begin
-        off_lo_q[s] <= span_lo_q[s] + shift_q;
-        off_hi_q[s] <= span_hi_q[s] + shift_q;
-        off_on_q[s] <= span_on_q[s];
+        {off_lo_carry_q[s], off_lo_q[s][15:0]} <= {1'b0, span_lo_q[s][15:0]}
+                                                + {1'b0, shift_q[15:0]};
+        {off_hi_carry_q[s], off_hi_q[s][15:0]} <= {1'b0, span_hi_q[s][15:0]}
+                                                + {1'b0, shift_q[15:0]};
+      end
+    end
+    if (state_q == ST_OFFSET) begin
+      for (int s = 0; s < NumSpans; s++) begin
+        off_lo_q[s][31:16] <= span_lo_q[s][31:16] + shift_q[31:16] + 16'(off_lo_carry_q[s]);
+        off_hi_q[s][31:16] <= span_hi_q[s][31:16] + shift_q[31:16] + 16'(off_hi_carry_q[s]);
+        off_on_q[s]        <= span_on_q[s];
       end
     end
   end
@@ -311,9 +335,11 @@ module bpdc_tx_retx_ack
       left_q  <= '0;
     end else begin
       case (state_q)
-        ST_IDLE:  if (pop) state_q <= ST_LOAD;
-        ST_LOAD:  state_q <= ST_SPANS;
-        ST_SPANS: state_q <= ST_CLIP;
+        ST_IDLE:   if (pop) state_q <= ST_LOAD;
+        ST_LOAD:   state_q <= ST_SHIFT;
+        ST_SHIFT:  state_q <= ST_SPANS;
+        ST_SPANS:  state_q <= ST_OFFSET;
+        ST_OFFSET: state_q <= ST_CLIP;
         ST_CLIP: begin
           state_q <= ST_WALK;
           span_q  <= '0;
