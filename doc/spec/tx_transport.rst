@@ -148,8 +148,9 @@ offer appears. The first-send class offers the entry at send, once it
 is committed, when ``send - tail`` is below the send window, and not while
 the epoch gate below holds. An entry at send that is no longer live is
 passed over without being sent. The send window is SEND_WINDOW, limited to
-TX_ENTRIES, and software must set it no larger than the control center's
-receive window. A value of 0 sends nothing.
+TX_ENTRIES and applied from the second cycle after a write, and software must
+set it no larger than the control center's receive window. A value of 0
+sends nothing.
 
 Each offer carries the frame's length in bytes for the wire guard. The offer
 is checked against the flags in the cycle it is taken, so an entry freed

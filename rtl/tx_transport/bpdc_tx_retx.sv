@@ -460,7 +460,7 @@ module bpdc_tx_retx
   logic                     fs_valid_q;
   logic  [            31:0] fs_entry_q;
   desc_t                    fs_desc_q;
-  logic  [        CountW:0] window;
+  logic  [        CountW:0] window_q;
   logic                     window_open;
   logic  [       SlotW-1:0] read_slot_q;
   logic                     take_rs;
@@ -471,12 +471,17 @@ module bpdc_tx_retx
   assign desc_re     = turn_q ? first_ready : cand_slot_found_q;
   assign desc_raddr  = turn_q ? slot_of(send_q) : cand_slot_q;
 
-  always_comb begin
-    window = (32'(send_window_i) > TX_ENTRIES) ? (CountW + 1)'(TX_ENTRIES)
-                                               : (CountW + 1)'(send_window_i);
+  // The limit is registered, so the window register stays off the offer path
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      window_q <= '0;
+    end else begin
+      window_q <= (32'(send_window_i) > TX_ENTRIES) ? (CountW + 1)'(TX_ENTRIES)
+                                                    : (CountW + 1)'(send_window_i);
+    end
   end
 
-  assign window_open = ({1'b0, in_flight} < window);
+  assign window_open = ({1'b0, in_flight} < window_q);
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
