@@ -60,6 +60,7 @@ set reports $::env(REPORTS_DIR)
 report_worst_slack -max > $reports/place_slack.rpt
 report_tns >> $reports/place_slack.rpt
 report_checks -path_delay max -format full > $reports/place_timing.rpt
+report_checks -path_delay max -group_path_count 40 -format end > $reports/place_ends.rpt
 report_design_area >> $reports/place_slack.rpt
 
 # Worst end in each unit, or in each block of a unit synthesized alone
