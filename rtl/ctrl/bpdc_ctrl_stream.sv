@@ -71,28 +71,29 @@ module bpdc_ctrl_stream
   // Registers
   // ===========================================================================
 
-  logic         [    StreamW-1:0]       sel_q;
-  logic         [NUM_STREAMS-1:0]       enabled_q;
-  logic         [NUM_STREAMS-1:0]       tx_phase_q;
-  logic         [      StreamW:0]       streams_on_q;
-  logic                                 reset_valid_q;
-  logic         [    StreamW-1:0]       reset_stream_q;
-  logic         [   KeyWords-1:0][31:0] stage_q;
-  logic                                 key_valid_q;
-  bpdc_key_wr_t                         key_q;
+  logic [    StreamW-1:0]       sel_q;
+  logic [NUM_STREAMS-1:0]       enabled_q;
+  logic [NUM_STREAMS-1:0]       tx_phase_q;
+  logic [      StreamW:0]       streams_on_q;
+  logic                         reset_valid_q;
+  logic [    StreamW-1:0]       reset_stream_q;
+  logic [   KeyWords-1:0][31:0] stage_q;
+  logic                         key_valid_q;
+  logic [   KeySlotW-1:0]       key_slot_q;
+  logic                         key_phase_q;
 
   // ===========================================================================
   // Access rules
   // ===========================================================================
 
-  logic                                 sel_enabled;
-  logic                                 sel_drained;
-  logic                                 records_ok;
-  logic                                 in_stage;
-  logic                                 enable_req;
-  logic                                 disable_req;
-  logic         [   KeySlotW-1:0]       key_slot;
-  logic         [       SelW-1:0]       sel_index;
+  logic                         sel_enabled;
+  logic                         sel_drained;
+  logic                         records_ok;
+  logic                         in_stage;
+  logic                         enable_req;
+  logic                         disable_req;
+  logic [   KeySlotW-1:0]       key_slot;
+  logic [       SelW-1:0]       sel_index;
 
   assign sel_index = sel_q[SelW-1:0];
 
@@ -156,14 +157,17 @@ module bpdc_ctrl_stream
       reset_stream_q <= '0;
       stage_q        <= '0;
       key_valid_q    <= 1'b0;
-      key_q          <= '0;
+      key_slot_q     <= '0;
+      key_phase_q    <= 1'b0;
     end else begin
       reset_valid_q <= 1'b0;
       key_valid_q   <= 1'b0;
 
-      // Key material leaves the bus after its one-cycle pulse
+      // The stage is sent as the key during the commit pulse and cleared at
+      // its end. A commit therefore loads only the slot and phase, which
+      // keeps the wide stage load off the APB decode.
       if (key_valid_q) begin
-        key_q <= '0;
+        stage_q <= '0;
       end
 
       if (wr && in_stage) begin
@@ -188,8 +192,8 @@ module bpdc_ctrl_stream
           RegKeyCmd: begin
             if (wdata_i[KeyCommit]) begin
               key_valid_q <= 1'b1;
-              key_q       <= '{slot: key_slot, phase: wdata_i[KeyPhase], key: stage_q};
-              stage_q     <= '0;
+              key_slot_q  <= key_slot;
+              key_phase_q <= wdata_i[KeyPhase];
             end
           end
           default:      ;
@@ -198,13 +202,15 @@ module bpdc_ctrl_stream
     end
   end
 
-  assign streams_on_o         = streams_on_q;
-  assign stream_en_o          = enabled_q;
-  assign stream_tx_phase_o    = tx_phase_q;
+  assign streams_on_o = streams_on_q;
+  assign stream_en_o = enabled_q;
+  assign stream_tx_phase_o = tx_phase_q;
   assign stream_reset_valid_o = reset_valid_q;
-  assign stream_reset_o       = reset_stream_q;
-  assign key_wr_valid_o       = key_valid_q;
-  assign key_wr_o             = key_q;
+  assign stream_reset_o = reset_stream_q;
+  assign key_wr_valid_o = key_valid_q;
+
+  // Key material is on the bus only during its pulse
+  assign key_wr_o = key_valid_q ? '{slot: key_slot_q, phase: key_phase_q, key: stage_q} : '0;
 
   // ===========================================================================
   // Checks
@@ -214,7 +220,7 @@ module bpdc_ctrl_stream
   `BPDC_ASSERT(a_sel_range, 32'(sel_q) < NUM_STREAMS, clk_i, rst_n_i)
   `BPDC_ASSERT(a_reset_pulse, reset_valid_q |=> !reset_valid_q, clk_i, rst_n_i)
   `BPDC_ASSERT(a_key_pulse, key_valid_q |=> !key_valid_q, clk_i, rst_n_i)
-  `BPDC_ASSERT(a_key_slot, key_valid_q |-> 32'(key_q.slot) < KeySlots, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_key_slot, key_valid_q |-> 32'(key_slot_q) < KeySlots, clk_i, rst_n_i)
   `BPDC_ASSERT(a_reset_enabled, reset_valid_q |-> enabled_q[reset_stream_q[SelW-1:0]], clk_i,
                rst_n_i)
   `BPDC_ASSERT_KNOWN(a_out_known, {enabled_q, reset_valid_q, key_valid_q}, clk_i, rst_n_i)
