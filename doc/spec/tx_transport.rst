@@ -20,6 +20,11 @@ pointers, timer and ack engine. Nothing is shared between the two buffers
 except the read port towards the transmit path, which serves one frame at a
 time, so a destination that stops acknowledging never holds the other back.
 
+The ring and the descriptor table answer a read READ_LATENCY cycles after it
+is issued (1 to 4, and 4 in the default build). At the default size a ring
+spans 512 RAM tiles, so a latency of 4 registers the write port, the read
+address and each stage of the read mux near the tiles.
+
 Sequence allocation
 ~~~~~~~~~~~~~~~~~~~
 
@@ -143,8 +148,9 @@ offer appears. The first-send class offers the entry at send, once it
 is committed, when ``send - tail`` is below the send window, and not while
 the epoch gate below holds. An entry at send that is no longer live is
 passed over without being sent. The send window is SEND_WINDOW, limited to
-TX_ENTRIES, and software must set it no larger than the control center's
-receive window. A value of 0 sends nothing.
+TX_ENTRIES and applied from the second cycle after a write, and software must
+set it no larger than the control center's receive window. A value of 0
+sends nothing.
 
 Each offer carries the frame's length in bytes for the wire guard. The offer
 is checked against the flags in the cycle it is taken, so an entry freed after
@@ -322,10 +328,10 @@ destination's ack engine takes one packet at a time. The engine turns the
 packet into spans of entries (the high sequence alone and each range of an
 ack, each range and the tail span of a NAK), limits each span to the entries
 from tail to send, and applies them to the flags one group of 64 table slots
-per cycle. A packet takes 5 cycles, plus one for each group that a span
+per cycle. A packet takes 7 cycles, plus one for each group that a span
 touches and one for each span that touches none. Spans that do not overlap
 touch at most 22 groups (17 for the whole table and one more for each span),
-so the engine needs at most 32 cycles per packet.
+so the engine needs at most 34 cycles per packet.
 A minimum control packet takes 43.8 core cycles on the wire, so the queue
 never fills at line rate and no ack or NAK is refused. A packet that would
 find the queue full is dropped and counts CNT_TT_CTL_DROP.
@@ -441,7 +447,7 @@ Its model keeps every granted settled packet with its sequence, length,
 ring position and flags, and applies the sender rules and the abandon rule
 of this chapter on its own. Every frame read back is compared word for word
 with the frame written for that sequence. The cases are listed below. They
-run at windows of 8, 64 and 128, at a RAM read latency of 1 and 2, and once
+run at windows of 8, 64 and 128, at a RAM read latency of 1, 2 and 4, and once
 from a random register state (``make test-tx_transport``).
 
 .. table:: Transmit transport testbench cases
