@@ -5,6 +5,11 @@
 
 dir=$1
 
+if [ ! -s "$dir/place_timing.rpt" ]; then
+  echo "$(basename "$dir"): no placed timing report" >&2
+  exit 1
+fi
+
 # The report holds one path per group, so the worst is picked by its slack
 awk -v name="$(basename "$dir")" '
   /^Startpoint:/ { start = $2 }
@@ -12,5 +17,5 @@ awk -v name="$(basename "$dir")" '
   /slack \(/     { if (!seen || $1 + 0 < worst) { worst = $1 + 0; ws = start; we = end; seen = 1 } }
   END {
     if (seen) printf "%s: placed worst slack %.2f ps, path %s -> %s\n", name, worst, ws, we
-    else printf "%s: placed worst slack ?\n", name
+    else { printf "%s: no slack in the placed timing report\n", name; exit 1 }
   }' "$dir/place_timing.rpt"

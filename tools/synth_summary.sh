@@ -12,5 +12,11 @@ estimate=$(sed -n 's/.*\[FLOW-040\].* \(met\|missed\) \(with\|by\) \([-0-9.]*\) 
 path=$(sed -n 's/.*\[FLOW-046\] the latest path runs from \([^ ]*\) to \([^;]*\);.*/\1 -> \2/p' "$log" | tail -n 1)
 sta=$(sed -n 's/^worst slack \([-0-9.]*\)/\1/p' "$dir/slack.rpt" | head -n 1)
 
+# A figure that cannot be read fails the target
+if [ -z "$cells" ] || [ -z "$estimate" ] || [ -z "$sta" ]; then
+  echo "$(basename "$dir"): cells, estimate or slack not found in the synthesis reports" >&2
+  exit 1
+fi
+
 printf '%s: cells %s, clock %s ps (estimate), worst slack %s ps (ideal clocks), path %s\n' \
   "$(basename "$dir")" "${cells:-?}" "${estimate:-?}" "${sta:-?}" "${path:-?}"
