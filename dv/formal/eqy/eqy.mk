@@ -28,3 +28,32 @@ $(addprefix eqy-,$(EQY_PROOFS)): eqy-%:
 	@cd $(EQY_OUT)/$* && timeout $(EQY_LIMIT) $(EQY) -f -d work $*.eqy > $*.log 2>&1; \
 	status=$$?; tail -2 $*.log; \
 	[ $$status -eq 0 ] && grep -q 'DONE (PASS' $*.log
+
+# -----------------------------------------------------------------------------
+# Sequential proofs from reset
+# -----------------------------------------------------------------------------
+
+# Rows whose only difference lies in a reset value or in a state that is never
+# reached. The mutated module is renamed with a _mutant suffix, and a miter
+# runs both copies from one reset on the same inputs. The proof is by
+# k-induction with the state relation of the miter as an asserted property.
+MUTANT_EQUIV_ROWS := 31
+MUTANT_EQUIV_OUT   = $(BUILD)/mutant-equiv
+SBY               ?= sby
+
+.PHONY: mutant-equiv $(addprefix mutant-equiv-,$(MUTANT_EQUIV_ROWS))
+mutant-equiv: $(addprefix mutant-equiv-,$(MUTANT_EQUIV_ROWS))
+
+$(addprefix mutant-equiv-,$(MUTANT_EQUIV_ROWS)): mutant-equiv-%:
+	@rm -rf $(MUTANT_EQUIV_OUT)/$* && mkdir -p $(MUTANT_EQUIV_OUT)/$*/mutant
+	@$(PYTHON) $(EQY_ROOT)/scripts/mutants.py mutate $* $(MUTANT_EQUIV_OUT)/$*/copy
+	@for file in $(MUTANT_EQUIV_OUT)/$*/copy/*.sv; do \
+	  name=$$(basename $$file .sv); \
+	  sed -E 's/^module (bpdc_[a-z0-9_]+)/module \1_mutant/' $$file \
+	    > $(MUTANT_EQUIV_OUT)/$*/mutant/$${name}_mutant.sv; \
+	done
+	@sed -e 's#@ROOT@#$(EQY_ROOT)#g' -e 's#@MUTANT@#$(MUTANT_EQUIV_OUT)/$*/mutant#g' \
+	  $(EQY_DIR)/bpdc_mutant_$*.sby > $(MUTANT_EQUIV_OUT)/$*/mutant_$*.sby
+	@cd $(MUTANT_EQUIV_OUT)/$* && timeout $(EQY_LIMIT) $(SBY) -f mutant_$*.sby \
+	  > mutant_$*.log 2>&1; status=$$?; grep -E 'summary: (engine|successful)|DONE' mutant_$*.log; \
+	[ $$status -eq 0 ] && grep -q 'DONE (PASS' mutant_$*.log
