@@ -148,10 +148,13 @@ receive window. A value of 0 sends nothing.
 
 Each offer carries the frame's length in bytes for the wire guard. The offer
 is checked against the flags in the cycle it is taken, so an entry freed
-after it was offered is never sent. Taking an offer sets sent, clears resend
-and starts the read, and the entry stays pinned until its last word has been
-read. A resend of an entry that is already being read is taken after that
-read ends.
+after it was offered is never sent. A resend descriptor is dropped in the
+cycle after its entry stops being live, and one whose read ends while the
+entry is no longer live or no longer marked is not kept. A slot that a new
+entry takes over therefore never offers the descriptor of the entry before
+it. Taking an offer sets sent, clears resend and starts the read, and the
+entry stays pinned until its last word has been read. A resend of an entry
+that is already being read is taken after that read ends.
 
 The events below act on the entry flags. Within one cycle, a free wins over
 a resend request for the same entry. A take is checked against the flags as
@@ -182,11 +185,16 @@ the take lets that send go on, and a later resend is never taken.
 
 An ack or NAK names the data epoch in ``ack_epoch``. One for the current
 epoch maps its sequences onto the entries of the current epoch, and one for
-the previous epoch onto the old-epoch entries while any of those remain.
-Any other ack or NAK changes nothing. Only entries in the range from tail to
-send are touched, so sequences that were never sent or that are already
-freed are ignored. A skipped sequence holds no entry, so the offset of the
-current epoch moves back by one at each skip.
+the previous epoch onto the old-epoch entries while any of those remain. Any
+other ack or NAK changes nothing. Only entries of the named epoch in the
+range from tail to send are touched, so sequences that were never sent or
+that are already freed are ignored. While old-epoch entries remain, an ack
+or NAK of the current epoch touches only the entries from the epoch boundary
+on, and one of the old epoch only those before it, so a sequence of one
+epoch never lands on an entry of the other (for example, an ack of sequence
+2^32 − 1 of the current epoch leaves the newest old-epoch entry alone). A
+skipped sequence holds no entry, so the offset of the current epoch moves
+back by one at each skip.
 
 The retransmit delay starts at RETX_TIMEOUT ticks and doubles at each
 expiry that requests a resend, up to 16 × RETX_TIMEOUT (saturated at

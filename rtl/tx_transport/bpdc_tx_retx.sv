@@ -174,13 +174,16 @@ module bpdc_tx_retx
   logic [31:0] offset_cur_q;
   logic [31:0] offset_old_q;
   logic [31:0] force_until_q;
+  logic        old_pend_q;
   logic        old_live;
   logic        gate;
 
   // Entries before the boundary belong to the old epoch until the tail
-  // passes it. The entry of sequence s is s plus the epoch's offset, which a
-  // skipped sequence moves back by one.
-  assign old_live = (tail_q != boundary_q) && (CountW'(boundary_q - tail_q) <= CountW'(used));
+  // reaches it. The entry of sequence s is s plus the epoch's offset, which a
+  // skipped sequence moves back by one. The old epoch is tracked by a flag
+  // rather than by the distance from the tail, because a distance cut to the
+  // table's width comes round again once the tail is far past the boundary.
+  assign old_live = old_pend_q && (tail_q != boundary_q);
   assign gate     = old_live && (send_q == boundary_q);
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
@@ -191,8 +194,14 @@ module bpdc_tx_retx
       offset_cur_q  <= '0;
       offset_old_q  <= '0;
       force_until_q <= '0;
+      old_pend_q    <= 1'b0;
     end else begin
       epoch_seen_q <= epoch_i;
+      if (epoch_wr_i) begin
+        old_pend_q <= 1'b1;
+      end else if (tail_q == boundary_q) begin
+        old_pend_q <= 1'b0;
+      end
       if (epoch_wr_i) begin
         // Entries of the epoch before the old one are abandoned
         if (old_live) begin
@@ -469,6 +478,15 @@ module bpdc_tx_retx
   assign desc_re     = turn_q ? first_ready : cand_slot_found_q;
   assign desc_raddr  = turn_q ? slot_of(send_q) : cand_slot_q;
 
+  // A resend descriptor is kept only while its entry is live and still wants
+  // the resend. Its slot may be freed and taken by a new entry while the read
+  // is on its way, and the new entry must never go out with the old one's
+  // descriptor.
+  logic rs_load_live;
+
+  assign rs_load_live = live_q[desc_slot_pipe_q[READ_LATENCY-1]]
+                     && resend_q[desc_slot_pipe_q[READ_LATENCY-1]];
+
   always_comb begin
     window = (32'(send_window_i) > TX_ENTRIES) ? (CountW + 1)'(TX_ENTRIES)
                                                : (CountW + 1)'(send_window_i);
@@ -488,8 +506,8 @@ module bpdc_tx_retx
       desc_pipe_q <= READ_LATENCY'({desc_pipe_q, desc_re});
       desc_kind_q <= READ_LATENCY'({desc_kind_q, turn_q});
       if (desc_pipe_q[READ_LATENCY-1] && !desc_kind_q[READ_LATENCY-1]) begin
-        rs_valid_q <= 1'b1;
-      end else if (take_rs) begin
+        rs_valid_q <= rs_load_live;
+      end else if (take_rs || !live_q[rs_slot_q]) begin
         rs_valid_q <= 1'b0;
       end
       if (desc_pipe_q[READ_LATENCY-1] && desc_kind_q[READ_LATENCY-1]) begin
@@ -595,6 +613,7 @@ module bpdc_tx_retx
       .old_live_i (old_live),
       .base_cur_i (offset_cur_q),
       .base_old_i (offset_old_q),
+      .boundary_i (boundary_q),
       .tail_i     (tail_q),
       .send_i     (send_q),
       .op_valid_o (op_valid),

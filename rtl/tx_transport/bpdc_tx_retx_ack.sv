@@ -33,6 +33,7 @@ module bpdc_tx_retx_ack
     input logic        old_live_i,
     input logic [31:0] base_cur_i,
     input logic [31:0] base_old_i,
+    input logic [31:0] boundary_i,
     input logic [31:0] tail_i,
     input logic [31:0] send_i,
 
@@ -121,7 +122,8 @@ module bpdc_tx_retx_ack
   logic   [        31:0]       shift_q;
   logic                        map_cur_q;
   logic                        map_old_q;
-  logic   [    OffW-1:0]       sent_q;
+  logic   [    OffW-1:0]       limit_q;
+  logic   [    OffW-1:0]       start_q;
   logic   [   SlotW-1:0]       tail_slot_q;
   logic                        resend_q;
   logic                        map_cur;
@@ -159,11 +161,36 @@ module bpdc_tx_retx_ack
     end
   end
 
+  // The entries that a packet may touch start at the tail, or at the epoch
+  // boundary for the current epoch while old-epoch entries remain, and end at
+  // send, or at the boundary for the old epoch. A sequence of one epoch thus
+  // never lands on an entry of the other.
+  logic [OffW-1:0] send_off;
+  logic [OffW-1:0] boundary_off;
+  logic [OffW-1:0] start;
+  logic [OffW-1:0] limit;
+
+  assign send_off     = OffW'(send_i - tail_i);
+  assign boundary_off = OffW'(boundary_i - tail_i);
+  assign start        = (map_cur && old_live_i) ? boundary_off : '0;
+
+  always_comb begin
+    limit = send_off;
+    if (map_old) begin
+      if (!old_live_i) begin
+        limit = '0;
+      end else if (boundary_off < send_off) begin
+        limit = boundary_off;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (state_q == ST_LOAD) begin
       resend_q    <= pkt.nak;
       tail_slot_q <= tail_i[SlotW-1:0];
-      sent_q      <= OffW'(send_i - tail_i);
+      limit_q     <= limit;
+      start_q     <= start;
       shift_q     <= (map_cur ? base_cur_i : base_old_i) - tail_i;
       span_on_q   <= span_on;
       span_lo_q   <= span_lo;
@@ -194,7 +221,8 @@ module bpdc_tx_retx_ack
   // ===========================================================================
 
   // Offsets are serial distances from the tail. A span whose upper end lies
-  // below the tail or whose lower end lies at or past send touches nothing.
+  // below the first entry of its epoch or whose lower end lies at or past the
+  // end of its epoch's entries touches nothing.
   logic [NumSpans-1:0]           clip_on;
   logic [NumSpans-1:0][OffW-1:0] clip_lo;
   logic [NumSpans-1:0][OffW-1:0] clip_hi;
@@ -205,14 +233,14 @@ module bpdc_tx_retx_ack
 
   always_comb begin
     for (int s = 0; s < NumSpans; s++) begin
-      lo_below[s] = off_lo_q[s][31];
-      hi_below[s] = off_hi_q[s][31];
-      lo_past[s] = !lo_below[s] && (off_lo_q[s] >= 32'(sent_q));
-      hi_past[s] = !hi_below[s] && (off_hi_q[s] >= 32'(sent_q));
-      clip_on[s]  = off_on_q[s] && !hi_below[s] && !lo_past[s] && (sent_q != '0)
+      lo_below[s] = off_lo_q[s][31] || (off_lo_q[s] < 32'(start_q));
+      hi_below[s] = off_hi_q[s][31] || (off_hi_q[s] < 32'(start_q));
+      lo_past[s] = !lo_below[s] && (off_lo_q[s] >= 32'(limit_q));
+      hi_past[s] = !hi_below[s] && (off_hi_q[s] >= 32'(limit_q));
+      clip_on[s]  = off_on_q[s] && !hi_below[s] && !lo_past[s] && (limit_q > start_q)
                   && (lo_below[s] || (off_lo_q[s] <= off_hi_q[s]));
-      clip_lo[s] = lo_below[s] ? '0 : OffW'(off_lo_q[s]);
-      clip_hi[s] = hi_past[s] ? sent_q - OffW'(1) : OffW'(off_hi_q[s]);
+      clip_lo[s] = lo_below[s] ? start_q : OffW'(off_lo_q[s]);
+      clip_hi[s] = hi_past[s] ? limit_q - OffW'(1) : OffW'(off_hi_q[s]);
     end
   end
 
