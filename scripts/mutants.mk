@@ -19,6 +19,7 @@ MUTANTS_COUNT ?= 6
 mutants-draw-units:
 	$(PYTHON) $(MUTANTS_SCRIPT) draw --units $(MUTANTS_UNITS) --count $(MUTANTS_COUNT)
 
-mutants:
+# The sequential equivalence proofs of surviving rows run with the mutants
+mutants: mutant-equiv
 	@mkdir -p $(BUILD)/mutants
 	TMPDIR=$(BUILD)/mutants $(PYTHON) $(MUTANTS_SCRIPT) run --timeout $(MUTANTS_TIMEOUT) --jobs $(MUTANTS_JOBS)
