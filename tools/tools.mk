@@ -23,3 +23,13 @@ sim_run_rand = $(POPPY) sim $(1) --top $(2) --seed $(3) --two-state=random:$(3) 
 
 # $(call elab_run,FILELIST,TOP): no latch, loop, undriven or multiply driven net
 elab_run = $(GATESYN) lint --top $(2) --rules chip --no-latches -f $(1)
+
+# ----------------------------------------------------------------------------
+# Equivalence of a mutated copy
+# ----------------------------------------------------------------------------
+
+MUTANT_EQCHECK := $(dir $(lastword $(MAKEFILE_LIST)))mutant_eqcheck.sh
+
+# $(call netlist_equiv_run,OUTDIR,TOP,GOLD_LIST,GATE_LIST,BUDGET_S,BLACKBOXES):
+# the netlist of the mutated copy against the RTL from one reset
+netlist_equiv_run = sh $(MUTANT_EQCHECK) $(1) $(2) $(3) $(4) $(5) "$(SYNTH_LIBS)" "$(6)"
