@@ -57,3 +57,32 @@ $(addprefix mutant-equiv-,$(MUTANT_EQUIV_ROWS)): mutant-equiv-%:
 	@cd $(MUTANT_EQUIV_OUT)/$* && timeout $(EQY_LIMIT) $(SBY) -f mutant_$*.sby \
 	  > mutant_$*.log 2>&1; status=$$?; grep -E 'summary: (engine|successful)|DONE' mutant_$*.log; \
 	[ $$status -eq 0 ] && grep -q 'DONE (PASS' mutant_$*.log
+
+# -----------------------------------------------------------------------------
+# Netlist of a mutated copy against the RTL
+# -----------------------------------------------------------------------------
+
+# The surviving rows, each synthesized from its mutated copy and compared with
+# the original RTL from one reset. Not part of CI: none of them is decided
+# within its budget, which the row's entry in the known issues records.
+MUTANT_NETLIST_ROWS    := 31 38 42
+MUTANT_NETLIST_BUDGET  ?= 900
+MUTANT_NETLIST_OUT      = $(BUILD)/mutant-netlist
+mutant_top_31          := bpdc_crypto_ghash
+mutant_boxes_31        := bpdc_gf128_mul
+mutant_top_38          := bpdc_subst
+mutant_boxes_38        :=
+mutant_top_42          := bpdc_tx_retx
+mutant_boxes_42        := bpdc_ram_1r1w
+
+.PHONY: $(addprefix mutant-netlist-,$(MUTANT_NETLIST_ROWS))
+$(addprefix mutant-netlist-,$(MUTANT_NETLIST_ROWS)): mutant-netlist-%:
+	@rm -rf $(MUTANT_NETLIST_OUT)/$* && mkdir -p $(MUTANT_NETLIST_OUT)/$*
+	@$(PYTHON) $(EQY_ROOT)/scripts/mutants.py mutate $* $(MUTANT_NETLIST_OUT)/$*/copy
+	@sed -e 's#^rtl/#$(EQY_ROOT)/rtl/#' -e 's#+incdir+rtl/#+incdir+$(EQY_ROOT)/rtl/#' \
+	  $(EQY_ROOT)/rtl/bpdc_src.f > $(MUTANT_NETLIST_OUT)/$*/gold.f
+	@cp $(MUTANT_NETLIST_OUT)/$*/gold.f $(MUTANT_NETLIST_OUT)/$*/gate.f
+	@for file in $(MUTANT_NETLIST_OUT)/$*/copy/*.sv; do \
+	  sed -i "s#^.*/$$(basename $$file)\$$#$$file#" $(MUTANT_NETLIST_OUT)/$*/gate.f; \
+	done
+	@$(call netlist_equiv_run,$(MUTANT_NETLIST_OUT)/$*,$(mutant_top_$*),$(MUTANT_NETLIST_OUT)/$*/gold.f,$(MUTANT_NETLIST_OUT)/$*/gate.f,$(MUTANT_NETLIST_BUDGET),$(mutant_boxes_$*))
