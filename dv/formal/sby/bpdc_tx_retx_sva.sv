@@ -46,10 +46,17 @@ module bpdc_tx_retx_sva
   // ===========================================================================
 
   // Each slot keeps the epoch and sequence of its entry from the allocation,
-  // and whether an ack taken into the queue since then named it.
-  logic [          31:0] slot_epoch[TX_ENTRIES];
-  logic [          31:0] slot_seq  [TX_ENTRIES];
-  logic [TX_ENTRIES-1:0] named;
+  // and whether an ack taken into the queue named it. An ack still queued at
+  // the allocation acts on the new entry when it leaves the queue, so the
+  // last eight acks taken count for it too.
+  localparam int unsigned Recent = 8;
+
+  logic       [          31:0] slot_epoch[TX_ENTRIES];
+  logic       [          31:0] slot_seq  [TX_ENTRIES];
+  logic       [TX_ENTRIES-1:0] named;
+  bpdc_thdr_t                  recent    [$];
+  logic       [          31:0] alloc_seq;
+  bit                          alloc_named;
 
   function automatic bit names(bpdc_thdr_t hdr, logic [31:0] seq);
     if (seq == hdr.ack_high) return 1'b1;
@@ -62,9 +69,19 @@ module bpdc_tx_retx_sva
     return 1'b0;
   endfunction
 
+  assign alloc_seq = head_q - offset_cur_q;
+
+  always_comb begin
+    alloc_named = 1'b0;
+    foreach (recent[k]) begin
+      if (recent[k].ack_epoch == epoch_i && names(recent[k], alloc_seq)) alloc_named = 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       named <= '0;
+      recent.delete();
     end else begin
       if (ctl_valid_i && !ctl_drop_o && ctl_hdr_i.ptype == PTYPE_ACK) begin
         for (int k = 0; k < TX_ENTRIES; k++) begin
@@ -72,9 +89,11 @@ module bpdc_tx_retx_sva
             named[k] <= 1'b1;
           end
         end
+        recent.push_back(ctl_hdr_i);
+        if (recent.size() > Recent) void'(recent.pop_front());
       end
       if (alloc_i) begin
-        named[head_q[SlotW-1:0]] <= 1'b0;
+        named[head_q[SlotW-1:0]] <= alloc_named;
       end
     end
   end
@@ -82,7 +101,7 @@ module bpdc_tx_retx_sva
   always_ff @(posedge clk_i) begin
     if (alloc_i) begin
       slot_epoch[head_q[SlotW-1:0]] <= epoch_i;
-      slot_seq[head_q[SlotW-1:0]]   <= head_q - offset_cur_q;
+      slot_seq[head_q[SlotW-1:0]]   <= alloc_seq;
     end
   end
 
