@@ -10,12 +10,18 @@ TX_TRANSPORT_SRCS := +incdir+rtl/common rtl/pkg/bpdc_pkg.sv \
                      rtl/tx_transport/bpdc_tx_retx.sv \
                      rtl/tx_transport/bpdc_tx_transport.sv \
                      $(TX_TRANSPORT_DIR)/bpdc_tx_transport_tb.sv
-TX_TRANSPORT_LOGS := sim.log sim_rand.log sim_w8.log sim_lat2.log
+TX_RETX_SRCS      := +incdir+rtl/common rtl/pkg/bpdc_pkg.sv \
+                     rtl/common/bpdc_fifo_sync.sv rtl/common/bpdc_ram_1r1w.sv \
+                     rtl/tx_transport/bpdc_tx_retx_ack.sv rtl/tx_transport/bpdc_tx_retx_read.sv \
+                     rtl/tx_transport/bpdc_tx_retx.sv dv/formal/sby/bpdc_tx_retx_sva.sv \
+                     $(TX_TRANSPORT_DIR)/bpdc_tx_retx_tb.sv
+TX_TRANSPORT_LOGS := sim.log sim_rand.log sim_w8.log sim_lat2.log sim_retx.log
 
 UNIT_TESTS += test-tx_transport
 
-# The second run starts the transport's registers random, the last two take
-# the smallest window and a two-cycle RAM read.
+# The second run starts the transport's registers random, the next two take
+# the smallest window and a two-cycle RAM read. The last runs one buffer alone
+# with its bound checks, for freed entries and acks across an epoch write.
 .PHONY: test-tx_transport
 test-tx_transport:
 	mkdir -p $(TX_TRANSPORT_OUT)
@@ -28,6 +34,8 @@ test-tx_transport:
 	grep -E '^[0-9]+ passed' $(TX_TRANSPORT_OUT)/sim_w8.log || echo 'no result'; \
 	$(call sim_run,$(TX_TRANSPORT_SRCS) -GREAD_LATENCY=2,bpdc_tx_transport_tb,5) > $(TX_TRANSPORT_OUT)/sim_lat2.log 2>&1 || status=1; \
 	grep -E '^[0-9]+ passed' $(TX_TRANSPORT_OUT)/sim_lat2.log || echo 'no result'; \
+	$(call sim_run,$(TX_RETX_SRCS),bpdc_tx_retx_tb,9) > $(TX_TRANSPORT_OUT)/sim_retx.log 2>&1 || status=1; \
+	grep -E '^[0-9]+ passed' $(TX_TRANSPORT_OUT)/sim_retx.log || echo 'no result'; \
 	mkdir -p $(RESULTS); \
 	cd $(TX_TRANSPORT_OUT) && awk '/^[0-9]+ passed, [0-9]+ failed/ { p += $$1; f += $$3; n++ } \
 	  END { if (n != $(words $(TX_TRANSPORT_LOGS))) f += $(words $(TX_TRANSPORT_LOGS)) - n; printf "%d passed, %d failed\n", p, f }' \
