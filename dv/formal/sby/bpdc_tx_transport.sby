@@ -1,15 +1,19 @@
 # =============================================================================
-# bpdc_tx_transport.sby : retransmit entry never sent after its ack
+# bpdc_tx_transport.sby : retransmit entry freed by ack or abandon, never resent
 # =============================================================================
 
 [tasks]
 bmc
 cover
+prove
 
 [options]
 bmc: mode bmc
 cover: mode cover
-depth 24
+prove: mode prove
+bmc: depth 19
+cover: depth 20
+prove: depth 4
 
 [engines]
 smtbmc yices
