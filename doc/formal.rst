@@ -50,6 +50,16 @@ free in every cycle unless the table below limits or ties it.
        search, and then takes any value in a window of 2^17 ns that spans
        the start of second 2. Each cycle may therefore step it forward or
        backward by up to eight ring spans. The transport timers are idle.
+   * - Transmit transport
+     - Destination 0 alone is enabled, with its settled stream. Its frames
+       are one word long and committed two cycles after the grant, and none
+       is cancelled. The first grant of the watched epoch and sequence
+       commits 64 bytes, every other commit 1 to 9,016 bytes but never 64.
+       The scheduler takes only an offered class and only while no read is
+       in progress. The timer configuration and the watched epoch and
+       sequence are held for the trace, and the epoch register changes
+       only in the cycle of its write, to any value. Control packets,
+       epoch writes, timer expiries and arm grants are free in every cycle.
 
 Properties
 ----------
@@ -118,17 +128,26 @@ with ``make formal`` or with its own target.
      - Pass
      - 757 s
      - ``formal-record_store-bmc``
-   * - A retransmit entry whose ack was taken after it was sent is not
-       taken for the wire again 8 cycles later (``a_never_sent_after_ack``)
+   * - A retransmit entry is freed only by an ack that named its epoch and
+       sequence, by the abandon rule or by a give-up
+       (``a_freed_by_ack_or_abandon``)
      - Transmit transport
      - 128 entries, ring of 8,192 words, window 8
-     - 24 cycles
+     - 19 cycles
      - Pass
-     - 645 s
+     - 874 s
+     - ``formal-tx_transport-bmc``
+   * - A freed retransmit entry is never taken for the wire again
+       (``a_never_sent_after_free``)
+     - Transmit transport
+     - 128 entries, ring of 8,192 words, window 8
+     - 19 cycles
+     - Pass
+     - 874 s
      - ``formal-tx_transport-bmc``
 
 The three receive transport properties are checked in one run, and so are
-the two of the record store.
+the two of the record store and the two of the transmit transport.
 
 A watched stream, epoch and sequence are chosen by the solver and held for
 the whole trace, so the receive transport's properties cover every stream
@@ -136,6 +155,17 @@ and sequence. A stream reset ends the watch, because the unit may then
 accept the same packet again. A reset request can wait behind three others
 for up to four cycles each, so the verdicts of packets of that stream taken
 before the request or within 16 cycles after it do not count.
+
+The transmit transport proof watches one entry, the first grant of a
+watched epoch and sequence that the solver chooses. It is the only entry of
+64 bytes, so a taken offer of that length is a send of it. The ports do not
+say which entry an abandon or a give-up takes, so the wrapper reads the free
+of the watched slot and its cause from destination 0's buffer, and checks
+the ack against the control packets taken at the port. Any number of acks
+and NAKs with any ranges, epoch writes and timer expiries may arrive in a
+trace. The first free of the watched entry is reached at cycle 9 by the
+abandon rule after two epoch writes, at cycle 10 by a give-up and at cycle
+13 by an ack, and a resend of it at cycle 19.
 
 The timer wheel's slot mapper needs about 40 cycles after reset for its
 derived constants. The start search and the first steps of the trackers
@@ -172,9 +202,10 @@ be empty. The cover runs are listed below.
      - 6 s
      - Pass, covers reached at cycles 20 and 21
    * - ``formal-tx_transport-cover``
-     - 1,345 s
-     - Pass. The watched entry acknowledged 9 cycles earlier, and taken a
-       second time, both reached at cycle 19
+     - 273 s
+     - Pass. The watched entry freed by the abandon rule at cycle 9, by a
+       give-up at cycle 10 and by an ack at cycle 13, and taken a second
+       time at cycle 19
 
 A forward step counts when the PHC moves by more than one period in one
 cycle. The first runs of the timer wheel proof left the configuration and
@@ -186,19 +217,37 @@ the unit. A stream reset wider than the build's stream count reset a stream
 that the wrapper did not clear, and a packet taken before a reset request
 was counted after the reset. Both were fixed in the wrapper.
 
+The first runs of the transmit transport proof with acks, NAKs, abandons
+and epoch writes failed at cycle 12 on the unit. An ack of the current
+epoch for sequence 2^32 − 1 freed the newest entry of the old epoch, which
+no ack had named. The ack engine now keeps each epoch's spans on that
+epoch's entries. The next run failed at cycle 17 on the wrapper, which did
+not count an ack taken before the watched grant that the ack engine applied
+after it.
+
 Bind files in simulation
 ------------------------
 
 The unit test targets compile each unit's bind file with its testbench, so
 every run of ``test-rx_transport``, ``test-timer_wheel`` and
 ``test-record_store`` checks the concurrent form of the properties. The
-transmit transport's bind file is compiled into every top-level test
-instead. Its concurrent form keeps the words of every stored entry, matches
-each frame read for the wire against them, and fails when every entry with
+transmit transport's two bind files are compiled into every top-level test
+instead. The first keeps the words of every stored entry, matches each
+frame read for the wire against them, and fails when every entry with
 those words had its ack taken more than 128 cycles before the take (four
-queued control packets and its own, at most 25 cycles each). A
-failed assertion fails the run. The results of the targets with the bind
-files are given below.
+queued control packets and its own, at most 25 cycles each). The second is
+bound into each destination's retransmit buffer and holds the two proved
+properties for every slot. It keeps the epoch and sequence of each slot's
+entry and whether an ack taken into the buffer's queue named it, counting
+the last eight acks taken before the allocation, which may still wait in
+the queue. It fails
+when a live entry is freed without such an ack over a sent entry, an
+abandon at drop, a give-up at the tail or a cancel
+(``a_freed_by_ack_or_abandon``). It also keeps the descriptor committed for
+each slot, and fails when a take is not of a live entry or carries another
+descriptor than the one committed for the entry in its slot
+(``a_never_sent_after_free``). A failed assertion fails the run. The
+results of the targets with the bind files are given below.
 
 .. list-table:: Unit test targets with the bind files
    :header-rows: 1
@@ -216,6 +265,9 @@ files are given below.
    * - ``test-record_store``
      - 7
      - 98 passed, 0 failed
+   * - ``test-tx_transport``
+     - 5, the fifth with the second bind file
+     - 11334 passed, 0 failed (6 in the fifth run)
 
 The close order in the bind file restarts while align_en is 0. When
 alignment is switched on again, the trackers start at the first slot whose
@@ -230,12 +282,17 @@ Not proved
 The properties below are required at the proof sizes and are not yet in
 ``make formal``.
 
-* The rest of the retransmit rule: an entry is freed only when acknowledged
-  or abandoned, and an abandoned entry is never sent again. The ports do not
-  say which entry an abandon took, so the wrapper checks only the ack half,
-  with one control packet per trace and 24 cycles. NAKs, a queued ack
-  engine and the abandon rule are checked in simulation (the bound property
-  below and the top-level tests) and by the messages model.
+* The retransmit rule beyond 19 cycles. The proof is bounded, and a
+  k-induction run of the same wrapper (task ``prove`` of the proof's
+  configuration, not part of ``make formal``) passes its base case and
+  fails its induction step at depth 4 on ``a_never_sent_after_free``, from
+  a state that no trace from reset reaches (63 s). The invariants that
+  would close it, over the descriptor RAM, the offer registers and the ack
+  engine's queue and spans, are not written. A freed slot is taken by a new
+  entry only after TX_ENTRIES allocations, so a send of an old descriptor
+  from a reused slot lies far beyond the bound. That case is checked by the
+  fifth run of ``test-tx_transport`` and, in every top-level test, by
+  ``a_never_sent_after_free`` of the second bind file.
 * A record handed out a second time. A released record returns to the tail
   of the free list, so its reuse needs sixteen allocations at two cycles
   each, beyond the record store proof's 33 cycles.

@@ -404,7 +404,13 @@ result of the default set on this release.
    ==================  ========================================================  ===============
 
 Every top-level test also checks the transmit transport's retransmit
-property (``a_never_sent_after_ack``), which is bound into the testbench.
+properties, which are bound into the testbench: no frame read for the wire
+matches only entries acknowledged long before (``a_never_sent_after_ack``),
+and in each retransmit buffer, no live entry is freed without a naming ack,
+an abandon, a give-up or a cancel (``a_freed_by_ack_or_abandon``), and no
+take carries a descriptor other than the one committed for its entry
+(``a_never_sent_after_free``). The bounded proofs of the last two are
+listed in Formal proofs, section Properties.
 
 The settled figures below were measured with clear-text packets before the
 settled stream was merged with the sealing, except the recovery figure of
