@@ -276,6 +276,39 @@ registers that slot can lie before the last slot closed earlier. The timer
 wheel testbench does this with seed 2. The proof holds align_en set, so
 its property is the same.
 
+Mutant equivalence
+------------------
+
+A surviving mutant whose change lies in a reset value or in a state that is
+never reached is proved equivalent from reset. ``make mutant-equiv`` writes
+the mutated copy of the row's file, renames its module with a ``_mutant``
+suffix, and runs a miter of the original and the copy on the same inputs.
+The miter starts with one reset, after which the reset may come again at
+any time, and registers without a reset power up alike in both copies.
+Every output is asserted equal, together with a state relation that makes
+the proof inductive. The rows proved this way are listed below.
+
+.. list-table:: Mutant equivalence proofs
+   :header-rows: 1
+   :widths: 8 42 14 12 24
+
+   * - Row
+     - State relation
+     - Depth
+     - Run time
+     - Make target
+   * - 31
+     - Every register of the GHASH engine and its multiplier equal, but for
+       the flush flag, which may differ only while no packet is open
+     - k-induction, 2
+     - 246 s
+     - ``mutant-equiv-31``
+
+``make mutants`` runs these proofs before the rows. The netlist of each
+surviving row's mutated module can also be checked against the RTL from one
+reset with ``make mutant-netlist-N`` (rows 31, 38 and 42), outside CI. None
+of the three is decided there (Tools, section Mutant netlists).
+
 Not proved
 ----------
 
