@@ -48,7 +48,7 @@ The table lists every drawn mutant and its last result.
    28, "record_store", "rtl/record_store/bpdc_record_store_read.sv:380", "double_lo_q  <= read_row && double_lo;", "double_lo_q  <= read_row || double_lo;", "test-record_store", "killed"
    29, "rx_transport", "rtl/rx_transport/bpdc_rx_transport.sv:449", "verdict_o.accept <= (s4_class_q == CLS_ACCEPT) && s4_granted;", "verdict_o.accept <= (s4_class_q == CLS_ACCEPT) || s4_granted;", "test-rx_transport", "killed"
    30, "rx_transport", "rtl/rx_transport/bpdc_rx_transport.sv:177", "init_addr_q <= init_addr_q + AddrW'(1);", "init_addr_q <= init_addr_q - AddrW'(1);", "test-rx_transport", "killed"
-   31, "crypto", "rtl/crypto/bpdc_crypto_ghash.sv:112", "flush_pending_q <= 1'b0;", "flush_pending_q <= 1'b1;", "test-crypto", "survived"
+   31, "crypto", "rtl/crypto/bpdc_crypto_ghash.sv:112", "flush_pending_q <= 1'b0;", "flush_pending_q <= 1'b1;", "test-crypto", "equivalent: sequential proof mutant-equiv-31 (dv/formal/eqy/bpdc_mutant_31.sby), k-induction from one reset on a miter of the original and the mutated copy. The flag's reset value shows only while no packet is open, where it issues nothing and is cleared at the next edge"
    32, "crypto", "rtl/crypto/bpdc_crypto_keys.sv:208", "end else if (state_q == COMMIT_IDLE && key_wr_valid_i) begin", "end else if (state_q != COMMIT_IDLE && key_wr_valid_i) begin", "test-crypto", "killed"
    33, "crypto", "rtl/crypto/bpdc_crypto_seal.sv:454", "hash_flush_o <= cur_q.sealed && (out_state_q == OUT_LENGTH);", "hash_flush_o <= cur_q.sealed && (out_state_q != OUT_LENGTH);", "test-crypto", "killed"
    34, "crypto", "rtl/crypto/bpdc_crypto_ghash.sv:131", "remaining_q <= remaining_q - COUNT_W'(1);", "remaining_q <= remaining_q + COUNT_W'(1);", "test-crypto", "killed"

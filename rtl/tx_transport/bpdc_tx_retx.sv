@@ -174,13 +174,16 @@ module bpdc_tx_retx
   logic [31:0] offset_cur_q;
   logic [31:0] offset_old_q;
   logic [31:0] force_until_q;
+  logic        old_pend_q;
   logic        old_live;
   logic        gate;
 
   // Entries before the boundary belong to the old epoch until the tail
-  // passes it. The entry of sequence s is s plus the epoch's offset, which a
-  // skipped sequence moves back by one.
-  assign old_live = (tail_q != boundary_q) && (CountW'(boundary_q - tail_q) <= CountW'(used));
+  // reaches it. The entry of sequence s is s plus the epoch's offset, which a
+  // skipped sequence moves back by one. The old epoch is tracked by a flag
+  // rather than by the distance from the tail, because a distance cut to the
+  // table's width comes round again once the tail is far past the boundary.
+  assign old_live = old_pend_q && (tail_q != boundary_q);
   assign gate     = old_live && (send_q == boundary_q);
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
@@ -191,8 +194,14 @@ module bpdc_tx_retx
       offset_cur_q  <= '0;
       offset_old_q  <= '0;
       force_until_q <= '0;
+      old_pend_q    <= 1'b0;
     end else begin
       epoch_seen_q <= epoch_i;
+      if (epoch_wr_i) begin
+        old_pend_q <= 1'b1;
+      end else if (tail_q == boundary_q) begin
+        old_pend_q <= 1'b0;
+      end
       if (epoch_wr_i) begin
         // Entries of the epoch before the old one are abandoned
         if (old_live) begin
@@ -621,6 +630,7 @@ module bpdc_tx_retx
       .old_live_i (old_live),
       .base_cur_i (offset_cur_q),
       .base_old_i (offset_old_q),
+      .boundary_i (boundary_q),
       .tail_i     (tail_q),
       .send_i     (send_q),
       .op_valid_o (op_valid),
