@@ -7,7 +7,8 @@
 module bpdc_tmr_buckets
   import bpdc_pkg::*;
 #(
-    parameter int unsigned NUM_STREAMS = 512
+    parameter int unsigned NUM_STREAMS = 512,
+    parameter int unsigned BUCKETS     = 1024
 ) (
     input  logic                 clk_i,
     // The assertions' disable iff reads the reset as data
@@ -36,8 +37,7 @@ module bpdc_tmr_buckets
   localparam int unsigned StreamIdW = (NUM_STREAMS > 1) ? $clog2(NUM_STREAMS) : 1;
   localparam int unsigned EntryW = 2 + StreamIdW;
   localparam int unsigned Entries = 1 << EntryW;
-  localparam int unsigned Buckets = 1024;
-  localparam int unsigned BucketW = 10;
+  localparam int unsigned BucketW = $clog2(BUCKETS);
   localparam int unsigned TickW = TimerDelayW + 2;
   localparam int unsigned SweepW = (EntryW > BucketW) ? EntryW : BucketW;
   localparam int unsigned ExpDepth = 4;
@@ -133,7 +133,7 @@ module bpdc_tmr_buckets
   info_t               info_rdata;
 
   bpdc_ram_1r1w #(
-      .DEPTH(Buckets),
+      .DEPTH(BUCKETS),
       .WIDTH($bits(link_t))
   ) u_heads (
       .clk_i  (clk_i),
@@ -357,7 +357,7 @@ module bpdc_tmr_buckets
 
     unique case (state_q)
       SEQ_SWEEP: begin
-        heads_we    = (32'(sweep_q) < Buckets);
+        heads_we    = (32'(sweep_q) < BUCKETS);
         heads_waddr = BucketW'(sweep_q);
         heads_wdata = '0;
         info_we     = (32'(sweep_q) < Entries);
@@ -491,7 +491,7 @@ module bpdc_tmr_buckets
   `BPDC_ASSERT(a_arm_id_range, !(take_rx || take_tx) || 32'(arm_word.id) < NUM_STREAMS, clk_i,
                rst_n_i)
   `BPDC_ASSERT(a_one_arm, !(take_rx && take_tx), clk_i, rst_n_i)
-  `BPDC_ASSERT(a_scan_not_behind, now_q + TickW'(1) - scan_tick_q <= TickW'(Buckets), clk_i,
+  `BPDC_ASSERT(a_scan_not_behind, now_q + TickW'(1) - scan_tick_q <= TickW'(BUCKETS), clk_i,
                rst_n_i)
 
 endmodule
