@@ -86,9 +86,11 @@ top-recovery_long: TOP_PARAMS = -GNUM_STREAMS=32 -GWINDOW=64 -GNUM_RECORDS=1024 
 top-window_horizon: TOP_PARAMS = -GNUM_STREAMS=16 -GWINDOW=16 -GNUM_RECORDS=1024 -GNUM_PHASORS=12 \
                                  -GRETX_BYTES=65536 -GTX_ENTRIES=128
 
-# The retransmit property of the transmit transport is bound into every run
+# The retransmit property of the transmit transport, the NAK bound and the
+# timer delivery bound are bound into every run
 TOP_SOURCES = --timescale 1ps/1ps -Irtl/common -f $(TOP_FILELIST) \
-              dv/formal/sby/bpdc_tx_transport_sva.sv dv/tb/bpdc_tb.sv dv/tb/bpdc_bridge.c
+              dv/formal/sby/bpdc_tx_transport_sva.sv dv/formal/sby/bpdc_nak_bound_sva.sv \
+              dv/formal/sby/bpdc_tmr_delivery_sva.sv dv/tb/bpdc_tb.sv dv/tb/bpdc_bridge.c
 
 # $(call TOP_PLUSARGS,TEST,DIR): the capture of TEST goes to DIR
 TOP_PLUSARGS = +test=$(1) +peer=$(TOP_PEER) +pcap=$(2)/$(1).pcap +seed=$(TOP_SEED) $(TOP_EXTRA)

@@ -14,6 +14,7 @@ RXT_FILES := -I $(RXT_ROOT)/rtl/common -I $(RXT_ROOT)/dv/unit/rx_transport $(RXT
              rtl/rx_transport/bpdc_rxt_ctl_build.sv \
              rtl/rx_transport/bpdc_rx_transport.sv \
              dv/formal/sby/bpdc_rx_transport_sva.sv \
+             dv/formal/sby/bpdc_nak_bound_sva.sv \
              dv/unit/rx_transport/bpdc_rx_transport_tb.sv \
              dv/unit/rx_transport/bpdc_rx_transport_probe_tb.sv \
              dv/unit/rx_transport/bpdc_rx_transport_model_tb.sv)

@@ -12,11 +12,11 @@ WHEEL_FILES   := $(WHEEL_FLAGS) $(addprefix $(WHEEL_ROOT)/,rtl/common/bpdc_ram_1
                  rtl/aligner/bpdc_slot_delay.sv rtl/aligner/bpdc_slot_map.sv \
                  rtl/aligner/bpdc_slot_back.sv rtl/timer_wheel/bpdc_close_track.sv \
                  rtl/timer_wheel/bpdc_tmr_buckets.sv rtl/timer_wheel/bpdc_timer_wheel.sv \
-                 dv/formal/sby/bpdc_timer_wheel_sva.sv \
+                 dv/formal/sby/bpdc_timer_wheel_sva.sv dv/formal/sby/bpdc_tmr_delivery_sva.sv \
                  dv/unit/timer_wheel/bpdc_timer_wheel_tb.sv)
 WHEEL_BUCKETS := $(WHEEL_FLAGS) $(addprefix $(WHEEL_ROOT)/,rtl/common/bpdc_ram_1r1w.sv \
                  rtl/common/bpdc_fifo_sync.sv rtl/timer_wheel/bpdc_tmr_buckets.sv \
-                 dv/unit/timer_wheel/bpdc_tmr_buckets_tb.sv)
+                 dv/formal/sby/bpdc_tmr_delivery_sva.sv dv/unit/timer_wheel/bpdc_tmr_buckets_tb.sv)
 WHEEL_LOGS    := wheel_1.log wheel_2.log wheel_rand_3.log wheel_track_rand_4.log \
                  buckets_1.log buckets_2.log buckets_s512_3.log buckets_rand_4.log
 
