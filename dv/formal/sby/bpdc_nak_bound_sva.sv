@@ -19,18 +19,20 @@ module bpdc_nak_bound_sva
     input logic                  build_done_i,
     input logic                  build_nak_i,
     input logic                  build_send_i,
+    input logic                  busy_i,
     input logic                  ctl_valid_o,
     input logic                  ctl_ready_i
 );
 
-  // Cycles from an expiry offered to taken, from a free build slot to the
-  // next build, and from a build to its packet offered. Cycles in which the
-  // transmit path holds a control packet back do not count.
-  localparam longint TakeMax  = 24;
-  localparam longint IssueMax = 30;
+  // Counted cycles from an expiry offered to its stage 4 (one for the take
+  // and four in the pipeline), from one build issued to the next, and from a
+  // build issued to its handshake. Only cycles in which the request at the
+  // head of the queue can move count.
+  localparam longint Taken    = 5;
+  localparam longint TakeMax  = 6;
   localparam longint BuildMax = 10;
-  localparam longint PopMax   = BuildMax + 1 + IssueMax;
-  localparam longint Bound    = TakeMax + 4 + 2 * NUM_STREAMS * PopMax + BuildMax;
+  localparam longint PopMax   = BuildMax + 2;
+  localparam longint Bound    = TakeMax + 2 * NUM_STREAMS * PopMax + BuildMax;
 
   // ===========================================================================
   // Expiries and the NAK requests they queue
@@ -42,44 +44,35 @@ module bpdc_nak_bound_sva
     longint             start;
   } track_t;
 
-  longint live_q;
-  logic   offered_q;
-  longint offer_start_q;
-  logic   offer_start_new;
-  longint offer_start;
-  track_t line_q    [4];
-  track_t queue     [$];
+  longint moved_q;
+  logic   refused;
+  logic   moved;
+  track_t line_q     [4];
+  track_t queue      [$];
   track_t building_q;
   logic   sending_q;
   logic   nak_due;
   longint worst;
 
-  assign nak_due         = tmr_exp_i.kind == TMR_NAK || tmr_exp_i.kind == TMR_ARRIVAL;
-  assign offer_start_new = tmr_exp_valid_i && !offered_q;
-  assign offer_start     = offer_start_new ? live_q : offer_start_q;
+  // Cycles in which the transmit path holds back a control packet, or in
+  // which no build is in flight and none is issued, do not count
+  assign nak_due = tmr_exp_i.kind == TMR_NAK || tmr_exp_i.kind == TMR_ARRIVAL;
+  assign refused = ctl_valid_o && !ctl_ready_i;
+  assign moved   = busy_i ? !refused : req_pop_i;
 
   always_comb begin
     worst = 0;
-    if (tmr_exp_valid_i && nak_due) begin
-      worst = live_q - offer_start;
+    if (queue.size() != 0) begin
+      worst = Taken + moved_q - queue[0].start;
     end
-    for (int i = 0; i < 4; i++) begin
-      if (line_q[i].valid && live_q - line_q[i].start > worst) begin
-        worst = live_q - line_q[i].start;
-      end
-    end
-    if (queue.size() != 0 && live_q - queue[0].start > worst) begin
-      worst = live_q - queue[0].start;
-    end
-    if (building_q.valid && live_q - building_q.start > worst) begin
-      worst = live_q - building_q.start;
+    if (building_q.valid && Taken + moved_q - building_q.start > worst) begin
+      worst = Taken + moved_q - building_q.start;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      live_q     <= 0;
-      offered_q  <= 1'b0;
+      moved_q    <= 0;
       building_q <= '0;
       sending_q  <= 1'b0;
       for (int i = 0; i < 4; i++) begin
@@ -87,19 +80,17 @@ module bpdc_nak_bound_sva
       end
       queue.delete();
     end else begin
-      live_q        <= live_q + ((ctl_valid_o && !ctl_ready_i) ? 0 : 1);
-      offered_q     <= tmr_exp_valid_i && !tmr_exp_ready_o;
-      offer_start_q <= offer_start;
+      moved_q <= moved_q + (moved ? 1 : 0);
 
       line_q[0] <= '{valid: tmr_exp_valid_i && tmr_exp_ready_o && nak_due,
-                     stream: StreamW'(tmr_exp_i.id), start: offer_start};
+                     stream: StreamW'(tmr_exp_i.id), start: 0};
       for (int i = 1; i < 4; i++) begin
         line_q[i] <= line_q[i-1];
       end
 
       // Stage 4 of the expiry queues a NAK, or finds one queued already
       if (line_q[3].valid && req_push_i && req_data_i == {line_q[3].stream, 1'b1}) begin
-        queue.push_back(line_q[3]);
+        queue.push_back('{valid: 1'b1, stream: line_q[3].stream, start: moved_q + (moved ? 1 : 0)});
       end
 
       if (req_pop_i && req_head_i[0]) begin
@@ -125,7 +116,7 @@ module bpdc_nak_bound_sva
 
   a_nak_bound :
   assert property (@(posedge clk_i) disable iff (!rst_n_i) worst <= Bound)
-  else $error("%m: a_nak_bound, a NAK due %0d cycles ago", worst);
+  else $error("%m: a_nak_bound, a NAK due %0d counted cycles ago", worst);
 
   // Requests leave the queue in order
   a_nak_order :
@@ -151,6 +142,7 @@ bind bpdc_rx_transport bpdc_nak_bound_sva #(
     .build_done_i   (s4_valid_q && s4_op_q.kind == OP_BUILD),
     .build_nak_i    (s4_op_q.tmr == TMR_NAK),
     .build_send_i   (s4_send_q),
+    .busy_i         (build_busy_q),
     .ctl_valid_o    (ctl_valid_o),
     .ctl_ready_i    (ctl_ready_i)
 );
