@@ -28,8 +28,7 @@ module bpdc_nak_bound_sva
   // and four in the pipeline), from one build issued to the next, and from a
   // build issued to its handshake. Only cycles in which the request at the
   // head of the queue can move count.
-  localparam longint Taken    = 5;
-  localparam longint TakeMax  = 6;
+  localparam longint TakeMax  = 5;
   localparam longint BuildMax = 10;
   localparam longint PopMax   = BuildMax + 2;
   localparam longint Bound    = TakeMax + 2 * NUM_STREAMS * PopMax + BuildMax;
@@ -63,10 +62,10 @@ module bpdc_nak_bound_sva
   always_comb begin
     worst = 0;
     if (queue.size() != 0) begin
-      worst = Taken + moved_q - queue[0].start;
+      worst = TakeMax + moved_q - queue[0].start;
     end
-    if (building_q.valid && Taken + moved_q - building_q.start > worst) begin
-      worst = Taken + moved_q - building_q.start;
+    if (building_q.valid && TakeMax + moved_q - building_q.start > worst) begin
+      worst = TakeMax + moved_q - building_q.start;
     end
   end
 
