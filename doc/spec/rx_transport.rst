@@ -190,6 +190,64 @@ issued only while every arm queue has room for the arms of every operation in
 flight, so a timer wheel that stops taking arms stalls the pipeline rather
 than losing an arm.
 
+NAK bound
+~~~~~~~~~
+
+A NAK becomes due when a TMR_NAK or TMR_ARRIVAL expiry of a stream is first
+offered on ``tmr_exp_valid_i``. When stage 4 of that expiry queues a NAK
+request, the request is finished within
+
+   B = 15 + 24 × NUM_STREAMS counted cycles
+
+of that first offer. The request is finished in the cycle of the handshake
+of its NAK on ``ctl_valid_o`` and ``ctl_ready_i``, or in stage 4 of its
+build when the build sends nothing (the stream is no longer live, or no
+sequence is left to NAK). An expiry that finds a NAK of its stream already
+queued queues nothing, and the queued NAK, which was due earlier, carries
+its news.
+
+Every cycle counts except the three kinds below, in which the request waits
+for other work or for a neighbour.
+
+* A cycle in which the expiry is offered and not taken.
+* A cycle in which the request is queued, no build is in flight and no
+  build is issued.
+* A cycle in which ``ctl_valid_o`` is high and ``ctl_ready_i`` is low.
+
+An expiry or a queued build waits in the first two kinds only while the
+pipeline issues a stream reset, an expiry or a data packet first, while the
+stream it needs is in stages 1 to 3, while an arm queue has no room for the
+arms in flight, or during the clearing sweep after reset. Each stream reset,
+expiry and data packet issued in that time therefore adds at most four
+cycles to the wait (its issue and three cycles of its stream in stages 1 to
+3), and each cycle in which the timer wheel or the transmit path holds back
+adds one.
+
+The counted figure follows from the pipeline. The take and stages 1 to 4
+of the expiry take 5 cycles. One pending bit per stream and kind leaves at
+most 2 × NUM_STREAMS − 1 requests ahead, so the request is issued at the
+latest as the 2 × NUM_STREAMS-th build from the queueing. A build is issued
+at most 12 counted cycles after the previous one, or after the queueing:
+stages 1 to 4, up to five cycles of range extraction (four ranges and the
+end), the handshake, and the cycle of the next issue. The request's own
+build reaches its handshake 10 counted cycles after its issue. The values of
+B at the stream counts of the builds are listed below.
+
+.. table:: NAK bound in counted cycles
+
+   ===========  ===========
+   NUM_STREAMS  B (cycles)
+   ===========  ===========
+   4            111
+   16           399
+   64           1,551
+   512          12,303
+   ===========  ===========
+
+The bound is proved for every trace at 4 streams and a window of 8, and it
+is checked as a concurrent assertion in every unit and top-level simulation
+(Formal proofs, section Properties).
+
 Counters
 ~~~~~~~~
 
