@@ -50,14 +50,23 @@ free in every cycle unless the table below limits or ties it.
        search, and then takes any value in a window of 2^17 ns that spans
        the start of second 2. Each cycle may therefore step it forward or
        backward by up to eight ring spans. The transport timers are idle.
+   * - Receive transport, NAK bound
+     - Stream numbers are below the stream count, packets are data packets
+       with the peer address tied to zero, and the timer wheel offers only
+       receive kinds and holds an expiry on its port until it is taken. The
+       timer and epoch registers are tied, with ``epoch_valid`` set and a
+       give-up count of 2. Nothing limits the rates of packets, expiries,
+       stream resets, arm handshakes or control handshakes, because the
+       bound does not count the cycles in which they hold the NAK back.
 
 Properties
 ----------
 
-The proved properties are listed below. Each is a bounded proof, which
-holds for every trace of the stated number of cycles from reset. Run times
-are wall-clock times of one run on a shared machine, and each proof runs
-with ``make formal`` or with its own target.
+The proved properties are listed below. A bounded proof holds for every
+trace of the stated number of cycles from reset, and a proof by induction
+holds for every trace of any length. Run times are wall-clock times of one
+run on a shared machine, and each proof runs with ``make formal`` or with
+its own target.
 
 .. list-table:: Proved properties
    :header-rows: 1
@@ -126,9 +135,32 @@ with ``make formal`` or with its own target.
      - Pass
      - 645 s
      - ``formal-tx_transport-bmc``
+   * - A NAK queued by a NAK or arrival expiry is handed to the transmit
+       path, or its build ends without a packet, within 15 + 24 ×
+       NUM_STREAMS counted cycles (111) of the expiry's first offer
+       (``a_nak_bound``)
+     - Receive transport
+     - 4 streams, window 8
+     - Full (induction, depth 4)
+     - Pass
+     - 59 s
+     - ``formal-nak_bound-prove``
 
 The three receive transport properties are checked in one run, and so are
 the two of the record store.
+
+The NAK bound counts the cycles that the receive transport chapter names,
+so the proof needs no rates from its neighbours. The wrapper follows one
+NAK or arrival expiry of a watched stream, chosen by the solver, through
+the take, the pipeline, the request queue and the build, and reads the
+unit's own pipeline registers, request queue and state RAM to do so. The
+induction rests on invariants proved with it: the request queue and the
+build in flight hold exactly the pending bits set in the state RAM, every
+copy of a stream's state in the pipeline agrees with the RAM on those bits,
+two stages never hold one stream, and the age of the build in flight
+matches the stage or the range extraction step it is in. The first of these
+is also the reason the request queue never overflows. A copy of the unit
+whose range extraction may take a fifth step fails the proof.
 
 A watched stream, epoch and sequence are chosen by the solver and held for
 the whole trace, so the receive transport's properties cover every stream
@@ -171,6 +203,10 @@ be empty. The cover runs are listed below.
    * - ``formal-record_store-cover``
      - 6 s
      - Pass, covers reached at cycles 20 and 21
+   * - ``formal-nak_bound-cover``
+     - 749 s
+     - Pass. A watched NAK is handed over at cycle 20, and a watched
+       request is issued after two or more other builds at cycle 26
    * - ``formal-tx_transport-cover``
      - 1,345 s
      - Pass. The watched entry acknowledged 9 cycles earlier, and taken a
@@ -197,8 +233,19 @@ instead. Its concurrent form keeps the words of every stored entry, matches
 each frame read for the wire against them, and fails when every entry with
 those words had its ack taken more than 128 cycles before the take (four
 queued control packets and its own, at most 25 cycles each). A
-failed assertion fails the run. The results of the targets with the bind
-files are given below.
+failed assertion fails the run.
+
+The NAK bound's bind file is compiled into the receive transport's unit
+test and every top-level test, and the timer delivery bound's bind file
+into the timer wheel's unit tests and every top-level test. The NAK bound
+in simulation follows every NAK request, not one watched stream, counts the
+same cycles as the proof, and takes the bound of the build's stream count.
+The timer delivery bound follows every running timer, takes the 1,024
+buckets and 3 × NUM_STREAMS + 2 timers of the build, and does not count the
+cycles in which the walk waits for room in a full expiry queue, because the
+bound assumes that each expiry port takes its expiry at once. It is checked
+only while the tick is at least the bound divided by the bucket count. The
+results of the targets with the bind files are given below.
 
 .. list-table:: Unit test targets with the bind files
    :header-rows: 1
@@ -243,8 +290,6 @@ The properties below are required at the proof sizes and are not yet in
   liveness property, which the bounded proof of the record store does not
   cover. Its reference model counts a record as free from the update that
   brings its count to zero.
-* A NAK leaves within a stated bound (receive transport with the timer
-  wheel).
 * Close order across a ring jump. The jump search reloads the trackers
   about 35 cycles after it starts, beyond the timer wheel proof's depth.
   The proof also starts from one PHC value and one slot configuration.

@@ -101,7 +101,9 @@ Each timer is named by its kind and id, where the id is the stream for
 TMR_ACK, TMR_NAK and TMR_ARRIVAL and the destination for TMR_RETX. One RAM
 entry per kind and id holds the timer's expiry tick and its links in a
 doubly linked list, and a RAM of 1,024 bucket heads holds one list per
-bucket. A timer that expires at tick E sits in bucket E mod 1,024.
+bucket. A timer that expires at tick E sits in bucket E mod 1,024. The
+bucket count is the parameter BUCKETS of ``bpdc_tmr_buckets``, a power of
+two, which is 1,024 in every build and smaller only in a proof.
 
 The tick is tick_div core cycles long, and never shorter than 16 cycles. An
 arm with delay D ticks (D = 0 counts as 1) sets the expiry to the current
