@@ -143,7 +143,7 @@ its own target.
      - 4 streams, window 8
      - Full (induction, depth 4)
      - Pass
-     - 59 s
+     - 44 s
      - ``formal-nak_bound-prove``
 
 The three receive transport properties are checked in one run, and so are
@@ -290,6 +290,18 @@ The properties below are required at the proof sizes and are not yet in
   liveness property, which the bounded proof of the record store does not
   cover. Its reference model counts a record as free from the update that
   brings its count to zero.
+* The delivery bound of the transport timers (timer wheel chapter,
+  section Delivery bound). At 1,024 buckets and 14 timers the bound is
+  9,328 cycles, beyond any depth a bounded proof reaches. The wrapper
+  ``bpdc_tmr_delivery_fv.sv`` therefore instantiates the timer buckets
+  with 2 buckets and lets at most one timer run at a time, which gives a
+  bound of 26 cycles at the shortest tick of 16 cycles. Arms and cancels on
+  both ports are free in every cycle, with delays below four rounds, and
+  both expiry ports take every expiry at once. Its bounded proof to depth
+  68 (the clearing sweep and twice the bound), ``formal-tmr_delivery-bmc``,
+  had not finished after 25 minutes, so it is left out of ``make formal``
+  and runs only by its own target. Every simulation checks the bound with
+  the bind file instead.
 * Close order across a ring jump. The jump search reloads the trackers
   about 35 cycles after it starts, beyond the timer wheel proof's depth.
   The proof also starts from one PHC value and one slot configuration.
