@@ -300,8 +300,10 @@ The properties below are required at the proof sizes and are not yet in
   both expiry ports take every expiry at once. Its bounded proof to depth
   68 (the clearing sweep and twice the bound), ``formal-tmr_delivery-bmc``,
   had not finished after 25 minutes, so it is left out of ``make formal``
-  and runs only by its own target. Every simulation checks the bound with
-  the bind file instead.
+  and runs only by its own target. Its cover run,
+  ``formal-tmr_delivery-cover``, passes in 121 s, with a timer sent out at
+  cycle 37 and one that waited a quarter of the bound at cycle 39. Every
+  simulation checks the bound with the bind file instead.
 * Close order across a ring jump. The jump search reloads the trackers
   about 35 cycles after it starts, beyond the timer wheel proof's depth.
   The proof also starts from one PHC value and one slot configuration.

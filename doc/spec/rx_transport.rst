@@ -203,8 +203,8 @@ of that first offer. The request is finished in the cycle of the handshake
 of its NAK on ``ctl_valid_o`` and ``ctl_ready_i``, or in stage 4 of its
 build when the build sends nothing (the stream is no longer live, or no
 sequence is left to NAK). An expiry that finds a NAK of its stream already
-queued queues nothing, and the queued NAK, which was due earlier, carries
-its news.
+queued queues nothing, and the queued NAK, which was due earlier, serves
+both.
 
 Every cycle counts except the three kinds below, in which the request waits
 for other work or for a neighbour.
