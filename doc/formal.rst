@@ -58,6 +58,13 @@ free in every cycle unless the table below limits or ties it.
        give-up count of 2. Nothing limits the rates of packets, expiries,
        stream resets, arm handshakes or control handshakes, because the
        bound does not count the cycles in which they hold the NAK back.
+   * - Timer buckets, delivery bound
+     - The timer buckets are instantiated with 2 buckets and the shortest
+       tick of 16 cycles. The receive port arms its three kinds for the
+       four streams and the transmit port the retransmit timer of the two
+       destinations, with delays below four rounds, cancels allowed, in any
+       cycle. A new timer starts only while no other runs. Both expiry
+       ports take every expiry at once.
 
 Properties
 ----------
@@ -145,6 +152,15 @@ its own target.
      - Pass
      - 44 s
      - ``formal-nak_bound-prove``
+   * - A due transport timer is sent out within 9 × buckets + 8 × running
+       timers cycles (26) of the start of its due tick
+       (``a_delivery_bound``)
+     - Timer buckets
+     - 4 streams, 2 buckets, one running timer
+     - 68 cycles
+     - Pass
+     - 198 s
+     - ``formal-tmr_delivery-bmc``
 
 The three receive transport properties are checked in one run, and so are
 the two of the record store.
@@ -161,6 +177,16 @@ two stages never hold one stream, and the age of the build in flight
 matches the stage or the range extraction step it is in. The first of these
 is also the reason the request queue never overflows. A copy of the unit
 whose range extraction may take a fifth step fails the proof.
+
+The timer delivery bound of the timer wheel chapter is 9 × 1,024 + 8 × 14
+cycles at the proof size, far beyond any depth a bounded proof reaches. Its
+wrapper therefore sets the bucket count of the timer buckets to 2 and lets
+one timer run at a time, so the bound is 26 cycles. The clearing sweep takes
+16 cycles, so a depth of 68 covers twice the bound after it. Arms, re-arms
+and cancels are free in every cycle, including those that remove the entry
+under the walk's cursor. The wrapper follows one timer chosen by the
+solver, and only the low 6 bits of the tick are compared, which is enough
+because every delay is below 8 ticks.
 
 A watched stream, epoch and sequence are chosen by the solver and held for
 the whole trace, so the receive transport's properties cover every stream
@@ -207,6 +233,10 @@ be empty. The cover runs are listed below.
      - 749 s
      - Pass. A watched NAK is handed over at cycle 20, and a watched
        request is issued after two or more other builds at cycle 26
+   * - ``formal-tmr_delivery-cover``
+     - 121 s
+     - Pass. A timer is sent out at cycle 37, and one that waited a quarter
+       of the bound or more at cycle 39
    * - ``formal-tx_transport-cover``
      - 1,345 s
      - Pass. The watched entry acknowledged 9 cycles earlier, and taken a
@@ -290,20 +320,13 @@ The properties below are required at the proof sizes and are not yet in
   liveness property, which the bounded proof of the record store does not
   cover. Its reference model counts a record as free from the update that
   brings its count to zero.
-* The delivery bound of the transport timers (timer wheel chapter,
-  section Delivery bound). At 1,024 buckets and 14 timers the bound is
-  9,328 cycles, beyond any depth a bounded proof reaches. The wrapper
-  ``bpdc_tmr_delivery_fv.sv`` therefore instantiates the timer buckets
-  with 2 buckets and lets at most one timer run at a time, which gives a
-  bound of 26 cycles at the shortest tick of 16 cycles. Arms and cancels on
-  both ports are free in every cycle, with delays below four rounds, and
-  both expiry ports take every expiry at once. Its bounded proof to depth
-  68 (the clearing sweep and twice the bound), ``formal-tmr_delivery-bmc``,
-  had not finished after 25 minutes, so it is left out of ``make formal``
-  and runs only by its own target. Its cover run,
-  ``formal-tmr_delivery-cover``, passes in 121 s, with a timer sent out at
-  cycle 37 and one that waited a quarter of the bound at cycle 39. Every
-  simulation checks the bound with the bind file instead.
+* The delivery bound of the transport timers at 1,024 buckets and 14
+  timers, where it is 9,328 cycles, beyond any depth a bounded proof
+  reaches, and on the reduced wheel with more than one running timer.
+  Bounded runs with 2, 3 and 4 running timers (bounds of 34, 42 and 50
+  cycles) stopped in the first frames in which the bound could be broken
+  and did not finish within the time limit. Every simulation checks the
+  bound at the build's size with the bind file.
 * Close order across a ring jump. The jump search reloads the trackers
   about 35 cycles after it starts, beyond the timer wheel proof's depth.
   The proof also starts from one PHC value and one slot configuration.

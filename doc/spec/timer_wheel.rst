@@ -159,12 +159,14 @@ At the reset value of TICK_DIV (480 cycles) a TMR_RETX expiry leaves within
 arm removes the entry under the walk's cursor at the end of its list, which
 makes the walk start its bucket again. Such a restart is not counted above.
 
-The bound has not been proved. Every unit and top-level simulation checks
-it as a concurrent assertion, without the cycles in which the walk waits
-for room in a full expiry queue, and checks that no timer is sent out before
-its tick. A bounded proof on a wheel of 2 buckets with one running timer
-(bound 26 cycles, depth 68) did not finish within the time limit of a proof
-run (Formal proofs, section Not proved).
+Every unit and top-level simulation checks the bound as a concurrent
+assertion, without the cycles in which the walk waits for room in a full
+expiry queue, and checks that no timer is sent out before its tick. The
+bound is proved only on a reduced wheel of 2 buckets with one running timer
+(26 cycles, to a depth of 68 cycles), with arms free in every cycle. At
+1,024 buckets, and with more than one running timer, it is not proved
+(Formal proofs, sections Properties and Not proved).
+
 After reset the sequencer clears the bucket heads and the entries, one word
 per cycle (2^max(10, 2 + log2 NUM_STREAMS) cycles), and takes no arm until
 it is done. The tick starts counting when the clear ends.

@@ -12,18 +12,16 @@ TASKS  := bmc cover
 
 FORMAL_RUNS := $(foreach p,$(PROOFS),$(foreach t,$(TASKS),formal-$(p)-$(t)))
 
-# The NAK bound is proved by induction. The timer delivery bound runs only
-# by its own targets, because its bounded proof does not finish within the
-# time limit.
-FORMAL_RUNS  += formal-nak_bound-prove formal-nak_bound-cover
-FORMAL_EXTRA := formal-tmr_delivery-bmc formal-tmr_delivery-cover
+# The NAK bound is proved by induction, the timer delivery bound to a depth
+FORMAL_RUNS += formal-nak_bound-prove formal-nak_bound-cover \
+               formal-tmr_delivery-bmc formal-tmr_delivery-cover
 
-.PHONY: formal $(FORMAL_RUNS) $(FORMAL_EXTRA)
+.PHONY: formal $(FORMAL_RUNS)
 formal: $(FORMAL_RUNS)
 
 # A failed, undecided or timed-out run fails the target, and so does a cover
 # that is never reached, because the bounded proof would then be empty.
-$(FORMAL_RUNS) $(FORMAL_EXTRA): formal-%:
+$(FORMAL_RUNS): formal-%:
 	@mkdir -p $(FORMAL_OUT)
 	@run=$*; proof=$${run%-*}; task=$${run##*-}; \
 	cd $(FORMAL_DIR) && timeout $(FORMAL_LIMIT) $(SBY) -f -d $(FORMAL_OUT)/$$run \
