@@ -230,7 +230,7 @@ be empty. The cover runs are listed below.
      - 6 s
      - Pass, covers reached at cycles 20 and 21
    * - ``formal-nak_bound-cover``
-     - 749 s
+     - 297 s
      - Pass. A watched NAK is handed over at cycle 20, and a watched
        request is issued after two or more other builds at cycle 26
    * - ``formal-tmr_delivery-cover``
