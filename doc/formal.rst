@@ -286,7 +286,7 @@ results of the targets with the bind files are given below.
      - Result
    * - ``test-rx_transport``
      - 13
-     - 51390 passed, 0 failed
+     - 51693 passed, 0 failed
    * - ``test-timer_wheel``
      - 8
      - 3461788 passed, 0 failed
