@@ -63,14 +63,30 @@ free in every cycle unless the table below limits or ties it.
        The RAMs of the retransmit buffers answer a read in one cycle
        (READ_LATENCY of 1), where the default build takes four, so that the
        proof depth covers whole sends.
+   * - Receive transport, NAK bound
+     - Stream numbers are below the stream count, packets are data packets
+       with the peer address tied to zero, and the timer wheel offers only
+       receive kinds and holds an expiry on its port until it is taken. The
+       timer and epoch registers are tied, with ``epoch_valid`` set and a
+       give-up count of 2. Nothing limits the rates of packets, expiries,
+       stream resets, arm handshakes or control handshakes, because the
+       bound does not count the cycles in which they hold the NAK back.
+   * - Timer buckets, delivery bound
+     - The timer buckets are instantiated with 2 buckets and the shortest
+       tick of 16 cycles. The receive port arms its three kinds for the
+       four streams and the transmit port the retransmit timer of the two
+       destinations, with delays below four rounds, cancels allowed, in any
+       cycle. A new timer starts only while no other runs. Both expiry
+       ports take every expiry at once.
 
 Properties
 ----------
 
-The proved properties are listed below. Each is a bounded proof, which
-holds for every trace of the stated number of cycles from reset. Run times
-are wall-clock times of one run on a shared machine, and each proof runs
-with ``make formal`` or with its own target.
+The proved properties are listed below. A bounded proof holds for every
+trace of the stated number of cycles from reset, and a proof by induction
+holds for every trace of any length. Run times are wall-clock times of one
+run on a shared machine, and each proof runs with ``make formal`` or with
+its own target.
 
 .. list-table:: Proved properties
    :header-rows: 1
@@ -148,9 +164,51 @@ with ``make formal`` or with its own target.
      - Pass
      - 874 s
      - ``formal-tx_transport-bmc``
+   * - A NAK queued by a NAK or arrival expiry is handed to the transmit
+       path, or its build ends without a packet, within 15 + 24 ×
+       NUM_STREAMS counted cycles (111) of the expiry's first offer
+       (``a_nak_bound``)
+     - Receive transport
+     - 4 streams, window 8
+     - Full (induction, depth 4)
+     - Pass
+     - 44 s
+     - ``formal-nak_bound-prove``
+   * - A due transport timer is sent out within 9 × buckets + 8 × running
+       timers cycles (26) of the start of its due tick
+       (``a_delivery_bound``)
+     - Timer buckets
+     - 4 streams, 2 buckets, one running timer
+     - 68 cycles
+     - Pass
+     - 198 s
+     - ``formal-tmr_delivery-bmc``
 
 The three receive transport properties are checked in one run, and so are
 the two of the record store and the two of the transmit transport.
+
+The NAK bound counts the cycles that the receive transport chapter names,
+so the proof needs no rates from its neighbours. The wrapper follows one
+NAK or arrival expiry of a watched stream, chosen by the solver, through
+the take, the pipeline, the request queue and the build, and reads the
+unit's own pipeline registers, request queue and state RAM to do so. The
+induction rests on invariants proved with it: the request queue and the
+build in flight hold exactly the pending bits set in the state RAM, every
+copy of a stream's state in the pipeline agrees with the RAM on those bits,
+two stages never hold one stream, and the age of the build in flight
+matches the stage or the range extraction step it is in. The first of these
+is also the reason the request queue never overflows. A copy of the unit
+whose range extraction may take a fifth step fails the proof.
+
+The timer delivery bound of the timer wheel chapter is 9 × 1,024 + 8 × 14
+cycles at the proof size, far beyond any depth a bounded proof reaches. Its
+wrapper therefore sets the bucket count of the timer buckets to 2 and lets
+one timer run at a time, so the bound is 26 cycles. The clearing sweep takes
+16 cycles, so a depth of 68 covers twice the bound after it. Arms, re-arms
+and cancels are free in every cycle, including those that remove the entry
+under the walk's cursor. The wrapper follows one timer chosen by the
+solver, and only the low 6 bits of the tick are compared, which is enough
+because every delay is below 8 ticks.
 
 A watched stream, epoch and sequence are chosen by the solver and held for
 the whole trace, so the receive transport's properties cover every stream
@@ -204,6 +262,14 @@ be empty. The cover runs are listed below.
    * - ``formal-record_store-cover``
      - 6 s
      - Pass, covers reached at cycles 20 and 21
+   * - ``formal-nak_bound-cover``
+     - 297 s
+     - Pass. A watched NAK is handed over at cycle 20, and a watched
+       request is issued after two or more other builds at cycle 26
+   * - ``formal-tmr_delivery-cover``
+     - 121 s
+     - Pass. A timer is sent out at cycle 37, and one that waited a quarter
+       of the bound or more at cycle 39
    * - ``formal-tx_transport-cover``
      - 273 s
      - Pass. The watched entry freed by the abandon rule at cycle 9, by a
@@ -250,6 +316,19 @@ abandon at drop, a give-up at the tail or a cancel
 each slot, and fails when a take is not of a live entry or carries another
 descriptor than the one committed for the entry in its slot
 (``a_never_sent_after_free``). A failed assertion fails the run. The
+queued control packets and its own, at most 25 cycles each). A
+failed assertion fails the run.
+
+The NAK bound's bind file is compiled into the receive transport's unit
+test and every top-level test, and the timer delivery bound's bind file
+into the timer wheel's unit tests and every top-level test. The NAK bound
+in simulation follows every NAK request, not one watched stream, counts the
+same cycles as the proof, and takes the bound of the build's stream count.
+The timer delivery bound follows every running timer, takes the 1,024
+buckets and 3 × NUM_STREAMS + 2 timers of the build, and does not count the
+cycles in which the walk waits for room in a full expiry queue, because the
+bound assumes that each expiry port takes its expiry at once. It is checked
+only while the tick is at least the bound divided by the bucket count. The
 results of the targets with the bind files are given below.
 
 .. list-table:: Unit test targets with the bind files
@@ -261,7 +340,7 @@ results of the targets with the bind files are given below.
      - Result
    * - ``test-rx_transport``
      - 13
-     - 51390 passed, 0 failed
+     - 51693 passed, 0 failed
    * - ``test-timer_wheel``
      - 8
      - 3461788 passed, 0 failed
@@ -336,8 +415,13 @@ The properties below are required at the proof sizes and are not yet in
   liveness property, which the bounded proof of the record store does not
   cover. Its reference model counts a record as free from the update that
   brings its count to zero.
-* A NAK leaves within a stated bound (receive transport with the timer
-  wheel).
+* The delivery bound of the transport timers at 1,024 buckets and 14
+  timers, where it is 9,328 cycles, beyond any depth a bounded proof
+  reaches, and on the reduced wheel with more than one running timer.
+  Bounded runs with 2, 3 and 4 running timers (bounds of 34, 42 and 50
+  cycles) stopped in the first frames in which the bound could be broken
+  and did not finish within the time limit. Every simulation checks the
+  bound at the build's size with the bind file.
 * Close order across a ring jump. The jump search reloads the trackers
   about 35 cycles after it starts, beyond the timer wheel proof's depth.
   The proof also starts from one PHC value and one slot configuration.

@@ -101,7 +101,9 @@ Each timer is named by its kind and id, where the id is the stream for
 TMR_ACK, TMR_NAK and TMR_ARRIVAL and the destination for TMR_RETX. One RAM
 entry per kind and id holds the timer's expiry tick and its links in a
 doubly linked list, and a RAM of 1,024 bucket heads holds one list per
-bucket. A timer that expires at tick E sits in bucket E mod 1,024.
+bucket. A timer that expires at tick E sits in bucket E mod 1,024. The
+bucket count is the parameter BUCKETS of ``bpdc_tmr_buckets``, a power of
+two, which is 1,024 in every build and smaller only in a proof.
 
 The tick is tick_div core cycles long, and never shorter than 16 cycles. An
 arm with delay D ticks (D = 0 counts as 1) sets the expiry to the current
@@ -155,8 +157,16 @@ first, which adds at most 4 cycles for each receive timer in the round.
 At the reset value of TICK_DIV (480 cycles) a TMR_RETX expiry leaves within
 21,520 cycles (45 µs) of its tick at 512 streams. The bound assumes that no
 arm removes the entry under the walk's cursor at the end of its list, which
-makes the walk start its bucket again. Such a restart is not counted above,
-and the bound has not been proved.
+makes the walk start its bucket again. Such a restart is not counted above.
+
+Every unit and top-level simulation checks the bound as a concurrent
+assertion, without the cycles in which the walk waits for room in a full
+expiry queue, and checks that no timer is sent out before its tick. The
+bound is proved only on a reduced wheel of 2 buckets with one running timer
+(26 cycles, to a depth of 68 cycles), with arms free in every cycle. At
+1,024 buckets, and with more than one running timer, it is not proved
+(Formal proofs, sections Properties and Not proved).
+
 After reset the sequencer clears the bucket heads and the entries, one word
 per cycle (2^max(10, 2 + log2 NUM_STREAMS) cycles), and takes no arm until
 it is done. The tick starts counting when the clear ends.
