@@ -27,6 +27,9 @@ module bpdc_subst_cordic_stage #(
 );
 
   // atan(2^-i) in units of 2^-32 turn
+  // Coverage is off over the table, because it is evaluated only during
+  // elaboration for Step and its lines never run in simulation
+  // verilator coverage_off
   function automatic logic [31:0] atan_turns(input int unsigned i);
     unique case (i)
       0:       return 32'h20000000;
@@ -56,6 +59,7 @@ module bpdc_subst_cordic_stage #(
       default: return 32'h0;
     endcase
   endfunction
+  // verilator coverage_on
 
   localparam logic [31:0] Step = atan_turns(ITER);
 
@@ -67,8 +71,11 @@ module bpdc_subst_cordic_stage #(
   logic signed [WIDTH-1:0] y_term;
   logic        [     31:0] step;
 
-  // Vectoring drives y to zero, rotation drives z to zero
+  // Vectoring drives y to zero, rotation drives z to zero. Coverage is off
+  // over the select, because VECTOR fixes one arm in every instance.
+  // verilator coverage_off
   assign turn_up = VECTOR ? y_i[WIDTH-1] : !z_i[31];
+  // verilator coverage_on
   assign x_shift = x_i >>> ITER;
   assign y_shift = y_i >>> ITER;
   assign x_term  = bypass_i ? '0 : x_shift;
