@@ -89,9 +89,10 @@ test:
 	-@$(MAKE) --no-print-directory -k $(UNIT_TESTS) $(TOP_TESTS)
 	@$(PYTHON) scripts/summarize.py $(RESULTS) $(UNIT_TESTS) $(TOP_TESTS)
 
-# Top-level tests under Verilator, then the line and branch targets
+# Top-level tests under Verilator, then the line, branch and cover point
+# targets
 coverage: coverage-top
-	@$(PYTHON) scripts/coverage_check.py $(RESULTS)/coverage-top.log
+	@$(PYTHON) scripts/coverage_check.py $(RESULTS)/coverage-top.log $(VL_MERGED)
 
 clean:
 	rm -rf $(BUILD)
