@@ -18,7 +18,7 @@ peers and the one transaction-level reference model of the block. A DPI-C
 bridge starts it as a child process and exchanges one line per message with
 it, so the peers react to the block's acks, NAKs and frames in simulated
 time. The same testbench runs in the simulator for the tests and under
-Verilator for line and branch coverage.
+Verilator for line, branch and cover point coverage.
 
 The parts of the environment are listed below.
 
@@ -579,8 +579,8 @@ the simulator unless the table names Verilator, with the build of section
 Running. The tests ``line_rate`` and ``gcm_rate_rekey`` run with 512
 streams and 16,384 records, and ``gcm_jumbo`` with 128 streams. The lead
 latencies were measured by ``make top-latency-seeds`` with sealing on. The
-stamp errors, run times and coverage were measured before sealing was built
-and were not measured again.
+stamp errors and run times were measured before sealing was built and were
+not measured again. Section Coverage gives the coverage figures.
 
 .. table:: Measured figures
 
@@ -601,8 +601,6 @@ and were not measured again.
                                                    (primary) and 433 to 435 (backup)
                                                    core cycles
    Default set, six jobs in parallel               65 s, 198 s of processor time
-   Line coverage of the default set (Verilator)    93.5 %
-   Branch coverage of the default set (Verilator)  94.7 %
    ==============================================  ===============================
 
 The substitution figures below name the target that measured them.
@@ -649,17 +647,12 @@ its log and capture under ``$(BUILD)/top`` and ends with the line
                             each destination over all of them
    ``test-gcm``             The cipher unit testbench on its cases
    ``gcm-cases``            Write the cipher unit cases again
-   ``coverage-top``         The default set under Verilator with ``--coverage``
-                            and ``--assert``, then the coverage totals and
-                            annotation
+   ``coverage-top``         The default set under Verilator with line, branch
+                            and user coverage and ``--assert``, then the merged
+                            totals and annotation (section Coverage)
+   ``coverage``             ``coverage-top``, then the check of the targets
+   ``vl-NAME``              One test under Verilator
    =======================  ======================================================
-
-One region of the RTL is excluded from coverage. The AES S-box table is
-marked off for Verilator's coverage, because each of its 256 entries in
-every instance of the AES pipeline would be a cover point of its own, and
-the coverage build would take over an hour to compile. The table is checked
-against the cryptography package by ``test-gcm`` and by every sealed
-top-level test.
 
 The build is the one below unless ``TOP_PARAMS`` is given.
 
@@ -679,3 +672,78 @@ The build is the one below unless ``TOP_PARAMS`` is given.
 The slot period is scaled through a base length of 1 ms, so 50 reports per
 second gives a 20 µs slot. The tests use a 10 µs real-time deadline, a 40 µs
 settled horizon and a 10 µs future window unless they say otherwise.
+
+Coverage
+========
+
+Coverage is measured by Verilator on the default set. The top-level
+testbench is built with ``--coverage-line --coverage-user`` and ``--assert``,
+which gives line, branch and user (cover property) points. Toggle and
+expression points are not measured. Two builds are made. The first has the
+parameters of the top-level build and runs every test of the default set
+except ``window_horizon``, which runs in a second build at WINDOW 16. Each
+test writes a point file of its own, and ``coverage-top`` merges them into
+``merged.dat`` and writes the totals and the annotated sources. Unit
+testbenches are not run under Verilator, so every figure comes from the
+top-level tests alone.
+
+Verilator keeps one copy of a module for every set of parameters with which
+it is instanced, and counts the points of each copy. A line of the CORDIC
+stage therefore counts 48 times in the first build, once for each of the 24
+rotation and 24 vectoring stages. The copies are named in the order in which
+Verilator meets their parameter sets, so some copies of the WINDOW 16 build
+have names of their own and count as further points in the merge.
+
+``make coverage`` passes when every test of the run passes, line and branch
+coverage each reach 90 % of their points, and every cover point is reached
+or listed with its reason in ``dv/cover_unreached.txt``. A cover point is one
+``BPDC_COVER`` property of a module, named MODULE.LABEL (for example
+``bpdc_fifo_sync.c_full``), and it is reached when any instance of the
+module reaches it. A listed point that is reached, or that names no cover
+property of the RTL, fails the check, so the list is kept current.
+
+Exclusions
+----------
+
+The regions below are marked off for Verilator's coverage with
+``verilator coverage_off``, each with its reason beside it in the source.
+
+.. table:: Coverage exclusions
+
+   ============================  ================  ==================================================
+   Module                        Region            Reason
+   ============================  ================  ==================================================
+   ``bpdc_aes_sbox``             S-box table       Each of its 256 entries in every instance of the
+                                                   AES pipeline would be a point of its own, and the
+                                                   build took over an hour to compile. The table is
+                                                   checked against the cryptography package by
+                                                   ``test-gcm`` and by every sealed top-level test.
+   ``bpdc_subst_cordic_stage``   Arctangent table  A function that is evaluated only during
+                                                   elaboration, for the stage's constant angle step.
+                                                   Its lines never run in simulation.
+   ``bpdc_subst_cordic_stage``   Mode select       VECTOR is a parameter, so one arm of the select
+                                                   is constant in every stage.
+   ``bpdc_tb``                   Whole module      Not part of the RTL.
+   ============================  ================  ==================================================
+
+Figures
+-------
+
+The figures below were measured by ``make coverage`` on this release, over
+the 69 tests of the default set and the merged points of both builds.
+
+.. table:: Coverage figures
+
+   ==================================  ==============================  ======
+   Points                              Reached                         Target
+   ==================================  ==============================  ======
+   Line                                92.0 % (2,155 of 2,343)         90 %
+   Branch                              96.1 % (3,313 of 3,446)         90 %
+   User, one per module copy           60.5 % (92 of 152)              none
+   Cover points, by module and label   72 of 95, the other 23 listed   all
+   ==================================  ==============================  ======
+
+The test ``recovery`` fails under Verilator as it does in the simulator (91
+of 92 lost records unflagged, against a target of 99.5 %), and it is listed
+as a known issue. Its points are merged with the others. Every other test
+of the run passes.
