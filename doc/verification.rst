@@ -747,3 +747,7 @@ The test ``recovery`` fails under Verilator as it does in the simulator (91
 of 92 lost records unflagged, against a target of 99.5 %), and it is listed
 as a known issue. Its points are merged with the others. Every other test
 of the run passes.
+
+On a clean build folder, ``make -j4 VL_JOBS=4 coverage`` took 26 min 45 s
+(3,321 s of processor time) on a machine shared with other work: 13 min for
+the two builds side by side and 14 min for the tests and the check.
