@@ -243,7 +243,7 @@ tests, and each is fixed in the design or listed in the known issues.
      - medium
      - A draining stream's anchor could be released while a job of the other close kind still named it
      - The release waits until no job of the other kind is out
-     - none (found by reasoning, listed in the known issues)
+     - top-stream_drain_settled (the timing of an outstanding job is not forced, listed in the known issues)
    * - LR-18
      - high
      - At 512 streams the first close after ALIGN_EN waited for the record store's reset sweep and its leads left 2,051 and 2,291 cycles after the deadline
@@ -253,7 +253,7 @@ tests, and each is fixed in the design or listed in the known issues.
      - high
      - A settled copy that the crypto unit could not seal (no key in its phase) would have been committed to the ring
      - The frame writer's commit is cancelled for such a copy, so it is never stored or sent
-     - none directed; top-gcm_tx_no_key covers the real-time case
+     - top-settled_no_key, top-gcm_tx_no_key
    * - LR-20
      - medium
      - The APB read path missed 480 MHz by 79 ps after placement
@@ -274,6 +274,113 @@ tests, and each is fixed in the design or listed in the known issues.
      - A frame starting in the first MAC cycle after a MAC reset was dropped without a count
      - It counts on CNT_RX_RESET_DROP, and frames lost whole in the FIFO to a MAC reset are specified as uncounted
      - top-reset_mac, test-rx_parser
+
+Release review
+==============
+
+The release was read again against the requirements, and its full-size
+timing, layout, proofs and coverage were run. The cases below were found
+there, each fixed in the design or listed in the known issues.
+
+.. list-table:: Findings on the release
+   :header-rows: 1
+   :widths: 6 8 30 30 26
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - RR-1
+     - high
+     - A settled resend offer that changed to a longer entry in the first cycle a start was allowed was started on the verdict of the previous entry and ran about 2.4 µs past the deadline
+     - The verdict is used only while the offered length equals the one it was made for
+     - test-tx_path (settled offer changed in the first free cycle)
+   * - RR-2
+     - medium
+     - Every host and PTP frame was guarded as 9,018 bytes, so a 60-byte PTP frame waited up to about 7.4 µs before each real-time deadline, and a longer host frame was guarded too short
+     - The guard takes each queued frame's own length, at least 60 bytes, carried on every beat of the host queue, once the head has shown it for three cycles
+     - test-tx_path (short, long and back-to-back frames), top-wire_guard_short, top-host_tx, top-ptp_time
+   * - RR-3
+     - high
+     - The resend offer register kept the descriptor of a freed entry, so once its slot was reused and marked, a take sent the old entry's ring words with its length
+     - A held or in-flight resend descriptor is dropped when its slot is allocated again; assertion on every take
+     - test-tx_transport (resend offer of a reused slot, and the buffer alone), bind files in every top-level run
+   * - RR-4
+     - high
+     - An ack of the current epoch for a sequence never sent (such as 2^32 - 1) freed the newest old-epoch entry
+     - Ack and NAK spans are clipped to their own epoch's entries at the epoch boundary
+     - test-tx_transport (buffer alone), formal-tx_transport-bmc (a_freed_by_ack_or_abandon)
+   * - RR-5
+     - medium
+     - The old-epoch flag came true again whenever the tail ran a multiple of the table size past the epoch boundary, so current-epoch acks could be taken as old-epoch ones
+     - The flag is set at the epoch write and cleared when the tail reaches the boundary
+     - top-table_full
+   * - RR-6
+     - high
+     - The core reset was released from its synchronizer through one buffer tree to every flop and missed recovery by up to 278 ps at the top, so units could leave reset a cycle apart
+     - One release register per unit behind the synchronizer, all released on the same edge
+     - synth-place (recovery met), top-reset_core, top-reset_mac, top-reset_core_settled
+   * - RR-7
+     - high
+     - The retransmit rings were read and written at a latency of one, and the write enable path to their 512 tiles per destination missed by 838 ps
+     - Read latency four for the rings and descriptor tables, with the RAMs' resets connected (they were open, which left input-stage enables unknown at latencies above one)
+     - synth-place-unit-tx_transport, test-tx_transport (latency-four run)
+   * - RR-8
+     - medium
+     - The ack engine formed its 32-bit offsets as single carry chains, the send window reached the offers through logic, and a key commit loaded the 256-bit key from the address decode, each missing 480 MHz
+     - Offsets in 16-bit halves over two cycles, a registered window limit, and the staged key sent during the commit pulse
+     - synth-place-unit-tx_transport, synth-place, test-tx_transport, test-ctrl, top-gcm_rekey_tx
+   * - RR-9
+     - medium
+     - The 512-stream outage test fed the model every first send of a slot at the cycle it was queued, although the port takes 193.6 ns per packet, and read the last settled frame before it had left the port
+     - The testbench puts each station packet on the wire in its own turn and waits for the frame's wire time; the ring sizing rule is stated in the specification
+     - top-outage_512
+   * - RR-10
+     - medium
+     - The resend order with entries marked on both sides of the tail in one cycle was not checked
+     - Directed case
+     - test-tx_transport (resend order)
+   * - RR-11
+     - medium
+     - No bound on a NAK could be stated without rates, because control builds have the lowest issue priority
+     - The bound is stated in counted cycles, 15 + 24 × NUM_STREAMS, and each request taken ahead adds at most four
+     - formal-nak_bound-prove, bind file in every simulation
+   * - RR-12
+     - low
+     - The transport timer delivery bound was derived, not proved, and its derivation left out a bucket walk restarted by an arm
+     - Proved on a reduced wheel with free arms, checked at full size by an assertion in every simulation
+     - formal-tmr_delivery-bmc, bind file in every simulation
+   * - RR-13
+     - medium
+     - The reference model predicted settled substitutes twice, so the two predictions could disagree unseen
+     - One path through the float64 substitution model with the specification's tolerance
+     - every settled and substitution top-level test, top-model
+   * - RR-14
+     - medium
+     - The 512-stream parameter end enabled 16 streams, so frames of 512 records were never checked
+     - bringup, latency and both reset tests over every stream, slot_map over every stream in the long set
+     - topend-streams512-*, topend-streams512-slot_map_all
+   * - RR-15
+     - medium
+     - Line coverage read 56.9 % because the CORDIC stage's arctangent function, evaluated only at elaboration, gave 1,248 unreachable points over 48 parameter copies, and cover points were not gated
+     - Coverage off around the function with its reason; cover points gated with a list of reasons for the unreached
+     - make coverage
+   * - RR-16
+     - low
+     - The pipelined multiplier existed twice, and three files were past the split size
+     - One parameterized multiplier in the common library and the files split by stage
+     - test-mul_pipe, test-aligner, test-subst, test-subst-accuracy
+   * - RR-17
+     - high
+     - Three units fail routing beside the register-file macros (transmit path, control unit, aligner), and the transmit transport and crypto unit were not laid out
+     - Open, listed in the known issues (a floorplan with pin-side channels, or another tile for the one-read-one-write RAMs)
+     - make pnr
+   * - RR-18
+     - medium
+     - The synthesized top at the layout size, run from X with traffic, drives tx_tvalid_o unknown after about 19,900 cycles, from unwritten host queue entries in the cone of the control buffer's state
+     - GATEX_PLACEHOLDER
+     - make pnr-gate
 
 Model counterexamples
 =====================
