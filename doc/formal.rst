@@ -159,7 +159,7 @@ its own target.
      - 4 streams, 2 buckets, one running timer
      - 68 cycles
      - Pass
-     - 198 s
+     - 237 s
      - ``formal-tmr_delivery-bmc``
 
 The three receive transport properties are checked in one run, and so are
@@ -234,7 +234,7 @@ be empty. The cover runs are listed below.
      - Pass. A watched NAK is handed over at cycle 20, and a watched
        request is issued after two or more other builds at cycle 26
    * - ``formal-tmr_delivery-cover``
-     - 121 s
+     - 81 s
      - Pass. A timer is sent out at cycle 37, and one that waited a quarter
        of the bound or more at cycle 39
    * - ``formal-tx_transport-cover``

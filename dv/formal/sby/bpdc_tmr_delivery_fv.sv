@@ -25,13 +25,12 @@ module bpdc_tmr_delivery_fv
 
   // At most RUNNING timers run at once. One wheel round costs at most 9
   // cycles per bucket and 8 per running timer, and the tick is the shortest
-  // that keeps the walk within it.
+  // that keeps the walk within it, or the wheel's own shortest of 16.
   localparam int unsigned StreamIdW = $clog2(NUM_STREAMS);
   localparam int unsigned EntryW    = 2 + StreamIdW;
   localparam int unsigned Entries   = 1 << EntryW;
   localparam int unsigned Bound     = 9 * BUCKETS + 8 * RUNNING;
   localparam int unsigned TickDiv   = (Bound + BUCKETS - 1) / BUCKETS;
-  localparam int unsigned TickW     = TimerDelayW + 2;
   localparam int unsigned ShadowW   = 6;
   localparam int unsigned WaitW     = $clog2(Bound + 2);
   localparam int unsigned MaxDelay  = 4 * BUCKETS;
