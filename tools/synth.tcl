@@ -3,7 +3,7 @@
 # =============================================================================
 
 # Words are name=value: top, flist, sdc, out, libs, macro_libs, dont_use,
-# defines, params, threads, effort.
+# defines, params, threads, effort, stages.
 
 # -----------------------------------------------------------------------------
 # Arguments
@@ -16,6 +16,7 @@ array set opt {
   dont_use   {}
   threads    8
   effort     medium
+  stages     {}
 }
 foreach word $argv {
   set split [string first = $word]
@@ -74,7 +75,13 @@ proc read_flist {path} {
 
 read_flist $opt(flist)
 set defines  [concat $defines $opt(defines)]
-set params   [concat $params $opt(params)]
+
+# Sizes in the file lists are parameters of bpdc_top, and a unit keeps its
+# own unless params= names them
+if {$opt(top) ne "bpdc_top"} {
+  set params {}
+}
+set params [concat $params $opt(params)]
 
 # -----------------------------------------------------------------------------
 # Libraries
@@ -101,11 +108,8 @@ foreach dir $includes {
 foreach define $defines {
   lappend read_args -define $define
 }
-# Sizes in the file lists are parameters of bpdc_top, and a unit keeps its own
-if {$opt(top) eq "bpdc_top"} {
-  foreach param $params {
-    lappend read_args -parameter $param
-  }
+foreach param $params {
+  lappend read_args -parameter $param
 }
 read_rtl {*}$read_args {*}$sources
 
@@ -119,7 +123,13 @@ read_sdc $opt(sdc)
 # -----------------------------------------------------------------------------
 
 file mkdir $opt(out)
-synthesize -effort $opt(effort)
+if {$opt(stages) ne ""} {
+  # Inner stages guide the equivalence check of the netlist
+  file mkdir $opt(stages)
+  synthesize -effort $opt(effort) -stages $opt(stages)
+} else {
+  synthesize -effort $opt(effort)
+}
 
 write_netlist $opt(out)/netlist.v
 report_results                  > $opt(out)/results.rpt
