@@ -12,6 +12,7 @@ PYTHON ?= python3
 
 include tools/tools.mk
 include syn/synth.mk
+include syn/pnr.mk
 
 # -----------------------------------------------------------------------------
 # Builds
