@@ -6,6 +6,7 @@ LAYPNR_EXE     ?= $(shell command -v $(LAYPNR))
 PNR_CORES      ?= 4
 PNR_SYNTH_JOBS ?= 3
 PNR_EQUIV_WALL ?= 3600
+PNR_SIM_THREADS ?= 2
 
 # -----------------------------------------------------------------------------
 # Libraries
@@ -98,4 +99,5 @@ pnr_equiv = rm -rf $(8) && mkdir -p $(8)/in \
 
 # $(call pnr_gate_sim,SOURCES,TOP,SEED): a netlist from X with the kit's cell
 # models and no timing checks
-pnr_gate_sim = $(POPPY) sim $(1) $(PNR_CELL_MODELS) -nospecify --top $(2) --seed $(3)
+pnr_gate_sim = $(POPPY) sim $(1) $(PNR_CELL_MODELS) -nospecify --threads $(PNR_SIM_THREADS) \
+  --top $(2) --seed $(3)
