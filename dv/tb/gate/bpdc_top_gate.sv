@@ -132,8 +132,9 @@ module bpdc_top
   end
 
   final begin
-    $display("gate: control outputs checked on %0d core edges (%0d out of reset) and %0d MAC edges, %0d unknown",
-             core_edges, core_edges_out_of_reset, mac_edges, faults);
+    $display(
+        "gate: control outputs checked on %0d core edges (%0d out of reset) and %0d MAC edges, %0d unknown",
+        core_edges, core_edges_out_of_reset, mac_edges, faults);
     if (core_edges_out_of_reset == 0 || mac_edges == 0) begin
       $display("gate: FAIL, the check never ran out of reset");
     end
