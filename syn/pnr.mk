@@ -44,6 +44,14 @@ PNR_UTIL_tx_transport := 15
 
 pnr_unit_util = $(or $(PNR_UTIL_$(1)),$(PNR_UTIL))
 
+# Macro halo in um. The 36 register files of the transmit path sit in rows
+# whose pins left the router no room at 2 um (4,626 violations at 40%).
+PNR_HALO         := 2 2
+PNR_HALO_tx_path := 6 6
+PNR_UTIL_tx_path := 30
+
+pnr_unit_halo = $(or $(PNR_HALO_$(1)),$(PNR_HALO))
+
 .PHONY: pnr pnr-summary pnr-gate pnr-gate-sim pnr-synth-top
 
 # -----------------------------------------------------------------------------
@@ -57,7 +65,7 @@ pnr-synth-unit-%:
 
 pnr-flow-unit-%:
 	@echo "pnr layout bpdc_$*"
-	@$(call pnr_flow,bpdc_$*,$(PNR_OUT)/$*/synth/netlist.v,$(PNR_OUT)/$*/flow,$(PNR_CONFIG),$(SYNTH_SDC),$(call pnr_unit_util,$*))
+	@$(call pnr_flow,bpdc_$*,$(PNR_OUT)/$*/synth/netlist.v,$(PNR_OUT)/$*/flow,$(PNR_CONFIG),$(SYNTH_SDC),$(call pnr_unit_util,$*),$(call pnr_unit_halo,$*))
 
 pnr-equiv-unit-%:
 	@echo "pnr equivalence bpdc_$*"

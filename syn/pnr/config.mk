@@ -25,7 +25,7 @@ export ADDITIONAL_LEFS  = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(ma
 export ADDITIONAL_LIBS  = $(foreach macro,$(PNR_MACROS),$(PNR_LIB_DIR)/$(macro).lib)
 export GDS_ALLOW_EMPTY  = fake.*
 
-export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACE_HALO ?= 2 2
 
 # -----------------------------------------------------------------------------
 # Corners
