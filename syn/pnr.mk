@@ -44,11 +44,18 @@ PNR_UTIL_tx_transport := 15
 
 pnr_unit_util = $(or $(PNR_UTIL_$(1)),$(PNR_UTIL))
 
-# Macro halo in um. The 36 register files of the transmit path sit in rows
-# whose pins left the router no room at 2 um (4,626 violations at 40%).
-PNR_HALO         := 2 2
-PNR_HALO_tx_path := 6 6
-PNR_UTIL_tx_path := 30
+# Macro halo in um. The register files of the transmit path and the control
+# unit sat in rows whose pins left the router no room at 2 um and 40% (4,626
+# violations left on the transmit path), so the units with many macros get
+# 6 um and those two also a lower utilization.
+PNR_HALO              := 2 2
+PNR_HALO_tx_path      := 6 6
+PNR_HALO_ctrl         := 6 6
+PNR_HALO_aligner      := 6 6
+PNR_HALO_tx_transport := 6 6
+PNR_HALO_crypto       := 6 6
+PNR_UTIL_tx_path      := 30
+PNR_UTIL_ctrl         := 30
 
 pnr_unit_halo = $(or $(PNR_HALO_$(1)),$(PNR_HALO))
 
