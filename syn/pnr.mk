@@ -44,19 +44,8 @@ PNR_UTIL_tx_transport := 15
 
 pnr_unit_util = $(or $(PNR_UTIL_$(1)),$(PNR_UTIL))
 
-# Macro halo in um. The transmit path first failed routing with 4,626
-# violations at 2 um and 40%. The cause was macros flipped about the x axis
-# (see pnr/macro_orient.tcl), found after the units with many macros had been
-# given 6 um and the transmit path and control unit 30%, and these settings
-# were kept.
-PNR_HALO              := 2 2
-PNR_HALO_tx_path      := 6 6
-PNR_HALO_ctrl         := 6 6
-PNR_HALO_aligner      := 6 6
-PNR_HALO_tx_transport := 6 6
-PNR_HALO_crypto       := 6 6
-PNR_UTIL_tx_path      := 30
-PNR_UTIL_ctrl         := 30
+# Macro halo in um
+PNR_HALO := 2 2
 
 pnr_unit_halo = $(or $(PNR_HALO_$(1)),$(PNR_HALO))
 

@@ -26,7 +26,6 @@ export ADDITIONAL_LIBS  = $(foreach macro,$(PNR_MACROS),$(PNR_LIB_DIR)/$(macro).
 export GDS_ALLOW_EMPTY  = fake.*
 
 export MACRO_PLACE_HALO ?= 2 2
-export POST_MACRO_PLACE_TCL = $(abspath $(PNR_CONFIG_DIR)macro_orient.tcl)
 
 # -----------------------------------------------------------------------------
 # Corners
