@@ -378,9 +378,9 @@ there, each fixed in the design or listed in the known issues.
      - make pnr
    * - RR-18
      - medium
-     - The synthesized top at the layout size, run from X with traffic, drives tx_tvalid_o unknown after about 19,900 cycles, from unwritten host queue entries in the cone of the control buffer's state
-     - GATEX_PLACEHOLDER
-     - make pnr-gate
+     - The synthesized top at the layout size, run from X with traffic, drives tx_tvalid_o unknown after about 19,900 cycles
+     - None in the RTL. The unknown starts in the checksum region masks of the first frame, decoded from header bytes that the unreset header register has not captured yet. Every value of those bytes gives the same masks, but the cell models cannot see that. With that register seeded at power-up the gate-level reset_core run passes. Listed in the known issues
+     - make pnr-gate (bringup passes)
 
 Model counterexamples
 =====================
