@@ -69,6 +69,9 @@ module bpdc_tb
     void'($value$plusargs("seed=%d", seed));
     core_phase_ps = 1 + (seed * 7919) % 2083;
     mac_phase_ps  = 1 + (seed * 104729) % 6400;
+    // The first edges come after the resets fall
+    if (core_phase_ps < 2) core_phase_ps += 2083;
+    if (mac_phase_ps < 2) mac_phase_ps += 6400;
     #(core_phase_ps);
     forever begin
       clk_core = 1'b1;
@@ -197,9 +200,11 @@ module bpdc_tb
   logic mac_in_reset;
   assign mac_in_reset = !rst_mac_n;
 
-  // Both resets fall at time zero, before the first clock edge, so that
-  // asynchronous resets clear flops that start from a random value
+  // Both resets fall 1 ps after time zero, before the first clock edge, so
+  // that asynchronous resets clear flops that start from a random value. A
+  // fall at time zero itself is not seen as an edge by every simulator.
   initial begin
+    #1;
     rst_core_n = 1'b0;
     rst_mac_n  = 1'b0;
   end

@@ -9,7 +9,7 @@ VL_JOBS            ?= 2
 
 # Line, branch and user points only. Toggle and expression points are not a
 # target and took most of the compile time.
-VL_FLAGS := --binary --timing --assert --coverage-line --coverage-user -Wno-fatal -Wno-lint \
+VL_FLAGS := --binary --timing --assert --x-initial-edge --coverage-line --coverage-user -Wno-fatal -Wno-lint \
             -Wno-style --top-module bpdc_tb -CFLAGS -O2 -j $(VL_JOBS) --output-split 5000 \
             --output-split-cfuncs 5000
 
@@ -53,11 +53,15 @@ $(eval $(call vl_rules,$(VL_BINARY_WINDOW16),$(VL_PARAMS_WINDOW16)))
 # -----------------------------------------------------------------------------
 
 # $(call vl_run,BINARY,CASE)
+# Every variable starts at zero. With random values Verilator sees no edge on
+# an asynchronous reset input that starts low, so flops behind the reset
+# synchronizers would hold random values at the first clock edge. The
+# simulator runs of make test start from a random state.
 define vl_run
 	@mkdir -p $(VL_BUILD)/cov
 	@rm -f $(VL_BUILD)/cov/$(2).dat
 	@echo "coverage $(2)"
-	@$(1) +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED) \
+	@$(1) +verilator+rand+reset+0 +verilator+seed+$(TOP_SEED) \
 	  +verilator+coverage+file+$(VL_BUILD)/cov/$(2).dat $(call TOP_PLUSARGS,$(2),$(VL_BUILD)) \
 	  > $(VL_BUILD)/vl-$(2).log 2>&1; echo "exit $$?" >> $(VL_BUILD)/vl-$(2).log
 endef
