@@ -102,7 +102,9 @@ module bpdc_tx_sched
   assign ok_ctl = ctl_ipv6_i ? ok_ctl6_q : ok_ctl4_q;
 
   // A settled offer is guarded with its own length once that length has
-  // stood for the two cycles of the verdict and still stands
+  // stood for the two cycles of the verdict and still stands. The length is
+  // taken only with valid, because the descriptor behind an idle offer may
+  // never have been written.
   logic [NumDest-1:0][1:0][13:0] ring_len_q;
   logic [NumDest-1:0][1:0][ 1:0] ring_age_q;
   logic [NumDest-1:0][1:0]       ring_ok_q;
@@ -116,7 +118,7 @@ module bpdc_tx_sched
     end else begin
       for (int d = 0; d < NumDest; d++) begin
         for (int c = 0; c < 2; c++) begin
-          ring_len_q[d][c] <= ring_bytes_i[d][c];
+          ring_len_q[d][c] <= ring_valid_i[d][c] ? ring_bytes_i[d][c] : '0;
           ring_ok_q[d][c]  <= (room_q >= $signed({13'd0, ring_len_q[d][c]}));
           if (!ring_valid_i[d][c] || ring_bytes_i[d][c] != ring_len_q[d][c]) begin
             ring_age_q[d][c] <= '0;
@@ -357,6 +359,8 @@ module bpdc_tx_sched
                rst_n_i)
   `BPDC_ASSERT(a_ring_offered, !start_ring_o || ring_valid_i[ring_dest_o][ring_class_o], clk_i,
                rst_n_i)
+  `BPDC_ASSERT_KNOWN(a_ring_len_known, ring_len_q, clk_i, rst_n_i)
+  `BPDC_ASSERT_KNOWN(a_ring_age_known, ring_age_q, clk_i, rst_n_i)
   `BPDC_COVER(c_ring_both, ring_go[0][0] && ring_go[1][0] && can_start, clk_i, rst_n_i)
   `BPDC_COVER(c_promoted, promoted && start_htx_o && ctl_ready_i, clk_i, rst_n_i)
   `BPDC_COVER(c_guard_blocks, ctl_ready_i && !ok_ctl && can_start && !hold_q, clk_i, rst_n_i)
