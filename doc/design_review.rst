@@ -381,6 +381,11 @@ there, each fixed in the design or listed in the known issues.
      - The synthesized top at the layout size, run from X with traffic, drives tx_tvalid_o unknown after about 19,900 cycles
      - None in the RTL. The unknown starts in the checksum region masks of the first frame, decoded from header bytes that the unreset header register has not captured yet. Every value of those bytes gives the same masks, but the cell models cannot see that. With that register seeded at power-up the gate-level reset_core run passes. Listed in the known issues
      - make pnr-gate (bringup passes)
+   * - RR-19
+     - low
+     - The scheduler recorded a settled offer's length while the offer was idle, so on its first valid cycle the age counter compared against a descriptor that may never have been written (unknown in a run from X)
+     - The length is taken only while the offer is valid, with assertions that the length and age are known
+     - test-tx_path, top-settled_frames (an RTL run of settled_frames from X was made once and is not in CI)
 
 Model counterexamples
 =====================
