@@ -228,10 +228,26 @@ def apply(tree, row):
     return True
 
 
+def copy_sources(tree):
+    """Copies the files of the repository into tree. In a clone only the
+    tracked files are copied, because other checks that run beside the
+    mutants write and remove scratch files in the working tree."""
+    listing = subprocess.run(["git", "-C", str(ROOT), "ls-files", "-z"],
+                             capture_output=True, text=True)
+    if listing.returncode != 0:
+        shutil.copytree(ROOT, tree, ignore=shutil.ignore_patterns(".git", "build"))
+        return
+    for name in filter(None, listing.stdout.split("\0")):
+        source = ROOT / name
+        target = tree / name
+        target.parent.mkdir(parents=True, exist_ok=True)
+        shutil.copy2(source, target)
+
+
 def run_row(row, args):
     with tempfile.TemporaryDirectory(dir=args.scratch) as scratch:
         tree = Path(scratch) / "tree"
-        shutil.copytree(ROOT, tree, ignore=shutil.ignore_patterns(".git", "build"))
+        copy_sources(tree)
         if not apply(tree, row):
             return "line gone"
         build = tree / "build"
