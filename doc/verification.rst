@@ -823,23 +823,20 @@ Figures
 -------
 
 The figures below were measured by ``make coverage`` on this release, over
-the 69 tests of the default set and the merged points of both builds.
+the tests of the default set and the merged points of both builds.
 
 .. table:: Coverage figures
 
    ==================================  ==============================  ======
    Points                              Reached                         Target
    ==================================  ==============================  ======
-   Line                                92.0 % (2,155 of 2,343)         90 %
-   Branch                              96.1 % (3,313 of 3,446)         90 %
-   User, one per module copy           60.5 % (92 of 152)              none
-   Cover points, by module and label   72 of 95, the other 23 listed   all
+   Line                                92.2 % (2,226 of 2,415)         90 %
+   Branch                              95.4 % (3,431 of 3,598)         90 %
+   User, one per module copy           58.1 % (90 of 155)              none
+   Cover points, by module and label   71 of 98, the other 27 listed   all
    ==================================  ==============================  ======
 
-The test ``recovery`` fails under Verilator as it does in the simulator (91
-of 92 lost records unflagged, against a target of 99.5 %), and it is listed
-as a known issue. Its points are merged with the others. Every other test
-of the run passes.
+Every test of the run passes (747,555 checks).
 
 On a clean build folder, ``make -j4 VL_JOBS=4 coverage`` took 26 min 45 s
 (3,321 s of processor time) on a machine shared with other work: 13 min for
