@@ -831,7 +831,7 @@ the tests of the default set and the merged points of both builds.
    Points                              Reached                         Target
    ==================================  ==============================  ======
    Line                                92.2 % (2,226 of 2,415)         90 %
-   Branch                              95.4 % (3,431 of 3,598)         90 %
+   Branch                              95.4 % (3,433 of 3,600)         90 %
    User, one per module copy           58.1 % (90 of 155)              none
    Cover points, by module and label   71 of 98, the other 27 listed   all
    ==================================  ==============================  ======
