@@ -27,8 +27,10 @@ VL_PARAMS_WINDOW16 := -GNUM_STREAMS=16 -GWINDOW=16 -GNUM_RECORDS=1024 -GNUM_PHAS
 VL_CASES_WINDOW16 := window_horizon
 VL_CASES          := $(filter-out $(VL_CASES_WINDOW16),$(TOP_CASES))
 
-VL_DEPS := $(shell find rtl -name '*.sv' -o -name '*.svh' -o -name '*.f') dv/tb/bpdc_tb.sv \
-           dv/tb/bpdc_bridge.c dv/formal/sby/bpdc_tx_transport_sva.sv
+# Every RTL source and every testbench file of the top-level build, bind
+# files included
+VL_DEPS := $(shell find rtl -name '*.sv' -o -name '*.svh' -o -name '*.f') \
+           $(filter dv/%,$(TOP_SOURCES))
 
 # $(call vl_rules,BINARY,PARAMS): a build is redone when a source or its
 # command changes, so one make call builds each binary once and the next
