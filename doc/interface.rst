@@ -104,11 +104,12 @@ reset, no new frame is started.
 APB
 ---
 
-The APB4 port runs on the core clock. Every read takes exactly one wait
-state, with ``pready_o`` low in the first access cycle and high in the
-second, and ``prdata_o`` is driven from a register. Writes answer with no wait state,
-except a write that needs a multi-cycle check (the enable of the aligner),
-which holds ``pready_o`` low for up to 40 cycles. While the core domain is in reset,
+The APB4 port runs on the core clock. ``paddr_i``, ``pwrite_i``, ``pwdata_i``
+and ``pstrb_i`` are registered in the setup cycle. Every read and every write
+takes exactly one wait state, with ``pready_o`` low in the first access cycle
+and high in the second, and ``prdata_o`` is driven from a register. The only
+exception is a write that needs a multi-cycle check (the enable of the
+aligner), which holds ``pready_o`` low for up to 40 cycles. While the core domain is in reset,
 ``pready_o`` is low, so no transfer completes. An access to an unmapped
 address, a write to a read-only register, a write with ``pstrb_i`` other than
 ``4'b1111`` and a write that breaks a configuration rule complete with

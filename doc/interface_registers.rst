@@ -4,9 +4,9 @@
    ===========================================================================
 
 Every register is 32 bits wide and sits at a word-aligned byte address on the
-APB port. A read takes one wait state, and its value is taken in the first
-access cycle of the transfer. A write takes effect in the cycle the transfer
-completes. Bits
+APB port. A read or a write takes one wait state. A read's value is taken in
+the first access cycle of the transfer, where every access is also checked.
+A write takes effect in the cycle the transfer completes. Bits
 that are not listed read as 0 and are ignored on write. The access types used
 in the tables are listed below.
 
@@ -411,12 +411,12 @@ event meet on one register in the same cycle.
    ETS_POP then an ETS read                The next transfer already shows the next
                                            entry
    HRX_DATA or HRX_POP while a frame       The access acts on the queue as it was in
-   commits                                 the setup cycle, so a read of an empty
-                                           queue returns 0 and removes nothing, even
-                                           if the frame is there in the first access
-                                           cycle
-   ETS_POP while an entry arrives          Only an entry present in the setup cycle
-                                           is removed
+   commits                                 the first access cycle, so a read of an
+                                           empty queue returns 0 and removes nothing,
+                                           even if the frame is there in the
+                                           completing cycle
+   ETS_POP while an entry arrives          Only an entry present in the first access
+                                           cycle is removed
    Stream enable while the aligner         The enable is refused if the stream was not
-   reports the stream draining             drained in the setup cycle
+   reports the stream draining             drained in the first access cycle
    ======================================  ============================================

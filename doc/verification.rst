@@ -79,8 +79,10 @@ The models attached to the ports are described below.
                     ``4'b1111`` unless a test gives other strobes. The access
                     phase lasts until ``pready_o`` is high, so wait states of
                     any length are taken. Returns the read data, PSLVERR and
-                    the completing cycle. An access that waits more than 4,096
-                    cycles fails the test.
+                    the completing cycle. An access outside reset must take
+                    exactly one wait state, except a CTRL write, which can
+                    run the span check for longer. An access that waits
+                    more than 4,096 cycles fails the test.
    MAC receive      Frames in lane order at one beat per MAC cycle, never
                     faster than 10 Gb/s. Each frame occupies its length plus
                     24 bytes (FCS, preamble and 12 bytes of idle) on the wire,

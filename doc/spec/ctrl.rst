@@ -8,14 +8,14 @@ Control unit
 
 The control unit (``bpdc_ctrl``) is the APB4 slave of the block. It holds
 the register file of every unit, the 64 event counters, the interrupt status
-and the host receive and transmit queues. Every access is decoded in its
-setup cycle, where the error response, the block that a read selects and the
-address are registered. A write completes in its first access cycle. A read
-takes one wait state. In its first access cycle each block's read mux runs
-from the registered address and the selected word is registered, and the
-read completes in the second access cycle with ``prdata_o`` driven from that
-register. The read muxes are thus kept off the APB input ports and the read
-data off the output ports. The side effects of an access (a register write,
+and the host receive and transmit queues. The address, direction, write data
+and strobes of an access are registered in its setup cycle. In the first
+access cycle the access is checked from those registers, where the error
+response is registered and, for a read, each block's read mux runs and the
+selected word is registered. Every access completes in the second access
+cycle, with ``prdata_o`` driven from that register, so reads and writes both
+take one wait state. The decode, the checks and the read muxes are thus kept
+off the APB input ports and the read data off the output ports. The side effects of an access (a register write,
 a pop, a command pulse) take place in the cycle it completes. The register map is given in the block interface document, section
 Registers.
 
@@ -71,8 +71,8 @@ second event.
 Software reads the head frame one 32-bit word per HRX_DATA read, in lane
 order. The word of the following read is fetched from the data RAM in the
 cycle an access completes, so it is ready for the next read. Whether a read
-returns a word, and whether it advances, follows the queue as the setup cycle
-saw it. The space of the head frame is released only by HRX_POP.
+returns a word, and whether it advances, follows the queue as the first
+access cycle saw it. The space of the head frame is released only by HRX_POP.
 
 Host transmit queue
 ~~~~~~~~~~~~~~~~~~~
@@ -103,6 +103,6 @@ Reset
 Every register, both queues and the counters return to their reset values
 while ``rst_n_i`` is low, and ``pready_o`` is low, so no transfer completes.
 The first clock edge after reset raises ``pready_o``, and a transfer whose
-setup cycle is the first cycle after reset completes normally, a read after
-its one wait state. The frame
+setup cycle is the first cycle after reset completes normally, after its one
+wait state. The frame
 data RAMs are not reset, and nothing reads them before a frame is written.

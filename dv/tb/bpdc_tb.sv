@@ -256,9 +256,11 @@ module bpdc_tb
     err   = pslverr;
     if (!write && $isunknown(prdata)) fail($sformatf("APB read of %h returned X", addr));
 
-    // A read outside reset takes exactly one wait state
-    if (!write && !in_reset && waited != 2) begin
-      fail($sformatf("APB read of %h took %0d wait states", addr, waited - 1));
+    // An access outside reset takes exactly one wait state, and only a CTRL
+    // write can run the span check for longer
+    if (!in_reset && waited != 2 && !(write && addr == RegCtrl && waited > 2)) begin
+      fail($sformatf("APB %s of %h took %0d wait states", write ? "write" : "read", addr,
+                     waited - 1));
     end
     psel    <= 1'b0;
     penable <= 1'b0;

@@ -89,20 +89,21 @@ module bpdc_ctrl
   // APB front end
   // ===========================================================================
 
-  // Every access is checked in its setup cycle, where the error, the decoded
-  // block of a read and the need for the span engine are registered. A write
-  // completes in its first access cycle and applies its side effects there.
-  // A read takes one wait state: the blocks' read muxes run from the address
-  // registered at setup, and prdata_o is driven from a flop in the completing
-  // cycle.
+  // The request is registered in its setup cycle, and every access-phase
+  // path starts at those registers. The first access cycle checks the
+  // request, registers the error and the read word, and the second completes
+  // it, so reads and writes alike take one wait state. The side effects of a
+  // write are applied in the completing cycle.
   logic                               pready_q;
   logic                               pslverr_q;
-  logic                               read_wait_q;
-  logic [NumBlocks-1:0]               read_hit_q;
-  logic [ ApbAddrW-1:0]               read_addr_q;
+  logic                               check_q;
+  logic [ ApbAddrW-1:0]               addr_q;
+  logic [ ApbDataW-1:0]               wdata_q;
+  logic [          3:0]               strb_q;
+  logic                               write_q;
   logic [ ApbDataW-1:0]               prdata_q;
   logic                               busy_q;
-  logic                               check;
+  logic                               capture;
   logic                               commit;
   logic                               req_hit;
   logic                               req_err;
@@ -117,41 +118,52 @@ module bpdc_ctrl
   logic                               span_err;
 
   // A setup cycle, or an access cycle whose setup fell inside reset
-  assign check = psel_i && (!penable_i || (!pready_q && !busy_q && !read_wait_q));
+  assign capture = psel_i && (!penable_i || (!pready_q && !busy_q && !check_q));
   assign commit = psel_i && penable_i && pready_q && !pslverr_q;
 
   assign req_hit = |hit;
-  assign req_err = !req_hit || (pwrite_i && ((pstrb_i != 4'b1111) || !(|(hit & wr_ok))));
-  assign span_start = check && !busy_q && span_slow && !req_err;
+  assign req_err = !req_hit || (write_q && ((strb_q != 4'b1111) || !(|(hit & wr_ok))));
+  assign span_start = check_q && span_slow && !req_err;
 
+  // Request registers
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      pready_q    <= 1'b0;
-      pslverr_q   <= 1'b0;
-      read_wait_q <= 1'b0;
-      read_hit_q  <= '0;
-      busy_q      <= 1'b0;
+      addr_q  <= '0;
+      wdata_q <= '0;
+      strb_q  <= '0;
+      write_q <= 1'b0;
+    end else if (capture) begin
+      addr_q  <= paddr_i;
+      wdata_q <= pwdata_i;
+      strb_q  <= pstrb_i;
+      write_q <= pwrite_i;
+    end
+  end
+
+  // Transfer state
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      pready_q  <= 1'b0;
+      pslverr_q <= 1'b0;
+      check_q   <= 1'b0;
+      busy_q    <= 1'b0;
     end else if (busy_q) begin
       if (span_done) begin
         busy_q    <= 1'b0;
         pready_q  <= 1'b1;
         pslverr_q <= span_err;
       end
-    end else if (read_wait_q) begin
-      read_wait_q <= 1'b0;
-      pready_q    <= 1'b1;
-    end else if (check) begin
-      read_hit_q <= pwrite_i ? '0 : hit;
-      pslverr_q  <= req_err;
-      if (!pwrite_i) begin
-        read_wait_q <= 1'b1;
-        pready_q    <= 1'b0;
-      end else if (span_start) begin
-        busy_q   <= 1'b1;
-        pready_q <= 1'b0;
+    end else if (check_q) begin
+      check_q   <= 1'b0;
+      pslverr_q <= req_err;
+      if (span_start) begin
+        busy_q <= 1'b1;
       end else begin
         pready_q <= 1'b1;
       end
+    end else if (capture) begin
+      check_q  <= 1'b1;
+      pready_q <= 1'b0;
     end else begin
       pready_q <= 1'b1;
     end
@@ -170,17 +182,11 @@ module bpdc_ctrl
   assign pready_o  = pready_q;
   assign pslverr_o = pslverr_q;
 
-  // Read address and data
-  always_ff @(posedge clk_i) begin
-    if (check && !busy_q) begin
-      read_addr_q <= paddr_i;
-    end
-  end
-
+  // Read data
   always_comb begin
     rdata_sel = '0;
     for (int b = 0; b < NumBlocks; b++) begin
-      rdata_sel |= rdata[b] & {ApbDataW{read_hit_q[b]}};
+      rdata_sel |= rdata[b] & {ApbDataW{hit[b]}};
     end
   end
 
@@ -188,10 +194,8 @@ module bpdc_ctrl
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       prdata_q <= '0;
-    end else if (read_wait_q) begin
-      prdata_q <= rdata_sel;
-    end else if (check && !busy_q) begin
-      prdata_q <= '0;
+    end else if (check_q) begin
+      prdata_q <= write_q ? '0 : rdata_sel;
     end
   end
 
@@ -216,10 +220,10 @@ module bpdc_ctrl
   ) u_cfg (
       .clk_i       (clk_i),
       .rst_n_i     (rst_n_i),
-      .addr_i      (paddr_i),
-      .raddr_i     (read_addr_q),
-      .write_i     (pwrite_i),
-      .wdata_i     (pwdata_i),
+      .addr_i      (addr_q),
+      .raddr_i     (addr_q),
+      .write_i     (write_q),
+      .wdata_i     (wdata_q),
       .span_start_i(span_start_q),
       .commit_i    (commit),
       .hit_o       (hit[0]),
@@ -255,10 +259,10 @@ module bpdc_ctrl
   ) u_stream (
       .clk_i               (clk_i),
       .rst_n_i             (rst_n_i),
-      .addr_i              (paddr_i),
-      .raddr_i             (read_addr_q),
-      .write_i             (pwrite_i),
-      .wdata_i             (pwdata_i),
+      .addr_i              (addr_q),
+      .raddr_i             (addr_q),
+      .write_i             (write_q),
+      .wdata_i             (wdata_q),
       .commit_i            (commit),
       .hit_o               (hit[1]),
       .wr_ok_o             (wr_ok[1]),
@@ -279,11 +283,11 @@ module bpdc_ctrl
   bpdc_ctrl_time u_time (
       .clk_i          (clk_i),
       .rst_n_i        (rst_n_i),
-      .addr_i         (paddr_i),
-      .raddr_i        (read_addr_q),
-      .write_i        (pwrite_i),
-      .wdata_i        (pwdata_i),
-      .check_i        (check),
+      .addr_i         (addr_q),
+      .raddr_i        (addr_q),
+      .write_i        (write_q),
+      .wdata_i        (wdata_q),
+      .check_i        (check_q),
       .commit_i       (commit),
       .hit_o          (hit[2]),
       .wr_ok_o        (wr_ok[2]),
@@ -303,10 +307,10 @@ module bpdc_ctrl
   bpdc_ctrl_events u_events (
       .clk_i          (clk_i),
       .rst_n_i        (rst_n_i),
-      .addr_i         (paddr_i),
-      .raddr_i        (read_addr_q),
-      .write_i        (pwrite_i),
-      .wdata_i        (pwdata_i),
+      .addr_i         (addr_q),
+      .raddr_i        (addr_q),
+      .write_i        (write_q),
+      .wdata_i        (wdata_q),
       .commit_i       (commit),
       .hit_o          (hit[3]),
       .wr_ok_o        (wr_ok[3]),
@@ -323,10 +327,10 @@ module bpdc_ctrl
   bpdc_ctrl_host_rx u_host_rx (
       .clk_i      (clk_i),
       .rst_n_i    (rst_n_i),
-      .addr_i     (paddr_i),
-      .raddr_i    (read_addr_q),
-      .write_i    (pwrite_i),
-      .check_i    (check),
+      .addr_i     (addr_q),
+      .raddr_i    (addr_q),
+      .write_i    (write_q),
+      .check_i    (check_q),
       .commit_i   (commit),
       .hit_o      (hit[4]),
       .wr_ok_o    (wr_ok[4]),
@@ -340,11 +344,11 @@ module bpdc_ctrl
   bpdc_ctrl_host_tx u_host_tx (
       .clk_i      (clk_i),
       .rst_n_i    (rst_n_i),
-      .addr_i     (paddr_i),
-      .raddr_i    (read_addr_q),
-      .write_i    (pwrite_i),
-      .wdata_i    (pwdata_i),
-      .check_i    (check),
+      .addr_i     (addr_q),
+      .raddr_i    (addr_q),
+      .write_i    (write_q),
+      .wdata_i    (wdata_q),
+      .check_i    (check_q),
       .commit_i   (commit),
       .hit_o      (hit[5]),
       .wr_ok_o    (wr_ok[5]),
@@ -373,11 +377,12 @@ module bpdc_ctrl
                                       key_wr_valid_o, htx_valid_o}, clk_i, rst_n_i)
   `BPDC_ASSERT_HANDSHAKE(a_htx, htx_valid_o, htx_ready_i, htx_beat_o, clk_i, rst_n_i)
   `BPDC_ASSERT(a_ets_pop_valid, ets_pop_o |-> ets_rd_valid_i, clk_i, rst_n_i)
-  `BPDC_ASSERT(a_read_waits, psel_i && !penable_i && !pwrite_i && !busy_q |=> !pready_o, clk_i,
-               rst_n_i)
-  // The edge that ends reset starts attempts before the flops leave reset
-  `BPDC_ASSERT(a_write_no_wait, $past(rst_n_i) && check && pwrite_i && !span_start |=> pready_o,
-               clk_i, rst_n_i)
+  `BPDC_ASSERT(a_access_waits, psel_i && !penable_i |=> !pready_o, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_check_then_ready, check_q && !span_start |=> pready_o && !check_q, clk_i, rst_n_i)
+  `BPDC_ASSERT(
+      a_request_held,
+      psel_i && penable_i && !capture |-> {addr_q, write_q, wdata_q, strb_q} == {paddr_i, pwrite_i, pwdata_i, pstrb_i},
+      clk_i, rst_n_i)
   `BPDC_COVER(c_wait_state, psel_i && penable_i && !pready_o, clk_i, rst_n_i)
   `BPDC_COVER(c_slverr, psel_i && penable_i && pready_o && pslverr_o, clk_i, rst_n_i)
 

@@ -208,7 +208,7 @@ module bpdc_ctrl_cfg
     end
   end
 
-  // Read data, from the address registered in the setup cycle
+  // Read data
   always_comb begin
     rdata_o = '0;
     if (read_in_dest) begin

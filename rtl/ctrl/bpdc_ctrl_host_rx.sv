@@ -236,8 +236,8 @@ module bpdc_ctrl_host_rx
   assign avail_o = !desc_empty;
   assign word_ok = avail_o && (word_q < desc_head.words);
 
-  // A frame can commit between the setup and access cycles. The word read,
-  // the advance and the pop follow what the setup cycle saw, so a read that
+  // A frame can commit between the check and the completing cycle. The word
+  // read, the advance and the pop follow what the check saw, so a read that
   // returned 0 never skips a word and a pop of an empty queue never takes the
   // new frame. The address is decoded there too, which keeps it off the RAM
   // address.
@@ -267,7 +267,7 @@ module bpdc_ctrl_host_rx
   end
 
   // The RAM is read every cycle at the beat of the next word, so the word is
-  // ready for the setup cycle that follows any access.
+  // ready for the check of the access that follows.
   always_comb begin
     read_addr_next = read_addr_q;
     if (desc_pop) begin
@@ -321,7 +321,7 @@ module bpdc_ctrl_host_rx
     endcase
   end
 
-  // Read data, from the address registered in the setup cycle
+  // Read data
   always_comb begin
     rdata_o = '0;
     unique case (raddr_i)
@@ -331,7 +331,7 @@ module bpdc_ctrl_host_rx
         end
       end
       RegHrxData: begin
-        if (seen_word_ok_q) begin
+        if (word_ok) begin
           rdata_o = word_q[0] ? head_beat[63:32] : head_beat[31:0];
         end
       end

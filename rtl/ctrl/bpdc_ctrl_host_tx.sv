@@ -85,8 +85,8 @@ module bpdc_ctrl_host_tx
   assign push_ok = (free_bytes >= FreeW'(4));
   assign send_ok     = (32'(send_length) >= MinLength)
                     && ((WordsW + 2)'(send_length) <= {frame_words_q, 2'b00}) && !desc_full;
-  // The address is decoded in the setup cycle, where it already holds, to
-  // keep it off the RAM write port
+  // The address is decoded in the check cycle, a cycle ahead of the write,
+  // to keep it off the RAM write port
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       seen_data_q <= 1'b0;
@@ -257,7 +257,7 @@ module bpdc_ctrl_host_tx
     endcase
   end
 
-  // Read data, from the address registered in the setup cycle
+  // Read data
   assign rdata_o = (raddr_i == RegHtxStatus) ? {{(ApbDataW - FreeW) {1'b0}}, free_bytes} : '0;
 
   // ===========================================================================

@@ -126,8 +126,7 @@ module bpdc_ctrl_stream
     end
   end
 
-  // Read data, from the address registered in the setup cycle. The key
-  // staging registers read 0.
+  // Read data. The key staging registers read 0.
   always_comb begin
     rdata_o = '0;
     unique case (raddr_i)

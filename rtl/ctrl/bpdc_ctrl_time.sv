@@ -94,7 +94,7 @@ module bpdc_ctrl_time
     endcase
   end
 
-  // Read data, from the address registered in the setup cycle
+  // Read data
   always_comb begin
     rdata_o = '0;
     unique case (raddr_i)
@@ -173,8 +173,8 @@ module bpdc_ctrl_time
     end
   end
 
-  // An entry can arrive between the setup and access cycles of ETS_POP, and
-  // only one that the setup cycle saw is removed
+  // An entry can arrive between the check and the completion of ETS_POP, and
+  // only one that the check saw is removed
   logic ets_seen_q;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin

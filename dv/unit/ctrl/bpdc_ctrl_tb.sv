@@ -390,6 +390,10 @@ module bpdc_ctrl_tb
     apb(1'b1, addr, data, 4'hF, unused, err);
     check(err == want_err, $sformatf(
           "write %h (%s) PSLVERR %0d, expected %0d", addr, what, err, want_err));
+
+    // Only a CTRL write can start the span check and wait longer
+    check(last_waits == 1 || (addr == RegCtrl && last_waits > 1), $sformatf(
+          "write %h (%s) took %0d wait states", addr, what, last_waits));
   endtask
 
   // Every read takes exactly one wait state
@@ -963,8 +967,7 @@ module bpdc_ctrl_tb
     fork
       wr(RegStatus, 32'h8);
       begin
-        @(negedge clk);
-        @(negedge clk);
+        repeat (3) @(negedge clk);
         phc_step = 1'b1;
         @(negedge clk);
         phc_step = 1'b0;
@@ -1145,8 +1148,7 @@ module bpdc_ctrl_tb
     fork
       wr(RegIrqStatus, 32'(1 << IRQ_POISON));
       begin
-        @(negedge clk);
-        @(negedge clk);
+        repeat (3) @(negedge clk);
         irq_evt[IRQ_POISON] = 1'b1;
         @(negedge clk);
         irq_evt = '0;
@@ -1629,17 +1631,15 @@ module bpdc_ctrl_tb
     for (int f = 0; f < HrxFrames; f++) wr(RegHrxPop, 32'h1, 1'b0, "host drop cleanup");
   endtask
 
-  // Accesses whose setup cycle falls just before or after a frame commits.
-  // A status read samples the queue in its first access cycle, so a status
-  // read with the frame one cycle later tells whether the setup cycle of a
-  // data read or pop at the same offset saw the frame, and they must agree
-  // with it.
+  // Accesses whose first access cycle falls just before or after a frame
+  // commits. A status read samples the queue in the cycle where a data read
+  // or pop is checked, so a status read at the same offset tells whether the
+  // check of a data read or pop saw the frame, and they must agree with it.
   task automatic hrx_race(input int unsigned length, input int unsigned delay, input bit write,
-                          input logic [15:0] addr, input logic [7:0] fill, input bit lag,
+                          input logic [15:0] addr, input logic [7:0] fill,
                           output logic [31:0] data, output bit err);
     fork
       begin
-        if (lag) @(negedge clk);
         hrx_frame(length, fill, 1'b1);
       end
       begin
@@ -1673,12 +1673,12 @@ module bpdc_ctrl_tb
         fill = 8'(16 * delay + l);
 
         // Status read at this offset
-        hrx_race(length, delay, 1'b0, RegHrxStatus, fill, 1'b1, status, err);
+        hrx_race(length, delay, 1'b0, RegHrxStatus, fill, status, err);
         seen = status[0];
         wr(RegHrxPop, 32'h1, 1'b0, "status probe pop");
 
         // Data read at the same offset
-        hrx_race(length, delay, 1'b0, RegHrxData, fill, 1'b0, data, err);
+        hrx_race(length, delay, 1'b0, RegHrxData, fill, data, err);
         check(!err && data == (seen ? hrx_word(fill, 0, length) : 32'h0), $sformatf(
               "%0d-byte frame: HRX_DATA %h with its setup %0d cycles in, want %h",
               length,
@@ -1692,8 +1692,8 @@ module bpdc_ctrl_tb
                  "%0d-byte frame: next HRX_DATA after a read %0d cycles in", length, delay));
         wr(RegHrxPop, 32'h1, 1'b0, "data probe pop");
 
-        // Pop at the same offset removes the frame only if the setup saw it
-        hrx_race(length, delay, 1'b1, RegHrxPop, fill, 1'b0, data, err);
+        // Pop at the same offset removes the frame only if the check saw it
+        hrx_race(length, delay, 1'b1, RegHrxPop, fill, data, err);
         rd_err(RegHrxStatus, status, err);
         check(status[0] == !seen, $sformatf(
               "%0d-byte frame: HRX_POP %0d cycles in left AVAIL %0d, want %0d",
@@ -1745,34 +1745,32 @@ module bpdc_ctrl_tb
     end
   endtask
 
-  // A drained flag that changes between setup and access cycles
+  // A drained flag that changes around the check cycle
   task automatic case_drain_edge();
     logic [31:0] unused;
     bit          err;
     wr(RegStreamSel, 32'd3, 1'b0, "drain edge");
 
-    // Not drained in the setup cycle, drained in the access cycle
+    // Not drained in the check cycle, drained in the completing cycle
     stream_drained[3] = 1'b0;
     fork
       apb(1'b1, RegStreamCtrl, 32'h1, 4'hF, unused, err);
       begin
-        @(negedge clk);
-        @(negedge clk);
+        repeat (3) @(negedge clk);
         stream_drained[3] = 1'b1;
       end
     join
-    check(err && !stream_en[3], "enable refused when not drained in the setup cycle");
+    check(err && !stream_en[3], "enable refused when not drained in the check cycle");
 
-    // Drained in the setup cycle only
+    // Drained up to the check cycle only
     fork
       apb(1'b1, RegStreamCtrl, 32'h1, 4'hF, unused, err);
       begin
-        @(negedge clk);
-        @(negedge clk);
+        repeat (3) @(negedge clk);
         stream_drained[3] = 1'b0;
       end
     join
-    check(!err && stream_en[3], "enable taken when drained in the setup cycle");
+    check(!err && stream_en[3], "enable taken when drained in the check cycle");
     stream_drained[3] = 1'b1;
     wr(RegStreamCtrl, 32'h0, 1'b0, "drain edge cleanup");
   endtask
@@ -1953,9 +1951,9 @@ module bpdc_ctrl_tb
     wr(RegEtsPop, 32'h1, 1'b0, "ETS_POP while empty");
   endtask
 
-  // An entry that arrives between the setup and access cycles of ETS_POP.
-  // A status read with the entry one cycle later tells whether the setup of
-  // the pop saw it, because a read samples in its first access cycle.
+  // An entry that arrives around the check of ETS_POP. A status read at the
+  // same offset tells whether the check of the pop saw it, because a read
+  // samples in its first access cycle, where the pop is checked.
   task automatic case_ets_pop_race();
     bpdc_egress_ts_t        entry;
     logic            [31:0] data;
@@ -1969,7 +1967,6 @@ module bpdc_ctrl_tb
           begin
             @(negedge clk);
             @(negedge clk);
-            if (probe == 0) @(negedge clk);
             ets_queue.push_back(entry);
           end
           begin
