@@ -81,6 +81,7 @@ rtl/tx_path/bpdc_tx_framer.sv
 rtl/tx_path/bpdc_tx_mac_side.sv
 rtl/tx_path/bpdc_tx_path.sv
 rtl/tx_path/bpdc_tx_reader.sv
+rtl/tx_path/bpdc_tx_len_verdict.sv
 rtl/tx_path/bpdc_tx_sched.sv
 rtl/tx_path/bpdc_tx_sealbuf.sv
 rtl/tx_path/bpdc_tx_segbuf.sv

@@ -102,74 +102,52 @@ module bpdc_tx_sched
   assign ok_ctl = ctl_ipv6_i ? ok_ctl6_q : ok_ctl4_q;
 
   // A settled offer is guarded with its own length once that length has
-  // stood for the two cycles of the verdict and still stands. The length is
-  // taken only with valid, because the descriptor behind an idle offer may
-  // never have been written.
-  logic [NumDest-1:0][1:0][13:0] ring_len_q;
-  logic [NumDest-1:0][1:0][ 1:0] ring_age_q;
-  logic [NumDest-1:0][1:0]       ring_ok_q;
-  logic [NumDest-1:0][1:0]       ring_go;
+  // stood for the two cycles of the verdict and still stands
+  logic [NumDest-1:0][1:0] ring_go;
 
-  always_ff @(posedge clk_i or negedge rst_n_i) begin
-    if (!rst_n_i) begin
-      ring_len_q <= '0;
-      ring_age_q <= '0;
-      ring_ok_q  <= '0;
-    end else begin
-      for (int d = 0; d < NumDest; d++) begin
-        for (int c = 0; c < 2; c++) begin
-          ring_len_q[d][c] <= ring_valid_i[d][c] ? ring_bytes_i[d][c] : '0;
-          ring_ok_q[d][c]  <= (room_q >= $signed({13'd0, ring_len_q[d][c]}));
-          if (!ring_valid_i[d][c] || ring_bytes_i[d][c] != ring_len_q[d][c]) begin
-            ring_age_q[d][c] <= '0;
-          end else if (ring_age_q[d][c] != 2'd2) begin
-            ring_age_q[d][c] <= ring_age_q[d][c] + 2'd1;
-          end
-        end
-      end
+  for (genvar d = 0; d < NumDest; d++) begin : g_ring_dest
+    for (genvar c = 0; c < 2; c++) begin : g_ring_class
+      bpdc_tx_len_verdict #(
+          .LEN_W (14),
+          .ROOM_W(27),
+          .FLOOR (0),
+          .STEADY(2)
+      ) u_verdict (
+          .clk_i   (clk_i),
+          .rst_n_i (rst_n_i),
+          .valid_i (ring_valid_i[d][c]),
+          .length_i(ring_bytes_i[d][c]),
+          .room_i  (room_q),
+          /* verilator lint_off PINCONNECTEMPTY */
+          .stands_o(),
+          .ok_o    (),
+          /* verilator lint_on PINCONNECTEMPTY */
+          .go_o    (ring_go[d][c])
+      );
     end
   end
 
-  always_comb begin
-    for (int d = 0; d < NumDest; d++) begin
-      for (int c = 0; c < 2; c++) begin
-        ring_go[d][c] = ring_valid_i[d][c] && (ring_bytes_i[d][c] == ring_len_q[d][c])
-                      && (ring_age_q[d][c] == 2'd2) && ring_ok_q[d][c];
-      end
-    end
-  end
+  // A host or PTP frame is guarded with its own length, at least the MAC's
+  // pad length, once the head beat has shown that length for three cycles
+  logic htx_stands;
+  logic htx_ok;
+  logic htx_go;
 
-  // A host or PTP frame is guarded with its own length once the head beat
-  // has shown that length for three cycles. The length is taken only with
-  // valid, because the host queue's output is unknown while it is empty.
-  logic [HostLenW-1:0] htx_len_q;
-  logic [HostLenW-1:0] htx_wire_q;
-  logic                htx_steady_q;
-  logic                htx_ok_q;
-  logic                htx_same;
-  logic                htx_go;
-
-  assign htx_same = htx_valid_i && (htx_length_i == htx_len_q);
-
-  always_ff @(posedge clk_i or negedge rst_n_i) begin
-    if (!rst_n_i) begin
-      htx_len_q    <= '0;
-      htx_wire_q   <= HostLenW'(MinFrameBytes);
-      htx_steady_q <= 1'b0;
-      htx_ok_q     <= 1'b0;
-    end else begin
-      htx_len_q    <= htx_valid_i ? htx_length_i : '0;
-      htx_steady_q <= htx_same;
-      htx_ok_q     <= (room_q >= $signed({13'd0, htx_wire_q}));
-      if (htx_valid_i && htx_length_i > HostLenW'(MinFrameBytes)) begin
-        htx_wire_q <= htx_length_i;
-      end else begin
-        htx_wire_q <= HostLenW'(MinFrameBytes);
-      end
-    end
-  end
-
-  assign htx_go = htx_same && htx_steady_q && htx_ok_q;
+  bpdc_tx_len_verdict #(
+      .LEN_W (HostLenW),
+      .ROOM_W(27),
+      .FLOOR (MinFrameBytes),
+      .STEADY(1)
+  ) u_htx_verdict (
+      .clk_i   (clk_i),
+      .rst_n_i (rst_n_i),
+      .valid_i (htx_valid_i),
+      .length_i(htx_length_i),
+      .room_i  (room_q),
+      .stands_o(htx_stands),
+      .ok_o    (htx_ok),
+      .go_o    (htx_go)
+  );
 
   // The guard's verdicts are three cycles old, which the margin covers while
   // the slack counts down. A sudden drop (a new deadline, a clock step) holds
@@ -359,13 +337,10 @@ module bpdc_tx_sched
                rst_n_i)
   `BPDC_ASSERT(a_ring_offered, !start_ring_o || ring_valid_i[ring_dest_o][ring_class_o], clk_i,
                rst_n_i)
-  `BPDC_ASSERT_KNOWN(a_ring_len_known, ring_len_q, clk_i, rst_n_i)
-  `BPDC_ASSERT_KNOWN(a_ring_age_known, ring_age_q, clk_i, rst_n_i)
   `BPDC_COVER(c_ring_both, ring_go[0][0] && ring_go[1][0] && can_start, clk_i, rst_n_i)
   `BPDC_COVER(c_promoted, promoted && start_htx_o && ctl_ready_i, clk_i, rst_n_i)
   `BPDC_COVER(c_guard_blocks, ctl_ready_i && !ok_ctl && can_start && !hold_q, clk_i, rst_n_i)
-  `BPDC_COVER(c_htx_guard_blocks, htx_same && htx_steady_q && !htx_ok_q && can_start && !hold_q,
-              clk_i, rst_n_i)
+  `BPDC_COVER(c_htx_guard_blocks, htx_stands && !htx_ok && can_start && !hold_q, clk_i, rst_n_i)
   `BPDC_COVER(c_hold_timeout, hold_q && hold_count_q == 11'(LeadHoldCycles - 1), clk_i, rst_n_i)
 
 endmodule

@@ -11,7 +11,8 @@ TX_PATH_SRCS := +incdir+rtl/common rtl/pkg/bpdc_pkg.sv \
                 rtl/tx_path/bpdc_tx_segbuf.sv rtl/tx_path/bpdc_tx_settle.sv \
                 rtl/tx_path/bpdc_tx_sealbuf.sv \
                 rtl/tx_path/bpdc_tx_ctlbuf.sv rtl/tx_path/bpdc_tx_framer.sv \
-                rtl/tx_path/bpdc_tx_sched.sv rtl/tx_path/bpdc_tx_mac_side.sv \
+                rtl/tx_path/bpdc_tx_len_verdict.sv rtl/tx_path/bpdc_tx_sched.sv \
+                rtl/tx_path/bpdc_tx_mac_side.sv \
                 rtl/tx_path/bpdc_tx_path.sv $(TX_PATH_DIR)/bpdc_tx_path_tb.sv
 
 UNIT_TESTS += test-tx_path
