@@ -59,6 +59,7 @@ rtl/aligner/bpdc_aligner_walk.sv
 rtl/aligner/bpdc_slot_back.sv
 rtl/aligner/bpdc_slot_delay.sv
 rtl/aligner/bpdc_slot_map.sv
+rtl/subst/bpdc_subst_add.sv
 rtl/subst/bpdc_subst_cordic_stage.sv
 rtl/subst/bpdc_subst_rotate.sv
 rtl/subst/bpdc_subst_vector.sv

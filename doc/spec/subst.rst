@@ -164,11 +164,13 @@ Settled extrapolation is the same step with w = 0 and theta added to aA. The
 result is brought back to (re, im) by the same rotation CORDIC.
 
 Each CORDIC has 24 iterations, one per pipeline stage, on 38-bit values with
-4 fraction bits. The rotation first takes out the nearest quarter turn
-exactly, which leaves at most an eighth of a turn for the iterations, and the
-vectoring CORDIC first turns the left half-plane by half a turn. The CORDIC
-gain is taken out by a constant multiply before the rotation (1 / K for
-real-time, 1 / K^2 for settled words, K = 1.64676).
+4 fraction bits. The adders of an iteration are carry-select adders, whose
+upper half is summed for both carries out of the lower half, so that one
+iteration fits the core clock with margin. The rotation first takes out the
+nearest quarter turn exactly, which leaves at most an eighth of a turn for
+the iterations, and the vectoring CORDIC first turns the left half-plane by
+half a turn. The CORDIC gain is taken out by a constant multiply before the
+rotation (1 / K for real-time, 1 / K^2 for settled words, K = 1.64676).
 
 The error budget below covers the worst case.
 

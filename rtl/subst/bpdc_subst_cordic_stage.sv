@@ -70,6 +70,12 @@ module bpdc_subst_cordic_stage #(
   logic signed [WIDTH-1:0] x_term;
   logic signed [WIDTH-1:0] y_term;
   logic        [     31:0] step;
+  logic        [WIDTH-1:0] x_addend;
+  logic        [WIDTH-1:0] y_addend;
+  logic        [     31:0] z_addend;
+  logic        [WIDTH-1:0] x_next;
+  logic        [WIDTH-1:0] y_next;
+  logic        [     31:0] z_next;
 
   // Vectoring drives y to zero, rotation drives z to zero. Coverage is off
   // over the select, because VECTOR fixes one arm in every instance.
@@ -82,6 +88,38 @@ module bpdc_subst_cordic_stage #(
   assign y_term  = bypass_i ? '0 : y_shift;
   assign step    = bypass_i ? '0 : Step;
 
+  // Subtract as the inverse plus a carry in
+  assign x_addend = turn_up ? ~y_term : y_term;
+  assign y_addend = turn_up ? x_term : ~x_term;
+  assign z_addend = turn_up ? ~step : step;
+
+  bpdc_subst_add #(
+      .WIDTH(WIDTH)
+  ) u_add_x (
+      .a_i    (x_i),
+      .b_i    (x_addend),
+      .carry_i(turn_up),
+      .sum_o  (x_next)
+  );
+
+  bpdc_subst_add #(
+      .WIDTH(WIDTH)
+  ) u_add_y (
+      .a_i    (y_i),
+      .b_i    (y_addend),
+      .carry_i(!turn_up),
+      .sum_o  (y_next)
+  );
+
+  bpdc_subst_add #(
+      .WIDTH(32)
+  ) u_add_z (
+      .a_i    (z_i),
+      .b_i    (z_addend),
+      .carry_i(turn_up),
+      .sum_o  (z_next)
+  );
+
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       valid_o <= 1'b0;
@@ -93,15 +131,9 @@ module bpdc_subst_cordic_stage #(
   always_ff @(posedge clk_i) begin
     bypass_o <= bypass_i;
     side_o   <= side_i;
-    if (turn_up) begin
-      x_o <= x_i - y_term;
-      y_o <= y_i + x_term;
-      z_o <= z_i - step;
-    end else begin
-      x_o <= x_i + y_term;
-      y_o <= y_i - x_term;
-      z_o <= z_i + step;
-    end
+    x_o      <= x_next;
+    y_o      <= y_next;
+    z_o      <= z_next;
   end
 
 endmodule

@@ -9,7 +9,8 @@ SUBST_OUT    = $(BUILD)/unit/subst
 SUBST_FILES := -I $(SUBST_ROOT)/rtl/common $(SUBST_ROOT)/rtl/pkg/bpdc_pkg.sv \
                $(addprefix $(SUBST_ROOT)/,rtl/common/bpdc_ram_1r1w.sv \
                rtl/common/bpdc_fifo_sync.sv rtl/common/bpdc_mul_pipe.sv \
-               rtl/subst/bpdc_subst_cordic_stage.sv rtl/subst/bpdc_subst_rotate.sv \
+               rtl/subst/bpdc_subst_add.sv rtl/subst/bpdc_subst_cordic_stage.sv \
+               rtl/subst/bpdc_subst_rotate.sv \
                rtl/subst/bpdc_subst_vector.sv rtl/subst/bpdc_subst_interp.sv \
                rtl/subst/bpdc_subst_front.sv \
                rtl/subst/bpdc_subst_back.sv rtl/subst/bpdc_subst_angle.sv \
