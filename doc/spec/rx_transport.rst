@@ -169,9 +169,11 @@ in each stage.
    0      Choose one request, read the state RAM
    1      State from the RAM, or from the write of the previous cycle if it
           was to the same stream, sample ``stream_en_i``
-   2      Serial distances: epoch compares, seq - high, high - seq,
-          high - nak_floor, control sequence base, sample ``cfg_epoch_i``
-   3      Apply the rules, compute the next state and shifted bitmap
+   2      Serial distances: sign of the epoch difference and equality of the
+          low 31 epoch bits, seq - high, high - seq, high - nak_floor,
+          control sequence base, sample ``cfg_epoch_i``
+   3      Epoch order from that sign and equality, apply the rules, compute
+          the next state and shifted bitmap
    4      Reservation, state write, verdict, counters, timer arms, request
           push, load of the packet builder
    =====  =================================================================

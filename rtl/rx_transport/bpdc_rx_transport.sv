@@ -120,8 +120,14 @@ module bpdc_rx_transport
   op_t                                            s3_op_q;
   state_t                                         s3_state_q;
   logic                                           s3_en_q;
-  logic                                           s3_ep_newer_q;
-  logic                                           s3_ep_older_q;
+  // Only the sign of the epoch difference is kept
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic          [           31:0]                epoch_diff;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                           s3_ep_sign_q;
+  logic                                           s3_ep_same_q;
+  logic                                           s3_ep_newer;
+  logic                                           s3_ep_older;
   logic          [           31:0]                s3_ahead_q;
   logic          [           31:0]                s3_behind_q;
   logic          [           31:0]                s3_span_q;
@@ -349,12 +355,19 @@ module bpdc_rx_transport
   // Stage 2: serial distances
   // ===========================================================================
 
+  // The epoch compare keeps only the sign of the difference and an equality
+  // of the low 31 bits, both free of the zero test after the carry chain.
+  // Equal low bits mean a difference of 0 or 2^31, which neither side wins.
+  assign epoch_diff  = s2_op_q.pkt.hdr.epoch - s2_state_q.epoch;
+  assign s3_ep_newer = !s3_ep_same_q && !s3_ep_sign_q;
+  assign s3_ep_older = !s3_ep_same_q && s3_ep_sign_q;
+
   always_ff @(posedge clk_i) begin
     s3_op_q <= s2_op_q;
     s3_state_q <= s2_state_q;
     s3_en_q <= s2_en_q;
-    s3_ep_newer_q <= bpdc_seq_newer(s2_op_q.pkt.hdr.epoch, s2_state_q.epoch);
-    s3_ep_older_q <= bpdc_seq_newer(s2_state_q.epoch, s2_op_q.pkt.hdr.epoch);
+    s3_ep_sign_q <= epoch_diff[31];
+    s3_ep_same_q <= s2_op_q.pkt.hdr.epoch[30:0] == s2_state_q.epoch[30:0];
     s3_ahead_q <= s2_op_q.pkt.hdr.seq - s2_state_q.high;
     s3_behind_q <= s2_state_q.high - s2_op_q.pkt.hdr.seq;
     s3_span_q <= s2_state_q.high - s2_state_q.nak_floor;
@@ -378,8 +391,8 @@ module bpdc_rx_transport
       .pkt_i      (s3_op_q.pkt),
       .state_i    (s3_state_q),
       .en_i       (s3_en_q),
-      .ep_newer_i (s3_ep_newer_q),
-      .ep_older_i (s3_ep_older_q),
+      .ep_newer_i (s3_ep_newer),
+      .ep_older_i (s3_ep_older),
       .ahead_i    (s3_ahead_q),
       .behind_i   (s3_behind_q),
       .span_i     (s3_span_q),
