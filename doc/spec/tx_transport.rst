@@ -352,7 +352,9 @@ Destinations
 
 While a destination has ``enable`` or ``settled_en`` clear, nothing of its
 buffer is offered, its timer is not armed and its entries stay. They are
-sent again by NAK or timeout once the destination is enabled again. A
+sent again by NAK or timeout once the destination is enabled again. Both
+bits are registered at the unit's input, so a change reaches the offers and
+the timer one cycle after the configuration changes. A
 change of ``peer`` does not change stored frames.
 
 Resets

@@ -265,6 +265,19 @@ module bpdc_tx_transport
   logic [NumDest-1:0]                  abandon;
   logic [NumDest-1:0]                  giveup;
   logic [NumDest-1:0]                  ctl_drop;
+  logic [NumDest-1:0]                  active_q;
+
+  // The enables are registered, so that no configuration input reaches the
+  // offer outputs in the same cycle
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      active_q <= '0;
+    end else begin
+      for (int d = 0; d < NumDest; d++) begin
+        active_q[d] <= cfg_dest_i[d].enable && cfg_dest_i[d].settled_en;
+      end
+    end
+  end
 
   for (genvar d = 0; d < NumDest; d++) begin : g_dest
     logic [1:0] take;
@@ -281,7 +294,7 @@ module bpdc_tx_transport
     ) u_retx (
         .clk_i         (clk_i),
         .rst_n_i       (rst_n_i),
-        .active_i      (cfg_dest_i[d].enable && cfg_dest_i[d].settled_en),
+        .active_i      (active_q[d]),
         .send_window_i (cfg_tmr_i.send_window),
         .retx_timeout_i(cfg_tmr_i.retx_timeout),
         .giveup_i      (cfg_tmr_i.giveup),
