@@ -73,6 +73,10 @@ rtl/subst/bpdc_subst_fill.sv
 rtl/out_builder/bpdc_out_builder.sv
 rtl/tx_transport/bpdc_tx_retx_ack.sv
 rtl/tx_transport/bpdc_tx_retx_read.sv
+rtl/tx_transport/bpdc_tx_retx_epoch.sv
+rtl/tx_transport/bpdc_tx_retx_walk.sv
+rtl/tx_transport/bpdc_tx_retx_search.sv
+rtl/tx_transport/bpdc_tx_retx_timer.sv
 rtl/tx_transport/bpdc_tx_retx.sv
 rtl/tx_transport/bpdc_tx_transport.sv
 rtl/tx_path/bpdc_tx_csum_acc.sv

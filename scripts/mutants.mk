@@ -23,3 +23,8 @@ mutants-draw-units:
 mutants: mutant-equiv
 	@mkdir -p $(BUILD)/mutants
 	TMPDIR=$(BUILD)/mutants $(PYTHON) $(MUTANTS_SCRIPT) run --timeout $(MUTANTS_TIMEOUT) --jobs $(MUTANTS_JOBS)
+
+# One row by its number, for example mutant-42
+mutant-%:
+	@mkdir -p $(BUILD)/mutants
+	TMPDIR=$(BUILD)/mutants $(PYTHON) $(MUTANTS_SCRIPT) run --timeout $(MUTANTS_TIMEOUT) $*

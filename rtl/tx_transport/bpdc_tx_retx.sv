@@ -80,8 +80,6 @@ module bpdc_tx_retx
   localparam int unsigned Groups = TX_ENTRIES / GroupBits;
   localparam int unsigned GroupW = $clog2(Groups);
   localparam int unsigned MaxFrameWords = 1127;
-  localparam int unsigned ReserveWords = 2 * MaxFrameWords;
-  localparam int unsigned MaxBackoff = 4;
 
   if ((1 << RingAddrW) != RingWords || RingWords < 8192 || RingWords > 65536) begin : g_bad_ring
     $error("RETX_BYTES must be a power of two from 65536 to 524288");
@@ -110,35 +108,32 @@ module bpdc_tx_retx
   logic [          31:0] head_q;
   logic [          31:0] send_q;
   logic [          31:0] tail_q;
-  logic [          31:0] drop_q;
+  logic [          31:0] drop;
   logic                  filling_q;
   logic [ RingAddrW-1:0] fill_base_q;
   logic [ RingAddrW-1:0] ring_head_q;
-  logic [ RingAddrW-1:0] ring_tail_q;
+  logic [ RingAddrW-1:0] ring_tail;
   logic [    CountW-1:0] used;
   logic                  reading;
   logic [ RingAddrW-1:0] read_base;
   logic [FrameWordW-1:0] read_words;
   logic [    CountW-1:0] in_flight;
-  logic [    CountW-1:0] drop_used;
   logic [   RingAddrW:0] ring_free;
   logic                  empty;
   logic [TX_ENTRIES-1:0] live_q;
   logic [TX_ENTRIES-1:0] sent_q;
-  logic [TX_ENTRIES-1:0] resend_q;
+  logic [TX_ENTRIES-1:0] resend;
 
   assign used      = CountW'(head_q - tail_q);
   assign in_flight = CountW'(send_q - tail_q);
-  assign drop_used = CountW'(head_q - drop_q);
   assign empty     = (head_q == tail_q);
 
-  // The ring tail lags the tail by a read, which only understates the room
   // The descriptors of an entry being read may be reused, because the read
   // holds its base and length, but its ring words are kept until the read ends
   logic [RingAddrW:0] tail_free;
   logic [RingAddrW:0] read_free;
 
-  assign tail_free = empty ? (RingAddrW + 1)'(RingWords) : {1'b0, ring_tail_q - ring_head_q};
+  assign tail_free = empty ? (RingAddrW + 1)'(RingWords) : {1'b0, ring_tail - ring_head_q};
   assign read_free = (read_base == ring_head_q) ? '0 : {1'b0, read_base - ring_head_q};
   assign ring_free = (reading && read_free < tail_free) ? read_free : tail_free;
   // Room and busy are registered to keep the pointers off the grant. A value
@@ -168,90 +163,46 @@ module bpdc_tx_retx
   // Epochs
   // ===========================================================================
 
-  logic [31:0] epoch_seen_q;
-  logic [31:0] epoch_old_q;
-  logic [31:0] boundary_q;
-  logic [31:0] offset_cur_q;
-  logic [31:0] offset_old_q;
-  logic [31:0] force_until_q;
-  logic        old_pend_q;
+  logic [31:0] epoch_old;
+  logic [31:0] boundary;
+  logic [31:0] offset_cur;
+  logic [31:0] offset_old;
+  logic [31:0] force_until;
   logic        old_live;
   logic        gate;
 
-  // Entries before the boundary belong to the old epoch until the tail
-  // reaches it. The entry of sequence s is s plus the epoch's offset, which a
-  // skipped sequence moves back by one. The old epoch is tracked by a flag
-  // rather than by the distance from the tail, because a distance cut to the
-  // table's width comes round again once the tail is far past the boundary.
-  assign old_live = old_pend_q && (tail_q != boundary_q);
-  assign gate     = old_live && (send_q == boundary_q);
-
-  always_ff @(posedge clk_i or negedge rst_n_i) begin
-    if (!rst_n_i) begin
-      epoch_seen_q  <= '0;
-      epoch_old_q   <= '0;
-      boundary_q    <= '0;
-      offset_cur_q  <= '0;
-      offset_old_q  <= '0;
-      force_until_q <= '0;
-      old_pend_q    <= 1'b0;
-    end else begin
-      epoch_seen_q <= epoch_i;
-      if (epoch_wr_i) begin
-        old_pend_q <= 1'b1;
-      end else if (tail_q == boundary_q) begin
-        old_pend_q <= 1'b0;
-      end
-      if (epoch_wr_i) begin
-        // Entries of the epoch before the old one are abandoned
-        if (old_live) begin
-          force_until_q <= boundary_q;
-        end
-        epoch_old_q  <= epoch_seen_q;
-        offset_old_q <= offset_cur_q;
-        offset_cur_q <= head_q;
-        boundary_q   <= head_q;
-      end else if (skip_i) begin
-        offset_cur_q <= offset_cur_q - 32'd1;
-      end
-    end
-  end
+  bpdc_tx_retx_epoch u_epoch (
+      .clk_i        (clk_i),
+      .rst_n_i      (rst_n_i),
+      .epoch_i      (epoch_i),
+      .epoch_wr_i   (epoch_wr_i),
+      .skip_i       (skip_i),
+      .head_i       (head_q),
+      .send_i       (send_q),
+      .tail_i       (tail_q),
+      .epoch_old_o  (epoch_old),
+      .boundary_o   (boundary),
+      .offset_cur_o (offset_cur),
+      .offset_old_o (offset_old),
+      .force_until_o(force_until),
+      .old_live_o   (old_live),
+      .gate_o       (gate)
+  );
 
   // ===========================================================================
   // Descriptor RAMs
   // ===========================================================================
 
-  // The base RAM is written at allocation and serves the tail and the abandon
-  // rule. The descriptor RAM is written at the commit and serves the offers.
-  logic                  base_we;
-  logic                  base_re;
-  logic  [    SlotW-1:0] base_raddr;
-  logic  [RingAddrW-1:0] base_rdata;
-  logic                  desc_we;
-  logic                  desc_re;
-  logic  [    SlotW-1:0] desc_raddr;
-  desc_t                 desc_rdata;
-
-  assign base_we = alloc_i;
+  // The descriptor RAM is written at the commit and serves the offers. The
+  // first ring word of each entry has its own RAM in the walk below.
+  logic desc_we;
+  logic desc_re;
+  logic [SlotW-1:0] desc_raddr;
+  desc_t desc_rdata;
   desc_t desc_wdata;
 
   assign desc_we    = done_valid_i && !done_cancel_i;
   assign desc_wdata = '{base: fill_base_q, bytes: done_bytes_i};
-
-  bpdc_ram_1r1w #(
-      .DEPTH       (TX_ENTRIES),
-      .WIDTH       (RingAddrW),
-      .READ_LATENCY(READ_LATENCY)
-  ) u_base_ram (
-      .clk_i  (clk_i),
-      .rst_n_i(rst_n_i),
-      .we_i   (base_we),
-      .waddr_i(slot_of(head_q)),
-      .wdata_i(ring_head_q),
-      .re_i   (base_re),
-      .raddr_i(base_raddr),
-      .rdata_o(base_rdata)
-  );
 
   bpdc_ram_1r1w #(
       .DEPTH       (TX_ENTRIES),
@@ -269,186 +220,56 @@ module bpdc_tx_retx
   );
 
   // ===========================================================================
-  // Base reads for the tail and the abandon rule
+  // Ring tail and abandon rule
   // ===========================================================================
 
-  typedef enum logic [1:0] {
-    WALK_IDLE,
-    WALK_READ,
-    WALK_WAIT,
-    WALK_DECIDE
-  } walk_e;
+  logic walk_busy;
+  logic walk_abandon;
 
-  walk_e                    walk_q;
-  logic                     walk_req_q;
-  logic  [            31:0] tail_read_q;
-  logic  [READ_LATENCY-1:0] base_pipe_q;
-  logic  [READ_LATENCY-1:0] base_walk_q;
-  logic  [            31:0] base_entry_pipe_q[READ_LATENCY];
-  logic                     tail_read_due;
-  logic                     walk_read;
-  logic  [   RingAddrW-1:0] drop_base_q;
-  logic                     walk_abandon;
-  logic                     walk_more;
-  logic  [     RingAddrW:0] drop_free;
-  logic                     force_walk;
-
-  assign tail_read_due = !empty && (tail_read_q != tail_q);
-  assign walk_read     = (walk_q == WALK_READ);
-  assign base_re       = walk_read || tail_read_due;
-  assign base_raddr    = walk_read ? slot_of(drop_q) : slot_of(tail_q);
-
-  always_ff @(posedge clk_i or negedge rst_n_i) begin
-    if (!rst_n_i) begin
-      base_pipe_q <= '0;
-      base_walk_q <= '0;
-    end else begin
-      base_pipe_q <= READ_LATENCY'({base_pipe_q, base_re});
-      base_walk_q <= READ_LATENCY'({base_walk_q, walk_read});
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    base_entry_pipe_q[0] <= walk_read ? drop_q : tail_q;
-    for (int i = 1; i < READ_LATENCY; i++) begin
-      base_entry_pipe_q[i] <= base_entry_pipe_q[i-1];
-    end
-  end
+  bpdc_tx_retx_walk #(
+      .RETX_BYTES  (RETX_BYTES),
+      .TX_ENTRIES  (TX_ENTRIES),
+      .READ_LATENCY(READ_LATENCY)
+  ) u_walk (
+      .clk_i        (clk_i),
+      .rst_n_i      (rst_n_i),
+      .alloc_i      (alloc_i),
+      .done_valid_i (done_valid_i),
+      .epoch_wr_i   (epoch_wr_i),
+      .head_i       (head_q),
+      .tail_i       (tail_q),
+      .filling_i    (filling_q),
+      .fill_base_i  (fill_base_q),
+      .ring_head_i  (ring_head_q),
+      .force_until_i(force_until),
+      .drop_live_i  (live_q[slot_of(drop)]),
+      .drop_o       (drop),
+      .ring_tail_o  (ring_tail),
+      .busy_o       (walk_busy),
+      .abandon_o    (walk_abandon)
+  );
 
   // ===========================================================================
-  // Abandon rule
+  // Resend flags and search
   // ===========================================================================
 
-  // Room counted as if everything before drop were already reclaimed. A
-  // filling entry may still take a whole maximum frame.
-  assign drop_free = {1'b0, drop_base_q - (filling_q ? fill_base_q : ring_head_q)};
-  assign force_walk = (force_until_q != drop_q) && ((force_until_q - drop_q) <= 32'(TX_ENTRIES));
-  assign walk_more  = (drop_q != head_q) && !(filling_q && (drop_q == head_q - 32'd1))
-                    && (force_walk || (32'(drop_used) >= TX_ENTRIES)
-                        || (32'(drop_free) < (filling_q ? ReserveWords + MaxFrameWords
-                                                        : ReserveWords)));
-  assign walk_abandon = (walk_q == WALK_DECIDE) && walk_more && live_q[slot_of(drop_q)];
+  logic [TX_ENTRIES-1:0] resend_mark;
+  logic [TX_ENTRIES-1:0] resend_clear;
+  logic                  cand_slot_found;
+  logic [     SlotW-1:0] cand_slot;
 
-  always_ff @(posedge clk_i or negedge rst_n_i) begin
-    if (!rst_n_i) begin
-      walk_q      <= WALK_IDLE;
-      walk_req_q  <= 1'b0;
-      drop_q      <= '0;
-      drop_base_q <= '0;
-    end else begin
-      if (done_valid_i || epoch_wr_i) begin
-        walk_req_q <= 1'b1;
-      end
-
-      case (walk_q)
-        WALK_IDLE: begin
-          if (walk_req_q) begin
-            walk_req_q <= 1'b0;
-            walk_q     <= WALK_READ;
-          end
-        end
-        WALK_READ: walk_q <= WALK_WAIT;
-        WALK_WAIT: begin
-          if (base_walk_q[READ_LATENCY-1]) begin
-            drop_base_q <= base_rdata;
-            walk_q      <= WALK_DECIDE;
-          end
-        end
-        default: begin
-          if (walk_more) begin
-            drop_q <= drop_q + 32'd1;
-            walk_q <= WALK_READ;
-          end else begin
-            walk_q <= WALK_IDLE;
-          end
-        end
-      endcase
-
-      // Drop never falls behind the tail
-      if ((tail_q - drop_q) <= 32'(TX_ENTRIES) && (tail_q != drop_q) && walk_q != WALK_DECIDE) begin
-        drop_q <= tail_q;
-        if (walk_q != WALK_IDLE) begin
-          walk_q <= WALK_READ;
-        end
-      end
-    end
-  end
-
-  // ===========================================================================
-  // Resend search
-  // ===========================================================================
-
-  // The tail's own group is searched twice: from the tail up first and below
-  // the tail last, so resends leave oldest first.
-  logic [   GroupW-1:0] tail_group;
-  logic [          5:0] tail_bit;
-  logic [GroupBits-1:0] tail_high_mask;
-  logic [     Groups:0] group_hit;
-  logic [     GroupW:0] pick;
-  logic                 pick_found;
-  logic                 search_found_q;
-  logic [   GroupW-1:0] search_group_q;
-  logic [GroupBits-1:0] search_mask_q;
-  logic [GroupBits-1:0] search_bits;
-  logic [          5:0] search_bit;
-  logic                 search_bit_found;
-  logic                 cand_slot_found_q;
-  logic [    SlotW-1:0] cand_slot_q;
-
-  assign tail_group     = slot_of(tail_q) [SlotW-1-:GroupW];
-  assign tail_bit       = slot_of(tail_q) [5:0];
-  assign tail_high_mask = ~((GroupBits'(1) << tail_bit) - GroupBits'(1));
-
-  always_comb begin
-    group_hit[0] = |(resend_q[tail_group*GroupBits+:GroupBits] & tail_high_mask);
-    for (int k = 1; k < Groups; k++) begin
-      group_hit[k] = |resend_q[(GroupW'(tail_group+GroupW'(k)))*GroupBits+:GroupBits];
-    end
-    group_hit[Groups] = |(resend_q[tail_group*GroupBits+:GroupBits] & ~tail_high_mask);
-    pick              = '0;
-    pick_found        = 1'b0;
-    for (int k = Groups; k >= 0; k--) begin
-      if (group_hit[k]) begin
-        pick       = (GroupW + 1)'(k);
-        pick_found = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_n_i) begin
-    if (!rst_n_i) begin
-      search_found_q    <= 1'b0;
-      search_group_q    <= '0;
-      search_mask_q     <= '0;
-      cand_slot_found_q <= 1'b0;
-      cand_slot_q       <= '0;
-    end else begin
-      search_found_q <= pick_found;
-      search_group_q <= tail_group + GroupW'(pick);
-      if (pick == '0) begin
-        search_mask_q <= tail_high_mask;
-      end else if (32'(pick) == Groups) begin
-        search_mask_q <= ~tail_high_mask;
-      end else begin
-        search_mask_q <= '1;
-      end
-      cand_slot_found_q <= search_found_q && search_bit_found;
-      cand_slot_q       <= {search_group_q, search_bit};
-    end
-  end
-
-  assign search_bits = resend_q[search_group_q*GroupBits+:GroupBits] & search_mask_q;
-
-  always_comb begin
-    search_bit       = '0;
-    search_bit_found = 1'b0;
-    for (int b = GroupBits - 1; b >= 0; b--) begin
-      if (search_bits[b]) begin
-        search_bit       = 6'(b);
-        search_bit_found = 1'b1;
-      end
-    end
-  end
+  bpdc_tx_retx_search #(
+      .TX_ENTRIES(TX_ENTRIES)
+  ) u_search (
+      .clk_i      (clk_i),
+      .rst_n_i    (rst_n_i),
+      .mark_i     (resend_mark),
+      .clear_i    (resend_clear),
+      .tail_slot_i(slot_of(tail_q)),
+      .resend_o   (resend),
+      .found_o    (cand_slot_found),
+      .slot_o     (cand_slot)
+  );
 
   // ===========================================================================
   // Offers
@@ -482,8 +303,8 @@ module bpdc_tx_retx
   logic                     skip_send;
 
   assign first_ready = (send_q != head_q) && !(filling_q && (send_q == head_q - 32'd1));
-  assign desc_re     = turn_q ? first_ready : cand_slot_found_q;
-  assign desc_raddr  = turn_q ? slot_of(send_q) : cand_slot_q;
+  assign desc_re     = turn_q ? first_ready : cand_slot_found;
+  assign desc_raddr  = turn_q ? slot_of(send_q) : cand_slot;
 
   // The limit is registered, so the window register stays off the offer path
   always_ff @(posedge clk_i or negedge rst_n_i) begin
@@ -552,7 +373,7 @@ module bpdc_tx_retx
     end
   end
 
-  assign offer_valid_o[0] = active_i && !reading && rs_valid_q && resend_q[rs_slot_q]
+  assign offer_valid_o[0] = active_i && !reading && rs_valid_q && resend[rs_slot_q]
                           && live_q[rs_slot_q] && sent_q[rs_slot_q];
   assign offer_valid_o[1] = active_i && !reading && fs_valid_q && (fs_entry_q == send_q)
                           && first_ready && live_q[slot_of(
@@ -626,11 +447,11 @@ module bpdc_tx_retx
       .pkt_i      (ctl_hdr_i),
       .pkt_drop_o (ctl_drop_o),
       .epoch_i    (epoch_i),
-      .epoch_old_i(epoch_old_q),
+      .epoch_old_i(epoch_old),
       .old_live_i (old_live),
-      .base_cur_i (offset_cur_q),
-      .base_old_i (offset_old_q),
-      .boundary_i (boundary_q),
+      .base_cur_i (offset_cur),
+      .base_old_i (offset_old),
+      .boundary_i (boundary),
       .tail_i     (tail_q),
       .send_i     (send_q),
       .op_valid_o (op_valid),
@@ -647,84 +468,35 @@ module bpdc_tx_retx
   // Retransmit timer
   // ===========================================================================
 
-  logic [                       7:0] tries_q;
-  logic [                       2:0] backoff_q;
-  logic                              timer_run_q;
-  logic                              arm_pend_q;
-  logic                              arm_cancel_q;
-  logic [           TimerDelayW-1:0] arm_delay_q;
-  logic                              tail_live;
-  logic                              tail_sent;
-  logic                              outstanding;
-  logic                              tail_move;
-  logic                              progress;
-  logic                              exp_take;
-  logic                              exp_resend;
-  logic                              exp_giveup;
-  logic [TimerDelayW+MaxBackoff-1:0] delay_wide;
-  logic [           TimerDelayW-1:0] delay;
+  logic tail_live;
+  logic tail_sent;
+  logic outstanding;
+  logic tail_move;
+  logic exp_resend;
+  logic exp_giveup;
 
-  assign tail_live = live_q[slot_of(tail_q)];
-  assign tail_sent = sent_q[slot_of(tail_q)];
+  assign tail_live   = live_q[slot_of(tail_q)];
+  assign tail_sent   = sent_q[slot_of(tail_q)];
   assign outstanding = (tail_q != send_q);
-  assign exp_take = exp_i && !(arm_pend_q && !arm_cancel_q);
-  assign exp_resend = exp_take && outstanding && tail_live && tail_sent && (tries_q < giveup_i);
-  assign exp_giveup = exp_take && outstanding && tail_live && tail_sent && (tries_q >= giveup_i);
-  assign progress = tail_move && sent_q[slot_of(tail_q)];
 
-  assign delay_wide = {{MaxBackoff{1'b0}}, retx_timeout_i} << backoff_q;
-  assign delay = (delay_wide[TimerDelayW+:MaxBackoff] != '0) ? '1 : delay_wide[TimerDelayW-1:0];
-
-  always_ff @(posedge clk_i or negedge rst_n_i) begin
-    if (!rst_n_i) begin
-      tries_q      <= '0;
-      backoff_q    <= '0;
-      timer_run_q  <= 1'b0;
-      arm_pend_q   <= 1'b0;
-      arm_cancel_q <= 1'b0;
-      arm_delay_q  <= '0;
-    end else begin
-      if (arm_pend_q && arm_ready_i) begin
-        arm_pend_q <= 1'b0;
-      end
-
-      if (exp_take) begin
-        timer_run_q <= 1'b0;
-      end
-
-      if (progress || exp_giveup) begin
-        tries_q   <= '0;
-        backoff_q <= '0;
-      end else if (exp_resend) begin
-        tries_q <= tries_q + 8'd1;
-        if (backoff_q < 3'(MaxBackoff)) begin
-          backoff_q <= backoff_q + 3'd1;
-        end
-      end
-
-      // A newer arm replaces one that has not been taken
-      if (progress && outstanding && active_i) begin
-        arm_pend_q   <= 1'b1;
-        arm_cancel_q <= 1'b0;
-        arm_delay_q  <= retx_timeout_i;
-        timer_run_q  <= 1'b1;
-      end else if (active_i && outstanding && !timer_run_q && !exp_take) begin
-        arm_pend_q   <= 1'b1;
-        arm_cancel_q <= 1'b0;
-        arm_delay_q  <= delay;
-        timer_run_q  <= 1'b1;
-      end else if ((!active_i || !outstanding) && timer_run_q && !exp_take) begin
-        arm_pend_q   <= 1'b1;
-        arm_cancel_q <= 1'b1;
-        arm_delay_q  <= '0;
-        timer_run_q  <= 1'b0;
-      end
-    end
-  end
-
-  assign arm_valid_o  = arm_pend_q;
-  assign arm_cancel_o = arm_cancel_q;
-  assign arm_delay_o  = arm_delay_q;
+  bpdc_tx_retx_timer u_timer (
+      .clk_i         (clk_i),
+      .rst_n_i       (rst_n_i),
+      .active_i      (active_i),
+      .retx_timeout_i(retx_timeout_i),
+      .giveup_i      (giveup_i),
+      .tail_live_i   (tail_live),
+      .tail_sent_i   (tail_sent),
+      .tail_move_i   (tail_move),
+      .outstanding_i (outstanding),
+      .arm_valid_o   (arm_valid_o),
+      .arm_cancel_o  (arm_cancel_o),
+      .arm_delay_o   (arm_delay_o),
+      .arm_ready_i   (arm_ready_i),
+      .exp_i         (exp_i),
+      .resend_o      (exp_resend),
+      .giveup_o      (exp_giveup)
+  );
 
   // ===========================================================================
   // Entry flags and pointers
@@ -752,7 +524,7 @@ module bpdc_tx_retx
       free_bits = op_bits & sent_q;
     end
     if (walk_abandon) begin
-      free_bits[slot_of(drop_q)] = 1'b1;
+      free_bits[slot_of(drop)] = 1'b1;
     end
     if (exp_giveup) begin
       free_bits[slot_of(tail_q)] = 1'b1;
@@ -781,16 +553,16 @@ module bpdc_tx_retx
   end
 
   // A free wins over a resend request in the same cycle
+  assign resend_mark  = mark_bits & live_q & sent_q;
+  assign resend_clear = free_bits | take_bit | alloc_bit;
+
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      live_q   <= '0;
-      sent_q   <= '0;
-      resend_q <= '0;
+      live_q <= '0;
+      sent_q <= '0;
     end else begin
       live_q <= (live_q & ~free_bits) | alloc_bit;
       sent_q <= (sent_q & ~alloc_bit) | take_bit;
-      resend_q <= ((resend_q | (mark_bits & live_q & sent_q)) & ~free_bits & ~take_bit)
-                & ~alloc_bit;
     end
   end
 
@@ -799,7 +571,7 @@ module bpdc_tx_retx
 
   // A settled grant waits while the buffer is still making room after the
   // last commit, so it is skipped only for a read that holds the ring
-  assign busy = filling_q || walk_req_q || (walk_q != WALK_IDLE) || tail_move;
+  assign busy = filling_q || walk_busy || tail_move;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -809,17 +581,11 @@ module bpdc_tx_retx
       filling_q   <= 1'b0;
       fill_base_q <= '0;
       ring_head_q <= '0;
-      ring_tail_q <= '0;
-      tail_read_q <= '0;
     end else begin
       if (alloc_i) begin
         head_q      <= head_q + 32'd1;
         filling_q   <= 1'b1;
         fill_base_q <= ring_head_q;
-        if (empty) begin
-          ring_tail_q <= ring_head_q;
-          tail_read_q <= tail_q;
-        end
       end
       if (done_valid_i) begin
         filling_q <= 1'b0;
@@ -833,13 +599,6 @@ module bpdc_tx_retx
       end
       if (tail_move) begin
         tail_q <= tail_q + 32'd1;
-      end
-
-      if (base_re && !walk_read) begin
-        tail_read_q <= tail_q;
-      end
-      if (base_pipe_q[READ_LATENCY-1] && !base_walk_q[READ_LATENCY-1] && !(alloc_i && empty)) begin
-        ring_tail_q <= base_rdata;
       end
     end
   end
@@ -887,7 +646,7 @@ module bpdc_tx_retx
 
   `BPDC_COVER(c_abandon, walk_abandon, clk_i, rst_n_i)
   `BPDC_COVER(c_giveup, exp_giveup, clk_i, rst_n_i)
-  `BPDC_COVER(c_abandon_reading, walk_abandon && reading && read_slot_q == slot_of(drop_q), clk_i,
+  `BPDC_COVER(c_abandon_reading, walk_abandon && reading && read_slot_q == slot_of(drop), clk_i,
               rst_n_i)
   `BPDC_COVER(c_gate, gate && fs_valid_q, clk_i, rst_n_i)
   `BPDC_COVER(c_resend_stale, rs_stale, clk_i, rst_n_i)

@@ -19,7 +19,7 @@ prove: depth 4
 smtbmc yices
 
 [script]
-read_slang -D BPDC_NO_SVA -I common --top bpdc_tx_transport_fv bpdc_pkg.sv bpdc_ram_macro_1r1w.sv bpdc_ram_macro_sp.sv bpdc_ram_1r1w.sv bpdc_ram_sp.sv bpdc_fifo_sync.sv bpdc_tx_retx_ack.sv bpdc_tx_retx_read.sv bpdc_tx_retx.sv bpdc_tx_transport.sv bpdc_tx_transport_fv.sv
+read_slang -D BPDC_NO_SVA -I common --top bpdc_tx_transport_fv bpdc_pkg.sv bpdc_ram_macro_1r1w.sv bpdc_ram_macro_sp.sv bpdc_ram_1r1w.sv bpdc_ram_sp.sv bpdc_fifo_sync.sv bpdc_tx_retx_ack.sv bpdc_tx_retx_read.sv bpdc_tx_retx_epoch.sv bpdc_tx_retx_walk.sv bpdc_tx_retx_search.sv bpdc_tx_retx_timer.sv bpdc_tx_retx.sv bpdc_tx_transport.sv bpdc_tx_transport_fv.sv
 prep -top bpdc_tx_transport_fv
 
 [files]
@@ -32,6 +32,10 @@ common/bpdc_assert.svh ../../../rtl/common/bpdc_assert.svh
 ../../../rtl/common/bpdc_fifo_sync.sv
 ../../../rtl/tx_transport/bpdc_tx_retx_ack.sv
 ../../../rtl/tx_transport/bpdc_tx_retx_read.sv
+../../../rtl/tx_transport/bpdc_tx_retx_epoch.sv
+../../../rtl/tx_transport/bpdc_tx_retx_walk.sv
+../../../rtl/tx_transport/bpdc_tx_retx_search.sv
+../../../rtl/tx_transport/bpdc_tx_retx_timer.sv
 ../../../rtl/tx_transport/bpdc_tx_retx.sv
 ../../../rtl/tx_transport/bpdc_tx_transport.sv
 bpdc_tx_transport_fv.sv

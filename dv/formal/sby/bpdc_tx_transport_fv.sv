@@ -216,7 +216,7 @@ module bpdc_tx_transport_fv
   logic             sent_q;
 
   assign head_slot  = u_dut.g_dest[0].u_retx.head_q[SlotW-1:0];
-  assign drop_slot  = u_dut.g_dest[0].u_retx.drop_q[SlotW-1:0];
+  assign drop_slot  = u_dut.g_dest[0].u_retx.drop[SlotW-1:0];
   assign tail_slot  = u_dut.g_dest[0].u_retx.tail_q[SlotW-1:0];
   assign watch_live = u_dut.g_dest[0].u_retx.live_q[slot_q];
   assign watch_free = allocated_q && !freed_q && watch_live

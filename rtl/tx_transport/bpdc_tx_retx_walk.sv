@@ -1,0 +1,216 @@
+// =============================================================================
+// bpdc_tx_retx_walk.sv : ring tail reads and the abandon rule
+// =============================================================================
+
+`include "bpdc_assert.svh"
+
+module bpdc_tx_retx_walk
+  import bpdc_pkg::*;
+#(
+    parameter  int unsigned RETX_BYTES   = 524288,
+    parameter  int unsigned TX_ENTRIES   = 1024,
+    parameter  int unsigned READ_LATENCY = 1,
+    localparam int unsigned RingAddrW    = $clog2(RETX_BYTES / 8)
+) (
+    input logic clk_i,
+    // The assertions' disable iff reads the reset as data
+    /* verilator lint_off SYNCASYNCNET */
+    input logic rst_n_i,
+    /* verilator lint_on SYNCASYNCNET */
+
+    input logic                 alloc_i,
+    input logic                 done_valid_i,
+    input logic                 epoch_wr_i,
+    input logic [         31:0] head_i,
+    input logic [         31:0] tail_i,
+    input logic                 filling_i,
+    input logic [RingAddrW-1:0] fill_base_i,
+    input logic [RingAddrW-1:0] ring_head_i,
+    input logic [         31:0] force_until_i,
+    input logic                 drop_live_i,
+
+    output logic [         31:0] drop_o,
+    output logic [RingAddrW-1:0] ring_tail_o,
+    output logic                 busy_o,
+    output logic                 abandon_o
+);
+
+  // ===========================================================================
+  // Sizes
+  // ===========================================================================
+
+  localparam int unsigned SlotW = $clog2(TX_ENTRIES);
+  localparam int unsigned CountW = SlotW + 1;
+  localparam int unsigned MaxFrameWords = 1127;
+  localparam int unsigned ReserveWords = 2 * MaxFrameWords;
+
+  // Entry numbers are wider than the slots they index
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [SlotW-1:0] slot_of(input logic [31:0] entry);
+    return entry[SlotW-1:0];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic [31:0] drop_q;
+  logic        empty;
+
+  assign empty = (head_i == tail_i);
+
+  // ===========================================================================
+  // Base RAM
+  // ===========================================================================
+
+  // Written at allocation with the entry's first ring word
+  logic                 base_re;
+  logic [    SlotW-1:0] base_raddr;
+  logic [RingAddrW-1:0] base_rdata;
+
+  bpdc_ram_1r1w #(
+      .DEPTH       (TX_ENTRIES),
+      .WIDTH       (RingAddrW),
+      .READ_LATENCY(READ_LATENCY)
+  ) u_base_ram (
+      .clk_i  (clk_i),
+      .rst_n_i(rst_n_i),
+      .we_i   (alloc_i),
+      .waddr_i(slot_of(head_i)),
+      .wdata_i(ring_head_i),
+      .re_i   (base_re),
+      .raddr_i(base_raddr),
+      .rdata_o(base_rdata)
+  );
+
+  // ===========================================================================
+  // Base reads for the tail and the abandon rule
+  // ===========================================================================
+
+  typedef enum logic [1:0] {
+    WALK_IDLE,
+    WALK_READ,
+    WALK_WAIT,
+    WALK_DECIDE
+  } walk_e;
+
+  walk_e                    walk_q;
+  logic                     walk_req_q;
+  logic  [            31:0] tail_read_q;
+  logic  [READ_LATENCY-1:0] base_pipe_q;
+  logic  [READ_LATENCY-1:0] base_walk_q;
+  logic                     tail_read_due;
+  logic                     walk_read;
+  logic  [   RingAddrW-1:0] ring_tail_q;
+  logic  [   RingAddrW-1:0] drop_base_q;
+  logic                     walk_abandon;
+  logic                     walk_more;
+  logic  [      CountW-1:0] drop_used;
+  logic  [     RingAddrW:0] drop_free;
+  logic                     force_walk;
+
+  assign tail_read_due = !empty && (tail_read_q != tail_i);
+  assign walk_read     = (walk_q == WALK_READ);
+  assign base_re       = walk_read || tail_read_due;
+  assign base_raddr    = walk_read ? slot_of(drop_q) : slot_of(tail_i);
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      base_pipe_q <= '0;
+      base_walk_q <= '0;
+    end else begin
+      base_pipe_q <= READ_LATENCY'({base_pipe_q, base_re});
+      base_walk_q <= READ_LATENCY'({base_walk_q, walk_read});
+    end
+  end
+
+  // The ring tail lags the tail by a read, which only understates the room
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      ring_tail_q <= '0;
+      tail_read_q <= '0;
+    end else begin
+      if (alloc_i && empty) begin
+        ring_tail_q <= ring_head_i;
+        tail_read_q <= tail_i;
+      end
+      if (base_re && !walk_read) begin
+        tail_read_q <= tail_i;
+      end
+      if (base_pipe_q[READ_LATENCY-1] && !base_walk_q[READ_LATENCY-1] && !(alloc_i && empty)) begin
+        ring_tail_q <= base_rdata;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Abandon rule
+  // ===========================================================================
+
+  // Room counted as if everything before drop were already reclaimed. A
+  // filling entry may still take a whole maximum frame.
+  assign drop_used = CountW'(head_i - drop_q);
+  assign drop_free = {1'b0, drop_base_q - (filling_i ? fill_base_i : ring_head_i)};
+  assign force_walk = (force_until_i != drop_q) && ((force_until_i - drop_q) <= 32'(TX_ENTRIES));
+  assign walk_more  = (drop_q != head_i) && !(filling_i && (drop_q == head_i - 32'd1))
+                    && (force_walk || (32'(drop_used) >= TX_ENTRIES)
+                        || (32'(drop_free) < (filling_i ? ReserveWords + MaxFrameWords
+                                                        : ReserveWords)));
+  assign walk_abandon = (walk_q == WALK_DECIDE) && walk_more && drop_live_i;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      walk_q      <= WALK_IDLE;
+      walk_req_q  <= 1'b0;
+      drop_q      <= '0;
+      drop_base_q <= '0;
+    end else begin
+      if (done_valid_i || epoch_wr_i) begin
+        walk_req_q <= 1'b1;
+      end
+
+      case (walk_q)
+        WALK_IDLE: begin
+          if (walk_req_q) begin
+            walk_req_q <= 1'b0;
+            walk_q     <= WALK_READ;
+          end
+        end
+        WALK_READ: walk_q <= WALK_WAIT;
+        WALK_WAIT: begin
+          if (base_walk_q[READ_LATENCY-1]) begin
+            drop_base_q <= base_rdata;
+            walk_q      <= WALK_DECIDE;
+          end
+        end
+        default: begin
+          if (walk_more) begin
+            drop_q <= drop_q + 32'd1;
+            walk_q <= WALK_READ;
+          end else begin
+            walk_q <= WALK_IDLE;
+          end
+        end
+      endcase
+
+      // Drop never falls behind the tail
+      if ((tail_i - drop_q) <= 32'(TX_ENTRIES) && (tail_i != drop_q) && walk_q != WALK_DECIDE) begin
+        drop_q <= tail_i;
+        if (walk_q != WALK_IDLE) begin
+          walk_q <= WALK_READ;
+        end
+      end
+    end
+  end
+
+  assign drop_o      = drop_q;
+  assign ring_tail_o = ring_tail_q;
+  assign busy_o      = walk_req_q || (walk_q != WALK_IDLE);
+  assign abandon_o   = walk_abandon;
+
+  // ===========================================================================
+  // Checks
+  // ===========================================================================
+
+  `BPDC_ASSERT_KNOWN(a_walk_known, walk_q, clk_i, rst_n_i)
+  `BPDC_ASSERT_KNOWN(a_drop_known, drop_q, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_abandon_decided, !walk_abandon || (walk_q == WALK_DECIDE), clk_i, rst_n_i)
+
+endmodule
