@@ -32,7 +32,9 @@ TOP_SETTLED_CASES := settled_frames recovery ecc_poison nak_replay lost_acks des
                      reset_mac_settled close_coincide watchdog_loss window_horizon \
                      ack_epoch settled_no_key stream_drain_settled
 
-TOP_CASES += $(TOP_SETTLED_CASES)
+TOP_RATE_CASES := line_rate_settled
+
+TOP_CASES += $(TOP_SETTLED_CASES) $(TOP_RATE_CASES)
 
 # The 50-slot outage at 512 streams runs for about half an hour
 TOP_LONG_CASES := slot_map_full outage_512
@@ -47,6 +49,12 @@ top-gcm_jumbo: TOP_PARAMS = -GNUM_STREAMS=128 -GWINDOW=64 -GNUM_RECORDS=1024 -GN
 # The line-rate test runs over the full stream count
 top-line_rate: TOP_PARAMS = -GNUM_STREAMS=512 -GWINDOW=64 -GNUM_RECORDS=16384 -GNUM_PHASORS=12 \
                             -GRETX_BYTES=65536 -GTX_ENTRIES=128
+
+# The sustained line-rate runs keep a whole settled frame of every stream in
+# the ring, so they take the default ring and table sizes
+TOP_RATE_PARAMS := -GNUM_STREAMS=512 -GWINDOW=64 -GNUM_RECORDS=16384 -GNUM_PHASORS=12 \
+                   -GRETX_BYTES=524288 -GTX_ENTRIES=1024
+top-line_rate_settled top-line_rate_long: TOP_PARAMS = $(TOP_RATE_PARAMS)
 
 # -----------------------------------------------------------------------------
 # Parameter ends
@@ -190,6 +198,15 @@ test-recovery: top-recovery_long
 	  > $(RESULTS)/test-recovery.log 2>&1; echo "exit $$?" >> $(RESULTS)/test-recovery.log
 	@grep -h 'recovery:' $(TOP_BUILD)/top-recovery_long.log || true
 	@cat $(RESULTS)/test-recovery.log
+
+# Ten slots of line-rate bursts with the settled stream, outside CI
+.PHONY: test-line-rate-long
+test-line-rate-long: top-line_rate_long
+	@mkdir -p $(RESULTS)
+	@$(PYTHON) scripts/summarize.py $(TOP_BUILD) top-line_rate_long \
+	  > $(RESULTS)/test-line-rate-long.log 2>&1; echo "exit $$?" >> $(RESULTS)/test-line-rate-long.log
+	@grep -h 'line_rate_long\]' $(TOP_BUILD)/top-line_rate_long.log || true
+	@cat $(RESULTS)/test-line-rate-long.log
 
 TOP_TESTS += test-top test-top-ends
 
