@@ -18,6 +18,13 @@ HORIZON_NS = 420_000
 FUTURE_NS = 20_000
 OFFNOM_NS = 10_000
 
+# Ticks of 100 ns (TICK_DIV of 48). The arrival watchdog must outlast a
+# period, and the retransmit timeout an ack that waits behind a whole burst
+# at the port, or the stations and the block resend what is only queued.
+TICK_NS = 100
+ARRIVAL_ALLOW_TICKS = 2 * BASE_NS // RATE // TICK_NS
+RETX_TIMEOUT_TICKS = 3 * BASE_NS // RATE // TICK_NS
+
 # Frame, FCS, preamble and gap of one record packet at 0.8 ns per byte
 WIRE_OVERHEAD = 24
 NS_PER_BYTE = 0.8
@@ -30,7 +37,9 @@ def line_rate_settled(env, slots):
     bench = SettledBench(env, streams=streams, rate=RATE, base_ns=BASE_NS,
                          deadline_ns=DEADLINE_NS, horizon_ns=HORIZON_NS, future_ns=FUTURE_NS,
                          offnom_ns=OFFNOM_NS, dests=(True, False), rt=(True, False),
-                         settled=(True, False))
+                         settled=(True, False),
+                         timers={"ARRIVAL_ALLOW": ARRIVAL_ALLOW_TICKS,
+                                 "RETX_TIMEOUT": RETX_TIMEOUT_TICKS})
     bench.bring_up()
     mapping = bench.mapping()
     period_ns = mapping.period
