@@ -466,6 +466,38 @@ only with ``make test-top-long``.
    slot_map_full    slot_map with eight slots at each rate                       passes
    ===============  ===========================================================  ==========
 
+The sustained line-rate tests below are in ``dv/tests/bpdc_tests_rate.py``
+and run at the default build sizes (512 streams, a 512 KiB ring and 1,024
+descriptors), because a settled frame of 512 records does not fit the 64 KiB
+ring of the other tests. In each slot of 200 µs (10 per second of a 2 ms
+base) every stream sends one sealed one-record packet, and the 512 packets
+arrive back to back at 10 Gb/s in 99.1 µs. The primary's real-time and
+settled streams are enabled. The real-time deadline falls 50 µs and the
+settled horizon 20 µs into a later slot's burst, so both closes and their
+sealing share the AES pipeline and the record store with the ingress. Each
+copy of a record takes about 113 ns of port time, so the two copies fill
+about 116 µs of every slot and the acks to the stations about 47 µs more.
+Four copies and the acks would need about 278 µs, more than the slot, and the
+specification then drops the real-time copies that have not started at the
+next deadline, so the backup stays disabled. The arrival watchdog spans two
+periods and the retransmit timeout three, so that neither end resends a
+packet that is only waiting at the port.
+
+.. table:: Line-rate tests
+
+   ==================  ========================================================  ==========
+   Test                Checked                                                   Status
+   ==================  ========================================================  ==========
+   line_rate_settled   Two slots of bursts: every real-time and settled frame    passes
+                       against the model, the sender rules with no resend,
+                       no receive, hold buffer, record store, real-time,
+                       abandon, skip or ack drop, receive, transport and
+                       transmit counters, DEST_TX_COUNT, ``tx_tready_i`` high
+                       throughout
+   line_rate_long      The same over ten slots (``make test-line-rate-long``,    passes
+                       outside CI)
+   ==================  ========================================================  ==========
+
 The substitution tests below are also in the default set. Their phasors
 are compared within 2,048 LSB of the float64 model, and every other field
 exactly. Each prints the worst phasor error it saw.
