@@ -498,6 +498,51 @@ packet that is only waiting at the port.
                        outside CI)
    ==================  ========================================================  ==========
 
+The transmit-side tests below are in ``dv/tests/bpdc_tests_cover_tx.py`` and
+in the default set. They hold ``tx_tready_i`` low for chosen stretches
+(``TREADY stall``) so that buffers of the transmit side fill, and they check
+each outcome against the specification as well as reaching the cover points
+that the other tests leave unreached. Real-time copies that may be dropped
+are compared with ``compare_with_drops``: every copy on the wire must equal
+the model's, the copies of a slot on the wire must be a prefix of its
+sealing order, and the missing copies must lie between CNT_OB_RT_DROP and
+twice that count, because the path counts each dropped copy and the builder
+each discarded segment, which misses a copy at both destinations.
+
+.. table:: Transmit-side tests
+
+   ===================  ========================================================  ===============
+   Test                 Checked                                                   Status
+   ===================  ========================================================  ===============
+   cover_tx_table       Backup center silent at MTU 240, so the descriptor        passes
+                        table bounds its entries, retransmit timeout of 6 µs,
+                        3 µs stalls around twelve settled closes: both
+                        real-time streams and the primary's settled stream
+                        against the model, resends identical to the first send,
+                        then eight back-to-back acks of the backup's ranges,
+                        none dropped, nothing sent after its ack, counters
+   cover_tx_ring        The same at MTU 600 with only the settled streams on,     fails (acked
+                        so ring room bounds the backup's entries, and four        entries resent
+                        110 µs stalls that hold the read of a resend of the       after skips,
+                        backup's oldest entry while five settled closes append:   known issue)
+                        skips counted in CNT_TT_BUF_FULL and equal to the
+                        sequences never sent
+   cover_tx_both_rings  Both destinations' settled streams at MTU 600 with 2 µs   passes
+                        stalls while the settled frames are sealed: every frame
+                        against the model, no abandon, skip or give-up
+   cover_tx_host_share  A host frame queued in a 4 µs stall while acks to the     passes
+                        stations wait leaves within 16 frames and unchanged,
+                        then ten pairs of core resets 2 to 30 cycles apart,
+                        the first cutting an open host frame: one abort beat
+                        each, CNT_TX_ABORT 1 while the second reset comes
+                        before the report and 0 once it comes after
+   cover_tx_rt_overrun  240 per second of a 1.25 ms base at MTU 240, so the       passes
+                        real-time copies of a slot need more port time than
+                        the 5.21 µs period: copies on the wire exact and a
+                        prefix of the sealing order, both leads of every slot
+                        sent, drops counted, IRQ_RT_DROP set
+   ===================  ========================================================  ===============
+
 The substitution tests below are also in the default set. Their phasors
 are compared within 2,048 LSB of the float64 model, and every other field
 exactly. Each prints the worst phasor error it saw.

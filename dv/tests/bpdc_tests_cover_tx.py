@@ -1,0 +1,345 @@
+# =============================================================================
+# bpdc_tests_cover_tx.py : top-level tests of transmit-side corner cases
+# =============================================================================
+
+import bpdc_model as bm
+from bpdc_model import Reg
+from bpdc_tests import Bench, host_frame, queue_host_frame
+from bpdc_tests_settled import SettledBench, cycles, recovery_parameters
+
+RESET_CORE = "core"
+RANGE_MAX = 255
+
+# Core cycles from the end of one core reset to the start of the next
+ABORT_GAPS = [2, 4, 6, 8, 10, 12, 14, 16, 20, 30]
+
+
+def stall_mac(env, ns):
+    """Hold tx_tready low for about ns."""
+    env.bridge.tready("stall", int(ns * 0.15625))
+
+
+def compare_with_drops(env, bench, leads=True):
+    """Real-time copies where the block may drop copies at a deadline: every
+    copy on the wire equals the model's, the copies of each slot on the wire
+    are a prefix of its sealing order (segment by segment, primary first),
+    the missing ones agree with CNT_OB_RT_DROP and, with leads, both lead
+    copies of every slot left. Returns the copies compared and dropped."""
+    observed = bench.observed()
+    dropped = 0
+    compared = 0
+    order_errors = []
+    missing_leads = []
+    bench.rate_fields = []
+    for slot, expect in sorted(bench.expected.items()):
+        sequence = sorted(((packet[1].seg_index, index, packet)
+                           for index in range(2) for packet in expect["packets"].get(index, [])),
+                          key=lambda item: (item[0], item[1]))
+        seen = {}
+        for index in range(2):
+            for cycle, decoded, header, payload, plain in observed[index]:
+                segment = bm.SegmentHeader.unpack(plain[bm.THDR_BYTES:])
+                if bench.slot_from_header(segment) == slot:
+                    seen[(segment.seg_index, index)] = (cycle, decoded, header, segment, payload)
+        present = [(seg, index) in seen for seg, index, _ in sequence]
+        if False in present and True in present[present.index(False):]:
+            order_errors.append(slot)
+        if not all(present[:2]):
+            missing_leads.append(slot)
+        dropped += present.count(False)
+        if False in present:
+            env.log(f"slot {slot}: {present.count(False)} of {len(present)} copies missing from "
+                    f"segment {sequence[present.index(False)][0]} on")
+        for seg, index, packet in sequence:
+            if (seg, index) in seen:
+                bench.compare_segment(index, slot, seen[(seg, index)], packet, exact_seq=False)
+                compared += 1
+    env.expect_eq(order_errors, [], "slots whose copies on the wire are no prefix of their "
+                                    "sealing order")
+    if leads:
+        env.expect_eq(missing_leads, [], "slots without both lead copies on the wire")
+    # CNT_OB_RT_DROP counts a copy dropped by the transmit path once and a
+    # segment that the builder discards from a late frame once, and such a
+    # segment misses a copy at both destinations
+    counted = bench.counter("ob_rt_drop")
+    env.check(counted <= dropped <= 2 * counted,
+              f"CNT_OB_RT_DROP {counted} against {dropped} copies missing from the wire, "
+              f"one or two copies per count")
+    env.log(f"CNT_OB_SEGMENTS {bench.counter('ob_segments')}, the model's "
+            f"{bench.model.counters[bm.COUNTER_INDEX['ob_segments']]}")
+    return compared, dropped
+
+
+# =============================================================================
+# Stalled MAC under a silent backup
+# =============================================================================
+
+def silent_backup_run(env, mtu, slots, stalls, timeout_ticks, rt=(True, True)):
+    """Both destinations on both streams at MTU mtu. The backup's center
+    neither acks nor NAKs, so its buffer fills and the retransmit timer
+    resends its oldest entry while the abandon rule frees room for each new
+    commit. stalls maps a slot's place in the run to the offset from the
+    next settled close and the length of a MAC stall, in ns."""
+    bench = SettledBench(env, **recovery_parameters(), rt=rt,
+                         timers={"RETX_TIMEOUT": timeout_ticks, "GIVEUP": 255})
+    bench.bring_up()
+    env.write(Reg.MTU, mtu)
+    backup = bench.centers[1].settled
+    backup.acking = False
+    backup.naking = False
+    mapping = bench.mapping()
+    first = bench.first_slot() + 1
+    for index, slot in enumerate(range(first, first + slots)):
+        bench.send_slot(slot)
+        if index not in stalls:
+            continue
+        # The settled close of slot - 4 falls on the next slot time
+        offset, length = stalls[index]
+        bench.advance_ns(mapping.slot_time(slot - 4) + bench.horizon_ns + offset)
+        stall_mac(env, length)
+    bench.settle(first + slots - 1)
+    return bench, first
+
+
+def finish_silent_backup(env, bench, first, slots, stalled=False):
+    """The backup's center answers again and acks what it holds with a
+    burst of acks, which must all be taken. Both streams of the primary,
+    the real-time stream of the backup and the sender rules are checked."""
+    backup = bench.centers[1].settled
+    skipped = bench.counter_at("tt_buf_full")
+    abandoned = bench.counter_at("tt_abandon")
+
+    # Acks of everything received, eight back to back
+    bench.quiet_point()
+    acks_before = bench.counter("cr_control")
+    burst = 8
+    ranges = backup_ranges(backup)
+    env.log(f"backup acks of high {backup.receiver.high} and ranges {ranges} at cycle "
+            f"{env.bridge.cycle}")
+    sent = sorted(seq for _, seq in backup.first)
+    gaps = sorted(set(range(sent[0], sent[-1] + 1)) - set(sent)) if sent else []
+    env.log(f"backup sequences never sent: {gaps}")
+    for _ in range(burst):
+        backup.send_control(bm.PTYPE_ACK, False, ranges)
+    bench.advance_to(env.bridge.cycle + cycles(5_000))
+    backup.acking = True
+    backup.naking = True
+    bench.settle(first + slots + 2)
+    bench.quiet_point()
+    bench.control(align=False)
+    bench.advance_to(env.bridge.cycle + cycles(40_000))
+
+    bench.compare_settled(dests=(0,))
+    counts = bench.check_sender(0)
+    if not stalled:
+        env.expect_eq(sum(count - 1 for count in counts.values()), 0,
+                      "primary settled resends with every ack delivered")
+        env.expect_eq(bench.counter_at("ob_rt_drop"), 0, "counter ob_rt_drop")
+    bench.check_sender(1, skipped=skipped)
+    env.check(bench.counter("cr_control") - acks_before >= burst,
+              f"the {burst} acks of the backup's burst all accepted")
+    for name in ("tt_ctl_drop", "tt_ctl_replay", "tt_giveup"):
+        env.expect_eq(bench.counter_at(name), 0, f"counter {name}")
+    bench.check_tx_counts()
+    bench.check_settled_wire()
+    resends = len(backup.sends) - len({key for _, key, _ in backup.sends})
+    env.notes.append(f"backup: {len(backup.first)} entries sent, {resends} resends, "
+                     f"{abandoned} abandoned, {skipped} skipped for ring room")
+    return skipped, abandoned
+
+
+def backup_ranges(backup):
+    """The four widest runs of sequences that the backup center received,
+    as ranges below its highest sequence. Offset and length are one byte
+    each, so a run is cut at 255 sequences."""
+    high = backup.receiver.high
+    held = sorted({(high - seq) & 0xFFFFFFFF for (_, seq) in backup.first
+                   if ((high - seq) & 0xFFFFFFFF) <= RANGE_MAX})
+    runs = []
+    for offset in held:
+        if runs and runs[-1][0] + runs[-1][1] == offset and runs[-1][1] < RANGE_MAX:
+            runs[-1][1] += 1
+        else:
+            runs.append([offset, 1])
+    runs = sorted(runs, key=lambda run: -run[1])[:4]
+    runs = [tuple(run) for run in sorted(runs)]
+    return runs + [(0, 0)] * (4 - len(runs))
+
+
+def test_cover_tx_table(env):
+    """Silent backup at MTU 240, so the descriptor table bounds its entries,
+    with the MAC stalled for 3 us around the settled closes once the table
+    is full. Resends of the oldest entry are held by the stall while each
+    commit abandons it and gives its table slot to a new entry."""
+    slots = 20
+    offsets = [-1_500, -500, 500, 1_500, 2_500, 4_000]
+    stalls = {10 + k: (offset, 3_000) for k, offset in enumerate(offsets * 2) if 10 + k < slots}
+    bench, first = silent_backup_run(env, 240, slots, stalls, timeout_ticks=60)
+    bench.compare()
+    skipped, abandoned = finish_silent_backup(env, bench, first, slots)
+    env.check(abandoned > 0, f"backup entries abandoned for descriptors ({abandoned})")
+    env.notes.append(f"{len(stalls)} MAC stalls of 3 us")
+
+
+def test_cover_tx_ring(env):
+    """Silent backup at MTU 600, so ring room bounds its entries, and only
+    the settled streams enabled, so that settled sealing never waits for the
+    port. Once the ring is full, the MAC stalls for 110 us, more than five
+    slot periods, starting after the slot's frames have left and before the
+    retransmit timer resends the backup's oldest entry. The read of that
+    resend then holds its ring words while the appends of five settled
+    closes need them, so grants are skipped and counted."""
+    slots = 56
+    stalls = {20 + 9 * k: (offset, 110_000) for k, offset in enumerate((8_000, 9_500, 11_000,
+                                                                      12_500))}
+    bench, first = silent_backup_run(env, 600, slots, stalls, timeout_ticks=100,
+                                     rt=(False, False))
+    bench.compare()
+    skipped, abandoned = finish_silent_backup(env, bench, first, slots, stalled=True)
+    env.check(abandoned > 0, f"backup entries abandoned for ring room ({abandoned})")
+    env.notes.append(f"{len(stalls)} MAC stalls of 110 us")
+
+
+# =============================================================================
+# Both rings offering, read queue full
+# =============================================================================
+
+def test_cover_tx_both_rings(env):
+    """Settled frames to both destinations at MTU 600 with the MAC stalled
+    as the settled frames are sealed, so both buffers offer while the
+    scheduler waits and a settled frame's read is held by the port."""
+    bench = SettledBench(env, **recovery_parameters())
+    bench.bring_up()
+    env.write(Reg.MTU, 600)
+    mapping = bench.mapping()
+    first = bench.first_slot() + 1
+    offsets = [1_000, 2_000, 3_000, 4_000, 5_000, 6_000]
+    for index, slot in enumerate(range(first, first + 12)):
+        bench.send_slot(slot)
+        if index >= 5:
+            closing = slot - 5
+            bench.advance_ns(mapping.slot_time(closing) + bench.horizon_ns +
+                             offsets[index % len(offsets)])
+            stall_mac(env, 2_000)
+    bench.settle(first + 11)
+    bench.quiet_point()
+    bench.compare()
+    bench.compare_settled()
+    for index in range(2):
+        bench.check_sender(index)
+    for name in ("tt_abandon", "tt_buf_full", "tt_giveup", "ob_rt_drop"):
+        env.expect_eq(bench.counter_at(name), 0, f"counter {name}")
+    bench.check_tx_counts()
+    bench.check_settled_wire()
+
+
+# =============================================================================
+# Host frame on its share, abort withdrawn by a second reset
+# =============================================================================
+
+def test_cover_tx_host_share(env):
+    """A host frame queued while the MAC is stalled and acks to the
+    stations wait must start within sixteen frames, on its share, even
+    though control packets are ready. Pairs of core resets then cut an open
+    frame, the second reset of a pair starting before or after the abort
+    is reported."""
+    bench = SettledBench(env, **recovery_parameters())
+    bench.bring_up()
+    mapping = bench.mapping()
+    first = bench.first_slot() + 1
+
+    # One host frame early, so that the share counts from it
+    early = host_frame(bench, 80, index=1)
+    queue_host_frame(env, early)
+    env.wait(2_000)
+    bench.send_slot(first)
+    bench.send_slot(first + 1)
+
+    # Stall as the acks of the next slot fall due, queue the frame in it
+    late = host_frame(bench, 120, index=2)
+    bench.send_slot(first + 2, lead_ns=500)
+    bench.advance_ns(mapping.slot_time(first + 2) + 2_500)
+    stall_mac(env, 4_000)
+    start = len(env.bridge.tx)
+    queue_host_frame(env, late)
+    bench.advance_ns(mapping.slot_time(first + 2) + 15_000)
+    sent = [frame for _, frame, abort in env.bridge.tx[start:] if not abort]
+    position = next((k for k, frame in enumerate(sent) if frame == late), None)
+    if env.check(position is not None, "host frame queued in the stall on the wire unchanged"):
+        env.check(position < 16, f"host frame started as frame {position + 1} after its queueing, "
+                                 f"within its share of one in sixteen")
+        acks_after = sum(1 for frame in sent[position + 1:] if len(frame) in (90, 110))
+        env.notes.append(f"host frame left as frame {position + 1} of {len(sent)} after the "
+                         f"stall, {acks_after} control frames after it")
+    env.expect_eq(sum(1 for _, frame, _ in env.bridge.tx if frame == early), 1,
+                  "early host frame on the wire once")
+    bench.settle(first + 2, extra_ns=0)
+    bench.quiet_point()
+    bench.compare()
+    env.expect_eq(bench.counter("tx_host"), 2, "counter tx_host")
+
+    # Pairs of core resets, the first cutting a long host frame that a slow
+    # MAC holds open, the second after a growing gap. A second reset before
+    # the abort report is taken withdraws it, and the report comes after
+    # that reset, so the count reads 1. Once the report is taken first, the
+    # second reset clears the count. The report is due about 12 cycles
+    # after the first reset ends.
+    counts = []
+    for gap in ABORT_GAPS:
+        env.bridge.tready("random", 10)
+        queue_host_frame(env, host_frame(bench, 1_400, index=gap))
+        env.wait(300)
+        aborts = sum(1 for _, _, abort in env.bridge.tx if abort)
+        env.bridge.reset(RESET_CORE, 40)
+        env.wait(41 + gap)
+        env.bridge.reset(RESET_CORE, 40)
+        env.wait(80)
+        env.bridge.tready("always")
+        env.wait(2_000)
+        cut = sum(1 for _, _, abort in env.bridge.tx if abort) - aborts
+        env.expect_eq(cut, 1, f"gap {gap}: frame cut by the first reset ends with one abort beat")
+        count, _ = env.read(Reg.CNT_BASE + 4 * bm.COUNTER_INDEX["tx_abort"])
+        counts.append(count)
+    env.log(f"CNT_TX_ABORT after reset pairs with gaps {ABORT_GAPS}: {counts}")
+    for gap, count in zip(ABORT_GAPS, counts):
+        if gap <= 6:
+            env.expect_eq(count, 1, f"gap {gap}: abort reported after the second reset")
+        elif gap >= 30:
+            env.expect_eq(count, 0, f"gap {gap}: abort count cleared by the second reset")
+        else:
+            env.check(count in (0, 1), f"gap {gap}: abort count {count} is 0 or 1")
+    env.check(counts == sorted(counts, reverse=True),
+              f"abort counts fall once as the gap grows ({counts})")
+
+
+# =============================================================================
+# Real-time frames longer than the slot period
+# =============================================================================
+
+def test_cover_tx_rt_overrun(env):
+    """At MTU 240 and 240 slots per second of a 1.25 ms base, the real-time
+    copies of 16 streams need more port time than a slot period, so the
+    next deadline falls while copies are still sealed. Copies that have not
+    started by then are dropped and counted, those that left are exact and
+    form a prefix of the sealing order, and every lead leaves."""
+    bench = Bench(env, rate=240, base_ns=1_250_000, deadline_ns=3_000, horizon_ns=12_000,
+                  future_ns=6_000, offnom_ns=600)
+    bench.bring_up()
+    env.write(Reg.MTU, 240)
+    env.write(Reg.IRQ_ENABLE, 1 << bm.IRQ_BITS["rt_drop"])
+    mapping = bench.mapping()
+    first = bench.first_slot() + 2
+    senders = range(0, len(bench.stations), 2)
+    slots = 8
+    for slot in range(first, first + slots):
+        bench.send_slot(slot, streams=senders, lead_ns=200)
+    bench.end_slot(first + slots + 1)
+    bench.control(align=False)
+    env.wait(10_000)
+
+    compared, dropped = compare_with_drops(env, bench)
+    env.check(dropped > 0, f"copies dropped at the next deadline ({dropped})")
+    status, _ = env.read(Reg.IRQ_STATUS)
+    env.check(status & (1 << bm.IRQ_BITS["rt_drop"]), "IRQ_RT_DROP set")
+    env.notes.append(f"{compared} real-time copies compared, {dropped} dropped over "
+                     f"{len(bench.expected)} slots of {float(mapping.period) / 1000:.2f} us")
