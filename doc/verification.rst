@@ -519,8 +519,9 @@ each discarded segment, which misses a copy at both destinations.
                         3 µs stalls around twelve settled closes: both
                         real-time streams and the primary's settled stream
                         against the model, resends identical to the first send,
-                        then eight back-to-back acks of the backup's ranges,
-                        none dropped, nothing sent after its ack, counters
+                        then eight back-to-back acks of the backup's ranges
+                        reaching the port as a close is sealed, none dropped,
+                        nothing sent after its ack, counters
    cover_tx_ring        The same at MTU 600 with only the settled streams on,     fails (acked
                         so ring room bounds the backup's entries, and four        entries resent
                         110 µs stalls that hold the read of a resend of the       after skips,
@@ -528,17 +529,20 @@ each discarded segment, which misses a copy at both destinations.
                         skips counted in CNT_TT_BUF_FULL and equal to the
                         sequences never sent
    cover_tx_both_rings  Both destinations' settled streams at MTU 600 with 2 µs   passes
-                        stalls while the settled frames are sealed: every frame
-                        against the model, no abandon, skip or give-up
+                        stalls while the settled frames are sealed, then NAKs
+                        of both centers' three newest sequences in a stall:
+                        every frame against the model, each NAKed entry sent
+                        again unchanged, no abandon, skip or give-up
    cover_tx_host_share  A host frame queued in a 4 µs stall while acks to the     passes
                         stations wait leaves within 16 frames and unchanged,
                         then ten pairs of core resets 2 to 30 cycles apart,
                         the first cutting an open host frame: one abort beat
                         each, CNT_TX_ABORT 1 while the second reset comes
                         before the report and 0 once it comes after
-   cover_tx_rt_overrun  240 per second of a 1.25 ms base at MTU 240, so the       passes
-                        real-time copies of a slot need more port time than
-                        the 5.21 µs period: copies on the wire exact and a
+   cover_tx_rt_overrun  240 per second of a 1.25 ms base at MTUs of one, two      passes
+                        and three records, so the real-time copies of a slot
+                        need more port time than the 5.21 µs period: copies
+                        on the wire exact and a
                         prefix of the sealing order, both leads of every slot
                         sent, drops counted, IRQ_RT_DROP set
    ===================  ========================================================  ===============

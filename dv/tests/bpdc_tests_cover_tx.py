@@ -10,6 +10,10 @@ from bpdc_tests_settled import SettledBench, cycles, recovery_parameters
 RESET_CORE = "core"
 RANGE_MAX = 255
 
+# MTUs of one, two and three records per segment, and slots run at each
+OVERRUN_MTUS = [240, 368, 496]
+OVERRUN_SLOTS = 5
+
 # Core cycles from the end of one core reset to the start of the next
 ABORT_GAPS = [2, 4, 6, 8, 10, 12, 14, 16, 20, 30]
 
@@ -103,15 +107,19 @@ def silent_backup_run(env, mtu, slots, stalls, timeout_ticks, rt=(True, True)):
 
 def finish_silent_backup(env, bench, first, slots, stalled=False):
     """The backup's center answers again and acks what it holds with a
-    burst of acks, which must all be taken. Both streams of the primary,
+    burst of acks as a close is sealed, which must all be taken. Both streams of the primary,
     the real-time stream of the backup and the sender rules are checked."""
     backup = bench.centers[1].settled
     skipped = bench.counter_at("tt_buf_full")
     abandoned = bench.counter_at("tt_abandon")
 
-    # Acks of everything received, eight back to back
+    # Acks of everything received, eight back to back, reaching the port
+    # as the next closes are sealed
     bench.quiet_point()
     acks_before = bench.counter("cr_control")
+    close = bench.model.next_close()
+    if close is not None:
+        bench.advance_ns(close[2] - 300)
     burst = 8
     ranges = backup_ranges(backup)
     env.log(f"backup acks of high {backup.receiver.high} and ranges {ranges} at cycle "
@@ -207,7 +215,9 @@ def test_cover_tx_ring(env):
 def test_cover_tx_both_rings(env):
     """Settled frames to both destinations at MTU 600 with the MAC stalled
     as the settled frames are sealed, so both buffers offer while the
-    scheduler waits and a settled frame's read is held by the port."""
+    scheduler waits and a settled frame's read is held by the port. At the
+    end both centers NAK their newest sequences during a stall, so both
+    buffers offer resends when it ends, and each NAKed entry is sent again."""
     bench = SettledBench(env, **recovery_parameters())
     bench.bring_up()
     env.write(Reg.MTU, 600)
@@ -222,11 +232,35 @@ def test_cover_tx_both_rings(env):
                              offsets[index % len(offsets)])
             stall_mac(env, 2_000)
     bench.settle(first + 11)
+
+    # Resends to both destinations waiting together: both centers stop
+    # acking, NAK their three newest sequences during a stall, then ack again
+    for center in bench.centers:
+        center.settled.acking = False
+    last = mapping.slot_of(int(bench.now_ns())) + 2
+    bench.send_slot(last)
+    bench.advance_ns(mapping.slot_time(last - 4) + bench.horizon_ns + 12_000)
+    stall_mac(env, 3_000)
+    nacked = {}
+    for center in bench.centers:
+        peer = center.settled
+        high = peer.receiver.high
+        nacked[center.index] = [(peer.receiver.epoch, (high - k) & 0xFFFFFFFF) for k in range(3)]
+        peer.send_control(bm.PTYPE_NAK, False, [(0, 3), (0, 0), (0, 0), (0, 0)])
+    bench.advance_to(env.bridge.cycle + cycles(10_000))
+    for center in bench.centers:
+        peer = center.settled
+        peer.acking = True
+        peer.receiver.ack_due = env.bridge.cycle
+        peer.schedule()
+    bench.settle(last)
     bench.quiet_point()
     bench.compare()
     bench.compare_settled()
     for index in range(2):
-        bench.check_sender(index)
+        counts = bench.check_sender(index)
+        resent = [key for key in nacked[index] if counts.get(key, 0) < 2]
+        env.expect_eq(resent, [], f"dest {index} NAKed sequences not sent again")
     for name in ("tt_abandon", "tt_buf_full", "tt_giveup", "ob_rt_drop"):
         env.expect_eq(bench.counter_at(name), 0, f"counter {name}")
     bench.check_tx_counts()
@@ -317,23 +351,29 @@ def test_cover_tx_host_share(env):
 # =============================================================================
 
 def test_cover_tx_rt_overrun(env):
-    """At MTU 240 and 240 slots per second of a 1.25 ms base, the real-time
-    copies of 16 streams need more port time than a slot period, so the
-    next deadline falls while copies are still sealed. Copies that have not
+    """At 240 slots per second of a 1.25 ms base and MTUs of one to three
+    records, the real-time copies of 16 streams need more port time than a
+    slot period, so the next deadline falls while copies are still sealed. Copies that have not
     started by then are dropped and counted, those that left are exact and
     form a prefix of the sealing order, and every lead leaves."""
     bench = Bench(env, rate=240, base_ns=1_250_000, deadline_ns=3_000, horizon_ns=12_000,
                   future_ns=6_000, offnom_ns=600)
     bench.bring_up()
-    env.write(Reg.MTU, 240)
     env.write(Reg.IRQ_ENABLE, 1 << bm.IRQ_BITS["rt_drop"])
     mapping = bench.mapping()
-    first = bench.first_slot() + 2
     senders = range(0, len(bench.stations), 2)
-    slots = 8
-    for slot in range(first, first + slots):
-        bench.send_slot(slot, streams=senders, lead_ns=200)
-    bench.end_slot(first + slots + 1)
+
+    # Each MTU moves the deadline to another point of the copy being sealed
+    for mtu in OVERRUN_MTUS:
+        if bench.model.align_en:
+            bench.control(align=False)
+            env.wait(4_000)
+        env.write(Reg.MTU, mtu)
+        bench.control()
+        first = bench.first_slot() + 2
+        for slot in range(first, first + OVERRUN_SLOTS):
+            bench.send_slot(slot, streams=senders, lead_ns=200)
+        bench.end_slot(first + OVERRUN_SLOTS + 1)
     bench.control(align=False)
     env.wait(10_000)
 
@@ -342,4 +382,5 @@ def test_cover_tx_rt_overrun(env):
     status, _ = env.read(Reg.IRQ_STATUS)
     env.check(status & (1 << bm.IRQ_BITS["rt_drop"]), "IRQ_RT_DROP set")
     env.notes.append(f"{compared} real-time copies compared, {dropped} dropped over "
-                     f"{len(bench.expected)} slots of {float(mapping.period) / 1000:.2f} us")
+                     f"{len(bench.expected)} slots of {float(mapping.period) / 1000:.2f} us "
+                     f"at MTU {', '.join(str(mtu) for mtu in OVERRUN_MTUS)}")
