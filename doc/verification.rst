@@ -530,7 +530,8 @@ each discarded segment, which misses a copy at both destinations.
                         sequences never sent
    cover_tx_both_rings  Both destinations' settled streams at MTU 600 with 2 µs   passes
                         stalls while the settled frames are sealed, then NAKs
-                        of both centers' three newest sequences in a stall:
+                        of both centers' three newest sequences, once in a
+                        stall and once behind a close's real-time copies:
                         every frame against the model, each NAKed entry sent
                         again unchanged, no abandon, skip or give-up
    cover_tx_host_share  A host frame queued in a 4 µs stall while acks to the     passes
@@ -539,12 +540,20 @@ each discarded segment, which misses a copy at both destinations.
                         the first cutting an open host frame: one abort beat
                         each, CNT_TX_ABORT 1 while the second reset comes
                         before the report and 0 once it comes after
-   cover_tx_rt_overrun  240 per second of a 1.25 ms base at MTUs of one, two      passes
-                        and three records, so the real-time copies of a slot
-                        need more port time than the 5.21 µs period: copies
-                        on the wire exact and a
-                        prefix of the sealing order, both leads of every slot
-                        sent, drops counted, IRQ_RT_DROP set
+   cover_tx_rt_overrun  210 to 240 per second of a 1 ms base at MTUs of one,     fails (timer
+                        two and three records, twelve settings of three slots     wheel assertion
+                        each, so the real-time copies of a slot need more port    a_close_hold,
+                        time than the 4.17 to 4.76 µs period: copies on the       known issue)
+                        wire exact and a prefix of the sealing order, drops
+                        counted, IRQ_RT_DROP set. Leads are counted but not
+                        required, because the specification bounds the lead
+                        only for periods of 9,600 ns and more
+   cover_tx_stalled_    The MAC stalls from 100 ns after each of eight            fails (a later
+   deadline             deadlines until 300 to 1,000 ns before the next, so the   segment leaves
+                        primary's lead is held in its push while the other        without the
+                        copies wait, and the next copy is sealed as the next      lead, known
+                        deadline falls: copies on the wire exact and a prefix     issue)
+                        of the sealing order, drops counted
    ===================  ========================================================  ===============
 
 The substitution tests below are also in the default set. Their phasors

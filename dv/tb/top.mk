@@ -35,7 +35,7 @@ TOP_SETTLED_CASES := settled_frames recovery ecc_poison nak_replay lost_acks des
 TOP_RATE_CASES := line_rate_settled
 
 TOP_COVER_TX_CASES := cover_tx_table cover_tx_ring cover_tx_both_rings cover_tx_host_share \
-                      cover_tx_rt_overrun
+                      cover_tx_rt_overrun cover_tx_stalled_deadline
 
 TOP_CASES += $(TOP_SETTLED_CASES) $(TOP_RATE_CASES) $(TOP_COVER_TX_CASES)
 

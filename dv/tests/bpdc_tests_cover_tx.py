@@ -10,9 +10,15 @@ from bpdc_tests_settled import SettledBench, cycles, recovery_parameters
 RESET_CORE = "core"
 RANGE_MAX = 255
 
-# MTUs of one, two and three records per segment, and slots run at each
+# Slot rates of a 1 ms base, MTUs of one, two and three records per
+# segment, and slots run at each pair
+OVERRUN_BASE_NS = 1_000_000
+OVERRUN_RATES = [240, 230, 220, 210]
 OVERRUN_MTUS = [240, 368, 496]
-OVERRUN_SLOTS = 5
+OVERRUN_SLOTS = 3
+
+# How long before a deadline each stall of the stalled-deadline test ends
+STALL_ENDS_NS = [300, 400, 500, 600, 700, 800, 900, 1_000]
 
 # Core cycles from the end of one core reset to the start of the next
 ABORT_GAPS = [2, 4, 6, 8, 10, 12, 14, 16, 20, 30]
@@ -23,7 +29,7 @@ def stall_mac(env, ns):
     env.bridge.tready("stall", int(ns * 0.15625))
 
 
-def compare_with_drops(env, bench, leads=True):
+def compare_with_drops(env, bench, leads=True, counted_before=0):
     """Real-time copies where the block may drop copies at a deadline: every
     copy on the wire equals the model's, the copies of each slot on the wire
     are a prefix of its sealing order (segment by segment, primary first),
@@ -52,8 +58,10 @@ def compare_with_drops(env, bench, leads=True):
             missing_leads.append(slot)
         dropped += present.count(False)
         if False in present:
-            env.log(f"slot {slot}: {present.count(False)} of {len(present)} copies missing from "
-                    f"segment {sequence[present.index(False)][0]} on")
+            pattern = " ".join(f"{seg}/{index}{'+' if shown else '-'}"
+                               for (seg, index, _), shown in zip(sequence, present))
+            env.log(f"slot {slot}: {present.count(False)} of {len(present)} copies missing "
+                    f"(segment/destination, + on the wire): {pattern}")
         for seg, index, packet in sequence:
             if (seg, index) in seen:
                 bench.compare_segment(index, slot, seen[(seg, index)], packet, exact_seq=False)
@@ -62,16 +70,18 @@ def compare_with_drops(env, bench, leads=True):
                                     "sealing order")
     if leads:
         env.expect_eq(missing_leads, [], "slots without both lead copies on the wire")
+    elif missing_leads:
+        env.log(f"slots without both lead copies on the wire: {missing_leads}")
     # CNT_OB_RT_DROP counts a copy dropped by the transmit path once and a
     # segment that the builder discards from a late frame once, and such a
     # segment misses a copy at both destinations
-    counted = bench.counter("ob_rt_drop")
+    counted = bench.counter("ob_rt_drop") - counted_before
     env.check(counted <= dropped <= 2 * counted,
               f"CNT_OB_RT_DROP {counted} against {dropped} copies missing from the wire, "
               f"one or two copies per count")
     env.log(f"CNT_OB_SEGMENTS {bench.counter('ob_segments')}, the model's "
             f"{bench.model.counters[bm.COUNTER_INDEX['ob_segments']]}")
-    return compared, dropped
+    return compared, dropped, missing_leads
 
 
 # =============================================================================
@@ -234,26 +244,36 @@ def test_cover_tx_both_rings(env):
     bench.settle(first + 11)
 
     # Resends to both destinations waiting together: both centers stop
-    # acking, NAK their three newest sequences during a stall, then ack again
-    for center in bench.centers:
-        center.settled.acking = False
-    last = mapping.slot_of(int(bench.now_ns())) + 2
-    bench.send_slot(last)
-    bench.advance_ns(mapping.slot_time(last - 4) + bench.horizon_ns + 12_000)
-    stall_mac(env, 3_000)
-    nacked = {}
-    for center in bench.centers:
-        peer = center.settled
-        high = peer.receiver.high
-        nacked[center.index] = [(peer.receiver.epoch, (high - k) & 0xFFFFFFFF) for k in range(3)]
-        peer.send_control(bm.PTYPE_NAK, False, [(0, 3), (0, 0), (0, 0), (0, 0)])
-    bench.advance_to(env.bridge.cycle + cycles(10_000))
-    for center in bench.centers:
-        peer = center.settled
-        peer.acking = True
-        peer.receiver.ack_due = env.bridge.cycle
-        peer.schedule()
-    bench.settle(last)
+    # acking, then NAK their three newest sequences, once in a stall after
+    # the settled frames have left and once as the next close's real-time
+    # copies take the port, then ack again
+    nacked = {0: [], 1: []}
+    for stall in (True, False):
+        for center in bench.centers:
+            center.settled.acking = False
+        last = mapping.slot_of(int(bench.now_ns())) + 2
+        bench.send_slot(last)
+        close = mapping.slot_time(last - 4) + bench.horizon_ns
+        if stall:
+            bench.advance_ns(close + 12_000)
+            stall_mac(env, 3_000)
+        else:
+            bench.advance_ns(close + 12_000)
+            bench.send_slot(last + 1)
+            bench.advance_ns(close + mapping.period + 500)
+        for center in bench.centers:
+            peer = center.settled
+            high = peer.receiver.high
+            nacked[center.index] += [(peer.receiver.epoch, (high - k) & 0xFFFFFFFF)
+                                     for k in range(3)]
+            peer.send_control(bm.PTYPE_NAK, False, [(0, 3), (0, 0), (0, 0), (0, 0)])
+        bench.advance_to(env.bridge.cycle + cycles(10_000))
+        for center in bench.centers:
+            peer = center.settled
+            peer.acking = True
+            peer.receiver.ack_due = env.bridge.cycle
+            peer.schedule()
+        bench.settle(last + 1)
     bench.quiet_point()
     bench.compare()
     bench.compare_settled()
@@ -351,36 +371,82 @@ def test_cover_tx_host_share(env):
 # =============================================================================
 
 def test_cover_tx_rt_overrun(env):
-    """At 240 slots per second of a 1.25 ms base and MTUs of one to three
-    records, the real-time copies of 16 streams need more port time than a
-    slot period, so the next deadline falls while copies are still sealed. Copies that have not
-    started by then are dropped and counted, those that left are exact and
-    form a prefix of the sealing order, and every lead leaves."""
-    bench = Bench(env, rate=240, base_ns=1_250_000, deadline_ns=3_000, horizon_ns=12_000,
-                  future_ns=6_000, offnom_ns=600)
+    """At 210 to 240 slots per second of a 1 ms base and MTUs of one to
+    three records, the real-time copies of 16 streams need more port time
+    than a slot period, so the next deadline falls while copies are still
+    sealed. Copies that have not started by then are dropped and counted,
+    and those that left are exact and form a prefix of the sealing order.
+    Leads are counted but not required, because the specification bounds
+    the lead only for periods of 9,600 ns and more."""
+    bench = Bench(env, rate=240, base_ns=OVERRUN_BASE_NS, deadline_ns=3_000, horizon_ns=12_000,
+                  future_ns=6_000, offnom_ns=400)
     bench.bring_up()
     env.write(Reg.IRQ_ENABLE, 1 << bm.IRQ_BITS["rt_drop"])
-    mapping = bench.mapping()
     senders = range(0, len(bench.stations), 2)
 
-    # Each MTU moves the deadline to another point of the copy being sealed
-    for mtu in OVERRUN_MTUS:
-        if bench.model.align_en:
-            bench.control(align=False)
-            env.wait(4_000)
-        env.write(Reg.MTU, mtu)
-        bench.control()
-        first = bench.first_slot() + 2
-        for slot in range(first, first + OVERRUN_SLOTS):
-            bench.send_slot(slot, streams=senders, lead_ns=200)
-        bench.end_slot(first + OVERRUN_SLOTS + 1)
-    bench.control(align=False)
-    env.wait(10_000)
+    # Every slot of one setting meets the next deadline at the same point of
+    # the copy being sealed, so the rate and the MTU move that point
+    periods = []
+    compared = dropped = slots = drop_base = 0
+    missing_leads = []
+    for rate in OVERRUN_RATES:
+        for mtu in OVERRUN_MTUS:
+            bench.slots(rate=rate)
+            env.write(Reg.MTU, mtu)
+            bench.control()
+            mapping = bench.mapping()
+            periods.append(float(mapping.period) / 1000)
+            first = bench.first_slot() + 2
+            for slot in range(first, first + OVERRUN_SLOTS):
+                bench.send_slot(slot, streams=senders, lead_ns=200)
+            bench.end_slot(first + OVERRUN_SLOTS)
 
-    compared, dropped = compare_with_drops(env, bench)
+            # Slot numbers depend on the rate, so each setting is compared alone
+            bench.control(align=False)
+            env.wait(6_000)
+            done = compare_with_drops(env, bench, leads=False, counted_before=drop_base)
+            missing_leads += done[2]
+            compared += done[0]
+            dropped += done[1]
+            slots += len(bench.expected)
+            bench.capture_start = sum(1 for _, _, abort in env.bridge.tx if not abort)
+            bench.expected = {}
+            drop_base = bench.counter("ob_rt_drop")
     env.check(dropped > 0, f"copies dropped at the next deadline ({dropped})")
     status, _ = env.read(Reg.IRQ_STATUS)
     env.check(status & (1 << bm.IRQ_BITS["rt_drop"]), "IRQ_RT_DROP set")
+    env.notes.append(f"{len(missing_leads)} slots without both leads on the wire")
     env.notes.append(f"{compared} real-time copies compared, {dropped} dropped over "
-                     f"{len(bench.expected)} slots of {float(mapping.period) / 1000:.2f} us "
+                     f"{slots} slots of {min(periods):.2f} to {max(periods):.2f} us "
                      f"at MTU {', '.join(str(mtu) for mtu in OVERRUN_MTUS)}")
+
+
+# =============================================================================
+# Deadline while a copy is sealed
+# =============================================================================
+
+def test_cover_tx_stalled_deadline(env):
+    """The MAC stalls from just after each deadline until shortly before the
+    next, so the primary's lead is held in the middle of its push and the
+    slot's other copies wait for the sealed buffer. When the stall ends, the
+    lead's push completes and the next copy of ten records is sealed, with
+    the next deadline falling at a new point of that seal in every slot.
+    Copies that have not started by then are dropped and counted, and those
+    that left are exact and form a prefix of the sealing order."""
+    bench = Bench(env)
+    bench.bring_up()
+    mapping = bench.mapping()
+    first = bench.first_slot() + 1
+    for index, slot in enumerate(range(first, first + len(STALL_ENDS_NS))):
+        bench.send_slot(slot)
+        deadline = mapping.slot_time(slot) + bench.deadline_ns
+        bench.advance_ns(deadline + 100)
+        stall_mac(env, float(mapping.period) - 100 - STALL_ENDS_NS[index])
+    bench.end_slot(first + len(STALL_ENDS_NS) + 1)
+    bench.control(align=False)
+    env.wait(6_000)
+    compared, dropped, missing_leads = compare_with_drops(env, bench, leads=False)
+    env.check(dropped > 0, f"copies dropped at the deadline after a stall ({dropped})")
+    env.notes.append(f"{compared} real-time copies compared, {dropped} dropped, "
+                     f"{len(missing_leads)} slots without both leads, stalls ending "
+                     f"{min(STALL_ENDS_NS)} to {max(STALL_ENDS_NS)} ns before a deadline")
