@@ -9,6 +9,7 @@ from bpdc_tests_settled import SettledBench, cycles, recovery_parameters
 
 RESET_CORE = "core"
 RANGE_MAX = 255
+MAC_CYCLES_PER_NS = 0.15625
 
 # Slot rates of a 1 ms base, MTUs of one, two and three records per
 # segment, and slots run at each pair
@@ -26,7 +27,7 @@ ABORT_GAPS = [2, 4, 6, 8, 10, 12, 14, 16, 20, 30]
 
 def stall_mac(env, ns):
     """Hold tx_tready low for about ns."""
-    env.bridge.tready("stall", int(ns * 0.15625))
+    env.bridge.tready("stall", int(ns * MAC_CYCLES_PER_NS))
 
 
 def compare_with_drops(env, bench, leads=True, counted_before=0):
