@@ -468,6 +468,96 @@ only with ``make test-top-long``.
    slot_map_full    slot_map with eight slots at each rate                       passes
    ===============  ===========================================================  ==========
 
+The sustained line-rate tests below are in ``dv/tests/bpdc_tests_rate.py``
+and run at the default build sizes (512 streams, a 512 KiB ring and 1,024
+descriptors), because a settled frame of 512 records does not fit the 64 KiB
+ring of the other tests. In each slot of 200 µs (10 per second of a 2 ms
+base) every stream sends one sealed one-record packet, and the 512 packets
+arrive back to back at 10 Gb/s in 99.1 µs. The primary's real-time and
+settled streams are enabled. The real-time deadline falls 50 µs and the
+settled horizon 20 µs into a later slot's burst, so both closes and their
+sealing share the AES pipeline and the record store with the ingress. Each
+copy of a record takes about 113 ns of port time, so the two copies fill
+about 116 µs of every slot and the acks to the stations about 47 µs more.
+Four copies and the acks would need about 278 µs, more than the slot, and the
+specification then drops the real-time copies that have not started at the
+next deadline, so the backup stays disabled. The arrival watchdog spans two
+periods and the retransmit timeout three, so that neither end resends a
+packet that is only waiting at the port.
+
+.. table:: Line-rate tests
+
+   ==================  ========================================================  ==========
+   Test                Checked                                                   Status
+   ==================  ========================================================  ==========
+   line_rate_settled   Two slots of bursts: every real-time and settled frame    passes
+                       against the model, the sender rules with no resend,
+                       no receive, hold buffer, record store, real-time,
+                       abandon, skip or ack drop, receive, transport and
+                       transmit counters, DEST_TX_COUNT, ``tx_tready_i`` high
+                       throughout
+   line_rate_long      The same over ten slots (``make test-line-rate-long``,    passes
+                       outside CI)
+   ==================  ========================================================  ==========
+
+The transmit-side tests below are in ``dv/tests/bpdc_tests_cover_tx.py`` and
+in the default set. They hold ``tx_tready_i`` low for chosen stretches
+(``TREADY stall``) so that buffers of the transmit side fill, and they check
+each outcome against the specification as well as reaching the cover points
+that the other tests leave unreached. Real-time copies that may be dropped
+are compared with ``compare_with_drops``: every copy on the wire must equal
+the model's, the copies of a slot on the wire must be a prefix of its
+sealing order, and the missing copies must lie between CNT_OB_RT_DROP and
+twice that count, because the path counts each dropped copy and the builder
+each discarded segment, which misses a copy at both destinations.
+
+.. table:: Transmit-side tests
+
+   ===================  ========================================================  ===============
+   Test                 Checked                                                   Status
+   ===================  ========================================================  ===============
+   cover_tx_table       Backup center silent at MTU 240, so the descriptor        passes
+                        table bounds its entries, retransmit timeout of 6 µs,
+                        3 µs stalls around twelve settled closes: both
+                        real-time streams and the primary's settled stream
+                        against the model, resends identical to the first send,
+                        then eight back-to-back acks of the backup's ranges
+                        reaching the port as a close is sealed, none dropped,
+                        nothing sent after its ack, counters
+   cover_tx_ring        The same at MTU 600 with only the settled streams on,     fails (acked
+                        so ring room bounds the backup's entries, and four        entries resent
+                        110 µs stalls that hold the read of a resend of the       after skips,
+                        backup's oldest entry while five settled closes append:   known issue)
+                        skips counted in CNT_TT_BUF_FULL and equal to the
+                        sequences never sent
+   cover_tx_both_rings  Both destinations' settled streams at MTU 600 with 2 µs   passes
+                        stalls while the settled frames are sealed, then NAKs
+                        of both centers' three newest sequences, once in a
+                        stall and once behind a close's real-time copies:
+                        every frame against the model, each NAKed entry sent
+                        again unchanged, no abandon, skip or give-up
+   cover_tx_host_share  A host frame queued in a 4 µs stall while acks to the     passes
+                        stations wait leaves within 16 frames and unchanged,
+                        then ten pairs of core resets 2 to 30 cycles apart,
+                        the first cutting an open host frame: one abort beat
+                        each, CNT_TX_ABORT 1 while the second reset comes
+                        before the report and 0 once it comes after
+   cover_tx_rt_overrun  210 to 240 per second of a 1 ms base at MTUs of one,     fails (timer
+                        two and three records, twelve settings of three slots     wheel assertion
+                        each, so the real-time copies of a slot need more port    a_close_hold,
+                        time than the 4.17 to 4.76 µs period: copies on the       known issue)
+                        wire exact and a prefix of the sealing order, drops
+                        counted, IRQ_RT_DROP set. Leads are counted but not
+                        required, because the specification bounds the lead
+                        only for periods of 9,600 ns and more
+   cover_tx_stalled_    The MAC stalls from 100 ns after each of eight            fails (a later
+   deadline             deadlines until 300 to 1,000 ns before the next, so the   segment leaves
+                        primary's lead is held in its push while the other        without the
+                        copies wait, and the next copy is sealed as the next      lead, known
+                        deadline falls: copies on the wire exact and a prefix     issue)
+                        of the sealing order, drops counted
+   ===================  ========================================================  ===============
+
 The substitution tests below are also in the default set. Their phasors
 are compared within 2,048 LSB of the float64 model, and every other field
 exactly. Each prints the worst phasor error it saw.
