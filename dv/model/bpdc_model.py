@@ -439,6 +439,7 @@ class Model:
     # -------------------------------------------------------------------------
 
     def reset_core(self):
+        self.generation = getattr(self, "generation", 0) + 1
         self.clear_en = False
         self.align_en = False
         self.tx_en = False

@@ -46,6 +46,8 @@ class Bridge:
         self.cycle = 0
         self.cycle_of_last_access = 0
         self.rx_frames = 0
+        self.rx_ends = []
+        self.rx_waiters = {}
         self.tx = []
         self.irq = []
         self.pps = []
@@ -81,6 +83,11 @@ class Bridge:
                 self.irq.append((int(parts[2]), int(parts[1])))
             elif parts[0] == "PPS":
                 self.pps.append(int(parts[1]))
+            elif parts[0] == "RXEND":
+                number = len(self.rx_ends)
+                self.rx_ends.append((int(parts[1]), bool(int(parts[2]))))
+                for waiter in self.rx_waiters.pop(number, []):
+                    waiter(*self.rx_ends[number])
             elif parts[0] == word:
                 return parts
 
@@ -97,6 +104,15 @@ class Bridge:
         if gap is not None:
             text += f" {int(gap)}"
         self._send(text)
+
+    def when_received(self, waiter, number=None):
+        """Call waiter(cycle, cut) once the port has taken the last beat of
+        a queued frame, the last one queued unless number is given."""
+        number = self.rx_frames - 1 if number is None else number
+        if number < len(self.rx_ends):
+            waiter(*self.rx_ends[number])
+        else:
+            self.rx_waiters.setdefault(number, []).append(waiter)
 
     def apb_write(self, addr, data, strobe=0xF):
         self._send(f"APBW {addr:x} {data & 0xFFFFFFFF:x} {strobe:x}")

@@ -29,6 +29,9 @@
  *   APBW addr err cycle           write result (hex address)
  *   IRQ level cycle               irq_o changed
  *   PPS cycle                     rising edge of pps_o
+ *   RXEND cycle cut               a receive frame left the MAC model, in the
+ *                                 order queued: cycle of the edge that took
+ *                                 its last beat, cut 1 if a MAC reset cut it
  */
 
 #include <errno.h>
@@ -335,6 +338,12 @@ void bpdc_bridge_send_irq(int level, long long cycle) {
 void bpdc_bridge_send_pps(long long cycle) {
   char text[64];
   snprintf(text, sizeof text, "PPS %lld", cycle);
+  send_line(text);
+}
+
+void bpdc_bridge_send_rx_end(long long cycle, int cut) {
+  char text[64];
+  snprintf(text, sizeof text, "RXEND %lld %d", cycle, cut);
   send_line(text);
 }
 

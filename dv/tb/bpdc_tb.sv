@@ -40,6 +40,7 @@ module bpdc_tb
                                                      input longint cycle);
   import "DPI-C" function void bpdc_bridge_send_irq(input int level, input longint cycle);
   import "DPI-C" function void bpdc_bridge_send_pps(input longint cycle);
+  import "DPI-C" function void bpdc_bridge_send_rx_end(input longint cycle, input int cut);
 
   localparam int CmdWait   = 0;
   localparam int CmdRx     = 1;
@@ -307,6 +308,9 @@ module bpdc_tb
       if (gap >= 0) rx_wire_bytes = 8 * (rx_beat + beats + gap);
       else rx_wire_bytes += frame.size() + WireOverhead;
 
+      // An empty frame puts nothing on the port, so it is reported cut
+      if (beats == 0) bpdc_bridge_send_rx_end(cycle, 1);
+
       for (int b = 0; b < beats; b++) begin
         logic [DataW-1:0] data;
         logic [KeepW-1:0] keep;
@@ -319,7 +323,10 @@ module bpdc_tb
           end
         end
         if (b > 0) @(posedge clk_mac);
-        if (mac_in_reset) break;
+        if (mac_in_reset) begin
+          bpdc_bridge_send_rx_end(cycle, 1);
+          break;
+        end
         rx_tvalid <= 1'b1;
         rx_tdata  <= data;
         rx_tkeep  <= keep;
@@ -327,6 +334,12 @@ module bpdc_tb
         rx_tuser  <= (b == beats - 1) && bad;
       end
     end
+  end
+
+  // Core cycle of the edge that takes each frame's last beat. A last beat
+  // taken in MAC reset marks the frame cut.
+  always @(posedge clk_mac) begin
+    if (rx_tvalid && rx_tlast) bpdc_bridge_send_rx_end(cycle, int'(mac_in_reset));
   end
 
   // ===========================================================================

@@ -284,7 +284,7 @@ class Bench:
 
     def advance_to(self, cycle):
         """Run to a core cycle, stopping at every slot close on the way so
-        that packets sent by the peers before it reach the model first."""
+        that packets that reached the port before it reach the model first."""
         while True:
             close = self.model.next_close()
             if close is None or self.phc.cycle_of(close[2]) > cycle:
@@ -292,16 +292,27 @@ class Bench:
             close_cycle = self.phc.cycle_of(close[2])
             if close_cycle > self.bridge.cycle:
                 self.bridge.wait(close_cycle - self.bridge.cycle)
-            kind, slot, time = self.model.take_close()
-            if kind == "rt":
-                records = self.model.close_rt(slot)
-                packets = self.model.predict_rt_frame(slot, records)
-                self.expected[slot] = {"deadline_cycle": close_cycle, "packets": packets}
-            else:
-                records = self.model.close_settled(slot)
-                self.model.predict_settled_frame(slot, records)
+            self.take_closes_to(close_cycle)
         if cycle > self.bridge.cycle:
             self.bridge.wait(cycle - self.bridge.cycle)
+
+    def take_closes_to(self, cycle):
+        """Every model close due at or before cycle, in order."""
+        while True:
+            close = self.model.next_close()
+            if close is None or self.phc.cycle_of(close[2]) > cycle:
+                break
+            self.take_close(self.phc.cycle_of(close[2]))
+
+    def take_close(self, close_cycle):
+        kind, slot, time = self.model.take_close()
+        if kind == "rt":
+            records = self.model.close_rt(slot)
+            packets = self.model.predict_rt_frame(slot, records)
+            self.expected[slot] = {"deadline_cycle": close_cycle, "packets": packets}
+        else:
+            records = self.model.close_settled(slot)
+            self.model.predict_settled_frame(slot, records)
 
     def advance_ns(self, time_ns):
         self.advance_to(self.phc.cycle_of(time_ns))
@@ -326,8 +337,23 @@ class Bench:
         return station.record(whole // bm.NS_PER_SEC, whole % bm.NS_PER_SEC, **record_args)
 
     def on_wire(self, peer, packet):
-        """Every intact packet a peer puts on the wire goes to the model."""
-        return self.model.receive(packet, now_ns=self.now_ns())
+        """Every intact packet a peer puts on the wire goes to the model in
+        the cycle in which the port takes its last beat, after the closes
+        due by then. A packet cut by a MAC reset, or still on the wire when
+        the model was reset, is not taken."""
+        generation = self.model.generation
+
+        def received(cycle, cut):
+            if cut or self.model.generation != generation:
+                return
+            self.take_closes_to(cycle)
+            self.on_port(peer, packet, cycle, self.model.receive(packet,
+                                                                 now_ns=self.phc.at(cycle)))
+
+        self.bridge.when_received(received)
+
+    def on_port(self, peer, packet, cycle, verdict):
+        """Hook for tests that follow each packet's verdict."""
 
     def send_record(self, station, record, **frame_args):
         """One record in one packet of the station's mode."""

@@ -248,9 +248,6 @@ class SettledBench(Bench):
         else:
             station.transmit(packet)
 
-    def on_wire(self, station, packet):
-        return self.model.receive(packet, now_ns=self.now_ns())
-
     def send_slot_linked(self, slot, streams=None, lead_ns=1_000):
         """Every listed station sends its record of slot over its up link.
         First sends take the wire ahead of every resend still waiting for
