@@ -34,6 +34,10 @@ TOP_SETTLED_CASES := settled_frames recovery ecc_poison nak_replay lost_acks des
 
 TOP_CASES += $(TOP_SETTLED_CASES)
 
+# Arrivals and writes at the slot closes; the full sweeps run in test-deadline
+TOP_CASES += deadline_short deadline_variants_short
+TOP_DEADLINE_CASES := deadline_sweep deadline_variants
+
 # The 50-slot outage at 512 streams runs for about half an hour
 TOP_LONG_CASES := slot_map_full outage_512
 
@@ -149,6 +153,16 @@ test-top-long: $(addprefix top-,$(TOP_LONG_CASES)) $(TOP_END_LONG)
 	  $(addprefix ends/,$(TOP_END_LONG)) \
 	  > $(RESULTS)/test-top-long.log 2>&1; echo "exit $$?" >> $(RESULTS)/test-top-long.log
 	@cat $(RESULTS)/test-top-long.log
+
+# The full sweeps at the slot closes, outside CI
+.PHONY: test-deadline
+test-deadline: $(addprefix top-,$(TOP_DEADLINE_CASES))
+	@mkdir -p $(RESULTS)
+	@$(PYTHON) scripts/summarize.py $(TOP_BUILD) $(addprefix top-,$(TOP_DEADLINE_CASES)) \
+	  > $(RESULTS)/test-deadline.log 2>&1; echo "exit $$?" >> $(RESULTS)/test-deadline.log
+	@grep -h 'offsets' $(addprefix $(TOP_BUILD)/top-,$(addsuffix .log,$(TOP_DEADLINE_CASES))) \
+	  | sort -u || true
+	@cat $(RESULTS)/test-deadline.log
 
 # -----------------------------------------------------------------------------
 # Lead latency over several seeds
