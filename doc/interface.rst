@@ -259,6 +259,47 @@ MAC and IP addresses and the ports. Data and control packets use the
 destination's own stream numbers, which differ between the real-time and the
 settled stream of one destination.
 
+Events at a slot close
+======================
+
+An event that meets a slot close goes to one side of it. The table below
+gives the side for each kind of event, with the event's cycle counted from
+the close cycle, which is the first core cycle in which the PHC is at or
+past the slot time plus deadline_ns. A register write counts from the cycle
+in which its APB transfer completes, and a PHC step from the cycle in which
+it reaches the PHC, 8 cycles after its PHC_CMD write completes. At or before
+the first bound the event goes before the close, at or after the second it
+goes after it, and in between either side may be taken. The records of a
+packet meet the closes as the specification's aligner chapter gives in
+section Records at a close.
+
+.. table:: Events at a real-time close
+
+   ==========================  ======  =====  ===========================  ==============================
+   Event                       Before  After  Before the close             After the close
+   ==========================  ======  =====  ===========================  ==============================
+   Stream disable              +10     +65    The slot's real-time frame   The frame holds the stream's
+                                              has no record of the stream  record
+   Destination disable         +70     +130   No real-time packet of the   The lead segment goes to the
+                                              slot goes to it              destination
+   KEY_PHASE change of the     +145    +205   The backup's lead copy is    The backup's lead copy is
+   backup, primary enabled                    sealed in the new phase      sealed in the old phase
+   Backward PHC step           -25     +30    The close waits until the    The close keeps its cycle and
+                                              PHC reaches the close time   the slot does not close again
+                                              again
+   ==========================  ======  =====  ===========================  ==============================
+
+Whichever side is taken, each frame stays whole and agrees with it. The
+frame holds one record for each stream that it counts, a disabled stream
+drains and is absent from every later frame, every copy opens with the key
+of the phase its header names, and no slot closes twice. The bounds leave
+about 25 cycles beyond the cycles at which the side was seen to change,
+which were +37 and +38 for a stream disable, +99 and +101 for a destination
+disable, +173 and +176 for the backup's key phase and +1 and +2 for a PHC
+step (``make top-deadline_variants`` with BPDC_DEADLINE_MEASURE=1, seed 1).
+A segment after the lead takes its destinations and its phase later, as the
+transmit path chapter of the specification gives.
+
 Timing targets
 ==============
 

@@ -87,7 +87,8 @@ The models attached to the ports are described below.
                     so queued frames arrive at exactly the line rate with the
                     minimum gap. A chosen gap in beats can replace this.
                     ``rx_tuser_i`` can be set on the last beat. A MAC reset
-                    cuts the frame in progress.
+                    cuts the frame in progress. The core cycle of the MAC
+                    edge that takes each frame's last beat is reported.
    MAC transmit     ``tx_tready_i`` always high, high with a chosen
                     percentage, or low for a chosen number of MAC cycles.
                     Each frame is captured with the core cycle of its first
@@ -125,9 +126,9 @@ number is decimal. The messages from Python are given below.
    ``DONE pass|fail text``             Print text as the final line and end
    ==================================  ============================================
 
-The messages to Python are given below. ``TX``, ``IRQ`` and ``PPS`` can
-arrive at any time, and the Python side reads them on a thread of their own
-so that the testbench never blocks on a full pipe.
+The messages to Python are given below. ``TX``, ``IRQ``, ``PPS`` and
+``RXEND`` can arrive at any time, and the Python side reads them on a thread
+of their own so that the testbench never blocks on a full pipe.
 
 .. table:: Messages to the Python side
 
@@ -141,6 +142,10 @@ so that the testbench never blocks on a full pipe.
    ``APBW addr err cycle``             Write result and the completing cycle
    ``IRQ level cycle``                 ``irq_o`` changed
    ``PPS cycle``                       ``pps_o`` rose
+   ``RXEND cycle cut``                 A queued receive frame left the MAC model,
+                                       in queue order. cycle is the core cycle of
+                                       the edge that took its last beat, and cut
+                                       is 1 if a MAC reset cut it
    ==================================  ============================================
 
 The bridge also writes every frame that is not aborted into a pcap file with
@@ -229,23 +234,30 @@ in phase 0 and polls KEY_STATUS until BUSY is clear, and CTRL.CLEAR stays 0.
 Keys are drawn from the seed. Only the tests of clear-text mode
 (``clear_refused`` and ``sealed``) set CTRL.CLEAR.
 
-A station seals its records with its own epoch and sequence in the key
-phase it is given, keeps every packet it sent, and answers each NAK at once
-by resending the sequences it lists, and with the tail flag every sequence
+A station seals its records with its own epoch and sequence in the key phase
+it is given, keeps every packet it sent, and answers each NAK at once by
+resending the sequences it lists, and with the tail flag every sequence
 after ack high. A channel between the stations and the port can drop,
 duplicate and reorder packets with seeded probabilities. Resends go straight
 to the port. Every intact packet that reaches the port, resends included, is
-also handed to the model at that moment. A control center collects the
-block's packets addressed to it and sends sealed acks and NAKs of its own.
-Every packet the block sends is opened by its peer with the key of the phase
-its header names, and a tag that does not check fails the test. Each peer
-keeps the keys its phases held before, so a packet sealed before a rekey
-still opens.
+also handed to the model with the cycle in which the port takes its last
+beat, and the model takes it at the PHC of that cycle, after every close due
+by then. A packet cut by a MAC reset, or still on the wire when the model is
+reset, is not taken. A control center collects the block's packets addressed
+to it and sends sealed acks and NAKs of its own. Every packet the block
+sends is opened by its peer with the key of the phase its header names, and
+a tag that does not check fails the test. Each peer keeps the keys its
+phases held before, so a packet sealed before a rekey still opens.
 
 The bench advances simulated time in steps that end at each slot close the
-model predicts, so every packet sent before a deadline reaches the model
-before the close. Tests keep a margin of at least 1 µs between a packet's
-arrival and a deadline.
+model predicts. The tests keep a margin of at least 1 µs between a packet's
+last beat, or a register write, and a close, except the deadline tests. These
+put a packet or a write inside the window of section Records at a close of
+the specification's aligner chapter, or of section Events at a slot close of
+the block interface. There the model holds its closes until the block's
+counters or frames show the side that the block took, and takes the event on
+that side. Outside the window the model takes the side that the rule gives,
+and a block that took the other fails the test.
 
 Comparison
 ----------
@@ -364,6 +376,18 @@ of each failure.
                                                   and kept by a refused enable
    Cut sealed packet     gcm_cut_mac              MAC reset at a seeded point inside a sealed     passes
                                                   packet, the same sequence intact afterwards
+   Records at a close    deadline_short           24 one-record packets whose last beat steps     passes
+                                                  across the real-time deadline and 24 across
+                                                  the settled horizon, to 40 cycles past each
+                                                  window, both frames against the model, a
+                                                  record measured in the real-time frame
+                                                  exactly when not marked late in the settled
+                                                  one, each stream once per frame, counters
+   Writes at a close     deadline_variants_short  Stream disable, destination disable, key      passes
+                                                  phase of the backup and a backward PHC step,
+                                                  each at three offsets from 40 cycles before
+                                                  its window to 40 cycles after it, frames
+                                                  against the model, one lead per slot
    ====================  =======================  ==============================================  ==========
 
 The settled stream tests below are in ``dv/tests/bpdc_tests_settled.py``.
@@ -696,6 +720,9 @@ its log and capture under ``$(BUILD)/top`` and ends with the line
    ``test-top``             Model checks and every test of the default set, seed 1
    ``test-top-long``        The long tests
    ``top-NAME``             One test
+   ``test-deadline``        ``deadline_sweep`` (300 packets across each close)
+                            and ``deadline_variants`` (40 offsets of each write),
+                            with the offsets at which each side was seen
    ``top-latency-seeds``    The latency test over the seeds of
                             ``TOP_LATENCY_SEEDS`` (1 to 5), with the range of
                             each destination over all of them
@@ -707,6 +734,24 @@ its log and capture under ``$(BUILD)/top`` and ends with the line
    ``coverage``             ``coverage-top``, then the check of the targets
    ``vl-NAME``              One test under Verilator
    =======================  ======================================================
+
+The deadline tests take the environment variables below. In the measuring
+mode every event goes to the side that the block took, so the sweep maps
+where the side changes, and the windows are not checked.
+
+.. table:: Environment of the deadline tests
+
+   ==============================  ================================================
+   Variable                        Effect
+   ==============================  ================================================
+   BPDC_DEADLINE_POINTS            Packets across each close in ``deadline_sweep``
+                                   (300)
+   BPDC_DEADLINE_VARIANT_POINTS    Offsets of each write in ``deadline_variants``
+                                   (40)
+   BPDC_DEADLINE_MEASURE           1 for the measuring mode
+   BPDC_DEADLINE_RANGES            Offsets swept in the measuring mode, as
+                                   name:first:last separated by commas
+   ==============================  ================================================
 
 The build is the one below unless ``TOP_PARAMS`` is given.
 

@@ -288,6 +288,49 @@ missing. A settled close in this case still looks for a later end. A close
 whose position already serves a later slot is counted and does nothing
 else. CNT_AL_RT_CLOSE and CNT_AL_ST_CLOSE count the closes taken.
 
+Records at a close
+~~~~~~~~~~~~~~~~~~
+
+Whether a record makes a close is decided where its arrival and the close
+meet in the table pipeline. For a user of the block this follows from the
+cycle in which the last beat of the record's packet reaches the MAC receive
+port. From that beat, the first record of a packet that finds the receive
+path idle reaches arr_valid_i after the receive parser (40.5 ns at line
+rate), the crypto unit's commit (38 cycles after the parser's last word), the
+receive transport's verdict (5 cycles) and the record's 16 words into the
+record store, about 78 cycles in all. The close is offered three cycles
+after the close cycle, which is the first cycle in which the PHC is at or
+past the close time, and both pass the slot mapper. The horizon test reads
+the PHC 28 cycles after the arrival is taken.
+
+The outcomes are given below, with the cycle of the last beat counted from
+the close cycle. Inside the window either outcome may occur. Each record
+that is ahead of this one in the hold buffer, in its own packet or in an
+earlier one, moves every bound 16 cycles earlier.
+
+.. table:: Records at a close
+
+   ==================  ==================  ============  =============================
+   Close               Last beat           Outcome       Counters
+   ==================  ==================  ============  =============================
+   Real-time deadline  -110 or earlier     On time       CNT_AL_RECORDS
+   Real-time deadline  -109 to -46         Either
+   Real-time deadline  -45 or later        Late          CNT_AL_RECORDS, CNT_AL_LATE
+   Settled horizon     -140 or earlier     Placed late   CNT_AL_RECORDS, CNT_AL_LATE
+   Settled horizon     -139 to -76         Either
+   Settled horizon     -75 or later        Dropped       CNT_AL_PAST
+   ==================  ==================  ============  =============================
+
+The bounds leave about 30 cycles on either side of the cycles at which the
+outcome was seen to change, which were -77 and -76 at a deadline and -107
+and -106 at a horizon (``make top-deadline_sweep`` with
+BPDC_DEADLINE_MEASURE=1, seeds 1 and 2). The settled rows assume that the
+slot's real-time close has passed. The frames agree with whichever outcome
+occurred. A late record is replaced in the real-time frame by a flagged
+substitute and is sent in the settled frame with its late bit set. A dropped
+record is replaced in the settled frame by a substitute. No record is sent
+twice in one frame, and the counters count each record once.
+
 Anchors and reference counts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
