@@ -265,7 +265,7 @@ def run_probe_sweep(env, points):
         if k > 0:
             probe(bench, "horizon", horizon_station, slot - 1, horizon_offsets[k - 1])
     bench.settle(slot + 2)
-    bench.compare()
+    note_latency(bench, range(first, first + points))
     frames = bench.compare_settled()
     late_marked = check_outcomes(bench, frames[0], range(first, first + points))
     late_counted = bench.model.counters[bm.COUNTER_INDEX["al_late"]]
@@ -277,6 +277,15 @@ def run_probe_sweep(env, points):
                           "rxt_duplicate"])
     env.notes.append(f"{late_counted} records placed late, {late_marked} of stream 3 marked late "
                      f"in the settled frames of dest 0")
+
+
+def note_latency(bench, slots):
+    """Real-time frames against the model, with every lead within the
+    latency limit, and the range of each destination as a note."""
+    values = bench.lead_latency(set(slots))
+    for dest, cycles in sorted(values.items()):
+        bench.env.notes.append(f"dest {dest} lead latency {min(cycles)} to {max(cycles)} core "
+                               f"cycles over {len(cycles)} slots")
 
 
 def check_outcomes(bench, settled, slots):
@@ -377,7 +386,7 @@ def run_variants(env, points, kinds):
     center = bench.centers[1]
     bench.rekey(center, 1)
     mapping = bench.mapping()
-    slot = bench.first_slot() + 1
+    first = slot = bench.first_slot() + 1
     disabled = None
     phase = 0
 
@@ -427,7 +436,7 @@ def run_variants(env, points, kinds):
                 slot = bench.model.rt_next + 1
 
     bench.settle(slot)
-    bench.compare()
+    note_latency(bench, range(first, slot))
     bench.compare_settled()
     bench.report()
     bench.quiet_point()
