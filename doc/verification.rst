@@ -382,12 +382,14 @@ of each failure.
                                                   window, both frames against the model, a
                                                   record measured in the real-time frame
                                                   exactly when not marked late in the settled
-                                                  one, each stream once per frame, counters
+                                                  one, each stream once per frame, every lead
+                                                  within 480 cycles, counters
    Writes at a close     deadline_variants_short  Stream disable, destination disable, key      passes
                                                   phase of the backup and a backward PHC step,
                                                   each at three offsets from 40 cycles before
                                                   its window to 40 cycles after it, frames
-                                                  against the model, one lead per slot
+                                                  against the model, one lead per slot, every
+                                                  lead within 480 cycles
    ====================  =======================  ==============================================  ==========
 
 The settled stream tests below are in ``dv/tests/bpdc_tests_settled.py``.
