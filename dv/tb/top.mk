@@ -36,7 +36,7 @@ TOP_CASES += $(TOP_SETTLED_CASES)
 
 # Arrivals and writes at the slot closes; the full sweeps run in test-deadline
 TOP_CASES += deadline_short deadline_variants_short
-TOP_DEADLINE_CASES := deadline_sweep deadline_variants
+TOP_DEADLINE_CASES := deadline_sweep deadline_ahead deadline_variants
 
 # The 50-slot outage at 512 streams runs for about half an hour
 TOP_LONG_CASES := slot_map_full outage_512

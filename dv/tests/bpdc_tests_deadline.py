@@ -27,6 +27,11 @@ WINDOWS = {
     "phc_step":       (-25, 30),
 }
 
+# Records ahead of the probe's own in its packet move the deadline window
+# 16 cycles earlier each
+AHEAD = 2
+WINDOWS["deadline_ahead"] = tuple(bound - 16 * AHEAD for bound in WINDOWS["deadline"])
+
 # With BPDC_DEADLINE_MEASURE=1 every event is taken as the block orders it,
 # and the sweep only reports where each order was seen. BPDC_DEADLINE_RANGES
 # (name:first:last, comma-separated) then narrows the offsets swept.
@@ -216,16 +221,21 @@ def sweep_offsets(name, points):
 
 # Close cycle of each probe kind, and the counter that rises when the record
 # goes after that close
-PROBES = {"deadline": ("deadline_cycle", "al_late"), "horizon": ("horizon_cycle", "al_past")}
+PROBES = {"deadline": ("deadline_cycle", "al_late"), "horizon": ("horizon_cycle", "al_past"),
+          "deadline_ahead": ("deadline_cycle", "al_late")}
 
 
 def probe(bench, kind, station, slot, offset):
     """Land station's record of slot offset cycles from the slot's deadline
     or horizon, and take it in the model on the side the block took, or
-    the side that the window requires."""
+    the side that the window requires. A probe with records ahead resends
+    the station's records of the slots before, which the aligner drops as
+    duplicates or past records."""
     close_of, counter = PROBES[kind]
     close = getattr(bench, close_of)(slot)
-    packet = station.packet([bench.slot_record(station, slot)])
+    ahead = AHEAD if kind == "deadline_ahead" else 0
+    records = [bench.slot_record(station, slot - ahead + k) for k in range(ahead + 1)]
+    packet = station.packet(records)
     bench.advance_to(close + offset - 200)
     bench.fence = close
     cycle = bench.land_packet(station, packet, close + offset)
@@ -243,14 +253,15 @@ def probe(bench, kind, station, slot, offset):
     bench.resolve(close, arrive, arrive, side)
 
 
-def run_probe_sweep(env, points):
+def run_probe_sweep(env, points, deadline="deadline"):
     """Stream 3 lands its record of every slot across the real-time
     deadline and stream 2 lands its record of the slot before across the
-    settled horizon. Streams 0 and 1 send on time."""
+    settled horizon. Streams 0 and 1 send on time. Stream 3's first probes
+    carry no records ahead, so that the records they resend were sent."""
     bench = DeadlineBench(env)
     bench.bring_up()
     first = bench.first_slot() + 1
-    deadline_offsets = sweep_offsets("deadline", points)
+    deadline_offsets = sweep_offsets(deadline, points)
     horizon_offsets = sweep_offsets("horizon", points)
     on_time, horizon_station, deadline_station = bench.stations[:2], bench.stations[2], \
         bench.stations[3]
@@ -261,7 +272,9 @@ def run_probe_sweep(env, points):
         for station in on_time:
             bench.send_record(station, bench.slot_record(station, slot))
         if k < points:
-            probe(bench, "deadline", deadline_station, slot, deadline_offsets[k])
+            kind = deadline if k >= AHEAD else "deadline"
+            offset = deadline_offsets[k] + WINDOWS[kind][0] - WINDOWS[deadline][0]
+            probe(bench, kind, deadline_station, slot, offset)
         if k > 0:
             probe(bench, "horizon", horizon_station, slot - 1, horizon_offsets[k - 1])
     bench.settle(slot + 2)
@@ -492,6 +505,12 @@ def test_deadline_variants_short(env):
 def test_deadline_sweep(env):
     """Full sweep outside CI: 300 probes across each close."""
     run_probe_sweep(env, int(os.environ.get("BPDC_DEADLINE_POINTS", "300")))
+
+
+def test_deadline_ahead(env):
+    """Full sweep outside CI with two records ahead of the probe's own."""
+    run_probe_sweep(env, int(os.environ.get("BPDC_DEADLINE_POINTS", "300")) // 3,
+                    "deadline_ahead")
 
 
 def test_deadline_variants(env):
