@@ -722,9 +722,11 @@ its log and capture under ``$(BUILD)/top`` and ends with the line
    ``test-top``             Model checks and every test of the default set, seed 1
    ``test-top-long``        The long tests
    ``top-NAME``             One test
-   ``test-deadline``        ``deadline_sweep`` (300 packets across each close)
-                            and ``deadline_variants`` (40 offsets of each write),
-                            with the offsets at which each side was seen
+   ``test-deadline``        ``deadline_sweep`` (300 packets across each close),
+                            ``deadline_ahead`` (100 packets with two records
+                            ahead of the probe's) and ``deadline_variants`` (40
+                            offsets of each write), with the offsets at which
+                            each side was seen
    ``top-latency-seeds``    The latency test over the seeds of
                             ``TOP_LATENCY_SEEDS`` (1 to 5), with the range of
                             each destination over all of them
@@ -747,7 +749,8 @@ where the side changes, and the windows are not checked.
    Variable                        Effect
    ==============================  ================================================
    BPDC_DEADLINE_POINTS            Packets across each close in ``deadline_sweep``
-                                   (300)
+                                   (300), and three times the packets of
+                                   ``deadline_ahead``
    BPDC_DEADLINE_VARIANT_POINTS    Offsets of each write in ``deadline_variants``
                                    (40)
    BPDC_DEADLINE_MEASURE           1 for the measuring mode

@@ -322,9 +322,10 @@ earlier one, moves every bound 16 cycles earlier.
    ==================  ==================  ============  =============================
 
 The bounds leave about 30 cycles on either side of the cycles at which the
-outcome was seen to change, which were -77 and -76 at a deadline and -107
-and -106 at a horizon (``make top-deadline_sweep`` with
-BPDC_DEADLINE_MEASURE=1, seeds 1 and 2). The settled rows assume that the
+outcome was seen to change, which were -77 and -76 at a deadline (-110 and
+-108 with two records ahead in the packet) and -107 and -106 at a horizon
+(``make top-deadline_sweep`` at seeds 1 and 2 and ``make
+top-deadline_ahead`` at seed 1, with BPDC_DEADLINE_MEASURE=1). The settled rows assume that the
 slot's real-time close has passed. The frames agree with whichever outcome
 occurred. A late record is replaced in the real-time frame by a flagged
 substitute and is sent in the settled frame with its late bit set. A dropped
