@@ -136,11 +136,12 @@ class DeadlineBench(SettledBench):
             before = [k for k, sides in offsets.items() if "before" in sides]
             after = [k for k, sides in offsets.items() if "after" in sides]
             both = sorted(k for k, sides in offsets.items() if len(sides) > 1)
-            text = (f"{name}: {len(offsets)} offsets, before the close up to "
-                    f"{max(before) if before else None:+}, after from "
-                    f"{min(after) if after else None:+}, both at {both[:6]}") \
-                if before and after else f"{name}: {len(offsets)} offsets, only " \
-                f"{'before' if before else 'after'} the close ({min(offsets)} to {max(offsets)})"
+            if before and after:
+                text = (f"{name}: {len(offsets)} offsets, before the close up to "
+                        f"{max(before):+}, after from {min(after):+}, both at {both[:6]}")
+            else:
+                text = (f"{name}: {len(offsets)} offsets, only {'before' if before else 'after'} "
+                        f"the close ({min(offsets)} to {max(offsets)})")
             self.env.log(text)
             self.env.notes.append(text)
 
@@ -189,15 +190,13 @@ class DeadlineBench(SettledBench):
     # Resolution
     # -------------------------------------------------------------------------
 
-    def resolve(self, close_cycle, before, after, side):
-        """Apply the event to the model on its side of the close at
-        close_cycle, then lift the fence."""
+    def resolve(self, close_cycle, apply, side):
+        """Lift the fence and apply the event to the model on its side of
+        the close at close_cycle."""
         self.fence = None
-        if side == "before":
-            before()
-        else:
+        if side == "after":
             self.take_closes_to(close_cycle)
-            after()
+        apply()
 
     def deadline_cycle(self, slot):
         return self.phc.cycle_of(self.mapping().slot_time(slot) + self.deadline_ns)
@@ -250,7 +249,7 @@ def probe(bench, kind, station, slot, offset):
         bench.take_closes_to(cycle)
         bench.model.receive(packet, now_ns=bench.phc.at(cycle))
 
-    bench.resolve(close, arrive, arrive, side)
+    bench.resolve(close, arrive, side)
 
 
 def run_probe_sweep(env, points, deadline="deadline"):
@@ -358,7 +357,7 @@ def variant_stream_disable(bench, slot, offset, station):
         predicted = bench.model.apb_write(Reg.STREAM_CTRL, 0)
         env.expect_eq(err, predicted, "PSLVERR of the stream disable")
 
-    bench.resolve(close, write, write, side)
+    bench.resolve(close, write, side)
 
 
 def variant_dest(bench, slot, offset, value):
@@ -388,7 +387,7 @@ def resolve_dest(bench, close, done, err, value, name, observed):
         predicted = bench.model.apb_write(Reg.dest(1, Reg.DEST_CTRL), value)
         env.expect_eq(err, predicted, f"PSLVERR of the {name} write")
 
-    bench.resolve(close, write, write, side)
+    bench.resolve(close, write, side)
 
 
 def run_variants(env, points, kinds):
@@ -483,7 +482,7 @@ def variant_phc_step(bench, slot, offset):
     def step():
         bench.phc.step(landed, -PHC_STEP_NS)
 
-    bench.resolve(close, step, step, side)
+    bench.resolve(close, step, side)
     env.expect_eq(err, 0, "PSLVERR of the PHC step")
 
 
