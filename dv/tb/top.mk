@@ -39,6 +39,10 @@ TOP_COVER_TX_CASES := cover_tx_table cover_tx_ring cover_tx_both_rings cover_tx_
 
 TOP_CASES += $(TOP_SETTLED_CASES) $(TOP_RATE_CASES) $(TOP_COVER_TX_CASES)
 
+# Arrivals and writes at the slot closes; the full sweeps run in test-deadline
+TOP_CASES += deadline_short deadline_variants_short
+TOP_DEADLINE_CASES := deadline_sweep deadline_ahead deadline_variants
+
 # The 50-slot outage at 512 streams runs for about half an hour
 TOP_LONG_CASES := slot_map_full outage_512
 
@@ -160,6 +164,16 @@ test-top-long: $(addprefix top-,$(TOP_LONG_CASES)) $(TOP_END_LONG)
 	  $(addprefix ends/,$(TOP_END_LONG)) \
 	  > $(RESULTS)/test-top-long.log 2>&1; echo "exit $$?" >> $(RESULTS)/test-top-long.log
 	@cat $(RESULTS)/test-top-long.log
+
+# The full sweeps at the slot closes, outside CI
+.PHONY: test-deadline
+test-deadline: $(addprefix top-,$(TOP_DEADLINE_CASES))
+	@mkdir -p $(RESULTS)
+	@$(PYTHON) scripts/summarize.py $(TOP_BUILD) $(addprefix top-,$(TOP_DEADLINE_CASES)) \
+	  > $(RESULTS)/test-deadline.log 2>&1; echo "exit $$?" >> $(RESULTS)/test-deadline.log
+	@grep -h 'offsets' $(addprefix $(TOP_BUILD)/top-,$(addsuffix .log,$(TOP_DEADLINE_CASES))) \
+	  | sort -u || true
+	@cat $(RESULTS)/test-deadline.log
 
 # -----------------------------------------------------------------------------
 # Lead latency over several seeds
