@@ -93,10 +93,12 @@ module bpdc_ctrl
   // path starts at those registers. The first access cycle checks the
   // request, registers the error and the read word, and the second completes
   // it, so reads and writes alike take one wait state. The side effects of a
-  // write are applied in the completing cycle.
+  // write are applied in the completing cycle, which is known from a register
+  // because the master holds the access phase until it sees pready_o.
   logic                               pready_q;
   logic                               pslverr_q;
   logic                               check_q;
+  logic                               done_q;
   logic [ ApbAddrW-1:0]               addr_q;
   logic [ ApbDataW-1:0]               wdata_q;
   logic [          3:0]               strb_q;
@@ -119,7 +121,7 @@ module bpdc_ctrl
 
   // A setup cycle, or an access cycle whose setup fell inside reset
   assign capture = psel_i && (!penable_i || (!pready_q && !busy_q && !check_q));
-  assign commit = psel_i && penable_i && pready_q && !pslverr_q;
+  assign commit = done_q && !pslverr_q;
 
   assign req_hit = |hit;
   assign req_err = !req_hit || (write_q && ((strb_q != 4'b1111) || !(|(hit & wr_ok))));
@@ -146,12 +148,14 @@ module bpdc_ctrl
       pready_q  <= 1'b0;
       pslverr_q <= 1'b0;
       check_q   <= 1'b0;
+      done_q    <= 1'b0;
       busy_q    <= 1'b0;
     end else if (busy_q) begin
       if (span_done) begin
         busy_q    <= 1'b0;
         pready_q  <= 1'b1;
         pslverr_q <= span_err;
+        done_q    <= 1'b1;
       end
     end else if (check_q) begin
       check_q   <= 1'b0;
@@ -160,12 +164,15 @@ module bpdc_ctrl
         busy_q <= 1'b1;
       end else begin
         pready_q <= 1'b1;
+        done_q   <= 1'b1;
       end
     end else if (capture) begin
       check_q  <= 1'b1;
       pready_q <= 1'b0;
+      done_q   <= 1'b0;
     end else begin
       pready_q <= 1'b1;
+      done_q   <= 1'b0;
     end
   end
 
@@ -378,6 +385,7 @@ module bpdc_ctrl
   `BPDC_ASSERT_HANDSHAKE(a_htx, htx_valid_o, htx_ready_i, htx_beat_o, clk_i, rst_n_i)
   `BPDC_ASSERT(a_ets_pop_valid, ets_pop_o |-> ets_rd_valid_i, clk_i, rst_n_i)
   `BPDC_ASSERT(a_access_waits, psel_i && !penable_i |=> !pready_o, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_done_in_access, done_q |-> psel_i && penable_i && pready_o, clk_i, rst_n_i)
   `BPDC_ASSERT(a_check_then_ready, check_q && !span_start |=> pready_o && !check_q, clk_i, rst_n_i)
   `BPDC_ASSERT(
       a_request_held,
