@@ -246,7 +246,12 @@ A real-time job that follows a settled job is emitted no earlier than 36
 cycles after the settled job's last word entered the pipeline, which keeps
 the two pipelines from meeting and the output in job order. The output queue
 holds 64 words, and a word enters the pipeline only if it will have a place
-there. Real-time jobs run at one word per cycle. Settled jobs of present
+there. The job of each output record waits in a queue of 8 entries until the
+record's last word leaves. Word 0 of a record enters the pipeline only while
+that queue has a free entry, counted by a credit counter. The 64 words in
+flight or queued can belong to at most 5 records, counting one that is
+partly emitted and one that is partly sent, so the credits never run out at
+these sizes, and an assertion checks that bound in every simulation. Real-time jobs run at one word per cycle. Settled jobs of present
 records can run slightly slower (64 words in 68 cycles), which the settled
 build guard covers because settled jobs with substitutes take 32 cycles of
 reads each.

@@ -47,6 +47,10 @@ module bpdc_subst
   localparam int unsigned OutDepth = 64;
   localparam int unsigned OutCntW = $clog2(OutDepth + 1);
   localparam int unsigned JobQueueDepth = 8;
+  localparam int unsigned JobCreditW = $clog2(JobQueueDepth + 1);
+  // Most records that the words of the pipeline and the output queue can
+  // belong to, counting a part-emitted record and a part-sent one
+  localparam int unsigned JobSpan = (OutDepth + 2 * (RecordWords - 1)) / RecordWords;
   localparam int unsigned BufAddrW = WordIdxW + 1;
   localparam logic [WordIdxW-1:0] LastWord = WordIdxW'(RecordWords - 1);
   localparam logic [WordIdxW-1:0] FirstPhasor = WordIdxW'(RecWordPh0);
@@ -221,18 +225,27 @@ module bpdc_subst
   // A word enters the pipeline only if the output queue will have its place,
   // because the pipeline never stalls. A real-time job waits until the last
   // settled word is past the settled front end, so the two never meet.
-  logic [WordIdxW-1:0] emit_word_q;
-  logic [  DrainW-1:0] drain_q;
-  logic [   OutCntW:0] in_flight_q;
-  logic [ OutCntW-1:0] out_count;
-  logic                out_push;
-  logic                jobs_full;
-  logic                context_push;
-  logic                emit;
+  logic [  WordIdxW-1:0] emit_word_q;
+  logic [    DrainW-1:0] drain_q;
+  logic [     OutCntW:0] in_flight_q;
+  logic [   OutCntW-1:0] out_count;
+  logic                  out_push;
+  logic [JobCreditW-1:0] job_credit_q;
+  logic                  job_credit_ok;
+  logic                  job_take;
+  logic                  job_return;
+  logic                  context_push;
+  logic                  emit;
+
+  // A record's job takes a credit with its word 0 and returns it when the
+  // record's last word leaves on sub_o, so the job queue of the output stage
+  // never holds more jobs than it has places
+  assign job_credit_ok = (job_credit_q != '0) || (emit_word_q != '0);
+  assign job_take = emit && (emit_word_q == '0);
+  assign job_return = sub_valid_o && sub_ready_i && (sub_o.word == LastWord);
 
   assign emit = !job_empty && ((32'(in_flight_q) + 32'(out_count)) < OutDepth)
-             && (desc.job.settled || drain_q == '0)
-             && (emit_word_q != '0 || !jobs_full);
+             && (desc.job.settled || drain_q == '0) && job_credit_ok;
   assign buf_re = emit;
   assign buf_raddr = {desc.slot, emit_word_q};
   assign desc_pop = emit && (emit_word_q == LastWord);
@@ -250,6 +263,7 @@ module bpdc_subst
       span_ok_q      <= 1'b0;
       last_src_q     <= RSRC_NONE;
       emit_word_q    <= '0;
+      job_credit_q   <= JobCreditW'(JobQueueDepth);
       drain_q        <= '0;
       in_flight_q    <= '0;
       code_evt_q     <= '0;
@@ -294,6 +308,7 @@ module bpdc_subst
       if (emit) begin
         emit_word_q <= emit_word_q + WordIdxW'(1);
       end
+      job_credit_q <= job_credit_q - JobCreditW'(job_take) + JobCreditW'(job_return);
       if (emit && desc.job.settled) begin
         drain_q <= DrainW'(FrontLatency);
       end else if (drain_q != '0) begin
@@ -456,9 +471,8 @@ module bpdc_subst
       .entry_word_i   (entry_word),
       .entry_data_i   (entry_data),
       .entry_theta_i  (entry_theta),
-      .job_push_i     (emit && emit_word_q == '0),
+      .job_push_i     (job_take),
       .job_i          (desc.job),
-      .jobs_full_o    (jobs_full),
       .out_push_o     (out_push),
       .out_count_o    (out_count),
       .sub_valid_o    (sub_valid_o),
@@ -482,6 +496,15 @@ module bpdc_subst
   `BPDC_ASSERT_HANDSHAKE(a_rd_hs, rd_valid_i, rd_ready_o, rd_i, clk_i, rst_n_i)
   `BPDC_ASSERT_NO_OVERFLOW(a_job_room, job_end, job_full, clk_i, rst_n_i)
   `BPDC_ASSERT_NO_OVERFLOW(a_anc_room, job_end, anc_full, clk_i, rst_n_i)
+  // Each record in flight holds 16 of the words counted against the output
+  // queue, less the words it has not emitted yet or has already sent, which
+  // bounds the jobs in flight by JobSpan
+  `BPDC_ASSERT(
+      a_job_words,
+      32'(RecordWords) * (JobQueueDepth - 32'(job_credit_q)) == 32'(in_flight_q) + 32'(out_count) + 32'(sub_o.word) + 32'(RecordWords) * 32'(emit_word_q != '0) - 32'(emit_word_q),
+      clk_i, rst_n_i)
+  `BPDC_ASSERT(a_job_span, JobQueueDepth - 32'(job_credit_q) <= JobSpan, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_job_return, job_return |-> 32'(job_credit_q) < JobQueueDepth, clk_i, rst_n_i)
   `BPDC_ASSERT(a_desc_slot_busy, job_empty || busy_q[desc.slot], clk_i, rst_n_i)
   `BPDC_ASSERT(a_job_last_on_end, !(rd_take && rd_i.job_last) || rd_i.word == LastWord, clk_i,
                rst_n_i)

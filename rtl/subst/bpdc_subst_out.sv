@@ -37,9 +37,8 @@ module bpdc_subst_out
     input logic [        31:0] entry_theta_i,
 
     // Job of each record, pushed with its word 0
-    input  logic      job_push_i,
-    input  bpdc_job_t job_i,
-    output logic      jobs_full_o,
+    input logic      job_push_i,
+    input bpdc_job_t job_i,
 
     output logic               out_push_o,
     output logic [OutCntW-1:0] out_count_o,
@@ -69,6 +68,7 @@ module bpdc_subst_out
   logic                       out_full;
   logic                       out_empty;
   logic                       jobs_empty;
+  logic                       jobs_full;
   logic                       sub_take;
   logic                       direct_in;
 
@@ -145,7 +145,7 @@ module bpdc_subst_out
       .rst_n_i(rst_n_i),
       .push_i (job_push_i),
       .wdata_i(job_i),
-      .full_o (jobs_full_o),
+      .full_o (jobs_full),
       .pop_i  (sub_take && out_index_q == LastWord),
       .rdata_o(sub_o.job),
       .empty_o(jobs_empty),
@@ -186,6 +186,7 @@ module bpdc_subst_out
   `BPDC_ASSERT_HANDSHAKE(a_sub_hs, sub_valid_o, sub_ready_i, sub_o, clk_i, rst_n_i)
   `BPDC_ASSERT_NO_OVERFLOW(a_out_room, out_push_o, out_full, clk_i, rst_n_i)
   `BPDC_ASSERT(a_back_one_source, !(front_valid_i && direct_in), clk_i, rst_n_i)
+  `BPDC_ASSERT_NO_OVERFLOW(a_jobs_room, job_push_i, jobs_full, clk_i, rst_n_i)
   `BPDC_ASSERT(a_jobs_ready, !sub_valid_o || !jobs_empty, clk_i, rst_n_i)
   `BPDC_ASSERT(a_words_in_order, out_word_q_valid, clk_i, rst_n_i)
 
