@@ -55,7 +55,7 @@ The table lists every drawn mutant and its last result.
    35, "crypto", "rtl/crypto/bpdc_crypto_rx.sv:116", "slot_ok0 = 32'(hdr0.stream) < NUM_STREAMS;", "slot_ok0 = 32'(hdr0.stream) <= NUM_STREAMS;", "test-crypto", "killed"
    36, "subst", "rtl/subst/bpdc_subst_out.sv:158", "assign sub_take    = sub_valid_o && sub_ready_i;", "assign sub_take    = sub_valid_o || sub_ready_i;", "test-subst", "killed"
    37, "subst", "rtl/subst/bpdc_subst_front.sv:198", "assign context_pop = vec_a_valid && (vec_a_word == LastWord);", "assign context_pop = vec_a_valid && (vec_a_word != LastWord);", "test-subst", "killed"
-   38, "subst", "rtl/subst/bpdc_subst.sv:416", "&& (emit_word_q != '0 || !jobs_full);", "&& (emit_word_q == '0 || !jobs_full);", "test-subst", "survived"
+   38, "subst", "rtl/subst/bpdc_subst.sv:416", "&& (emit_word_q != '0 || !jobs_full);", "&& (emit_word_q == '0 || !jobs_full);", "test-subst", "line gone"
    39, "subst", "rtl/subst/bpdc_subst.sv:484", "drain_q <= drain_q - DrainW'(1);", "drain_q <= drain_q + DrainW'(1);", "test-subst", "killed"
    40, "subst", "rtl/subst/bpdc_subst_angle.sv:88", "assign span = SpanW'(ns_d1_q) + second_ns;", "assign span = SpanW'(ns_d1_q) - second_ns;", "test-subst", "killed"
    41, "tx_transport", "rtl/tx_transport/bpdc_tx_retx.sv:634", "assign exp_take = exp_i && !(arm_pend_q && !arm_cancel_q);", "assign exp_take = exp_i || !(arm_pend_q && !arm_cancel_q);", "test-tx_transport", "killed"
