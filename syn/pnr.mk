@@ -49,7 +49,7 @@ PNR_HALO := 2 2
 
 pnr_unit_halo = $(or $(PNR_HALO_$(1)),$(PNR_HALO))
 
-.PHONY: pnr pnr-summary pnr-gate pnr-gate-sim pnr-synth-top
+.PHONY: pnr pnr-summary pnr-gate pnr-gate-sim pnr-gate-netlist pnr-synth-top
 
 # -----------------------------------------------------------------------------
 # One unit: synthesis, layout and the proof of the routed netlist
@@ -97,9 +97,9 @@ pnr:
 # Gate level: the whole top at the layout size
 # -----------------------------------------------------------------------------
 
-PNR_GATE_OUT  = $(PNR_OUT)/top
-PNR_GATE_TEST ?= bringup
-PNR_GATE_SEED ?= 1
+PNR_GATE_OUT   = $(PNR_OUT)/top
+PNR_GATE_TESTS ?= bringup reset_core
+PNR_GATE_SEED  ?= 1
 PNR_GATE_PARAMS := $(addprefix -G,$(PNR_SIZES))
 
 pnr-synth-top:
@@ -107,32 +107,47 @@ pnr-synth-top:
 	@$(call pnr_synth,bpdc_top,$(PNR_FILELIST),$(SYNTH_SDC),$(PNR_GATE_OUT)/synth,$(SYNTH_DEFINES),)
 	@$(call synth_summary,$(PNR_GATE_OUT)/synth)
 
-# The run passes when the test ends with its pass line and every control
+# A run passes when the test ends with its pass line and every control
 # output was known on every clock edge from the first reset on
 PNR_GATE_DEFINES := $(addprefix +define+BPDC_GATE_,$(PNR_SIZES))
 PNR_GATE_SOURCES  = --timescale 1ps/1ps -Irtl/common $(PNR_GATE_DEFINES) rtl/pkg/bpdc_pkg.sv \
                     $(PNR_GATE_OUT)/sim/netlist.v dv/tb/gate/bpdc_macro_models.sv \
                     dv/tb/gate/bpdc_top_gate.sv dv/tb/bpdc_tb.sv dv/tb/bpdc_bridge.c
-PNR_GATE_LOG      = $(PNR_GATE_OUT)/sim/gate-$(PNR_GATE_TEST).log
 
 pnr-gate:
 	@$(MAKE) --no-print-directory pnr-synth-top && $(MAKE) --no-print-directory pnr-gate-sim
 
-pnr-gate-sim:
+# Every case runs, and the summary counts them
+pnr-gate-sim: pnr-gate-netlist
+	@status=0; \
+	for test in $(PNR_GATE_TESTS); do \
+	  $(MAKE) --no-print-directory pnr-gate-sim-$$test || status=1; \
+	done; \
+	passed=$$(grep -l '^gate: 1 passed, 0 failed$$' \
+	  $(addprefix $(PNR_GATE_OUT)/sim/gate-,$(addsuffix .result,$(PNR_GATE_TESTS))) 2>/dev/null \
+	  | wc -l); \
+	echo "gate: $$passed passed, $$(( $(words $(PNR_GATE_TESTS)) - passed )) failed"; \
+	exit $$status
+
+pnr-gate-netlist:
 	@mkdir -p $(PNR_GATE_OUT)/sim
 	@sed 's/^module bpdc_top\b/module bpdc_top_netlist/' $(PNR_GATE_OUT)/synth/netlist.v \
 	  > $(PNR_GATE_OUT)/sim/netlist.v
 	@grep -q '^module bpdc_top_netlist' $(PNR_GATE_OUT)/sim/netlist.v \
 	  || { echo "gate: no bpdc_top in the netlist"; exit 1; }
-	@echo "pnr gate $(PNR_GATE_TEST)"
+
+pnr-gate-sim-%:
+	@echo "pnr gate $*"
+	@rm -f $(PNR_GATE_OUT)/sim/gate-$*.result
 	@start=$$(date +%s); \
 	$(call pnr_gate_sim,$(PNR_GATE_SOURCES) $(addprefix -G,$(PNR_SIZES)) \
-	  $(call TOP_PLUSARGS,$(PNR_GATE_TEST),$(PNR_GATE_OUT)/sim),bpdc_tb,$(PNR_GATE_SEED)) \
-	  > $(PNR_GATE_LOG) 2>&1; status=$$?; \
-	echo "exit $$status seconds $$(( $$(date +%s) - start ))" >> $(PNR_GATE_LOG)
-	@tail -n 4 $(PNR_GATE_LOG)
-	@grep -q '^exit 0 ' $(PNR_GATE_LOG) \
-	  && grep -Eq '^[1-9][0-9]* passed, 0 failed$$' $(PNR_GATE_LOG) \
-	  && grep -Eq '^gate: control outputs checked on [0-9]+ core edges \([1-9][0-9]* out of reset\) and [1-9][0-9]* MAC edges, 0 unknown$$' $(PNR_GATE_LOG) \
-	  && echo "gate: 1 passed, 0 failed" \
-	  || { echo "gate: 0 passed, 1 failed"; exit 1; }
+	  $(call TOP_PLUSARGS,$*,$(PNR_GATE_OUT)/sim),bpdc_tb,$(PNR_GATE_SEED)) \
+	  > $(PNR_GATE_OUT)/sim/gate-$*.log 2>&1; status=$$?; \
+	echo "exit $$status seconds $$(( $$(date +%s) - start ))" >> $(PNR_GATE_OUT)/sim/gate-$*.log
+	@tail -n 4 $(PNR_GATE_OUT)/sim/gate-$*.log
+	@log=$(PNR_GATE_OUT)/sim/gate-$*.log; \
+	grep -q '^exit 0 ' $$log \
+	  && grep -Eq '^[1-9][0-9]* passed, 0 failed$$' $$log \
+	  && grep -Eq '^gate: control outputs checked on [0-9]+ core edges \([1-9][0-9]* out of reset\) and [1-9][0-9]* MAC edges, 0 unknown$$' $$log \
+	  && echo "gate: 1 passed, 0 failed" | tee $(PNR_GATE_OUT)/sim/gate-$*.result \
+	  || { echo "gate: 0 passed, 1 failed" | tee $(PNR_GATE_OUT)/sim/gate-$*.result; exit 1; }

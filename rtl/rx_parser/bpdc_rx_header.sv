@@ -177,9 +177,18 @@ module bpdc_rx_header
     beat1_q  <= next_beat;
     beat2_q  <= beat1_q;
     stamp2_q <= stamp_q;
-    for (int i = 0; i < HdrBytes; i++) begin
-      if (beat1_valid_q && !beat1_q.cut && beat1_q.idx == BeatIdxW'(i / 8)) begin
-        hdr_q[i] <= beat1_q.data[8*(i%8)+:8];
+  end
+
+  // The header is reset, because the checksum regions of a frame are decoded
+  // while bytes that the frame has not written yet still hold old values.
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      hdr_q <= '0;
+    end else begin
+      for (int i = 0; i < HdrBytes; i++) begin
+        if (beat1_valid_q && !beat1_q.cut && beat1_q.idx == BeatIdxW'(i / 8)) begin
+          hdr_q[i] <= beat1_q.data[8*(i%8)+:8];
+        end
       end
     end
   end
