@@ -6,11 +6,12 @@ the RTL that scripts/mutants.py applies to a copy of the tree, never to
 the product, and runs against the named unit test. A row is killed when
 that test fails, including by its cycle watchdog. A build error or a
 wall-clock time-out is not a kill. Rows are drawn once with shuf, half
-of them on control lines, and a row leaves the table only when it no
-longer builds or its line is gone. A row whose line moves into another
-file when a module is split follows it there. Later draws only add rows. A
-survivor gets a new test, or its result names the equivalence proof
-(equivalent) or the reason for one of at most two waivers (waived).
+of them on control lines, and no row is removed. A row whose line is
+no longer in the RTL is marked line gone, and a row whose line moves
+into another file when a module is split follows it there. Later draws
+only add rows. A survivor gets a new test, or its result names the
+equivalence proof (equivalent) or the reason for one of at most two
+waivers (waived).
 
 The table lists every drawn mutant and its last result.
 
