@@ -109,11 +109,11 @@ and ``pstrb_i`` are registered in the setup cycle. Every read and every write
 takes exactly one wait state, with ``pready_o`` low in the first access cycle
 and high in the second, and ``prdata_o`` is driven from a register. The only
 exception is a write that needs a multi-cycle check (the enable of the
-aligner), which holds ``pready_o`` low for up to 40 cycles. While the core domain is in reset,
-``pready_o`` is low, so no transfer completes. An access to an unmapped
-address, a write to a read-only register, a write with ``pstrb_i`` other than
-``4'b1111`` and a write that breaks a configuration rule complete with
-``pslverr_o`` set and change nothing.
+aligner), which holds ``pready_o`` low for up to 40 cycles. While the core
+domain is in reset, ``pready_o`` is low, so no transfer completes. An access
+to an unmapped address, a write to a read-only register, a write with
+``pstrb_i`` other than ``4'b1111`` and a write that breaks a configuration
+rule complete with ``pslverr_o`` set and change nothing.
 
 Pulse per second
 ----------------

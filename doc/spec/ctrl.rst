@@ -6,17 +6,18 @@
 Control unit
 ------------
 
-The control unit (``bpdc_ctrl``) is the APB4 slave of the block. It holds
-the register file of every unit, the 64 event counters, the interrupt status
-and the host receive and transmit queues. The address, direction, write data
-and strobes of an access are registered in its setup cycle. In the first
-access cycle the access is checked from those registers, where the error
-response is registered and, for a read, each block's read mux runs and the
-selected word is registered. Every access completes in the second access
-cycle, with ``prdata_o`` driven from that register, so reads and writes both
-take one wait state. The decode, the checks and the read muxes are thus kept
-off the APB input ports and the read data off the output ports. The side effects of an access (a register write,
-a pop, a command pulse) take place in the cycle it completes. The register map is given in the block interface document, section
+The control unit (``bpdc_ctrl``) is the APB4 slave of the block. It holds the
+register file of every unit, the 64 event counters, the interrupt status and
+the host receive and transmit queues. The address, direction, write data and
+strobes of an access are registered in its setup cycle. In the first access
+cycle the access is checked from those registers, where the error response is
+registered and, for a read, each block's read mux runs and the selected word
+is registered. Every access completes in the second access cycle, with
+``prdata_o`` driven from that register, so reads and writes both take one wait
+state. The decode, the checks and the read muxes are thus kept off the APB
+input ports and the read data off the output ports. The side effects of an
+access (a register write, a pop, a command pulse) take place in the cycle it
+completes. The register map is given in the block interface document, section
 Registers.
 
 Configuration checks
