@@ -6,11 +6,12 @@ the RTL that scripts/mutants.py applies to a copy of the tree, never to
 the product, and runs against the named unit test. A row is killed when
 that test fails, including by its cycle watchdog. A build error or a
 wall-clock time-out is not a kill. Rows are drawn once with shuf, half
-of them on control lines, and a row leaves the table only when it no
-longer builds or its line is gone. A row whose line moves into another
-file when a module is split follows it there. Later draws only add rows. A
-survivor gets a new test, or its result names the equivalence proof
-(equivalent) or the reason for one of at most two waivers (waived).
+of them on control lines, and no row is removed. A row whose line is
+no longer in the RTL is marked line gone, and a row whose line moves
+into another file when a module is split follows it there. Later draws
+only add rows. A survivor gets a new test, or its result names the
+equivalence proof (equivalent) or the reason for one of at most two
+waivers (waived).
 
 The table lists every drawn mutant and its last result.
 
@@ -55,7 +56,7 @@ The table lists every drawn mutant and its last result.
    35, "crypto", "rtl/crypto/bpdc_crypto_rx.sv:116", "slot_ok0 = 32'(hdr0.stream) < NUM_STREAMS;", "slot_ok0 = 32'(hdr0.stream) <= NUM_STREAMS;", "test-crypto", "killed"
    36, "subst", "rtl/subst/bpdc_subst_out.sv:158", "assign sub_take    = sub_valid_o && sub_ready_i;", "assign sub_take    = sub_valid_o || sub_ready_i;", "test-subst", "killed"
    37, "subst", "rtl/subst/bpdc_subst_front.sv:198", "assign context_pop = vec_a_valid && (vec_a_word == LastWord);", "assign context_pop = vec_a_valid && (vec_a_word != LastWord);", "test-subst", "killed"
-   38, "subst", "rtl/subst/bpdc_subst.sv:416", "&& (emit_word_q != '0 || !jobs_full);", "&& (emit_word_q == '0 || !jobs_full);", "test-subst", "survived"
+   38, "subst", "rtl/subst/bpdc_subst.sv:416", "&& (emit_word_q != '0 || !jobs_full);", "&& (emit_word_q == '0 || !jobs_full);", "test-subst", "line gone"
    39, "subst", "rtl/subst/bpdc_subst.sv:484", "drain_q <= drain_q - DrainW'(1);", "drain_q <= drain_q + DrainW'(1);", "test-subst", "killed"
    40, "subst", "rtl/subst/bpdc_subst_angle.sv:88", "assign span = SpanW'(ns_d1_q) + second_ns;", "assign span = SpanW'(ns_d1_q) - second_ns;", "test-subst", "killed"
    41, "tx_transport", "rtl/tx_transport/bpdc_tx_retx_timer.sv:52", "assign exp_take = exp_i && !(arm_pend_q && !arm_cancel_q);", "assign exp_take = exp_i || !(arm_pend_q && !arm_cancel_q);", "test-tx_transport", "killed"
