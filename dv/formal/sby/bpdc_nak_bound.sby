@@ -28,4 +28,5 @@ common/bpdc_assert.svh ../../../rtl/common/bpdc_assert.svh
 ../../../rtl/rx_transport/bpdc_rxt_rules.sv
 ../../../rtl/rx_transport/bpdc_rxt_ctl_build.sv
 ../../../rtl/rx_transport/bpdc_rx_transport.sv
+bpdc_rx_transport_inst.svh
 bpdc_nak_bound_fv.sv

@@ -47,17 +47,6 @@ module bpdc_nak_bound_fv
 
   bpdc_cfg_tmr_t         cfg_tmr;
   bpdc_cfg_epoch_t       cfg_epoch;
-  logic                  rxd_ready;
-  logic                  verdict_valid;
-  bpdc_rx_verdict_t      verdict;
-  logic                  resv_valid;
-  logic [RecCountW-1:0]  resv_count;
-  logic                  tmr_arm_valid;
-  bpdc_tmr_arm_t         tmr_arm;
-  logic                  tmr_exp_ready;
-  logic                  ctl_valid;
-  bpdc_ctl_pkt_t         ctl_pkt;
-  logic [NumCnt-1:0]     cnt_evt;
 
   // Timer delays only reach the timer wheel, which the environment below
   // stands for. Two NAKs without progress give up, so give-up is reached.
@@ -72,38 +61,13 @@ module bpdc_nak_bound_fv
     cfg_epoch               = '{epoch_valid: 1'b1, epoch: 32'd7};
   end
 
-  bpdc_rx_transport #(
-      .NUM_STREAMS(NUM_STREAMS),
-      .WINDOW     (WINDOW)
-  ) u_dut (
-      .clk_i               (clk_i),
-      .rst_n_i             (rst_n_i),
-      .cfg_tmr_i           (cfg_tmr),
-      .cfg_epoch_i         (cfg_epoch),
-      .stream_en_i         (stream_en_i),
-      .stream_tx_phase_i   ('0),
-      .clear_en_i          (1'b1),
-      .stream_reset_valid_i(stream_reset_valid_i),
-      .stream_reset_i      (stream_reset_i),
-      .rxd_valid_i         (rxd_valid_i),
-      .rxd_ready_o         (rxd_ready),
-      .rxd_pkt_i           (rxd_pkt_i),
-      .verdict_valid_o     (verdict_valid),
-      .verdict_o           (verdict),
-      .resv_valid_o        (resv_valid),
-      .resv_count_o        (resv_count),
-      .resv_ok_i           (resv_ok_i),
-      .tmr_arm_valid_o     (tmr_arm_valid),
-      .tmr_arm_ready_i     (tmr_arm_ready_i),
-      .tmr_arm_o           (tmr_arm),
-      .tmr_exp_valid_i     (tmr_exp_valid_i),
-      .tmr_exp_ready_o     (tmr_exp_ready),
-      .tmr_exp_i           (tmr_exp_i),
-      .ctl_valid_o         (ctl_valid),
-      .ctl_ready_i         (ctl_ready_i),
-      .ctl_pkt_o           (ctl_pkt),
-      .cnt_evt_o           (cnt_evt)
-  );
+  logic [NUM_STREAMS-1:0] stream_tx_phase;
+  logic                   clear_en;
+
+  assign stream_tx_phase = '0;
+  assign clear_en        = 1'b1;
+
+`include "bpdc_rx_transport_inst.svh"
 
   // ===========================================================================
   // Environment

@@ -13,6 +13,8 @@ module bpdc_rx_transport_fv
     input bpdc_cfg_tmr_t                      cfg_tmr_i,
     input bpdc_cfg_epoch_t                    cfg_epoch_i,
     input logic             [NUM_STREAMS-1:0] stream_en_i,
+    input logic             [NUM_STREAMS-1:0] stream_tx_phase_i,
+    input logic                               clear_en_i,
     input logic                               stream_reset_valid_i,
     input logic             [    StreamW-1:0] stream_reset_i,
     input logic                               rxd_valid_i,
@@ -35,48 +37,19 @@ module bpdc_rx_transport_fv
   // Unit under proof
   // ===========================================================================
 
-  logic                  rxd_ready;
-  logic                  verdict_valid;
-  bpdc_rx_verdict_t      verdict;
-  logic                  resv_valid;
-  logic [RecCountW-1:0]  resv_count;
-  logic                  tmr_arm_valid;
-  bpdc_tmr_arm_t         tmr_arm;
-  logic                  tmr_exp_ready;
-  logic                  ctl_valid;
-  bpdc_ctl_pkt_t         ctl_pkt;
-  logic [NumCnt-1:0]     cnt_evt;
+  // The flags of built control packets steer nothing that is proved here,
+  // so they stay free inputs.
+  bpdc_cfg_tmr_t                     cfg_tmr;
+  bpdc_cfg_epoch_t                   cfg_epoch;
+  logic            [NUM_STREAMS-1:0] stream_tx_phase;
+  logic                              clear_en;
 
-  bpdc_rx_transport #(
-      .NUM_STREAMS(NUM_STREAMS),
-      .WINDOW     (WINDOW)
-  ) u_dut (
-      .clk_i               (clk_i),
-      .rst_n_i             (rst_n_i),
-      .cfg_tmr_i           (cfg_tmr_i),
-      .cfg_epoch_i         (cfg_epoch_i),
-      .stream_en_i         (stream_en_i),
-      .stream_reset_valid_i(stream_reset_valid_i),
-      .stream_reset_i      (stream_reset_i),
-      .rxd_valid_i         (rxd_valid_i),
-      .rxd_ready_o         (rxd_ready),
-      .rxd_pkt_i           (rxd_pkt_i),
-      .verdict_valid_o     (verdict_valid),
-      .verdict_o           (verdict),
-      .resv_valid_o        (resv_valid),
-      .resv_count_o        (resv_count),
-      .resv_ok_i           (resv_ok_i),
-      .tmr_arm_valid_o     (tmr_arm_valid),
-      .tmr_arm_ready_i     (tmr_arm_ready_i),
-      .tmr_arm_o           (tmr_arm),
-      .tmr_exp_valid_i     (tmr_exp_valid_i),
-      .tmr_exp_ready_o     (tmr_exp_ready),
-      .tmr_exp_i           (tmr_exp_i),
-      .ctl_valid_o         (ctl_valid),
-      .ctl_ready_i         (ctl_ready_i),
-      .ctl_pkt_o           (ctl_pkt),
-      .cnt_evt_o           (cnt_evt)
-  );
+  assign cfg_tmr         = cfg_tmr_i;
+  assign cfg_epoch       = cfg_epoch_i;
+  assign stream_tx_phase = stream_tx_phase_i;
+  assign clear_en        = clear_en_i;
+
+`include "bpdc_rx_transport_inst.svh"
 
   // ===========================================================================
   // Environment
