@@ -18,15 +18,15 @@ The table lists every drawn mutant and its last result.
    :header: "No.", "Unit", "Line", "Old text", "New text", "Test", "Result"
    :widths: 4, 10, 24, 28, 28, 12, 10
 
-   1, "record_store", "rtl/record_store/bpdc_record_store.sv:194", "if (rec_wr_valid_i && !wr_odd) begin", "if (rec_wr_valid_i || !wr_odd) begin", "test-record_store", "killed"
+   1, "record_store", "rtl/record_store/bpdc_record_store_write.sv:189", "if (rec_wr_valid_i && !wr_odd) begin", "if (rec_wr_valid_i || !wr_odd) begin", "test-record_store", "killed"
    2, "rx_transport", "rtl/rx_transport/bpdc_rxt_rules.sv:127", "state_o.tail_pend = 1'b0;", "state_o.tail_pend = 1'b1;", "test-rx_transport", "killed"
    3, "timer_wheel", "rtl/timer_wheel/bpdc_timer_wheel.sv:346", "st_loading_q <= enabled && (st_load || (st_loading_q && !st_ready));", "st_loading_q <= enabled && (st_load && (st_loading_q && !st_ready));", "test-timer_wheel", "killed"
    4, "rx_parser", "rtl/rx_parser/bpdc_rx_mac_side.sv:49", "assign push_marker = !rx_tvalid_i && !in_frame_q && (drop_cnt_q != '0) && !peer_rst_i;", "assign push_marker = !rx_tvalid_i || !in_frame_q && (drop_cnt_q != '0) && !peer_rst_i;", "test-rx_parser", "line gone"
    5, "aligner", "rtl/aligner/bpdc_slot_map.sv:119", "end else if (derive_step_q == 6'(DivSteps)) begin", "end else if (derive_step_q != 6'(DivSteps)) begin", "test-aligner", "waived: the slot mapper reports ready 8 cycles sooner after a slot register change, and the start-up time is specified only as about 35 cycles. Every mapped value is unchanged, because the per-second product settles before a query reaches the stage that reads it"
-   6, "record_store", "rtl/record_store/bpdc_record_store.sv:151", "assign wr_take = rec_wr_valid_i && rec_wr_ready_o;", "assign wr_take = rec_wr_valid_i || rec_wr_ready_o;", "test-record_store", "killed"
+   6, "record_store", "rtl/record_store/bpdc_record_store_write.sv:144", "assign wr_take = rec_wr_valid_i && rec_wr_ready_o;", "assign wr_take = rec_wr_valid_i || rec_wr_ready_o;", "test-record_store", "killed"
    7, "time", "rtl/time/bpdc_time_phc.sv:65", "valid: 1'b0,", "valid: 1'b1,", "test-time", "killed"
    8, "rx_parser", "rtl/rx_parser/bpdc_rx_csum.sv:189", "if (fold2_done_q && !fin.cut) begin", "if (fold2_done_q && fin.cut) begin", "test-rx_parser", "killed"
-   9, "record_store", "rtl/record_store/bpdc_record_store.sv:174", "row_valid_q <= 1'b0;", "row_valid_q <= 1'b1;", "test-record_store", "killed"
+   9, "record_store", "rtl/record_store/bpdc_record_store_write.sv:169", "row_valid_q <= 1'b0;", "row_valid_q <= 1'b1;", "test-record_store", "killed"
    10, "timer_wheel", "rtl/timer_wheel/bpdc_tmr_buckets.sv:363", "info_we     = (32'(sweep_q) < Entries);", "info_we     = (32'(sweep_q) <= Entries);", "test-timer_wheel", "equivalent: eqy proof eqy-tmr_buckets_10 (dv/formal/eqy/bpdc_tmr_buckets.eqy) at 512 streams, where sweep_q never reaches Entries. At 256 streams and below the extra write puts zero into entry 0 during the clear, which already holds zero, and no arm is taken until the clear ends"
    11, "rx_parser", "rtl/rx_parser/bpdc_rx_header.sv:323", "end else if ((ip4_udp || ip6_udp) && (ip_local || ip_mcast) && ptp_port) begin", "end else if ((ip4_udp && ip6_udp) && (ip_local || ip_mcast) && ptp_port) begin", "test-rx_parser", "killed"
    12, "tx_path", "rtl/tx_path/bpdc_tx_segbuf.sv:156", "if (seg_fire && seg_beat_i.eop) begin", "if (seg_fire || seg_beat_i.eop) begin", "test-tx_path", "killed"

@@ -46,6 +46,7 @@ rtl/timer_wheel/bpdc_timer_wheel.sv
 rtl/timer_wheel/bpdc_tmr_buckets.sv
 rtl/record_store/bpdc_record_store.sv
 rtl/record_store/bpdc_record_store_free.sv
+rtl/record_store/bpdc_record_store_write.sv
 rtl/record_store/bpdc_record_store_read.sv
 rtl/aligner/bpdc_aligner_intake.sv
 rtl/aligner/bpdc_aligner_horizon.sv

@@ -33,7 +33,7 @@ The unit's ports are listed below. Every port runs on the core clock.
    resv_valid_i, resv_count_i          in         Reservation of 1 to 127 records
    resv_ok_o                           out        Answer in the same cycle
    rec_wr_valid_i, rec_wr_i            in         Record words (bpdc_rec_wr_t)
-   rec_wr_ready_o                      out        Word taken
+   rec_wr_ready_o                      out        Word taken into the input register
    arr_valid_o, arr_o                  out        Arrival of a complete record (bpdc_arrival_t)
    arr_ready_i                         in         Arrival taken by the aligner
    ref_valid_i, ref_i                  in         Reference count update (bpdc_ref_op_t)
@@ -43,7 +43,7 @@ The unit's ports are listed below. Every port runs on the core clock.
    rd_valid_o, rd_o                    out        Words read for a job (bpdc_rec_rd_t)
    rd_ready_i                          in         Word taken
    ecc_mode_i, ecc_word_i              in         ECC_INJECT MODE and WORD
-   ecc_inject_done_o                   out        Injection taken, MODE returns to 0
+   ecc_inject_done_o                   out        Injection taken in the previous cycle
    cnt_evt_o, irq_evt_o                out        Counter and interrupt pulses
    ==================================  =========  =========================================
 
@@ -64,7 +64,10 @@ Reservations
 
 resv_ok_o is asserted in the same cycle as the request when the free records
 not yet reserved number at least resv_count_i. It depends only on resv_count_i
-and internal state, so it can be sampled without resv_valid_i. When
+and internal state, so it can be sampled without resv_valid_i. The path from
+resv_count_i to resv_ok_o is the only combinational path through the unit,
+and the constraints give it its own share of the cycle (Synthesis and
+timing, section Constraints). When
 resv_valid_i and resv_ok_o are both high, the whole count is reserved at once.
 A refused request changes nothing. Reserved records leave the free list one
 at a time, each at the first word of a record. Records freed in the cycle of
@@ -74,7 +77,13 @@ Writes and arrivals
 ~~~~~~~~~~~~~~~~~~~
 
 Words of one record arrive in order, word 0 to 15, at up to one per cycle.
-Every record must be covered by an earlier reservation. The rules are:
+Every record must be covered by an earlier reservation. Each word passes an
+input register before the unit uses it, so a word taken in cycle t is used
+in cycle t + 1 at the earliest. A second register takes one more word while
+the first one waits, and rec_wr_ready_o is driven by a register that is
+low while both hold a word. The port still moves one word per cycle. After
+the free-list sweep rec_wr_ready_o rises one cycle later than the other
+ready signals. The rules below apply when a word is used:
 
 - Word 0 takes the next index from the free list and sets the record's count
   to 1, which is the hold of the arrival.
@@ -82,7 +91,9 @@ Every record must be covered by an earlier reservation. The rules are:
   arrival.
 - The stream of word 0 is copied into the arrival.
 - The arrival is offered once row 7 is in the array. Two arrivals can wait,
-  and word 15 is not taken while both places are full.
+  and arr_o is driven from a register. While both places are full, word 15
+  of the next record and the word after it wait in the input registers and
+  no further word is taken.
 
 Reference counts
 ~~~~~~~~~~~~~~~~
@@ -144,8 +155,11 @@ Error injection
 The ECC_INJECT register lets software test the SECDED path and the poison
 handling. Its MODE and WORD fields reach the store on ecc_mode_i and
 ecc_word_i. When the
-store takes word 0 of a record while MODE is not zero, it takes MODE and
-WORD for that record and pulses ecc_inject_done_o, which returns MODE to 0.
+store uses word 0 of a record while MODE is not zero, it takes MODE and
+WORD for that record and pulses ecc_inject_done_o in the next cycle, which
+returns MODE to 0. The control unit ignores that pulse when ECC_INJECT was
+written in the cycle of the take, so such a write applies to the next
+record.
 When word WORD of that record is written, bit 0 (MODE 1) or bits 0 and 1
 (MODE 2) of its 72-bit code are inverted. Bit 0 of the code is data bit 0,
 so a read of that word corrects it (MODE 1) or finds it uncorrectable (MODE

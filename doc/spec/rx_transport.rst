@@ -89,6 +89,12 @@ Every accepting rule first asks the record store for ``count`` records
 the packet is rejected with no state change and CNT_RXT_NO_RECORDS is counted
 instead of CNT_RXT_ACCEPT, so the packet is neither acknowledged nor lost. A
 reservation is never asked for a packet that a rule rejects.
+The request is asked in stage 4 and answered in the same cycle.
+``resv_valid_o`` is driven by a register of its own, loaded at the end of
+stage 3, and ``resv_count_o`` by the stage 4 copy of the header, so the
+record store's compare and the grant in stage 4 share the cycle. The
+constraints split that cycle between the two units (Synthesis and timing,
+section Constraints).
 
 Timers and control requests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

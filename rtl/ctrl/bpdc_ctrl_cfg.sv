@@ -119,6 +119,7 @@ module bpdc_ctrl_cfg
   logic                                  phc_stepped_q;
   logic            [         1:0]        ecc_mode_q;
   logic            [WordIdxW-1:0]        ecc_word_q;
+  logic                                  ecc_wr_q;
 
   logic            [ NumDest-1:0]        dest_en_q;
   logic            [ NumDest-1:0]        dest_ipv6_q;
@@ -378,11 +379,15 @@ module bpdc_ctrl_cfg
       phc_stepped_q <= 1'b0;
       ecc_mode_q <= '0;
       ecc_word_q <= '0;
+      ecc_wr_q <= 1'b0;
     end else begin
       epoch_wr_q <= 1'b0;
+      ecc_wr_q   <= wr && !in_dest && addr_i == RegEccInject;
 
-      // A write in the cycle the store takes the request wins
-      if (ecc_done_i) begin
+      // The store answers a cycle after it takes the request. A write in the
+      // cycle of the take or of the answer wins, so the answer is ignored
+      // after a write.
+      if (ecc_done_i && !ecc_wr_q) begin
         ecc_mode_q <= '0;
       end
 

@@ -56,9 +56,7 @@ module bpdc_record_store
   localparam int unsigned IdxW = $clog2(NUM_RECORDS);
   localparam int unsigned RowAddrW = IdxW + 3;
   localparam int unsigned RowW = 2 * CodeW;
-  localparam int unsigned ArrFifoDepth = 2;
   localparam int unsigned RamLatency = 4;
-  localparam logic [WordIdxW-1:0] LastWord = WordIdxW'(RecordWords - 1);
 
   if (NUM_RECORDS < 16 || NUM_RECORDS > MaxRecords) begin : g_bad_records
     $error("NUM_RECORDS out of range");
@@ -110,171 +108,82 @@ module bpdc_record_store
   );
 
   // ===========================================================================
-  // Write side
+  // Input registers
   // ===========================================================================
 
-  logic                          row_valid_q;
-  logic           [RowAddrW-1:0] row_addr_q;
-  logic           [    RowW-1:0] row_data_q;
-  logic                          row_last_q;
-  bpdc_arrival_t                 row_arrival_q;
-  logic           [   CodeW-1:0] half_q;
-  logic                          pop_q;
-  logic           [    IdxW-1:0] index_q;
-  logic           [ StreamW-1:0] stream_q;
-  bpdc_rec_time_t                time_q;
-  logic           [WordIdxW-1:0] expect_word_q;
+  // Record words pass a register before any logic, so that no path runs from
+  // the write port to an output or to the free list. A second register takes
+  // the word that arrives while the first one waits, which lets
+  // rec_wr_ready_o come straight from a register. Nothing is taken during
+  // the free-list sweep.
+  logic         in_valid_q;
+  bpdc_rec_wr_t in_word_q;
+  logic         spare_valid_q;
+  bpdc_rec_wr_t spare_word_q;
+  logic         in_ready_q;
+  logic         in_ready;
+  logic         in_take;
+  logic         in_advance;
+  logic         spare_valid;
 
-  logic                          arr_full;
-  logic                          arr_empty;
-  // Occupancy is read through full_o
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic           [         1:0] arr_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                          row_write;
-  logic                          wr_take;
-  logic                          row_load;
-  logic                          wr_odd;
-  logic                          wr_last;
-  logic           [    IdxW-1:0] wr_index;
-  logic           [   CodeW-1:0] wr_code;
-  logic           [   CodeW-1:0] enc_code;
-  bpdc_arrival_t                 arrival;
-
-  bpdc_secded_enc u_enc (
-      .data_i(rec_wr_i.data),
-      .code_o(enc_code)
-  );
-
-  // ===========================================================================
-  // Error injection
-  // ===========================================================================
-
-  localparam logic [1:0] InjectOne = 2'd1;
-  localparam logic [1:0] InjectTwo = 2'd2;
-
-  logic [         1:0] inject_mode_q;
-  logic [WordIdxW-1:0] inject_word_q;
-  logic                inject_take;
-  logic [         1:0] inject_mode;
-  logic [WordIdxW-1:0] inject_word;
-  logic [   CodeW-1:0] inject_flip;
-
-  // The request is taken with word 0 and holds for the rest of the record
-  assign inject_take = pop && (ecc_mode_i == InjectOne || ecc_mode_i == InjectTwo);
-  assign inject_mode = (rec_wr_i.word == '0) ? (inject_take ? ecc_mode_i : 2'd0) : inject_mode_q;
-  assign inject_word = (rec_wr_i.word == '0) ? ecc_word_i : inject_word_q;
-
-  always_comb begin
-    inject_flip = '0;
-    if (inject_word == rec_wr_i.word) begin
-      inject_flip[0] = (inject_mode != '0);
-      inject_flip[1] = (inject_mode == InjectTwo);
-    end
-  end
-
-  assign wr_code = enc_code ^ inject_flip;
+  assign rec_wr_ready_o = in_ready_q;
+  assign in_take        = rec_wr_valid_i && in_ready_q;
+  assign in_advance     = !in_valid_q || in_ready;
+  assign spare_valid    = spare_valid_q ? !in_advance : (in_take && !in_advance);
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      inject_mode_q <= '0;
-      inject_word_q <= '0;
-    end else if (pop) begin
-      inject_mode_q <= inject_take ? ecc_mode_i : 2'd0;
-      inject_word_q <= ecc_word_i;
-    end
-  end
-
-  assign ecc_inject_done_o = inject_take;
-
-  assign wr_odd = rec_wr_i.word[0];
-  assign wr_last = (rec_wr_i.word == LastWord);
-  assign row_write = row_valid_q && write_slot;
-
-  // An odd word closes a row, which needs the row register free by the
-  // next edge. The last word also needs room for its arrival.
-  assign rec_wr_ready_o = init_done
-      && (!wr_odd || !row_valid_q || row_write)
-      && (!wr_last || !arr_full);
-  assign wr_take = rec_wr_valid_i && rec_wr_ready_o;
-  assign row_load = rec_wr_valid_i && wr_odd && (!row_valid_q || row_write);
-  // Word 0 is always taken once the sweep is done
-  assign pop = rec_wr_valid_i && init_done && (rec_wr_i.word == '0);
-
-  // The free list answers a cycle after the pop
-  assign wr_index = pop_q ? pop_index : index_q;
-
-  always_comb begin
-    arrival.stream = stream_q;
-    arrival.index  = RecordW'(wr_index);
-    arrival.ts     = time_q;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_n_i) begin
-    if (!rst_n_i) begin
-      row_valid_q   <= 1'b0;
-      pop_q         <= 1'b0;
-      expect_word_q <= '0;
+      in_valid_q    <= 1'b0;
+      spare_valid_q <= 1'b0;
+      in_ready_q    <= 1'b0;
     end else begin
-      pop_q <= pop;
-      if (wr_take && wr_odd) begin
-        row_valid_q <= 1'b1;
-      end else if (row_write) begin
-        row_valid_q <= 1'b0;
+      if (in_advance) begin
+        in_valid_q <= spare_valid_q || in_take;
       end
-      if (wr_take) begin
-        expect_word_q <= rec_wr_i.word + WordIdxW'(1);
-      end
+      spare_valid_q <= spare_valid;
+      in_ready_q    <= init_done && !spare_valid;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (pop_q) begin
-      index_q <= pop_index;
+    if (in_advance) begin
+      in_word_q <= spare_valid_q ? spare_word_q : rec_wr_i;
     end
-    // A word offered but not taken is offered again unchanged, so these
-    // copies need no ready and stay off the long input paths.
-    if (rec_wr_valid_i && rec_wr_i.word == '0) begin
-      stream_q <= rec_wr_i.stream;
-    end
-    if (rec_wr_valid_i && rec_wr_i.word == WordIdxW'(RecWordTime)) begin
-      time_q <= rec_wr_i.data;
-    end
-    if (rec_wr_valid_i && !wr_odd) begin
-      half_q <= wr_code;
-    end
-    // The row copies load whenever the row register is free, which keeps the
-    // sweep and the arrival FIFO off their wide enable. Only a taken word sets
-    // row_valid_q, and the last load before the take holds its values.
-    if (row_load) begin
-      row_addr_q    <= {wr_index, rec_wr_i.word[WordIdxW-1:1]};
-      row_data_q    <= {wr_code, half_q};
-      row_last_q    <= wr_last;
-      row_arrival_q <= arrival;
+    if (!spare_valid_q) begin
+      spare_word_q <= rec_wr_i;
     end
   end
 
   // ===========================================================================
-  // Arrivals
+  // Write side
   // ===========================================================================
 
-  // The arrival leaves only once the last row is in the array
-  bpdc_fifo_sync #(
-      .WIDTH($bits(bpdc_arrival_t)),
-      .DEPTH(ArrFifoDepth)
-  ) u_arr_fifo (
-      .clk_i  (clk_i),
-      .rst_n_i(rst_n_i),
-      .push_i (row_write && row_last_q),
-      .wdata_i(row_arrival_q),
-      .full_o (arr_full),
-      .pop_i  (arr_valid_o && arr_ready_i),
-      .rdata_o(arr_o),
-      .empty_o(arr_empty),
-      .count_o(arr_count)
-  );
+  logic                row_write;
+  logic [RowAddrW-1:0] row_addr;
+  logic [    RowW-1:0] row_data;
 
-  assign arr_valid_o = !arr_empty;
+  bpdc_record_store_write #(
+      .NUM_RECORDS(NUM_RECORDS)
+  ) u_write (
+      .clk_i            (clk_i),
+      .rst_n_i          (rst_n_i),
+      .write_slot_i     (write_slot),
+      .init_done_i      (init_done),
+      .rec_wr_valid_i   (in_valid_q),
+      .rec_wr_ready_o   (in_ready),
+      .rec_wr_i         (in_word_q),
+      .pop_o            (pop),
+      .pop_index_i      (pop_index),
+      .row_write_o      (row_write),
+      .row_addr_o       (row_addr),
+      .row_data_o       (row_data),
+      .arr_valid_o      (arr_valid_o),
+      .arr_ready_i      (arr_ready_i),
+      .arr_o            (arr_o),
+      .ecc_mode_i       (ecc_mode_i),
+      .ecc_word_i       (ecc_word_i),
+      .ecc_inject_done_o(ecc_inject_done_o)
+  );
 
   // ===========================================================================
   // Read side
@@ -334,8 +243,8 @@ module bpdc_record_store
       .rst_n_i(rst_n_i),
       .en_i   (row_write || rd_re),
       .we_i   (row_write),
-      .addr_i (row_write ? row_addr_q : rd_addr),
-      .wdata_i(row_data_q),
+      .addr_i (row_write ? row_addr : rd_addr),
+      .wdata_i(row_data),
       .rdata_o(ram_rdata)
   );
 
@@ -355,18 +264,14 @@ module bpdc_record_store
   // Checks
   // ===========================================================================
 
-  `BPDC_ASSERT_HANDSHAKE(a_arr_hs, arr_valid_o, arr_ready_i, arr_o, clk_i, rst_n_i)
   `BPDC_ASSERT_HANDSHAKE(a_wr_hs, rec_wr_valid_i, rec_wr_ready_o, rec_wr_i, clk_i, rst_n_i)
   `BPDC_ASSERT_HANDSHAKE(a_job_hs, job_valid_i, job_ready_o, job_i, clk_i, rst_n_i)
   `BPDC_ASSERT_HANDSHAKE(a_ref_hs, ref_valid_i, ref_ready_o, ref_i, clk_i, rst_n_i)
-  `BPDC_ASSERT(a_word_order, !wr_take || rec_wr_i.word == expect_word_q, clk_i, rst_n_i)
+  `BPDC_ASSERT_HANDSHAKE(a_in_hs, in_valid_q, in_ready, in_word_q, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_no_take_while_full, !(spare_valid_q && in_ready_q), clk_i, rst_n_i)
   `BPDC_ASSERT(a_write_on_slot, !row_write || !rd_re, clk_i, rst_n_i)
-  `BPDC_ASSERT(a_row_not_lost, !(wr_take && wr_odd) || !row_valid_q || row_write, clk_i, rst_n_i)
-  `BPDC_ASSERT_NO_OVERFLOW(a_arr_room, row_write && row_last_q, arr_full, clk_i, rst_n_i)
   `BPDC_ASSERT(a_wr_known, !rec_wr_valid_i || !$isunknown(rec_wr_i), clk_i, rst_n_i)
   `BPDC_ASSERT_KNOWN(a_ready_known, {rec_wr_ready_o, job_ready_o, ref_ready_o}, clk_i, rst_n_i)
-  `BPDC_COVER(c_write_waits, row_valid_q && !write_slot, clk_i, rst_n_i)
   `BPDC_COVER(c_both_sides, row_write && rd_valid_o, clk_i, rst_n_i)
-  `BPDC_COVER(c_inject_two, inject_take && ecc_mode_i == InjectTwo, clk_i, rst_n_i)
 
 endmodule

@@ -65,7 +65,15 @@ module bpdc_record_store_free
   logic [CountW-1:0] free_down;
   logic [CountW-1:0] avail_now;
   logic [CountW-1:0] avail_now_up;
+  // The new count reads the low bits of its difference, and the fit checks
+  // read the bits above the count
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [ DiffW-1:0] avail_diff;
+  logic [ DiffW-1:0] fit_diff;
+  logic [ DiffW-1:0] fit_up_diff;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic              fits;
+  logic              fits_up;
 
   assign init_done_o  = !init_busy_q;
   // A push is added to the free count one cycle late (push_q), so that a
@@ -74,10 +82,15 @@ module bpdc_record_store_free
   assign avail_now    = push_q ? avail_up_q : avail_q;
   assign avail_now_up = push_q ? avail_up_q + CountW'(1) : avail_up_q;
 
-  // The reservation check and the new count come from one subtraction. The
-  // difference fits the count exactly when the request fits.
+  // A difference fits the count exactly when the request fits. The answer
+  // is checked against both counts and selected by push_q last, because it
+  // reaches the receive transport within the cycle.
   assign avail_diff   = DiffW'(avail_now) - DiffW'(resv_count_i);
-  assign resv_ok_o    = !init_busy_q && (avail_diff[DiffW-1:CountW] == '0);
+  assign fit_diff     = DiffW'(avail_q) - DiffW'(resv_count_i);
+  assign fit_up_diff  = DiffW'(avail_up_q) - DiffW'(resv_count_i);
+  assign fits         = (fit_diff[DiffW-1:CountW] == '0);
+  assign fits_up      = (fit_up_diff[DiffW-1:CountW] == '0);
+  assign resv_ok_o    = !init_busy_q && (push_q ? fits_up : fits);
   assign resv_take    = resv_valid_i && resv_ok_o;
 
   assign push         = init_busy_q || release_push;

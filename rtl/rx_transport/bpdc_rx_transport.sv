@@ -146,6 +146,7 @@ module bpdc_rx_transport
   bpdc_thdr_t                                     s3_hdr;
 
   logic                                           s4_valid_q;
+  logic                                           s4_resv_q;
   op_t                                            s4_op_q;
   state_t                                         s4_old_q;
   state_t                                         s4_new_q;
@@ -157,6 +158,7 @@ module bpdc_rx_transport
   logic                                           s4_send_q;
   logic          [     WINDOW-1:0]                s4_vec_q;
   bpdc_thdr_t                                     s4_hdr_q;
+  logic                                           s4_resv;
   logic                                           s4_granted;
   logic                                           s4_write;
 
@@ -336,11 +338,13 @@ module bpdc_rx_transport
       s2_valid_q <= 1'b0;
       s3_valid_q <= 1'b0;
       s4_valid_q <= 1'b0;
+      s4_resv_q  <= 1'b0;
     end else begin
       s1_valid_q <= issue;
       s2_valid_q <= s1_valid_q;
       s3_valid_q <= s2_valid_q;
       s4_valid_q <= s3_valid_q;
+      s4_resv_q  <= s3_valid_q && s3_op_q.kind == OP_PKT && s3_class == CLS_ACCEPT;
     end
   end
 
@@ -429,9 +433,13 @@ module bpdc_rx_transport
   // Stage 4: reservation and write
   // ===========================================================================
 
-  assign resv_valid_o = s4_valid_q && (s4_op_q.kind == OP_PKT) && (s4_class_q == CLS_ACCEPT);
+  // The request leaves from its own register, because the record store
+  // answers it within the same cycle. The grant is decoded from the stage
+  // registers again, so that only the port depends on the copy.
+  assign resv_valid_o = s4_resv_q;
   assign resv_count_o = RecCountW'(s4_op_q.pkt.hdr.count);
-  assign s4_granted   = !resv_valid_o || resv_ok_i;
+  assign s4_resv      = s4_valid_q && (s4_op_q.kind == OP_PKT) && (s4_class_q == CLS_ACCEPT);
+  assign s4_granted   = !s4_resv || resv_ok_i;
   assign s4_write     = s4_valid_q && s4_we_q && s4_granted;
 
   assign ram_we       = init_q || s4_write;
@@ -653,6 +661,7 @@ module bpdc_rx_transport
       s4_old_q.ctl_seq, s4_new_q.ctl_seq), clk_i, rst_n_i)
 
   `BPDC_COVER(c_forward, s1_valid_q && wb_valid_q && wb_stream_q == s1_op_q.stream, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_resv_request, s4_resv_q == s4_resv, clk_i, rst_n_i)
   `BPDC_COVER(c_no_records, resv_valid_o && !resv_ok_i, clk_i, rst_n_i)
 
 endmodule

@@ -713,32 +713,37 @@ module bpdc_record_store_tb
         ));
   endtask
 
-  // Two seen_arr can wait, and the third record's last word waits for room
+  // Two seen_arr can wait. The third record's last word and the first word
+  // of a fourth wait in the input registers, so the second word of the
+  // fourth is not taken.
   task automatic case_arrival_backpressure();
     bit held;
     probe_start();
     arr_ready_pct = 0;
     repeat (2) @(negedge clk);
-    probe_reserve(3);
+    probe_reserve(4);
     probe_write_record(10, 1);
     probe_write_record(11, 2);
     held = 1'b0;
     fork
-      probe_write_record(12, 3);
+      begin
+        probe_write_record(12, 3);
+        probe_write_record(13, 0);
+      end
       begin
         repeat (40) @(posedge clk);
-        held = rec_wr_valid && !rec_wr_ready && (rec_wr.word == WordIdxW'(RecordWords - 1));
+        held = rec_wr_valid && !rec_wr_ready && (rec_wr.word == WordIdxW'(1));
         @(negedge clk);
         arr_ready_pct = 100;
       end
     join
     repeat (20) @(negedge clk);
-    check(held, "last word of a third record waits while two seen_arr wait");
+    check(held, "words after the third record's last word wait while two seen_arr wait");
     check(
-        seen_arr.size() == 3 && seen_arr[0].index == 0 && seen_arr[1].index == 1
+        seen_arr.size() == 4 && seen_arr[0].index == 0 && seen_arr[1].index == 1
           && seen_arr[2].index == 2 && seen_arr[2].stream == 9'd3
-          && seen_arr[2].ts == {32'd12, 32'd1012},
-        "three seen_arr in order with stream and time");
+          && seen_arr[2].ts == {32'd12, 32'd1012} && seen_arr[3].index == 3,
+        "four seen_arr in order with stream and time");
   endtask
 
   // While rec_wr_valid_i is low the bus carries another even word with other

@@ -11,6 +11,7 @@ RSTORE_FILES := -I $(RSTORE_ROOT)/rtl/common $(RSTORE_ROOT)/rtl/pkg/bpdc_pkg.sv 
                 rtl/common/bpdc_ram_1r1w.sv rtl/common/bpdc_fifo_sync.sv \
                 rtl/common/bpdc_secded_enc.sv rtl/common/bpdc_secded_dec.sv \
                 rtl/record_store/bpdc_record_store_free.sv \
+                rtl/record_store/bpdc_record_store_write.sv \
                 rtl/record_store/bpdc_record_store_read.sv \
                 rtl/record_store/bpdc_record_store.sv \
                 dv/formal/sby/bpdc_record_store_sva.sv \
