@@ -93,6 +93,61 @@ if {[llength $mac_clock_port] > 0 && [llength $mac_outputs] > 0} {
 }
 
 # -----------------------------------------------------------------------------
+# Record reservation
+# -----------------------------------------------------------------------------
+
+# The record store answers a reservation in the cycle it is asked, so that
+# stage 4 of the receive transport writes stream state only for granted
+# records. This path is kept combinational on purpose. At the top it runs
+# from stage 4 registers of the receive transport (resv_valid_o,
+# resv_count_o) through the free-count compare of the record store
+# (resv_ok_o) back into stage 4 (resv_ok_i), all in one cycle. The cycle is
+# split into three budgets, one per leg, each above the leg's delay in the
+# placement check of its unit alone (receive transport 95 ps out and 604 ps
+# in, record store 403 ps through), and a unit timed alone sees the other
+# two legs as its port delays.
+set resv_out_leg   350
+set resv_store_leg 800
+set resv_in_leg    [expr {$core_period - $resv_out_leg - $resv_store_leg}]
+
+set resv_store_inputs  {}
+set resv_store_outputs {}
+set resv_rxt_outputs   {}
+set resv_rxt_inputs    {}
+
+foreach port [all_inputs] {
+  regsub {\[.*$} [get_full_name $port] {} base
+  if {$base eq "resv_valid_i" || $base eq "resv_count_i"} {
+    lappend resv_store_inputs $port
+  } elseif {$base eq "resv_ok_i"} {
+    lappend resv_rxt_inputs $port
+  }
+}
+foreach port [all_outputs] {
+  regsub {\[.*$} [get_full_name $port] {} base
+  if {$base eq "resv_ok_o"} {
+    lappend resv_store_outputs $port
+  } elseif {$base eq "resv_valid_o" || $base eq "resv_count_o"} {
+    lappend resv_rxt_outputs $port
+  }
+}
+
+if {[llength $resv_store_inputs] > 0} {
+  set_input_delay -clock clk_core -max $resv_out_leg $resv_store_inputs
+}
+if {[llength $resv_store_outputs] > 0} {
+  set_output_delay -clock clk_core -max $resv_in_leg $resv_store_outputs
+}
+if {[llength $resv_rxt_outputs] > 0} {
+  set_output_delay -clock clk_core -max [expr {$resv_store_leg + $resv_in_leg}] \
+    $resv_rxt_outputs
+}
+if {[llength $resv_rxt_inputs] > 0} {
+  set_input_delay -clock clk_core -max [expr {$resv_out_leg + $resv_store_leg}] \
+    $resv_rxt_inputs
+}
+
+# -----------------------------------------------------------------------------
 # Asynchronous inputs
 # -----------------------------------------------------------------------------
 
