@@ -173,7 +173,7 @@ tests, and each is fixed in the design or listed in the known issues.
      - medium
      - Two-word sealed packets cut back to back at one word per cycle could put 19 packets with tag entries into the 36-cycle delay, over the 16-entry queues
      - A packet cut in the cycle after its second word is not opened
-     - none (the unit testbench leaves an idle cycle between packets)
+     - test-crypto (40 sealed packets cut after two words, then after three, each starting in the cycle after the one before, and a run that mixes cuts after two, three and four words with whole packets of the reference cipher)
    * - LR-4
      - medium
      - A transmit packet whose plaintext is shorter than its header length hung the sealing service

@@ -938,6 +938,40 @@ module bpdc_crypto_tb
     end
   endtask
 
+  // Tight runs that mix cuts after two, three and four words, so packets
+  // that are opened and packets that are not share the 36-cycle delay, with
+  // the vector after every eighth cut. Each cut counts as a bad frame and
+  // each vector commits its plain records.
+  task automatic case_cut_mix();
+    vector_t     vec;
+    bit          found;
+    packet_t     cut;
+    int unsigned bad_before;
+    int unsigned data_before;
+    load_vector(vec, found);
+    if (!found) return;
+    busy_ready  = 1'b0;
+    gaps_inside = 1'b0;
+    commit_key(vec.slot, vec.phase[0], vec.key);
+    bad_before  = got_cnt[CNT_CR_BAD_FRAME];
+    data_before = got_cnt[CNT_CR_DATA];
+    for (int n = 0; n < 48; n++) begin
+      cut        = sealed_packet(vec.slot, vec.phase[0]);
+      cut.no_eop = 1'b1;
+      while (cut.words.size() > 2 + n % 3) void'(cut.words.pop_back());
+      queue_packet(cut, 0, 1'b1, 1'b1, 1'b0, n != 0);
+      if (n % 8 == 7) queue_vector(vec, 0, 1'b1);
+    end
+    queue_vector(vec, 0, 1'b1);
+    queue_packet(sealed_packet(vec.slot, vec.phase[0]), 0);
+    quiesce();
+    check(got_cnt[CNT_CR_BAD_FRAME] - bad_before == 48, $sformatf(
+          "48 mixed cuts counted as bad frames (%0d)", got_cnt[CNT_CR_BAD_FRAME] - bad_before));
+    check(got_cnt[CNT_CR_DATA] - data_before == 7, $sformatf(
+          "7 vectors committed between the cuts (%0d)", got_cnt[CNT_CR_DATA] - data_before));
+    check_counts("mixed tight cuts");
+  endtask
+
   // ===========================================================================
   // Random traffic
   // ===========================================================================
@@ -1014,6 +1048,7 @@ module bpdc_crypto_tb
     verdict_delay = 12;
     random_traffic(PACKETS);
     case_tight_cuts();
+    case_cut_mix();
 
     $display(
         "%0d data, %0d control, %0d bad, %0d refused, %0d no key, %0d auth, %0d full, %0d sealed",
