@@ -802,9 +802,17 @@ class Model:
             self.arrive(header.stream, record, now_ns)
         return "accept"
 
+    def held_records(self):
+        """Records with a holder: a slot entry, a real-time anchor or a
+        settled anchor. A record held in several ways counts once."""
+        held = {id(entry[0]) for slot in self.slots.values()
+                for entry in slot["records"].values()}
+        held |= {id(record) for record in self.anchors.values()}
+        held |= {id(anchor[0]) for anchor in self.settled_anchors.values()}
+        return len(held)
+
     def reserve_records(self, count):
-        held = sum(len(slot["records"]) for slot in self.slots.values()) + len(self.anchors)
-        return held + count <= self.num_records
+        return self.held_records() + count <= self.num_records
 
     # -------------------------------------------------------------------------
     # Aligner
