@@ -496,6 +496,50 @@ exactly. Each prints the worst phasor error it saw.
                           a poisoned later end
    =====================  ======================================================  ==========
 
+The tests below are also in the default set, in
+``dv/tests/bpdc_tests_cover_rx.py``. Each drives a corner of the receive
+side, the record store or the output path that the tests above leave out,
+and checks the frames and counters against the reference model.
+``records_full`` runs at 128 streams and 1,024 records, the sizes at which
+the store can be filled within the configuration rules.
+
+.. table:: Receive-side corner tests
+
+   ==================  ======================================================  ==========
+   Test                Checked                                                 Status
+   ==================  ======================================================  ==========
+   rx_udp_zero         Zero UDP checksum field over IPv4 and IPv4 with VLAN    passes
+                       accepted, over IPv6 and IPv6 with VLAN dropped and
+                       counted on CNT_RX_UDP_CSUM
+   rx_trailer          0 to 15 bytes of padding behind the UDP datagram in     passes
+                       each of the four header forms, every record placed
+   rx_mac_cut          MAC resets of 1 to 3 cycles inside long host frames:    fails on
+                       no cut frame in the host queue, the next frame whole,   the RTL of
+                       transport traffic afterwards                            this
+                                                                               release
+   host_rx_full        33 host frames fill the 32 descriptors, eleven of       passes
+                       1,500 bytes overrun the 16 KiB data RAM, each excess
+                       frame counted on CNT_RX_HOST_DROP, every kept frame
+                       read back intact, a frame after each drain queued
+   sealed_short_runs   Sealed packets cut short of their length after 2 to 9   passes
+                       blocks and whole packets of every stream, back to back
+                       with no idle beat, cuts counted as bad frames
+   rt_far_deadline     Real-time deadline of 7.5 periods, missing records      passes
+   stale_close         First real-time close after a restart on a ring         passes
+                       position that still holds records from before it
+   subst_reread        One stream whose settled job reads a record just        passes
+                       before the next real-time job reads it as the anchor,
+                       once with the output path stalled over both
+   late_frame          Output path stalled over a deadline at a 500-byte MTU:  passes
+                       the frame is cut at the next deadline, the segments
+                       sent are the first of the frame, CNT_OB_RT_DROP and
+                       IRQ_RT_DROP
+   records_full        Every record of the store held, one packet rejected     passes
+                       with no state change and counted on
+                       CNT_RXT_NO_RECORDS, the same packet accepted after the
+                       next settled close
+   ==================  ======================================================  ==========
+
 The latency test prints the range of the lead latency of each destination,
 and the line-rate test prints the outputs that it enabled.
 
@@ -772,9 +816,10 @@ Coverage
 Coverage is measured by Verilator on the default set. The top-level
 testbench is built with ``--coverage-line --coverage-user`` and ``--assert``,
 which gives line, branch and user (cover property) points. Toggle and
-expression points are not measured. Two builds are made. The first has the
+expression points are not measured. Three builds are made. The first has the
 parameters of the top-level build and runs every test of the default set
-except ``window_horizon``, which runs in a second build at WINDOW 16. Each
+except ``window_horizon``, which runs in a second build at WINDOW 16, and
+``records_full``, which runs in a third at 128 streams. Each
 test writes a point file of its own, and ``coverage-top`` merges them into
 ``merged.dat`` and writes the totals and the annotated sources. Unit
 testbenches are not run under Verilator, so every figure comes from the
@@ -784,8 +829,9 @@ Verilator keeps one copy of a module for every set of parameters with which
 it is instanced, and counts the points of each copy. A line of the CORDIC
 stage therefore counts 48 times in the first build, once for each of the 24
 rotation and 24 vectoring stages. The copies are named in the order in which
-Verilator meets their parameter sets, so some copies of the WINDOW 16 build
-have names of their own and count as further points in the merge.
+Verilator meets their parameter sets, so some copies of the WINDOW 16 and
+128-stream builds have names of their own and count as further points in
+the merge.
 
 ``make coverage`` passes when every test of the run passes, line and branch
 coverage each reach 90 % of their points, and every cover point is reached

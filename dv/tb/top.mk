@@ -34,6 +34,11 @@ TOP_SETTLED_CASES := settled_frames recovery ecc_poison nak_replay lost_acks des
 
 TOP_CASES += $(TOP_SETTLED_CASES)
 
+TOP_COVER_RX_CASES := rx_udp_zero rx_trailer rx_mac_cut host_rx_full sealed_short_runs \
+                      rt_far_deadline stale_close subst_reread late_frame records_full
+
+TOP_CASES += $(TOP_COVER_RX_CASES)
+
 # The 50-slot outage at 512 streams runs for about half an hour
 TOP_LONG_CASES := slot_map_full outage_512
 
@@ -43,6 +48,12 @@ top-gcm_rate_rekey: TOP_PARAMS = -GNUM_STREAMS=512 -GWINDOW=64 -GNUM_RECORDS=163
 # Segments of 69 records need more streams than the default build
 top-gcm_jumbo: TOP_PARAMS = -GNUM_STREAMS=128 -GWINDOW=64 -GNUM_RECORDS=1024 -GNUM_PHASORS=12 \
                             -GRETX_BYTES=65536 -GTX_ENTRIES=128
+
+# Every record held needs streams x (span + 2) to reach NUM_RECORDS, so the
+# store is filled at 128 streams
+TOP_PARAMS_STREAMS128 := -GNUM_STREAMS=128 -GWINDOW=64 -GNUM_RECORDS=1024 -GNUM_PHASORS=12 \
+                         -GRETX_BYTES=65536 -GTX_ENTRIES=128
+top-records_full: TOP_PARAMS = $(TOP_PARAMS_STREAMS128)
 
 # The line-rate test runs over the full stream count
 top-line_rate: TOP_PARAMS = -GNUM_STREAMS=512 -GWINDOW=64 -GNUM_RECORDS=16384 -GNUM_PHASORS=12 \

@@ -17,15 +17,18 @@ VL_FLAGS := --binary --timing --assert --x-initial-edge --coverage-line --covera
 # Builds
 # -----------------------------------------------------------------------------
 
-# One build at the sizes of the default set, and a second at WINDOW 16 for
-# the tests that need the smallest window
-VL_BINARY          := $(VL_BUILD)/Vbpdc_tb
-VL_BINARY_WINDOW16 := $(VL_BUILD)/window16/Vbpdc_tb
-VL_PARAMS_WINDOW16 := -GNUM_STREAMS=16 -GWINDOW=16 -GNUM_RECORDS=1024 -GNUM_PHASORS=12 \
-                      -GRETX_BYTES=65536 -GTX_ENTRIES=128
+# One build at the sizes of the default set, a second at WINDOW 16 for the
+# tests that need the smallest window, and a third at 128 streams for the
+# test that fills the record store
+VL_BINARY            := $(VL_BUILD)/Vbpdc_tb
+VL_BINARY_WINDOW16   := $(VL_BUILD)/window16/Vbpdc_tb
+VL_PARAMS_WINDOW16   := -GNUM_STREAMS=16 -GWINDOW=16 -GNUM_RECORDS=1024 -GNUM_PHASORS=12 \
+                        -GRETX_BYTES=65536 -GTX_ENTRIES=128
+VL_BINARY_STREAMS128 := $(VL_BUILD)/streams128/Vbpdc_tb
 
-VL_CASES_WINDOW16 := window_horizon
-VL_CASES          := $(filter-out $(VL_CASES_WINDOW16),$(TOP_CASES))
+VL_CASES_WINDOW16    := window_horizon
+VL_CASES_STREAMS128  := records_full
+VL_CASES             := $(filter-out $(VL_CASES_WINDOW16) $(VL_CASES_STREAMS128),$(TOP_CASES))
 
 # Every RTL source and every testbench file of the top-level build, bind
 # files included
@@ -49,6 +52,7 @@ endef
 
 $(eval $(call vl_rules,$(VL_BINARY),$(TOP_PARAMS)))
 $(eval $(call vl_rules,$(VL_BINARY_WINDOW16),$(VL_PARAMS_WINDOW16)))
+$(eval $(call vl_rules,$(VL_BINARY_STREAMS128),$(TOP_PARAMS_STREAMS128)))
 
 # -----------------------------------------------------------------------------
 # Runs
@@ -73,6 +77,9 @@ $(addprefix vl-,$(VL_CASES)): vl-%: $(VL_BINARY)
 
 $(addprefix vl-,$(VL_CASES_WINDOW16)): vl-%: $(VL_BINARY_WINDOW16)
 	$(call vl_run,$(VL_BINARY_WINDOW16),$*)
+
+$(addprefix vl-,$(VL_CASES_STREAMS128)): vl-%: $(VL_BINARY_STREAMS128)
+	$(call vl_run,$(VL_BINARY_STREAMS128),$*)
 
 # -----------------------------------------------------------------------------
 # Totals
