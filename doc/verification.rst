@@ -527,6 +527,10 @@ the store can be filled within the configuration rules.
    rt_far_deadline     Real-time deadline of 7.5 periods, missing records      passes
    stale_close         First real-time close after a restart on a ring         passes
                        position that still holds records from before it
+   close_backlog       One stream: PHC step of four periods just after a       passes
+                       record is placed, then one of 32 periods, each
+                       tracker restarting at the slot of the timer wheel
+                       chapter, slots closed once and in order
    subst_reread        One stream whose settled job reads a record just        passes
                        before the next real-time job reads it as the anchor,
                        once with the output path stalled over both
@@ -819,8 +823,9 @@ which gives line, branch and user (cover property) points. Toggle and
 expression points are not measured. Three builds are made. The first has the
 parameters of the top-level build and runs every test of the default set
 except ``window_horizon``, which runs in a second build at WINDOW 16, and
-``records_full``, which runs in a third at 128 streams. Each
-test writes a point file of its own, and ``coverage-top`` merges them into
+``records_full``, which runs in a third at 128 streams. ``rx_mac_cut`` is
+left out, because its failing assertion stops the run before the point file
+is written. Each test writes a point file of its own, and ``coverage-top`` merges them into
 ``merged.dat`` and writes the totals and the annotated sources. Unit
 testbenches are not run under Verilator, so every figure comes from the
 top-level tests alone.

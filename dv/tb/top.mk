@@ -35,7 +35,8 @@ TOP_SETTLED_CASES := settled_frames recovery ecc_poison nak_replay lost_acks des
 TOP_CASES += $(TOP_SETTLED_CASES)
 
 TOP_COVER_RX_CASES := rx_udp_zero rx_trailer rx_mac_cut host_rx_full sealed_short_runs \
-                      rt_far_deadline stale_close subst_reread late_frame records_full
+                      rt_far_deadline stale_close close_backlog subst_reread late_frame \
+                      records_full
 
 TOP_CASES += $(TOP_COVER_RX_CASES)
 

@@ -297,6 +297,73 @@ def test_stale_close(env):
                           "sb_extrap", "sb_nodata", "rxt_accept"])
 
 
+def test_close_backlog(env):
+    """One stream. A forward PHC step of four periods just after a record
+    of slot k arrives makes the real-time closes of k to k + 3 due at once,
+    so the job of k, which reads the record, is followed at once by the
+    job of k + 1, which reads it again as the anchor. A second step makes
+    both kinds 32 periods overdue, so each tracker restarts at the slot the
+    timer wheel chapter gives and closes only its last 32 due slots. The
+    slots after the backlogs are compared with the model."""
+    bench = Bench(env, streams=1)
+    bench.bring_up()
+    model = bench.model
+    mapping = bench.mapping()
+    period = bench.mapping().period
+    skipped = set()
+
+    def drain():
+        before = set(bench.expected)
+        bench.advance_to(env.bridge.cycle + 3_000)
+        skipped.update(set(bench.expected) - before)
+
+    # Short step with a record just placed
+    k = bench.first_slot() + 2
+    bench.send_slot(k)
+    bench.advance_ns(mapping.slot_time(k) + 4_000)
+    step_phc(env, bench, int(4 * period))
+    drain()
+    first = model.rt_next + 1
+    for slot in range(first, first + 2):
+        bench.send_slot(slot)
+    bench.end_slot(first + 1)
+
+    # Long step: the real-time boundary falls 5 us into a period and the
+    # settled one 15 us, so both restart slots are clear of rounding
+    x = model.rt_next + 2
+    target = mapping.slot_time(x) + bench.deadline_ns + 32 * period + 5_000
+    step_phc(env, bench, int(target - bench.now_ns() - 200))
+    landed = bench.now_ns()
+    rt_restart = mapping.slot_of(int(landed - bench.deadline_ns - 32 * period)) + 1
+    st_restart = mapping.slot_of(int(landed - bench.horizon_ns - 32 * period)) + 1
+    while mapping.slot_time(rt_restart - 1) > landed - bench.deadline_ns - 32 * period:
+        rt_restart -= 1
+    while mapping.slot_time(st_restart - 1) > landed - bench.horizon_ns - 32 * period:
+        st_restart -= 1
+    env.log(f"long step: real-time restart at slot {rt_restart}, settled at {st_restart}")
+    model.rt_next = rt_restart
+    model.st_next = st_restart
+    drain()
+    rt_closed = sorted(slot for slot in skipped if slot >= rt_restart)
+    env.expect_eq(rt_closed, list(range(rt_restart, rt_restart + 32)),
+                  "model: the last 32 due real-time slots close after the long step")
+    first = model.rt_next + 1
+    for slot in range(first, first + 3):
+        bench.send_slot(slot)
+    bench.end_slot(first + 2)
+
+    # Lead segments in slot order, each slot once
+    for index, packets in bench.observed().items():
+        leads = [bench.slot_from_header(bm.SegmentHeader.unpack(plain[bm.THDR_BYTES:]))
+                 for _, _, _, _, plain in packets
+                 if bm.SegmentHeader.unpack(plain[bm.THDR_BYTES:]).seg_index == 0]
+        env.check(leads == sorted(set(leads)), f"dest {index} slots close once, in order")
+        env.check(not [slot for slot in leads if x <= slot < rt_restart],
+                  f"dest {index}: no slot before the real-time restart closes")
+    bench.compare(skip_slots=skipped, exact_seq=False)
+    bench.check_counters(["al_rt_close", "al_st_close", "al_records", "rxt_accept"])
+
+
 # =============================================================================
 # Substitution and output builder
 # =============================================================================
