@@ -299,9 +299,9 @@ def test_stale_close(env):
 
 def test_close_backlog(env):
     """One stream. A forward PHC step of four periods just after a record
-    of slot k arrives makes the real-time closes of k to k + 3 due at once,
-    so the job of k, which reads the record, is followed at once by the
-    job of k + 1, which reads it again as the anchor. A second step makes
+    of slot k is placed makes the real-time closes of k to k + 3 due at
+    once, so the job of k, which reads the record, is followed by the job
+    of k + 1, which reads it again as the anchor. A second step makes
     both kinds 32 periods overdue, so each tracker restarts at the slot the
     timer wheel chapter gives and closes only its last 32 due slots. The
     slots after the backlogs are compared with the model."""
@@ -309,7 +309,7 @@ def test_close_backlog(env):
     bench.bring_up()
     model = bench.model
     mapping = bench.mapping()
-    period = bench.mapping().period
+    period = mapping.period
     skipped = set()
 
     def drain():
@@ -373,7 +373,7 @@ def test_subst_reread(env):
     and the next job, the real-time close of k + 2 a little later, finds no
     record and reads the same record again as its anchor. The settled
     close falls 6 us before the real-time close, and in a second round the
-    output path is stalled over both, so the two jobs queue."""
+    output path is stalled over both."""
     period = 20_000
     deadline = 10_000
     bench = Bench(env, streams=1, deadline_ns=deadline, horizon_ns=deadline + 2 * period - 6_000,
