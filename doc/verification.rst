@@ -881,14 +881,19 @@ the tests of the default set and the merged points of both builds.
    ==================================  ==============================  ======
    Points                              Reached                         Target
    ==================================  ==============================  ======
-   Line                                92.2 % (2,226 of 2,415)         90 %
-   Branch                              95.4 % (3,433 of 3,600)         90 %
-   User, one per module copy           58.1 % (90 of 155)              none
-   Cover points, by module and label   71 of 98, the other 27 listed   all
+   Line                                90.9 % (2,703 of 2,975)         90 %
+   Branch                              94.5 % (4,007 of 4,238)         90 %
+   User, one per module copy           58.9 % (106 of 180)             none
+   Cover points, by module and label   81 of 98, the other 17 listed   all
    ==================================  ==============================  ======
 
-Every test of the run passes (747,555 checks).
+Every test of the run passes (821,402 checks). The 128-stream build adds
+module copies whose points are partly reached, which took line coverage
+from 92.2 % to the figure above.
 
 On a clean build folder, ``make -j4 VL_JOBS=4 coverage`` took 26 min 45 s
 (3,321 s of processor time) on a machine shared with other work: 13 min for
-the two builds side by side and 14 min for the tests and the check.
+the two builds side by side and 14 min for the tests and the check. That
+time was measured before the third build was added, which was not timed
+alone. On a heavily loaded machine its compile took 31 min of wall time and
+13 min of processor time.
