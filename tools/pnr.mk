@@ -41,7 +41,7 @@ pnr_synth = mkdir -p $(4) && $(GATESYN) $(SYNTH_TCL) \
 # Layout
 # -----------------------------------------------------------------------------
 
-# $(call pnr_flow,TOP,NETLIST,WORKDIR,CONFIG,SDC,UTILIZATION,HALO)
+# $(call pnr_flow,TOP,NETLIST,WORKDIR,CONFIG,SDC)
 # The stock flow from the synthesized netlist. Its synthesis step only copies
 # the netlist, and -o keeps make from running it again on a later call.
 pnr_flow_results = $(3)/results/asap7/$(1)/base
@@ -52,7 +52,6 @@ pnr_flow = mkdir -p $(call pnr_flow_results,$(1),$(2),$(3)) \
   && { MAKEFLAGS= MAKELEVEL= $(MAKE) --no-print-directory -C $(3) -f $(FLOW_HOME)/Makefile \
        DESIGN_CONFIG=$(abspath $(4)) DESIGN_NAME=$(1) SYNTH_NETLIST_FILES=$(2) \
        WORK_HOME=$(3) OPENROAD_EXE=$(LAYPNR_EXE) NUM_CORES=$(PNR_CORES) \
-       CORE_UTILIZATION=$(6) "MACRO_PLACE_HALO=$(7)" \
        -o $(call pnr_flow_results,$(1),$(2),$(3))/1_2_yosys.v \
        -o $(call pnr_flow_results,$(1),$(2),$(3))/1_2_yosys.sdc \
        > $(3)/flow.log 2>&1; status=$$?; } \
