@@ -37,18 +37,6 @@ PNR_CLOCKS_tx_path     := clk_core_i clk_mac_i
 
 pnr_unit_clocks = $(or $(PNR_CLOCKS_$(1)),$(PNR_CLOCKS))
 
-# Core utilization. The transmit transport needs the longer die edge for its
-# ports, as in the placement check.
-PNR_UTIL              := 40
-PNR_UTIL_tx_transport := 15
-
-pnr_unit_util = $(or $(PNR_UTIL_$(1)),$(PNR_UTIL))
-
-# Macro halo in um
-PNR_HALO := 2 2
-
-pnr_unit_halo = $(or $(PNR_HALO_$(1)),$(PNR_HALO))
-
 .PHONY: pnr pnr-summary pnr-gate pnr-gate-sim pnr-synth-top
 
 # -----------------------------------------------------------------------------
@@ -62,7 +50,7 @@ pnr-synth-unit-%:
 
 pnr-flow-unit-%:
 	@echo "pnr layout bpdc_$*"
-	@$(call pnr_flow,bpdc_$*,$(PNR_OUT)/$*/synth/netlist.v,$(PNR_OUT)/$*/flow,$(PNR_CONFIG),$(SYNTH_SDC),$(call pnr_unit_util,$*),$(call pnr_unit_halo,$*))
+	@$(call pnr_flow,bpdc_$*,$(PNR_OUT)/$*/synth/netlist.v,$(PNR_OUT)/$*/flow,$(PNR_CONFIG),$(SYNTH_SDC))
 
 pnr-equiv-unit-%:
 	@echo "pnr equivalence bpdc_$*"

@@ -2,8 +2,8 @@
 # config.mk : layout of one unit on ASAP7
 # =============================================================================
 
-# DESIGN_NAME, SYNTH_NETLIST_FILES and CORE_UTILIZATION come from the make
-# call, so every unit runs from this one file.
+# DESIGN_NAME and SYNTH_NETLIST_FILES come from the make call, and the
+# settings of each unit are chosen here by its name.
 
 export PLATFORM         = asap7
 export DESIGN_NICKNAME  = $(DESIGN_NAME)
@@ -25,7 +25,21 @@ export ADDITIONAL_LEFS  = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(ma
 export ADDITIONAL_LIBS  = $(foreach macro,$(PNR_MACROS),$(PNR_LIB_DIR)/$(macro).lib)
 export GDS_ALLOW_EMPTY  = fake.*
 
-export MACRO_PLACE_HALO ?= 2 2
+export MACRO_PLACE_HALO = 2 2
+
+# The macro placer packs register file tiles a few um apart, with pin edges
+# facing each other or the back of the next tile. Their 212 pins, 0.144 um
+# apart on M4, then cannot leave the tile and the router fails at the pin
+# edge. These units have their macros placed in columns instead, pins to the
+# core and a channel free of rows beside every pin edge.
+PNR_COLUMN_UNITS = aligner tx_path ctrl crypto tx_transport
+
+ifneq ($(filter $(patsubst bpdc_%,%,$(DESIGN_NAME)),$(PNR_COLUMN_UNITS)),)
+export MACRO_PLACEMENT_TCL = $(abspath $(PNR_CONFIG_DIR)macro_place.tcl)
+export MACRO_CHANNEL       = 8
+export MACRO_ROWS_HALO_X   = $(MACRO_CHANNEL)
+export MACRO_GAP           = 1
+endif
 
 # -----------------------------------------------------------------------------
 # Corners
@@ -41,12 +55,17 @@ export BC_LIB_FILES  = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan, placement and routing
 # -----------------------------------------------------------------------------
 
-export CORE_UTILIZATION  ?= 40
+export CORE_UTILIZATION   = 40
 export CORE_ASPECT_RATIO  = 1
 export CORE_MARGIN        = 2
 export PLACE_DENSITY     ?= 0.60
 
 export HOLD_SLACK_MARGIN  ?= 20
+
+# The transmit transport needs the longer die edge for its ports
+ifeq ($(DESIGN_NAME),bpdc_tx_transport)
+export CORE_UTILIZATION = 15
+endif
 
 # -----------------------------------------------------------------------------
 # Sign-off report
