@@ -30,8 +30,8 @@ export MACRO_PLACE_HALO = 2 2
 # The macro placer packs register file tiles a few um apart, with pin edges
 # facing each other or the back of the next tile. Their 212 pins, 0.144 um
 # apart on M4, then cannot leave the tile and the router fails at the pin
-# edge. These units have their macros placed in columns instead, pins to the
-# core and a channel free of rows beside every pin edge.
+# edge. These units have their macros placed in a ring at the core edge
+# instead, with a channel free of rows beside every pin edge.
 PNR_COLUMN_UNITS = aligner tx_path ctrl crypto tx_transport
 
 ifneq ($(filter $(patsubst bpdc_%,%,$(DESIGN_NAME)),$(PNR_COLUMN_UNITS)),)
@@ -62,9 +62,19 @@ export PLACE_DENSITY     ?= 0.60
 
 export HOLD_SLACK_MARGIN  ?= 20
 
-# The transmit transport needs the longer die edge for its ports
+# The units with many macros get a die whose edge holds all of them in one
+# ring (see macro_place.tcl)
+ifeq ($(DESIGN_NAME),bpdc_tx_path)
+export CORE_UTILIZATION = 24
+endif
+ifeq ($(DESIGN_NAME),bpdc_ctrl)
+export CORE_UTILIZATION = 30
+endif
+ifeq ($(DESIGN_NAME),bpdc_crypto)
+export CORE_UTILIZATION = 28
+endif
 ifeq ($(DESIGN_NAME),bpdc_tx_transport)
-export CORE_UTILIZATION = 15
+export CORE_UTILIZATION = 8
 endif
 
 # -----------------------------------------------------------------------------

@@ -1,12 +1,12 @@
 # =============================================================================
-# macro_place.tcl : macro columns with the pins facing the core
+# macro_place.tcl : macro ring with a channel at every pin edge
 # =============================================================================
 
 # Every macro of the platform has its pins on one vertical edge, on M4. The
-# macros are stacked in columns at the left and right core edges, the pin
-# edge turned to the core and a channel of MACRO_CHANNEL um beside it. The
-# rows are cut back by as much (MACRO_ROWS_HALO_X), so no cell lies in a
-# channel and each pin edge has its own.
+# macros are placed around the core edge, each with a channel of
+# MACRO_CHANNEL um beside its pin edge. The rows are cut back by as much
+# (MACRO_ROWS_HALO_X), so no cell lies in a channel and each pin edge has
+# its own.
 
 set block      [ord::get_db_block]
 set core       [$block getCoreArea]
@@ -53,7 +53,7 @@ foreach inst [$block getInsts] {
 set macros [lmap pair [lsort -dictionary -index 0 $named] {lindex $pair 1}]
 
 # -----------------------------------------------------------------------------
-# Columns
+# Ring of columns and rows
 # -----------------------------------------------------------------------------
 
 proc snap_up {value step} {
@@ -64,53 +64,96 @@ proc snap_down {value step} {
   expr {($value / $step) * $step}
 }
 
-set left_x   [$core xMin]
-set right_x  [$core xMax]
-set column_y [snap_up [$core yMin] $track]
-set side     left
-set y        $column_y
-set placed   0
-
-foreach inst $macros {
-  set master [$inst getMaster]
-  set width  [$master getWidth]
-  set height [$master getHeight]
-
-  # Next column once this one is full, alternating the sides
-  if {$y + $height > [$core yMax]} {
-    if {$side eq "left"} {
-      set left_x [expr {$left_x + $column_width + $channel}]
-      set side right
-    } else {
-      set right_x [expr {$right_x - $column_width - $channel}]
-      set side left
-    }
-    set y $column_y
-  }
-  if {$y == $column_y || $width > $column_width} {
-    set column_width $width
-  }
-
-  # Pins toward the core: a left column shows its pins on the right
-  set native [pin_side $master]
-  if {$side eq "left"} {
-    set x [snap_up $left_x $site_width]
-    set orient [expr {$native eq "right" ? "R0" : "MY"}]
-  } else {
-    set x [snap_down [expr {$right_x - $width}] $site_width]
-    set orient [expr {$native eq "left" ? "R0" : "MY"}]
-  }
-  if {$left_x + $width + $channel > $right_x - $width - $channel} {
-    error "macro columns do not fit the core ([llength $macros] macros)"
-  }
-
-  $inst setOrient $orient
+# Only R0 and MY are used, so a macro at a y on the track pitch keeps its
+# pins on M4 tracks
+proc place_facing {inst x y facing} {
+  set native [pin_side [$inst getMaster]]
+  $inst setOrient [expr {$native eq $facing ? "R0" : "MY"}]
   $inst setLocation $x $y
   $inst setPlacementStatus FIRM
-
-  # The row above starts on an M4 track, so every pin stays on one
-  set y [snap_up [expr {$y + $height + $gap}] $track]
-  incr placed
 }
 
-puts "macro_place: $placed macros in columns, channel $::env(MACRO_CHANNEL) um"
+set max_width  0
+set max_height 0
+foreach inst $macros {
+  set max_width  [expr {max($max_width, [[$inst getMaster] getWidth])}]
+  set max_height [expr {max($max_height, [[$inst getMaster] getHeight])}]
+}
+
+# The left and right columns run the full core height with the pins facing
+# the core, and the top and bottom rows fill the space between them with
+# the pins facing the next macro of the row, so that every channel opens
+# onto the core and no wire has to cross a macro. A further ring inside the
+# first is used only when the first is full.
+set queue  $macros
+set ring   0
+set placed 0
+
+while {[llength $queue] > 0} {
+  set inset_x [expr {$ring * ($max_width + $channel)}]
+  set inset_y [expr {$ring * ($max_height + $channel)}]
+  set left    [expr {[$core xMin] + $inset_x}]
+  set right   [expr {[$core xMax] - $inset_x}]
+  set bottom  [expr {[$core yMin] + $inset_y}]
+  set top     [expr {[$core yMax] - $inset_y}]
+  set row_start [expr {$left + $max_width + $channel}]
+  set row_end   [expr {$right - $max_width - $channel}]
+  if {$row_end - $row_start < $max_width + $channel || $top - $bottom < 3 * $max_height} {
+    error "macros do not fit the core: [llength $queue] of [llength $macros] left in ring $ring"
+  }
+  set before [llength $queue]
+
+  # Left column
+  set y [snap_up $bottom $track]
+  while {[llength $queue] > 0} {
+    set inst [lindex $queue 0]
+    set height [[$inst getMaster] getHeight]
+    if {$y + $height > $top} {
+      break
+    }
+    place_facing $inst [snap_up $left $site_width] $y right
+    set queue [lrange $queue 1 end]
+    set y [snap_up [expr {$y + $height + $gap}] $track]
+  }
+
+  # Top and bottom rows
+  foreach row {top bottom} {
+    set x [snap_up $row_start $site_width]
+    while {[llength $queue] > 0} {
+      set inst [lindex $queue 0]
+      set width [[$inst getMaster] getWidth]
+      set height [[$inst getMaster] getHeight]
+      if {$x + $width + $channel > $row_end} {
+        break
+      }
+      if {$row eq "top"} {
+        set y [snap_down [expr {$top - $height}] $track]
+      } else {
+        set y [snap_up $bottom $track]
+      }
+      place_facing $inst $x $y right
+      set queue [lrange $queue 1 end]
+      set x [snap_up [expr {$x + $width + $channel}] $site_width]
+    }
+  }
+
+  # Right column
+  set y [snap_up $bottom $track]
+  while {[llength $queue] > 0} {
+    set inst [lindex $queue 0]
+    set width [[$inst getMaster] getWidth]
+    set height [[$inst getMaster] getHeight]
+    if {$y + $height > $top} {
+      break
+    }
+    place_facing $inst [snap_down [expr {$right - $width}] $site_width] $y left
+    set queue [lrange $queue 1 end]
+    set y [snap_up [expr {$y + $height + $gap}] $track]
+  }
+
+  set placed [expr {$placed + $before - [llength $queue]}]
+  puts "macro_place: ring $ring holds [expr {$before - [llength $queue]}] macros"
+  incr ring
+}
+
+puts "macro_place: $placed macros in $ring rings, channel $::env(MACRO_CHANNEL) um"
