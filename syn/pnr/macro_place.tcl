@@ -12,8 +12,10 @@ set block      [ord::get_db_block]
 set core       [$block getCoreArea]
 set channel    [ord::microns_to_dbu $::env(MACRO_CHANNEL)]
 set gap        [ord::microns_to_dbu $::env(MACRO_GAP)]
-# M4 track pitch and site width of the platform
+# M4 track pitch, M5 tracks and site width of the platform
 set track      [ord::microns_to_dbu 0.048]
+set m5_offset  [ord::microns_to_dbu 0.012]
+set m5_pitch   [ord::microns_to_dbu 0.048]
 set site_width [ord::microns_to_dbu 0.054]
 
 # -----------------------------------------------------------------------------
@@ -64,13 +66,50 @@ proc snap_down {value step} {
   expr {($value / $step) * $step}
 }
 
+# Signal pin span of a master along x, in its own coordinates
+proc pin_span {master} {
+  set low  [$master getWidth]
+  set high 0
+  foreach mterm [$master getMTerms] {
+    if {[$mterm getSigType] in {POWER GROUND}} {
+      continue
+    }
+    set box [$mterm getBBox]
+    set low  [expr {min($low, [$box xMin])}]
+    set high [expr {max($high, [$box xMax])}]
+  }
+  list $low $high
+}
+
 # Only R0 and MY are used, so a macro at a y on the track pitch keeps its
-# pins on M4 tracks
-proc place_facing {inst x y facing} {
-  set native [pin_side [$inst getMaster]]
-  $inst setOrient [expr {$native eq $facing ? "R0" : "MY"}]
+# pins on M4 tracks. The macro is then moved by whole sites in the
+# direction step (1 or -1) until no M5 track crosses its 24 nm pins. Where
+# one did, the router dropped a via onto the pins and left a spacing
+# violation against the tile's own M4 power strips at nearly every pin.
+proc place_facing {inst x y facing step} {
+  global site_width m5_offset m5_pitch
+  set master [$inst getMaster]
+  set orient [expr {[pin_side $master] eq $facing ? "R0" : "MY"}]
+  lassign [pin_span $master] low high
+  set width [$master getWidth]
+  for {set tries 0} {$tries < $m5_pitch} {incr tries} {
+    if {$orient eq "R0"} {
+      set pin_low  [expr {$x + $low}]
+      set pin_high [expr {$x + $high}]
+    } else {
+      set pin_low  [expr {$x + $width - $high}]
+      set pin_high [expr {$x + $width - $low}]
+    }
+    set next_track [expr {$pin_low + ($m5_offset - $pin_low) % $m5_pitch}]
+    if {$next_track > $pin_high} {
+      break
+    }
+    set x [expr {$x + $step * $site_width}]
+  }
+  $inst setOrient $orient
   $inst setLocation $x $y
   $inst setPlacementStatus FIRM
+  return $x
 }
 
 set max_width  0
@@ -111,7 +150,7 @@ while {[llength $queue] > 0} {
     if {$y + $height > $top} {
       break
     }
-    place_facing $inst [snap_up $left $site_width] $y right
+    place_facing $inst [snap_up $left $site_width] $y right 1
     set queue [lrange $queue 1 end]
     set y [snap_up [expr {$y + $height + $gap}] $track]
   }
@@ -131,7 +170,7 @@ while {[llength $queue] > 0} {
       } else {
         set y [snap_up $bottom $track]
       }
-      place_facing $inst $x $y right
+      set x [place_facing $inst $x $y right 1]
       set queue [lrange $queue 1 end]
       set x [snap_up [expr {$x + $width + $channel}] $site_width]
     }
@@ -146,7 +185,7 @@ while {[llength $queue] > 0} {
     if {$y + $height > $top} {
       break
     }
-    place_facing $inst [snap_down [expr {$right - $width}] $site_width] $y left
+    place_facing $inst [snap_down [expr {$right - $width}] $site_width] $y left -1
     set queue [lrange $queue 1 end]
     set y [snap_up [expr {$y + $height + $gap}] $track]
   }
