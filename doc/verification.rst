@@ -89,7 +89,8 @@ The models attached to the ports are described below.
                     so queued frames arrive at exactly the line rate with the
                     minimum gap. A chosen gap in beats can replace this.
                     ``rx_tuser_i`` can be set on the last beat. A MAC reset
-                    cuts the frame in progress.
+                    cuts the frame in progress. The core cycle of the MAC
+                    edge that takes each frame's last beat is reported.
    MAC transmit     ``tx_tready_i`` always high, high with a chosen
                     percentage, or low for a chosen number of MAC cycles.
                     Each frame is captured with the core cycle of its first
@@ -127,9 +128,9 @@ number is decimal. The messages from Python are given below.
    ``DONE pass|fail text``             Print text as the final line and end
    ==================================  ============================================
 
-The messages to Python are given below. ``TX``, ``IRQ`` and ``PPS`` can
-arrive at any time, and the Python side reads them on a thread of their own
-so that the testbench never blocks on a full pipe.
+The messages to Python are given below. ``TX``, ``IRQ``, ``PPS`` and
+``RXEND`` can arrive at any time, and the Python side reads them on a thread
+of their own so that the testbench never blocks on a full pipe.
 
 .. table:: Messages to the Python side
 
@@ -143,6 +144,10 @@ so that the testbench never blocks on a full pipe.
    ``APBW addr err cycle``             Write result and the completing cycle
    ``IRQ level cycle``                 ``irq_o`` changed
    ``PPS cycle``                       ``pps_o`` rose
+   ``RXEND cycle cut``                 A queued receive frame left the MAC model,
+                                       in queue order. cycle is the core cycle of
+                                       the edge that took its last beat, and cut
+                                       is 1 if a MAC reset cut it
    ==================================  ============================================
 
 The bridge also writes every frame that is not aborted into a pcap file with
@@ -231,23 +236,30 @@ in phase 0 and polls KEY_STATUS until BUSY is clear, and CTRL.CLEAR stays 0.
 Keys are drawn from the seed. Only the tests of clear-text mode
 (``clear_refused`` and ``sealed``) set CTRL.CLEAR.
 
-A station seals its records with its own epoch and sequence in the key
-phase it is given, keeps every packet it sent, and answers each NAK at once
-by resending the sequences it lists, and with the tail flag every sequence
+A station seals its records with its own epoch and sequence in the key phase
+it is given, keeps every packet it sent, and answers each NAK at once by
+resending the sequences it lists, and with the tail flag every sequence
 after ack high. A channel between the stations and the port can drop,
 duplicate and reorder packets with seeded probabilities. Resends go straight
 to the port. Every intact packet that reaches the port, resends included, is
-also handed to the model at that moment. A control center collects the
-block's packets addressed to it and sends sealed acks and NAKs of its own.
-Every packet the block sends is opened by its peer with the key of the phase
-its header names, and a tag that does not check fails the test. Each peer
-keeps the keys its phases held before, so a packet sealed before a rekey
-still opens.
+also handed to the model with the cycle in which the port takes its last
+beat, and the model takes it at the PHC of that cycle, after every close due
+by then. A packet cut by a MAC reset, or still on the wire when the model is
+reset, is not taken. A control center collects the block's packets addressed
+to it and sends sealed acks and NAKs of its own. Every packet the block
+sends is opened by its peer with the key of the phase its header names, and
+a tag that does not check fails the test. Each peer keeps the keys its
+phases held before, so a packet sealed before a rekey still opens.
 
 The bench advances simulated time in steps that end at each slot close the
-model predicts, so every packet sent before a deadline reaches the model
-before the close. Tests keep a margin of at least 1 µs between a packet's
-arrival and a deadline.
+model predicts. The tests keep a margin of at least 1 µs between a packet's
+last beat, or a register write, and a close, except the deadline tests. These
+put a packet or a write inside the window of section Records at a close of
+the specification's aligner chapter, or of section Events at a slot close of
+the block interface. There the model holds its closes until the block's
+counters or frames show the side that the block took, and takes the event on
+that side. Outside the window the model takes the side that the rule gives,
+and a block that took the other fails the test.
 
 Comparison
 ----------
@@ -366,6 +378,20 @@ of each failure.
                                                   and kept by a refused enable
    Cut sealed packet     gcm_cut_mac              MAC reset at a seeded point inside a sealed     passes
                                                   packet, the same sequence intact afterwards
+   Records at a close    deadline_short           24 one-record packets whose last beat steps     passes
+                                                  across the real-time deadline and 24 across
+                                                  the settled horizon, to 40 cycles past each
+                                                  window, both frames against the model, a
+                                                  record measured in the real-time frame
+                                                  exactly when not marked late in the settled
+                                                  one, each stream once per frame, every lead
+                                                  within 480 cycles, counters
+   Writes at a close     deadline_variants_short  Stream disable, destination disable, key      passes
+                                                  phase of the backup and a backward PHC step,
+                                                  each at three offsets from 40 cycles before
+                                                  its window to 40 cycles after it, frames
+                                                  against the model, one lead per slot, every
+                                                  lead within 480 cycles
    ====================  =======================  ==============================================  ==========
 
 The settled stream tests below are in ``dv/tests/bpdc_tests_settled.py``.
@@ -467,6 +493,96 @@ only with ``make test-top-long``.
                     drop
    slot_map_full    slot_map with eight slots at each rate                       passes
    ===============  ===========================================================  ==========
+
+The sustained line-rate tests below are in ``dv/tests/bpdc_tests_rate.py``
+and run at the default build sizes (512 streams, a 512 KiB ring and 1,024
+descriptors), because a settled frame of 512 records does not fit the 64 KiB
+ring of the other tests. In each slot of 200 µs (10 per second of a 2 ms
+base) every stream sends one sealed one-record packet, and the 512 packets
+arrive back to back at 10 Gb/s in 99.1 µs. The primary's real-time and
+settled streams are enabled. The real-time deadline falls 50 µs and the
+settled horizon 20 µs into a later slot's burst, so both closes and their
+sealing share the AES pipeline and the record store with the ingress. Each
+copy of a record takes about 113 ns of port time, so the two copies fill
+about 116 µs of every slot and the acks to the stations about 47 µs more.
+Four copies and the acks would need about 278 µs, more than the slot, and the
+specification then drops the real-time copies that have not started at the
+next deadline, so the backup stays disabled. The arrival watchdog spans two
+periods and the retransmit timeout three, so that neither end resends a
+packet that is only waiting at the port.
+
+.. table:: Line-rate tests
+
+   ==================  ========================================================  ==========
+   Test                Checked                                                   Status
+   ==================  ========================================================  ==========
+   line_rate_settled   Two slots of bursts: every real-time and settled frame    passes
+                       against the model, the sender rules with no resend,
+                       no receive, hold buffer, record store, real-time,
+                       abandon, skip or ack drop, receive, transport and
+                       transmit counters, DEST_TX_COUNT, ``tx_tready_i`` high
+                       throughout
+   line_rate_long      The same over ten slots (``make test-line-rate-long``,    passes
+                       outside CI)
+   ==================  ========================================================  ==========
+
+The transmit-side tests below are in ``dv/tests/bpdc_tests_cover_tx.py`` and
+in the default set. They hold ``tx_tready_i`` low for chosen stretches
+(``TREADY stall``) so that buffers of the transmit side fill, and they check
+each outcome against the specification as well as reaching the cover points
+that the other tests leave unreached. Real-time copies that may be dropped
+are compared with ``compare_with_drops``: every copy on the wire must equal
+the model's, the copies of a slot on the wire must be a prefix of its
+sealing order, and the missing copies must lie between CNT_OB_RT_DROP and
+twice that count, because the path counts each dropped copy and the builder
+each discarded segment, which misses a copy at both destinations.
+
+.. table:: Transmit-side tests
+
+   ===================  ========================================================  ===============
+   Test                 Checked                                                   Status
+   ===================  ========================================================  ===============
+   cover_tx_table       Backup center silent at MTU 240, so the descriptor        passes
+                        table bounds its entries, retransmit timeout of 6 µs,
+                        3 µs stalls around twelve settled closes: both
+                        real-time streams and the primary's settled stream
+                        against the model, resends identical to the first send,
+                        then eight back-to-back acks of the backup's ranges
+                        reaching the port as a close is sealed, none dropped,
+                        nothing sent after its ack, counters
+   cover_tx_ring        The same at MTU 600 with only the settled streams on,     fails (acked
+                        so ring room bounds the backup's entries, and four        entries resent
+                        110 µs stalls that hold the read of a resend of the       after skips,
+                        backup's oldest entry while five settled closes append:   known issue)
+                        skips counted in CNT_TT_BUF_FULL and equal to the
+                        sequences never sent
+   cover_tx_both_rings  Both destinations' settled streams at MTU 600 with 2 µs   passes
+                        stalls while the settled frames are sealed, then NAKs
+                        of both centers' three newest sequences, once in a
+                        stall and once behind a close's real-time copies:
+                        every frame against the model, each NAKed entry sent
+                        again unchanged, no abandon, skip or give-up
+   cover_tx_host_share  A host frame queued in a 4 µs stall while acks to the     passes
+                        stations wait leaves within 16 frames and unchanged,
+                        then ten pairs of core resets 2 to 30 cycles apart,
+                        the first cutting an open host frame: one abort beat
+                        each, CNT_TX_ABORT 1 while the second reset comes
+                        before the report and 0 once it comes after
+   cover_tx_rt_overrun  210 to 240 per second of a 1 ms base at MTUs of one,     fails (timer
+                        two and three records, twelve settings of three slots     wheel assertion
+                        each, so the real-time copies of a slot need more port    a_close_hold,
+                        time than the 4.17 to 4.76 µs period: copies on the       known issue)
+                        wire exact and a prefix of the sealing order, drops
+                        counted, IRQ_RT_DROP set. Leads are counted but not
+                        required, because the specification bounds the lead
+                        only for periods of 9,600 ns and more
+   cover_tx_stalled_    The MAC stalls from 100 ns after each of eight            fails (a later
+   deadline             deadlines until 300 to 1,000 ns before the next, so the   segment leaves
+                        primary's lead is held in its push while the other        without the
+                        copies wait, and the next copy is sealed as the next      lead, known
+                        deadline falls: copies on the wire exact and a prefix     issue)
+                        of the sealing order, drops counted
+   ===================  ========================================================  ===============
 
 The substitution tests below are also in the default set. Their phasors
 are compared within 2,048 LSB of the float64 model, and every other field
@@ -698,6 +814,11 @@ its log and capture under ``$(BUILD)/top`` and ends with the line
    ``test-top``             Model checks and every test of the default set, seed 1
    ``test-top-long``        The long tests
    ``top-NAME``             One test
+   ``test-deadline``        ``deadline_sweep`` (300 packets across each close),
+                            ``deadline_ahead`` (100 packets with two records
+                            ahead of the probe's) and ``deadline_variants`` (40
+                            offsets of each write), with the offsets at which
+                            each side was seen
    ``top-latency-seeds``    The latency test over the seeds of
                             ``TOP_LATENCY_SEEDS`` (1 to 5), with the range of
                             each destination over all of them
@@ -709,6 +830,25 @@ its log and capture under ``$(BUILD)/top`` and ends with the line
    ``coverage``             ``coverage-top``, then the check of the targets
    ``vl-NAME``              One test under Verilator
    =======================  ======================================================
+
+The deadline tests take the environment variables below. In the measuring
+mode every event goes to the side that the block took, so the sweep maps
+where the side changes, and the windows are not checked.
+
+.. table:: Environment of the deadline tests
+
+   ==============================  ================================================
+   Variable                        Effect
+   ==============================  ================================================
+   BPDC_DEADLINE_POINTS            Packets across each close in ``deadline_sweep``
+                                   (300), and three times the packets of
+                                   ``deadline_ahead``
+   BPDC_DEADLINE_VARIANT_POINTS    Offsets of each write in ``deadline_variants``
+                                   (40)
+   BPDC_DEADLINE_MEASURE           1 for the measuring mode
+   BPDC_DEADLINE_RANGES            Offsets swept in the measuring mode, as
+                                   name:first:last separated by commas
+   ==============================  ================================================
 
 The build is the one below unless ``TOP_PARAMS`` is given.
 
