@@ -31,8 +31,10 @@ export MACRO_PLACE_HALO = 2 2
 # facing each other or the back of the next tile. Their 212 pins, 0.144 um
 # apart on M4, then cannot leave the tile and the router fails at the pin
 # edge. These units have their macros placed in a ring at the core edge
-# instead, with a channel free of rows beside every pin edge.
-PNR_COLUMN_UNITS = aligner tx_path ctrl crypto tx_transport
+# instead, with a channel free of rows beside every pin edge. The timer
+# wheel joined them after the placer put an M5 track across the pins of
+# one of its tiles, which left 290 violations there.
+PNR_COLUMN_UNITS = aligner tx_path ctrl crypto tx_transport timer_wheel
 
 ifneq ($(filter $(patsubst bpdc_%,%,$(DESIGN_NAME)),$(PNR_COLUMN_UNITS)),)
 export MACRO_PLACEMENT_TCL = $(abspath $(PNR_CONFIG_DIR)macro_place.tcl)
