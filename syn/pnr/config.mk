@@ -34,9 +34,9 @@ export MACRO_PLACE_HALO = 2 2
 # instead, with a channel free of rows beside every pin edge. The timer
 # wheel joined them after the placer put an M5 track across the pins of
 # one of its tiles, which left 290 violations there.
-PNR_COLUMN_UNITS = aligner tx_path ctrl crypto tx_transport timer_wheel
+PNR_RING_UNITS = aligner tx_path ctrl crypto tx_transport timer_wheel
 
-ifneq ($(filter $(patsubst bpdc_%,%,$(DESIGN_NAME)),$(PNR_COLUMN_UNITS)),)
+ifneq ($(filter $(patsubst bpdc_%,%,$(DESIGN_NAME)),$(PNR_RING_UNITS)),)
 export MACRO_PLACEMENT_TCL = $(abspath $(PNR_CONFIG_DIR)macro_place.tcl)
 export MACRO_CHANNEL       = 8
 export MACRO_ROWS_HALO_X   = $(MACRO_CHANNEL)
