@@ -374,8 +374,8 @@ there, each fixed in the design or listed in the known issues.
    * - RR-17
      - high
      - Three units fail routing beside the register-file macros (transmit path, control unit, aligner), and the transmit transport and crypto unit were not laid out
-     - Open, listed in the known issues (a floorplan with pin-side channels, or another tile for the one-read-one-write RAMs)
-     - make pnr
+     - The register-file tiles are placed in one ring at the core edge with their pins facing the core, an 8 um channel cut from the rows at every pin edge and no M5 track across a pin. Every unit now routes with no violation. The transmit path (hold at its input ports) and the transmit transport (setup from its input ports) still fail timing alone and are listed in the known issues
+     - make pnr-unit-aligner, pnr-unit-tx_path, pnr-unit-ctrl, pnr-unit-crypto, pnr-unit-tx_transport
    * - RR-18
      - medium
      - The synthesized top at the layout size, run from X with traffic, drives tx_tvalid_o unknown after about 19,900 cycles
