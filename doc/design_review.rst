@@ -304,7 +304,7 @@ there, each fixed in the design or listed in the known issues.
    * - RR-3
      - high
      - The resend offer register kept the descriptor of a freed entry, so once its slot was reused and marked, a take sent the old entry's ring words with its length
-     - A held or in-flight resend descriptor is dropped when its slot is allocated again; assertion on every take
+     - A held resend descriptor is dropped when its slot is allocated again, and no allocation meets a resend read in flight; assertions on every take and every allocation
      - test-tx_transport (resend offer of a reused slot, and the buffer alone), bind files in every top-level run
    * - RR-4
      - high

@@ -156,9 +156,13 @@ Each offer carries the frame's length in bytes for the wire guard. The offer
 is checked against the flags in the cycle it is taken, so an entry freed after
 it was offered is never sent. A resend offer always describes the current
 entry of its table slot. When the slot is allocated to a new entry, the held
-resend descriptor of that slot and any read of it still in the descriptor RAM
-are dropped in that cycle, and the search loads the new entry's descriptor
-once the entry is marked for resend. Taking an offer sets sent, clears resend
+resend descriptor of that slot is dropped in that cycle, and the search loads
+the new entry's descriptor once the entry is marked for resend. A read of the
+slot's descriptor that is still in the descriptor RAM never meets that
+allocation. The slot's previous entry lies TX_ENTRIES behind head, so the
+abandon rule has passed it before the walk that follows the last commit
+ends, and that walk holds the grant for longer than a read takes. An
+assertion checks this in every simulation. Taking an offer sets sent, clears resend
 and starts the read, and the entry stays pinned until its last word has been
 read. A resend of an entry that is already being read is taken after that read
 ends.

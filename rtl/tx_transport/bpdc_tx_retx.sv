@@ -281,12 +281,10 @@ module bpdc_tx_retx
   logic                     turn_q;
   logic  [READ_LATENCY-1:0] desc_pipe_q;
   logic  [READ_LATENCY-1:0] desc_kind_q;
-  logic  [READ_LATENCY-1:0] desc_stale_q;
   logic  [       SlotW-1:0] desc_slot_pipe_q [READ_LATENCY];
   logic  [            31:0] desc_entry_pipe_q[READ_LATENCY];
   logic                     first_ready;
   logic  [       SlotW-1:0] alloc_slot;
-  logic                     rs_arrive;
   logic                     rs_load;
   logic                     rs_stale;
   logic                     rs_valid_q;
@@ -318,31 +316,27 @@ module bpdc_tx_retx
 
   assign window_open = ({1'b0, in_flight} < window_q);
 
-  // A slot changes occupant only when it is allocated, so a resend descriptor
-  // of that slot, held or still in the RAM pipeline, is dropped there. Kept,
-  // it would pass the flag check as soon as the new occupant is marked.
+  // A slot changes occupant only when it is allocated, so a held resend
+  // descriptor of that slot is dropped there. Kept, it would pass the flag
+  // check as soon as the new occupant is marked. A read still in the RAM
+  // pipeline never meets the allocation of its slot: the slot's last entry
+  // is freed and passed by drop before the abandon rule ends its walk, and
+  // the walk holds the grant for longer than the read takes.
   assign alloc_slot = slot_of(head_q);
-  assign rs_arrive = desc_pipe_q[READ_LATENCY-1] && !desc_kind_q[READ_LATENCY-1];
-  assign rs_load    = rs_arrive && !desc_stale_q[READ_LATENCY-1]
-                    && !(alloc_i && (alloc_slot == desc_slot_pipe_q[READ_LATENCY-1]));
-  assign rs_stale = alloc_i && rs_valid_q && (alloc_slot == rs_slot_q);
+  assign rs_load    = desc_pipe_q[READ_LATENCY-1] && !desc_kind_q[READ_LATENCY-1];
+  assign rs_stale   = alloc_i && rs_valid_q && (alloc_slot == rs_slot_q);
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      turn_q       <= 1'b0;
-      desc_pipe_q  <= '0;
-      desc_kind_q  <= '0;
-      desc_stale_q <= '0;
-      rs_valid_q   <= 1'b0;
-      fs_valid_q   <= 1'b0;
+      turn_q      <= 1'b0;
+      desc_pipe_q <= '0;
+      desc_kind_q <= '0;
+      rs_valid_q  <= 1'b0;
+      fs_valid_q  <= 1'b0;
     end else begin
-      turn_q          <= !turn_q;
-      desc_pipe_q     <= READ_LATENCY'({desc_pipe_q, desc_re});
-      desc_kind_q     <= READ_LATENCY'({desc_kind_q, turn_q});
-      desc_stale_q[0] <= alloc_i && (alloc_slot == desc_raddr);
-      for (int i = 1; i < READ_LATENCY; i++) begin
-        desc_stale_q[i] <= desc_stale_q[i-1] || (alloc_i && (alloc_slot == desc_slot_pipe_q[i-1]));
-      end
+      turn_q      <= !turn_q;
+      desc_pipe_q <= READ_LATENCY'({desc_pipe_q, desc_re});
+      desc_kind_q <= READ_LATENCY'({desc_kind_q, turn_q});
       if (rs_load) begin
         rs_valid_q <= 1'b1;
       end else if (take_rs || rs_stale) begin
@@ -642,6 +636,20 @@ module bpdc_tx_retx
 
   `BPDC_ASSERT(a_resend_desc_current, !take_rs || (rs_desc_q == desc_last_q[rs_slot_q]), clk_i,
                rst_n_i)
+
+  // Resend read in flight whose slot is allocated, from the issue to the load
+  logic resend_read_hit;
+
+  always_comb begin
+    resend_read_hit = desc_re && !turn_q && (desc_raddr == alloc_slot);
+    for (int i = 0; i < READ_LATENCY; i++) begin
+      if (desc_pipe_q[i] && !desc_kind_q[i] && (desc_slot_pipe_q[i] == alloc_slot)) begin
+        resend_read_hit = 1'b1;
+      end
+    end
+  end
+
+  `BPDC_ASSERT(a_resend_read_current, !(alloc_i && resend_read_hit), clk_i, rst_n_i)
 `endif
 
   `BPDC_COVER(c_abandon, walk_abandon, clk_i, rst_n_i)
@@ -650,6 +658,5 @@ module bpdc_tx_retx
               rst_n_i)
   `BPDC_COVER(c_gate, gate && fs_valid_q, clk_i, rst_n_i)
   `BPDC_COVER(c_resend_stale, rs_stale, clk_i, rst_n_i)
-  `BPDC_COVER(c_resend_read_stale, rs_arrive && !rs_load, clk_i, rst_n_i)
 
 endmodule

@@ -5,11 +5,12 @@
 module bpdc_tx_retx_sva
   import bpdc_pkg::*;
 #(
-    parameter int unsigned TX_ENTRIES  = 1024,
-    parameter int unsigned SlotW       = 10,
-    parameter int unsigned DescW       = 27,
-    parameter int unsigned GroupW      = 4,
-    parameter int unsigned GroupBits   = 64
+    parameter int unsigned TX_ENTRIES   = 1024,
+    parameter int unsigned READ_LATENCY = 1,
+    parameter int unsigned SlotW        = 10,
+    parameter int unsigned DescW        = 27,
+    parameter int unsigned GroupW       = 4,
+    parameter int unsigned GroupBits    = 64
 ) (
     input logic                  clk_i,
     input logic                  rst_n_i,
@@ -38,7 +39,10 @@ module bpdc_tx_retx_sva
     input logic                  take_rs,
     input logic                  take_fs,
     input logic [     SlotW-1:0] rs_slot_q,
-    input logic [     DescW-1:0] take_desc
+    input logic [     DescW-1:0] take_desc,
+    input logic                  desc_re,
+    input logic                  turn_q,
+    input logic [     SlotW-1:0] desc_raddr
 );
 
   // ===========================================================================
@@ -154,14 +158,52 @@ module bpdc_tx_retx_sva
                    !take || (live_q[take_slot] && take_desc == committed[take_slot]))
   else $error("%m: a_never_sent_after_free");
 
+  // ===========================================================================
+  // Resend reads against allocations
+  // ===========================================================================
+
+  // A resend descriptor read is in flight from its issue until it loads,
+  // READ_LATENCY cycles later. No allocation may take its slot meanwhile.
+  logic [READ_LATENCY-1:0] flight_q;
+  logic [     SlotW-1:0]   flight_slot_q[READ_LATENCY];
+  logic                    resend_issue;
+  logic                    flight_hit;
+
+  assign resend_issue = desc_re && !turn_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      flight_q <= '0;
+    end else begin
+      flight_q <= READ_LATENCY'({flight_q, resend_issue});
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    flight_slot_q[0] <= desc_raddr;
+    for (int i = 1; i < READ_LATENCY; i++) flight_slot_q[i] <= flight_slot_q[i-1];
+  end
+
+  always_comb begin
+    flight_hit = resend_issue && (desc_raddr == head_q[SlotW-1:0]);
+    for (int i = 0; i < READ_LATENCY; i++) begin
+      if (flight_q[i] && flight_slot_q[i] == head_q[SlotW-1:0]) flight_hit = 1'b1;
+    end
+  end
+
+  a_resend_read_not_reused :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i) !(alloc_i && flight_hit))
+  else $error("%m: a_resend_read_not_reused");
+
 endmodule
 
 bind bpdc_tx_retx bpdc_tx_retx_sva #(
-    .TX_ENTRIES(TX_ENTRIES),
-    .SlotW     (SlotW),
-    .DescW     ($bits(desc_t)),
-    .GroupW    (GroupW),
-    .GroupBits (GroupBits)
+    .TX_ENTRIES  (TX_ENTRIES),
+    .READ_LATENCY(READ_LATENCY),
+    .SlotW       (SlotW),
+    .DescW       ($bits(desc_t)),
+    .GroupW      (GroupW),
+    .GroupBits   (GroupBits)
 ) u_free_sva (
     .clk_i       (clk_i),
     .rst_n_i     (rst_n_i),
@@ -190,5 +232,8 @@ bind bpdc_tx_retx bpdc_tx_retx_sva #(
     .take_rs     (take_rs),
     .take_fs     (take_fs),
     .rs_slot_q   (rs_slot_q),
-    .take_desc   (take_desc)
+    .take_desc   (take_desc),
+    .desc_re     (desc_re),
+    .turn_q      (turn_q),
+    .desc_raddr  (desc_raddr)
 );

@@ -7,7 +7,8 @@ module bpdc_tx_transport_fv
 #(
     parameter int unsigned WINDOW     = 8,
     parameter int unsigned RETX_BYTES = 65536,
-    parameter int unsigned TX_ENTRIES = 128
+    parameter int unsigned TX_ENTRIES   = 128,
+    parameter int unsigned READ_LATENCY = 1
 ) (
     input logic                   clk_i,
     input logic                   rst_n_i,
@@ -141,12 +142,13 @@ module bpdc_tx_transport_fv
   // Unit under proof
   // ===========================================================================
 
-  // The proof keeps a one-cycle RAM read, so its depth covers whole sends
+  // The bounded proof takes a one-cycle RAM read, so its depth covers whole
+  // sends. The unbounded attempts take the default read of four cycles.
   bpdc_tx_transport #(
       .WINDOW      (WINDOW),
       .RETX_BYTES  (RETX_BYTES),
       .TX_ENTRIES  (TX_ENTRIES),
-      .READ_LATENCY(1)
+      .READ_LATENCY(READ_LATENCY)
   ) u_dut (
       .clk_i            (clk_i),
       .rst_n_i          (rst_n_i),
@@ -327,6 +329,24 @@ module bpdc_tx_transport_fv
     end
     if (rst_n_i && freed_q) begin
       a_never_sent_after_free : assert (!watch_take);
+    end
+  end
+
+  // No allocation takes the slot of a resend descriptor read in flight, from
+  // its issue to its load
+  logic resend_read_hit;
+
+  always_comb begin
+    resend_read_hit = u_dut.g_dest[0].u_retx.desc_re && !u_dut.g_dest[0].u_retx.turn_q
+                   && (u_dut.g_dest[0].u_retx.desc_raddr == head_slot);
+    for (int i = 0; i < READ_LATENCY; i++) begin
+      if (u_dut.g_dest[0].u_retx.desc_pipe_q[i] && !u_dut.g_dest[0].u_retx.desc_kind_q[i]
+          && (u_dut.g_dest[0].u_retx.desc_slot_pipe_q[i] == head_slot)) begin
+        resend_read_hit = 1'b1;
+      end
+    end
+    if (rst_n_i) begin
+      a_resend_read_not_reused : assert (!(u_dut.g_dest[0].u_retx.alloc_i && resend_read_hit));
     end
   end
 
