@@ -61,7 +61,7 @@ The table lists every drawn mutant and its last result.
    41, "tx_transport", "rtl/tx_transport/bpdc_tx_retx_timer.sv:52", "assign exp_take = exp_i && !(arm_pend_q && !arm_cancel_q);", "assign exp_take = exp_i || !(arm_pend_q && !arm_cancel_q);", "test-tx_transport", "killed"
    42, "tx_transport", "rtl/tx_transport/bpdc_tx_retx_walk.sv:137", "if (base_pipe_q[READ_LATENCY-1] && !base_walk_q[READ_LATENCY-1] && !(alloc_i && empty)) begin", "if (base_pipe_q[READ_LATENCY-1] && base_walk_q[READ_LATENCY-1] && !(alloc_i && empty)) begin", "test-tx_transport", "survived"
    43, "tx_transport", "rtl/tx_transport/bpdc_tx_retx_search.sv:71", "group_hit[Groups] = |(resend_q[tail_group*GroupBits+:GroupBits] & ~tail_high_mask);", "group_hit[Groups] = |(resend_q[tail_group*GroupBits+:GroupBits] | ~tail_high_mask);", "test-tx_transport", "killed"
-   44, "tx_transport", "rtl/tx_transport/bpdc_tx_retx.sv:392", "assign take      = take_rs || take_fs;", "assign take      = take_rs && take_fs;", "test-tx_transport", "killed"
+   44, "tx_transport", "rtl/tx_transport/bpdc_tx_retx.sv:393", "assign take      = take_rs || take_fs;", "assign take      = take_rs && take_fs;", "test-tx_transport", "killed"
    45, "tx_path", "rtl/tx_path/bpdc_tx_framer.sv:551", "assign idle_o         = (state_q == FR_IDLE);", "assign idle_o         = (state_q != FR_IDLE);", "test-tx_path", "killed"
    46, "tx_path", "rtl/tx_path/bpdc_tx_framer.sv:239", "ip_len_q <= {1'b0, words, 3'd0} + 16'd28;", "ip_len_q <= {1'b1, words, 3'd0} + 16'd28;", "test-tx_path", "killed"
    47, "out_builder", "rtl/out_builder/bpdc_out_builder.sv:129", "assign sub_take = sub_valid_i && sub_ready_o;", "assign sub_take = sub_valid_i || sub_ready_o;", "test-out_builder", "killed"

@@ -106,6 +106,7 @@ module bpdc_tx_retx
   // ===========================================================================
 
   logic [          31:0] head_q;
+  logic [          31:0] head_next_q;
   logic [          31:0] send_q;
   logic [          31:0] tail_q;
   logic [          31:0] drop;
@@ -567,9 +568,12 @@ module bpdc_tx_retx
   // last commit, so it is skipped only for a read that holds the ring
   assign busy = filling_q || walk_busy || tail_move;
 
+  // The next head is kept in a register, so the allocation, which comes
+  // from the request port in its own cycle, only selects it
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       head_q      <= '0;
+      head_next_q <= 32'd1;
       send_q      <= '0;
       tail_q      <= '0;
       filling_q   <= 1'b0;
@@ -577,7 +581,8 @@ module bpdc_tx_retx
       ring_head_q <= '0;
     end else begin
       if (alloc_i) begin
-        head_q      <= head_q + 32'd1;
+        head_q      <= head_next_q;
+        head_next_q <= head_next_q + 32'd1;
         filling_q   <= 1'b1;
         fill_base_q <= ring_head_q;
       end
@@ -623,6 +628,7 @@ module bpdc_tx_retx
       !(app_valid_i && reading) || (32'(RingAddrW'(fill_base_q + RingAddrW'(app_word_i) - read_base)) >= 32'(read_words)),
       clk_i, rst_n_i)
   `BPDC_ASSERT(a_gate, !take_fs || !gate, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_head_next, head_next_q == head_q + 32'd1, clk_i, rst_n_i)
 
   // Descriptor last committed to each slot
 `ifndef BPDC_NO_SVA
