@@ -83,13 +83,14 @@ module bpdc_tx_retx_ack
           ranges: pkt_i.ranges
       };
 
+  // A packet that finds the queue full is dropped, never pushed
   bpdc_fifo_sync #(
       .WIDTH($bits(ack_pkt_t)),
       .DEPTH(QueueDepth)
   ) u_queue (
       .clk_i  (clk_i),
       .rst_n_i(rst_n_i),
-      .push_i (pkt_valid_i),
+      .push_i (pkt_valid_i && !queue_full),
       .wdata_i(pkt_in),
       .full_o (queue_full),
       .pop_i  (pop),

@@ -1246,6 +1246,50 @@ module bpdc_tx_transport_tb
     wait_sends(100);
   endtask
 
+  // Acks at one per cycle fill the ack queue of four packets, the rest are
+  // dropped and counted, and only the entries of the queued acks are freed
+  task automatic case_ack_queue_full();
+    bit stored;
+    int drops;
+    int drops_prior;
+    int resends_prior;
+    current = "ack queue full";
+    do_reset();
+    write_epoch(32'h0000_0900);
+    set_window(Entries);
+    sched_on = 1;
+    for (int i = 0; i < 12; i++) begin
+      append(0, 234, stored);
+      check(stored, "entry stored");
+    end
+    wait_sends(6000);
+    sched_on = 0;
+    wait_sends(200);
+    check(count_sent(0, 0) == 12, "twelve entries sent");
+
+    drops_prior = events[CNT_TT_CTL_DROP];
+    for (int i = 0; i < 12; i++) begin
+      send_ctl(0, PTYPE_ACK, cfg_dest[0].settled_stream, ctl_epoch[0], ctl_seq_next[0],
+               32'h0000_0900, ent[0][i].seq, no_ranges(), 1'b0);
+      ctl_seq_next[0]++;
+    end
+    wait_sends(600);
+    drops = events[CNT_TT_CTL_DROP] - drops_prior;
+    check(drops > 0 && drops < 12, $sformatf("%0d of twelve acks dropped", drops));
+
+    // The entries of the dropped acks stay live, and a tail NAK resends them
+    resends_prior = count_sent(0, 1);
+    send_ctl(0, PTYPE_NAK, cfg_dest[0].settled_stream, ctl_epoch[0], ctl_seq_next[0],
+             32'h0000_0900, 32'hffff_ffff, no_ranges(), 1'b1);
+    ctl_seq_next[0]++;
+    sched_on = 1;
+    wait_sends(6000);
+    check(count_sent(0, 1) - resends_prior == drops, $sformatf(
+          "resends after the tail NAK %0d want %0d", count_sent(0, 1) - resends_prior, drops));
+    sched_on = 0;
+    wait_sends(100);
+  endtask
+
   // A resend offer held for a slot whose entry was given up must not come back
   // for the slot's next occupant
   task automatic case_reused_slot_resend();
@@ -1387,6 +1431,7 @@ module bpdc_tx_transport_tb
     case_ring_reclaim();
     case_resend_order();
     case_reused_slot_resend();
+    case_ack_queue_full();
 
     current = "reset";
     @(negedge clk);
