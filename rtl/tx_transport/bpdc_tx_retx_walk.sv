@@ -98,6 +98,7 @@ module bpdc_tx_retx_walk
   logic  [READ_LATENCY-1:0] base_walk_q;
   logic                     tail_read_due;
   logic                     walk_read;
+  logic                     walk_read_newer;
   logic  [   RingAddrW-1:0] ring_tail_q;
   logic  [   RingAddrW-1:0] drop_base_q;
   logic                     walk_abandon;
@@ -106,10 +107,15 @@ module bpdc_tx_retx_walk
   logic  [     RingAddrW:0] drop_free;
   logic                     force_walk;
 
-  assign tail_read_due = !empty && (tail_read_q != tail_i);
-  assign walk_read     = (walk_q == WALK_READ);
-  assign base_re       = walk_read || tail_read_due;
-  assign base_raddr    = walk_read ? slot_of(drop_q) : slot_of(tail_i);
+  assign tail_read_due   = !empty && (tail_read_q != tail_i);
+  assign walk_read       = (walk_q == WALK_READ);
+
+  // When drop follows the tail during a read, the walk reads again, and the
+  // earlier read lands first. Only the newest read is taken, so a decision
+  // never pairs drop with the first ring word of an older entry.
+  assign walk_read_newer = (base_walk_q & ~(READ_LATENCY'(1) << (READ_LATENCY - 1))) != '0;
+  assign base_re         = walk_read || tail_read_due;
+  assign base_raddr      = walk_read ? slot_of(drop_q) : slot_of(tail_i);
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -175,7 +181,7 @@ module bpdc_tx_retx_walk
         end
         WALK_READ: walk_q <= WALK_WAIT;
         WALK_WAIT: begin
-          if (base_walk_q[READ_LATENCY-1]) begin
+          if (base_walk_q[READ_LATENCY-1] && !walk_read_newer) begin
             drop_base_q <= base_rdata;
             walk_q      <= WALK_DECIDE;
           end
@@ -212,5 +218,24 @@ module bpdc_tx_retx_walk
   `BPDC_ASSERT_KNOWN(a_walk_known, walk_q, clk_i, rst_n_i)
   `BPDC_ASSERT_KNOWN(a_drop_known, drop_q, clk_i, rst_n_i)
   `BPDC_ASSERT(a_abandon_decided, !walk_abandon || (walk_q == WALK_DECIDE), clk_i, rst_n_i)
+
+  // Slot of each walk read, so the base taken for a decision is drop's own
+`ifndef BPDC_NO_SVA
+  logic [SlotW-1:0] walk_slot_q[READ_LATENCY];
+
+  always_ff @(posedge clk_i) begin
+    walk_slot_q[0] <= slot_of(drop_q);
+    for (int i = 1; i < READ_LATENCY; i++) begin
+      walk_slot_q[i] <= walk_slot_q[i-1];
+    end
+  end
+
+  logic base_taken;
+
+  assign base_taken = (walk_q == WALK_WAIT) && base_walk_q[READ_LATENCY-1] && !walk_read_newer;
+
+  `BPDC_ASSERT(a_base_of_drop, !base_taken || (walk_slot_q[READ_LATENCY-1] == slot_of(drop_q)),
+               clk_i, rst_n_i)
+`endif
 
 endmodule
