@@ -498,4 +498,7 @@ from a random register state (``make test-tx_transport``).
    M4, M5 of the message model  Acks 2^31 away from the entries free nothing, and
                                 an old-epoch ack of sequence 0 leaves the new
                                 epoch's entry 0 to the timeout
+   Ack queue full               Twelve acks in twelve cycles, the drops counted in
+                                CNT_TT_CTL_DROP, and a tail NAK then resends
+                                exactly as many entries as acks were dropped
    ===========================  ===================================================
