@@ -16,12 +16,17 @@ FORMAL_RUNS := $(foreach p,$(PROOFS),$(foreach t,$(TASKS),formal-$(p)-$(t)))
 FORMAL_RUNS += formal-nak_bound-prove formal-nak_bound-cover \
                formal-tmr_delivery-bmc formal-tmr_delivery-cover
 
-.PHONY: formal $(FORMAL_RUNS)
+# Unbounded attempts at the retransmit rule with the default RAM read
+# latency, by PDR and by k-induction. Neither is decided (Formal proofs,
+# section Not proved), so they stay outside make formal.
+FORMAL_ATTEMPTS := formal-tx_transport-pdr formal-tx_transport-prove
+
+.PHONY: formal $(FORMAL_RUNS) $(FORMAL_ATTEMPTS)
 formal: $(FORMAL_RUNS)
 
 # A failed, undecided or timed-out run fails the target, and so does a cover
 # that is never reached, because the bounded proof would then be empty.
-$(FORMAL_RUNS): formal-%:
+$(FORMAL_RUNS) $(FORMAL_ATTEMPTS): formal-%:
 	@mkdir -p $(FORMAL_OUT)
 	@run=$*; proof=$${run%-*}; task=$${run##*-}; \
 	cd $(FORMAL_DIR) && timeout $(FORMAL_LIMIT) $(SBY) -f -d $(FORMAL_OUT)/$$run \
