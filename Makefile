@@ -90,10 +90,11 @@ test:
 	-@$(MAKE) --no-print-directory -k $(UNIT_TESTS) $(TOP_TESTS)
 	@$(PYTHON) scripts/summarize.py $(RESULTS) $(UNIT_TESTS) $(TOP_TESTS)
 
-# Top-level tests under Verilator, then the line, branch and cover point
-# targets
-coverage: coverage-top
-	@$(PYTHON) scripts/coverage_check.py $(RESULTS)/coverage-top.log $(VL_MERGED)
+# Top-level tests and the listed unit testbenches under Verilator, then the
+# line and branch targets of the top-level runs and the cover points of all
+coverage: coverage-top coverage-units
+	@$(PYTHON) scripts/coverage_check.py $(RESULTS)/coverage-top.log $(VL_MERGED) \
+	  $(RESULTS)/coverage-units.log $(UNIT_COV_POINTS)
 
 clean:
 	rm -rf $(BUILD)

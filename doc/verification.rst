@@ -704,8 +704,12 @@ its log and capture under ``$(BUILD)/top`` and ends with the line
    ``coverage-top``         The default set under Verilator with line, branch
                             and user coverage and ``--assert``, then the merged
                             totals and annotation (section Coverage)
-   ``coverage``             ``coverage-top``, then the check of the targets
+   ``coverage-units``       The unit testbenches of ``UNIT_COV_TBS`` under
+                            Verilator with line and user coverage
+   ``coverage``             ``coverage-top`` and ``coverage-units``, then the
+                            check of the targets
    ``vl-NAME``              One test under Verilator
+   ``vlunit-UNIT``          One unit testbench under Verilator
    =======================  ======================================================
 
 The build is the one below unless ``TOP_PARAMS`` is given.
@@ -776,9 +780,17 @@ expression points are not measured. Two builds are made. The first has the
 parameters of the top-level build and runs every test of the default set
 except ``window_horizon``, which runs in a second build at WINDOW 16. Each
 test writes a point file of its own, and ``coverage-top`` merges them into
-``merged.dat`` and writes the totals and the annotated sources. Unit
-testbenches are not run under Verilator, so every figure comes from the
-top-level tests alone.
+``merged.dat`` and writes the totals and the annotated sources.
+
+The unit testbenches named in ``UNIT_COV_TBS`` (``dv/tb/verilator.mk``) are
+built and run under Verilator as well, each once with its default parameters
+and seed 1 (``coverage-units``). Their cover points count towards the cover
+point check, so a point is reached when a top-level test or a listed unit
+testbench reaches it. Their line and branch points are not merged, and the
+line and branch figures below are those of the top-level tests alone. The
+transmit transport testbench is the only unit on the list. A unit joins it
+when its ``unit.mk`` names its sources and top in ``UNIT_COV_SRCS_<unit>``
+and ``UNIT_COV_TOP_<unit>``.
 
 Verilator keeps one copy of a module for every set of parameters with which
 it is instanced, and counts the points of each copy. A line of the CORDIC
@@ -787,8 +799,9 @@ rotation and 24 vectoring stages. The copies are named in the order in which
 Verilator meets their parameter sets, so some copies of the WINDOW 16 build
 have names of their own and count as further points in the merge.
 
-``make coverage`` passes when every test of the run passes, line and branch
-coverage each reach 90 % of their points, and every cover point is reached
+``make coverage`` passes when every test of the run and every unit run
+passes, line and branch coverage of the top-level tests each reach 90 % of
+their points, and every cover point is reached
 or listed with its reason in ``dv/cover_unreached.txt``. A cover point is one
 ``BPDC_COVER`` property of a module, named MODULE.LABEL (for example
 ``bpdc_fifo_sync.c_full``), and it is reached when any instance of the

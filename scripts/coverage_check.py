@@ -2,18 +2,21 @@
 # =============================================================================
 # coverage_check.py : line, branch and cover points against the targets
 # =============================================================================
-"""Checks the coverage of the top-level run.
+"""Checks the coverage of the top-level run and of the unit testbenches.
 
-Usage: coverage_check.py LOG POINTS
+Usage: coverage_check.py LOG POINTS [UNIT_LOG UNIT_POINTS...]
 
-LOG is the coverage log of the run and POINTS the merged point file. The
-run must have passed (its summary line and exit status), and line and
-branch coverage must both reach the target. A missing figure is a failure.
-A line or branch miss listed in the known issues as coverage-KIND is
-reported and does not fail.
+LOG is the coverage log of the top-level runs and POINTS their merged point
+file. UNIT_LOG is the summary of the unit testbench runs under coverage and
+UNIT_POINTS their point files. Every run must have passed (its summary line
+and exit status), and line and branch coverage of the top-level runs must
+both reach the target. The unit runs add no line or branch figure. A missing
+figure is a failure. A line or branch miss listed in the known issues as
+coverage-KIND is reported and does not fail.
 
 Every cover property of the RTL (the BPDC_COVER macro) is a cover point,
-named MODULE.LABEL and reached when any instance of the module reaches it.
+named MODULE.LABEL and reached when any instance of the module reaches it,
+in a top-level run or in a unit run.
 A point that is not reached fails unless dv/cover_unreached.txt lists it
 with a reason. A listed point that is reached, or that names no cover
 property, also fails, so the list stays true.
@@ -29,12 +32,13 @@ COVER_MACRO = re.compile(r"`BPDC_COVER\(\s*(\w+)\s*,")
 
 
 def main() -> int:
-    if len(sys.argv) != 3:
+    if len(sys.argv) < 3 or len(sys.argv) == 4:
         print(__doc__.splitlines()[2])
         print("0 passed, 1 failed")
         return 1
     log = pathlib.Path(sys.argv[1])
-    points = pathlib.Path(sys.argv[2])
+    points = [pathlib.Path(sys.argv[2])] + [pathlib.Path(p) for p in sys.argv[4:]]
+    unit_log = pathlib.Path(sys.argv[3]) if len(sys.argv) > 3 else None
     failures = []
     failed_checks = set()
     figures = {}
@@ -56,6 +60,12 @@ def main() -> int:
     if re.search(r"^merge failed$", text, re.M):
         failures.append("a merge or annotation of the point files failed")
         failed_checks.add("run")
+    if unit_log is not None:
+        unit_text = unit_log.read_text(errors="replace") if unit_log.exists() else ""
+        unit_status = re.findall(r"^exit (\d+)$", unit_text, re.M)
+        if not unit_status or unit_status[0] != "0":
+            failures.append("the unit testbenches under coverage did not all pass")
+            failed_checks.add("run")
 
     # Line and branch
     known = known_misses()
@@ -87,31 +97,35 @@ def main() -> int:
     return 1 if failures else 0
 
 
-def check_cover_points(points: pathlib.Path) -> list:
-    """Compares the reached cover properties with the RTL and the list of
-    unreached points, and returns the failures."""
+def check_cover_points(point_files: list) -> list:
+    """Compares the cover properties reached in any of the point files with
+    the RTL and the list of unreached points, and returns the failures."""
     failures = []
     declared = declared_cover_points()
     if not declared:
         return ["no cover property found in the RTL"]
-    if not points.exists():
-        return [f"no point file {points}"]
     counts = {}
-    for line_number, line in enumerate(points.read_text(errors="replace").splitlines(), 1):
-        if not line.startswith("C '"):
+    for points in point_files:
+        if not points.exists():
+            failures.append(f"no point file {points}")
             continue
-        match = re.match(r"^C '(.*)' (\d+)$", line)
-        if not match:
-            failures.append(f"unparsed line {line_number} of {points}")
-            continue
-        fields = dict(
-            item.split("\x02", 1) for item in match.group(1).split("\x01") if "\x02" in item
-        )
-        if fields.get("t") != "user":
-            continue
-        module = pathlib.Path(fields.get("f", "")).stem
-        name = f"{module}.{fields.get('o', '')}"
-        counts[name] = counts.get(name, 0) + int(match.group(2))
+        for line_number, line in enumerate(points.read_text(errors="replace").splitlines(), 1):
+            if not line.startswith("C '"):
+                continue
+            match = re.match(r"^C '(.*)' (\d+)$", line)
+            if not match:
+                failures.append(f"unparsed line {line_number} of {points}")
+                continue
+            fields = dict(
+                item.split("\x02", 1) for item in match.group(1).split("\x01") if "\x02" in item
+            )
+            if fields.get("t") != "user":
+                continue
+            module = pathlib.Path(fields.get("f", "")).stem
+            name = f"{module}.{fields.get('o', '')}"
+            counts[name] = counts.get(name, 0) + int(match.group(2))
+    if failures:
+        return failures
 
     listed = unreached_list()
     reached = [name for name in declared if counts.get(name, 0) > 0]

@@ -97,3 +97,47 @@ coverage-top: $(addprefix vl-,$(TOP_CASES))
 	@$(VERILATOR_COVERAGE) --annotate $(VL_BUILD)/annotated --annotate-min 1 $(VL_MERGED) \
 	  >> $(RESULTS)/coverage-top.log 2>&1 || echo "merge failed" >> $(RESULTS)/coverage-top.log
 	@cat $(RESULTS)/coverage-top.log
+
+# -----------------------------------------------------------------------------
+# Unit testbenches
+# -----------------------------------------------------------------------------
+
+# Unit testbenches whose cover points count towards the gate. A unit joins
+# the list when its unit.mk sets UNIT_COV_SRCS_<unit> and UNIT_COV_TOP_<unit>.
+# Line and branch figures are taken from the top-level runs alone.
+UNIT_COV_TBS      ?= tx_transport
+UNIT_COV_BUILD    := $(VL_BUILD)/unit
+UNIT_COV_FLAGS    := --binary --timing --assert --x-initial-edge --coverage-line --coverage-user \
+                     -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps -CFLAGS -O1 -j $(VL_JOBS)
+UNIT_COV_POINTS    = $(foreach unit,$(UNIT_COV_TBS),$(UNIT_COV_BUILD)/$(unit)/cov.dat)
+UNIT_COV_RTL_DEPS := $(shell find rtl -name '*.sv' -o -name '*.svh')
+
+# $(call unit_cov_rules,UNIT)
+define unit_cov_rules
+$(UNIT_COV_BUILD)/$(1)/command.txt: FORCE
+	@mkdir -p $$(dir $$@)
+	@echo '$$(UNIT_COV_FLAGS) $$(UNIT_COV_TOP_$(1)) $$(UNIT_COV_SRCS_$(1))' | cmp -s - $$@ \
+	  || echo '$$(UNIT_COV_FLAGS) $$(UNIT_COV_TOP_$(1)) $$(UNIT_COV_SRCS_$(1))' > $$@
+
+$(UNIT_COV_BUILD)/$(1)/Vtb: $(UNIT_COV_BUILD)/$(1)/command.txt $$(UNIT_COV_RTL_DEPS) \
+                            $$(filter dv/%,$$(UNIT_COV_SRCS_$(1)))
+	$$(VERILATOR) $$(UNIT_COV_FLAGS) --top-module $$(UNIT_COV_TOP_$(1)) $$(UNIT_COV_SRCS_$(1)) \
+	  --Mdir $(UNIT_COV_BUILD)/$(1)/obj -o $$@ > $(UNIT_COV_BUILD)/$(1)/build.log 2>&1 \
+	  || { tail -40 $(UNIT_COV_BUILD)/$(1)/build.log; exit 1; }
+
+vlunit-$(1): $(UNIT_COV_BUILD)/$(1)/Vtb
+	@rm -f $(UNIT_COV_BUILD)/$(1)/cov.dat
+	@echo "coverage unit $(1)"
+	@$$< +verilator+rand+reset+0 +verilator+seed+1 \
+	  +verilator+coverage+file+$(UNIT_COV_BUILD)/$(1)/cov.dat \
+	  > $(VL_BUILD)/vlunit-$(1).log 2>&1; echo "exit $$$$?" >> $(VL_BUILD)/vlunit-$(1).log
+endef
+
+$(foreach unit,$(UNIT_COV_TBS),$(eval $(call unit_cov_rules,$(unit))))
+
+.PHONY: coverage-units $(addprefix vlunit-,$(UNIT_COV_TBS))
+coverage-units: $(addprefix vlunit-,$(UNIT_COV_TBS))
+	@mkdir -p $(RESULTS)
+	@$(PYTHON) scripts/summarize.py $(VL_BUILD) $(addprefix vlunit-,$(UNIT_COV_TBS)) \
+	  > $(RESULTS)/coverage-units.log 2>&1; echo "exit $$?" >> $(RESULTS)/coverage-units.log
+	@cat $(RESULTS)/coverage-units.log

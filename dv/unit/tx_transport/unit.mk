@@ -49,3 +49,7 @@ test-tx_transport:
 	  $(TX_TRANSPORT_LOGS) > $(RESULTS)/test-tx_transport.log; \
 	echo "exit $$status" >> $(RESULTS)/test-tx_transport.log; \
 	exit $$status
+
+# Verilator build of the first run, for the cover points of make coverage
+UNIT_COV_SRCS_tx_transport := $(TX_TRANSPORT_SRCS)
+UNIT_COV_TOP_tx_transport  := bpdc_tx_transport_tb
