@@ -60,9 +60,11 @@ free in every cycle unless the table below limits or ties it.
        sequence are held for the trace, and the epoch register changes
        only in the cycle of its write, to any value. Control packets,
        epoch writes, timer expiries and arm grants are free in every cycle.
-       The RAMs of the retransmit buffers answer a read in one cycle
-       (READ_LATENCY of 1), where the default build takes four, so that the
-       proof depth covers whole sends.
+       The bounded proof takes a RAM read of one cycle (READ_LATENCY of 1),
+       where the default build takes four, so that its depth covers whole
+       sends. The two unbounded attempts take the default of four, and the
+       read data of the ring is cut loose to a free value in every cycle,
+       because no property reads frame words.
    * - Receive transport, NAK bound
      - Stream numbers are below the stream count, packets are data packets
        with the peer address tied to zero, and the timer wheel offers only
@@ -154,7 +156,7 @@ its own target.
      - 128 entries, ring of 8,192 words, window 8
      - 19 cycles
      - Pass
-     - 874 s
+     - 1,926 s
      - ``formal-tx_transport-bmc``
    * - A freed retransmit entry is never taken for the wire again
        (``a_never_sent_after_free``)
@@ -162,7 +164,15 @@ its own target.
      - 128 entries, ring of 8,192 words, window 8
      - 19 cycles
      - Pass
-     - 874 s
+     - 1,926 s
+     - ``formal-tx_transport-bmc``
+   * - No allocation takes the slot of a resend descriptor read that is
+       still in the RAM (``a_resend_read_not_reused``)
+     - Transmit transport
+     - 128 entries, ring of 8,192 words, window 8
+     - 19 cycles
+     - Pass
+     - 1,926 s
      - ``formal-tx_transport-bmc``
    * - A NAK queued by a NAK or arrival expiry is handed to the transmit
        path, or its build ends without a packet, within 15 + 24 ×
@@ -185,7 +195,7 @@ its own target.
      - ``formal-tmr_delivery-bmc``
 
 The three receive transport properties are checked in one run, and so are
-the two of the record store and the two of the transmit transport.
+the two of the record store and the three of the transmit transport.
 
 The NAK bound counts the cycles that the receive transport chapter names,
 so the proof needs no rates from its neighbours. The wrapper follows one
@@ -305,7 +315,7 @@ instead. The first keeps the words of every stored entry, matches each
 frame read for the wire against them, and fails when every entry with
 those words had its ack taken more than 128 cycles before the take (four
 queued control packets and its own, at most 25 cycles each). The second is
-bound into each destination's retransmit buffer and holds the two proved
+bound into each destination's retransmit buffer and holds the three proved
 properties for every slot. It keeps the epoch and sequence of each slot's
 entry and whether an ack taken into the buffer's queue named it, counting
 the last eight acks taken before the allocation, which may still wait in
@@ -315,9 +325,9 @@ abandon at drop, a give-up at the tail or a cancel
 (``a_freed_by_ack_or_abandon``). It also keeps the descriptor committed for
 each slot, and fails when a take is not of a live entry or carries another
 descriptor than the one committed for the entry in its slot
-(``a_never_sent_after_free``). A failed assertion fails the run. The
-queued control packets and its own, at most 25 cycles each). A
-failed assertion fails the run.
+(``a_never_sent_after_free``). It follows every resend descriptor read
+from its issue to its load, and fails when an allocation takes the slot of
+one (``a_resend_read_not_reused``). A failed assertion fails the run.
 
 The NAK bound's bind file is compiled into the receive transport's unit
 test and every top-level test, and the timer delivery bound's bind file
@@ -348,8 +358,8 @@ results of the targets with the bind files are given below.
      - 7
      - 98 passed, 0 failed
    * - ``test-tx_transport``
-     - 5, the fifth with the second bind file
-     - 11334 passed, 0 failed (6 in the fifth run)
+     - 6, the sixth with the second bind file
+     - 36426 passed, 0 failed (6 in the sixth run)
 
 The close order in the bind file restarts while align_en is 0. When
 alignment is switched on again, the trackers start at the first slot whose
@@ -397,17 +407,38 @@ Not proved
 The properties below are required at the proof sizes and are not yet in
 ``make formal``.
 
-* The retransmit rule beyond 19 cycles. The proof is bounded, and a
-  k-induction run of the same wrapper (task ``prove`` of the proof's
-  configuration, not part of ``make formal``) passes its base case and
-  fails its induction step at depth 4 on ``a_never_sent_after_free``, from
-  a state that no trace from reset reaches (63 s). The invariants that
-  would close it, over the descriptor RAM, the offer registers and the ack
-  engine's queue and spans, are not written. A freed slot is taken by a new
-  entry only after TX_ENTRIES allocations, so a send of an old descriptor
-  from a reused slot lies far beyond the bound. That case is checked by the
-  fifth run of ``test-tx_transport`` and, in every top-level test, by
-  ``a_never_sent_after_free`` of the second bind file.
+* The retransmit rule beyond 19 cycles, and at the default read latency of
+  four. Two unbounded attempts were run at the proof size with the RAMs at
+  a read latency of four, and neither decides, so the proof in ``make
+  formal`` stays bounded. PDR (``formal-tx_transport-pdr``) reached frame
+  12 and was stopped by the limit of 2,400 s. k-induction at depth 8
+  (``formal-tx_transport-prove``) passes its base case and fails its
+  induction step on ``a_freed_by_ack_or_abandon``, from a state that no
+  trace from reset reaches (1,157 s). The invariants that would close it,
+  over the descriptor RAMs and their read pipelines, the offer registers and
+  the ack engine's queue and spans, are not written. Both attempts are
+  outside ``make formal``.
+
+  The bounded proof takes a RAM read of one cycle. Its 19 cycles cover
+  reset, the first epoch write and grants, commits two cycles after each
+  grant, first sends and resends through the alternating descriptor port,
+  three steps of the abandon walk (three cycles each), two ack packets
+  through the ack engine (seven cycles or more each) and timer expiries up
+  to a give-up. The watched entry is first freed at cycle 9 and resent at
+  cycle 19. They do not cover a wrap of the ring, which holds at least
+  seven maximum frames, a full ack queue, which needs four packets queued
+  behind a fifth, the reuse of a table slot, which needs TX_ENTRIES (128)
+  allocations, or any cycle in which a descriptor or base read is in the
+  RAM for more than one cycle, as it is at the default latency of four. A
+  send of an old descriptor from a reused slot is checked by the sixth run
+  of ``test-tx_transport`` and, in every top-level test, by
+  ``a_never_sent_after_free`` of the second bind file. Reads in flight at
+  the default latency are checked in the four-cycle run of
+  ``test-tx_transport`` and in every top-level test by the buffer's own
+  assertions that no allocation meets a resend read in flight
+  (``a_resend_read_current``) and that each base the walk takes belongs to
+  drop's slot (``a_base_of_drop``), and in every top-level test also by
+  ``a_resend_read_not_reused`` of the bind file.
 * A record handed out a second time. A released record returns to the tail
   of the free list, so its reuse needs sixteen allocations at two cycles
   each, beyond the record store proof's 33 cycles.
