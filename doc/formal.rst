@@ -156,7 +156,7 @@ its own target.
      - 128 entries, ring of 8,192 words, window 8
      - 19 cycles
      - Pass
-     - 1,926 s
+     - 954 s
      - ``formal-tx_transport-bmc``
    * - A freed retransmit entry is never taken for the wire again
        (``a_never_sent_after_free``)
@@ -164,7 +164,7 @@ its own target.
      - 128 entries, ring of 8,192 words, window 8
      - 19 cycles
      - Pass
-     - 1,926 s
+     - 954 s
      - ``formal-tx_transport-bmc``
    * - No allocation takes the slot of a resend descriptor read that is
        still in the RAM (``a_resend_read_not_reused``)
@@ -172,7 +172,7 @@ its own target.
      - 128 entries, ring of 8,192 words, window 8
      - 19 cycles
      - Pass
-     - 1,926 s
+     - 954 s
      - ``formal-tx_transport-bmc``
    * - A NAK queued by a NAK or arrival expiry is handed to the transmit
        path, or its build ends without a packet, within 15 + 24 ×
@@ -236,7 +236,7 @@ the ack against the control packets taken at the port. Any number of acks
 and NAKs with any ranges, epoch writes and timer expiries may arrive in a
 trace. The first free of the watched entry is reached at cycle 9 by the
 abandon rule after two epoch writes, at cycle 10 by a give-up and at cycle
-13 by an ack, and a resend of it at cycle 19.
+15 by an ack, and a resend of it at cycle 19.
 
 The timer wheel's slot mapper needs about 40 cycles after reset for its
 derived constants. The start search and the first steps of the trackers
@@ -281,9 +281,9 @@ be empty. The cover runs are listed below.
      - Pass. A timer is sent out at cycle 37, and one that waited a quarter
        of the bound or more at cycle 39
    * - ``formal-tx_transport-cover``
-     - 273 s
+     - 1,472 s
      - Pass. The watched entry freed by the abandon rule at cycle 9, by a
-       give-up at cycle 10 and by an ack at cycle 13, and taken a second
+       give-up at cycle 10 and by an ack at cycle 15, and taken a second
        time at cycle 19
 
 A forward step counts when the PHC moves by more than one period in one
