@@ -854,3 +854,12 @@ Every test of the run passes (747,555 checks).
 On a clean build folder, ``make -j4 VL_JOBS=4 coverage`` took 26 min 45 s
 (3,321 s of processor time) on a machine shared with other work: 13 min for
 the two builds side by side and 14 min for the tests and the check.
+
+These figures were measured before the unit runs joined the check. Since
+then one cover point of the retransmit buffer was turned into an assertion,
+which leaves 97, and the transmit transport unit run (``coverage-units``,
+7,258 checks passed) reaches eight of the listed points, which have left
+the list. That leaves 18 listed. ``make coverage`` as a whole was not run
+again. The check was run on the unit's point file alone, where it found
+those eight points reached. The unit build took 116 s of processor time
+and its run 3 s, beside the two top-level builds.
