@@ -835,31 +835,31 @@ The regions below are marked off for Verilator's coverage with
 Figures
 -------
 
-The figures below were measured by ``make coverage`` on this release, over
-the tests of the default set and the merged points of both builds.
+The figures below were measured by ``make coverage-top``, ``make
+coverage-units`` and the check of ``make coverage`` on this release, over the
+tests of the default set, the merged points of both builds and the point
+file of the transmit transport unit run. The RTL was that of this release
+before its last three changes to the retransmit buffer (the register of the
+next head, the gated push into the ack queue and the abandon walk's newest
+read), which add no cover point.
 
 .. table:: Coverage figures
 
    ==================================  ==============================  ======
    Points                              Reached                         Target
    ==================================  ==============================  ======
-   Line                                92.2 % (2,226 of 2,415)         90 %
-   Branch                              95.4 % (3,433 of 3,600)         90 %
-   User, one per module copy           58.1 % (90 of 155)              none
-   Cover points, by module and label   71 of 98, the other 27 listed   all
+   Line                                92.2 % (2,245 of 2,434)         90 %
+   Branch                              95.3 % (3,467 of 3,638)         90 %
+   User, one per module copy           58.4 % (90 of 154)              none
+   Cover points, by module and label   79 of 97, the other 18 listed   all
    ==================================  ==============================  ======
 
-Every test of the run passes (747,555 checks).
+Every test of the run passes (747,555 checks), and so does the unit run
+(7,258 checks).
 
 On a clean build folder, ``make -j4 VL_JOBS=4 coverage`` took 26 min 45 s
 (3,321 s of processor time) on a machine shared with other work: 13 min for
 the two builds side by side and 14 min for the tests and the check.
 
-These figures were measured before the unit runs joined the check. Since
-then one cover point of the retransmit buffer was turned into an assertion,
-which leaves 97, and the transmit transport unit run (``coverage-units``,
-7,258 checks passed) reaches eight of the listed points, which have left
-the list. That leaves 18 listed. ``make coverage`` as a whole was not run
-again. The check was run on the unit's point file alone, where it found
-those eight points reached. The unit build took 116 s of processor time
-and its run 3 s, beside the two top-level builds.
+The unit build of the transmit transport testbench took 116 s of processor
+time and its run 3 s, beside the two top-level builds.
