@@ -875,8 +875,12 @@ its log and capture under ``$(BUILD)/top`` and ends with the line
    ``coverage-top``         The default set under Verilator with line, branch
                             and user coverage and ``--assert``, then the merged
                             totals and annotation (section Coverage)
-   ``coverage``             ``coverage-top``, then the check of the targets
+   ``coverage-units``       The unit testbenches of ``UNIT_COV_TBS`` under
+                            Verilator with line and user coverage
+   ``coverage``             ``coverage-top`` and ``coverage-units``, then the
+                            check of the targets
    ``vl-NAME``              One test under Verilator
+   ``vlunit-UNIT``          One unit testbench under Verilator
    =======================  ======================================================
 
 The deadline tests take the environment variables below. In the measuring
@@ -967,10 +971,19 @@ parameters of the top-level build and runs every test of the default set
 except ``window_horizon``, which runs in a second build at WINDOW 16, and
 ``records_full``, which runs in a third at 128 streams. ``rx_mac_cut`` is
 left out, because its failing assertion stops the run before the point file
-is written. Each test writes a point file of its own, and ``coverage-top`` merges them into
-``merged.dat`` and writes the totals and the annotated sources. Unit
-testbenches are not run under Verilator, so every figure comes from the
-top-level tests alone.
+is written. Each test writes a point file of its own, and ``coverage-top``
+merges them into ``merged.dat`` and writes the totals and the annotated
+sources.
+
+The unit testbenches named in ``UNIT_COV_TBS`` (``dv/tb/verilator.mk``) are
+built and run under Verilator as well, each once with its default parameters
+and seed 1 (``coverage-units``). Their cover points count towards the cover
+point check, so a point is reached when a top-level test or a listed unit
+testbench reaches it. Their line and branch points are not merged, and the
+line and branch figures below are those of the top-level tests alone. The
+transmit transport testbench is the only unit on the list. A unit joins it
+when its ``unit.mk`` names its sources and top in ``UNIT_COV_SRCS_<unit>``
+and ``UNIT_COV_TOP_<unit>``.
 
 Verilator keeps one copy of a module for every set of parameters with which
 it is instanced, and counts the points of each copy. A line of the CORDIC
@@ -980,8 +993,9 @@ Verilator meets their parameter sets, so some copies of the WINDOW 16 and
 128-stream builds have names of their own and count as further points in
 the merge.
 
-``make coverage`` passes when every test of the run passes, line and branch
-coverage each reach 90 % of their points, and every cover point is reached
+``make coverage`` passes when every test of the run and every unit run
+passes, line and branch coverage of the top-level tests each reach 90 % of
+their points, and every cover point is reached
 or listed with its reason in ``dv/cover_unreached.txt``. A cover point is one
 ``BPDC_COVER`` property of a module, named MODULE.LABEL (for example
 ``bpdc_fifo_sync.c_full``), and it is reached when any instance of the
@@ -1015,8 +1029,13 @@ The regions below are marked off for Verilator's coverage with
 Figures
 -------
 
-The figures below were measured by ``make coverage`` on this release, over
-the tests of the default set and the merged points of both builds.
+The figures below were measured by ``make coverage-top``, ``make
+coverage-units`` and the check of ``make coverage`` on this release, over the
+tests of the default set, the merged points of both builds and the point
+file of the transmit transport unit run. The RTL was that of this release
+before its last three changes to the retransmit buffer (the register of the
+next head, the gated push into the ack queue and the abandon walk's newest
+read), which add no cover point.
 
 .. table:: Coverage figures
 
@@ -1039,3 +1058,6 @@ the two builds side by side and 14 min for the tests and the check. That
 time was measured before the third build was added, which was not timed
 alone. On a heavily loaded machine its compile took 31 min of wall time and
 13 min of processor time.
+
+The unit build of the transmit transport testbench took 116 s of processor
+time and its run 3 s, beside the two top-level builds.
