@@ -524,12 +524,13 @@ each discarded segment, which misses a copy at both destinations.
                         then eight back-to-back acks of the backup's ranges
                         reaching the port as a close is sealed, none dropped,
                         nothing sent after its ack, counters
-   cover_tx_ring        The same at MTU 600 with only the settled streams on,     fails (acked
-                        so ring room bounds the backup's entries, and four        entries resent
-                        110 µs stalls that hold the read of a resend of the       after skips,
-                        backup's oldest entry while five settled closes append:   known issue)
+   cover_tx_ring        The same at MTU 600 with only the settled streams on,     passes
+                        so ring room bounds the backup's entries, and four
+                        110 µs stalls that hold the read of a resend of the
+                        backup's oldest entry while five settled closes append:
                         skips counted in CNT_TT_BUF_FULL and equal to the
-                        sequences never sent
+                        sequences never sent, and no entry sent after an ack
+                        that names it
    cover_tx_both_rings  Both destinations' settled streams at MTU 600 with 2 µs   passes
                         stalls while the settled frames are sealed, then NAKs
                         of both centers' three newest sequences, once in a

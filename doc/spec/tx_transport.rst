@@ -58,14 +58,15 @@ when software writes the epoch. The refusal in the cycle of the write keeps a
 packet from pairing the new epoch with a sequence of the old one.
 
 A settled grant also allocates the next descriptor of that destination's
-table for the packet (the entry is filling). If the table has no free
-descriptor or the ring has less than one maximum frame (1,127 words) free,
-the grant carries ``seq_skip_o``: the sequence is used up, no descriptor is
-allocated, the transmit path discards that copy, and CNT_TT_BUF_FULL counts
-it. The abandon rule below keeps that room free after every append, so a
-skip can only happen while a read holds ring words that the next append
-needs, that is while the MAC holds back the read of an old frame for longer
-than two appends take. A settled copy therefore waits only for the commit of
+table for the packet (the entry is filling). If the ring has less than one
+maximum frame (1,127 words) free, the grant carries ``seq_skip_o``: the
+sequence is used up, the transmit path discards that copy, and
+CNT_TT_BUF_FULL counts it. The skipped sequence still takes the next entry,
+which holds no ring words and is never live, so every sequence of an epoch
+has an entry of its own. The abandon rule below keeps a descriptor and that
+ring room free after every append and every skip, so a skip can only happen
+while a read holds ring words that the next append needs, that is while the
+MAC holds back the read of an old frame for longer than two appends take. A settled copy therefore waits only for the commit of
 its destination's previous frame (its writer finishes about 35 cycles after
 the last tag word) and the few cycles above, never for room in the buffer.
 
@@ -108,7 +109,7 @@ flags.
    =======  ===================================================================
    Flag     Set when
    =======  ===================================================================
-   live     The entry is allocated and neither acknowledged nor abandoned
+   live     The entry holds a frame and is neither acknowledged nor abandoned
    sent     The entry has started on the wire at least once
    resend   A resend of the entry is waiting
    =======  ===================================================================
@@ -134,9 +135,9 @@ first ring word and length from the take on, so the descriptor of an entry
 being read may be reused. Its ring words may not: while a frame is being
 read, the ring room counts only up to that frame's first word, so the ring
 tail never passes an entry being read. Because the sequences of one epoch
-are granted in order with their descriptors, the entry of sequence *s* of an
-epoch is *s* plus that epoch's offset, which is the entry number at which
-the epoch started less the sequences skipped in it so far.
+are granted in order and each takes the next entry, skipped or not, the
+entry of sequence *s* of an epoch is *s* plus that epoch's offset, the entry
+number at which the epoch started.
 
 Sender rules
 ~~~~~~~~~~~~
@@ -203,9 +204,9 @@ that are already freed are ignored. While old-epoch entries remain, an ack
 or NAK of the current epoch touches only the entries from the epoch boundary
 on, and one of the old epoch only those before it, so a sequence of one
 epoch never lands on an entry of the other (for example, an ack of sequence
-2^32 − 1 of the current epoch leaves the newest old-epoch entry alone). A
-skipped sequence holds no entry, so the offset of the current epoch moves
-back by one at each skip.
+2^32 − 1 of the current epoch leaves the newest old-epoch entry alone). An
+ack or NAK that names a skipped sequence lands on that sequence's own entry,
+which was never sent, so it changes nothing.
 
 The retransmit delay starts at RETX_TIMEOUT ticks and doubles at each
 expiry that requests a resend, up to 16 × RETX_TIMEOUT (saturated at
@@ -220,8 +221,9 @@ taken is replaced by a newer one of the same destination.
 Abandon rule
 ~~~~~~~~~~~~
 
-After every commit, the destination's oldest entries are abandoned until a
-descriptor is free and two maximum frames (2,254 words) of ring are free.
+After every commit and every skip, the destination's oldest entries are
+abandoned until a descriptor is free and two maximum frames (2,254 words) of
+ring are free.
 The rule works on the drop pointer: while ``head - drop`` is TX_ENTRIES or
 more, or fewer than 2,254 ring words lie between the ring end of head and
 the first ring word of drop, the entry at drop is abandoned if it is still
@@ -486,6 +488,11 @@ from a random register state (``make test-tx_transport``).
    Read held at the tail        Skips counted while the MAC holds the oldest read,
                                 the read ends, and an ack of the newest sequence
                                 after the skips frees exactly its own entry
+   Acks across skipped grants   With a resend held on an acknowledged entry,
+                                skips between older and newer entries, acks of
+                                sequences on both sides free exactly the named
+                                entries, and a tail NAK resends only the two
+                                newest
    Epoch renewal                Old-epoch resend, new epoch held until the old
                                 entries are acknowledged, second renewal abandons
                                 the oldest epoch

@@ -152,8 +152,8 @@ module bpdc_tx_retx
       room_q <= 1'b0;
       busy_q <= 1'b1;
     end else begin
-      room_q <= room && !alloc_i;
-      busy_q <= busy || alloc_i || done_valid_i || epoch_wr_i;
+      room_q <= room && !alloc_i && !skip_i;
+      busy_q <= busy || alloc_i || skip_i || done_valid_i || epoch_wr_i;
     end
   end
 
@@ -177,7 +177,6 @@ module bpdc_tx_retx
       .rst_n_i      (rst_n_i),
       .epoch_i      (epoch_i),
       .epoch_wr_i   (epoch_wr_i),
-      .skip_i       (skip_i),
       .head_i       (head_q),
       .send_i       (send_q),
       .tail_i       (tail_q),
@@ -235,6 +234,7 @@ module bpdc_tx_retx
       .clk_i        (clk_i),
       .rst_n_i      (rst_n_i),
       .alloc_i      (alloc_i),
+      .hole_i       (skip_i),
       .done_valid_i (done_valid_i),
       .epoch_wr_i   (epoch_wr_i),
       .head_i       (head_q),
@@ -325,7 +325,7 @@ module bpdc_tx_retx
   // the walk holds the grant for longer than the read takes.
   assign alloc_slot = slot_of(head_q);
   assign rs_load    = desc_pipe_q[READ_LATENCY-1] && !desc_kind_q[READ_LATENCY-1];
-  assign rs_stale   = alloc_i && rs_valid_q && (alloc_slot == rs_slot_q);
+  assign rs_stale   = (alloc_i || skip_i) && rs_valid_q && (alloc_slot == rs_slot_q);
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -501,6 +501,7 @@ module bpdc_tx_retx
   logic [TX_ENTRIES-1:0] free_bits;
   logic [TX_ENTRIES-1:0] mark_bits;
   logic [TX_ENTRIES-1:0] alloc_bit;
+  logic [TX_ENTRIES-1:0] hole_bit;
   logic [TX_ENTRIES-1:0] take_bit;
   logic                  cancel;
 
@@ -538,6 +539,8 @@ module bpdc_tx_retx
 
     alloc_bit = '0;
     alloc_bit[slot_of(head_q)] = alloc_i;
+    hole_bit = '0;
+    hole_bit[slot_of(head_q)] = skip_i;
     take_bit = '0;
     if (take_rs) begin
       take_bit[rs_slot_q] = 1'b1;
@@ -549,7 +552,7 @@ module bpdc_tx_retx
 
   // A free wins over a resend request in the same cycle
   assign resend_mark  = mark_bits & live_q & sent_q;
-  assign resend_clear = free_bits | take_bit | alloc_bit;
+  assign resend_clear = free_bits | take_bit | alloc_bit | hole_bit;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -557,7 +560,7 @@ module bpdc_tx_retx
       sent_q <= '0;
     end else begin
       live_q <= (live_q & ~free_bits) | alloc_bit;
-      sent_q <= (sent_q & ~alloc_bit) | take_bit;
+      sent_q <= (sent_q & ~alloc_bit & ~hole_bit) | take_bit;
     end
   end
 
@@ -569,7 +572,10 @@ module bpdc_tx_retx
   assign busy = filling_q || walk_busy || tail_move;
 
   // The next head is kept in a register, so the allocation, which comes
-  // from the request port in its own cycle, only selects it
+  // from the request port in its own cycle, only selects it. A skipped
+  // sequence takes the next entry too, never live and holding no ring words,
+  // so entry numbers and sequences of an epoch stay one apart by a fixed
+  // offset.
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       head_q      <= '0;
@@ -580,9 +586,11 @@ module bpdc_tx_retx
       fill_base_q <= '0;
       ring_head_q <= '0;
     end else begin
-      if (alloc_i) begin
+      if (alloc_i || skip_i) begin
         head_q      <= head_next_q;
         head_next_q <= head_next_q + 32'd1;
+      end
+      if (alloc_i) begin
         filling_q   <= 1'b1;
         fill_base_q <= ring_head_q;
       end
@@ -614,6 +622,7 @@ module bpdc_tx_retx
   `BPDC_ASSERT(a_alloc_room, !alloc_i || room, clk_i, rst_n_i)
   `BPDC_ASSERT(a_skip_no_room, !skip_i || (!room_o && !busy_o && !alloc_i && !epoch_wr_i), clk_i,
                rst_n_i)
+  `BPDC_ASSERT(a_skip_descriptor, !skip_i || (32'(used) < TX_ENTRIES), clk_i, rst_n_i)
   `BPDC_ASSERT(a_write_filling, !app_valid_i || filling_q, clk_i, rst_n_i)
   `BPDC_ASSERT(a_write_in_frame, !app_valid_i || (32'(app_word_i) < MaxFrameWords), clk_i, rst_n_i)
   `BPDC_ASSERT(a_done_filling, !done_valid_i || filling_q, clk_i, rst_n_i)
@@ -655,7 +664,7 @@ module bpdc_tx_retx
     end
   end
 
-  `BPDC_ASSERT(a_resend_read_current, !(alloc_i && resend_read_hit), clk_i, rst_n_i)
+  `BPDC_ASSERT(a_resend_read_current, !((alloc_i || skip_i) && resend_read_hit), clk_i, rst_n_i)
 `endif
 
   `BPDC_COVER(c_abandon, walk_abandon, clk_i, rst_n_i)

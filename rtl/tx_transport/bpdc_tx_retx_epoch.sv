@@ -13,7 +13,6 @@ module bpdc_tx_retx_epoch (
 
     input logic [31:0] epoch_i,
     input logic        epoch_wr_i,
-    input logic        skip_i,
     input logic [31:0] head_i,
     input logic [31:0] send_i,
     input logic [31:0] tail_i,
@@ -37,10 +36,11 @@ module bpdc_tx_retx_epoch (
   logic        old_live;
 
   // Entries before the boundary belong to the old epoch until the tail
-  // reaches it. The entry of sequence s is s plus the epoch's offset, which a
-  // skipped sequence moves back by one. The old epoch is tracked by a flag
-  // rather than by the distance from the tail, because a distance cut to the
-  // table's width comes round again once the tail is far past the boundary.
+  // reaches it. The entry of sequence s is s plus the epoch's offset, because
+  // a skipped sequence takes an entry of its own that is never live. The old
+  // epoch is tracked by a flag rather than by the distance from the tail,
+  // because a distance cut to the table's width comes round again once the
+  // tail is far past the boundary.
   assign old_live = old_pend_q && (tail_i != boundary_q);
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
@@ -68,8 +68,6 @@ module bpdc_tx_retx_epoch (
         offset_old_q <= offset_cur_q;
         offset_cur_q <= head_i;
         boundary_q   <= head_i;
-      end else if (skip_i) begin
-        offset_cur_q <= offset_cur_q - 32'd1;
       end
     end
   end
@@ -87,6 +85,5 @@ module bpdc_tx_retx_epoch (
   // ===========================================================================
 
   `BPDC_ASSERT_KNOWN(a_offset_known, offset_cur_q, clk_i, rst_n_i)
-  `BPDC_ASSERT(a_no_skip_on_write, !(skip_i && epoch_wr_i), clk_i, rst_n_i)
 
 endmodule

@@ -19,6 +19,7 @@ module bpdc_tx_retx_walk
     /* verilator lint_on SYNCASYNCNET */
 
     input logic                 alloc_i,
+    input logic                 hole_i,
     input logic                 done_valid_i,
     input logic                 epoch_wr_i,
     input logic [         31:0] head_i,
@@ -53,14 +54,17 @@ module bpdc_tx_retx_walk
 
   logic [31:0] drop_q;
   logic        empty;
+  logic        take_entry;
 
-  assign empty = (head_i == tail_i);
+  assign empty      = (head_i == tail_i);
+  assign take_entry = alloc_i || hole_i;
 
   // ===========================================================================
   // Base RAM
   // ===========================================================================
 
-  // Written at allocation with the entry's first ring word
+  // Written at allocation with the entry's first ring word. A skipped
+  // sequence's entry holds no words and starts at the ring head.
   logic                 base_re;
   logic [    SlotW-1:0] base_raddr;
   logic [RingAddrW-1:0] base_rdata;
@@ -72,7 +76,7 @@ module bpdc_tx_retx_walk
   ) u_base_ram (
       .clk_i  (clk_i),
       .rst_n_i(rst_n_i),
-      .we_i   (alloc_i),
+      .we_i   (take_entry),
       .waddr_i(slot_of(head_i)),
       .wdata_i(ring_head_i),
       .re_i   (base_re),
@@ -133,14 +137,14 @@ module bpdc_tx_retx_walk
       ring_tail_q <= '0;
       tail_read_q <= '0;
     end else begin
-      if (alloc_i && empty) begin
+      if (take_entry && empty) begin
         ring_tail_q <= ring_head_i;
         tail_read_q <= tail_i;
       end
       if (base_re && !walk_read) begin
         tail_read_q <= tail_i;
       end
-      if (base_pipe_q[READ_LATENCY-1] && !base_walk_q[READ_LATENCY-1] && !(alloc_i && empty)) begin
+      if (base_pipe_q[READ_LATENCY-1] && !base_walk_q[READ_LATENCY-1] && !(take_entry && empty)) begin
         ring_tail_q <= base_rdata;
       end
     end
@@ -168,7 +172,9 @@ module bpdc_tx_retx_walk
       drop_q      <= '0;
       drop_base_q <= '0;
     end else begin
-      if (done_valid_i || epoch_wr_i) begin
+      // A skipped sequence's entry takes a descriptor, so the rule runs
+      // after it as after a commit
+      if (done_valid_i || hole_i || epoch_wr_i) begin
         walk_req_q <= 1'b1;
       end
 

@@ -287,10 +287,11 @@ module bpdc_tx_transport_tb
     e.base   = ring_head[d];
     e.abandon_at = -1;
     stored   = !skipped;
+    ent[d].push_back(e);
     if (skipped) begin
+      model_commit(d);
       return;
     end
-    ent[d].push_back(e);
     for (int k = words_of(bytes) - 1; k >= 0; k--) begin
       @(negedge clk);
       app_valid    = '0;
@@ -1040,6 +1041,63 @@ module bpdc_tx_transport_tb
     wait_sends(100);
   endtask
 
+  // Acks by sequence on both sides of a run of skipped grants. The held read
+  // is a resend of an entry that is then acknowledged, so the ring room stops
+  // at it while the abandon rule keeps the newer entries.
+  task automatic case_skip_runs();
+    bit          stored;
+    int          skips;
+    int          resends_prior;
+    int          live_model;
+    int          live_design;
+    logic [31:0] held_seq;
+    logic [31:0] before_high;
+    logic [31:0] after_first;
+    current = "acks across skipped grants";
+    do_reset();
+    write_epoch(32'h0000_0580);
+    set_window(Entries);
+    sched_on = 1;
+    held_seq = ref_seq[0][1];
+    for (int i = 0; i < 3; i++) append(0, 9014, stored);
+    for (int i = 0; i < 4; i++) append(0, 500, stored);
+    wait_sends(4000);
+    before_high = ref_seq[0][1] - 32'd1;
+    ack_nak(0, 0, 32'h0000_0580, held_seq + 32'd2, one_range(0, 2), 0);
+    rd_stall_pct  = 97;
+    resends_prior = count_sent(0, 1);
+    expire(0);
+    for (int i = 0; i < 4000 && count_sent(0, 1) == resends_prior; i++) wait_sends(1);
+    check(dut.g_dest[0].u_retx.rd_active_o, "resend of the oldest entry held");
+    ack_nak(0, 0, 32'h0000_0580, held_seq, no_ranges(), 0);
+    skips = events[CNT_TT_BUF_FULL];
+    for (int i = 0; i < 8; i++) append(0, 9014, stored);
+    check(events[CNT_TT_BUF_FULL] > skips, "skips while the read is held");
+    rd_stall_pct = 0;
+    wait_sends(60000);
+    after_first = ref_seq[0][1];
+    for (int i = 0; i < 4; i++) append(0, 500, stored);
+    wait_sends(4000);
+
+    // The entries before the skips, then the two oldest after them
+    ack_nak(0, 0, 32'h0000_0580, before_high, one_range(0, 4), 0);
+    ack_nak(0, 0, 32'h0000_0580, after_first + 32'd1, one_range(0, 2), 0);
+    live_model = 0;
+    foreach (ent[0][i]) live_model += int'(ent[0][i].live);
+    live_design = $countones(dut.g_dest[0].u_retx.live_q);
+    check(live_design == live_model, $sformatf("live entries %0d want %0d", live_design,
+                                               live_model));
+
+    // Only the two newest entries lie past the NAK's high sequence
+    resends_prior = count_sent(0, 1);
+    ack_nak(0, 1, 32'h0000_0580, after_first + 32'd1, no_ranges(), 1);
+    wait_sends(20000);
+    check(count_sent(0, 1) - resends_prior == 2, $sformatf(
+          "resends after the acks %0d want 2", count_sent(0, 1) - resends_prior));
+    sched_on = 0;
+    wait_sends(100);
+  endtask
+
   // Old-epoch entries go on, new ones wait for them
   task automatic case_epoch_renewal();
     bit stored;
@@ -1425,6 +1483,7 @@ module bpdc_tx_transport_tb
     case_timeout_giveup();
     case_abandon();
     case_pinned_read();
+    case_skip_runs();
     case_epoch_renewal();
     case_random_spans();
     case_model_counterexamples();
