@@ -233,7 +233,7 @@ module bpdc_tx_retx
   ) u_walk (
       .clk_i        (clk_i),
       .rst_n_i      (rst_n_i),
-      .alloc_i      (alloc_i),
+      .alloc_i      (alloc_i || skip_i),
       .hole_i       (skip_i),
       .done_valid_i (done_valid_i),
       .epoch_wr_i   (epoch_wr_i),

@@ -18,6 +18,7 @@ module bpdc_tx_retx_walk
     input logic rst_n_i,
     /* verilator lint_on SYNCASYNCNET */
 
+    // An entry is allocated, a skipped sequence's own included
     input logic                 alloc_i,
     input logic                 hole_i,
     input logic                 done_valid_i,
@@ -54,10 +55,8 @@ module bpdc_tx_retx_walk
 
   logic [31:0] drop_q;
   logic        empty;
-  logic        take_entry;
 
-  assign empty      = (head_i == tail_i);
-  assign take_entry = alloc_i || hole_i;
+  assign empty = (head_i == tail_i);
 
   // ===========================================================================
   // Base RAM
@@ -76,7 +75,7 @@ module bpdc_tx_retx_walk
   ) u_base_ram (
       .clk_i  (clk_i),
       .rst_n_i(rst_n_i),
-      .we_i   (take_entry),
+      .we_i   (alloc_i),
       .waddr_i(slot_of(head_i)),
       .wdata_i(ring_head_i),
       .re_i   (base_re),
@@ -137,14 +136,14 @@ module bpdc_tx_retx_walk
       ring_tail_q <= '0;
       tail_read_q <= '0;
     end else begin
-      if (take_entry && empty) begin
+      if (alloc_i && empty) begin
         ring_tail_q <= ring_head_i;
         tail_read_q <= tail_i;
       end
       if (base_re && !walk_read) begin
         tail_read_q <= tail_i;
       end
-      if (base_pipe_q[READ_LATENCY-1] && !base_walk_q[READ_LATENCY-1] && !(take_entry && empty)) begin
+      if (base_pipe_q[READ_LATENCY-1] && !base_walk_q[READ_LATENCY-1] && !(alloc_i && empty)) begin
         ring_tail_q <= base_rdata;
       end
     end
