@@ -493,7 +493,10 @@ module bpdc_timer_wheel
   // ===========================================================================
 
   `BPDC_ASSERT_KNOWN(a_close_valid_known, close_valid_o, clk_i, rst_n_i)
-  `BPDC_ASSERT_HANDSHAKE(a_close, close_valid_o && enabled, close_ready_i, close_o, clk_i, rst_n_i)
+  // An offered close is withdrawn when alignment stops, so the close is held
+  // until taken only while the wheel stays enabled
+  `BPDC_ASSERT(a_close_hold, !($past(close_valid_o && enabled && !close_ready_i)
+               && enabled) || (close_valid_o && $stable(close_o)), clk_i, rst_n_i)
   `BPDC_ASSERT(a_one_issue, !(issue_rt && issue_st), clk_i, rst_n_i)
   `BPDC_ASSERT(
       a_rt_order,

@@ -453,6 +453,24 @@ module bpdc_timer_wheel_tb;
     close_ready <= 1'b1;
     run_cycles(20000);
 
+    // Alignment stopped while a close waits: the close is withdrawn
+    begin
+      int unsigned waited;
+      close_ready <= 1'b0;
+      waited = 0;
+      while (!close_valid && waited < 100_000) begin
+        run_cycles(1);
+        waited++;
+      end
+      check(close_valid, "close offered to a stalled consumer");
+      run_cycles(3);
+      enable(1'b0);
+      run_cycles(2);
+      check(!close_valid, "close withdrawn when alignment stops");
+      close_ready <= 1'b1;
+      run_cycles(100);
+    end
+
     // Reset in mid-operation: the register file resets too, so alignment
     // is off afterwards. An arm is offered from the first cycle after reset.
     @(negedge clk);
