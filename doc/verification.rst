@@ -551,11 +551,11 @@ each discarded segment, which misses a copy at both destinations.
                         counted, IRQ_RT_DROP set. Leads are counted but not
                         required, because the specification bounds the lead
                         only for periods of 9,600 ns and more
-   cover_tx_stalled_    The MAC stalls from 100 ns after each of eight            fails (a later
-   deadline             deadlines until 300 to 1,000 ns before the next, so the   segment leaves
-                        primary's lead is held in its push while the other        without the
-                        copies wait, and the next copy is sealed as the next      lead, known
-                        deadline falls: copies on the wire exact and a prefix     issue)
+   cover_tx_stalled_    The MAC stalls from 100 ns after each of eight            passes
+   deadline             deadlines until 300 to 1,000 ns before the next, so the
+                        primary's lead is held in its push while the other
+                        copies wait, and the next copy is sealed as the next
+                        deadline falls: copies on the wire exact and a prefix
                         of the sealing order, drops counted
    ===================  ========================================================  ===============
 

@@ -408,6 +408,14 @@ At each real-time deadline every copy of a real-time segment that has not
 started on the way to the FIFO is dropped. Settled segments and copies are
 never dropped at a deadline.
 
+This includes segments that the builder has not yet handed over. A frame
+whose lead arrived before or with the last deadline is late, and every later
+real-time segment that arrives before the next lead belongs to it. Such a
+segment is dropped whole from its first word, even after the next close is
+taken, because the builder finishes the segment it was building at the
+deadline and the path may be holding it back. This keeps the copies on the
+wire a prefix of the frame's sealing order.
+
 While ``rt_slack_ns_i`` reads zero, a deadline is due and the aligner has not
 yet taken its close, so the builder can only be finishing the slot before it.
 In that state every real-time segment and copy other than a lead is dropped

@@ -143,6 +143,26 @@ module bpdc_tx_segbuf
   assign seg_dests          = seg_meta_i.settled ? st_dest_en_i : rt_dest_en_i;
   assign sealing_write_half = sealing && (read_half_q == write_half_q);
 
+  // A real-time frame whose lead came before the last deadline is late, and
+  // its later segments are dropped whole from their first word. The builder
+  // may still be finishing that frame after the close of the next slot is
+  // taken, when the due rule below no longer holds.
+  logic frame_late_q;
+  logic seg_late;
+
+  assign seg_late = seg_fire && seg_beat_i.sop && !seg_meta_i.settled && !seg_meta_i.lead
+                  && frame_late_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      frame_late_q <= 1'b0;
+    end else if (seg_fire && seg_beat_i.sop && !seg_meta_i.settled && seg_meta_i.lead) begin
+      frame_late_q <= rt_deadline_i;
+    end else if (rt_deadline_i) begin
+      frame_late_q <= 1'b1;
+    end
+  end
+
   always_comb begin
     state_d       = state_q;
     stale_d       = stale_q;
@@ -167,7 +187,7 @@ module bpdc_tx_segbuf
     // may start from there; a half being sealed is freed by the sealer.
     if (seg_fire && seg_beat_i.sop) begin
       state_d[write_half_q] = HALF_FILL;
-      stale_d[write_half_q] = 1'b0;
+      stale_d[write_half_q] = seg_late;
       pending_d[write_half_q] = (direct && skip) ? seg_dests & ~(NumDest'(1) << req_dest)
                                                  : seg_dests;
     end
@@ -333,7 +353,8 @@ module bpdc_tx_segbuf
   assign next_dest = head_pending[0] ? DestW'(0) : DestW'(1);
   assign can_request = alive_q && tx_en_i && (slot_free_i || head_meta.settled) && reader_idle
                      && !rt_deadline_i
-                     && (direct || state_q[read_half_q] != HALF_FREE && !stale_q[read_half_q])
+                     && (direct && !seg_late
+                         || state_q[read_half_q] != HALF_FREE && !stale_q[read_half_q])
                      && head_pending != '0;
 
   // The first request goes out from idle, so a grant in that cycle saves one
@@ -492,6 +513,7 @@ module bpdc_tx_segbuf
   `BPDC_ASSERT(a_oldest_first, !grant || direct || !younger_q[read_half_q], clk_i, rst_n_i)
   `BPDC_ASSERT(a_push_after_write, !push_done || state_q[read_half_q] == HALF_FULL, clk_i, rst_n_i)
   `BPDC_COVER(c_deadline_while_sealing, rt_deadline_i && sealing, clk_i, rst_n_i)
+  `BPDC_COVER(c_late_segment, seg_late, clk_i, rst_n_i)
   `BPDC_COVER(
       c_seal_waits_for_builder,
       seal_state_q == SEAL_PUSH && hdr_index_q == 3'(HdrWords) && !rec_valid && state_q[read_half_q] == HALF_FILL,

@@ -1278,8 +1278,10 @@ module bpdc_tx_path_tb;
 
       // Deadline while the primary copy is being sealed. Sealing follows the
       // builder a few words behind, so the deadline comes just after the last word.
+      // Each case below starts a frame with its lead, so no segment is dropped
+      // for belonging to a frame that began before an earlier deadline.
       prior = cnt;
-      send_segment(11, 0, 69, 1'b0, 1'b0);
+      send_segment(11, 0, 69, 1'b1, 1'b0);
       idle_core(2);
       next_deadline = $realtime + 1.0;
       @(posedge rt_deadline);
@@ -1290,7 +1292,7 @@ module bpdc_tx_path_tb;
       // Deadline while the builder is still writing the segment
       prior = cnt;
       fork
-        send_segment(11, 1, 20, 1'b0, 1'b0);
+        send_segment(12, 0, 20, 1'b1, 1'b0);
         begin
           idle_core(100);
           next_deadline = $realtime + 1.0;
@@ -1304,19 +1306,49 @@ module bpdc_tx_path_tb;
 
       // While the deadline is due, a late segment of the slot before is dropped
       // and the new slot's lead still goes
+      send_segment(13, 0, 4, 1'b1, 1'b0);
+      take_frames(2, "lead before the due deadline", ids);
       prior        = cnt;
       deadline_due = 1'b1;
       idle_core(4);
-      send_segment(12, 1, 6, 1'b0, 1'b0);
+      send_segment(13, 1, 6, 1'b0, 1'b0);
       idle_core(1500);
       check(cnt[CNT_OB_RT_DROP] - prior[CNT_OB_RT_DROP] == 2, $sformatf(
             "late segment dropped while the deadline is due (%0d)",
             cnt[CNT_OB_RT_DROP] - prior[CNT_OB_RT_DROP]));
       check(frames.size() == 0, "no copy of a late segment sent");
-      send_segment(13, 0, 4, 1'b1, 1'b0);
+      send_segment(14, 0, 4, 1'b1, 1'b0);
       take_frames(2, "lead while the deadline is due", ids);
       check(ids.size() == 2 && ids[0].lead && ids[1].lead, "both lead copies sent");
       deadline_due = 1'b0;
+      idle_core(200);
+
+      // A frame whose lead came before the deadline keeps no later segment,
+      // even one that the builder writes after the close is taken
+      prior      = cnt;
+      ready_mode = 1;
+      send_segment(15, 0, 4, 1'b1, 1'b0);
+      idle_core(300);
+      next_deadline = $realtime + 1.0;
+      @(posedge rt_deadline);
+      idle_core(20);
+      send_segment(15, 1, 4, 1'b0, 1'b1);
+      idle_core(600);
+      ready_mode = 0;
+      idle_core(3000);
+      drops = cnt[CNT_OB_RT_DROP] - prior[CNT_OB_RT_DROP];
+      sent  = frames.size();
+      take_frames(sent, "late segment", ids);
+      foreach (ids[i]) begin
+        check(ids[i].key != seg_key(15, 1), "no copy of a segment written after the deadline");
+      end
+      check(sent + drops == 4, $sformatf("late frame: sent %0d plus dropped %0d is 4", sent,
+                                         drops));
+
+      // The next frame starts with its lead, as the builder's frames do
+      send_segment(16, 0, 4, 1'b1, 1'b1);
+      take_frames(2, "lead after a late frame", ids);
+      check(ids.size() == 2 && ids[0].lead && ids[1].lead, "both lead copies after a late frame");
       idle_core(200);
     end
 
