@@ -207,8 +207,8 @@ tests, and each is fixed in the design or listed in the known issues.
    * - LR-10
      - high
      - A skipped settled sequence shifted every later ack onto the wrong entry
-     - The epoch's sequence offset moves with each skip
-     - test-tx_transport (acks after skipped sequences)
+     - A skipped sequence takes an entry of its own that is never live (RR-20)
+     - test-tx_transport (acks after skipped sequences, acks across skipped grants)
    * - LR-11
      - high
      - A real-time walk running past the next deadline left non-lead copies waiting for a wire guard that could not pass while the close waited for the builder
@@ -386,6 +386,21 @@ there, each fixed in the design or listed in the known issues.
      - The scheduler recorded a settled offer's length while the offer was idle, so on its first valid cycle the age counter compared against a descriptor that may never have been written (unknown in a run from X)
      - The length is taken only while the offer is valid, with assertions that the length and age are known
      - test-tx_path, top-settled_frames (an RTL run of settled_frames from X was made once and is not in CI)
+   * - RR-20
+     - high
+     - With the epoch offset moved back at each skip, an ack mapped sequences granted before the last skip onto other entries, so acked entries were resent and entries the ack did not name could be freed
+     - A skipped sequence takes the next entry, never live and holding no ring words, and the abandon rule runs after it, so the offset stays fixed for the epoch
+     - test-tx_transport (acks across skipped grants), top-cover_tx_ring
+   * - RR-21
+     - high
+     - A segment that the builder was building at a deadline reached the path after the next close was taken and was sent, while the earlier segments of its frame had been dropped
+     - The segment buffer drops a later segment of a real-time frame whose lead came before the last deadline
+     - test-tx_path (late segment), top-cover_tx_stalled_deadline
+   * - RR-22
+     - low
+     - The close handshake assertion fired when alignment stopped with a close waiting, though the wheel withdraws it by rule
+     - The assertion holds the close only while the wheel stays enabled
+     - test-timer_wheel (alignment stopped while a close waits), top-cover_tx_rt_overrun
 
 Model counterexamples
 =====================
