@@ -543,7 +543,7 @@ each discarded segment, which misses a copy at both destinations.
                         the first cutting an open host frame: one abort beat
                         each, CNT_TX_ABORT 1 while the second reset comes
                         before the report and 0 once it comes after
-   cover_tx_rt_overrun  210 to 240 per second of a 1 ms base at MTUs of one,     passes
+   cover_tx_rt_overrun  210 to 240 per second of a 1 ms base at MTUs of one,      passes
                         two and three records, twelve settings of three slots
                         each, so the real-time copies of a slot need more port
                         time than the 4.17 to 4.76 µs period: copies on the
