@@ -551,7 +551,7 @@ each discarded segment, which misses a copy at both destinations.
                         counted, IRQ_RT_DROP set. Leads are counted but not
                         required, because the specification bounds the lead
                         only for periods of 9,600 ns and more
-   cover_tx_stalled_    The MAC stalls from 100 ns after each of eight            passes
+   cover_tx_stalled\_   The MAC stalls from 100 ns after each of eight            passes
    deadline             deadlines until 300 to 1,000 ns before the next, so the
                         primary's lead is held in its push while the other
                         copies wait, and the next copy is sealed as the next
