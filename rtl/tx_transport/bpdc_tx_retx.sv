@@ -574,8 +574,7 @@ module bpdc_tx_retx
   // The next head is kept in a register, so the allocation, which comes
   // from the request port in its own cycle, only selects it. A skipped
   // sequence takes the next entry too, never live and holding no ring words,
-  // so entry numbers and sequences of an epoch stay one apart by a fixed
-  // offset.
+  // so every sequence of an epoch lies a fixed offset from its entry.
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       head_q      <= '0;
