@@ -68,11 +68,6 @@ define vl_run
 	  > $(VL_BUILD)/vl-$(2).log 2>&1; echo "exit $$?" >> $(VL_BUILD)/vl-$(2).log
 endef
 
-# A failing assertion stops a Verilator run before it writes its points.
-# Two transmit-side tests trip an assertion as a known issue, so their runs
-# take every error and end on the test's own result.
-vl-cover_tx_ring vl-cover_tx_rt_overrun: TOP_EXTRA = +verilator+error+limit+100000
-
 $(addprefix vl-,$(VL_CASES)): vl-%: $(VL_BINARY)
 	$(call vl_run,$(VL_BINARY),$*)
 
