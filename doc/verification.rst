@@ -550,12 +550,13 @@ each discarded segment, which misses a copy at both destinations.
                         then eight back-to-back acks of the backup's ranges
                         reaching the port as a close is sealed, none dropped,
                         nothing sent after its ack, counters
-   cover_tx_ring        The same at MTU 600 with only the settled streams on,     fails (acked
-                        so ring room bounds the backup's entries, and four        entries resent
-                        110 µs stalls that hold the read of a resend of the       after skips,
-                        backup's oldest entry while five settled closes append:   known issue)
+   cover_tx_ring        The same at MTU 600 with only the settled streams on,     passes
+                        so ring room bounds the backup's entries, and four
+                        110 µs stalls that hold the read of a resend of the
+                        backup's oldest entry while five settled closes append:
                         skips counted in CNT_TT_BUF_FULL and equal to the
-                        sequences never sent
+                        sequences never sent, and no entry sent after an ack
+                        that names it
    cover_tx_both_rings  Both destinations' settled streams at MTU 600 with 2 µs   passes
                         stalls while the settled frames are sealed, then NAKs
                         of both centers' three newest sequences, once in a
@@ -568,19 +569,19 @@ each discarded segment, which misses a copy at both destinations.
                         the first cutting an open host frame: one abort beat
                         each, CNT_TX_ABORT 1 while the second reset comes
                         before the report and 0 once it comes after
-   cover_tx_rt_overrun  210 to 240 per second of a 1 ms base at MTUs of one,     fails (timer
-                        two and three records, twelve settings of three slots     wheel assertion
-                        each, so the real-time copies of a slot need more port    a_close_hold,
-                        time than the 4.17 to 4.76 µs period: copies on the       known issue)
+   cover_tx_rt_overrun  210 to 240 per second of a 1 ms base at MTUs of one,      passes
+                        two and three records, twelve settings of three slots
+                        each, so the real-time copies of a slot need more port
+                        time than the 4.17 to 4.76 µs period: copies on the
                         wire exact and a prefix of the sealing order, drops
                         counted, IRQ_RT_DROP set. Leads are counted but not
                         required, because the specification bounds the lead
                         only for periods of 9,600 ns and more
-   cover_tx_stalled_    The MAC stalls from 100 ns after each of eight            fails (a later
-   deadline             deadlines until 300 to 1,000 ns before the next, so the   segment leaves
-                        primary's lead is held in its push while the other        without the
-                        copies wait, and the next copy is sealed as the next      lead, known
-                        deadline falls: copies on the wire exact and a prefix     issue)
+   cover_tx_stalled\_   The MAC stalls from 100 ns after each of eight            passes
+   deadline             deadlines until 300 to 1,000 ns before the next, so the
+                        primary's lead is held in its push while the other
+                        copies wait, and the next copy is sealed as the next
+                        deadline falls: copies on the wire exact and a prefix
                         of the sealing order, drops counted
    ===================  ========================================================  ===============
 

@@ -18,7 +18,9 @@ module bpdc_tx_retx_walk
     input logic rst_n_i,
     /* verilator lint_on SYNCASYNCNET */
 
+    // An entry is allocated, a skipped sequence's own included
     input logic                 alloc_i,
+    input logic                 hole_i,
     input logic                 done_valid_i,
     input logic                 epoch_wr_i,
     input logic [         31:0] head_i,
@@ -60,7 +62,8 @@ module bpdc_tx_retx_walk
   // Base RAM
   // ===========================================================================
 
-  // Written at allocation with the entry's first ring word
+  // Written at allocation with the entry's first ring word. A skipped
+  // sequence's entry holds no words and starts at the ring head.
   logic                 base_re;
   logic [    SlotW-1:0] base_raddr;
   logic [RingAddrW-1:0] base_rdata;
@@ -168,7 +171,9 @@ module bpdc_tx_retx_walk
       drop_q      <= '0;
       drop_base_q <= '0;
     end else begin
-      if (done_valid_i || epoch_wr_i) begin
+      // A skipped sequence's entry takes a descriptor, so the rule runs
+      // after it as after a commit
+      if (done_valid_i || hole_i || epoch_wr_i) begin
         walk_req_q <= 1'b1;
       end
 
