@@ -631,10 +631,9 @@ the store can be filled within the configuration rules.
                        counted on CNT_RX_UDP_CSUM
    rx_trailer          0 to 15 bytes of padding behind the UDP datagram in     passes
                        each of the four header forms, every record placed
-   rx_mac_cut          MAC resets of 1 to 3 cycles inside long host frames:    fails on
-                       no cut frame in the host queue, the next frame whole,   the RTL of
-                       transport traffic afterwards                            this
-                                                                               release
+   rx_mac_cut          MAC resets of 1 to 3 cycles inside long host frames:    passes
+                       no cut frame in the host queue, the next frame whole,
+                       transport traffic afterwards
    host_rx_full        33 host frames fill the 32 descriptors, eleven of       passes
                        1,500 bytes overrun the 16 KiB data RAM, each excess
                        frame counted on CNT_RX_HOST_DROP, every kept frame
@@ -965,10 +964,9 @@ which gives line, branch and user (cover property) points. Toggle and
 expression points are not measured. Three builds are made. The first has the
 parameters of the top-level build and runs every test of the default set
 except ``window_horizon``, which runs in a second build at WINDOW 16, and
-``records_full``, which runs in a third at 128 streams. ``rx_mac_cut`` is
-left out, because its failing assertion stops the run before the point file
-is written. Each test writes a point file of its own, and ``coverage-top`` merges them into
-``merged.dat`` and writes the totals and the annotated sources. Unit
+``records_full``, which runs in a third at 128 streams. Each test writes a
+point file of its own, and ``coverage-top`` merges them into ``merged.dat``
+and writes the totals and the annotated sources. Unit
 testbenches are not run under Verilator, so every figure comes from the
 top-level tests alone.
 

@@ -63,7 +63,9 @@ frame starts on a beat boundary and takes ``ceil(length / 8)`` beats, and its
 length, class and ingress stamp go into a descriptor FIFO of 32 entries. A
 frame is committed at its last beat if the parser marks it good. A frame that
 is marked bad, or that is cut by a new start of frame, is discarded by
-rewinding the write pointer, and no counter changes. A good frame is dropped
+rewinding the write pointer, and no counter changes. A frame cut by a MAC
+reset is marked bad on an end beat that keeps no byte, and it is discarded
+in the same way. A good frame is dropped
 whole and counted on CNT_RX_HOST_DROP when it needs more beats than are free,
 when it is longer than 16,376 bytes, or when 32 frames already wait. A
 drop in the same cycle as another pulse of CNT_RX_HOST_DROP counts as a

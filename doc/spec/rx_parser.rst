@@ -148,7 +148,10 @@ Host and PTP output
 
 A host or PTP frame leaves whole, in the MAC's lane order, with its keep,
 sop on the first beat and eop and good on the last. Every beat carries the
-class (``HCLASS_HOST`` or ``HCLASS_PTP``) and the ingress stamp.
+class (``HCLASS_HOST`` or ``HCLASS_PTP``) and the ingress stamp. Every beat
+but the last keeps all eight bytes, and the last keeps at least byte 0. The
+one exception is the end beat of a frame cut by a MAC reset, which keeps no
+byte and has the good bit clear.
 
 Counters
 ~~~~~~~~

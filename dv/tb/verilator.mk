@@ -29,11 +29,7 @@ VL_BINARY_STREAMS128 := $(VL_BUILD)/streams128/Vbpdc_tb
 VL_CASES_WINDOW16    := window_horizon
 VL_CASES_STREAMS128  := records_full
 
-# A failed assertion stops a Verilator run before it writes its point file,
-# which would stop the merge. rx_mac_cut fails the host queue's keep
-# assertion (a known issue) and is left out of the coverage run.
-VL_CASES_STOPPED     := rx_mac_cut
-VL_ALL_CASES         := $(filter-out $(VL_CASES_STOPPED),$(TOP_CASES))
+VL_ALL_CASES         := $(TOP_CASES)
 VL_CASES             := $(filter-out $(VL_CASES_WINDOW16) $(VL_CASES_STREAMS128),$(VL_ALL_CASES))
 
 # Every RTL source and every testbench file of the top-level build, bind

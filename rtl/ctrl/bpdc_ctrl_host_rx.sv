@@ -366,10 +366,14 @@ module bpdc_ctrl_host_rx
   `BPDC_ASSERT_KNOWN(a_beat_known, hrx_valid_i, clk_i, rst_n_i)
   `BPDC_ASSERT(a_beat_fields_known, !hrx_valid_i || !$isunknown
                ({hrx_beat_i.sop, hrx_beat_i.eop, hrx_beat_i.good, hrx_beat_i.keep}), clk_i, rst_n_i)
-  `BPDC_ASSERT(a_last_keep, hrx_valid_i && hrx_beat_i.eop |-> hrx_beat_i.keep[0], clk_i, rst_n_i)
+  // Only the end beat of a frame cut by a MAC reset keeps no byte, and it is
+  // never good.
+  `BPDC_ASSERT(a_last_keep, hrx_valid_i && hrx_beat_i.eop && hrx_beat_i.good |-> hrx_beat_i.keep[0],
+               clk_i, rst_n_i)
   `BPDC_ASSERT(a_keep_full, hrx_valid_i && !hrx_beat_i.eop |-> &hrx_beat_i.keep, clk_i, rst_n_i)
   `BPDC_ASSERT_KNOWN(a_out_known, {avail_o, drop_o}, clk_i, rst_n_i)
   `BPDC_COVER(c_drop, drop_o, clk_i, rst_n_i)
   `BPDC_COVER(c_desc_full, desc_full, clk_i, rst_n_i)
+  `BPDC_COVER(c_cut_end, hrx_valid_i && hrx_beat_i.eop && !hrx_beat_i.keep[0], clk_i, rst_n_i)
 
 endmodule

@@ -16,6 +16,7 @@ module bpdc_ctrl_tb
   localparam int unsigned HostBytes = 16384;
   localparam int unsigned HostBeats = HostBytes / 8;
   localparam int unsigned HrxFrames = 32;
+  localparam int unsigned HrxCutBeats[3] = '{1, 60, 137};
   localparam int unsigned LengthSet[2] = '{8, 20};
   // Span of the corner cases' slot shape, below every window
   localparam int unsigned CornerSpan = (WINDOW > 16) ? 15 : WINDOW - 1;
@@ -545,6 +546,29 @@ module bpdc_ctrl_tb
           hrx_beat.data[8*b+:8] = bytes[8*i+b];
           hrx_beat.keep[b]      = 1'b1;
         end
+      end
+    end
+    @(negedge clk);
+    hrx_valid = 1'b0;
+    hrx_beat  = '0;
+  endtask
+
+  // The first beats of a frame, then the closing beat of a MAC reset cut
+  task automatic hrx_cut(input byte unsigned bytes[$], input int unsigned beats,
+                         input bpdc_tstamp_t stamp);
+    for (int i = 0; i <= beats; i++) begin
+      @(negedge clk);
+      hrx_valid       = 1'b1;
+      hrx_beat        = '0;
+      hrx_beat.data   = {$urandom, $urandom};
+      hrx_beat.sop    = (i == 0);
+      hrx_beat.eop    = (i == beats);
+      hrx_beat.hclass = HCLASS_HOST;
+      hrx_beat.stamp  = (i == 0) ? stamp : bpdc_tstamp_t'({$urandom, $urandom, $urandom});
+      if (i < beats) begin
+        hrx_beat.good = 1'b1;
+        hrx_beat.keep = '1;
+        for (int b = 0; b < KeepW; b++) hrx_beat.data[8*b+:8] = bytes[8*i+b];
       end
     end
     @(negedge clk);
@@ -1304,6 +1328,18 @@ module bpdc_ctrl_tb
       hrx_send(cut, 1'b1, 1'b1, stamp);
       hrx_expect(cut, 1'b1, stamp, "frame after an unfinished one");
     end
+
+    // Frames cut by a MAC reset end on a bad beat that keeps no byte
+    foreach (HrxCutBeats[n]) begin
+      random_frame(bytes, 1200);
+      hrx_cut(bytes, HrxCutBeats[n], stamp);
+      random_frame(bytes, $urandom_range(60, 1518));
+      hrx_send(bytes, 1'b1, 1'b0, stamp);
+      repeat (4) @(negedge clk);
+      hrx_expect(bytes, 1'b0, stamp, $sformatf("frame after a cut at beat %0d", HrxCutBeats[n]));
+      rd_check(RegHrxStatus, 32'h0, "no cut frame queued");
+    end
+    rd_check(RegCntBase + 16'(4 * CNT_RX_HOST_DROP), base + 4, "cut frames not counted");
   endtask
 
   task automatic test_host_tx();
