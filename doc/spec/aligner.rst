@@ -144,10 +144,33 @@ cycles), arr_ready_o is low.
 
 Clearing align_en stops the closes. Records already in the ring keep their
 holds, and the anchors are kept. When align_en rises again, a ring position
-that still holds records of a slot before the new start slot is stale. Its
-records are released by a stale walk before the position is used again, and
-arrivals for it are dropped until then. The anchors stay in place, so the
-first substitutes after a restart can come from records held before it.
+that still holds records placed before the stop is stale and keeps its old
+tag. The other positions take the tags of the 32 slots from the new start
+slot. The anchors stay in place, so the first substitutes after a restart
+can come from records held before it.
+
+A stale position is freed by the real-time close of the first slot from the
+start slot that maps to it. That close runs as a stale walk. The walk
+releases the old records, sends every enabled stream a real-time job with
+present clear, and retags the position to the slot with its real-time close
+taken. The slot's real-time output is therefore all substitutes. An
+arrival that passes the time checks of the arrival outcomes table is
+handled as below when its position is stale, whatever slot it carries.
+
+.. table:: Arrivals for a stale position
+
+   ========================================  ===========  ==============
+   Time of arrival                           Outcome      Counter
+   ========================================  ===========  ==============
+   Before the stale walk starts              Dropped      CNT_AL_FUTURE
+   While the stale walk runs                 Dropped      CNT_AL_PAST
+   After the stale walk, for the same slot   Placed late  CNT_AL_LATE
+   ========================================  ===========  ==============
+
+A record placed late after the stale walk reaches the settled output only,
+and the settled close of the slot runs as usual. Note that the records of a
+slot on a stale position are dropped even when they arrive well ahead of
+its real-time deadline.
 
 Closing
 ~~~~~~~

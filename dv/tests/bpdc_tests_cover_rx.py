@@ -269,8 +269,8 @@ def test_stale_close(env):
     position that still holds records from before it. Those records are
     released, the first slots get substitutes from the anchors, and the
     block runs on. Records are sent only for slots whose positions were not
-    stale, because the time at which a stale position is freed for
-    arrivals is not given."""
+    stale, because a stale position drops arrivals until the real-time
+    close of its slot."""
     bench = Bench(env)
     bench.bring_up()
     mapping = bench.mapping()
