@@ -1014,7 +1014,12 @@ Figures
 -------
 
 The figures below were measured by ``make coverage`` on this release, over
-the tests of the default set and the merged points of both builds.
+the tests of the default set and the merged points of both builds. That run
+left out ``rx_mac_cut`` and came before the cover point
+``bpdc_ctrl_host_rx.c_cut_end`` was added, so it counts one cover point
+fewer than the RTL holds. ``make coverage`` was not run again with them.
+``vl-rx_mac_cut`` alone passes, writes its point file and reaches that
+cover point.
 
 .. table:: Coverage figures
 
