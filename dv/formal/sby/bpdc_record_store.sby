@@ -3,13 +3,14 @@
 # =============================================================================
 
 [tasks]
-bmc
+prove
 cover
 
 [options]
-bmc: mode bmc
+prove: mode prove
+prove: depth 3
 cover: mode cover
-depth 33
+cover: depth 33
 
 [engines]
 smtbmc bitwuzla

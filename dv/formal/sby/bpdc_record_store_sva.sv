@@ -6,7 +6,8 @@ module bpdc_record_store_sva
   import bpdc_pkg::*;
 #(
     parameter  int unsigned NUM_RECORDS = 16384,
-    localparam int unsigned IdxW        = $clog2(NUM_RECORDS)
+    localparam int unsigned IdxW        = $clog2(NUM_RECORDS),
+    localparam int unsigned CountW      = $clog2(NUM_RECORDS + 1)
 ) (
     input logic                 clk_i,
     input logic                 rst_n_i,
@@ -17,7 +18,18 @@ module bpdc_record_store_sva
     input logic [IdxW-1:0]      pop_index_o,
     input logic                 ref_valid_i,
     input logic                 ref_ready_o,
-    input bpdc_ref_op_t         ref_i
+    input bpdc_ref_op_t         ref_i,
+    // Free list and count pipeline
+    input logic                 init_busy_q,
+    input logic [IdxW-1:0]      init_index_q,
+    input logic [IdxW-1:0]      head_q,
+    input logic [IdxW-1:0]      tail_q,
+    input logic [CountW-1:0]    free_count_q,
+    input logic [CountW-1:0]    avail_now,
+    input logic                 release_push,
+    input logic                 op_valid_q,
+    input logic [IdxW-1:0]      op_index_q,
+    input logic signed [4:0]    sum
 );
 
   logic [31:0]            reserved_q;
@@ -70,6 +82,41 @@ module bpdc_record_store_sva
                    !resv_take || NUM_RECORDS - held_total_q >= reserved_q + 32'(resv_count_i))
   else $error("%m: a_reserve_covered");
 
+  // ===========================================================================
+  // Invariants of the induction proof
+  // ===========================================================================
+
+  logic [31:0] tail_expected;
+  logic [31:0] not_held;
+  logic [31:0] accounted;
+
+  assign tail_expected = (32'(head_q) + 32'(free_count_q) >= NUM_RECORDS)
+                         ? 32'(head_q) + 32'(free_count_q) - NUM_RECORDS
+                         : 32'(head_q) + 32'(free_count_q);
+  assign not_held      = NUM_RECORDS - held_total_q;
+  assign accounted     = 32'(free_count_q) + 32'(popped_q) + 32'(release_push)
+                         + (init_busy_q ? NUM_RECORDS - 32'(init_index_q) : 0);
+
+  a_list_span :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+                   32'(tail_q) == tail_expected && 32'(free_count_q) <= NUM_RECORDS)
+  else $error("%m: a_list_span");
+
+  a_avail_reserved :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+                   32'(avail_now) + reserved_q == 32'(free_count_q))
+  else $error("%m: a_avail_reserved");
+
+  a_conserved :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i) not_held == accounted)
+  else $error("%m: a_conserved");
+
+  a_count_agrees :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+                   !op_valid_q || (sum == $signed({1'b0, count_q[op_index_q]})
+                                   && held_q[op_index_q] == (sum != 0)))
+  else $error("%m: a_count_agrees");
+
 endmodule
 
 bind bpdc_record_store_free bpdc_record_store_sva #(
@@ -84,5 +131,15 @@ bind bpdc_record_store_free bpdc_record_store_sva #(
     .pop_index_o (pop_index_o),
     .ref_valid_i (ref_valid_i),
     .ref_ready_o (ref_ready_o),
-    .ref_i       (ref_i)
+    .ref_i       (ref_i),
+    .init_busy_q (init_busy_q),
+    .init_index_q(init_index_q),
+    .head_q      (head_q),
+    .tail_q      (tail_q),
+    .free_count_q(free_count_q),
+    .avail_now   (avail_now),
+    .release_push(release_push),
+    .op_valid_q  (op_valid_q),
+    .op_index_q  (op_index_q),
+    .sum         (sum)
 );
