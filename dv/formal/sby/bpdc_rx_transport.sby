@@ -3,13 +3,14 @@
 # =============================================================================
 
 [tasks]
-bmc
+prove
 cover
 
 [options]
-bmc: mode bmc
+prove: mode prove
+prove: depth 6
 cover: mode cover
-depth 21
+cover: depth 21
 
 [engines]
 smtbmc bitwuzla

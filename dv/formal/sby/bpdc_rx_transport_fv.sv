@@ -225,6 +225,170 @@ module bpdc_rx_transport_fv
     end
   end
 
+  // ===========================================================================
+  // Invariants for the induction
+  // ===========================================================================
+
+  // Once the watched sequence is delivered, the watched stream's state in
+  // the RAM rejects it, and once a sequence W or more above it is delivered,
+  // the state lies past it. Neither changes without a stream reset, and no
+  // reset of the watched stream waits while a watched packet or verdict is
+  // counted. Pipeline copies of the state need no invariant of their own,
+  // because the induction is deep enough to read them from the RAM.
+  localparam int unsigned RamW = $bits(bpdc_rxt_pkg::bpdc_rxt_state_t) - MaxWindow + WINDOW;
+  localparam int unsigned IdxW = $clog2(WINDOW);
+
+  function automatic bpdc_rxt_pkg::bpdc_rxt_state_t unpack(input logic [RamW-1:0] word);
+    bpdc_rxt_pkg::bpdc_rxt_state_t state;
+    state        = {word[RamW-1:WINDOW], MaxWindow'(0)};
+    state.bitmap = MaxWindow'(word[WINDOW-1:0]);
+    return state;
+  endfunction
+
+  function automatic logic rejects(input bpdc_rxt_pkg::bpdc_rxt_state_t state,
+                                   input logic [31:0] epoch, input logic [31:0] seq);
+    logic [31:0] epoch_ahead;
+    logic [31:0] behind;
+    epoch_ahead = state.epoch - epoch;
+    behind      = state.high - seq;
+    return state.sync && ((epoch_ahead != '0 && epoch_ahead < Span)
+                          || (epoch_ahead == '0 && behind < Span
+                              && (behind >= 32'(WINDOW) || state.bitmap[behind[IdxW-1:0]])));
+  endfunction
+
+  function automatic logic beyond(input bpdc_rxt_pkg::bpdc_rxt_state_t state,
+                                  input logic [31:0] epoch, input logic [31:0] seq);
+    logic [31:0] epoch_ahead;
+    logic [31:0] behind;
+    epoch_ahead = state.epoch - epoch;
+    behind      = state.high - seq;
+    return state.sync && ((epoch_ahead != '0 && epoch_ahead < Span)
+                          || (epoch_ahead == '0 && behind >= 32'(WINDOW) && behind < Span));
+  endfunction
+
+  bpdc_rxt_pkg::bpdc_rxt_state_t watched_state;
+  logic [2:0] reset_count;
+  logic [1:0] reset_read;
+  logic       reset_queued;
+  logic       reset_staged;
+  logic       pipe_empty;
+  logic       line_watched;
+
+  assign watched_state = unpack(u_dut.u_state_ram.mem_q[watch_stream_i]);
+  assign reset_count   = 3'(u_dut.u_reset_fifo.count_q);
+  assign reset_read    = u_dut.u_reset_fifo.g_flops.rd_addr_q;
+
+  always_comb begin
+    reset_queued = 1'b0;
+    for (int j = 0; j < 4; j++) begin
+      if (32'(2'(j - 32'(reset_read))) < 32'(reset_count)
+          && u_dut.u_reset_fifo.g_flops.mem_q[j] == watch_stream_i) begin
+        reset_queued = 1'b1;
+      end
+    end
+    reset_staged = (u_dut.s1_valid_q && u_dut.s1_op_q.kind == bpdc_rxt_pkg::OP_RESET
+                    && u_dut.s1_op_q.stream == watch_stream_i)
+                   || (u_dut.s2_valid_q && u_dut.s2_op_q.kind == bpdc_rxt_pkg::OP_RESET
+                       && u_dut.s2_op_q.stream == watch_stream_i)
+                   || (u_dut.s3_valid_q && u_dut.s3_op_q.kind == bpdc_rxt_pkg::OP_RESET
+                       && u_dut.s3_op_q.stream == watch_stream_i)
+                   || (u_dut.s4_valid_q && u_dut.s4_op_q.kind == bpdc_rxt_pkg::OP_RESET
+                       && u_dut.s4_op_q.stream == watch_stream_i);
+    pipe_empty = !u_dut.s1_valid_q && !u_dut.s2_valid_q && !u_dut.s3_valid_q
+                 && !u_dut.s4_valid_q && !u_dut.wb_valid_q && reset_count == '0;
+    line_watched = 1'b0;
+    for (int i = 0; i < Latency; i++) begin
+      if (line_q[i].valid && line_q[i].watch && line_q[i].stream == watch_stream_i) begin
+        line_watched = 1'b1;
+      end
+      if (u_dut.init_q && line_q[i].valid) begin
+        pipe_empty = 1'b0;
+      end
+    end
+  end
+
+  // Every queued or staged stream number is inside the build, so the RAM
+  // address is the whole stream number, and each stage's packet is the one
+  // its line entry holds
+  bpdc_rxt_pkg::bpdc_rxt_op_t [3:0] stage_op;
+  logic [3:0] stage_valid;
+  logic       in_range;
+  logic       lines_agree;
+  logic       verdict_kept;
+  logic [31:0] verdict_behind;
+
+  localparam int unsigned ReqW = $clog2(2 * NUM_STREAMS);
+
+  logic [ReqW:0]   request_count;
+  logic [ReqW-1:0] request_read;
+
+  assign request_count = (ReqW + 1)'(u_dut.u_ctl_req_fifo.count_q);
+  assign request_read  = u_dut.u_ctl_req_fifo.g_flops.rd_addr_q;
+
+  assign stage_op    = {u_dut.s4_op_q, u_dut.s3_op_q, u_dut.s2_op_q, u_dut.s1_op_q};
+  assign stage_valid = {u_dut.s4_valid_q, u_dut.s3_valid_q, u_dut.s2_valid_q, u_dut.s1_valid_q};
+
+  always_comb begin
+    in_range = !u_dut.wb_valid_q || 32'(u_dut.wb_stream_q) < NUM_STREAMS;
+    for (int j = 0; j < 4; j++) begin
+      if (32'(2'(j - 32'(reset_read))) < 32'(reset_count)
+          && 32'(u_dut.u_reset_fifo.g_flops.mem_q[j]) >= NUM_STREAMS) begin
+        in_range = 1'b0;
+      end
+    end
+    for (int j = 0; j < 2 * NUM_STREAMS; j++) begin
+      if (32'(ReqW'(j - 32'(request_read))) < 32'(request_count)
+          && 32'(u_dut.u_ctl_req_fifo.g_flops.mem_q[j][StreamW:1]) >= NUM_STREAMS) begin
+        in_range = 1'b0;
+      end
+    end
+    lines_agree = 1'b1;
+    for (int k = 0; k < 4; k++) begin
+      if (stage_valid[k] && 32'(stage_op[k].stream) >= NUM_STREAMS) begin
+        in_range = 1'b0;
+      end
+      if (line_q[k].valid != (stage_valid[k] && stage_op[k].kind == bpdc_rxt_pkg::OP_PKT)) begin
+        lines_agree = 1'b0;
+      end
+      if (line_q[k].valid && (line_q[k].stream != stage_op[k].stream
+                              || line_q[k].epoch != stage_op[k].pkt.hdr.epoch
+                              || line_q[k].seq != stage_op[k].pkt.hdr.seq)) begin
+        lines_agree = 1'b0;
+      end
+    end
+  end
+
+  // An accepted verdict of the watched stream comes one cycle after the
+  // packet's own write, so the RAM holds that packet then
+  assign verdict_behind = watched_state.high - oldest.seq;
+  assign verdict_kept   = !(accepted && oldest.stream == watch_stream_i)
+                          || (watched_state.sync && watched_state.epoch == oldest.epoch
+                              && verdict_behind < 32'(WINDOW)
+                              && watched_state.bitmap[verdict_behind[IdxW-1:0]]);
+
+  always_comb begin
+    if (rst_n_i) begin
+      h_in_range : assert (in_range && 32'(request_count) <= 2 * NUM_STREAMS
+                           && u_dut.u_ctl_req_fifo.wr_addr_q
+                              == ReqW'(32'(request_read) + 32'(request_count)));
+      h_lines : assert (lines_agree);
+      h_verdict : assert (verdict_kept);
+      h_epoch_near : assert ((u_dut.init_q && 32'(watch_stream_i) >= 32'(u_dut.init_addr_q))
+                             || !watched_state.sync || watched_state.epoch - watch_epoch_i < Span
+                             || watched_state.epoch - watch_epoch_i > -Span);
+      h_high_near : assert ((u_dut.init_q && 32'(watch_stream_i) >= 32'(u_dut.init_addr_q))
+                            || !watched_state.sync || watched_state.epoch != watch_epoch_i
+                            || watched_state.high - watch_seq_i < Span
+                            || watched_state.high - watch_seq_i > -Span);
+      h_reset_fifo : assert (reset_count <= 3'd4
+                             && u_dut.u_reset_fifo.wr_addr_q == 2'(32'(reset_read) + 32'(reset_count)));
+      h_init : assert (!u_dut.init_q || (pipe_empty && !seen_q && !passed_q));
+      h_no_reset : assert (!(seen_q || passed_q || line_watched) || !(reset_queued || reset_staged));
+      h_seen : assert (!seen_q || rejects(watched_state, watch_epoch_i, watch_seq_i));
+      h_passed : assert (!passed_q || beyond(watched_state, watch_epoch_i, watch_seq_i));
+    end
+  end
+
   // The bounded proof is not empty only if these fit in it.
   always_comb begin
     if (rst_n_i) begin

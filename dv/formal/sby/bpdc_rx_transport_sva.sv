@@ -16,7 +16,11 @@ module bpdc_rx_transport_sva
     input logic                     rxd_ready_o,
     input bpdc_rx_pkt_t             rxd_pkt_i,
     input logic                     verdict_valid_o,
-    input bpdc_rx_verdict_t         verdict_o
+    input bpdc_rx_verdict_t         verdict_o,
+    // Last state write
+    input logic                     wb_valid_q,
+    input logic     [StreamW-1:0]   wb_stream_q,
+    input bpdc_rxt_pkg::bpdc_rxt_state_t wb_state_q
 );
 
   localparam int unsigned Latency = 5;
@@ -137,6 +141,27 @@ module bpdc_rx_transport_sva
   end
 
   // ===========================================================================
+  // Invariants of the induction proof
+  // ===========================================================================
+
+  // An accepted verdict comes one cycle after the write of its packet, so
+  // that write holds the packet. The proof's invariant that later writes
+  // still reject the packet rests on its limit of 2^30 on sequence
+  // distances, which the corner-case testbench exceeds, so it is not
+  // checked here.
+  logic [31:0] written_gap;
+
+  assign written_gap = wb_state_q.high - oldest.seq;
+
+  a_verdict_written :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+                   !accepted || (wb_valid_q && wb_stream_q == oldest.stream && wb_state_q.sync
+                                 && wb_state_q.epoch == oldest.epoch
+                                 && written_gap < 32'(WINDOW)
+                                 && wb_state_q.bitmap[written_gap[6:0]]))
+  else $error("%m: a_verdict_written");
+
+  // ===========================================================================
   // Properties
   // ===========================================================================
 
@@ -171,5 +196,8 @@ bind bpdc_rx_transport bpdc_rx_transport_sva #(
     .rxd_ready_o         (rxd_ready_o),
     .rxd_pkt_i           (rxd_pkt_i),
     .verdict_valid_o     (verdict_valid_o),
-    .verdict_o           (verdict_o)
+    .verdict_o           (verdict_o),
+    .wb_valid_q          (wb_valid_q),
+    .wb_stream_q         (wb_stream_q),
+    .wb_state_q          (wb_state_q)
 );

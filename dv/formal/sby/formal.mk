@@ -7,14 +7,15 @@ FORMAL_OUT    = $(BUILD)/formal
 SBY          ?= sby
 FORMAL_LIMIT ?= 2400
 
-PROOFS := rx_transport timer_wheel tx_transport
+PROOFS := timer_wheel tx_transport
 TASKS  := bmc cover
 
 FORMAL_RUNS := $(foreach p,$(PROOFS),$(foreach t,$(TASKS),formal-$(p)-$(t)))
 
-# The NAK bound and the record store are proved by induction, the timer
-# delivery bound to a depth
-FORMAL_RUNS += formal-record_store-prove formal-record_store-cover \
+# Delivery, record ownership and the NAK bound are proved by induction, the
+# timer delivery bound to a depth
+FORMAL_RUNS += formal-rx_transport-prove formal-rx_transport-cover \
+               formal-record_store-prove formal-record_store-cover \
                formal-nak_bound-prove formal-nak_bound-cover \
                formal-tmr_delivery-bmc formal-tmr_delivery-cover
 
