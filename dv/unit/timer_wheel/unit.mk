@@ -43,3 +43,22 @@ test-timer_wheel:
 	echo "exit $$status" >> $(RESULTS)/test-timer_wheel.log; \
 	cat $(RESULTS)/test-timer_wheel.log; \
 	exit $$status
+
+# A PHC step past the ring that is undone before the restart search samples
+# the PHC. The restart goes back to slots already closed, so this run fails
+# (dv/known_issues.txt).
+UNIT_TESTS += test-timer_wheel-bounce
+
+WHEEL_BOUNCE := $(filter-out %/bpdc_timer_wheel_tb.sv,$(WHEEL_FILES)) \
+                $(WHEEL_ROOT)/dv/unit/timer_wheel/bpdc_timer_wheel_bounce_tb.sv
+
+.PHONY: test-timer_wheel-bounce
+test-timer_wheel-bounce:
+	@mkdir -p $(WHEEL_OUT) $(RESULTS)
+	@cd $(WHEEL_OUT) && status=0; \
+	$(call sim_run,$(WHEEL_BOUNCE),bpdc_timer_wheel_bounce_tb,1) > bounce_1.log 2>&1 || status=1; \
+	grep -E '^[0-9]+ passed, [0-9]+ failed' bounce_1.log > $(RESULTS)/test-timer_wheel-bounce.log \
+	  || echo "0 passed, 1 failed" > $(RESULTS)/test-timer_wheel-bounce.log; \
+	echo "exit $$status" >> $(RESULTS)/test-timer_wheel-bounce.log; \
+	cat $(RESULTS)/test-timer_wheel-bounce.log; \
+	exit $$status
