@@ -20,7 +20,7 @@ The table lists every drawn mutant and its last result.
 
    1, "record_store", "rtl/record_store/bpdc_record_store.sv:194", "if (rec_wr_valid_i && !wr_odd) begin", "if (rec_wr_valid_i || !wr_odd) begin", "test-record_store", "killed"
    2, "rx_transport", "rtl/rx_transport/bpdc_rxt_rules.sv:127", "state_o.tail_pend = 1'b0;", "state_o.tail_pend = 1'b1;", "test-rx_transport", "killed"
-   3, "timer_wheel", "rtl/timer_wheel/bpdc_timer_wheel.sv:346", "st_loading_q <= enabled && (st_load || (st_loading_q && !st_ready));", "st_loading_q <= enabled && (st_load && (st_loading_q && !st_ready));", "test-timer_wheel", "killed"
+   3, "timer_wheel", "rtl/timer_wheel/bpdc_timer_wheel.sv:364", "st_loading_q <= enabled && (st_load || (st_loading_q && !st_ready));", "st_loading_q <= enabled && (st_load && (st_loading_q && !st_ready));", "test-timer_wheel", "killed"
    4, "rx_parser", "rtl/rx_parser/bpdc_rx_mac_side.sv:49", "assign push_marker = !rx_tvalid_i && !in_frame_q && (drop_cnt_q != '0) && !peer_rst_i;", "assign push_marker = !rx_tvalid_i || !in_frame_q && (drop_cnt_q != '0) && !peer_rst_i;", "test-rx_parser", "line gone"
    5, "aligner", "rtl/aligner/bpdc_slot_map.sv:119", "end else if (derive_step_q == 6'(DivSteps)) begin", "end else if (derive_step_q != 6'(DivSteps)) begin", "test-aligner", "waived: the slot mapper reports ready 8 cycles sooner after a slot register change, and the start-up time is specified only as about 35 cycles. Every mapped value is unchanged, because the per-second product settles before a query reaches the stage that reads it"
    6, "record_store", "rtl/record_store/bpdc_record_store.sv:151", "assign wr_take = rec_wr_valid_i && rec_wr_ready_o;", "assign wr_take = rec_wr_valid_i || rec_wr_ready_o;", "test-record_store", "killed"
@@ -44,7 +44,7 @@ The table lists every drawn mutant and its last result.
    24, "ctrl", "rtl/ctrl/bpdc_ctrl_host_rx.sv:138", "ptp: in_beat_q.sop ? (in_beat_q.hclass == HCLASS_PTP) : ptp_q,", "ptp: in_beat_q.sop ? (in_beat_q.hclass != HCLASS_PTP) : ptp_q,", "test-ctrl", "killed"
    25, "rx_transport", "rtl/rx_transport/bpdc_rxt_rules.sv:64", "assign behind_in  = behind_i < 32'(WINDOW);", "assign behind_in  = behind_i <= 32'(WINDOW);", "test-rx_transport", "killed"
    26, "rx_parser", "rtl/rx_parser/bpdc_rx_header.sv:378", "&& ((payload_len[2:0] != '0) || (payload_len < 16'(MinTransportPayload))));", "|| ((payload_len[2:0] != '0) || (payload_len < 16'(MinTransportPayload))));", "test-rx_parser", "killed"
-   27, "timer_wheel", "rtl/timer_wheel/bpdc_timer_wheel.sv:235", "assign found_skip = !(found_sec_gt_q || (found_sec_eq_q", "assign found_skip = (found_sec_gt_q || (found_sec_eq_q", "test-timer_wheel", "killed"
+   27, "timer_wheel", "rtl/timer_wheel/bpdc_timer_wheel.sv:251", "assign found_skip = !(found_sec_gt_q || (found_sec_eq_q", "assign found_skip = (found_sec_gt_q || (found_sec_eq_q", "test-timer_wheel", "killed"
    28, "record_store", "rtl/record_store/bpdc_record_store_read.sv:380", "double_lo_q  <= read_row && double_lo;", "double_lo_q  <= read_row || double_lo;", "test-record_store", "killed"
    29, "rx_transport", "rtl/rx_transport/bpdc_rx_transport.sv:449", "verdict_o.accept <= (s4_class_q == CLS_ACCEPT) && s4_granted;", "verdict_o.accept <= (s4_class_q == CLS_ACCEPT) || s4_granted;", "test-rx_transport", "killed"
    30, "rx_transport", "rtl/rx_transport/bpdc_rx_transport.sv:177", "init_addr_q <= init_addr_q + AddrW'(1);", "init_addr_q <= init_addr_q - AddrW'(1);", "test-rx_transport", "killed"

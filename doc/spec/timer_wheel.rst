@@ -92,7 +92,11 @@ due earlier, by less than one period, because each tracker offers its next
 close as soon as it is computed.
 
 A backward step only delays the next close until the PHC reaches its close
-time again. No slot closes twice.
+time again. No slot closes twice. The restart search samples the PHC two
+cycles after the PHC first reached the jump time, so a step back in between
+can make the search find a slot before the tracker's next slot. The tracker
+then keeps its next slot, and a new search starts if the jump time is still
+passed.
 
 Transport timers
 ~~~~~~~~~~~~~~~~

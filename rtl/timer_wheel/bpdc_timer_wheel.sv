@@ -217,23 +217,41 @@ module bpdc_timer_wheel
   );
 
   // The nearest slot is the answer unless its time is not after the search
-  // time, in which case the tracker steps once before it starts comparing
+  // time, in which case the tracker steps once before it starts comparing.
+  // A ring jump never moves a tracker back to a slot before its next one.
+  // The PHC can step back between the jump flag and the search sample, and
+  // the slot found then may already have closed.
+  logic [   31:0] jump_sec;
+  logic [NsW-1:0] jump_ns;
+  logic           found_trk_sec_lt_q;
+  logic           found_trk_sec_eq_q;
+  logic           found_trk_ns_lt_q;
+  logic           found_behind;
+
+  assign jump_sec = (search_q == SEARCH_ST_JUMP) ? st_slot.sec : rt_slot.sec;
+  assign jump_ns  = (search_q == SEARCH_ST_JUMP) ? st_slot.ns : rt_slot.ns;
+
   always_ff @(posedge clk_i) begin
     if (map_valid) begin
-      found_sec_q     <= map_sec;
-      found_base_ns_q <= map_base_ns;
-      found_offset_q  <= map_offset;
-      found_j_q       <= map_j;
-      found_sec_gt_q  <= map_sec > search_time_q.sec;
-      found_sec_eq_q  <= map_sec == search_time_q.sec;
-      found_ns_gt_q   <= map_ns > search_time_q.ns;
-      found_ns_eq_q   <= map_ns == search_time_q.ns;
-      found_frac_gt_q <= map_frac > search_time_q.frac;
+      found_trk_sec_lt_q <= map_sec[31:0] < jump_sec;
+      found_trk_sec_eq_q <= map_sec[31:0] == jump_sec;
+      found_trk_ns_lt_q  <= map_ns < jump_ns;
+      found_sec_q        <= map_sec;
+      found_base_ns_q    <= map_base_ns;
+      found_offset_q     <= map_offset;
+      found_j_q          <= map_j;
+      found_sec_gt_q     <= map_sec > search_time_q.sec;
+      found_sec_eq_q     <= map_sec == search_time_q.sec;
+      found_ns_gt_q      <= map_ns > search_time_q.ns;
+      found_ns_eq_q      <= map_ns == search_time_q.ns;
+      found_frac_gt_q    <= map_frac > search_time_q.frac;
     end
   end
 
   assign found_skip = !(found_sec_gt_q || (found_sec_eq_q
                       && (found_ns_gt_q || (found_ns_eq_q && found_frac_gt_q))));
+  assign found_behind = (search_q != SEARCH_START)
+                      && (found_trk_sec_lt_q || (found_trk_sec_eq_q && found_trk_ns_lt_q));
 
   logic load_pulse_q;
   logic load_skip_q;
@@ -242,7 +260,7 @@ module bpdc_timer_wheel
     if (!rst_n_i) begin
       load_pulse_q <= 1'b0;
     end else begin
-      load_pulse_q <= enabled && (req_state_q == REQ_COMPARE);
+      load_pulse_q <= enabled && (req_state_q == REQ_COMPARE) && !found_behind;
     end
   end
 
@@ -507,5 +525,6 @@ module bpdc_timer_wheel
                rst_n_i)
   `BPDC_COVER(c_tie, rt_wants && st_wants, clk_i, rst_n_i)
   `BPDC_COVER(c_rt_jump, search_q == SEARCH_RT_JUMP && load_pulse_q, clk_i, rst_n_i)
+  `BPDC_COVER(c_jump_behind, req_state_q == REQ_COMPARE && found_behind, clk_i, rst_n_i)
 
 endmodule

@@ -45,8 +45,7 @@ test-timer_wheel:
 	exit $$status
 
 # A PHC step past the ring that is undone before the restart search samples
-# the PHC. The restart goes back to slots already closed, so this run fails
-# (dv/known_issues.txt).
+# the PHC
 UNIT_TESTS += test-timer_wheel-bounce
 
 WHEEL_BOUNCE := $(filter-out %/bpdc_timer_wheel_tb.sv,$(WHEEL_FILES)) \
