@@ -103,50 +103,50 @@ its own target.
        (``a_once``)
      - Receive transport
      - 4 streams, window 8
-     - 21 cycles
+     - Full (induction, depth 6)
      - Pass
-     - 264 s
-     - ``formal-rx_transport-bmc``
+     - 56 s
+     - ``formal-rx_transport-prove``
    * - A sequence is never delivered once a sequence W or more above it was
        delivered in the same epoch (``a_in_window``)
      - Receive transport
      - 4 streams, window 8
-     - 21 cycles
+     - Full (induction, depth 6)
      - Pass
-     - 264 s
-     - ``formal-rx_transport-bmc``
+     - 56 s
+     - ``formal-rx_transport-prove``
    * - Every data packet gets one verdict, five cycles after its handshake,
        for its own stream (``a_verdict_per_packet``, ``a_verdict_stream``)
      - Receive transport
      - 4 streams, window 8
-     - 21 cycles
+     - Full (induction, depth 6)
      - Pass
-     - 264 s
-     - ``formal-rx_transport-bmc``
+     - 56 s
+     - ``formal-rx_transport-prove``
    * - Real-time and settled closes each leave in increasing slot time
        (``a_close_order``)
      - Timer wheel
      - 4 streams
      - 110 cycles
      - Pass
-     - 207 s
+     - 237 s
      - ``formal-timer_wheel-bmc``
    * - A record leaves the free list only when no holder has it, so its
        reference count starts from its own allocation (``a_exclusive``)
      - Record store free list
      - 16 records
-     - 33 cycles
+     - Full (induction, depth 3)
      - Pass
-     - 757 s
-     - ``formal-record_store-bmc``
+     - 48 s
+     - ``formal-record_store-prove``
    * - A granted reservation never exceeds the records that no holder has
        and no earlier reservation claims (``a_reserve_covered``)
      - Record store free list
      - 16 records
-     - 33 cycles
+     - Full (induction, depth 3)
      - Pass
-     - 757 s
-     - ``formal-record_store-bmc``
+     - 48 s
+     - ``formal-record_store-prove``
    * - A retransmit entry is freed only by an ack that named its epoch and
        sequence, by the abandon rule or by a give-up
        (``a_freed_by_ack_or_abandon``)
@@ -186,6 +186,46 @@ its own target.
 
 The three receive transport properties are checked in one run, and so are
 the two of the record store and the two of the transmit transport.
+
+The receive transport proof is a k-induction of depth 6, which covers the
+unit's pipeline from the issue to the verdict, so the copies of a stream's
+state in the pipeline need no invariant of their own. The invariants proved
+with it are listed below.
+
+* Once the watched sequence is delivered, the watched stream's state in the
+  state RAM rejects it. The stream is synchronized, and either its epoch is
+  newer than the watched epoch by less than 2^30, or it is the watched epoch
+  and the watched sequence lies W or more below the highest or has its
+  bitmap bit set.
+* Once a sequence W or more above the watched sequence is delivered in the
+  watched epoch, the state lies past the watched sequence. Its epoch is
+  newer, or the watched sequence lies W or more below the highest.
+* No reset of the watched stream waits in the reset queue or in a pipeline
+  stage while a watched packet or a watched verdict is counted.
+* An accepted verdict of the watched stream finds its packet in the state
+  RAM, because the packet's own write comes one cycle before it.
+* While the watched stream is synchronized, its epoch lies within 2^30 of the
+  watched epoch, and in the watched epoch its highest sequence lies within
+  2^30 of the watched sequence. Both follow from the assumptions on packets.
+* Queued and staged stream numbers are below the stream count, the queues'
+  pointers agree with their counts, each pipeline stage holds the packet of
+  the wrapper's matching entry, and the state sweep after reset runs with an
+  empty pipeline and no watch.
+
+The first two and the fifth rest on the proof's limit of 2^30 on
+distances. The corner-case testbench of the receive transport drives sequences more than
+2^31 apart in one epoch, where serial comparison no longer orders them, so
+the first two invariants are not in the bind file.
+
+The record store proof is a k-induction of depth 3. Its invariants say that
+the free list's head, tail and count agree, that the reservation count
+equals the free count minus the outstanding reservations, and that the
+records no holder has are exactly those on the list, popped in the last
+cycle or pushed by a release in this cycle, each once. Every held record's
+count in the count RAM, or in the update or allocation in flight, equals
+the wrapper's model count. A record whose count reaches zero is therefore
+pushed onto the free list in the next cycle, and a record is never handed
+out twice, at any depth.
 
 The NAK bound counts the cycles that the receive transport chapter names,
 so the proof needs no rates from its neighbours. The wrapper follows one
@@ -236,13 +276,31 @@ directions. The mapper's products on a free PHC sample are too hard for the
 solver at this depth, which is why the PHC holds still until the start
 search has sampled it.
 
+The start search finds slot index 5 of its base period, so the depth of 110
+covers the closes of indices 5 and 6 of each kind with their handshakes,
+the tracker's step to index 7, PHC steps in both directions in every cycle
+after the start, and the order of the two kinds. It does not cover the wrap of the slot index at
+the end of a base period, the carry into the next second, a ring jump or
+any other configuration or start value.
+
+The close order is not proved by induction. An induction needs two facts
+about every restart of a tracker by a ring jump: the slot found is no
+earlier than the tracker's next slot, and it is well formed (its index
+below the rate, its offset the index times the period and its base inside
+the second). The first did not hold. The restart search samples the PHC
+two cycles after the jump flag's own sample, and a PHC step back in between
+restarted the real-time tracker at slots that had closed already. The timer
+wheel now keeps the tracker's next slot in that case, and
+``test-timer_wheel-bounce`` checks it. The second needs invariants over the
+slot mapper's multiplier pipelines, which are not written.
+
 Covers
 ------
 
 Every proof has a cover task, which shows that the situations its
-assertions look for are reachable within the proof's depth. A cover that
-is not reached fails ``make formal``, because the bounded proof would then
-be empty. The cover runs are listed below.
+assertions look for are reachable from reset under the proof's
+assumptions. A cover that is not reached fails ``make formal``, because the
+proof would then be empty. The cover runs are listed below.
 
 .. list-table:: Cover runs
    :header-rows: 1
@@ -252,7 +310,7 @@ be empty. The cover runs are listed below.
      - Run time
      - Result
    * - ``formal-rx_transport-cover``
-     - 24 s
+     - 17 s
      - Pass, both covers reached at cycle 14
    * - ``formal-timer_wheel-cover``
      - 341 s
@@ -260,7 +318,7 @@ be empty. The cover runs are listed below.
        PHC step is reached at cycle 101, and the same for a settled close at
        cycle 103.
    * - ``formal-record_store-cover``
-     - 6 s
+     - 7 s
      - Pass, covers reached at cycles 20 and 21
    * - ``formal-nak_bound-cover``
      - 297 s
@@ -298,8 +356,15 @@ Bind files in simulation
 ------------------------
 
 The unit test targets compile each unit's bind file with its testbench, so
-every run of ``test-rx_transport``, ``test-timer_wheel`` and
-``test-record_store`` checks the concurrent form of the properties. The
+every run of ``test-rx_transport``, ``test-timer_wheel``,
+``test-timer_wheel-bounce`` and ``test-record_store`` checks the concurrent
+form of the properties. The record store's bind file also holds the
+induction's invariants on the free list's span, the reservation count, the
+conservation of records and the count of each update
+(``a_list_span``, ``a_avail_reserved``, ``a_conserved``,
+``a_count_agrees``). The receive transport's bind file also checks that an
+accepted verdict follows the write of a state that holds its packet
+(``a_verdict_written``). The
 transmit transport's two bind files are compiled into every top-level test
 instead. The first keeps the words of every stored entry, matches each
 frame read for the wire against them, and fails when every entry with
@@ -344,9 +409,12 @@ results of the targets with the bind files are given below.
    * - ``test-timer_wheel``
      - 8
      - 3461788 passed, 0 failed
+   * - ``test-timer_wheel-bounce``
+     - 1
+     - 19 passed, 0 failed
    * - ``test-record_store``
-     - 7
-     - 98 passed, 0 failed
+     - 4
+     - 76 passed, 0 failed
    * - ``test-tx_transport``
      - 5, the fifth with the second bind file
      - 11334 passed, 0 failed (6 in the fifth run)
@@ -408,13 +476,6 @@ The properties below are required at the proof sizes and are not yet in
   from a reused slot lies far beyond the bound. That case is checked by the
   fifth run of ``test-tx_transport`` and, in every top-level test, by
   ``a_never_sent_after_free`` of the second bind file.
-* A record handed out a second time. A released record returns to the tail
-  of the free list, so its reuse needs sixteen allocations at two cycles
-  each, beyond the record store proof's 33 cycles.
-* A record whose count reaches zero returns to the free list. This is a
-  liveness property, which the bounded proof of the record store does not
-  cover. Its reference model counts a record as free from the update that
-  brings its count to zero.
 * The delivery bound of the transport timers at 1,024 buckets and 14
   timers, where it is 9,328 cycles, beyond any depth a bounded proof
   reaches, and on the reduced wheel with more than one running timer.
@@ -422,8 +483,9 @@ The properties below are required at the proof sizes and are not yet in
   cycles) stopped in the first frames in which the bound could be broken
   and did not finish within the time limit. Every simulation checks the
   bound at the build's size with the bind file.
-* Close order across a ring jump. The jump search reloads the trackers
-  about 35 cycles after it starts, beyond the timer wheel proof's depth.
-  The proof also starts from one PHC value and one slot configuration.
-  Ring jumps, other configurations and other start values are checked only
-  in simulation, by the timer wheel testbench with the bind file.
+* Close order beyond 110 cycles, and across a ring jump. The jump search
+  reloads the trackers about 35 cycles after it starts, beyond the timer
+  wheel proof's depth. The proof also starts from one PHC value and one
+  slot configuration. Ring jumps, PHC steps undone before the restart
+  search, other configurations and other start values are checked only in
+  simulation, by the timer wheel testbenches with the bind file.
