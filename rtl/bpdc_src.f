@@ -59,6 +59,7 @@ rtl/aligner/bpdc_aligner_walk.sv
 rtl/aligner/bpdc_slot_back.sv
 rtl/aligner/bpdc_slot_delay.sv
 rtl/aligner/bpdc_slot_map.sv
+rtl/subst/bpdc_subst_add.sv
 rtl/subst/bpdc_subst_cordic_stage.sv
 rtl/subst/bpdc_subst_rotate.sv
 rtl/subst/bpdc_subst_vector.sv
@@ -73,6 +74,10 @@ rtl/subst/bpdc_subst_fill.sv
 rtl/out_builder/bpdc_out_builder.sv
 rtl/tx_transport/bpdc_tx_retx_ack.sv
 rtl/tx_transport/bpdc_tx_retx_read.sv
+rtl/tx_transport/bpdc_tx_retx_epoch.sv
+rtl/tx_transport/bpdc_tx_retx_walk.sv
+rtl/tx_transport/bpdc_tx_retx_search.sv
+rtl/tx_transport/bpdc_tx_retx_timer.sv
 rtl/tx_transport/bpdc_tx_retx.sv
 rtl/tx_transport/bpdc_tx_transport.sv
 rtl/tx_path/bpdc_tx_csum_acc.sv
@@ -81,6 +86,7 @@ rtl/tx_path/bpdc_tx_framer.sv
 rtl/tx_path/bpdc_tx_mac_side.sv
 rtl/tx_path/bpdc_tx_path.sv
 rtl/tx_path/bpdc_tx_reader.sv
+rtl/tx_path/bpdc_tx_len_verdict.sv
 rtl/tx_path/bpdc_tx_sched.sv
 rtl/tx_path/bpdc_tx_sealbuf.sv
 rtl/tx_path/bpdc_tx_segbuf.sv
