@@ -131,6 +131,14 @@ its own target.
      - Pass
      - 237 s
      - ``formal-timer_wheel-bmc``
+   * - The same, given that every answer of the slot mapper is a
+       well-formed slot (``a_close_order``)
+     - Timer wheel
+     - 4 streams
+     - Full (induction, depth 2)
+     - Pass
+     - 30 s
+     - ``formal-timer_wheel-prove``
    * - A record leaves the free list only when no holder has it, so its
        reference count starts from its own allocation (``a_exclusive``)
      - Record store free list
@@ -283,16 +291,36 @@ after the start, and the order of the two kinds. It does not cover the wrap of t
 the end of a base period, the carry into the next second, a ring jump or
 any other configuration or start value.
 
-The close order is not proved by induction. An induction needs two facts
-about every restart of a tracker by a ring jump: the slot found is no
-earlier than the tracker's next slot, and it is well formed (its index
-below the rate, its offset the index times the period and its base inside
-the second). The first did not hold. The restart search samples the PHC
+The close order is also proved for every depth by a k-induction of depth 2
+(``formal-timer_wheel-prove``), which takes the slot mapper's answers as
+given. Every answer is taken to be a well-formed slot of the configuration
+in second 2 or earlier. Its index is below the rate, its offset is the
+index times the period, its base lies inside the second, and its slot time
+is the base plus the offset. The mapper's own testbench compares every
+output with an integer model, so this contract is checked in simulation
+and is not proved. The invariants proved with it are listed below.
+
+* A running tracker holds a well-formed slot in second 3 or earlier. Its
+  step registers hold the next index and base, and its slot time, close
+  time and PHC compare agree with its slot. A due tracker's close time
+  lies in second 2 or earlier, so the slot seconds never wrap.
+* A tracker holds a slot after the last slot its kind closed, or that same
+  slot while it steps away from it.
+* An offered close is the slot that its tracker holds, and that tracker is
+  ready.
+* One search runs at a time, through the back step and the mapper, and the
+  tracker it restarts waits ready with no close offered. The start search
+  runs only before the first close, with both trackers idle.
+* A restart by a ring jump loads a slot no earlier than the tracker's next
+  slot.
+* The mapper's derived constants stay valid once alignment is on.
+
+The restart rule did not hold at first. The restart search samples the PHC
 two cycles after the jump flag's own sample, and a PHC step back in between
 restarted the real-time tracker at slots that had closed already. The timer
 wheel now keeps the tracker's next slot in that case, and
-``test-timer_wheel-bounce`` checks it. The second needs invariants over the
-slot mapper's multiplier pipelines, which are not written.
+``test-timer_wheel-bounce`` checks it in simulation. A copy of the unit
+without that check fails the induction.
 
 Covers
 ------
@@ -313,10 +341,11 @@ proof would then be empty. The cover runs are listed below.
      - 17 s
      - Pass, both covers reached at cycle 14
    * - ``formal-timer_wheel-cover``
-     - 341 s
+     - 310 s
      - Pass. A second real-time close after a backward and after a forward
        PHC step is reached at cycle 101, and the same for a settled close at
-       cycle 103.
+       cycle 103. The run takes the slot mapper's contract as given, so the
+       contract of the induction keeps these traces.
    * - ``formal-record_store-cover``
      - 7 s
      - Pass, covers reached at cycles 20 and 21
@@ -364,7 +393,10 @@ conservation of records and the count of each update
 (``a_list_span``, ``a_avail_reserved``, ``a_conserved``,
 ``a_count_agrees``). The receive transport's bind file also checks that an
 accepted verdict follows the write of a state that holds its packet
-(``a_verdict_written``). The
+(``a_verdict_written``). The timer wheel's bind file also checks that an
+offered close is the slot its ready tracker holds and that a ready tracker
+holds a slot after the last one its kind closed (``a_offered_held``,
+``a_rt_ahead``, ``a_st_ahead``). The
 transmit transport's two bind files are compiled into every top-level test
 instead. The first keeps the words of every stored entry, matches each
 frame read for the wire against them, and fails when every entry with
@@ -483,9 +515,9 @@ The properties below are required at the proof sizes and are not yet in
   cycles) stopped in the first frames in which the bound could be broken
   and did not finish within the time limit. Every simulation checks the
   bound at the build's size with the bind file.
-* Close order beyond 110 cycles, and across a ring jump. The jump search
-  reloads the trackers about 35 cycles after it starts, beyond the timer
-  wheel proof's depth. The proof also starts from one PHC value and one
-  slot configuration. Ring jumps, PHC steps undone before the restart
-  search, other configurations and other start values are checked only in
-  simulation, by the timer wheel testbenches with the bind file.
+* Close order without the slot mapper's contract beyond 110 cycles, and
+  across a ring jump. The jump search reloads the trackers about 35 cycles
+  after it starts, beyond the bounded proof's depth, and the induction
+  takes the mapper's answer as given. Both proofs hold one slot
+  configuration. Other configurations are checked only in simulation, by
+  the timer wheel testbenches with the bind file.

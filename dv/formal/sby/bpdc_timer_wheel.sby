@@ -5,17 +5,22 @@
 [tasks]
 bmc
 cover
+prove
 
 [options]
 bmc: mode bmc
+bmc: depth 110
 cover: mode cover
-depth 110
+cover: depth 110
+prove: mode prove
+prove: depth 2
 
 [engines]
 smtbmc yices
 
 [script]
-read_slang -D BPDC_NO_SVA -I common --top bpdc_timer_wheel_fv bpdc_pkg.sv bpdc_ram_1r1w.sv bpdc_fifo_sync.sv bpdc_mul_pipe.sv bpdc_slot_delay.sv bpdc_slot_map.sv bpdc_slot_back.sv bpdc_close_track.sv bpdc_tmr_buckets.sv bpdc_timer_wheel.sv bpdc_timer_wheel_fv.sv
+bmc: read_slang -D BPDC_NO_SVA -I common --top bpdc_timer_wheel_fv bpdc_pkg.sv bpdc_ram_1r1w.sv bpdc_fifo_sync.sv bpdc_mul_pipe.sv bpdc_slot_delay.sv bpdc_slot_map.sv bpdc_slot_back.sv bpdc_close_track.sv bpdc_tmr_buckets.sv bpdc_timer_wheel.sv bpdc_timer_wheel_fv.sv
+cover prove: read_slang -D BPDC_NO_SVA -D BPDC_FV_MAP_CONTRACT -I common --top bpdc_timer_wheel_fv bpdc_pkg.sv bpdc_ram_1r1w.sv bpdc_fifo_sync.sv bpdc_mul_pipe.sv bpdc_slot_delay.sv bpdc_slot_map.sv bpdc_slot_back.sv bpdc_close_track.sv bpdc_tmr_buckets.sv bpdc_timer_wheel.sv bpdc_timer_wheel_fv.sv
 prep -top bpdc_timer_wheel_fv
 
 [files]

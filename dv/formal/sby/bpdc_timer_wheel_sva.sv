@@ -10,7 +10,12 @@ module bpdc_timer_wheel_sva
     input logic        align_en_i,
     input logic        close_valid_o,
     input logic        close_ready_i,
-    input bpdc_close_t close_o
+    input bpdc_close_t close_o,
+    // Trackers
+    input logic        rt_ready,
+    input bpdc_slot_t  rt_slot,
+    input logic        st_ready,
+    input bpdc_slot_t  st_slot
 );
 
   logic [1:0]               seen_q;
@@ -38,6 +43,33 @@ module bpdc_timer_wheel_sva
                    !(taken && seen_q[close_o.settled]) || slot_time > last_q[close_o.settled])
   else $error("%m: a_close_order");
 
+  // ===========================================================================
+  // Invariants of the induction proof
+  // ===========================================================================
+
+  // An offered close is the slot its tracker holds, and a ready tracker
+  // holds a slot after the last one its kind closed
+  logic [1:0]               ready;
+  logic [1:0][SecW+NsW-1:0] held;
+
+  assign ready = {st_ready, rt_ready};
+  assign held  = {{SecW'(st_slot.sec), st_slot.ns}, {SecW'(rt_slot.sec), rt_slot.ns}};
+
+  a_offered_held :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+                   !close_valid_o || (ready[close_o.settled] && held[close_o.settled] == slot_time))
+  else $error("%m: a_offered_held");
+
+  a_rt_ahead :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+                   !(align_en_i && seen_q[0] && rt_ready) || held[0] > last_q[0])
+  else $error("%m: a_rt_ahead");
+
+  a_st_ahead :
+  assert property (@(posedge clk_i) disable iff (!rst_n_i)
+                   !(align_en_i && seen_q[1] && st_ready) || held[1] > last_q[1])
+  else $error("%m: a_st_ahead");
+
 endmodule
 
 bind bpdc_timer_wheel bpdc_timer_wheel_sva u_close_order_sva (
@@ -46,5 +78,9 @@ bind bpdc_timer_wheel bpdc_timer_wheel_sva u_close_order_sva (
     .align_en_i   (cfg_glb_i.align_en),
     .close_valid_o(close_valid_o),
     .close_ready_i(close_ready_i),
-    .close_o      (close_o)
+    .close_o      (close_o),
+    .rt_ready     (rt_ready),
+    .rt_slot      (rt_slot),
+    .st_ready     (st_ready),
+    .st_slot      (st_slot)
 );

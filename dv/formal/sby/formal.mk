@@ -13,8 +13,10 @@ TASKS  := bmc cover
 FORMAL_RUNS := $(foreach p,$(PROOFS),$(foreach t,$(TASKS),formal-$(p)-$(t)))
 
 # Delivery, record ownership and the NAK bound are proved by induction, the
-# timer delivery bound to a depth
-FORMAL_RUNS += formal-rx_transport-prove formal-rx_transport-cover \
+# close order by induction on the slot mapper's contract and to a depth, and
+# the timer delivery bound to a depth
+FORMAL_RUNS += formal-timer_wheel-prove \
+               formal-rx_transport-prove formal-rx_transport-cover \
                formal-record_store-prove formal-record_store-cover \
                formal-nak_bound-prove formal-nak_bound-cover \
                formal-tmr_delivery-bmc formal-tmr_delivery-cover
