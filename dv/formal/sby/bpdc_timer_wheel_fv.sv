@@ -245,12 +245,10 @@ module bpdc_timer_wheel_fv
   localparam logic [3:0] TrkIdle     = 4'd0;
   localparam logic [3:0] TrkStepFrac = 4'd1;
   localparam logic [3:0] TrkStepNs   = 4'd2;
-  localparam logic [3:0] TrkSlot     = 4'd3;
   localparam logic [3:0] TrkClose    = 4'd4;
   localparam logic [3:0] TrkNorm     = 4'd5;
   localparam logic [3:0] TrkJumpFrac = 4'd6;
   localparam logic [3:0] TrkJumpNs   = 4'd7;
-  localparam logic [3:0] TrkFill     = 4'd11;
   localparam logic [3:0] TrkReady    = 4'd12;
 
   logic [1:0][3:0]         trk_state;
