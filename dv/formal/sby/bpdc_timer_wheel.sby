@@ -20,7 +20,7 @@ smtbmc yices
 
 [script]
 bmc: read_slang -D BPDC_NO_SVA -I common --top bpdc_timer_wheel_fv bpdc_pkg.sv bpdc_ram_1r1w.sv bpdc_fifo_sync.sv bpdc_mul_pipe.sv bpdc_slot_delay.sv bpdc_slot_map.sv bpdc_slot_back.sv bpdc_close_track.sv bpdc_tmr_buckets.sv bpdc_timer_wheel.sv bpdc_timer_wheel_fv.sv
-cover prove: read_slang -D BPDC_NO_SVA -D BPDC_FV_MAP_CONTRACT -I common --top bpdc_timer_wheel_fv bpdc_pkg.sv bpdc_ram_1r1w.sv bpdc_fifo_sync.sv bpdc_mul_pipe.sv bpdc_slot_delay.sv bpdc_slot_map.sv bpdc_slot_back.sv bpdc_close_track.sv bpdc_tmr_buckets.sv bpdc_timer_wheel.sv bpdc_timer_wheel_fv.sv
+~bmc: read_slang -D BPDC_NO_SVA -D BPDC_FV_MAP_CONTRACT -I common --top bpdc_timer_wheel_fv bpdc_pkg.sv bpdc_ram_1r1w.sv bpdc_fifo_sync.sv bpdc_mul_pipe.sv bpdc_slot_delay.sv bpdc_slot_map.sv bpdc_slot_back.sv bpdc_close_track.sv bpdc_tmr_buckets.sv bpdc_timer_wheel.sv bpdc_timer_wheel_fv.sv
 prep -top bpdc_timer_wheel_fv
 
 [files]
