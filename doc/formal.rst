@@ -137,7 +137,7 @@ its own target.
      - 4 streams
      - Full (induction, depth 2)
      - Pass
-     - 30 s
+     - 20 s
      - ``formal-timer_wheel-prove``
    * - A record leaves the free list only when no holder has it, so its
        reference count starts from its own allocation (``a_exclusive``)
@@ -341,7 +341,7 @@ proof would then be empty. The cover runs are listed below.
      - 17 s
      - Pass, both covers reached at cycle 14
    * - ``formal-timer_wheel-cover``
-     - 310 s
+     - 1,303 s
      - Pass. A second real-time close after a backward and after a forward
        PHC step is reached at cycle 101, and the same for a settled close at
        cycle 103. The run takes the slot mapper's contract as given, so the
@@ -362,6 +362,9 @@ proof would then be empty. The cover runs are listed below.
      - Pass. The watched entry freed by the abandon rule at cycle 9, by a
        give-up at cycle 10 and by an ack at cycle 13, and taken a second
        time at cycle 19
+
+The timer wheel cover run was timed while the machine ran about 60 jobs on
+8 cores. The same run started by hand at a lighter load took 371 s.
 
 A forward step counts when the PHC moves by more than one period in one
 cycle. The first runs of the timer wheel proof left the configuration and
