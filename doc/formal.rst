@@ -364,7 +364,7 @@ proof would then be empty. The cover runs are listed below.
        time at cycle 19
 
 The timer wheel cover run was timed while the machine ran about 60 jobs on
-8 cores. The same run started by hand at a lighter load took 371 s.
+8 cores. The same run outside make, at a lighter load, took 371 s.
 
 A forward step counts when the PHC moves by more than one period in one
 cycle. The first runs of the timer wheel proof left the configuration and
