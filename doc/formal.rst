@@ -105,7 +105,7 @@ its own target.
      - 4 streams, window 8
      - Full (induction, depth 6)
      - Pass
-     - 56 s
+     - 93 s
      - ``formal-rx_transport-prove``
    * - A sequence is never delivered once a sequence W or more above it was
        delivered in the same epoch (``a_in_window``)
@@ -113,7 +113,7 @@ its own target.
      - 4 streams, window 8
      - Full (induction, depth 6)
      - Pass
-     - 56 s
+     - 93 s
      - ``formal-rx_transport-prove``
    * - Every data packet gets one verdict, five cycles after its handshake,
        for its own stream (``a_verdict_per_packet``, ``a_verdict_stream``)
@@ -121,7 +121,7 @@ its own target.
      - 4 streams, window 8
      - Full (induction, depth 6)
      - Pass
-     - 56 s
+     - 93 s
      - ``formal-rx_transport-prove``
    * - Real-time and settled closes each leave in increasing slot time
        (``a_close_order``)
@@ -145,7 +145,7 @@ its own target.
      - 16 records
      - Full (induction, depth 3)
      - Pass
-     - 48 s
+     - 66 s
      - ``formal-record_store-prove``
    * - A granted reservation never exceeds the records that no holder has
        and no earlier reservation claims (``a_reserve_covered``)
@@ -153,7 +153,7 @@ its own target.
      - 16 records
      - Full (induction, depth 3)
      - Pass
-     - 48 s
+     - 66 s
      - ``formal-record_store-prove``
    * - A retransmit entry is freed only by an ack that named its epoch and
        sequence, by the abandon rule or by a give-up
@@ -338,7 +338,7 @@ proof would then be empty. The cover runs are listed below.
      - Run time
      - Result
    * - ``formal-rx_transport-cover``
-     - 17 s
+     - 32 s
      - Pass, both covers reached at cycle 14
    * - ``formal-timer_wheel-cover``
      - 1,303 s
@@ -347,7 +347,7 @@ proof would then be empty. The cover runs are listed below.
        cycle 103. The run takes the slot mapper's contract as given, so the
        contract of the induction keeps these traces.
    * - ``formal-record_store-cover``
-     - 7 s
+     - 6 s
      - Pass, covers reached at cycles 20 and 21
    * - ``formal-nak_bound-cover``
      - 297 s
