@@ -105,7 +105,7 @@ its own target.
      - 4 streams, window 8
      - Full (induction, depth 6)
      - Pass
-     - 93 s
+     - 85 s
      - ``formal-rx_transport-prove``
    * - A sequence is never delivered once a sequence W or more above it was
        delivered in the same epoch (``a_in_window``)
@@ -113,7 +113,7 @@ its own target.
      - 4 streams, window 8
      - Full (induction, depth 6)
      - Pass
-     - 93 s
+     - 85 s
      - ``formal-rx_transport-prove``
    * - Every data packet gets one verdict, five cycles after its handshake,
        for its own stream (``a_verdict_per_packet``, ``a_verdict_stream``)
@@ -121,7 +121,7 @@ its own target.
      - 4 streams, window 8
      - Full (induction, depth 6)
      - Pass
-     - 93 s
+     - 85 s
      - ``formal-rx_transport-prove``
    * - Real-time and settled closes each leave in increasing slot time
        (``a_close_order``)
@@ -129,7 +129,7 @@ its own target.
      - 4 streams
      - 110 cycles
      - Pass
-     - 237 s
+     - 282 s
      - ``formal-timer_wheel-bmc``
    * - The same, given that every answer of the slot mapper is a
        well-formed slot (``a_close_order``)
@@ -137,7 +137,7 @@ its own target.
      - 4 streams
      - Full (induction, depth 2)
      - Pass
-     - 20 s
+     - 15 s
      - ``formal-timer_wheel-prove``
    * - A record leaves the free list only when no holder has it, so its
        reference count starts from its own allocation (``a_exclusive``)
@@ -145,7 +145,7 @@ its own target.
      - 16 records
      - Full (induction, depth 3)
      - Pass
-     - 66 s
+     - 39 s
      - ``formal-record_store-prove``
    * - A granted reservation never exceeds the records that no holder has
        and no earlier reservation claims (``a_reserve_covered``)
@@ -153,7 +153,7 @@ its own target.
      - 16 records
      - Full (induction, depth 3)
      - Pass
-     - 66 s
+     - 39 s
      - ``formal-record_store-prove``
    * - A retransmit entry is freed only by an ack that named its epoch and
        sequence, by the abandon rule or by a give-up
@@ -338,16 +338,16 @@ proof would then be empty. The cover runs are listed below.
      - Run time
      - Result
    * - ``formal-rx_transport-cover``
-     - 32 s
+     - 19 s
      - Pass, both covers reached at cycle 14
    * - ``formal-timer_wheel-cover``
-     - 1,303 s
+     - 365 s
      - Pass. A second real-time close after a backward and after a forward
        PHC step is reached at cycle 101, and the same for a settled close at
        cycle 103. The run takes the slot mapper's contract as given, so the
        contract of the induction keeps these traces.
    * - ``formal-record_store-cover``
-     - 6 s
+     - 4 s
      - Pass, covers reached at cycles 20 and 21
    * - ``formal-nak_bound-cover``
      - 297 s
@@ -362,9 +362,6 @@ proof would then be empty. The cover runs are listed below.
      - Pass. The watched entry freed by the abandon rule at cycle 9, by a
        give-up at cycle 10 and by an ack at cycle 13, and taken a second
        time at cycle 19
-
-The timer wheel cover run was timed while the machine ran about 60 jobs on
-8 cores. The same run outside make, at a lighter load, took 371 s.
 
 A forward step counts when the PHC moves by more than one period in one
 cycle. The first runs of the timer wheel proof left the configuration and
