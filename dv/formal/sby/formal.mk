@@ -7,13 +7,18 @@ FORMAL_OUT    = $(BUILD)/formal
 SBY          ?= sby
 FORMAL_LIMIT ?= 2400
 
-PROOFS := rx_transport timer_wheel record_store tx_transport
+PROOFS := timer_wheel tx_transport
 TASKS  := bmc cover
 
 FORMAL_RUNS := $(foreach p,$(PROOFS),$(foreach t,$(TASKS),formal-$(p)-$(t)))
 
-# The NAK bound is proved by induction, the timer delivery bound to a depth
-FORMAL_RUNS += formal-nak_bound-prove formal-nak_bound-cover \
+# Delivery, record ownership and the NAK bound are proved by induction, the
+# close order by induction on the slot mapper's contract and to a depth, and
+# the timer delivery bound to a depth
+FORMAL_RUNS += formal-timer_wheel-prove \
+               formal-rx_transport-prove formal-rx_transport-cover \
+               formal-record_store-prove formal-record_store-cover \
+               formal-nak_bound-prove formal-nak_bound-cover \
                formal-tmr_delivery-bmc formal-tmr_delivery-cover
 
 # Unbounded attempts at the retransmit rule with the default RAM read
