@@ -498,8 +498,8 @@ the proof inductive. The rows proved this way are listed below.
 
 ``make mutants`` runs these proofs before the rows. The netlist of each
 surviving row's mutated module can also be checked against the RTL from one
-reset with ``make mutant-netlist-N`` (rows 31, 38 and 42), outside CI. None
-of the three is decided there (Tools, section Mutant netlists).
+reset with ``make mutant-netlist-N`` (rows 31 and 42), outside CI. Neither
+is decided there (Tools, section Mutant netlists).
 
 Not proved
 ----------

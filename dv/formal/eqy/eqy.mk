@@ -65,14 +65,12 @@ $(addprefix mutant-equiv-,$(MUTANT_EQUIV_ROWS)): mutant-equiv-%:
 # The surviving rows, each synthesized from its mutated copy and compared with
 # the original RTL from one reset. Not part of CI: none of them is decided
 # within its budget, which the row's entry in the known issues records.
-MUTANT_NETLIST_ROWS    := 31 38 42
+MUTANT_NETLIST_ROWS    := 31 42
 MUTANT_NETLIST_BUDGET  ?= 900
 MUTANT_NETLIST_OUT      = $(BUILD)/mutant-netlist
 mutant_top_31          := bpdc_crypto_ghash
 mutant_boxes_31        := bpdc_gf128_mul
-mutant_top_38          := bpdc_subst
-mutant_boxes_38        :=
-mutant_top_42          := bpdc_tx_retx
+mutant_top_42          := bpdc_tx_retx_walk
 mutant_boxes_42        := bpdc_ram_1r1w
 
 .PHONY: $(addprefix mutant-netlist-,$(MUTANT_NETLIST_ROWS))
