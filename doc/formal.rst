@@ -71,6 +71,15 @@ free in every cycle unless the table below limits or ties it.
        give-up count of 2. Nothing limits the rates of packets, expiries,
        stream resets, arm handshakes or control handshakes, because the
        bound does not count the cycles in which they hold the NAK back.
+   * - GHASH engine, lane forwarding
+     - Blocks never arrive in three consecutive cycles, and two packet
+       starts are at least three cycles apart. A start carries a nonzero
+       block count, comes in a cycle without a block and only once the
+       previous packet has taken its blocks or is flushed in that cycle.
+       Block data, powers, flushes and key commit products are free. The
+       crypto unit asserts the same rates on the receive and transmit feeds
+       of its two engines (``a_rx_hash_run``, ``a_tx_hash_run``,
+       ``a_rx_start_gap``, ``a_tx_start_gap``).
    * - Timer buckets, delivery bound
      - The timer buckets are instantiated with 2 buckets and the shortest
        tick of 16 cycles. The receive port arms its three kinds for the
@@ -184,6 +193,16 @@ its own target.
      - 237 s
      - ``formal-tmr_delivery-bmc``
 
+   * - A block is never taken in the cycle that the previous product of
+       its lane in the same packet leaves the multiplier, so the lane's
+       accumulator needs no bypass (``a_no_forward``)
+     - GHASH engine
+     - 4-bit block count
+     - Full (induction, depth 8)
+     - Pass
+     - 6 s
+     - ``formal-ghash_forward-prove``
+
 The three receive transport properties are checked in one run, and so are
 the two of the record store and the two of the transmit transport.
 
@@ -236,6 +255,15 @@ directions. The mapper's products on a free PHC sample are too hard for the
 solver at this depth, which is why the PHC holds still until the start
 search has sampled it.
 
+The multiplier takes four cycles, and the engine moves to the next of its
+four lanes with every block. A lane's product therefore meets the lane's
+next block only when five blocks arrive in consecutive cycles, or when two
+starts within three cycles bring the one-bit packet tag back to its value.
+Both are outside the contract, and the proof fails on a copy of the wrapper
+that drops either assumption. The engine read its accumulator through a
+bypass for this case, which the proof showed to be dead, so the bypass was
+removed and the property is now an assertion of the engine.
+
 Covers
 ------
 
@@ -270,6 +298,10 @@ be empty. The cover runs are listed below.
      - 81 s
      - Pass. A timer is sent out at cycle 37, and one that waited a quarter
        of the bound or more at cycle 39
+   * - ``formal-ghash_forward-cover``
+     - 6 s
+     - Pass. A block is taken while a product leaves the multiplier, and
+       so is the second of two blocks in consecutive cycles, at cycle 6
    * - ``formal-tx_transport-cover``
      - 273 s
      - Pass. The watched entry freed by the abandon rule at cycle 9, by a

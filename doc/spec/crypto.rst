@@ -139,8 +139,11 @@ multiplier over GF(2¹²⁸) that accepts one product per cycle. A packet of m
 blocks (two header blocks, n ciphertext blocks and the length block) is
 spread over four lanes by block index. Block i (counted from 0) is
 multiplied by H⁴ while four or more blocks follow it, and otherwise by
-H^(m-i), so each lane's product returns in time for the lane's next block
-and the four lane results add up to GHASH. The engine takes the powers from
+H^(m-i), and the four lane results add up to GHASH. Each block is formed
+from two words, so no three blocks reach an engine in consecutive cycles,
+and two packet starts are at least three cycles apart. A lane's product
+therefore returns before the lane's next block, and the accumulator is
+read without a bypass. The engine takes the powers from
 the key slot at the start of the packet. A packet that ends early is closed
 with one empty product, so every started packet yields exactly one result.
 

@@ -631,6 +631,17 @@ module bpdc_crypto
   `BPDC_ASSERT(a_rx_ks_ready, rx_ks_pop |-> !rx_ks_empty, clk_i, rst_n_i)
   `BPDC_ASSERT(a_rx_tag_ready, rx_tag_pop |-> !rx_j0_empty && !rx_sum_empty, clk_i, rst_n_i)
   `BPDC_ASSERT(a_one_grant, $onehot0({rx_aes_gnt, tx_aes_gnt, commit_gnt}), clk_i, rst_n_i)
+
+  // GHASH feed rates that keep a lane's product out of its next take
+  `BPDC_ASSERT(a_rx_hash_run, rx_hash_valid && $past(rx_hash_valid) |-> !$past(rx_hash_valid, 2),
+               clk_i, rst_n_i)
+  `BPDC_ASSERT(a_tx_hash_run, tx_hash_valid && $past(tx_hash_valid) |-> !$past(tx_hash_valid, 2),
+               clk_i, rst_n_i)
+  `BPDC_ASSERT(a_rx_start_gap, rx_hash_start |-> !$past(rx_hash_start) && !$past(rx_hash_start, 2),
+               clk_i, rst_n_i)
+  `BPDC_ASSERT(a_tx_start_gap, tx_hash_start |-> !$past(tx_hash_start) && !$past(tx_hash_start, 2),
+               clk_i, rst_n_i)
+
   `BPDC_ASSERT_KNOWN(a_outputs_known, {rxd_valid_o, rec_wr_valid_o, rxc_valid_o, seal_in_ready_o,
                                        seal_out_valid_o, ctl_seal_ready_o, ctl_tag_valid_o,
                                        key_busy_o, cnt_evt_o}, clk_i, rst_n_i)

@@ -79,7 +79,7 @@ module bpdc_crypto_ghash
   assign lane_result = prod_valid && !prod_tag.ext && !prod_tag.final_power
       && (prod_tag.packet == packet_q);
   assign forward = lane_result && (prod_tag.lane == lane);
-  assign lane_value = forward ? product : acc_q[lane];
+  assign lane_value = acc_q[lane];
 
   always_comb begin
     mul_valid = 1'b0;
@@ -198,9 +198,12 @@ module bpdc_crypto_ghash
   `BPDC_ASSERT(a_start_ended, start_i |-> (remaining_q == '0) || flush_op, clk_i, rst_n_i)
   `BPDC_ASSERT(a_start_blocks, start_i |-> blocks_i != '0, clk_i, rst_n_i)
 
+  // The accumulator is read without a bypass, which holds because blocks
+  // never come three in a row and starts are three cycles apart or more
+  `BPDC_ASSERT(a_no_forward, !(take && forward), clk_i, rst_n_i)
+
   `BPDC_COVER(c_flush, flush_op, clk_i, rst_n_i)
   `BPDC_COVER(c_flush_at_start, flush_op && start_i, clk_i, rst_n_i)
-  `BPDC_COVER(c_forward, take && forward, clk_i, rst_n_i)
   `BPDC_COVER(c_ext_held, ext_valid_i && !ext_ready_o, clk_i, rst_n_i)
 
 endmodule

@@ -12,9 +12,11 @@ TASKS  := bmc cover
 
 FORMAL_RUNS := $(foreach p,$(PROOFS),$(foreach t,$(TASKS),formal-$(p)-$(t)))
 
-# The NAK bound is proved by induction, the timer delivery bound to a depth
+# The NAK bound and the GHASH forwarding are proved by induction, the timer
+# delivery bound to a depth
 FORMAL_RUNS += formal-nak_bound-prove formal-nak_bound-cover \
-               formal-tmr_delivery-bmc formal-tmr_delivery-cover
+               formal-tmr_delivery-bmc formal-tmr_delivery-cover \
+               formal-ghash_forward-prove formal-ghash_forward-cover
 
 .PHONY: formal $(FORMAL_RUNS)
 formal: $(FORMAL_RUNS)
