@@ -71,6 +71,7 @@ module bpdc_tx_retx_ack
   /* verilator lint_off UNUSEDSIGNAL */
   ack_pkt_t pkt;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic     queue_push;
   logic     queue_full;
   logic     queue_empty;
   logic     pop;
@@ -83,13 +84,15 @@ module bpdc_tx_retx_ack
           ranges: pkt_i.ranges
       };
 
+  assign queue_push = pkt_valid_i && !queue_full;
+
   bpdc_fifo_sync #(
       .WIDTH($bits(ack_pkt_t)),
       .DEPTH(QueueDepth)
   ) u_queue (
       .clk_i  (clk_i),
       .rst_n_i(rst_n_i),
-      .push_i (pkt_valid_i),
+      .push_i (queue_push),
       .wdata_i(pkt_in),
       .full_o (queue_full),
       .pop_i  (pop),

@@ -864,6 +864,51 @@ module bpdc_tx_transport_tb
     wait_sends(100);
   endtask
 
+  // Acks back to back, past the ack engine's queue of four
+  task automatic case_ctl_queue_full();
+    localparam int Burst = 8;
+    bit stored;
+    int prior;
+    int dropped;
+    int kept;
+    int idx;
+    current = "control queue full";
+    do_reset();
+    write_epoch(32'h0000_0300);
+    set_window(8);
+    sched_on = 1;
+    for (int i = 0; i < 16; i++) append(0, 200, stored);
+    wait_sends(3000);
+    check(count_sent(0, 0) == 8, $sformatf("window of 8 sends %0d", count_sent(0, 0)));
+
+    // The engine takes at most two packets in the burst, at 7 cycles or more
+    // each, and the queue holds four, so two to four acks are dropped
+    prior = events[CNT_TT_CTL_DROP];
+    for (int i = 0; i < Burst; i++) begin
+      send_ctl(0, PTYPE_ACK, cfg_dest[0].settled_stream, ctl_epoch[0], ctl_seq_next[0],
+               32'h0000_0300, 32'(i), no_ranges(), 0);
+      ctl_seq_next[0]++;
+    end
+    @(negedge clk);
+    wait_sends(400);
+    dropped = events[CNT_TT_CTL_DROP] - prior;
+    kept    = Burst - dropped;
+    check(dropped >= 2 && dropped <= 4, $sformatf("%0d of %0d acks dropped", dropped, Burst));
+
+    // The queued acks are applied in order, the dropped ones never
+    model_tail(0);
+    for (int q = 0; q < kept; q++) begin
+      idx = model_find(0, 32'h0000_0300, 32'(q));
+      if (idx >= 0) ent[0][idx].live = 0;
+    end
+    wait_sends(3000);
+    model_tail(0);
+    check(count_sent(0, 0) == 8 + kept, $sformatf("%0d first sends after %0d acks kept, want %0d",
+                                                   count_sent(0, 0), kept, 8 + kept));
+    sched_on = 0;
+    wait_sends(3000);
+  endtask
+
   // Timeout resends the oldest with backoff, then gives up
   task automatic case_timeout_giveup();
     bit            stored;
@@ -1387,6 +1432,7 @@ module bpdc_tx_transport_tb
     case_ring_reclaim();
     case_resend_order();
     case_reused_slot_resend();
+    case_ctl_queue_full();
 
     current = "reset";
     @(negedge clk);
