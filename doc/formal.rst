@@ -80,6 +80,12 @@ free in every cycle unless the table below limits or ties it.
        crypto unit asserts the same rates on the receive and transmit feeds
        of its two engines (``a_rx_hash_run``, ``a_tx_hash_run``,
        ``a_rx_start_gap``, ``a_tx_start_gap``).
+   * - Substitution, read order
+     - The record reader's word order, which the unit asserts on its input
+       (``a_job_last_on_end``, ``a_source_steady``): a job ends on word 15
+       of a record, and only word 0 of a record may change the source.
+       Every other input, the configuration included, is free in every
+       cycle.
    * - Timer buckets, delivery bound
      - The timer buckets are instantiated with 2 buckets and the shortest
        tick of 16 cycles. The receive port arms its three kinds for the
@@ -202,6 +208,14 @@ its own target.
      - Pass
      - 6 s
      - ``formal-ghash_forward-prove``
+   * - No job ends on an anchor word whose previous word came from a record
+       (``a_no_reread``)
+     - Substitution
+     - 4 phasors
+     - Full (induction, depth 2)
+     - Pass
+     - 5 s
+     - ``formal-subst_reread-prove``
 
 The three receive transport properties are checked in one run, and so are
 the two of the record store and the two of the transmit transport.
@@ -264,6 +278,13 @@ that drops either assumption. The engine read its accumulator through a
 bypass for this case, which the proof showed to be dead, so the bypass was
 removed and the property is now an assertion of the engine.
 
+The substitution property was a cover point that no test reached. A job's
+last word is word 15 of its record, and only word 0 may follow a word of
+another source, so the last word of a job always has the source of the word
+before it. An anchor read after a record is reached inside a job, where it
+is the normal order, and the cover run shows it. The proof fails its
+induction step on a copy of the wrapper without the source rule.
+
 Covers
 ------
 
@@ -302,6 +323,10 @@ be empty. The cover runs are listed below.
      - 6 s
      - Pass. A block is taken while a product leaves the multiplier, and
        so is the second of two blocks in consecutive cycles, at cycle 6
+   * - ``formal-subst_reread-cover``
+     - 8 s
+     - Pass. A job that ends on an anchor word, and an anchor word taken
+       right after a record word, at cycle 2
    * - ``formal-tx_transport-cover``
      - 273 s
      - Pass. The watched entry freed by the abandon rule at cycle 9, by a

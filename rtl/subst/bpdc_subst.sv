@@ -516,8 +516,8 @@ module bpdc_subst
                rst_n_i)
   `BPDC_ASSERT(a_rd_known, !rd_valid_i || !$isunknown(rd_i), clk_i, rst_n_i)
   `BPDC_ASSERT_KNOWN(a_valid_known, {sub_valid_o, anc_valid_o, rd_ready_o}, clk_i, rst_n_i)
-  `BPDC_COVER(c_reread, job_end && rd_i.src == RSRC_ANCHOR && last_src_q == RSRC_RECORD, clk_i,
-              rst_n_i)
+  `BPDC_ASSERT(a_no_reread, !(job_end && rd_i.src == RSRC_ANCHOR && last_src_q == RSRC_RECORD),
+               clk_i, rst_n_i)
   `BPDC_COVER(c_interp, job_end && code == SUBST_INTERP, clk_i, rst_n_i)
   `BPDC_COVER(c_both_busy, busy_q == 2'b11, clk_i, rst_n_i)
   `BPDC_COVER(c_drain_wait, !job_empty && !desc.job.settled && drain_q != '0, clk_i, rst_n_i)

@@ -12,11 +12,12 @@ TASKS  := bmc cover
 
 FORMAL_RUNS := $(foreach p,$(PROOFS),$(foreach t,$(TASKS),formal-$(p)-$(t)))
 
-# The NAK bound and the GHASH forwarding are proved by induction, the timer
-# delivery bound to a depth
+# The NAK bound, the GHASH forwarding and the substitution read order are
+# proved by induction, the timer delivery bound to a depth
 FORMAL_RUNS += formal-nak_bound-prove formal-nak_bound-cover \
                formal-tmr_delivery-bmc formal-tmr_delivery-cover \
-               formal-ghash_forward-prove formal-ghash_forward-cover
+               formal-ghash_forward-prove formal-ghash_forward-cover \
+               formal-subst_reread-prove formal-subst_reread-cover
 
 .PHONY: formal $(FORMAL_RUNS)
 formal: $(FORMAL_RUNS)
