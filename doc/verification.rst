@@ -386,7 +386,7 @@ of each failure.
                                                   exactly when not marked late in the settled
                                                   one, each stream once per frame, every lead
                                                   within 480 cycles, counters
-   Writes at a close     deadline_variants_short  Stream disable, destination disable, key      passes
+   Writes at a close     deadline_variants_short  Stream disable, destination disable, key        passes
                                                   phase of the backup and a backward PHC step,
                                                   each at three offsets from 40 cycles before
                                                   its window to 40 cycles after it, frames
