@@ -386,7 +386,7 @@ of each failure.
                                                   exactly when not marked late in the settled
                                                   one, each stream once per frame, every lead
                                                   within 480 cycles, counters
-   Writes at a close     deadline_variants_short  Stream disable, destination disable, key      passes
+   Writes at a close     deadline_variants_short  Stream disable, destination disable, key        passes
                                                   phase of the backup and a backward PHC step,
                                                   each at three offsets from 40 cycles before
                                                   its window to 40 cycles after it, frames
@@ -568,7 +568,7 @@ each discarded segment, which misses a copy at both destinations.
                         the first cutting an open host frame: one abort beat
                         each, CNT_TX_ABORT 1 while the second reset comes
                         before the report and 0 once it comes after
-   cover_tx_rt_overrun  210 to 240 per second of a 1 ms base at MTUs of one,     fails (timer
+   cover_tx_rt_overrun  210 to 240 per second of a 1 ms base at MTUs of one,      fails (timer
                         two and three records, twelve settings of three slots     wheel assertion
                         each, so the real-time copies of a slot need more port    a_close_hold,
                         time than the 4.17 to 4.76 µs period: copies on the       known issue)
@@ -576,7 +576,7 @@ each discarded segment, which misses a copy at both destinations.
                         counted, IRQ_RT_DROP set. Leads are counted but not
                         required, because the specification bounds the lead
                         only for periods of 9,600 ns and more
-   cover_tx_stalled_    The MAC stalls from 100 ns after each of eight            fails (a later
+   cover_tx_stalled\_   The MAC stalls from 100 ns after each of eight            fails (a later
    deadline             deadlines until 300 to 1,000 ns before the next, so the   segment leaves
                         primary's lead is held in its push while the other        without the
                         copies wait, and the next copy is sealed as the next      lead, known
