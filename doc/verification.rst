@@ -411,9 +411,10 @@ status is the result of the default set on this release.
    settled_frames        Settled frames of eight slots with missing and late       passes
                          records, acks freeing every entry, no resend, packet
                          counters
-   recovery              Recovery figure over 150 slots (``recovery_long``: 32     passes (144
-                         streams, 1,550 slots and on until 2,000 lost records are  of 144)
-                         counted, ``make test-recovery``, outside CI)
+   recovery              Recovery figure over at least 200 lost records at 32      fails (212
+                         streams, 160 slots and on until 215 first sends are lost  of 215,
+                         (``recovery_long``: 1,550 slots and on until 2,000 lost   known
+                         records are counted, ``make test-recovery``, outside CI)  issue)
    outage_512            512 streams after a 50-slot outage, all measured again    passes
                          once the resend storm has drained (long set)
    ecc_poison            Double-bit error in a late record, flagged substitute,    passes
@@ -458,6 +459,15 @@ an abandon, a give-up or a cancel (``a_freed_by_ack_or_abandon``), and no
 take carries a descriptor other than the one committed for its entry
 (``a_never_sent_after_free``). The bounded proofs of the last two are
 listed in Formal proofs, section Properties.
+
+The target allows one flagged record in 200 lost ones, so the CI run of
+``recovery`` measures at least 200. About 100 lost records would fail the
+99.5 % check on a single late recovery, which the target allows. The run
+takes 32 streams for 160 slots, in which about 4 % of first sends are lost,
+and it goes on for up to 160 more slots until 215 first sends are lost.
+The margin covers records lost before their stream's first packet and those
+of slots that close too late to be compared, which are not counted. A run
+that counts fewer than 200 fails. It takes about 100 s.
 
 The settled figures below were measured with clear-text packets before the
 settled stream was merged with the sealing, except the recovery figure of
@@ -794,7 +804,8 @@ The substitution figures below name the target that measured them.
    extrapolated, primary and backup (clear text)   to 428 core cycles
    ==============================================  ===================  ===========================
 
-No test of the default set fails at seed 1. The core reset test
+At seed 1 the default set passes except the tests listed in
+``dv/known_issues.txt``. The core reset test
 checks the abort counter after three core resets in a row, and it passes
 because the abort is reported after the last of them. The order of the
 resets makes the check sensitive to their spacing.

@@ -98,6 +98,11 @@ TOP_END_TARGETS := $(foreach end,$(TOP_ENDS),$(addprefix topend-$(end)-,$(call t
 top-outage_512: TOP_PARAMS = -GNUM_STREAMS=512 -GWINDOW=64 -GNUM_RECORDS=16384 -GNUM_PHASORS=12 \
                              -GRETX_BYTES=65536 -GTX_ENTRIES=128
 
+# The CI recovery run takes the long run's build, so 160 slots lose about
+# 200 records
+top-recovery: TOP_PARAMS = -GNUM_STREAMS=32 -GWINDOW=64 -GNUM_RECORDS=1024 -GNUM_PHASORS=12 \
+                           -GRETX_BYTES=65536 -GTX_ENTRIES=128
+
 # 1,550 slots or more of 20 us at 32 streams run past the default watchdog
 top-recovery_long: TOP_EXTRA = +max_cycles=40000000
 top-recovery_long: TOP_PARAMS = -GNUM_STREAMS=32 -GWINDOW=64 -GNUM_RECORDS=1024 -GNUM_PHASORS=12 \

@@ -623,8 +623,14 @@ def test_settled_frames(env):
 
 
 def test_recovery(env):
-    """Recovery target over 150 slots (the CI length)."""
-    run_recovery(env, int(os.environ.get("BPDC_RECOVERY_SLOTS", "150")))
+    """Recovery target over at least 200 lost records (the CI length): 32
+    streams for 160 slots, and on until 215 first sends are lost. One miss
+    in 200 is the most the 99.5 % target allows, so a smaller sample fails
+    on a single late recovery."""
+    bench = run_recovery(env, int(os.environ.get("BPDC_RECOVERY_SLOTS", "160")),
+                         streams=env.model.num_streams, min_lost=215)
+    env.check(bench.recovery_counted >= 200,
+              f"{bench.recovery_counted} lost records measured, at least 200")
 
 
 def test_recovery_long(env):
