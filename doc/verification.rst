@@ -467,7 +467,7 @@ takes 32 streams for 160 slots, in which about 4 % of first sends are lost,
 and it goes on for up to 160 more slots until 215 first sends are lost.
 The margin covers records lost before their stream's first packet and those
 of slots that close too late to be compared, which are not counted. A run
-that counts fewer than 200 fails. It takes about 100 s.
+that counts fewer than 200 fails. ``make top-recovery`` takes about 100 s.
 
 The settled figures below were measured with clear-text packets before the
 settled stream was merged with the sealing, except the recovery figure of
