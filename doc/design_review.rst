@@ -173,7 +173,7 @@ tests, and each is fixed in the design or listed in the known issues.
      - medium
      - Two-word sealed packets cut back to back at one word per cycle could put 19 packets with tag entries into the 36-cycle delay, over the 16-entry queues
      - A packet cut in the cycle after its second word is not opened
-     - none (the unit testbench leaves an idle cycle between packets)
+     - test-crypto (40 sealed packets cut after two words, then after three, each starting in the cycle after the one before, and a run that mixes cuts after two, three and four words with whole packets of the reference cipher)
    * - LR-4
      - medium
      - A transmit packet whose plaintext is shorter than its header length hung the sealing service
@@ -304,7 +304,7 @@ there, each fixed in the design or listed in the known issues.
    * - RR-3
      - high
      - The resend offer register kept the descriptor of a freed entry, so once its slot was reused and marked, a take sent the old entry's ring words with its length
-     - A held or in-flight resend descriptor is dropped when its slot is allocated again; assertion on every take
+     - A held resend descriptor is dropped when its slot is allocated again, and no allocation meets a resend read in flight; assertions on every take and every allocation
      - test-tx_transport (resend offer of a reused slot, and the buffer alone), bind files in every top-level run
    * - RR-4
      - high
@@ -374,8 +374,8 @@ there, each fixed in the design or listed in the known issues.
    * - RR-17
      - high
      - Three units fail routing beside the register-file macros (transmit path, control unit, aligner), and the transmit transport and crypto unit were not laid out
-     - Open, listed in the known issues (a floorplan with pin-side channels, or another tile for the one-read-one-write RAMs)
-     - make pnr
+     - The register-file tiles are placed in one ring at the core edge with their pins facing the core, an 8 um channel cut from the rows at every pin edge and no M5 track across a pin. Every unit now routes with no violation. The transmit path (hold at its input ports) and the transmit transport (setup from its input ports) still fail timing alone and are listed in the known issues
+     - make pnr-unit-aligner, pnr-unit-tx_path, pnr-unit-ctrl, pnr-unit-crypto, pnr-unit-tx_transport
    * - RR-18
      - medium
      - The synthesized top at the layout size, run from X with traffic, drives tx_tvalid_o unknown after about 19,900 cycles
