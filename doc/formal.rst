@@ -73,6 +73,21 @@ free in every cycle unless the table below limits or ties it.
        give-up count of 2. Nothing limits the rates of packets, expiries,
        stream resets, arm handshakes or control handshakes, because the
        bound does not count the cycles in which they hold the NAK back.
+   * - GHASH engine, lane forwarding
+     - Blocks never arrive in three consecutive cycles, and two packet
+       starts are at least three cycles apart. A start carries a nonzero
+       block count, comes in a cycle without a block and only once the
+       previous packet has taken its blocks or is flushed in that cycle.
+       Block data, powers, flushes and key commit products are free. The
+       crypto unit asserts the same rates on the receive and transmit feeds
+       of its two engines (``a_rx_hash_run``, ``a_tx_hash_run``,
+       ``a_rx_start_gap``, ``a_tx_start_gap``).
+   * - Substitution, read order
+     - The record reader's word order, which the unit asserts on its input
+       (``a_job_last_on_end``, ``a_source_steady``): a job ends on word 15
+       of a record, and only word 0 of a record may change the source.
+       Every other input, the configuration included, is free in every
+       cycle.
    * - Timer buckets, delivery bound
      - The timer buckets are instantiated with 2 buckets and the shortest
        tick of 16 cycles. The receive port arms its three kinds for the
@@ -105,50 +120,58 @@ its own target.
        (``a_once``)
      - Receive transport
      - 4 streams, window 8
-     - 21 cycles
+     - Full (induction, depth 6)
      - Pass
-     - 264 s
-     - ``formal-rx_transport-bmc``
+     - 85 s
+     - ``formal-rx_transport-prove``
    * - A sequence is never delivered once a sequence W or more above it was
        delivered in the same epoch (``a_in_window``)
      - Receive transport
      - 4 streams, window 8
-     - 21 cycles
+     - Full (induction, depth 6)
      - Pass
-     - 264 s
-     - ``formal-rx_transport-bmc``
+     - 85 s
+     - ``formal-rx_transport-prove``
    * - Every data packet gets one verdict, five cycles after its handshake,
        for its own stream (``a_verdict_per_packet``, ``a_verdict_stream``)
      - Receive transport
      - 4 streams, window 8
-     - 21 cycles
+     - Full (induction, depth 6)
      - Pass
-     - 264 s
-     - ``formal-rx_transport-bmc``
+     - 85 s
+     - ``formal-rx_transport-prove``
    * - Real-time and settled closes each leave in increasing slot time
        (``a_close_order``)
      - Timer wheel
      - 4 streams
      - 110 cycles
      - Pass
-     - 207 s
+     - 282 s
      - ``formal-timer_wheel-bmc``
+   * - The same, given that every answer of the slot mapper is a
+       well-formed slot (``a_close_order``)
+     - Timer wheel
+     - 4 streams
+     - Full (induction, depth 2)
+     - Pass
+     - 15 s
+     - ``formal-timer_wheel-prove``
    * - A record leaves the free list only when no holder has it, so its
        reference count starts from its own allocation (``a_exclusive``)
      - Record store free list
      - 16 records
-     - 33 cycles
+     - Full (induction, depth 3)
      - Pass
-     - 757 s
-     - ``formal-record_store-bmc``
+     - 39 s
+     - ``formal-record_store-prove``
    * - A granted reservation never exceeds the records that no holder has
        and no earlier reservation claims (``a_reserve_covered``)
      - Record store free list
      - 16 records
-     - 33 cycles
+     - Full (induction, depth 3)
      - Pass
-     - 757 s
-     - ``formal-record_store-bmc``
+     - 39 s
+     - ``formal-record_store-prove``
    * - A retransmit entry is freed only by an ack that named its epoch and
        sequence, by the abandon rule or by a give-up
        (``a_freed_by_ack_or_abandon``)
@@ -194,8 +217,66 @@ its own target.
      - 237 s
      - ``formal-tmr_delivery-bmc``
 
+   * - A block is never taken in the cycle that the previous product of
+       its lane in the same packet leaves the multiplier, so the lane's
+       accumulator needs no bypass (``a_no_forward``)
+     - GHASH engine
+     - 4-bit block count
+     - Full (induction, depth 8)
+     - Pass
+     - 6 s
+     - ``formal-ghash_forward-prove``
+   * - No job ends on an anchor word whose previous word came from a record
+       (``a_no_reread``)
+     - Substitution
+     - 4 phasors
+     - Full (induction, depth 2)
+     - Pass
+     - 5 s
+     - ``formal-subst_reread-prove``
+
 The three receive transport properties are checked in one run, and so are
 the two of the record store and the three of the transmit transport.
+
+The receive transport proof is a k-induction of depth 6, which covers the
+unit's pipeline from the issue to the verdict, so the copies of a stream's
+state in the pipeline need no invariant of their own. The invariants proved
+with it are listed below.
+
+* Once the watched sequence is delivered, the watched stream's state in the
+  state RAM rejects it. The stream is synchronized, and either its epoch is
+  newer than the watched epoch by less than 2^30, or it is the watched epoch
+  and the watched sequence lies W or more below the highest or has its
+  bitmap bit set.
+* Once a sequence W or more above the watched sequence is delivered in the
+  watched epoch, the state lies past the watched sequence. Its epoch is
+  newer, or the watched sequence lies W or more below the highest.
+* No reset of the watched stream waits in the reset queue or in a pipeline
+  stage while a watched packet or a watched verdict is counted.
+* An accepted verdict of the watched stream finds its packet in the state
+  RAM, because the packet's own write comes one cycle before it.
+* While the watched stream is synchronized, its epoch lies within 2^30 of the
+  watched epoch, and in the watched epoch its highest sequence lies within
+  2^30 of the watched sequence. Both follow from the assumptions on packets.
+* Queued and staged stream numbers are below the stream count, the queues'
+  pointers agree with their counts, each pipeline stage holds the packet of
+  the wrapper's matching entry, and the state sweep after reset runs with an
+  empty pipeline and no watch.
+
+The first two and the fifth rest on the proof's limit of 2^30 on
+distances. The corner-case testbench of the receive transport drives sequences more than
+2^31 apart in one epoch, where serial comparison no longer orders them, so
+the first two invariants are not in the bind file.
+
+The record store proof is a k-induction of depth 3. Its invariants say that
+the free list's head, tail and count agree, that the reservation count
+equals the free count minus the outstanding reservations, and that the
+records no holder has are exactly those on the list, popped in the last
+cycle or pushed by a release in this cycle, each once. Every held record's
+count in the count RAM, or in the update or allocation in flight, equals
+the wrapper's model count. A record whose count reaches zero is therefore
+pushed onto the free list in the next cycle, and a record is never handed
+out twice, at any depth.
 
 The NAK bound counts the cycles that the receive transport chapter names,
 so the proof needs no rates from its neighbours. The wrapper follows one
@@ -246,13 +327,67 @@ directions. The mapper's products on a free PHC sample are too hard for the
 solver at this depth, which is why the PHC holds still until the start
 search has sampled it.
 
+The start search finds slot index 5 of its base period, so the depth of 110
+covers the closes of indices 5 and 6 of each kind with their handshakes,
+the tracker's step to index 7, PHC steps in both directions in every cycle
+after the start, and the order of the two kinds. It does not cover the wrap of the slot index at
+the end of a base period, the carry into the next second, a ring jump or
+any other configuration or start value.
+
+The close order is also proved for every depth by a k-induction of depth 2
+(``formal-timer_wheel-prove``), which takes the slot mapper's answers as
+given. Every answer is taken to be a well-formed slot of the configuration
+in second 2 or earlier. Its index is below the rate, its offset is the
+index times the period, its base lies inside the second, and its slot time
+is the base plus the offset. The mapper's own testbench compares every
+output with an integer model, so this contract is checked in simulation
+and is not proved. The invariants proved with it are listed below.
+
+* A running tracker holds a well-formed slot in second 3 or earlier. Its
+  step registers hold the next index and base, and its slot time, close
+  time and PHC compare agree with its slot. A due tracker's close time
+  lies in second 2 or earlier, so the slot seconds never wrap.
+* A tracker holds a slot after the last slot its kind closed, or that same
+  slot while it steps away from it.
+* An offered close is the slot that its tracker holds, and that tracker is
+  ready.
+* One search runs at a time, through the back step and the mapper, and the
+  tracker it restarts waits ready with no close offered. The start search
+  runs only before the first close, with both trackers idle.
+* A restart by a ring jump loads a slot no earlier than the tracker's next
+  slot.
+* The mapper's derived constants stay valid once alignment is on.
+
+The restart rule did not hold at first. The restart search samples the PHC
+two cycles after the jump flag's own sample, and a PHC step back in between
+restarted the real-time tracker at slots that had closed already. The timer
+wheel now keeps the tracker's next slot in that case, and
+``test-timer_wheel-bounce`` checks it in simulation. A copy of the unit
+without that check fails the induction.
+
+The multiplier takes four cycles, and the engine moves to the next of its
+four lanes with every block. A lane's product therefore meets the lane's
+next block only when five blocks arrive in consecutive cycles, or when two
+starts within three cycles bring the one-bit packet tag back to its value.
+Both are outside the contract, and the proof fails on a copy of the wrapper
+that drops either assumption. The engine read its accumulator through a
+bypass for this case, which the proof showed to be dead, so the bypass was
+removed and the property is now an assertion of the engine.
+
+The substitution property was a cover point that no test reached. A job's
+last word is word 15 of its record, and only word 0 may follow a word of
+another source, so the last word of a job always has the source of the word
+before it. An anchor read after a record is reached inside a job, where it
+is the normal order, and the cover run shows it. The proof fails its
+induction step on a copy of the wrapper without the source rule.
+
 Covers
 ------
 
 Every proof has a cover task, which shows that the situations its
-assertions look for are reachable within the proof's depth. A cover that
-is not reached fails ``make formal``, because the bounded proof would then
-be empty. The cover runs are listed below.
+assertions look for are reachable from reset under the proof's
+assumptions. A cover that is not reached fails ``make formal``, because the
+proof would then be empty. The cover runs are listed below.
 
 .. list-table:: Cover runs
    :header-rows: 1
@@ -262,15 +397,16 @@ be empty. The cover runs are listed below.
      - Run time
      - Result
    * - ``formal-rx_transport-cover``
-     - 24 s
+     - 19 s
      - Pass, both covers reached at cycle 14
    * - ``formal-timer_wheel-cover``
-     - 341 s
+     - 365 s
      - Pass. A second real-time close after a backward and after a forward
        PHC step is reached at cycle 101, and the same for a settled close at
-       cycle 103.
+       cycle 103. The run takes the slot mapper's contract as given, so the
+       contract of the induction keeps these traces.
    * - ``formal-record_store-cover``
-     - 6 s
+     - 4 s
      - Pass, covers reached at cycles 20 and 21
    * - ``formal-nak_bound-cover``
      - 297 s
@@ -280,6 +416,14 @@ be empty. The cover runs are listed below.
      - 81 s
      - Pass. A timer is sent out at cycle 37, and one that waited a quarter
        of the bound or more at cycle 39
+   * - ``formal-ghash_forward-cover``
+     - 6 s
+     - Pass. A block is taken while a product leaves the multiplier, and
+       so is the second of two blocks in consecutive cycles, at cycle 6
+   * - ``formal-subst_reread-cover``
+     - 8 s
+     - Pass. A job that ends on an anchor word, and an anchor word taken
+       right after a record word, at cycle 2
    * - ``formal-tx_transport-cover``
      - 1,472 s
      - Pass. The watched entry freed by the abandon rule at cycle 9, by a
@@ -308,8 +452,18 @@ Bind files in simulation
 ------------------------
 
 The unit test targets compile each unit's bind file with its testbench, so
-every run of ``test-rx_transport``, ``test-timer_wheel`` and
-``test-record_store`` checks the concurrent form of the properties. The
+every run of ``test-rx_transport``, ``test-timer_wheel``,
+``test-timer_wheel-bounce`` and ``test-record_store`` checks the concurrent
+form of the properties. The record store's bind file also holds the
+induction's invariants on the free list's span, the reservation count, the
+conservation of records and the count of each update
+(``a_list_span``, ``a_avail_reserved``, ``a_conserved``,
+``a_count_agrees``). The receive transport's bind file also checks that an
+accepted verdict follows the write of a state that holds its packet
+(``a_verdict_written``). The timer wheel's bind file also checks that an
+offered close is the slot its ready tracker holds and that a ready tracker
+holds a slot after the last one its kind closed (``a_offered_held``,
+``a_rt_ahead``, ``a_st_ahead``). The
 transmit transport's two bind files are compiled into every top-level test
 instead. The first keeps the words of every stored entry, matches each
 frame read for the wire against them, and fails when every entry with
@@ -354,9 +508,12 @@ results of the targets with the bind files are given below.
    * - ``test-timer_wheel``
      - 8
      - 3461788 passed, 0 failed
+   * - ``test-timer_wheel-bounce``
+     - 1
+     - 19 passed, 0 failed
    * - ``test-record_store``
-     - 7
-     - 98 passed, 0 failed
+     - 4
+     - 76 passed, 0 failed
    * - ``test-tx_transport``
      - 6, the sixth with the second bind file
      - 36426 passed, 0 failed (6 in the sixth run)
@@ -398,8 +555,8 @@ the proof inductive. The rows proved this way are listed below.
 
 ``make mutants`` runs these proofs before the rows. The netlist of each
 surviving row's mutated module can also be checked against the RTL from one
-reset with ``make mutant-netlist-N`` (rows 31, 38 and 42), outside CI. None
-of the three is decided there (Tools, section Mutant netlists).
+reset with ``make mutant-netlist-N`` (rows 31 and 42), outside CI. Neither
+is decided there (Tools, section Mutant netlists).
 
 Not proved
 ----------
@@ -439,13 +596,6 @@ The properties below are required at the proof sizes and are not yet in
   (``a_resend_read_current``) and that each base the walk takes belongs to
   drop's slot (``a_base_of_drop``), and in every top-level test also by
   ``a_resend_read_not_reused`` of the bind file.
-* A record handed out a second time. A released record returns to the tail
-  of the free list, so its reuse needs sixteen allocations at two cycles
-  each, beyond the record store proof's 33 cycles.
-* A record whose count reaches zero returns to the free list. This is a
-  liveness property, which the bounded proof of the record store does not
-  cover. Its reference model counts a record as free from the update that
-  brings its count to zero.
 * The delivery bound of the transport timers at 1,024 buckets and 14
   timers, where it is 9,328 cycles, beyond any depth a bounded proof
   reaches, and on the reduced wheel with more than one running timer.
@@ -453,8 +603,9 @@ The properties below are required at the proof sizes and are not yet in
   cycles) stopped in the first frames in which the bound could be broken
   and did not finish within the time limit. Every simulation checks the
   bound at the build's size with the bind file.
-* Close order across a ring jump. The jump search reloads the trackers
-  about 35 cycles after it starts, beyond the timer wheel proof's depth.
-  The proof also starts from one PHC value and one slot configuration.
-  Ring jumps, other configurations and other start values are checked only
-  in simulation, by the timer wheel testbench with the bind file.
+* Close order without the slot mapper's contract beyond 110 cycles, and
+  across a ring jump. The jump search reloads the trackers about 35 cycles
+  after it starts, beyond the bounded proof's depth, and the induction
+  takes the mapper's answer as given. Both proofs hold one slot
+  configuration. Other configurations are checked only in simulation, by
+  the timer wheel testbenches with the bind file.

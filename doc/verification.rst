@@ -560,12 +560,13 @@ each discarded segment, which misses a copy at both destinations.
                         then eight back-to-back acks of the backup's ranges
                         reaching the port as a close is sealed, none dropped,
                         nothing sent after its ack, counters
-   cover_tx_ring        The same at MTU 600 with only the settled streams on,     fails (acked
-                        so ring room bounds the backup's entries, and four        entries resent
-                        110 µs stalls that hold the read of a resend of the       after skips,
-                        backup's oldest entry while five settled closes append:   known issue)
+   cover_tx_ring        The same at MTU 600 with only the settled streams on,     passes
+                        so ring room bounds the backup's entries, and four
+                        110 µs stalls that hold the read of a resend of the
+                        backup's oldest entry while five settled closes append:
                         skips counted in CNT_TT_BUF_FULL and equal to the
-                        sequences never sent
+                        sequences never sent, and no entry sent after an ack
+                        that names it
    cover_tx_both_rings  Both destinations' settled streams at MTU 600 with 2 µs   passes
                         stalls while the settled frames are sealed, then NAKs
                         of both centers' three newest sequences, once in a
@@ -578,19 +579,19 @@ each discarded segment, which misses a copy at both destinations.
                         the first cutting an open host frame: one abort beat
                         each, CNT_TX_ABORT 1 while the second reset comes
                         before the report and 0 once it comes after
-   cover_tx_rt_overrun  210 to 240 per second of a 1 ms base at MTUs of one,      fails (timer
-                        two and three records, twelve settings of three slots     wheel assertion
-                        each, so the real-time copies of a slot need more port    a_close_hold,
-                        time than the 4.17 to 4.76 µs period: copies on the       known issue)
+   cover_tx_rt_overrun  210 to 240 per second of a 1 ms base at MTUs of one,      passes
+                        two and three records, twelve settings of three slots
+                        each, so the real-time copies of a slot need more port
+                        time than the 4.17 to 4.76 µs period: copies on the
                         wire exact and a prefix of the sealing order, drops
                         counted, IRQ_RT_DROP set. Leads are counted but not
                         required, because the specification bounds the lead
                         only for periods of 9,600 ns and more
-   cover_tx_stalled\_   The MAC stalls from 100 ns after each of eight            fails (a later
-   deadline             deadlines until 300 to 1,000 ns before the next, so the   segment leaves
-                        primary's lead is held in its push while the other        without the
-                        copies wait, and the next copy is sealed as the next      lead, known
-                        deadline falls: copies on the wire exact and a prefix     issue)
+   cover_tx_stalled\_   The MAC stalls from 100 ns after each of eight            passes
+   deadline             deadlines until 300 to 1,000 ns before the next, so the
+                        primary's lead is held in its push while the other
+                        copies wait, and the next copy is sealed as the next
+                        deadline falls: copies on the wire exact and a prefix
                         of the sealing order, drops counted
    ===================  ========================================================  ===============
 
@@ -641,10 +642,9 @@ the store can be filled within the configuration rules.
                        counted on CNT_RX_UDP_CSUM
    rx_trailer          0 to 15 bytes of padding behind the UDP datagram in     passes
                        each of the four header forms, every record placed
-   rx_mac_cut          MAC resets of 1 to 3 cycles inside long host frames:    fails on
-                       no cut frame in the host queue, the next frame whole,   the RTL of
-                       transport traffic afterwards                            this
-                                                                               release
+   rx_mac_cut          MAC resets of 1 to 3 cycles inside long host frames:    passes
+                       no cut frame in the host queue, the next frame whole,
+                       transport traffic afterwards
    host_rx_full        33 host frames fill the 32 descriptors, eleven of       passes
                        1,500 bytes overrun the 16 KiB data RAM, each excess
                        frame counted on CNT_RX_HOST_DROP, every kept frame
@@ -980,11 +980,9 @@ which gives line, branch and user (cover property) points. Toggle and
 expression points are not measured. Three builds are made. The first has the
 parameters of the top-level build and runs every test of the default set
 except ``window_horizon``, which runs in a second build at WINDOW 16, and
-``records_full``, which runs in a third at 128 streams. ``rx_mac_cut`` is
-left out, because its failing assertion stops the run before the point file
-is written. Each test writes a point file of its own, and ``coverage-top``
-merges them into ``merged.dat`` and writes the totals and the annotated
-sources.
+``records_full``, which runs in a third at 128 streams. Each test writes a
+point file of its own, and ``coverage-top`` merges them into ``merged.dat``
+and writes the totals and the annotated sources.
 
 The unit testbenches named in ``UNIT_COV_TBS`` (``dv/tb/verilator.mk``) are
 built and run under Verilator as well, each once with its default parameters

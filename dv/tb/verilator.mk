@@ -29,11 +29,7 @@ VL_BINARY_STREAMS128 := $(VL_BUILD)/streams128/Vbpdc_tb
 VL_CASES_WINDOW16    := window_horizon
 VL_CASES_STREAMS128  := records_full
 
-# A failed assertion stops a Verilator run before it writes its point file,
-# which would stop the merge. rx_mac_cut fails the host queue's keep
-# assertion (a known issue) and is left out of the coverage run.
-VL_CASES_STOPPED     := rx_mac_cut
-VL_ALL_CASES         := $(filter-out $(VL_CASES_STOPPED),$(TOP_CASES))
+VL_ALL_CASES         := $(TOP_CASES)
 VL_CASES             := $(filter-out $(VL_CASES_WINDOW16) $(VL_CASES_STREAMS128),$(VL_ALL_CASES))
 
 # Every RTL source and every testbench file of the top-level build, bind
@@ -77,11 +73,6 @@ define vl_run
 	  +verilator+coverage+file+$(VL_BUILD)/cov/$(2).dat $(call TOP_PLUSARGS,$(2),$(VL_BUILD)) \
 	  > $(VL_BUILD)/vl-$(2).log 2>&1; echo "exit $$?" >> $(VL_BUILD)/vl-$(2).log
 endef
-
-# A failing assertion stops a Verilator run before it writes its points.
-# Two transmit-side tests trip an assertion as a known issue, so their runs
-# take every error and end on the test's own result.
-vl-cover_tx_ring vl-cover_tx_rt_overrun: TOP_EXTRA = +verilator+error+limit+100000
 
 $(addprefix vl-,$(VL_CASES)): vl-%: $(VL_BINARY)
 	$(call vl_run,$(VL_BINARY),$*)

@@ -287,10 +287,11 @@ module bpdc_tx_transport_tb
     e.base   = ring_head[d];
     e.abandon_at = -1;
     stored   = !skipped;
+    ent[d].push_back(e);
     if (skipped) begin
+      model_commit(d);
       return;
     end
-    ent[d].push_back(e);
     for (int k = words_of(bytes) - 1; k >= 0; k--) begin
       @(negedge clk);
       app_valid    = '0;
@@ -864,6 +865,51 @@ module bpdc_tx_transport_tb
     wait_sends(100);
   endtask
 
+  // Acks back to back, past the ack engine's queue of four
+  task automatic case_ctl_queue_full();
+    localparam int Burst = 8;
+    bit stored;
+    int prior;
+    int dropped;
+    int kept;
+    int idx;
+    current = "control queue full";
+    do_reset();
+    write_epoch(32'h0000_0300);
+    set_window(8);
+    sched_on = 1;
+    for (int i = 0; i < 16; i++) append(0, 200, stored);
+    wait_sends(3000);
+    check(count_sent(0, 0) == 8, $sformatf("window of 8 sends %0d", count_sent(0, 0)));
+
+    // The engine takes at most two packets in the burst, at 7 cycles or more
+    // each, and the queue holds four, so two to four acks are dropped
+    prior = events[CNT_TT_CTL_DROP];
+    for (int i = 0; i < Burst; i++) begin
+      send_ctl(0, PTYPE_ACK, cfg_dest[0].settled_stream, ctl_epoch[0], ctl_seq_next[0],
+               32'h0000_0300, 32'(i), no_ranges(), 0);
+      ctl_seq_next[0]++;
+    end
+    @(negedge clk);
+    wait_sends(400);
+    dropped = events[CNT_TT_CTL_DROP] - prior;
+    kept    = Burst - dropped;
+    check(dropped >= 2 && dropped <= 4, $sformatf("%0d of %0d acks dropped", dropped, Burst));
+
+    // The queued acks are applied in order, the dropped ones never
+    model_tail(0);
+    for (int q = 0; q < kept; q++) begin
+      idx = model_find(0, 32'h0000_0300, 32'(q));
+      if (idx >= 0) ent[0][idx].live = 0;
+    end
+    wait_sends(3000);
+    model_tail(0);
+    check(count_sent(0, 0) == 8 + kept, $sformatf("%0d first sends after %0d acks kept, want %0d",
+                                                   count_sent(0, 0), kept, 8 + kept));
+    sched_on = 0;
+    wait_sends(3000);
+  endtask
+
   // Timeout resends the oldest with backoff, then gives up
   task automatic case_timeout_giveup();
     bit            stored;
@@ -1036,6 +1082,63 @@ module bpdc_tx_transport_tb
     check(count_sent(0, 1) - resends_prior == live_sent, $sformatf(
           "the ack of the newest sequence freed its own entry, %0d resent, want %0d",
           count_sent(0, 1) - resends_prior, live_sent));
+    sched_on = 0;
+    wait_sends(100);
+  endtask
+
+  // Acks by sequence on both sides of a run of skipped grants. The held read
+  // is a resend of an entry that is then acknowledged, so the ring room stops
+  // at it while the abandon rule keeps the newer entries.
+  task automatic case_skip_runs();
+    bit          stored;
+    int          skips;
+    int          resends_prior;
+    int          live_model;
+    int          live_design;
+    logic [31:0] held_seq;
+    logic [31:0] before_high;
+    logic [31:0] after_first;
+    current = "acks across skipped grants";
+    do_reset();
+    write_epoch(32'h0000_0580);
+    set_window(Entries);
+    sched_on = 1;
+    held_seq = ref_seq[0][1];
+    for (int i = 0; i < 3; i++) append(0, 9014, stored);
+    for (int i = 0; i < 4; i++) append(0, 500, stored);
+    wait_sends(4000);
+    before_high = ref_seq[0][1] - 32'd1;
+    ack_nak(0, 0, 32'h0000_0580, held_seq + 32'd2, one_range(0, 2), 0);
+    rd_stall_pct  = 97;
+    resends_prior = count_sent(0, 1);
+    expire(0);
+    for (int i = 0; i < 4000 && count_sent(0, 1) == resends_prior; i++) wait_sends(1);
+    check(dut.g_dest[0].u_retx.rd_active_o, "resend of the oldest entry held");
+    ack_nak(0, 0, 32'h0000_0580, held_seq, no_ranges(), 0);
+    skips = events[CNT_TT_BUF_FULL];
+    for (int i = 0; i < 8; i++) append(0, 9014, stored);
+    check(events[CNT_TT_BUF_FULL] > skips, "skips while the read is held");
+    rd_stall_pct = 0;
+    wait_sends(60000);
+    after_first = ref_seq[0][1];
+    for (int i = 0; i < 4; i++) append(0, 500, stored);
+    wait_sends(4000);
+
+    // The entries before the skips, then the two oldest after them
+    ack_nak(0, 0, 32'h0000_0580, before_high, one_range(0, 4), 0);
+    ack_nak(0, 0, 32'h0000_0580, after_first + 32'd1, one_range(0, 2), 0);
+    live_model = 0;
+    foreach (ent[0][i]) live_model += int'(ent[0][i].live);
+    live_design = $countones(dut.g_dest[0].u_retx.live_q);
+    check(live_design == live_model, $sformatf("live entries %0d want %0d", live_design,
+                                               live_model));
+
+    // Only the two newest entries lie past the NAK's high sequence
+    resends_prior = count_sent(0, 1);
+    ack_nak(0, 1, 32'h0000_0580, after_first + 32'd1, no_ranges(), 1);
+    wait_sends(20000);
+    check(count_sent(0, 1) - resends_prior == 2, $sformatf(
+          "resends after the acks %0d want 2", count_sent(0, 1) - resends_prior));
     sched_on = 0;
     wait_sends(100);
   endtask
@@ -1425,6 +1528,7 @@ module bpdc_tx_transport_tb
     case_timeout_giveup();
     case_abandon();
     case_pinned_read();
+    case_skip_runs();
     case_epoch_renewal();
     case_random_spans();
     case_model_counterexamples();
@@ -1432,6 +1536,7 @@ module bpdc_tx_transport_tb
     case_resend_order();
     case_reused_slot_resend();
     case_ack_queue_full();
+    case_ctl_queue_full();
 
     current = "reset";
     @(negedge clk);
