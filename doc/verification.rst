@@ -808,21 +808,22 @@ The figures below were measured by the default set and the long set, in
 the simulator unless the table names Verilator, with the build of section
 Running. The tests ``line_rate`` and ``gcm_rate_rekey`` run with 512
 streams and 16,384 records, and ``gcm_jumbo`` with 128 streams. The lead
-latencies were measured by ``make top-latency-seeds`` with sealing on. The
-stamp errors and run times were measured before sealing was built and were
-not measured again. Section Coverage gives the coverage figures.
+latencies were measured by ``make top-latency-seeds`` with sealing on, and
+the stamp errors by ``make top-host_rx`` and ``make top-host_tx``. The run
+times were measured before sealing was built and were not measured again.
+Section Coverage gives the coverage figures.
 
 .. table:: Measured figures
 
    ==============================================  ===============================
    Figure                                          Result
    ==============================================  ===============================
-   Lead latency, primary (IPv4, 4 records,         224 to 226 core cycles
+   Lead latency, primary (IPv4, 4 records,         223 to 226 core cycles
    sealed, seeds 1 to 5)
-   Lead latency, backup (IPv4, 4 records,          464 to 466 core cycles
+   Lead latency, backup (IPv4, 4 records,          463 to 465 core cycles
    sealed, seeds 1 to 5)
-   Ingress stamp minus PHC at the first beat       0.6 to 5.1 ns
-   Egress stamp minus PHC at the first beat        -7.4 to -6.9 ns
+   Ingress stamp minus PHC at the first beat       1.5 to 6.0 ns
+   Egress stamp minus PHC at the first beat        -7.6 to -6.0 ns
    Sealed receive at 10 Gb/s, 512 streams          1,024 one-record packets and 64
                                                    control packets, none dropped
    64 key commits under line-rate sealed traffic   4,800 core cycles, none dropped
