@@ -411,9 +411,10 @@ status is the result of the default set on this release.
    settled_frames        Settled frames of eight slots with missing and late       passes
                          records, acks freeing every entry, no resend, packet
                          counters
-   recovery              Recovery figure over 150 slots (``recovery_long``: 32     passes (144
-                         streams, 1,550 slots and on until 2,000 lost records are  of 144)
-                         counted, ``make test-recovery``, outside CI)
+   recovery              Recovery figure over at least 200 lost records at 32      fails (212
+                         streams, 160 slots and on until 215 first sends are lost  of 215,
+                         (``recovery_long``: 1,550 slots and on until 2,000 lost   known
+                         records are counted, ``make test-recovery``, outside CI)  issue)
    outage_512            512 streams after a 50-slot outage, all measured again    passes
                          once the resend storm has drained (long set)
    ecc_poison            Double-bit error in a late record, flagged substitute,    passes
@@ -459,19 +460,28 @@ take carries a descriptor other than the one committed for its entry
 (``a_never_sent_after_free``). The bounded proofs of the last two are
 listed in Formal proofs, section Properties.
 
+The target allows one flagged record in 200 lost ones, so the CI run of
+``recovery`` measures at least 200. About 100 lost records would fail the
+99.5 % check on a single late recovery, which the target allows. The run
+takes 32 streams for 160 slots, in which about 4 % of first sends are lost,
+and it goes on for up to 160 more slots until 215 first sends are lost.
+The margin covers records lost before their stream's first packet and those
+of slots that close too late to be compared, which are not counted. A run
+that counts fewer than 200 fails. ``make top-recovery`` takes about 100 s.
+
 The settled figures below were measured with clear-text packets before the
 settled stream was merged with the sealing, except the recovery figure of
-the long run. That run, sealed, on the RTL of this release, saw 2,092 of
-2,098 lost records unflagged in the settled stream (99.71 %) and the other
-6 interpolated (``make test-recovery``).
+the long run. That run, sealed, on the RTL of this release, saw 2,090 of
+2,098 lost records unflagged in the settled stream (99.62 %) and the other
+8 interpolated (``make test-recovery``).
 
 .. table:: Settled stream figures
 
    ==============================================  ==============================  ======================
    Figure                                          Result                          Make target
    ==============================================  ==============================  ======================
-   Lost records unflagged in the settled stream    2,092 of 2,098 (99.71 %), the   ``test-recovery``
-   (2 % loss and bursts of eight both ways, round  other 6 interpolated (sealed,
+   Lost records unflagged in the settled stream    2,090 of 2,098 (99.62 %), the   ``test-recovery``
+   (2 % loss and bursts of eight both ways, round  other 8 interpolated (sealed,
    trip a quarter of the horizon)                  this release)
    Lead latency with both closes together at 25,   155 to 157 (primary), 395 to    ``top-close_coincide``
    50, 100 and 200 per second, core cycles         397 (backup)
@@ -798,21 +808,22 @@ The figures below were measured by the default set and the long set, in
 the simulator unless the table names Verilator, with the build of section
 Running. The tests ``line_rate`` and ``gcm_rate_rekey`` run with 512
 streams and 16,384 records, and ``gcm_jumbo`` with 128 streams. The lead
-latencies were measured by ``make top-latency-seeds`` with sealing on. The
-stamp errors and run times were measured before sealing was built and were
-not measured again. Section Coverage gives the coverage figures.
+latencies were measured by ``make top-latency-seeds`` with sealing on, and
+the stamp errors by ``make top-host_rx`` and ``make top-host_tx``. The run
+times were measured before sealing was built and were not measured again.
+Section Coverage gives the coverage figures.
 
 .. table:: Measured figures
 
    ==============================================  ===============================
    Figure                                          Result
    ==============================================  ===============================
-   Lead latency, primary (IPv4, 4 records,         224 to 226 core cycles
+   Lead latency, primary (IPv4, 4 records,         223 to 226 core cycles
    sealed, seeds 1 to 5)
-   Lead latency, backup (IPv4, 4 records,          464 to 466 core cycles
+   Lead latency, backup (IPv4, 4 records,          463 to 465 core cycles
    sealed, seeds 1 to 5)
-   Ingress stamp minus PHC at the first beat       0.6 to 5.1 ns
-   Egress stamp minus PHC at the first beat        -7.4 to -6.9 ns
+   Ingress stamp minus PHC at the first beat       1.5 to 6.0 ns
+   Egress stamp minus PHC at the first beat        -7.6 to -6.0 ns
    Sealed receive at 10 Gb/s, 512 streams          1,024 one-record packets and 64
                                                    control packets, none dropped
    64 key commits under line-rate sealed traffic   4,800 core cycles, none dropped
@@ -842,7 +853,8 @@ The substitution figures below name the target that measured them.
    extrapolated, primary and backup (clear text)   to 428 core cycles
    ==============================================  ===================  ===========================
 
-No test of the default set fails at seed 1. The core reset test
+At seed 1 the default set passes except the tests listed in
+``dv/known_issues.txt``. The core reset test
 checks the abort counter after three core resets in a row, and it passes
 because the abort is reported after the last of them. The order of the
 resets makes the check sensitive to their spacing.
