@@ -1039,35 +1039,28 @@ The regions below are marked off for Verilator's coverage with
 Figures
 -------
 
-The figures below were measured by ``make coverage-top``, ``make
-coverage-units`` and the check of ``make coverage`` on this release, over the
-tests of the default set, the merged points of both builds and the point
-file of the transmit transport unit run. The RTL was that of this release
-before its last three changes to the retransmit buffer (the register of the
-next head, the gated push into the ack queue and the abandon walk's newest
-read), which add no cover point.
+The figures below were measured by ``make coverage`` on the final RTL of
+this release, on a clean clone, over the tests of the default set, the
+merged points of the three builds and the point file of the transmit
+transport unit run.
 
 .. table:: Coverage figures
 
    ==================================  ==============================  ======
    Points                              Reached                         Target
    ==================================  ==============================  ======
-   Line                                90.9 % (2,703 of 2,975)         90 %
-   Branch                              94.5 % (4,007 of 4,238)         90 %
-   User, one per module copy           58.9 % (106 of 180)             none
-   Cover points, by module and label   81 of 98, the other 17 listed   all
+   Line                                90.9 % (2,722 of 2,994)         90 %
+   Branch                              95.0 % (4,396 of 4,626)         90 %
+   User, one per module copy           63.5 % (115 of 181)             none
+   Cover points, by module and label   93 of 98, the other 5 listed    all
    ==================================  ==============================  ======
 
-Every test of the run passes (821,402 checks). The 128-stream build adds
-module copies whose points are partly reached, which took line coverage
-from 92.2 % to the figure above.
+The top-level runs passed 1,250,768 checks, with ``vl-cover_tx_host_share``
+failing four as a listed known issue, and the unit run 7,546. The
+128-stream build adds module copies whose points are partly reached, so
+line coverage is lower than the 92.2 % of the two builds alone.
 
-On a clean build folder, ``make -j4 VL_JOBS=4 coverage`` took 26 min 45 s
-(3,321 s of processor time) on a machine shared with other work: 13 min for
-the two builds side by side and 14 min for the tests and the check. That
-time was measured before the third build was added, which was not timed
-alone. On a heavily loaded machine its compile took 31 min of wall time and
-13 min of processor time.
-
-The unit build of the transmit transport testbench took 116 s of processor
-time and its run 3 s, beside the two top-level builds.
+On a clean build folder, ``make -j8 VL_JOBS=8 coverage`` took 1,843 s on 8
+cores, shared in its second half with another CI run: 11 minutes for the
+three top-level builds and the unit build, and the rest for the runs and
+the check.
