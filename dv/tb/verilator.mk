@@ -112,9 +112,10 @@ coverage-top: $(addprefix vl-,$(VL_ALL_CASES))
 # -----------------------------------------------------------------------------
 
 # Unit testbenches whose cover points count towards the gate. A unit joins
-# the list when its unit.mk sets UNIT_COV_SRCS_<unit> and UNIT_COV_TOP_<unit>.
+# the list when its unit.mk sets UNIT_COV_SRCS_<unit> and UNIT_COV_TOP_<unit>,
+# and UNIT_COV_ARGS_<unit> for plusargs of the run.
 # Line and branch figures are taken from the top-level runs alone.
-UNIT_COV_TBS      ?= tx_transport
+UNIT_COV_TBS      ?= tx_transport crypto
 UNIT_COV_BUILD    := $(VL_BUILD)/unit
 UNIT_COV_FLAGS    := --binary --timing --assert --x-initial-edge --coverage-line --coverage-user \
                      -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps -CFLAGS -O1 -j $(VL_JOBS)
@@ -137,7 +138,7 @@ $(UNIT_COV_BUILD)/$(1)/Vtb: $(UNIT_COV_BUILD)/$(1)/command.txt $$(UNIT_COV_RTL_D
 vlunit-$(1): $(UNIT_COV_BUILD)/$(1)/Vtb
 	@rm -f $(UNIT_COV_BUILD)/$(1)/cov.dat
 	@echo "coverage unit $(1)"
-	@$$< +verilator+rand+reset+0 +verilator+seed+1 \
+	@$$< +verilator+rand+reset+0 +verilator+seed+1 $$(UNIT_COV_ARGS_$(1)) \
 	  +verilator+coverage+file+$(UNIT_COV_BUILD)/$(1)/cov.dat \
 	  > $(VL_BUILD)/vlunit-$(1).log 2>&1; echo "exit $$$$?" >> $(VL_BUILD)/vlunit-$(1).log
 endef

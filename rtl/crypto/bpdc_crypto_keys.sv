@@ -65,6 +65,7 @@ module bpdc_crypto_keys
   logic          [        1:0]        products_q;
   logic          [Entries-1:0]        valid_q;
 
+  logic                               products_done;
   logic                               write;
   logic          [  AddrW-1:0]        waddr;
   logic                               read;
@@ -128,7 +129,7 @@ module bpdc_crypto_keys
           if (mul_done_i) begin
             products_q <= products_q + 2'd1;
           end
-          if (products_q + 2'(mul_done_i) == 2'd2) begin
+          if (write) begin
             state_q <= COMMIT_IDLE;
           end
         end
@@ -166,7 +167,10 @@ module bpdc_crypto_keys
   assign mul_a_o = (state_q == COMMIT_SQUARE) ? commit_powers_q[0] : commit_powers_q[1];
   assign mul_b_o = (state_q == COMMIT_FOURTH) ? commit_powers_q[1] : commit_powers_q[0];
 
-  assign write = (state_q == COMMIT_WRITE) && (products_q + 2'(mul_done_i) == 2'd2);
+  // Lookups own the port, so the write waits for a cycle without one. The
+  // fourth power is held in its register while it waits.
+  assign products_done = products_q + 2'(mul_done_i) == 2'd2;
+  assign write = (state_q == COMMIT_WRITE) && products_done && !read;
 
   // ===========================================================================
   // Key RAM and phase valid bits
@@ -186,16 +190,16 @@ module bpdc_crypto_keys
                              : {(AddrW - 1)'(tx_slot_i), tx_phase_i};
   assign tx_grant_o = tx_lookup_i && !rx_lookup_i;
 
-  bpdc_ram_1r1w #(
+  bpdc_ram_sp #(
       .DEPTH(Entries),
       .WIDTH(EntryW)
   ) u_key_ram (
       .clk_i  (clk_i),
+      .rst_n_i(rst_n_i),
+      .en_i   (read || write),
       .we_i   (write),
-      .waddr_i(commit_addr_q),
+      .addr_i (write ? commit_addr_q : raddr),
       .wdata_i(wdata),
-      .re_i   (read),
-      .raddr_i(raddr),
       .rdata_o(rdata)
   );
 
@@ -212,8 +216,8 @@ module bpdc_crypto_keys
     end
   end
 
-  // Sampled in the cycle of the RAM read, so a write in that cycle is seen
-  // in neither the bit nor the data
+  // Sampled in the cycle of the RAM read. A write never shares that cycle,
+  // so the bit and the data always belong to the same commit.
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       rx_valid_o <= 1'b0;
@@ -240,7 +244,10 @@ module bpdc_crypto_keys
   `BPDC_ASSERT_KNOWN(a_ctrl_known, {key_wr_valid_i, rx_lookup_i, tx_lookup_i, aes_gnt_i,
                                     aes_done_i, mul_ready_i, mul_done_i}, clk_i, rst_n_i)
 
+  `BPDC_ASSERT(a_write_alone, write |-> !read, clk_i, rst_n_i)
+
   `BPDC_COVER(c_hash_key_waits, aes_req_o && !aes_gnt_i, clk_i, rst_n_i)
+  `BPDC_COVER(c_write_waits, state_q == COMMIT_WRITE && products_done && read, clk_i, rst_n_i)
   `BPDC_COVER(c_tx_lookup_waits, tx_lookup_i && rx_lookup_i, clk_i, rst_n_i)
 
 endmodule

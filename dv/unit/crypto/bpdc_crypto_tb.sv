@@ -221,6 +221,8 @@ module bpdc_crypto_tb
   int unsigned handed_data;
   int unsigned commit_cycles;
   int unsigned commit_max;
+  int unsigned commit_traffic_max;
+  bit          commit_in_traffic;
   int unsigned dropped_whole;
   int unsigned verdict_delay;
   bit          gaps_inside;
@@ -474,7 +476,11 @@ module bpdc_crypto_tb
       @(negedge clk);
       commit_cycles++;
     end
-    if (commit_cycles > commit_max) commit_max = commit_cycles;
+    if (commit_in_traffic) begin
+      if (commit_cycles > commit_traffic_max) commit_traffic_max = commit_cycles;
+    end else if (commit_cycles > commit_max) begin
+      commit_max = commit_cycles;
+    end
     key_valid[slot][phase] = 1'b1;
   endtask
 
@@ -972,6 +978,69 @@ module bpdc_crypto_tb
     check_counts("mixed tight cuts");
   endtask
 
+  // Commits to the vector's own slot and phase while the receive side uses
+  // the AES pipeline and the key RAM. Within each long vector, after its
+  // lookup, other keys are committed and the vector's key last, so the
+  // vector decrypts with the key it read and the next one finds the key
+  // again. Then commits meet lookups every other cycle from two-word cuts,
+  // and the vector after them must still commit.
+  task automatic case_commit_in_traffic();
+    vector_t     vec;
+    bit          found;
+    packet_t     cut;
+    int unsigned data_before;
+    int unsigned bad_before;
+    int unsigned commits;
+    load_vector(vec, found);
+    if (!found) return;
+    busy_ready  = 1'b0;
+    gaps_inside = 1'b0;
+    commit_key(vec.slot, vec.phase[0], vec.key);
+    data_before       = got_cnt[CNT_CR_DATA];
+    bad_before        = got_cnt[CNT_CR_BAD_FRAME];
+    commits           = 0;
+    commit_in_traffic = 1'b1;
+
+    // Long packets
+    for (int n = 0; n < 4; n++) begin
+      queue_vector(vec, n % 2);
+      wait (tp_queue.size() == 0);
+      repeat (8) @(negedge clk);
+      for (int k = 0; k < 6; k++) begin
+        repeat ((n + k) % 4) @(negedge clk);
+        commit_key(vec.slot, vec.phase[0], (k == 5) ? vec.key : {8{$urandom}});
+        commits++;
+      end
+    end
+
+    // Lookups every other cycle
+    for (int n = 0; n < 120; n++) begin
+      cut        = sealed_packet(vec.slot, vec.phase[0]);
+      cut.no_eop = 1'b1;
+      while (cut.words.size() > 2) void'(cut.words.pop_back());
+      queue_packet(cut, 0, 1'b1, 1'b1, 1'b0, n != 0);
+    end
+    wait (tp_queue.size() < 110);
+    for (int k = 0; k < 4; k++) begin
+      repeat (k % 2) @(negedge clk);
+      commit_key(vec.slot, vec.phase[0], (k == 3) ? vec.key : {8{$urandom}});
+      commits++;
+    end
+    wait (tp_queue.size() == 0);
+    queue_vector(vec, 1);
+    queue_packet(sealed_packet(vec.slot, vec.phase[0]), 0);
+    quiesce();
+    commit_in_traffic = 1'b0;
+
+    check(
+        got_cnt[CNT_CR_DATA] - data_before == 5, $sformatf(
+        "5 vectors committed around %0d commits (%0d)", commits, got_cnt[CNT_CR_DATA] - data_before
+        ));
+    check(got_cnt[CNT_CR_BAD_FRAME] - bad_before == 120, $sformatf(
+          "120 cuts counted as bad frames (%0d)", got_cnt[CNT_CR_BAD_FRAME] - bad_before));
+    check_counts("commits in traffic");
+  endtask
+
   // ===========================================================================
   // Random traffic
   // ===========================================================================
@@ -1009,6 +1078,8 @@ module bpdc_crypto_tb
     sop_log                    = 1'b0;
     handed_data                = 0;
     commit_max                 = 0;
+    commit_traffic_max         = 0;
+    commit_in_traffic          = 1'b0;
     dropped_whole              = 0;
     gaps_inside                = 1'b0;
     verdict_delay              = 3;
@@ -1049,6 +1120,7 @@ module bpdc_crypto_tb
     random_traffic(PACKETS);
     case_tight_cuts();
     case_cut_mix();
+    case_commit_in_traffic();
 
     $display(
         "%0d data, %0d control, %0d bad, %0d refused, %0d no key, %0d auth, %0d full, %0d sealed",
@@ -1056,6 +1128,7 @@ module bpdc_crypto_tb
         got_cnt[CNT_CR_CLEAR_REFUSED], got_cnt[CNT_CR_NO_KEY], got_cnt[CNT_CR_AUTH_FAIL],
         got_cnt[CNT_CR_HOLD_FULL], seal_packets);
     $display("longest key commit %0d cycles from the write to usable", commit_max);
+    $display("longest key commit in traffic %0d cycles", commit_traffic_max);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "failures");
     $finish;

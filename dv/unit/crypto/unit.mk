@@ -10,6 +10,7 @@ CRYPTO_FILES := -I $(CRYPTO_ROOT)/rtl/common -I $(CRYPTO_ROOT)/dv/unit/crypto \
                 $(CRYPTO_ROOT)/rtl/pkg/bpdc_pkg.sv \
                 $(addprefix $(CRYPTO_ROOT)/,rtl/crypto/bpdc_crypto_pkg.sv \
                 rtl/common/bpdc_ram_1r1w.sv \
+                rtl/common/bpdc_ram_sp.sv \
                 rtl/common/bpdc_fifo_sync.sv \
                 rtl/crypto/bpdc_aes_sbox.sv \
                 rtl/crypto/bpdc_aes_round.sv \
@@ -47,3 +48,9 @@ test-crypto:
 	exit $$status
 
 include $(CRYPTO_ROOT)/dv/unit/crypto/gcm.mk
+
+# Verilator build of the first run, for the cover points of make coverage
+UNIT_COV_SRCS_crypto := +incdir+rtl/common+dv/unit/crypto \
+                        $(patsubst $(CRYPTO_ROOT)/%,%,$(filter %.sv,$(CRYPTO_FILES)))
+UNIT_COV_TOP_crypto  := $(CRYPTO_TB)
+UNIT_COV_ARGS_crypto  = +cases=$(GCM_CASES)
