@@ -315,6 +315,117 @@ class Generator:
                     return NUM_STREAMS + dest, phase
         return stream, phase
 
+    # -------------------------------------------------------------------------
+    # Commits under line-rate traffic
+    # -------------------------------------------------------------------------
+
+    def rekey_group(self, index, rx_per_step=4, tx_per_step=4, ctl_per_step=3):
+        """Phase 0 of every slot first, then each slot's phase 1 and then its
+        phase 0 again, one commit per step, with minimum-size sealed packets
+        driven in both directions without an idle cycle while it runs. A
+        step's packets use neither its own commit's phase nor the next one's,
+        so every outcome is known. The first packet of each direction in a
+        step uses the phase written by the step before. The commit starts up
+        to 15 cycles into its step, so its write meets lookups at varying
+        points of the traffic."""
+        rng = self.rng
+        self.emit("group", index, 0, 1)
+        for slot in self.slots():
+            self.commit(slot, 0)
+        targets = []
+        for phase in (1, 0):
+            order = self.slots()
+            rng.shuffle(order)
+            targets += [(slot, phase) for slot in order]
+
+        for step, target in enumerate(targets):
+            key = self.new_key()
+            self.emit("step", target[0], target[1], rng.randint(0, 15), key.hex())
+            following = targets[step + 1] if step + 1 < len(targets) else None
+            usable = {used: k for used, k in self.keys.items() if used not in (target, following)}
+            previous = targets[step - 1] if step > 0 else None
+            for count, method in ((rx_per_step, self.rekey_receive),
+                                  (tx_per_step, self.rekey_transmit),
+                                  (ctl_per_step, self.rekey_control)):
+                for number in range(count):
+                    method(usable, previous if number == 0 else None)
+            self.keys[target] = key
+        self.emit("end", index, *(self.counts[name] for name in COUNTED))
+
+    def pick(self, usable, first, stations_only=False):
+        """A usable slot and phase, the one just written if there is one."""
+        choices = sorted(used for used in usable if not stations_only or used[0] < NUM_STREAMS)
+        if first is not None and first in usable and (not stations_only or first[0] < NUM_STREAMS):
+            return first
+        return self.rng.choice(choices)
+
+    def rekey_receive(self, usable, first):
+        """A one-record data packet from a station or an ack or NAK from a
+        control center, sealed and good."""
+        rng = self.rng
+        slot, phase = self.pick(usable, first)
+        if slot >= NUM_STREAMS:
+            header = bm.TransportHeader(ptype=rng.choice((bm.PTYPE_ACK, bm.PTYPE_NAK)),
+                                        stream=DEST_STREAMS[slot - NUM_STREAMS][rng.randrange(2)],
+                                        count=rng.randint(0, 4), length=0,
+                                        ack_epoch=rng.getrandbits(32),
+                                        ack_high=rng.getrandbits(32),
+                                        ranges=[(rng.randrange(256), rng.randrange(256))
+                                                for _ in range(4)])
+            payload = b""
+            outcome = CONTROL
+        else:
+            header = bm.TransportHeader(ptype=bm.PTYPE_DATA, stream=slot, count=1, length=128)
+            payload = bytes(rng.randrange(256) for _ in range(128))
+            outcome = DATA
+        header.flags = bm.FLAG_KEY_PHASE * phase
+        header.epoch = rng.getrandbits(32)
+        header.seq = rng.getrandbits(32)
+        packet = bm.seal(header, payload, key=usable[(slot, phase)], direction=0)
+        failed, _, opened = self.model(usable, False).open_packet(packet)
+        if failed is not None or opened != payload:
+            raise RuntimeError(f"rekey packet on slot {slot} phase {phase}: model reaches {failed}")
+        self.counts[OUTCOME_COUNTER[outcome]] += 1
+        packet_id = self.next_id()
+        self.emit("rx", packet_id, 1, int(rng.random() < 0.85), outcome, 0, len(packet) // 8,
+                  *words(packet))
+        if outcome == DATA:
+            self.emit("plain", packet_id, len(payload) // 8, *words(payload))
+
+    def rekey_transmit(self, usable, first):
+        """A sealed data packet of one block."""
+        rng = self.rng
+        slot, phase = self.pick(usable, first)
+        stream = slot if slot < NUM_STREAMS else DEST_STREAMS[slot - NUM_STREAMS][rng.randrange(2)]
+        header = bm.TransportHeader(ptype=bm.PTYPE_DATA, stream=stream,
+                                    flags=bm.FLAG_DIR_OUT | bm.FLAG_KEY_PHASE * phase,
+                                    length=16, epoch=rng.getrandbits(32), seq=rng.getrandbits(32))
+        payload = bytes(rng.randrange(256) for _ in range(16))
+        sealed = bm.seal(header, payload, key=usable[(slot, phase)], direction=1)
+        packet_id = self.next_id()
+        plain = header.pack() + payload
+        self.emit("tx", packet_id, slot, phase, 0,
+                  bm.nonce(stream, 1, header.epoch, header.seq).hex(), len(plain) // 8,
+                  *words(plain))
+        self.emit("txout", packet_id, 0, len(sealed) // 8, *words(sealed))
+
+    def rekey_control(self, usable, first):
+        """An ack or NAK to a station, whose tag alone is sealed."""
+        rng = self.rng
+        slot, phase = self.pick(usable, first, stations_only=True)
+        header = bm.TransportHeader(ptype=rng.choice((bm.PTYPE_ACK, bm.PTYPE_NAK)), stream=slot,
+                                    flags=bm.FLAG_DIR_OUT | bm.FLAG_KEY_PHASE * phase,
+                                    count=rng.randint(0, 4), epoch=rng.getrandbits(32),
+                                    seq=rng.getrandbits(32), ack_epoch=rng.getrandbits(32),
+                                    ack_high=rng.getrandbits(32),
+                                    ranges=[(rng.randrange(256), rng.randrange(256))
+                                            for _ in range(4)])
+        tag = bm.seal(header, b"", key=usable[(slot, phase)], direction=1)[-16:]
+        packet_id = self.next_id()
+        self.emit("ctl", packet_id, slot, phase, 0,
+                  bm.nonce(slot, 1, header.epoch, header.seq).hex(), header.pack().hex())
+        self.emit("ctltag", packet_id, 0, tag.hex())
+
     def model(self, usable, clear_en):
         model = bm.Model({"NUM_STREAMS": NUM_STREAMS})
         model.keys = dict(usable)
@@ -328,16 +439,24 @@ class Generator:
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--seed", type=int, default=SEED)
-    parser.add_argument("--out", default=str(HERE / "cases" / "gcm_unit.txt"))
+    parser.add_argument("--out", default=None)
+    parser.add_argument("--rekey", action="store_true",
+                        help="commits of every slot under line-rate traffic")
     args = parser.parse_args()
+    if args.out is None:
+        args.out = str(HERE / "cases" / ("gcm_rekey.txt" if args.rekey else "gcm_unit.txt"))
 
     generator = Generator(args.seed)
-    generator.group(0, True, rx_count=16, tx_count=8, ctl_count=6)
-    for index in range(1, GROUPS):
-        generator.group(index, False, rx_count=20, tx_count=10, ctl_count=8)
-    for index in range(GROUPS, GROUPS + BURST_GROUPS):
-        generator.group(index, False, rx_count=24, tx_count=14, ctl_count=10, burst=True)
-    header = [f"# Generated by dv/tests/gen_gcm_cases.py --seed {args.seed}; do not edit",
+    if args.rekey:
+        generator.rekey_group(0)
+    else:
+        generator.group(0, True, rx_count=16, tx_count=8, ctl_count=6)
+        for index in range(1, GROUPS):
+            generator.group(index, False, rx_count=20, tx_count=10, ctl_count=8)
+        for index in range(GROUPS, GROUPS + BURST_GROUPS):
+            generator.group(index, False, rx_count=24, tx_count=14, ctl_count=10, burst=True)
+    command = "dv/tests/gen_gcm_cases.py" + (" --rekey" if args.rekey else "")
+    header = [f"# Generated by {command} --seed {args.seed}; do not edit",
               f"# {NUM_STREAMS} streams, destination streams "
               + " ".join(f"{a:#06x}/{b:#06x}" for a, b in DEST_STREAMS),
               "# counters at each end: " + " ".join(COUNTED)]

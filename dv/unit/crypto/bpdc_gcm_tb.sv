@@ -79,6 +79,14 @@ module bpdc_gcm_tb
     logic [255:0] key;
   } key_case_t;
 
+  // A commit and the first packet of each direction that runs beside it
+  typedef struct {
+    key_case_t commit;
+    int        rx_first;
+    int        tx_first;
+    int        ctl_first;
+  } step_t;
+
   int        case_fd;
   string     token;
   int        group_index;
@@ -89,7 +97,11 @@ module bpdc_gcm_tb
   rx_case_t  rx_cases[$];
   tx_case_t  tx_cases[$];
   ctl_case_t ctl_cases[$];
+  step_t     steps[$];
   int        expect_total[NumChecked];
+  int        commit_cycles;
+  int        commit_max;
+  int        groups_read;
 
   function automatic word_q_t read_words(input int count);
     word_q_t     words;
@@ -122,6 +134,7 @@ module bpdc_gcm_tb
     rx_cases.delete();
     tx_cases.delete();
     ctl_cases.delete();
+    steps.delete();
     forever begin
       if ($fscanf(case_fd, "%s", token) != 1) return 1'b0;
       case (token)
@@ -143,6 +156,18 @@ module bpdc_gcm_tb
           void'($fscanf(case_fd, "%h", item.key));
           if (token == "key") keys.push_back(item);
           else background.push_back(item);
+        end
+
+        "step": begin
+          step_t item;
+          int    phase;
+          void'($fscanf(case_fd, "%d %d %d %h", item.commit.slot, phase, item.commit.delay,
+                        item.commit.key));
+          item.commit.phase = phase[0];
+          item.rx_first     = rx_cases.size();
+          item.tx_first     = tx_cases.size();
+          item.ctl_first    = ctl_cases.size();
+          steps.push_back(item);
         end
 
         "rx": begin
@@ -243,7 +268,12 @@ module bpdc_gcm_tb
     key_wr       = '0;
     check(key_busy === 1'b1, $sformatf("key_busy_o after the commit of slot %0d phase %0d",
                                        item.slot, item.phase));
-    while (key_busy !== 1'b0) @(negedge clk);
+    commit_cycles = 1;
+    while (key_busy !== 1'b0) begin
+      @(negedge clk);
+      commit_cycles++;
+    end
+    if (commit_cycles > commit_max) commit_max = commit_cycles;
     key_port.put(1);
   endtask
 
@@ -281,8 +311,8 @@ module bpdc_gcm_tb
     tp_beat  = '0;
   endtask
 
-  task automatic run_rx();
-    foreach (rx_cases[i]) begin
+  task automatic run_rx(input int first, input int last);
+    for (int i = first; i < last; i++) begin
       if (rx_cases[i].outcome == OutData) exp_rxd.push_back(rx_cases[i]);
       if (rx_cases[i].outcome == OutControl) exp_rxc.push_back(rx_cases[i]);
       drive_rx(rx_cases[i]);
@@ -400,16 +430,16 @@ module bpdc_gcm_tb
     seal_in_beat  = '0;
   endtask
 
-  task automatic run_seal();
-    foreach (tx_cases[i]) begin
+  task automatic run_seal(input int first, input int last);
+    for (int i = first; i < last; i++) begin
       exp_seal.push_back(tx_cases[i]);
       drive_seal(tx_cases[i]);
       if (!group_burst) repeat ($urandom_range(6)) @(negedge clk);
     end
   endtask
 
-  task automatic run_ctl();
-    foreach (ctl_cases[i]) begin
+  task automatic run_ctl(input int first, input int last);
+    for (int i = first; i < last; i++) begin
       exp_tag.push_back(ctl_cases[i]);
       ctl_seal_valid = 1'b1;
       ctl_seal_hdr   = ctl_cases[i].hdr;
@@ -488,9 +518,9 @@ module bpdc_gcm_tb
 
     // Both directions and the background commits at once
     fork
-      run_rx();
-      run_seal();
-      run_ctl();
+      run_rx(0, (steps.size() > 0) ? steps[0].rx_first : rx_cases.size());
+      run_seal(0, (steps.size() > 0) ? steps[0].tx_first : tx_cases.size());
+      run_ctl(0, (steps.size() > 0) ? steps[0].ctl_first : ctl_cases.size());
       begin
         foreach (background[i]) begin
           automatic key_case_t item = background[i];
@@ -501,6 +531,23 @@ module bpdc_gcm_tb
         wait fork;
       end
     join
+
+    // Steps: each commit beside its own packets, the next step once both
+    // are done
+    foreach (steps[k]) begin
+      int rx_last;
+      int tx_last;
+      int ctl_last;
+      rx_last  = (k + 1 < steps.size()) ? steps[k+1].rx_first : rx_cases.size();
+      tx_last  = (k + 1 < steps.size()) ? steps[k+1].tx_first : tx_cases.size();
+      ctl_last = (k + 1 < steps.size()) ? steps[k+1].ctl_first : ctl_cases.size();
+      fork
+        run_rx(steps[k].rx_first, rx_last);
+        run_seal(steps[k].tx_first, tx_last);
+        run_ctl(steps[k].ctl_first, ctl_last);
+        background_commit(steps[k].commit);
+      join
+    end
 
     quiet = 0;
     while ((exp_rxd.size() > 0 || exp_rxc.size() > 0 || owed_words.size() > 0
@@ -520,9 +567,9 @@ module bpdc_gcm_tb
     end
     check(got_cnt[CNT_CR_HOLD_FULL] == 0, $sformatf("group %0d hold buffer never full",
                                                     group_index));
-    $display("group %0d%s: %0d received, %0d sealed, %0d tags in %0d cycles", group_index,
-             group_burst ? " (burst)" : "", rx_cases.size(), tx_cases.size(), ctl_cases.size(),
-             cycle - group_start);
+    $display("group %0d%s: %0d received, %0d sealed, %0d tags, %0d commits beside them in %0d cycles",
+             group_index, group_burst ? " (burst)" : "", rx_cases.size(), tx_cases.size(),
+             ctl_cases.size(), steps.size(), cycle - group_start);
   endtask
 
   // ===========================================================================
@@ -545,6 +592,8 @@ module bpdc_gcm_tb
     ctl_seal_hdr               = '0;
     ctl_seal_ctx               = '0;
     seal_word                  = 0;
+    commit_max                 = 0;
+    groups_read                = 0;
     rec_taken                  = 0;
     group_burst                = 1'b0;
     cfg_glb                    = '0;
@@ -565,14 +614,18 @@ module bpdc_gcm_tb
     rst_n = 1'b1;
     repeat (4) @(negedge clk);
 
-    while (read_group()) run_group();
-    check(group_index > 0, "case file read to its end");
+    while (read_group()) begin
+      run_group();
+      groups_read++;
+    end
+    check(groups_read > 0, "case file read to its end");
     $fclose(case_fd);
 
     $display("%0d data, %0d control, %0d bad, %0d refused, %0d no key, %0d auth, %0d tx no key",
              got_cnt[CNT_CR_DATA], got_cnt[CNT_CR_CONTROL], got_cnt[CNT_CR_BAD_FRAME],
              got_cnt[CNT_CR_CLEAR_REFUSED], got_cnt[CNT_CR_NO_KEY], got_cnt[CNT_CR_AUTH_FAIL],
              got_cnt[CNT_CR_TX_NO_KEY]);
+    $display("longest key commit %0d cycles from the write to usable", commit_max);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "failures");
     $finish;
