@@ -772,6 +772,26 @@ CNT_CR_TX_NO_KEY must equal the generator's totals, and CNT_CR_HOLD_FULL
 must be 0. ``make test-gcm`` runs the cases with two seeds and once from a
 random register state.
 
+A second case file, ``dv/tests/cases/gcm_rekey.txt``, is written by the
+same generator with ``--rekey`` and run once more by ``make test-gcm``. It
+commits phase 0 of all 18 slots, then phase 1 of every slot and then phase
+0 of every slot again, one commit per step in a random slot order. Each
+commit starts up to 15 cycles into its step, beside four receive packets
+(one-record data packets and acks or NAKs), four one-block data packets to
+seal and three control tags, all sealed and driven with no idle cycle and
+every ready high. A step's packets use neither the phase that its own
+commit writes nor the phase of the next step's commit, so each outcome is
+known in advance, and the first packet of each direction uses the phase
+that the step before wrote. A packet that read a slot before its write had
+finished, or a lookup that lost its read to the write, fails its tag or its
+sealed words.
+
+The crypto unit testbench commits a packet's own slot and phase during
+long sealed packets and during lookups every other cycle from two-word
+cuts (``case_commit_in_traffic`` in ``make test-crypto``). Each long packet
+must commit with the key it read, and the next one with the key that the
+last commit restored.
+
 Multiplier unit testbench
 -------------------------
 

@@ -37,7 +37,7 @@ cycle where both are high, and a valid output holds its payload until then.
    ``cfg_dest_i``          in   bpdc_cfg_dest_t     Stream numbers of each destination
    ``key_wr_valid_i``      in   logic               Key commit, one cycle
    ``key_wr_i``            in   bpdc_key_wr_t       Slot, phase and key of the commit
-   ``key_busy_o``          out  logic               A commit is computing its GHASH powers
+   ``key_busy_o``          out  logic               A commit is in progress
    ``tp_valid_i``          in   logic               Transport word from the receive parser
    ``tp_beat_i``           in   bpdc_tp_beat_t      Word, start, end and frame good bit
    ``tp_peer_i``           in   bpdc_peer_t         Sender's address, valid with the start
@@ -75,24 +75,45 @@ valid bit that reset clears. The slots are numbered as in the table below.
    control center
    ========================================  ================
 
-A key commit (``key_wr_valid_i``) clears the valid bit of its slot and phase
-in the same cycle and raises ``key_busy_o`` in the next. The unit then
-encrypts the zero block with the new key through the AES pipeline, forms H²
-on the multiplier of the transmit GHASH engine, then H³ and H⁴ from it,
-writes the key and the four powers in one RAM write and sets the valid bit.
-``key_busy_o`` falls in the cycle after that write. A commit takes 43 cycles
-from the write to a usable phase when the pipeline and the multiplier are
-free (measured by ``make test-crypto``). A commit while ``key_busy_o``
-is high is an assertion failure, because the register file refuses it. Keys
-cannot be read back.
+The key RAM is a one-port RAM with one 768-bit word per slot and phase, so
+a lookup reads a key and its four powers in one access. A key commit
+(``key_wr_valid_i``) clears the valid bit of its slot and phase in the same
+cycle and raises ``key_busy_o`` in the next. The unit then encrypts the zero
+block with the new key through the AES pipeline, forms H² on the multiplier
+of the transmit GHASH engine, then H³ and H⁴ from it, writes the key and the
+four powers in one RAM write and sets the valid bit. ``key_busy_o`` falls in
+the cycle after that write. A commit while ``key_busy_o`` is high is an
+assertion failure, because the register file refuses it. Keys cannot be
+read back.
 
 A packet reads its key once, at its start. A packet that read the old key
 before a commit of its slot and phase keeps that key to its end. A packet
 whose lookup falls between the commit and the RAM write finds no key.
 
-The key RAM has one read port. A receive lookup always takes it, and a
-transmit lookup waits for a cycle without one. Receive lookups come at most
-once every six cycles, so a transmit lookup waits at most one cycle.
+Lookups and the commit's write share the RAM port. A receive lookup always
+takes it, a transmit lookup takes a cycle without a receive lookup, and the
+write takes a cycle without either. A receive lookup comes on the second
+word of a packet, so two of them are at least two cycles apart and a
+transmit lookup waits at most one cycle. The transmit side looks up at most
+once in four cycles, so the write waits at most three cycles. This bound
+holds by construction and was not measured on its own.
+
+A commit is also delayed by the blocks of the owner of each AES cycle and
+by the blocks of the transmit GHASH engine. The times from the commit to a
+usable phase are given in the table below.
+
+.. table:: Commit times
+
+   ==================================================  ======  ====================
+   Condition                                           Cycles  Measured by
+   ==================================================  ======  ====================
+   Pipeline, multiplier and RAM port free              43      ``make test-crypto``
+   Longest, sealed receive packets and lookups every   44      ``make test-crypto``
+   other cycle
+   Longest, minimum-size sealed packets in both        47      ``make test-gcm``
+   directions at line rate
+   Longest, sealed traffic with random gaps            120     ``make test-gcm``
+   ==================================================  ======  ====================
 
 AES pipeline and arbitration
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -289,6 +310,8 @@ Requests that meet on one resource are ordered as in the table below.
    Requests                                  Outcome
    ========================================  ===========================================
    Receive and transmit key lookups          Receive first, transmit one cycle later
+   Commit write and a lookup                 The lookup first, the write in the next
+                                             cycle without a lookup
    Commit write and a lookup of the same     The lookup sees no key (valid bit already
    slot and phase                            clear)
    AES blocks of both directions and a       Owner of the cycle, then the commit,
