@@ -42,8 +42,10 @@ synth_run = mkdir -p $(4) && $(GATESYN) $(SYNTH_TCL) \
   "dont_use=$(SYNTH_DONT_USE)" threads=$(SYNTH_JOBS) \
   > $(4)/synth.log 2>&1 || { tail -n 40 $(4)/synth.log; exit 1; }
 
-# $(call synth_summary,OUTDIR): cells, worst setup slack, worst path ends
-synth_summary = sh $(dir $(SYNTH_TCL))synth_summary.sh $(1)
+# $(call synth_summary,OUTDIR): cells, worst setup slack, worst path ends,
+# then the macro count by kind and by instance (per RAM in OUTDIR/macros.txt)
+synth_summary = sh $(dir $(SYNTH_TCL))synth_summary.sh $(1) \
+  && sh $(dir $(SYNTH_TCL))macro_summary.sh $(1)
 
 # $(call place_run,TOP,SCRIPT,SDC,OUTDIR,UTILIZATION): placed timing of the
 # netlist in OUTDIR, written to place_slack.rpt and place_timing.rpt there
