@@ -224,6 +224,98 @@ but emit nothing for it. It can be enabled again only once it has drained,
 and an enable write before that completes with PSLVERR. Enabling a stream
 clears its receive state to unsynchronized.
 
+Storage
+=======
+
+Every RAM sits behind one of the two wrappers in ``rtl/common``. In
+synthesis an array of more than 4,096 bits is built from macros of the
+ASAP7 platform, and a smaller one from flops. One-port arrays use the SRAM
+macros (fakeram7, one read or write port, no write mask). Arrays that need a
+read and a write in the same cycle use the register-file tiles (fakeregfile,
+one read and one write port, 8 Kbit for the 128 x 64 tile), and are kept to
+a few dozen tiles each. The wrapper picks the tile of lowest area for each
+array.
+
+The table below lists every RAM with its macro kind and tile count at the
+default sizes (``rtl/bpdc_default.f``) and at the layout sizes
+(``rtl/bpdc_layout.f``). The counts were read from the netlists of ``make
+synth`` and ``make synth SYNTH_FILELIST=rtl/bpdc_layout.f``.
+
+.. table:: RAMs and their macros
+
+   ======================  ==================  ==================  =======  ======
+   RAM                     Unit                Macro               Default  Layout
+   ======================  ==================  ==================  =======  ======
+   Record array            record store        fakeram7_2048x39        256      16
+   Free list               record store        fakeregfile_128x64       32       2
+   Reference counts        record store        fakeregfile_128x64        8   flops
+   Key slots               crypto              fakeram7_256x256         15       3
+   Hold buffer             crypto              fakeregfile_128x64       32      32
+   Descriptor queue        crypto              fakeregfile_32x46        10      10
+   Peer queue              crypto              fakeregfile_64x64         4       4
+   Stream state            receive transport   fakeregfile_128x64       32       8
+   Control request queue   receive transport   fakeregfile_128x64        2   flops
+   Timer entries           timer wheel         fakeregfile_128x64       16       1
+   Bucket heads            timer wheel         fakeregfile_128x64        2       2
+   Slot table entries      aligner             fakeregfile_128x64       32       4
+   Presence bitmaps        aligner             fakeregfile_128x64        2   flops
+   Anchors                 aligner             fakeregfile_128x64        4   flops
+   Host receive data       control             fakeregfile_128x64       16      16
+   Host transmit data      control             fakeregfile_128x64       16      16
+   Segment buffer          transmit path       fakeregfile_128x64       18      18
+   Sealed buffer           transmit path       fakeregfile_128x64       18      18
+   Retransmit rings        transmit transport  fakeregfile_128x64  2 x 512  2 x 64
+   Descriptor tables       transmit transport  fakeregfile_128x64    2 x 4   flops
+   Walk bases              transmit transport  fakeregfile_128x64    2 x 2   flops
+   Total                                                             1,551     278
+   ======================  ==================  ==================  =======  ======
+
+The timer entries are the info, next and previous link RAMs of the timer
+wheel (8, 4 and 4 tiles at the default). At the layout sizes the stream
+state is built from fakeregfile_64x64 tiles. The retransmit rings are planned
+as one-port SRAM macros with 256-bit ring words, where appends gather four
+words into one write and reads fetch ring words ahead of the transmit path.
+Their counts above are those of the register-file rings in the present RTL
+and change with that move.
+
+The reason for each RAM's kind is given in the table below.
+
+.. table:: Ports and kind of each RAM
+
+   ==========================  =====  ============================================================
+   RAM                         Ports  Reason
+   ==========================  =====  ============================================================
+   Record array                1RW    The two sides take alternate cycles on a 144-bit row, which
+                                      moves one 64-bit word per cycle for each
+   Key slots                   1RW    Read once per packet start in each direction and written by
+                                      a commit in a cycle without a lookup
+   Free list                   1R1W   An index can be freed and another allocated in the same
+                                      cycle
+   Reference counts            1R1W   A two-stage read-modify-write takes one update per cycle
+   Hold buffer                 1R1W   Receive words are written at up to one per cycle and never
+                                      stalled, while record words are read at up to one per cycle.
+                                      A one-port buffer of 256-bit words would need a gather
+                                      register and a read stall in the drain, and was not built
+   Descriptor and peer queues  1R1W   FIFOs pushed and popped in the same cycle
+   Stream state                1R1W   The update pipeline reads one stream while it writes back
+                                      another, one update per cycle
+   Control request queue       1R1W   FIFO pushed and popped in the same cycle
+   Timer entries and heads     1R1W   Arms, cancels and the expiry walk read and relink in the
+                                      same cycle
+   Slot table, presence and    1R1W   The table pipeline reads and writes back one operation per
+   anchors                            cycle
+   Host receive data           1R1W   The parser writes one beat per cycle and is never stalled,
+                                      while software reads over APB
+   Host transmit data          1R1W   Software writes over APB while a frame is read at one beat
+                                      per cycle
+   Segment and sealed buffers  1R1W   One half is filled at one word per cycle while the other is
+                                      read at one word per cycle
+   Retransmit rings            1RW    Planned with 256-bit ring words, so each side needs one
+                                      access in four cycles at one 64-bit word per cycle
+   Descriptor tables and       1R1W   Appends, acks and reads of one destination in the same
+   walk bases                         cycle
+   ==========================  =====  ============================================================
+
 Units
 =====
 
