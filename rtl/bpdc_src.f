@@ -34,6 +34,7 @@ rtl/crypto/bpdc_gf128_mul.sv
 rtl/crypto/bpdc_crypto_ghash.sv
 rtl/crypto/bpdc_crypto.sv
 rtl/crypto/bpdc_crypto_drain.sv
+rtl/crypto/bpdc_crypto_hold.sv
 rtl/crypto/bpdc_crypto_keys.sv
 rtl/crypto/bpdc_crypto_rx.sv
 rtl/crypto/bpdc_crypto_rx_front.sv

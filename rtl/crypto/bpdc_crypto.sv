@@ -425,11 +425,11 @@ module bpdc_crypto
       .cnt_evt_o   (rx_cnt)
   );
 
-  bpdc_ram_1r1w #(
-      .DEPTH(HoldWords),
-      .WIDTH(DataW)
+  bpdc_crypto_hold #(
+      .HOLD_WORDS(HoldWords)
   ) u_hold_ram (
       .clk_i  (clk_i),
+      .rst_n_i(rst_n_i),
       .we_i   (hold_we),
       .waddr_i(hold_waddr),
       .wdata_i(hold_wdata),

@@ -18,6 +18,7 @@ CRYPTO_FILES := -I $(CRYPTO_ROOT)/rtl/common -I $(CRYPTO_ROOT)/dv/unit/crypto \
                 rtl/crypto/bpdc_gf128_mul.sv \
                 rtl/crypto/bpdc_crypto_ghash.sv \
                 rtl/crypto/bpdc_crypto_keys.sv \
+                rtl/crypto/bpdc_crypto_hold.sv \
                 rtl/crypto/bpdc_crypto_rx_front.sv \
                 rtl/crypto/bpdc_crypto_rx.sv \
                 rtl/crypto/bpdc_crypto_drain.sv \
