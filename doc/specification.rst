@@ -250,7 +250,7 @@ synth`` and ``make synth SYNTH_FILELIST=rtl/bpdc_layout.f``.
    Free list               record store        fakeregfile_128x64       32       2
    Reference counts        record store        fakeregfile_128x64        8   flops
    Key slots               crypto              fakeram7_256x256         15       3
-   Hold buffer             crypto              fakeregfile_128x64       32      32
+   Hold buffer             crypto              fakeram7_256x256          4       4
    Descriptor queue        crypto              fakeregfile_32x46        10      10
    Peer queue              crypto              fakeregfile_64x64         4       4
    Stream state            receive transport   fakeregfile_128x64       32       8
@@ -267,7 +267,7 @@ synth`` and ``make synth SYNTH_FILELIST=rtl/bpdc_layout.f``.
    Retransmit rings        transmit transport  fakeregfile_128x64  2 x 512  2 x 64
    Descriptor tables       transmit transport  fakeregfile_128x64    2 x 4   flops
    Walk bases              transmit transport  fakeregfile_128x64    2 x 2   flops
-   Total                                                             1,551     278
+   Total                                                             1,523     250
    ======================  ==================  ==================  =======  ======
 
 The timer entries are the info, next and previous link RAMs of the timer
@@ -289,13 +289,12 @@ The reason for each RAM's kind is given in the table below.
                                       moves one 64-bit word per cycle for each
    Key slots                   1RW    Read once per packet start in each direction and written by
                                       a commit in a cycle without a lookup
+   Hold buffer                 1RW    Rows of four 64-bit words, so the receive side writes and
+                                      the drain reads at most once in four cycles each, at one
+                                      word per cycle
    Free list                   1R1W   An index can be freed and another allocated in the same
                                       cycle
    Reference counts            1R1W   A two-stage read-modify-write takes one update per cycle
-   Hold buffer                 1R1W   Receive words are written at up to one per cycle and never
-                                      stalled, while record words are read at up to one per cycle.
-                                      A one-port buffer of 256-bit words would need a gather
-                                      register and a read stall in the drain, and was not built
    Descriptor and peer queues  1R1W   FIFOs pushed and popped in the same cycle
    Stream state                1R1W   The update pipeline reads one stream while it writes back
                                       another, one update per cycle

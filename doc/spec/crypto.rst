@@ -216,7 +216,7 @@ the global control register, and it is off after reset.
 Hold buffer
 ~~~~~~~~~~~
 
-The hold buffer is a RAM of 4,096 64-bit words (32 KiB). It holds only the
+The hold buffer holds 4,096 64-bit words (32 KiB). It holds only the
 decrypted record words of data packets, written one per cycle from the fifth
 word on. Header fields and the sender's address go into a descriptor queue
 of 32 entries when the packet commits. The free space is checked on the
@@ -233,6 +233,15 @@ records go to the record store on ``rec_wr_o`` at one word per cycle, with
 the word index within the record (0 to 15) and the stream. On reject, its
 words are skipped in one cycle. Space is released in order as words are read
 or skipped.
+
+The buffer is a one-port RAM of 1,024 rows of four words. A packet's records
+always start on a row, because the write pointer moves only by whole
+records. Writes gather the four words of a row in a register, and the row
+is written when its last word arrives. A read of a row's first word fetches
+the row, and its other three words are read from a row register, so the
+read side takes the port at most once in four cycles and keeps its rate of
+one word per cycle. The read goes first. A row write that meets it is made
+in the next cycle, which no read can take.
 
 Sealing service
 ~~~~~~~~~~~~~~~
