@@ -362,7 +362,7 @@ The restart rule did not hold at first. The restart search samples the PHC
 two cycles after the jump flag's own sample, and a PHC step back in between
 restarted the real-time tracker at slots that had closed already. The timer
 wheel now keeps the tracker's next slot in that case, and
-``test-timer_wheel-bounce`` checks it in simulation. A copy of the unit
+``test-timer_wheel`` checks it in simulation. A copy of the unit
 without that check fails the induction.
 
 The multiplier takes four cycles, and the engine moves to the next of its
@@ -452,8 +452,8 @@ Bind files in simulation
 ------------------------
 
 The unit test targets compile each unit's bind file with its testbench, so
-every run of ``test-rx_transport``, ``test-timer_wheel``,
-``test-timer_wheel-bounce`` and ``test-record_store`` checks the concurrent
+every run of ``test-rx_transport``, ``test-timer_wheel`` and
+``test-record_store`` checks the concurrent
 form of the properties. The record store's bind file also holds the
 induction's invariants on the free list's span, the reservation count, the
 conservation of records and the count of each update
@@ -507,10 +507,7 @@ results of the targets with the bind files are given below.
      - 51693 passed, 0 failed
    * - ``test-timer_wheel``
      - 8
-     - 3461788 passed, 0 failed
-   * - ``test-timer_wheel-bounce``
-     - 1
-     - 19 passed, 0 failed
+     - 3790945 passed, 0 failed
    * - ``test-record_store``
      - 4
      - 76 passed, 0 failed

@@ -197,6 +197,9 @@ below.
                                                 last due slot, then no gap
    Backward step of 3 slots                     No close until the PHC catches up, then the
                                                 next slot
+   Forward step of 40 slots undone after one    The restart search finds a slot behind the
+   or two cycles, four times                    tracker, which keeps its next slot, so no
+                                                slot is skipped or closed twice
    Consumer that stalls 3 cycles in 4           Closes wait and stay in order
    align_en low, then high                      No close while off, start slot on enable
    Reset in mid-operation                       No close, arm or expiry in reset, arms taken

@@ -293,6 +293,14 @@ module bpdc_timer_wheel_tb;
     end
   end
 
+  // Restart searches that found a slot behind the tracker, so that the
+  // bounce scenario is known to have reached that case
+  int unsigned behind_searches;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.req_state_q == u_dut.REQ_COMPARE && u_dut.found_behind) behind_searches++;
+  end
+
   // ===========================================================================
   // Scenarios
   // ===========================================================================
@@ -358,6 +366,7 @@ module bpdc_timer_wheel_tb;
     slack_checks     = 0;
     inversions       = 0;
     jump_orders      = 0;
+    behind_searches  = 0;
     closes           = '{0, 0};
     started          = '{0, 0};
     expect_jump      = '{0, 0};
@@ -444,6 +453,17 @@ module bpdc_timer_wheel_tb;
       run_cycles(40000);
       check(closes[0] > closes_before_rt, "closes did not resume after a backward step");
     end
+
+    // PHC steps past the ring and back before the restart search samples
+    // the PHC, two cycles after the jump flag. The search finds a slot
+    // behind the tracker, which then keeps its next slot.
+    for (int bounce = 0; bounce < 4; bounce++) begin
+      phc_step(64'sd40 * longint'(base_len / rate));
+      run_cycles(bounce % 2);
+      phc_step(-64'sd40 * longint'(base_len / rate));
+      run_cycles(20_000);
+    end
+    check(behind_searches > 0, "no restart search found a slot behind its tracker");
 
     // Stalled consumer: closes wait and stay in order
     repeat (40000) begin

@@ -44,20 +44,12 @@ test-timer_wheel:
 	cat $(RESULTS)/test-timer_wheel.log; \
 	exit $$status
 
-# A PHC step past the ring that is undone before the restart search samples
-# the PHC
-UNIT_TESTS += test-timer_wheel-bounce
-
-WHEEL_BOUNCE := $(filter-out %/bpdc_timer_wheel_tb.sv,$(WHEEL_FILES)) \
-                $(WHEEL_ROOT)/dv/unit/timer_wheel/bpdc_timer_wheel_bounce_tb.sv
-
-.PHONY: test-timer_wheel-bounce
-test-timer_wheel-bounce:
-	@mkdir -p $(WHEEL_OUT) $(RESULTS)
-	@cd $(WHEEL_OUT) && status=0; \
-	$(call sim_run,$(WHEEL_BOUNCE),bpdc_timer_wheel_bounce_tb,1) > bounce_1.log 2>&1 || status=1; \
-	grep -E '^[0-9]+ passed, [0-9]+ failed' bounce_1.log > $(RESULTS)/test-timer_wheel-bounce.log \
-	  || echo "0 passed, 1 failed" > $(RESULTS)/test-timer_wheel-bounce.log; \
-	echo "exit $$status" >> $(RESULTS)/test-timer_wheel-bounce.log; \
-	cat $(RESULTS)/test-timer_wheel-bounce.log; \
-	exit $$status
+# Verilator build of the first run, for the cover points of make coverage
+UNIT_COV_SRCS_timer_wheel := +incdir+rtl/common rtl/pkg/bpdc_pkg.sv rtl/common/bpdc_ram_1r1w.sv \
+                             rtl/common/bpdc_fifo_sync.sv rtl/common/bpdc_mul_pipe.sv \
+                             rtl/aligner/bpdc_slot_delay.sv rtl/aligner/bpdc_slot_map.sv \
+                             rtl/aligner/bpdc_slot_back.sv rtl/timer_wheel/bpdc_close_track.sv \
+                             rtl/timer_wheel/bpdc_tmr_buckets.sv rtl/timer_wheel/bpdc_timer_wheel.sv \
+                             dv/formal/sby/bpdc_timer_wheel_sva.sv dv/formal/sby/bpdc_tmr_delivery_sva.sv \
+                             dv/unit/timer_wheel/bpdc_timer_wheel_tb.sv
+UNIT_COV_TOP_timer_wheel  := bpdc_timer_wheel_tb
