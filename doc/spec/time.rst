@@ -115,12 +115,32 @@ Pulse per second
 
 ``pps_i`` passes through a two-flop synchronizer. On its rising edge, when
 ``cfg_pps_i.pps_cap_en`` is set, ``pps_cap_o`` is loaded with the value that
-``phc_o`` showed two cycles earlier, which is the value it showed when
-``pps_i`` rose. The result is exact when the edge meets the setup time of the
-first flop, and one increment later otherwise. Because the earlier value is
-taken, a PHC step that lands just after the edge does not move the capture. ``pps_cap_valid_o`` is high for
+``phc_o`` showed two cycles before the synchronized edge. When the edge of
+``pps_i`` meets the setup time of the first flop, that is the value that
+``phc_o`` showed when ``pps_i`` rose. An edge that misses it is taken one
+core clock edge later, together with the value of the next cycle. Because
+the earlier value is taken, a PHC step that lands after the first flop has
+taken the edge does not move the capture. ``pps_cap_valid_o`` is high for
 one cycle, four cycles after the cycle in which the synchronized edge is
 seen. ``pps_i`` must stay high and low for at least two core cycles each.
+
+The capture latency and its spread are given below. Edges are rising edges
+of the core clock, counted from the first one after ``pps_i`` rose.
+
+.. table:: PPS capture timing
+
+   ===================  =====================================  ===================
+   Edge of ``pps_i``    ``pps_cap_o``                          ``pps_cap_valid_o``
+   ===================  =====================================  ===================
+   Meets setup          ``phc_o`` of the cycle in which        High after edge 6
+                        ``pps_i`` rose
+   Misses setup         ``phc_o`` of the next cycle            High after edge 7
+   ===================  =====================================  ===================
+
+The capture therefore follows the rise of ``pps_i`` by 5 to 7 core cycles
+(10.4 to 14.6 ns at 480 MHz), and the captured time lies within one
+increment of the PHC at the instant ``pps_i`` rose. The fraction is not
+captured.
 
 ``pps_o`` is a register that is high while ``cfg_pps_i.pps_out_en`` is set
 and the PHC nanoseconds are below 100,000,000. It follows ``phc_o`` by one

@@ -809,6 +809,121 @@ module bpdc_time_tb;
     core_cycles(4);
     cfg_pps.pps_cap_en = 1'b0;
   endtask
+  // ===========================================================================
+  // PPS edges at random phases
+  // ===========================================================================
+
+  localparam int PpsPhaseEdges = 200;
+  localparam int CapEdges = 6;
+
+  // Time of every core edge and the PHC shown after it, while edges run
+  bit           phase_run = 1'b0;
+  longint       edge_count = 0;
+  realtime      edge_time            [longint];
+  bpdc_tstamp_t shown                [longint];
+  realtime      rise_time            [$];
+  int           phase_exact = 0;
+  int           phase_late = 0;
+  int           phase_coincident = 0;
+
+  always @(posedge clk_core) begin
+    edge_count++;
+    if (phase_run) edge_time[edge_count] = $realtime;
+  end
+
+  // Each capture must hold the PHC shown when pps_i rose and come on the
+  // sixth core edge after the rise, or, where the first flop missed the
+  // edge, the PHC of the next cycle one edge later. A simulation without
+  // delays has no setup window, so only an edge that lands on a core edge
+  // may be taken late.
+  always @(negedge clk_core) begin
+    if (phase_run) begin
+      shown[edge_count] = '{sec: phc.sec, ns: phc.ns};
+      if (pps_cap_valid) begin
+        realtime t;
+        longint  last_edge;
+        bit      exact;
+        bit      late;
+        bit      coincident;
+        if (rise_time.size() == 0) begin
+          check(1'b0, $sformatf("capture %0d.%09d with no edge", pps_cap.sec, pps_cap.ns));
+        end else begin
+          t = rise_time.pop_front();
+          last_edge = edge_count;
+          while (last_edge > 0 && edge_time.exists(
+              last_edge
+          ) && edge_time[last_edge] > t)
+          last_edge--;
+          coincident = edge_time[last_edge] == t;
+          if (coincident) begin
+            phase_coincident++;
+            last_edge--;
+          end
+          exact = pps_cap == shown[last_edge] && edge_count == last_edge + CapEdges;
+          late = coincident && pps_cap == shown[last_edge+1]
+              && edge_count == last_edge + CapEdges + 1;
+          if (exact) phase_exact++;
+          if (late) phase_late++;
+          check(exact || late, $sformatf(
+                "edge at %.6f ns captured as %0d.%09d on edge %0d, PHC %0d.%09d after edge %0d",
+                t,
+                pps_cap.sec,
+                pps_cap.ns,
+                edge_count,
+                shown[last_edge].sec,
+                shown[last_edge].ns,
+                last_edge
+                ));
+        end
+      end
+    end
+  end
+
+  // The first three edges land on a core edge and one step of the time
+  // resolution after and last_edge it, the rest at random phases. High and
+  // low times are random above the two cycles that the spec asks for.
+  task automatic case_pps_phases();
+    longint  period_fs;
+    longint  offset_fs;
+    realtime start;
+    cfg_pps.pps_cap_en = 1'b1;
+    @(posedge clk_core);
+    start = $realtime;
+    @(posedge clk_core);
+    period_fs = longint'(($realtime - start) * 1.0e6);
+    phase_run = 1'b1;
+    core_cycles(8);
+    for (int i = 0; i < PpsPhaseEdges; i++) begin
+      @(posedge clk_core);
+      case (i)
+        0: offset_fs = 0;
+        1: offset_fs = 1;
+        2: offset_fs = period_fs - 1;
+        default: offset_fs = longint'($urandom_range(0, 32'(period_fs - 1)));
+      endcase
+      #(real'(offset_fs) / 1.0e6);
+      pps_in = 1'b1;
+      rise_time.push_back($realtime);
+      #(real'(2 * period_fs + longint'($urandom_range(0, 32'(6 * period_fs)))) / 1.0e6);
+      pps_in = 1'b0;
+      #(real'(2 * period_fs + longint'($urandom_range(0, 32'(6 * period_fs)))) / 1.0e6);
+    end
+    core_cycles(20);
+    phase_run = 1'b0;
+    $display("PPS phases: %0d edges, %0d exact, %0d a cycle late, %0d on a core edge",
+             PpsPhaseEdges, phase_exact, phase_late, phase_coincident);
+    check(rise_time.size() == 0 && phase_exact + phase_late == PpsPhaseEdges, $sformatf(
+          "%0d captures checked of %0d edges, %0d not captured",
+          phase_exact + phase_late,
+          PpsPhaseEdges,
+          rise_time.size()
+          ));
+    rise_time.delete();
+    edge_time.delete();
+    shown.delete();
+    cfg_pps.pps_cap_en = 1'b0;
+  endtask
+
 
   // A timestamp written in each of the first MAC cycles after a reset ends
   task automatic case_ets_after_reset(input bit core_side);
@@ -903,6 +1018,7 @@ module bpdc_time_tb;
 
   task automatic corner_cases();
     case_steps();
+    case_pps_phases();
     case_pps_boundary();
     case_ets_after_reset(1'b1);
     mac_cycles(100);
