@@ -234,9 +234,19 @@ its own target.
      - Pass
      - 5 s
      - ``formal-subst_reread-prove``
+   * - The words in flight account for every job credit taken, so at most
+       five of the eight credits are out and the credit gate never closes
+       (``a_job_words``, ``a_job_span``, ``a_credit_idle``)
+     - Substitution
+     - 4 phasors
+     - Full (induction, depth 2)
+     - Pass
+     - 122 s
+     - ``formal-subst_credit-prove``
 
 The three receive transport properties are checked in one run, and so are
-the two of the record store and the three of the transmit transport.
+the two of the record store, the three of the transmit transport and the
+three of the substitution's job credits.
 
 The receive transport proof is a k-induction of depth 6, which covers the
 unit's pipeline from the issue to the verdict, so the copies of a stream's
@@ -381,6 +391,25 @@ before it. An anchor read after a record is reached inside a job, where it
 is the normal order, and the cover run shows it. The proof fails its
 induction step on a copy of the wrapper without the source rule.
 
+The substitution's job credit gate (``job_credit_q``) never acts at the
+built sizes. A record's job takes a credit with its word 0 and returns it
+when word 15 leaves on ``sub_o``, and its words in between sit in the
+pipeline, in the output queue of 64 words, or among the words already
+emitted or already sent. So at most (64 + 2 × 15) / 16 = 5 jobs hold
+credits, of the 8 places of the output stage's job queue. The proof takes
+two helper invariants, proved with it: the words in flight and the words in
+the output queue never exceed its 64 places (``a_words_room``), and
+``in_flight_q`` is at least the number of valid flags from the emit
+register to the push into the output queue (``a_in_flight``). The
+induction step fails at depth 2 on a copy of the wrapper without the
+second helper. By reasoning, no depth would close it, because a start
+state with more words in the pipeline than ``in_flight_q`` counts keeps
+that difference in every step, and the count wraps when the pipeline
+drains.
+The concurrent form of ``a_job_words`` and ``a_job_span`` is in the unit,
+and the bind file ``bpdc_subst_credit_sva.sv`` holds those of
+``a_credit_idle`` and the two helpers.
+
 Covers
 ------
 
@@ -424,6 +453,9 @@ proof would then be empty. The cover runs are listed below.
      - 8 s
      - Pass. A job that ends on an anchor word, and an anchor word taken
        right after a record word, at cycle 2
+   * - ``formal-subst_credit-cover``
+     - 22 s
+     - Pass. One credit out at cycle 3 and two at cycle 19
    * - ``formal-tx_transport-cover``
      - 1,472 s
      - Pass. The watched entry freed by the abandon rule at cycle 9, by a
@@ -452,8 +484,8 @@ Bind files in simulation
 ------------------------
 
 The unit test targets compile each unit's bind file with its testbench, so
-every run of ``test-rx_transport``, ``test-timer_wheel`` and
-``test-record_store`` checks the concurrent
+every run of ``test-rx_transport``, ``test-timer_wheel``,
+``test-record_store`` and ``test-subst`` checks the concurrent
 form of the properties. The record store's bind file also holds the
 induction's invariants on the free list's span, the reservation count, the
 conservation of records and the count of each update
@@ -463,7 +495,8 @@ accepted verdict follows the write of a state that holds its packet
 (``a_verdict_written``). The timer wheel's bind file also checks that an
 offered close is the slot its ready tracker holds and that a ready tracker
 holds a slot after the last one its kind closed (``a_offered_held``,
-``a_rt_ahead``, ``a_st_ahead``). The
+``a_rt_ahead``, ``a_st_ahead``). The substitution's bind file holds the
+job credit proof's two helpers and ``a_credit_idle``. The
 transmit transport's two bind files are compiled into every top-level test
 instead. The first keeps the words of every stored entry, matches each
 frame read for the wire against them, and fails when every entry with
@@ -511,6 +544,9 @@ results of the targets with the bind files are given below.
    * - ``test-record_store``
      - 4
      - 76 passed, 0 failed
+   * - ``test-subst``
+     - 4
+     - 72 passed, 0 failed
    * - ``test-tx_transport``
      - 6, the sixth with the second bind file
      - 36426 passed, 0 failed (6 in the sixth run)

@@ -251,7 +251,7 @@ record's last word leaves. Word 0 of a record enters the pipeline only while
 that queue has a free entry, counted by a credit counter. The 64 words in
 flight or queued can belong to at most 5 records, counting one that is
 partly emitted and one that is partly sent, so the credits never run out at
-these sizes, and an assertion checks that bound in every simulation. Real-time jobs run at one word per cycle. Settled jobs of present
+these sizes. A proof and an assertion in every simulation check that bound. Real-time jobs run at one word per cycle. Settled jobs of present
 records can run slightly slower (64 words in 68 cycles), which the settled
 build guard covers because settled jobs with substitutes take 32 cycles of
 reads each.

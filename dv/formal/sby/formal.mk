@@ -12,17 +12,18 @@ TASKS  := bmc cover
 
 FORMAL_RUNS := $(foreach p,$(PROOFS),$(foreach t,$(TASKS),formal-$(p)-$(t)))
 
-# Delivery, record ownership, the NAK bound, the GHASH forwarding and the
-# substitution read order are proved by induction, the close order by
-# induction on the slot mapper's contract and to a depth, and the timer
-# delivery bound to a depth
+# Delivery, record ownership, the NAK bound, the GHASH forwarding, the
+# substitution read order and job credits are proved by induction, the
+# close order by induction on the slot mapper's contract and to a depth,
+# and the timer delivery bound to a depth
 FORMAL_RUNS += formal-timer_wheel-prove \
                formal-rx_transport-prove formal-rx_transport-cover \
                formal-record_store-prove formal-record_store-cover \
                formal-nak_bound-prove formal-nak_bound-cover \
                formal-tmr_delivery-bmc formal-tmr_delivery-cover \
                formal-ghash_forward-prove formal-ghash_forward-cover \
-               formal-subst_reread-prove formal-subst_reread-cover
+               formal-subst_reread-prove formal-subst_reread-cover \
+               formal-subst_credit-prove formal-subst_credit-cover
 
 # Unbounded attempts at the retransmit rule with the default RAM read
 # latency, by PDR and by k-induction. Neither is decided (Formal proofs,

@@ -16,7 +16,8 @@ SUBST_FILES := -I $(SUBST_ROOT)/rtl/common $(SUBST_ROOT)/rtl/pkg/bpdc_pkg.sv \
                rtl/subst/bpdc_subst_back.sv rtl/subst/bpdc_subst_angle.sv \
                rtl/subst/bpdc_subst_issue.sv rtl/subst/bpdc_subst_out.sv \
                rtl/subst/bpdc_subst_fill.sv rtl/subst/bpdc_subst.sv \
-               rtl/out_builder/bpdc_out_builder.sv dv/unit/subst/bpdc_subst_tb.sv)
+               rtl/out_builder/bpdc_out_builder.sv dv/formal/sby/bpdc_subst_credit_sva.sv \
+               dv/unit/subst/bpdc_subst_tb.sv)
 
 # Two fixed seeds, then each unit from a random register state
 .PHONY: test-subst
