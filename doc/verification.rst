@@ -991,7 +991,8 @@ and seed 1 (``coverage-units``). Their cover points count towards the cover
 point check, so a point is reached when a top-level test or a listed unit
 testbench reaches it. Their line and branch points are not merged, and the
 line and branch figures below are those of the top-level tests alone. The
-transmit transport and timer wheel testbenches are on the list. A unit joins it
+transmit transport, timer wheel and receive parser testbenches are on the
+list. A unit joins it
 when its ``unit.mk`` names its sources and top in ``UNIT_COV_SRCS_<unit>``
 and ``UNIT_COV_TOP_<unit>``.
 

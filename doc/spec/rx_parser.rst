@@ -216,4 +216,4 @@ they cannot be counted.
 
 A start of frame that arrives on the core side inside an open frame, which a
 correct MAC side never sends, closes that frame in the same way and drops the
-new frame whole.
+new frame whole. Each of the two frames counts CNT_RX_FIFO_DROP once.

@@ -903,7 +903,9 @@ module bpdc_rx_parser_tb;
     TP_FRAME_ERROR
   } tp_case_e;
 
-  typedef struct {
+  // Packed, because Verilator 5.052 crashes on a member of an unpacked
+  // struct in a parameter array
+  typedef struct packed {
     bit       ipv6;
     bit       vlan;
     int       len;
@@ -1166,6 +1168,67 @@ module bpdc_rx_parser_tb;
           "three frames dropped inside a core reset, %0d counted",
           cnt_seen[CNT_RX_FIFO_DROP] - drop_before
           ));
+
+    start_inside_frame();
+  endtask
+
+  // A start of frame that the core side reads inside an open frame. The MAC
+  // side never writes one, so the FIFO's output is forced to a start for
+  // one beat once the frame is on the transport output. The open frame must
+  // end bad, the beats after the start must be dropped up to the next frame,
+  // and each of the two frames counts one FIFO drop.
+  bpdc_rx_pkg::rx_entry_t forced_entry;
+
+  task automatic start_inside_frame();
+    int        tp_before;
+    int        bad_before;
+    int        hrx_before;
+    int        drop_before;
+    bit        forced;
+    drain();
+    tp_before   = tp_frames;
+    bad_before  = tp_bad_frames;
+    hrx_before  = hrx_frames;
+    drop_before = cnt_seen[CNT_RX_FIFO_DROP];
+    forced      = 1'b0;
+    fork
+      begin
+        optional_window = 1;
+        send(build(transport_desc(0, 0, 512)), 0, 1);
+        optional_window = 0;
+      end
+      begin
+        while (!forced) begin
+          @(negedge clk_core);
+          if (tp_open && dut.u_header.in_frame_q && !dut.core_empty && !dut.core_entry.sop
+              && !dut.core_entry.marker && !dut.core_entry.last) begin
+            forced_entry     = dut.core_entry;
+            forced_entry.sop = 1'b1;
+            force dut.core_entry = forced_entry;
+            @(posedge clk_core);
+            #0.1;
+            release dut.core_entry;
+            forced = 1'b1;
+          end
+        end
+      end
+    join
+    drain();
+    check(tp_frames == tp_before + 1 && tp_bad_frames == bad_before + 1 && !tp_open
+            && hrx_frames == hrx_before, $sformatf(
+          "frame cut by a start: %0d frames, %0d bad, %0d host frames",
+          tp_frames - tp_before,
+          tp_bad_frames - bad_before,
+          hrx_frames - hrx_before
+          ));
+    check(cnt_seen[CNT_RX_FIFO_DROP] == drop_before + 2, $sformatf(
+          "frame cut by a start and the start's frame counted %0d FIFO drops",
+          cnt_seen[CNT_RX_FIFO_DROP] - drop_before
+          ));
+    send(build(transport_desc(0, 0, 64)), 0, 1);
+    drain();
+    check(exp_tp.size() == 0 && tp_errors == 0 && tp_frames == tp_before + 2,
+          "frame after a frame cut by a start");
   endtask
 
   // ===========================================================================

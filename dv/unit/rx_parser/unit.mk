@@ -31,3 +31,12 @@ test-rx_parser:
 	echo "exit $$status" >> $(RESULTS)/test-rx_parser.log; \
 	cat $(RESULTS)/test-rx_parser.log; \
 	exit $$status
+
+# Verilator build of the first run, for the cover points of make coverage
+UNIT_COV_SRCS_rx_parser := +incdir+rtl/common rtl/pkg/bpdc_pkg.sv rtl/rx_parser/bpdc_rx_pkg.sv \
+                           rtl/common/bpdc_sync.sv rtl/common/bpdc_fifo_async.sv \
+                           rtl/common/bpdc_ram_1r1w.sv rtl/common/bpdc_fifo_sync.sv \
+                           rtl/rx_parser/bpdc_rx_mac_side.sv rtl/rx_parser/bpdc_rx_header.sv \
+                           rtl/rx_parser/bpdc_rx_csum.sv rtl/rx_parser/bpdc_rx_align.sv \
+                           rtl/rx_parser/bpdc_rx_parser.sv dv/unit/rx_parser/bpdc_rx_parser_tb.sv
+UNIT_COV_TOP_rx_parser  := bpdc_rx_parser_tb
