@@ -540,7 +540,7 @@ results of the targets with the bind files are given below.
      - 51693 passed, 0 failed
    * - ``test-timer_wheel``
      - 8
-     - 3790945 passed, 0 failed
+     - 3765946 passed, 0 failed
    * - ``test-record_store``
      - 4
      - 76 passed, 0 failed

@@ -200,6 +200,9 @@ below.
    Forward step of 40 slots undone after one    The restart search finds a slot behind the
    or two cycles, four times                    tracker, which keeps its next slot, so no
                                                 slot is skipped or closed twice
+   Forward step of 40 slots undone after three  The real-time tracker restarts from the
+   or four cycles                               stepped PHC, the settled one restarts or
+                                                keeps its next slot, then no gap
    Consumer that stalls 3 cycles in 4           Closes wait and stay in order
    align_en low, then high                      No close while off, start slot on enable
    Reset in mid-operation                       No close, arm or expiry in reset, arms taken

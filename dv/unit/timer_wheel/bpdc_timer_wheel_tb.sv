@@ -197,6 +197,7 @@ module bpdc_timer_wheel_tb;
   bit              exact_timing;
   bit              was_valid;
   bit              expect_jump        [2];
+  bit              jump_or_keep;
   longint unsigned jump_first         [2];
   int unsigned     jump_orders;
 
@@ -222,15 +223,17 @@ module bpdc_timer_wheel_tb;
       end
       // Both restarts end before the first close, so the earlier of the two
       // first closes goes out first, real-time on a tie
-      if (expect_jump[0] && expect_jump[1]) begin
+      if (expect_jump[0] && expect_jump[1] && !jump_or_keep) begin
         bit settled_first;
         settled_first = !time_ge(close_time(jump_first[1], 1'b1), close_time(jump_first[0], 1'b0));
         jump_orders++;
         check(kind == settled_first, $sformatf(
               "first close after a ring jump is %s", kind ? "settled" : "rt"));
       end
+      // After a short step each tracker either restarted from the stepped
+      // PHC or kept its next slot, as its own search sampled the PHC
       if (expect_jump[kind]) begin
-        n = jump_first[kind];
+        if (!jump_or_keep || !slot_matches(close_evt.slot, n)) n = jump_first[kind];
         expect_jump[kind] = 1'b0;
       end
       check(slot_matches(close_evt.slot, n), $sformatf(
@@ -275,9 +278,10 @@ module bpdc_timer_wheel_tb;
 
   // Slack against the model while no real-time close is pending
   int unsigned slack_checks;
+  bit          slack_pause;
 
   always @(posedge clk) begin
-    if (rst_n && cfg_glb.align_en && started[0] && !close_valid && cycle > 8) begin
+    if (rst_n && cfg_glb.align_en && started[0] && !close_valid && !slack_pause && cycle > 8) begin
       tb_time_t      t;
       tb_time_t      sample;
       longint signed want;
@@ -298,7 +302,7 @@ module bpdc_timer_wheel_tb;
   int unsigned behind_searches;
 
   always @(posedge clk) begin
-    if (rst_n && u_dut.req_state_q == u_dut.REQ_COMPARE && u_dut.found_behind) behind_searches++;
+    if (rst_n && u_dut.req_state_q.name() == "REQ_COMPARE" && u_dut.found_behind) behind_searches++;
   end
 
   // ===========================================================================
@@ -367,6 +371,8 @@ module bpdc_timer_wheel_tb;
     inversions       = 0;
     jump_orders      = 0;
     behind_searches  = 0;
+    slack_pause      = 1'b0;
+    jump_or_keep     = 1'b0;
     closes           = '{0, 0};
     started          = '{0, 0};
     expect_jump      = '{0, 0};
@@ -464,6 +470,45 @@ module bpdc_timer_wheel_tb;
       run_cycles(20_000);
     end
     check(behind_searches > 0, "no restart search found a slot behind its tracker");
+
+    // The same with the step held until the first search samples it. The
+    // real-time tracker restarts from the stepped PHC, and its first close
+    // waits until the PHC, stepped back, reaches it. The settled search
+    // follows it and may find the PHC stepped back. The slack check pauses
+    // until both kinds have closed again.
+    for (int hold = 2; hold < 4; hold++) begin
+      tb_time_t after;
+      tb_time_t soon;
+      soon    = history[cycle];
+      soon.ns = soon.ns + 100;
+      while (!time_ge(
+          close_time(next_slot[0], 1'b0), soon
+      ) || !time_ge(
+          close_time(next_slot[1], 1'b1), soon
+      )) begin
+        run_cycles(1);
+        soon    = history[cycle];
+        soon.ns = soon.ns + 100;
+      end
+      slack_pause  = 1'b1;
+      jump_or_keep = 1'b1;
+      phc_step(64'sd40 * longint'(base_len / rate));
+      run_cycles(1);
+      after          = history[cycle];
+      jump_first[0]  = last_due(after, 1'b0) - 31;
+      jump_first[1]  = last_due(after, 1'b1) - 31;
+      expect_jump[0] = 1'b1;
+      expect_jump[1] = 1'b1;
+      run_cycles(hold - 1);
+      phc_step(-64'sd40 * longint'(base_len / rate));
+      run_cycles(12 * int'(base_len / rate) / 2);
+      check(!expect_jump[0] && !expect_jump[1], $sformatf(
+            "no close after a restart from a PHC stepped for %0d cycles", hold + 1));
+      check(next_slot[0] > jump_first[0], $sformatf(
+            "real-time tracker kept its slot after a PHC stepped for %0d cycles", hold + 1));
+      jump_or_keep = 1'b0;
+      slack_pause  = 1'b0;
+    end
 
     // Stalled consumer: closes wait and stay in order
     repeat (40000) begin
