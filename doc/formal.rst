@@ -241,7 +241,7 @@ its own target.
      - 4 phasors
      - Full (induction, depth 2)
      - Pass
-     - 122 s
+     - 92 s
      - ``formal-subst_credit-prove``
 
 The three receive transport properties are checked in one run, and so are
@@ -454,7 +454,7 @@ proof would then be empty. The cover runs are listed below.
      - Pass. A job that ends on an anchor word, and an anchor word taken
        right after a record word, at cycle 2
    * - ``formal-subst_credit-cover``
-     - 22 s
+     - 18 s
      - Pass. One credit out at cycle 3 and two at cycle 19
    * - ``formal-tx_transport-cover``
      - 1,472 s
