@@ -1169,22 +1169,24 @@ module bpdc_rx_parser_tb;
           cnt_seen[CNT_RX_FIFO_DROP] - drop_before
           ));
 
-    start_inside_frame();
+    start_inside_frame(1'b0);
+    start_inside_frame(1'b1);
   endtask
 
   // A start of frame that the core side reads inside an open frame. The MAC
   // side never writes one, so the FIFO's output is forced to a start for
-  // one beat once the frame is on the transport output. The open frame must
-  // end bad, the beats after the start must be dropped up to the next frame,
-  // and each of the two frames counts one FIFO drop.
+  // one beat, at the fourth beat of a frame or once the frame is on the
+  // transport output. An unclassified frame must be dropped and a delivered
+  // one must end bad. The beats after the start must be dropped up to the
+  // next frame, and each of the two frames counts one FIFO drop.
   bpdc_rx_pkg::rx_entry_t forced_entry;
 
-  task automatic start_inside_frame();
-    int        tp_before;
-    int        bad_before;
-    int        hrx_before;
-    int        drop_before;
-    bit        forced;
+  task automatic start_inside_frame(input bit classified);
+    int tp_before;
+    int bad_before;
+    int hrx_before;
+    int drop_before;
+    bit forced;
     drain();
     tp_before   = tp_frames;
     bad_before  = tp_bad_frames;
@@ -1200,8 +1202,9 @@ module bpdc_rx_parser_tb;
       begin
         while (!forced) begin
           @(negedge clk_core);
-          if (tp_open && dut.u_header.in_frame_q && !dut.core_empty && !dut.core_entry.sop
-              && !dut.core_entry.marker && !dut.core_entry.last) begin
+          if ((classified ? tp_open : dut.u_header.idx_q == 2) && dut.u_header.in_frame_q
+              && !dut.core_empty && !dut.core_entry.sop && !dut.core_entry.marker
+              && !dut.core_entry.last) begin
             forced_entry     = dut.core_entry;
             forced_entry.sop = 1'b1;
             force dut.core_entry = forced_entry;
@@ -1214,20 +1217,22 @@ module bpdc_rx_parser_tb;
       end
     join
     drain();
-    check(tp_frames == tp_before + 1 && tp_bad_frames == bad_before + 1 && !tp_open
-            && hrx_frames == hrx_before, $sformatf(
-          "frame cut by a start: %0d frames, %0d bad, %0d host frames",
+    check(tp_frames == tp_before + int'(classified) && tp_bad_frames == bad_before + int'(classified)
+            && !tp_open && hrx_frames == hrx_before, $sformatf(
+          "%s frame cut by a start: %0d frames, %0d bad, %0d host frames",
+          classified ? "classified" : "unclassified",
           tp_frames - tp_before,
           tp_bad_frames - bad_before,
           hrx_frames - hrx_before
           ));
     check(cnt_seen[CNT_RX_FIFO_DROP] == drop_before + 2, $sformatf(
-          "frame cut by a start and the start's frame counted %0d FIFO drops",
+          "%s frame cut by a start and the start's frame counted %0d FIFO drops",
+          classified ? "classified" : "unclassified",
           cnt_seen[CNT_RX_FIFO_DROP] - drop_before
           ));
     send(build(transport_desc(0, 0, 64)), 0, 1);
     drain();
-    check(exp_tp.size() == 0 && tp_errors == 0 && tp_frames == tp_before + 2,
+    check(exp_tp.size() == 0 && tp_errors == 0 && tp_frames == tp_before + int'(classified) + 1,
           "frame after a frame cut by a start");
   endtask
 
