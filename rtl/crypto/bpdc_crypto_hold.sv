@@ -69,6 +69,15 @@ module bpdc_crypto_hold
     end
   end
 
+  // Last write address, for the lane order check only
+  logic [AddrW-1:0] last_waddr_q;
+
+  always_ff @(posedge clk_i) begin
+    if (we_i) begin
+      last_waddr_q <= waddr_i;
+    end
+  end
+
   always_comb begin
     ram_wdata = gather_q;
     if (!pend_q) begin
@@ -138,6 +147,8 @@ module bpdc_crypto_hold
     $error("HOLD_WORDS must be a multiple of four");
   end
 
+  `BPDC_ASSERT(a_lane_order, we_i && wlane != '0 |-> waddr_i == last_waddr_q + AddrW'(1), clk_i,
+               rst_n_i)
   `BPDC_ASSERT(a_pend_alone, pend_q |-> !ram_read, clk_i, rst_n_i)
   `BPDC_ASSERT(a_no_lost_row, pend_q |-> !row_done, clk_i, rst_n_i)
   `BPDC_ASSERT(a_lane_of_row,
