@@ -17,6 +17,10 @@ sim_run = $(POPPY) sim $(1) --top $(2) --seed $(3)
 # $(call sim_run_rand,ARGS,TOP,SEED,MODULE): registers of MODULE start random
 sim_run_rand = $(POPPY) sim $(1) --top $(2) --seed $(3) --two-state=random:$(3) --two-state-module $(4)
 
+# $(call sim_run_rand_each,ARGS,TOP,SEED,MODULES): registers of every module listed start random
+sim_run_rand_each = $(POPPY) sim $(1) --top $(2) --seed $(3) --two-state=random:$(3) \
+                    $(foreach module,$(4),--two-state-module $(module))
+
 # ----------------------------------------------------------------------------
 # Elaboration check
 # ----------------------------------------------------------------------------
