@@ -54,6 +54,7 @@ module bpdc_tx_mac_side
   logic [DataW-1:0] head_data;
   logic             load_ok;
   logic             open_q;
+  logic             cut_q;
   logic             first_q;
   logic             abort_now;
   logic             take_head;
@@ -68,7 +69,7 @@ module bpdc_tx_mac_side
   // A frame left open by a core reset, or cut short before a new start, is
   // closed with one aborted beat; beats after a reset are skipped up to the
   // next start of frame
-  assign abort_now = load_ok && open_q && (core_rst_i || (!fifo_empty_i && head_sop));
+  assign abort_now = load_ok && open_q && (core_rst_i || cut_q || (!fifo_empty_i && head_sop));
   assign take_head = load_ok && !core_rst_i && !fifo_empty_i && !abort_now && (open_q || head_sop);
   assign skip_head = !core_rst_i && !fifo_empty_i && !open_q && !head_sop;
   assign fifo_pop_o = take_head || skip_head;
@@ -98,6 +99,19 @@ module bpdc_tx_mac_side
         tx_tlast_o  <= 1'b0;
         tx_tuser_o  <= 1'b0;
       end
+    end
+  end
+
+  // The MAC can hold the presented beat until the FIFO's reset flag has
+  // cleared, so the cut is kept until the abort beat is loaded. Without it the
+  // frame would stay open and be aborted only at the next start of frame.
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      cut_q <= 1'b0;
+    end else if (abort_now) begin
+      cut_q <= 1'b0;
+    end else if (core_rst_i && open_q) begin
+      cut_q <= 1'b1;
     end
   end
 
@@ -263,8 +277,52 @@ module bpdc_tx_mac_side
   `BPDC_ASSERT(a_abort_req_held, abort_req_o && !abort_ack_i && !core_rst_i |=> abort_req_o, clk_i,
                rst_n_i)
   `BPDC_ASSERT(a_abort_req_pending, !abort_req_o || abort_pending_q != 2'd0, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_abort_room, !abort_now || abort_pending_q != 2'd3 || abort_taken, clk_i, rst_n_i)
   `BPDC_COVER(c_abort, abort_now, clk_i, rst_n_i)
+  `BPDC_COVER(c_abort_after_reset, abort_now && cut_q && !core_rst_i, clk_i, rst_n_i)
   `BPDC_COVER(c_abort_withdrawn, abort_req_o && core_rst_i, clk_i, rst_n_i)
   `BPDC_COVER(c_ets, ets_valid_o, clk_i, rst_n_i)
+
+  // Port rule, kept apart from the output register's own state. A frame is
+  // open at the port from its first accepted beat to an accepted beat with
+  // tlast. A core reset seen while the frame will not be closed by the beat
+  // presented cuts it, and once that beat is gone the next beat must be one
+  // abort beat. A MAC reset restarts this state with no frame open, since the
+  // MAC drops the frame it was taking.
+`ifndef BPDC_NO_SVA
+  logic port_open_q;
+  logic port_cut_q;
+  logic port_held_q;
+  logic port_cut;
+
+  assign port_cut = core_rst_i && (tx_tvalid_o ? !tx_tlast_o : port_open_q);
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      port_open_q <= 1'b0;
+      port_cut_q  <= 1'b0;
+      port_held_q <= 1'b0;
+    end else begin
+      if (accept) begin
+        port_open_q <= !tx_tlast_o;
+      end
+      if (accept && tx_tlast_o) begin
+        port_cut_q  <= 1'b0;
+        port_held_q <= 1'b0;
+      end else if (!port_cut_q && port_cut) begin
+        port_cut_q  <= 1'b1;
+        port_held_q <= tx_tvalid_o && !tx_tready_i;
+      end else if (accept) begin
+        port_held_q <= 1'b0;
+      end
+    end
+  end
+
+  `BPDC_ASSERT(a_port_cut_abort,
+               !port_cut_q || port_held_q || (tx_tvalid_o && tx_tlast_o && tx_tuser_o), clk_i,
+               rst_n_i)
+  `BPDC_ASSERT(a_port_abort_open, !(tx_tvalid_o && tx_tuser_o) || port_open_q, clk_i, rst_n_i)
+  `BPDC_COVER(c_port_cut_held, port_cut_q && port_held_q && !core_rst_i, clk_i, rst_n_i)
+`endif
 
 endmodule
