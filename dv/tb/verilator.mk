@@ -114,7 +114,7 @@ coverage-top: $(addprefix vl-,$(VL_ALL_CASES))
 # Unit testbenches whose cover points count towards the gate. A unit joins
 # the list when its unit.mk sets UNIT_COV_SRCS_<unit> and UNIT_COV_TOP_<unit>.
 # Line and branch figures are taken from the top-level runs alone.
-UNIT_COV_TBS      ?= tx_transport
+UNIT_COV_TBS      ?= tx_transport tx_path
 UNIT_COV_BUILD    := $(VL_BUILD)/unit
 UNIT_COV_FLAGS    := --binary --timing --assert --x-initial-edge --coverage-line --coverage-user \
                      -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps -CFLAGS -O1 -j $(VL_JOBS)
