@@ -439,6 +439,13 @@ beat until ``tx_tready_i`` accepts it. The core side pushes a frame at one
 beat per core cycle, three times the port rate, so the FIFO does not run dry
 in the middle of a frame unless the host queue pauses.
 
+A frame is open at the port from its first accepted beat up to an accepted
+beat with ``tx_tlast_o``. Every open frame is closed either by its own last
+beat, whole and unchanged, or by one abort beat (see Resets), whatever the
+spacing of core resets. A MAC reset ends an open frame instead, because the
+MAC drops the frame it is taking, and the port restarts with no frame open.
+An assertion of the MAC side checks this rule in every simulation.
+
 The shadow time (``mac_time_i``) is captured when the first beat of a frame
 is accepted. When the frame is a PTP event message, one stamp {msg_type,
 seq_id, stamp} is pushed on ``ets_valid_o`` and ``ets_o`` in the MAC clock
@@ -486,17 +493,25 @@ behaves as follows.
 
 * A beat that is being presented stays until it is accepted.
 * If a frame is open, it is then ended with one beat that has ``tx_tlast_o``
-  and ``tx_tuser_o`` set (abort), ``tx_tkeep_o`` of 0x01 and zero data.
+  and ``tx_tuser_o`` set (abort), ``tx_tkeep_o`` of 0x01 and zero data. This
+  holds even when the MAC accepts the presented beat only after the core
+  reset has ended.
 * ``tx_tvalid_o`` then stays low for the rest of the reset, and no new frame
   is presented.
 
 The MAC side keeps each abort until the clock-crossing FIFO shows the core
-side out of reset, and then reports it across the clock domains. Each aborted
-frame adds one to ``CNT_TX_ABORT``, about 12 core cycles after the core reset
-ends. A core reset that starts before the report is taken withdraws it, and
-the report is made again after that reset. A count already taken is cleared
-by a later core reset like every other counter. Up to three aborts can wait
-for the core side.
+side out of reset, and then reports it across the clock domains. Each abort
+adds one to ``CNT_TX_ABORT`` about 12 core cycles after the end of the core
+reset or after the abort beat is loaded, whichever is later. A core reset
+that starts before the report is taken withdraws it, and the report is made
+again after that reset. A count already taken is cleared by a later core
+reset like every other counter. Up to three aborts can wait for the core
+side.
+
+A MAC reset clears the MAC side's abort state with the rest of it. An abort
+whose report is still waiting is then not counted. An abort beat that the MAC
+has not accepted is dropped with its frame, and it is counted only if its
+report was taken before the MAC reset.
 
 Latency
 -------
@@ -594,7 +609,7 @@ domain.
    * - ``CNT_TX_RESET_DROP``
      - A frame was dropped by a MAC reset
    * - ``CNT_TX_ABORT``
-     - The MAC side reports a frame it aborted during a core reset
+     - The MAC side aborted a frame cut by a core reset
    * - ``CNT_OB_RT_DROP``
      - Once for each real-time copy dropped at a deadline
    * - ``IRQ_RT_DROP``
