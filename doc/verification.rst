@@ -801,6 +801,39 @@ the substitution datapath.
    20 x 12                 yes       5           1
    ======================  ========  ==========  ============
 
+Transmit abort testbench
+------------------------
+
+``bpdc_tx_abort_tb`` drives host frames through ``bpdc_tx_path`` behind the
+reset synchronizers and release register of the top, with a MAC clock of
+random phase and a MAC that takes beats always, at random (10 % or 50 %), or
+never from the first reset to a random point after the last. Each case opens
+a 600-byte frame at the port and then applies one of the reset patterns
+below, with lengths drawn from 1 to 40 cycles. Every frame on the port must
+be a whole host frame or a prefix of one closed by a well-formed abort beat,
+and after each case the next frame must pass whole.
+
+.. table:: Transmit abort cases
+
+   ===========================  =========================================================
+   Case                         Checks
+   ===========================  =========================================================
+   One core reset               One abort beat, counted once after the reset
+   Two and three core resets,   One abort beat. At most one count after the last reset
+   1 to 40 cycles apart         and at least one in all, and exactly one when the resets
+                                are at most 8 cycles apart
+   MAC reset alone, 1 to 20     No valid in the reset, no abort beat and no count
+   MAC cycles
+   Core and MAC resets, the     No valid in the MAC reset, at most one abort beat and one
+   MAC reset 40 core cycles     report, and neither when the MAC reset comes first
+   before to 40 after
+   ===========================  =========================================================
+
+``make test-tx_path`` runs the testbench once in the simulator from seed 1,
+twice through the cases from a random register state of the unit and the
+reset synchronizers (seed 2), and four times under Verilator with
+``--x-initial unique`` and ``+verilator+rand+reset+2`` (seed 3).
+
 Results
 =======
 
@@ -991,7 +1024,7 @@ and seed 1 (``coverage-units``). Their cover points count towards the cover
 point check, so a point is reached when a top-level test or a listed unit
 testbench reaches it. Their line and branch points are not merged, and the
 line and branch figures below are those of the top-level tests alone. The
-transmit transport testbench is the only unit on the list. A unit joins it
+transmit transport testbench and the transmit abort testbench are on the list. A unit joins it
 when its ``unit.mk`` names its sources and top in ``UNIT_COV_SRCS_<unit>``
 and ``UNIT_COV_TOP_<unit>``.
 
