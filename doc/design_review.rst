@@ -274,6 +274,11 @@ tests, and each is fixed in the design or listed in the known issues.
      - A frame starting in the first MAC cycle after a MAC reset was dropped without a count
      - It counts on CNT_RX_RESET_DROP, and frames lost whole in the FIFO to a MAC reset are specified as uncounted
      - top-reset_mac, test-rx_parser
+   * - LR-24
+     - high
+     - A core reset cut a transmit frame while the MAC held the presented beat, and the MAC took that beat only after the FIFO's reset flag had cleared. The frame stayed open with no abort beat and was aborted and counted only at the next start of frame (found under Verilator with two core resets 4 and 8 cycles apart)
+     - The MAC side keeps the cut until it loads the abort beat, counts an abort when the MAC takes its beat, and an assertion at the port checks that a cut frame ends with one abort beat
+     - test-tx_path (two and three core resets 1 to 40 cycles apart, MAC resets, overlapping resets, from a random register state in both simulators), vl-cover_tx_host_share, top-cover_tx_host_share
 
 Release review
 ==============
