@@ -115,13 +115,12 @@ coverage-top: $(addprefix vl-,$(VL_ALL_CASES))
 # the list when its unit.mk sets UNIT_COV_SRCS_<unit> and UNIT_COV_TOP_<unit>.
 # Line and branch figures are taken from the top-level runs alone.
 UNIT_COV_TBS      ?= tx_transport
-UNIT_COV_TBS      += timer_wheel rx_parser
+UNIT_COV_TBS      += timer_wheel rx_parser tx_path
 UNIT_COV_BUILD    := $(VL_BUILD)/unit
 UNIT_COV_FLAGS    := --binary --timing --assert --x-initial-edge --coverage-line --coverage-user \
                      -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps -CFLAGS -O1 -j $(VL_JOBS)
 UNIT_COV_POINTS    = $(foreach unit,$(UNIT_COV_TBS),$(UNIT_COV_BUILD)/$(unit)/cov.dat)
 UNIT_COV_RTL_DEPS := $(shell find rtl -name '*.sv' -o -name '*.svh')
-UNIT_COV_TBS      += tx_path
 
 # $(call unit_cov_rules,UNIT)
 define unit_cov_rules
