@@ -96,7 +96,7 @@ write takes a cycle without either. A receive lookup comes on the second
 word of a packet, so two of them are at least two cycles apart and a
 transmit lookup waits at most one cycle. The transmit side looks up at most
 once in four cycles, so the write waits at most three cycles. This bound
-holds by construction and was not measured on its own.
+holds by construction and is checked by an assertion in every simulation.
 
 A commit is also delayed by the blocks of the owner of each AES cycle and
 by the blocks of the transmit GHASH engine. The times from the commit to a

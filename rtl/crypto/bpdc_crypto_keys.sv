@@ -66,6 +66,7 @@ module bpdc_crypto_keys
   logic          [Entries-1:0]        valid_q;
 
   logic                               products_done;
+  logic                               write_waits;
   logic                               write;
   logic          [  AddrW-1:0]        waddr;
   logic                               read;
@@ -170,6 +171,7 @@ module bpdc_crypto_keys
   // Lookups own the port, so the write waits for a cycle without one. The
   // fourth power is held in its register while it waits.
   assign products_done = products_q + 2'(mul_done_i) == 2'd2;
+  assign write_waits = (state_q == COMMIT_WRITE) && products_done && read;
   assign write = (state_q == COMMIT_WRITE) && products_done && !read;
 
   // ===========================================================================
@@ -246,8 +248,12 @@ module bpdc_crypto_keys
 
   `BPDC_ASSERT(a_write_alone, write |-> !read, clk_i, rst_n_i)
 
+  // Receive lookups are two cycles apart and transmit lookups four, so the
+  // write waits at most three cycles
+  `BPDC_ASSERT(a_write_wait, not (write_waits [* 4]), clk_i, rst_n_i)
+
   `BPDC_COVER(c_hash_key_waits, aes_req_o && !aes_gnt_i, clk_i, rst_n_i)
-  `BPDC_COVER(c_write_waits, state_q == COMMIT_WRITE && products_done && read, clk_i, rst_n_i)
+  `BPDC_COVER(c_write_waits, write_waits, clk_i, rst_n_i)
   `BPDC_COVER(c_tx_lookup_waits, tx_lookup_i && rx_lookup_i, clk_i, rst_n_i)
 
 endmodule
