@@ -41,7 +41,9 @@ free in every cycle unless the table below limits or ties it.
      - Records leave the free list only against a reservation, at most one
        per two cycles. Reference count updates name held records, use deltas
        of -1, +1 and +2, keep the count within 0 to 7, and never meet the
-       allocation of their own record.
+       allocation of their own record. An update may come in every cycle,
+       so the aligner's release sweep after a stop, which sends up to two
+       releases per ring entry back to back, lies within these assumptions.
    * - Timer wheel
      - The global, slot and timer registers are tied to one configuration
        (L = 5,000 ns, R = 10, P = 500 ns, deadline_ns = 20, horizon_ns =

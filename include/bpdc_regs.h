@@ -61,6 +61,8 @@
 #define BPDC_STATUS_PHC_STEP_MASK      0x00000008u
 #define BPDC_STATUS_EPOCH_VALID_SHIFT  4u
 #define BPDC_STATUS_EPOCH_VALID_MASK   0x00000010u
+#define BPDC_STATUS_ALIGN_SWEEP_SHIFT  5u
+#define BPDC_STATUS_ALIGN_SWEEP_MASK   0x00000020u
 
 /* --------------------------------------------------------------------------
  * Network

@@ -26,6 +26,7 @@ module bpdc_aligner
     input  bpdc_phc_t                          phc_i,
     input  logic             [NUM_STREAMS-1:0] stream_en_i,
     output logic             [NUM_STREAMS-1:0] stream_drained_o,
+    output logic                               sweep_o,
     input  logic                               arr_valid_i,
     output logic                               arr_ready_o,
     input  bpdc_arrival_t                      arr_i,
@@ -436,6 +437,8 @@ module bpdc_aligner
   logic                                  table_busy;
   logic         [$clog2(RefDepth+1)-1:0] ref_count;
   logic         [$clog2(JobDepth+1)-1:0] job_count;
+  logic                                  sweep_ok;
+  logic                                  ring_clear;
 
   assign ref_space = 32'(ref_count) + 2 <= RefDepth;
   assign job_space = 32'(job_count) + 2 <= JobDepth;
@@ -447,6 +450,7 @@ module bpdc_aligner
       .rst_n_i           (rst_n_i),
       .stream_en_i       (stream_en_i),
       .active_i          (active),
+      .sweep_i           (sweep_ok),
       .ring_init_i       (ring_init),
       .ring_init_number_i(start_number),
       .arr_valid_i       (!arr_empty),
@@ -478,10 +482,34 @@ module bpdc_aligner
       .cnt_o             (table_cnt),
       .has_entries_o     (has_entries),
       .has_anchor_o      (has_anchor),
-      .busy_o            (table_busy)
+      .busy_o            (table_busy),
+      .ring_clear_o      (ring_clear)
   );
 
   assign stream_drained_o = ~stream_en_i & ~has_entries & ~has_anchor;
+
+  // ===========================================================================
+  // Release sweep
+  // ===========================================================================
+
+  // The sweep runs once the closes taken before the stop have walked. The
+  // ring is released again only when the aligner is off and holds nothing,
+  // and sweep_o rises in the first cycle that align_en reads 0, so an
+  // enable can never meet records left from before the stop.
+  logic released_q;
+
+  assign sweep_ok = (start_q == START_OFF) && (close_busy_q == '0) && (walk_pending_q == '0);
+  assign sweep_o  = !cfg_glb_i.align_en && !released_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      released_q <= 1'b1;
+    end else if (cfg_glb_i.align_en) begin
+      released_q <= 1'b0;
+    end else if (sweep_ok && ring_clear) begin
+      released_q <= 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -596,6 +624,9 @@ module bpdc_aligner
   // ===========================================================================
 
   `BPDC_ASSERT_KNOWN(a_arr_ready_known, arr_ready_o, clk_i, rst_n_i)
+  `BPDC_ASSERT_KNOWN(a_sweep_known, sweep_o, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_sweep_at_stop, !$past(cfg_glb_i.align_en) || cfg_glb_i.align_en || sweep_o, clk_i,
+               rst_n_i)
   `BPDC_ASSERT_KNOWN(a_job_valid_known, job_valid_o, clk_i, rst_n_i)
   `BPDC_ASSERT_HANDSHAKE(a_job, job_valid_o, job_ready_i, job_o, clk_i, rst_n_i)
   `BPDC_ASSERT_NO_OVERFLOW(a_arr_fifo, push_arrival, arr_full, clk_i, rst_n_i)

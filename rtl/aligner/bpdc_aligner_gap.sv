@@ -19,7 +19,6 @@ module bpdc_aligner_gap
     input  logic                       walk_start_i,
     input  logic [         15:0]       walk_number_i,
     input  logic [RingSlots-1:0][15:0] tags_i,
-    input  logic [RingSlots-1:0]       stale_i,
     input  logic [RecCountW-1:0]       segment_i,
     input  logic                       take_job_i,
     output logic                       segment_cut_o,
@@ -64,15 +63,14 @@ module bpdc_aligner_gap
   // Positions that may hold a later end
   // ===========================================================================
 
-  // Only positions that serve the slot their place in the ring gives them,
-  // which excludes stale positions
+  // Only positions that serve the slot their place in the ring gives them
   logic [RingSlots-1:0] usable_q;
 
   always_ff @(posedge clk_i) begin
     if (walk_start_i) begin
       for (int p = 0; p < RingSlots; p++) begin
         automatic logic [15:0] ahead = tags_i[p] - walk_number_i;
-        usable_q[p] <= !stale_i[p] && (ahead < 16'(RingSlots));
+        usable_q[p] <= (ahead < 16'(RingSlots));
       end
     end
   end

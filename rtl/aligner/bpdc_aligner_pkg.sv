@@ -44,7 +44,8 @@ package bpdc_aligner_pkg;
   typedef enum logic [1:0] {
     WALK_NORMAL = 2'd0,
     WALK_STALE  = 2'd1,
-    WALK_SKIP   = 2'd2
+    WALK_SKIP   = 2'd2,
+    WALK_SWEEP  = 2'd3
   } walk_mode_e;
 
   typedef enum logic [1:0] {

@@ -18,6 +18,7 @@ module bpdc_aligner_table
     /* verilator lint_on SYNCASYNCNET */
     input  logic             [NUM_STREAMS-1:0]       stream_en_i,
     input  logic                                     active_i,
+    input  logic                                     sweep_i,
     input  logic                                     ring_init_i,
     input  logic             [           15:0]       ring_init_number_i,
     input  logic                                     arr_valid_i,
@@ -49,7 +50,8 @@ module bpdc_aligner_table
     output logic             [     NumCnt-1:0]       cnt_o,
     output logic             [NUM_STREAMS-1:0]       has_entries_o,
     output logic             [NUM_STREAMS-1:0]       has_anchor_o,
-    output logic                                     busy_o
+    output logic                                     busy_o,
+    output logic                                     ring_clear_o
 );
 
   // ===========================================================================
@@ -106,9 +108,9 @@ module bpdc_aligner_table
   logic       [          1:0]                step_last;
   logic       [          1:0][JobCountW-1:0] walk_jobs;
   logic       [RingSlots-1:0][         15:0] tags;
-  logic       [RingSlots-1:0]                stale;
   logic       [RingSlots-1:0]                rt_done;
   logic                                      ring_valid;
+  logic                                      sweep_walk;
   logic                                      any_drain;
   logic                                      t1_valid_q;
   op_t                                       t1_q;
@@ -133,6 +135,7 @@ module bpdc_aligner_table
       .has_entries_i     (has_entries_o),
       .has_anchor_i      (has_anchor_o),
       .active_i          (active_i),
+      .sweep_i           (sweep_i),
       .ring_init_i       (ring_init_i),
       .ring_init_number_i(ring_init_number_i),
       .walk_valid_i      (walk_valid_i),
@@ -160,9 +163,10 @@ module bpdc_aligner_table
       .step_last_o       (step_last),
       .walk_jobs_o       (walk_jobs),
       .tags_o            (tags),
-      .stale_o           (stale),
       .rt_done_o         (rt_done),
-      .ring_valid_o      (ring_valid)
+      .ring_valid_o      (ring_valid),
+      .sweep_walk_o      (sweep_walk),
+      .ring_clear_o      (ring_clear_o)
   );
 
   // ===========================================================================
@@ -221,7 +225,7 @@ module bpdc_aligner_table
 
   assign arr_pos = arr_number_i[RingW-1:0];
 
-  // Records for a position under a settled or stale walk would race the
+  // Records for a position under a settled or releasing walk would race the
   // walk's own clears, so they are dropped
   assign pos_closing = ((wctl[WalkSt] == WCTL_WALK) && (walk_pos[WalkSt] == arr_pos))
       || ((wctl[WalkRt] == WCTL_WALK) && (walk_pos[WalkRt] == arr_pos)
@@ -232,8 +236,6 @@ module bpdc_aligner_table
       arr_placement = DROP_FUTURE;
     end else if (arr_past_i || pos_closing) begin
       arr_placement = DROP_PAST;
-    end else if (stale[arr_pos]) begin
-      arr_placement = DROP_FUTURE;
     end else if (tags[arr_pos] == arr_number_i) begin
       arr_placement = rt_done[arr_pos] ? PLACE_LATE : PLACE_ON_TIME;
     end else if (number_after(arr_number_i, tags[arr_pos])) begin
@@ -363,7 +365,6 @@ module bpdc_aligner_table
       .walk_start_i    (walk_start[WalkSt]),
       .walk_number_i   (walk_number[WalkSt]),
       .tags_i          (tags),
-      .stale_i         (stale),
       .segment_i       (settled_segment_i),
       .take_job_i      (settled_take_job),
       .segment_cut_o   (segment_cut),
@@ -438,7 +439,7 @@ module bpdc_aligner_table
         OP_STEP: begin
           // Entry of this slot
           if (here) begin
-            if (step_settled || step_mode == WALK_STALE) begin
+            if (step_settled || step_mode != WALK_NORMAL) begin
               presence_we              = 1'b1;
               presence_wdata[t1_q.pos] = 1'b0;
               // The store takes -1 at most, so two holds go as two ops
@@ -458,7 +459,8 @@ module bpdc_aligner_table
           // Anchors of a draining stream, as the walk saw it at its start. A
           // job of the other kind issued before the stream was disabled may
           // still name one of them, so they stay until no such job is out.
-          if (!t1_q.job && jobs_idle_i[!step_settled]) begin
+          // A sweep keeps every anchor for the substitutes after a restart.
+          if (!t1_q.job && jobs_idle_i[!step_settled] && step_mode != WALK_SWEEP) begin
             anchors_we         = anchors.rt.valid || anchors.settled.valid;
             anchors_wdata      = '0;
             ref_valid_o[2]     = anchors.rt.valid;
@@ -598,6 +600,10 @@ module bpdc_aligner_table
       a_gap_limit,
       !(job_push_o && job_o.next_valid) || (job_o.anchor_valid && job_o.gap_pos != '0 && job_o.gap_pos < job_o.gap_len && 32'(job_o.gap_len) <= MaxGap),
       clk_i, rst_n_i)
+  `BPDC_ASSERT(a_sweep_no_job,
+               !(t1_valid_q && t1_q.kind == OP_STEP && t1_q.job) || step_mode != WALK_SWEEP, clk_i,
+               rst_n_i)
+  `BPDC_ASSERT(a_sweep_no_step, !sweep_walk || !step_valid[WalkSt], clk_i, rst_n_i)
   `BPDC_ASSERT(a_present_has_entry,
                !t1_valid_q || t1_q.kind != OP_STEP || !here || has_entries_o[t1_q.stream], clk_i,
                rst_n_i)

@@ -22,6 +22,7 @@ module bpdc_aligner_walks
     input logic [NUM_STREAMS-1:0] has_entries_i,
     input logic [NUM_STREAMS-1:0] has_anchor_i,
     input logic                   active_i,
+    input logic                   sweep_i,
     input logic                   ring_init_i,
     input logic [           15:0] ring_init_number_i,
 
@@ -59,9 +60,10 @@ module bpdc_aligner_walks
 
     // Ring positions
     output logic [RingSlots-1:0][15:0] tags_o,
-    output logic [RingSlots-1:0]       stale_o,
     output logic [RingSlots-1:0]       rt_done_o,
-    output logic                       ring_valid_o
+    output logic                       ring_valid_o,
+    output logic                       sweep_walk_o,
+    output logic                       ring_clear_o
 );
 
   // ===========================================================================
@@ -70,7 +72,6 @@ module bpdc_aligner_walks
 
   logic       [           15:0] tag_q          [RingSlots];
   logic       [  RingSlots-1:0] rt_done_q;
-  logic       [  RingSlots-1:0] stale_q;
   logic       [  RingSlots-1:0] used_q;
   logic                         ring_valid_q;
 
@@ -89,27 +90,64 @@ module bpdc_aligner_walks
   logic       [      RingW-1:0] start_pos      [        2];
   logic       [            1:0] walk_busy;
   logic       [NUM_STREAMS-1:0] visit_mask     [        2];
-  logic       [NUM_STREAMS-1:0] job_mask;
+  logic       [NUM_STREAMS-1:0] job_mask       [        2];
   logic       [            1:0] walk_finish;
+  logic                         sweep_q;
+  logic                         sweep_take;
+  logic       [      RingW-1:0] sweep_pos;
 
-  assign job_mask = stream_en_i;
+  // ===========================================================================
+  // Release sweep
+  // ===========================================================================
+
+  // While the aligner is off, every position that still holds records is
+  // released by a walk of the real-time walker over the streams with
+  // entries. The walk issues no jobs and keeps the anchors.
+  assign sweep_take = sweep_i && !ring_valid_q && (used_q != '0) && (wctl_q[WalkRt] == WCTL_IDLE)
+      && (wctl_q[WalkSt] == WCTL_IDLE);
+
+  always_comb begin
+    sweep_pos = '0;
+    for (int p = RingSlots - 1; p >= 0; p--) begin
+      if (used_q[p]) sweep_pos = RingW'(p);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      sweep_q <= 1'b0;
+    end else if (sweep_take) begin
+      sweep_q <= 1'b1;
+    end else if (walk_finish[WalkRt]) begin
+      sweep_q <= 1'b0;
+    end
+  end
 
   for (genvar k = 0; k < 2; k++) begin : g_walk
-    assign start_pos[k]    = walk_number_q[k][RingW-1:0];
+    logic sweep_walk;
+
+    assign sweep_walk      = (k == WalkRt) && sweep_q;
+    assign start_pos[k]    = sweep_walk ? sweep_pos : walk_number_q[k][RingW-1:0];
     assign walk_ready_o[k] = (wctl_q[k] == WCTL_IDLE);
 
     always_comb begin
       start_mode[k] = WALK_NORMAL;
-      if (stale_q[start_pos[k]] || tag_q[start_pos[k]] != walk_number_q[k]) begin
-        start_mode[k] = (!stale_q[start_pos[k]] && number_after(
-                         tag_q[start_pos[k]], walk_number_q[k])) ? WALK_SKIP : WALK_STALE;
+      if (sweep_walk) begin
+        start_mode[k] = WALK_SWEEP;
+      end else if (tag_q[start_pos[k]] != walk_number_q[k]) begin
+        start_mode[k] = number_after(tag_q[start_pos[k]], walk_number_q[k]) ? WALK_SKIP :
+            WALK_STALE;
       end
     end
 
     always_comb begin
       visit_mask[k] = stream_en_i | has_entries_i | has_anchor_i;
+      job_mask[k]   = stream_en_i;
       if (start_mode[k] == WALK_SKIP) begin
         visit_mask[k] = '0;
+      end else if (start_mode[k] == WALK_SWEEP) begin
+        visit_mask[k] = has_entries_i;
+        job_mask[k]   = '0;
       end
     end
 
@@ -120,7 +158,7 @@ module bpdc_aligner_walks
         .rst_n_i         (rst_n_i),
         .start_i         (walk_start[k]),
         .visit_mask_i    (visit_mask[k]),
-        .job_mask_i      (job_mask),
+        .job_mask_i      (job_mask[k]),
         .busy_o          (walk_busy[k]),
         .step_valid_o    (step_valid_o[k]),
         .step_ready_i    (step_ready_i[k]),
@@ -141,7 +179,9 @@ module bpdc_aligner_walks
       end else begin
         unique case (wctl_q[k])
           WCTL_IDLE: begin
-            if (walk_valid_i[k]) begin
+            if ((k == WalkRt) && sweep_take) begin
+              wctl_q[k] <= WCTL_DRAIN;
+            end else if (walk_valid_i[k]) begin
               wctl_q[k]        <= WCTL_DRAIN;
               walk_number_q[k] <= walk_number_i[k];
             end
@@ -186,38 +226,32 @@ module bpdc_aligner_walks
         tag_q[p] <= '0;
       end
       rt_done_q    <= '0;
-      stale_q      <= '0;
       used_q       <= '0;
       ring_valid_q <= 1'b0;
     end else begin
       if (!active_i && !ring_init_i) begin
         ring_valid_q <= 1'b0;
       end else if (ring_init_i) begin
-        // Positions that still hold records from before keep their tag and
-        // are released by their first close
+        // The sweep has emptied the ring, so every position takes its slot
         ring_valid_q <= 1'b1;
         for (int p = 0; p < RingSlots; p++) begin
-          if (used_q[p]) begin
-            stale_q[p] <= 1'b1;
-          end else begin
-            tag_q[p] <= {
-              ring_init_number_i[15:RingW] + ((p < 32'(ring_init_number_i[RingW-1:0]))
-                             ? 11'd1 : 11'd0),
-              RingW'(p)
-            };
-            rt_done_q[p] <= 1'b0;
-            stale_q[p] <= 1'b0;
-          end
+          tag_q[p] <= {
+            ring_init_number_i[15:RingW] + ((p < 32'(ring_init_number_i[RingW-1:0]))
+                           ? 11'd1 : 11'd0),
+            RingW'(p)
+          };
+          rt_done_q[p] <= 1'b0;
         end
       end
 
-      if (walk_start[WalkRt] && start_mode[WalkRt] != WALK_SKIP) begin
+      if (walk_start[WalkRt] && start_mode[WalkRt] != WALK_SKIP
+          && start_mode[WalkRt] != WALK_SWEEP) begin
         tag_q[start_pos[WalkRt]]     <= walk_number_q[WalkRt];
         rt_done_q[start_pos[WalkRt]] <= 1'b1;
-        stale_q[start_pos[WalkRt]]   <= 1'b0;
       end
 
-      if (walk_finish[WalkRt] && walk_mode_q[WalkRt] == WALK_STALE) begin
+      if (walk_finish[WalkRt] && (walk_mode_q[WalkRt] == WALK_STALE
+          || walk_mode_q[WalkRt] == WALK_SWEEP)) begin
         used_q[walk_pos_q[WalkRt]] <= 1'b0;
       end
 
@@ -225,7 +259,6 @@ module bpdc_aligner_walks
         used_q[walk_pos_q[WalkSt]]    <= 1'b0;
         tag_q[walk_pos_q[WalkSt]]     <= walk_number_q[WalkSt] + 16'(RingSlots);
         rt_done_q[walk_pos_q[WalkSt]] <= 1'b0;
-        stale_q[walk_pos_q[WalkSt]]   <= 1'b0;
       end
 
       if (arrival_place_i) begin
@@ -250,11 +283,17 @@ module bpdc_aligner_walks
     assign tags_o[p] = tag_q[p];
   end
 
-  assign walk_start_o   = walk_start;
+  // A sweep walk is no close, so it is not counted as one
+  assign walk_start_o[WalkRt] = walk_start[WalkRt] && !sweep_q;
+  assign walk_start_o[WalkSt] = walk_start[WalkSt];
   assign walk_rt_done_o = walk_rt_done_q;
-  assign stale_o        = stale_q;
-  assign rt_done_o      = rt_done_q;
-  assign ring_valid_o   = ring_valid_q;
+  assign rt_done_o = rt_done_q;
+  assign ring_valid_o = ring_valid_q;
+  assign sweep_walk_o = sweep_q;
+
+  // Nothing is left in the ring and no walk or placement is under way
+  assign ring_clear_o = (used_q == '0) && !ring_valid_q && (wctl_q[WalkRt] == WCTL_IDLE)
+      && (wctl_q[WalkSt] == WCTL_IDLE) && !t1_valid_i;
 
   // ===========================================================================
   // Checks
@@ -264,7 +303,12 @@ module bpdc_aligner_walks
                          walk_number_i[WalkRt], clk_i, rst_n_i)
   `BPDC_ASSERT_HANDSHAKE(a_walk_st_req, walk_valid_i[WalkSt], walk_ready_o[WalkSt],
                          walk_number_i[WalkSt], clk_i, rst_n_i)
+  `BPDC_ASSERT(a_sweep_alone, !sweep_take || walk_valid_i == '0, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_init_empty, !ring_init_i || used_q == '0, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_sweep_off, !sweep_q || !active_i, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_sweep_no_close, !(sweep_q && wctl_q[WalkSt] != WCTL_IDLE), clk_i, rst_n_i)
   `BPDC_COVER(c_stale_walk, walk_start[WalkRt] && start_mode[WalkRt] == WALK_STALE, clk_i, rst_n_i)
   `BPDC_COVER(c_skip_walk, walk_start[WalkRt] && start_mode[WalkRt] == WALK_SKIP, clk_i, rst_n_i)
+  `BPDC_COVER(c_sweep_walk, walk_start[WalkRt] && start_mode[WalkRt] == WALK_SWEEP, clk_i, rst_n_i)
 
 endmodule

@@ -40,6 +40,7 @@ module bpdc_ctrl_cfg
     input logic hrx_avail_i,
     input logic ets_avail_i,
     input logic htx_busy_i,
+    input logic align_sweep_i,
     input logic [NumDest-1:0] dest_sent_i,
 
     // Configuration
@@ -206,6 +207,9 @@ module bpdc_ctrl_cfg
       if (slot_shaping && glb_q.align_en) begin
         wr_ok_o = 1'b0;
       end
+      if (addr_i == RegCtrl && align_rise && align_sweep_i) begin
+        wr_ok_o = 1'b0;
+      end
     end
   end
 
@@ -241,8 +245,12 @@ module bpdc_ctrl_cfg
         RegBuild0: rdata_o = Build0;
         RegBuild1: rdata_o = Build1;
         RegCtrl: rdata_o = {28'd0, glb_q.hold_mode, glb_q.tx_en, glb_q.align_en, glb_q.clear_en};
-        RegStatus:
-        rdata_o = {27'd0, epoch_q.epoch_valid, phc_stepped_q, htx_busy_i, ets_avail_i, hrx_avail_i};
+        RegStatus: begin
+          rdata_o = {
+            27'd0, epoch_q.epoch_valid, phc_stepped_q, htx_busy_i, ets_avail_i, hrx_avail_i
+          };
+          rdata_o[StatusAlignSweep] = align_sweep_i;
+        end
         RegEpoch: rdata_o = epoch_q.epoch;
         RegEccInject: rdata_o = {12'd0, ecc_word_q, 14'd0, ecc_mode_q};
         RegMacLo: rdata_o = net_q.mac[31:0];
@@ -536,6 +544,7 @@ module bpdc_ctrl_cfg
   // Checks
   // ===========================================================================
 
+  `BPDC_ASSERT(a_enable_not_in_sweep, span_start_i |-> !$past(align_sweep_i), clk_i, rst_n_i)
   `BPDC_ASSERT(a_span_start_idle, span_start_i |-> span_state_q == SPAN_IDLE, clk_i, rst_n_i)
   `BPDC_ASSERT(a_span_bounded, 32'(span_count_q) <= SpanSteps, clk_i, rst_n_i)
   `BPDC_ASSERT(a_span_no_wrap, span_state_q != SPAN_RUN || span_acc_q[AccW-1-:2] != 2'b11, clk_i,

@@ -597,6 +597,7 @@ package bpdc_pkg;
   localparam logic [ApbAddrW-1:0] RegBuild1 = 16'h0008;
   localparam logic [ApbAddrW-1:0] RegCtrl = 16'h0010;
   localparam logic [ApbAddrW-1:0] RegStatus = 16'h0014;
+  localparam int unsigned StatusAlignSweep = 5;
   localparam logic [ApbAddrW-1:0] RegIrqStatus = 16'h0018;
   localparam logic [ApbAddrW-1:0] RegIrqEnable = 16'h001C;
   localparam logic [ApbAddrW-1:0] RegEpoch = 16'h0020;

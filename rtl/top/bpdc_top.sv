@@ -361,6 +361,7 @@ module bpdc_top
   logic          [NUM_STREAMS-1:0] stream_en;
   logic          [NUM_STREAMS-1:0] stream_tx_phase;
   logic          [NUM_STREAMS-1:0] stream_drained;
+  logic                            align_sweep;
   logic                            stream_reset_valid;
   logic          [    StreamW-1:0] stream_reset;
   logic                            resv_valid;
@@ -471,6 +472,7 @@ module bpdc_top
       .phc_i           (phc),
       .stream_en_i     (stream_en),
       .stream_drained_o(stream_drained),
+      .sweep_o         (align_sweep),
       .arr_valid_i     (arr_valid),
       .arr_ready_o     (arr_ready),
       .arr_i           (arr),
@@ -743,6 +745,7 @@ module bpdc_top
       .stream_en_o         (stream_en),
       .stream_tx_phase_o   (stream_tx_phase),
       .stream_drained_i    (stream_drained),
+      .align_sweep_i       (align_sweep),
       .stream_reset_valid_o(stream_reset_valid),
       .stream_reset_o      (stream_reset),
       .key_wr_valid_o      (key_wr_valid),

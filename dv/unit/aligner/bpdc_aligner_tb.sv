@@ -55,6 +55,7 @@ module bpdc_aligner_tb;
   bpdc_phc_t                         phc;
   logic             [NumStreams-1:0] stream_en;
   logic             [NumStreams-1:0] drained;
+  logic                              sweep;
   logic                              arr_valid;
   logic                              arr_ready;
   bpdc_arrival_t                     arr;
@@ -135,6 +136,7 @@ module bpdc_aligner_tb;
       .phc_i           (phc),
       .stream_en_i     (stream_en),
       .stream_drained_o(drained),
+      .sweep_o         (sweep),
       .arr_valid_i     (arr_valid),
       .arr_ready_o     (arr_ready),
       .arr_i           (arr),
@@ -912,6 +914,116 @@ module bpdc_aligner_tb;
     now.ns = 64'(longint'(now.ns) + delta);
   endtask
 
+  // Records of every model entry's hold count, anchors included
+  function automatic int unsigned anchor_holds(input int unsigned idx);
+    int unsigned n;
+    n = 0;
+    for (int s = 0; s < NumStreams; s++) begin
+      if (rt_anchor[s].valid && rt_anchor[s].index == idx) n++;
+      if (st_anchor[s].valid && st_anchor[s].index == idx) n++;
+    end
+    return n;
+  endfunction
+
+  // Stop with records in every ring position, sweep, and start again. The
+  // closes are held back while the PHC steps one period at a time, so each
+  // step reaches a position that the held settled closes leave open.
+  task automatic restart_sweep();
+    int unsigned     held_positions;
+    int unsigned     count;
+    int unsigned     sweep_cycles;
+    int unsigned     pool;
+    int unsigned     bad;
+    longint unsigned n;
+    bit              used           [32];
+    tb_time_t        at;
+
+    // Hold the closes just after a settled close, so that the oldest slot
+    // still open is a whole period from its horizon
+    do @(posedge clk); while (!(close_valid && close_ready && close_evt.settled));
+    @(negedge clk);
+    gate = 1'b0;
+    wait_walks();
+
+    // Slots whose settled close is still ahead, late ones included
+    at = phc_now();
+    n  = slot_of(at.ns);
+    for (longint unsigned m = n - 8; m <= n; m++) begin
+      if (slot_time(m).ns + Horizon > at.ns + Guard) send(1, slot_time(m).ns, 1'b0);
+    end
+    while (awaiting_count != 0) @(posedge clk);
+
+    held_positions = 0;
+    for (int step = 0; step < 40 && held_positions < 32; step++) begin
+      at = phc_now();
+      n++;
+      if (slot_time(n).ns > at.ns) phc_step(longint'(slot_time(n).ns) - longint'(at.ns));
+      run_cycles(40);
+      at = phc_now();
+      pool = free_pool.size();
+      count = (pool > 40) ? (pool - 40) / 34 : 0;
+      if (count > Enabled) count = Enabled;
+      for (int s = 0; s < count; s++) send(s, slot_time(n).ns, 1'b0);
+      while (awaiting_count != 0) @(posedge clk);
+      foreach (used[p]) used[p] = 1'b0;
+      foreach (entries[k]) used[(k>>10)%32] = 1'b1;
+      held_positions = 0;
+      foreach (used[p]) if (used[p]) held_positions++;
+    end
+    check(held_positions == 32, $sformatf("records held in %0d ring positions", held_positions));
+    count = entries.size();
+
+    // Every job completes, so the model's anchors are final. The closes
+    // held back keep the wheel busy, so wait_quiet cannot be used.
+    for (int idle = 0; idle < 300; idle++) begin
+      @(posedge clk);
+      if (job_valid || anc_valid || ref_valid || dones.size() != 0) idle = 0;
+    end
+
+    // Stop: the sweep starts with the first cycle of align_en at 0
+    @(negedge clk);
+    cfg_glb.align_en = 1'b0;
+    @(posedge clk);
+    #0;
+    check(sweep === 1'b1, "sweep flag not raised in the cycle of the stop");
+    sweep_cycles = 0;
+    while (sweep === 1'b1 && sweep_cycles < 200_000) begin
+      @(posedge clk);
+      sweep_cycles++;
+      // Records during the sweep are drained
+      if (sweep_cycles == 100) send(NumStreams - 1, phc_now().ns, 1'b0);
+    end
+    check(sweep === 1'b0, "sweep never ended");
+    while (awaiting_count != 0) @(posedge clk);
+    run_cycles(20);
+    $display("sweep of %0d records took %0d cycles", count, sweep_cycles);
+    check(sweep_cycles >= count && sweep_cycles <= 3 * count + 64 * 32, $sformatf(
+          "sweep of %0d records took %0d cycles", count, sweep_cycles));
+    entries.delete();
+
+    // Every reference of the ring is back once, the anchors keep theirs
+    bad  = 0;
+    pool = 0;
+    for (int i = 0; i < NumRecords; i++) begin
+      if (refs[i] != int'(anchor_holds(i))) bad++;
+      if (refs[i] == 0) pool++;
+    end
+    check(bad == 0, $sformatf(
+          "%0d records with counts other than their anchors' after the sweep", bad));
+    check(free_pool.size() == pool, $sformatf(
+          "%0d records free after the sweep, want %0d", free_pool.size(), pool));
+    check(!sweep && !ref_valid && !job_valid, "aligner busy after the sweep");
+
+    // Start again: the first lap is placed like any other
+    start_alignment();
+    @(negedge clk);
+    gate = 1'b1;
+    ring_futures = 0;
+    burst(16, 100);
+    check(ring_futures == 0, "a record of the first lap met a position held from before the stop");
+    check(want_cnt[CNT_AL_RECORDS] == seen_cnt[CNT_AL_RECORDS], "first lap records not placed");
+  endtask
+
   // ===========================================================================
   // Scenario
   // ===========================================================================
@@ -1032,6 +1144,10 @@ module bpdc_aligner_tb;
     phc_step(-64'sd2 * longint'(Period));
     run_cycles(50);
     burst(12, 40);
+    traffic(20, 60);
+
+    // Stop and start with records in every ring position
+    restart_sweep();
     traffic(20, 60);
 
     // Reset in mid-traffic, then start again

@@ -59,6 +59,7 @@ module bpdc_ctrl_tb
   logic                                 ets_pop;
   logic               [NUM_STREAMS-1:0] stream_en;
   logic               [NUM_STREAMS-1:0] stream_drained;
+  logic                                 align_sweep;
   logic                                 stream_reset_valid;
   logic               [    StreamW-1:0] stream_reset;
   logic                                 key_wr_valid;
@@ -118,6 +119,7 @@ module bpdc_ctrl_tb
       .ets_pop_o           (ets_pop),
       .stream_en_o         (stream_en),
       .stream_drained_i    (stream_drained),
+      .align_sweep_i       (align_sweep),
       .stream_reset_valid_o(stream_reset_valid),
       .stream_reset_o      (stream_reset),
       .key_wr_valid_o      (key_wr_valid),
@@ -479,13 +481,13 @@ module bpdc_ctrl_tb
   // Host transmit sink
   // ===========================================================================
 
-  byte unsigned tx_bytes     [$];
+  byte unsigned tx_bytes       [$];
   int unsigned  tx_frames;
-  int unsigned  tx_lengths   [$];
-  bit           tx_ptp       [$];
+  int unsigned  tx_lengths     [$];
+  bit           tx_ptp         [$];
   int unsigned  tx_current;
   // LENGTH as the beats carry it, or all ones when the beats of a frame differ
-  int unsigned  tx_carried   [$];
+  int unsigned  tx_carried     [$];
   int unsigned  tx_carried_now;
   bit           tx_carried_bad;
   int unsigned  tx_ready_pct;
@@ -1042,8 +1044,8 @@ module bpdc_ctrl_tb
     @(negedge clk);
     dest_sent = '0;
     for (int d = 0; d < NumDest; d++) begin
-      rd_check(RegDestBase + RegDestStride * 16'(d) + DestTxCount, 32'(pulses[d]),
-               $sformatf("DEST%0d_TX_COUNT", d));
+      rd_check(RegDestBase + RegDestStride * 16'(d) + DestTxCount, 32'(pulses[d]), $sformatf(
+               "DEST%0d_TX_COUNT", d));
     end
   endtask
 
@@ -1053,8 +1055,8 @@ module bpdc_ctrl_tb
     rd_check(RegEccInject, 32'h0, "ECC_INJECT at reset");
     wr(RegEccInject, 32'h000B_0002);
     rd_check(RegEccInject, 32'h000B_0002, "ECC_INJECT armed");
-    check(ecc_mode == 2'd2 && ecc_word == WordIdxW'(11),
-          $sformatf("ECC request %0d word %0d, expected 2 word 11", ecc_mode, ecc_word));
+    check(ecc_mode == 2'd2 && ecc_word == WordIdxW'(11), $sformatf(
+          "ECC request %0d word %0d, expected 2 word 11", ecc_mode, ecc_word));
     @(negedge clk);
     ecc_done = 1'b1;
     @(negedge clk);
@@ -1672,8 +1674,8 @@ module bpdc_ctrl_tb
   // or pop is checked, so a status read at the same offset tells whether the
   // check of a data read or pop saw the frame, and they must agree with it.
   task automatic hrx_race(input int unsigned length, input int unsigned delay, input bit write,
-                          input logic [15:0] addr, input logic [7:0] fill,
-                          output logic [31:0] data, output bit err);
+                          input logic [15:0] addr, input logic [7:0] fill, output logic [31:0] data,
+                          output bit err);
     fork
       begin
         hrx_frame(length, fill, 1'b1);
@@ -1809,6 +1811,46 @@ module bpdc_ctrl_tb
     check(!err && stream_en[3], "enable taken when drained in the check cycle");
     stream_drained[3] = 1'b1;
     wr(RegStreamCtrl, 32'h0, 1'b0, "drain edge cleanup");
+  endtask
+
+  // An aligner enable while the aligner still sweeps its ring
+  task automatic case_align_sweep();
+    logic [31:0] unused;
+    logic [31:0] status;
+    bit          err;
+    bit          ok;
+    wr(RegHorizon, 32'd40_000_000);
+    wr(RegFuture, 32'd20_000_000);
+    wr(RegSlotPeriod, 32'd20_000_000);
+    ok = align_allowed(3, streams_on_model);
+    $display("sweep case: %0d streams on, enable %s", streams_on_model, ok ? "allowed" : "refused");
+
+    align_sweep = 1'b1;
+    rd(RegStatus, status);
+    check(status[5], "STATUS.ALIGN_SWEEP during the sweep");
+    wr(RegCtrl, 32'h2, 1'b1, "enable during the sweep");
+    check(!cfg_glb.align_en, "ALIGN_EN set by a refused enable");
+    rd_check(RegCtrl, 32'h0, "CTRL after the refused enable");
+    wr(RegCtrl, 32'h5, 1'b0, "other CTRL bits during the sweep");
+    rd_check(RegCtrl, 32'h5, "CTRL bits other than ALIGN_EN");
+    wr(RegSlotPeriod, 32'd10_000_000, 1'b0, "slot period during the sweep");
+
+    // Sweep still running in the check cycle, over in the completing cycle
+    fork
+      apb(1'b1, RegCtrl, 32'h2, 4'hF, unused, err);
+      begin
+        repeat (3) @(negedge clk);
+        align_sweep = 1'b0;
+      end
+    join
+    check(err && !cfg_glb.align_en, "enable refused when the sweep ran in the check cycle");
+
+    rd(RegStatus, status);
+    check(!status[5], "STATUS.ALIGN_SWEEP after the sweep");
+    wr(RegCtrl, 32'h2, !ok, "enable after the sweep");
+    check(cfg_glb.align_en == ok, "ALIGN_EN after the sweep");
+    wr(RegCtrl, 32'h0, 1'b0, "disable");
+    wr(RegSlotPeriod, 32'd20_000_000);
   endtask
 
   // Unaligned and unlisted addresses in every decoded region
@@ -2041,6 +2083,7 @@ module bpdc_ctrl_tb
     case_hrx_race();
     case_counter_wrap();
     case_drain_edge();
+    case_align_sweep();
     case_unaligned();
     case_ets_pop_next();
     case_ets_pop_race();
@@ -2072,6 +2115,7 @@ module bpdc_ctrl_tb
     pps_cap_valid    = 1'b0;
     pps_cap          = '0;
     stream_drained   = '1;
+    align_sweep      = 1'b0;
     hrx_valid        = 1'b0;
     hrx_beat         = '0;
     cnt_evt          = '0;
