@@ -402,6 +402,28 @@ there, each fixed in the design or listed in the known issues.
      - The assertion holds the close only while the wheel stays enabled
      - test-timer_wheel (alignment stopped while a close waits), top-cover_tx_rt_overrun
 
+Review of the restart, storage and control-queue changes
+========================================================
+
+The changes to restart, storage and the control queues were reviewed by
+working cases through the plan in the same way. The finding on restart is
+given below.
+
+.. list-table:: Findings on the restart change
+   :header-rows: 1
+   :widths: 6 8 30 30 26
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - DR-15
+     - high
+     - A release sweep run at the enable costs up to 15,360 count updates (about 32 µs), while a record accepted just before the enable reaches the aligner about 93 cycles later. If its ring position is not yet swept, the old present bit makes it a duplicate and the old record goes out with code none
+     - The sweep runs when ALIGN_EN is cleared, one ring entry per cycle, and keeps the anchors. STATUS.ALIGN_SWEEP shows it, and an enable while it is set completes with PSLVERR, so the first lap after a restart finds an empty ring
+     - test-aligner (stop with records in every ring position, every count back to its anchors' holds, first lap placed), test-ctrl (enable refused during the sweep and at its last cycle), top-align_restart, top-stale_close
+
 Model counterexamples
 =====================
 

@@ -45,7 +45,8 @@ The registers below identify the build and hold the global mode bits.
    0x0010   CTRL         RW      0x0000_0000   [0] CLEAR_EN, [1] ALIGN_EN, [2] TX_EN,
                                                [3] HOLD_MODE
    0x0014   STATUS       RO,     0x0000_0000   [0] HRX_AVAIL, [1] ETS_AVAIL, [2] HTX_BUSY,
-                         W1C                   [3] PHC_STEP (W1C), [4] EPOCH_VALID
+                         W1C                   [3] PHC_STEP (W1C), [4] EPOCH_VALID,
+                                               [5] ALIGN_SWEEP
    0x0018   IRQ_STATUS   W1C     0x0000_0000   [7:0] one bit per interrupt source
    0x001C   IRQ_ENABLE   RW      0x0000_0000   [7:0] one enable per interrupt source
    0x0020   EPOCH        RW      0x0000_0000   [31:0] transmit epoch
@@ -65,6 +66,14 @@ transmit queue holds words or frames not yet sent. PHC_STEP is set by every
 step of the PHC and is cleared by writing 1. EPOCH_VALID is set by the first
 write to EPOCH after reset. A write to EPOCH also gives the transmit
 transport a one-cycle ``epoch_wr`` pulse.
+
+ALIGN_SWEEP is set from the cycle after a write that clears ALIGN_EN until
+the aligner has released every record still held in its slot ring. The
+sweep starts once the closes taken before the stop have been issued, and
+takes up to about 36 µs at 512 streams. A write that sets ALIGN_EN while
+ALIGN_SWEEP is 1 completes with PSLVERR and changes nothing. Software polls
+STATUS before it enables the aligner again. Slot registers can be written
+during the sweep.
 
 ECC_INJECT corrupts the next record written into the record store, for
 software tests of the SECDED check and of poison handling. MODE 1 inverts
@@ -419,4 +428,6 @@ event meet on one register in the same cycle.
                                            cycle is removed
    Stream enable while the aligner         The enable is refused if the stream was not
    reports the stream draining             drained in the first access cycle
+   ALIGN_EN set while the sweep ends       The write is refused if ALIGN_SWEEP was set
+                                           in the first access cycle
    ======================================  ============================================

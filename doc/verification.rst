@@ -221,8 +221,8 @@ The readings are listed below.
    Direction field of the nonce    The 16-bit field holds 1 for the block's packets
    Anchors when ALIGN_EN falls     Kept, since only the events of the holder table
                                    release them
-   Slot entries when ALIGN_EN      Released. Tests let every slot pass its horizon
-   falls                           before a restart, so no stale entry is left
+   Slot entries when ALIGN_EN      Released, as the sweep at the stop releases
+   falls                           them before an enable is taken
    Sequence of a copy with no key  Taken and skipped, so tests of that case compare
                                    sequences only for increase
    ==============================  ==================================================
@@ -654,7 +654,7 @@ the store can be filled within the configuration rules.
                        with no idle beat, cuts counted as bad frames
    rt_far_deadline     Real-time deadline of 7.5 periods, missing records      passes
    stale_close         First real-time close after a restart on a ring         passes
-                       position that still holds records from before it
+                       position that held records before the stop
    close_backlog       One stream: PHC step of four periods just after a       passes
                        record is placed, then one of 32 periods, each
                        tracker restarting at the slot of the timer wheel

@@ -32,6 +32,7 @@ The unit's ports are listed below. Every port runs on the core clock.
    phc_i                               in         PHC seconds, ns and fraction
    stream_en_i                         in         One enable bit per stream
    stream_drained_o                    out        Stream is disabled and holds nothing
+   sweep_o                             out        Ring not yet released after a stop
    arr_valid_i, arr_i                  in         Record written to the store (bpdc_arrival_t)
    arr_ready_o                         out        Arrival taken
    ref_valid_o, ref_o                  out        Reference operation (bpdc_ref_op_t)
@@ -122,8 +123,7 @@ applies in the table below decides the outcome.
    Stream not enabled, or alignment off or starting          Dropped      -1     CNT_AL_DRAIN_DROP
    ns field of 10^9 or more, or T - PHC > future_ns          Dropped      -1     CNT_AL_FUTURE
    PHC - slot time >= horizon_ns                             Dropped      -1     CNT_AL_PAST
-   Position under a settled close or a stale release         Dropped      -1     CNT_AL_PAST
-   Position holds stale records from before a restart        Dropped      -1     CNT_AL_FUTURE
+   Position under a settled or a releasing close             Dropped      -1     CNT_AL_PAST
    Position serves a later slot                              Dropped      -1     CNT_AL_PAST
    Position serves an earlier slot                           Dropped      -1     CNT_AL_FUTURE
    Entry of this stream and slot already present             Dropped      -1     CNT_AL_DUPLICATE
@@ -141,36 +141,6 @@ takes effect in the aligner one cycle after it reaches the port.
 While align_en is 0, arr_ready_o is high and all records are dropped as
 draining. From the rise of align_en until the start slot is known (about 35
 cycles), arr_ready_o is low.
-
-Clearing align_en stops the closes. Records already in the ring keep their
-holds, and the anchors are kept. When align_en rises again, a ring position
-that still holds records placed before the stop is stale and keeps its old
-tag. The other positions take the tags of the 32 slots from the new start
-slot. The anchors stay in place, so the first substitutes after a restart
-can come from records held before it.
-
-A stale position is freed by the real-time close of the first slot from the
-start slot that maps to it. That close runs as a stale walk. The walk
-releases the old records, sends every enabled stream a real-time job with
-present clear, and retags the position to the slot with its real-time close
-taken. The slot's real-time output is therefore all substitutes. An
-arrival that passes the time checks of the arrival outcomes table is
-handled as below when its position is stale, whatever slot it carries.
-
-.. table:: Arrivals for a stale position
-
-   ========================================  ===========  ==============
-   Time of arrival                           Outcome      Counter
-   ========================================  ===========  ==============
-   Before the stale walk starts              Dropped      CNT_AL_FUTURE
-   While the stale walk runs                 Dropped      CNT_AL_PAST
-   After the stale walk, for the same slot   Placed late  CNT_AL_LATE
-   ========================================  ===========  ==============
-
-A record placed late after the stale walk reaches the settled output only,
-and the settled close of the slot runs as usual. Note that the records of a
-slot on a stale position are dropped even when they arrive well ahead of
-its real-time deadline.
 
 Closing
 ~~~~~~~
@@ -309,7 +279,9 @@ an older slot. The close then releases all entries of that position (both
 holds of an entry whose real-time close never came) and sends all jobs as
 missing. A settled close in this case still looks for a later end. A close
 whose position already serves a later slot is counted and does nothing
-else. CNT_AL_RT_CLOSE and CNT_AL_ST_CLOSE count the closes taken.
+else. Records for a position that arrive while such a releasing close
+walks are dropped as past. CNT_AL_RT_CLOSE and CNT_AL_ST_CLOSE count the
+closes taken.
 
 Records at a close
 ~~~~~~~~~~~~~~~~~~
@@ -366,11 +338,13 @@ operations keep the count equal to the number of holders listed below.
    ==================  =================================  ==========================================
    Holder              Taken                              Released
    ==================  =================================  ==========================================
-   Real-time slot      Placement on time (+1)             Completion of its real-time job, or a
-                                                          close that sends no job for the entry
-   Settled slot        Arrival (the store's initial 1)    Completion of its settled job, or a
+   Real-time slot      Placement on time (+1)             Completion of its real-time job, a
+                                                          close that sends no job for the entry,
+                                                          or the sweep after a stop
+   Settled slot        Arrival (the store's initial 1)    Completion of its settled job, a
                                                           settled close that sends no job for the
-                                                          entry (draining or stale)
+                                                          entry (draining or after a clock step),
+                                                          or the sweep after a stop
    Real-time anchor    Clean real-time completion         Next clean real-time completion, or a
                        (from the slot)                    close that visits the stream while it
                                                           drains
@@ -402,6 +376,40 @@ keeps the anchors for a later close. stream_drained_o is high when the stream is
 its bitmap is empty and it has no anchor. The register file refuses to
 enable a stream again until then. A completion that arrives for a stream
 after it was disabled releases the record and does not move the anchor.
+
+Stop and restart
+~~~~~~~~~~~~~~~~
+
+Clearing align_en stops the closes, and the aligner then releases every ring
+entry that still holds a record. This release sweep starts once the closes
+taken before the stop have walked, which can wait for the completions of
+earlier jobs. It takes one ring position at a time, lowest first, and visits
+the streams that hold entries in stream index order, one stream per cycle.
+A visit to a stream that holds a record there clears its presence bit and
+releases its slot holds: two for a record placed on time whose real-time
+close was not taken, one for any other. No job is issued and no close is
+counted. The cost is one cycle per visited stream and per held position,
+one per 64-stream group and about 14 per position, so at 512 streams with
+every entry held the sweep takes about 17,000 cycles (36 us). That figure is
+computed from these costs. ``make test-aligner`` logs the length of every
+sweep it runs, for example 850 cycles for 388 records of 12 streams.
+
+The anchors are kept, so the first substitutes after a restart can come from
+records held before the stop. They are released later by the rules of the
+holder table.
+
+sweep_o is high from the first cycle in which align_en reads 0 until the
+sweep has ended, no close is waiting and no arrival placed before the stop
+is still in the table pipeline. The register file refuses an enable while
+sweep_o is high. Records that arrive meanwhile are dropped as draining.
+When align_en rises again the ring is empty, every position takes the tag of
+its slot from the new start slot, and the records of the first lap are
+placed like any others.
+
+The sweep runs at the stop rather than at the enable. A record accepted
+just before an enable reaches the table within about 100 cycles, long
+before a sweep of the whole ring would end, and it would find the present
+bit of a record from before the stop and be dropped as a duplicate.
 
 Events
 ~~~~~~
@@ -452,7 +460,9 @@ runs are listed below.
    16 streams, 50 per second, two      On-time, late, duplicate, future, past, bad-ns and
    seeds                               draining records, a stream drained and enabled
                                        again, forward steps of 3 and 100 slots, a
-                                       backward step of 2 slots, a core reset in
+                                       backward step of 2 slots, a stop with records
+                                       in every ring position and a restart, a core
+                                       reset in
                                        mid-traffic with an arrival in the first cycle
                                        after it, wind-down to zero holds
    4 and 512 streams                   The same at the ends of NUM_STREAMS
@@ -467,7 +477,10 @@ runs are listed below.
 Each run checks the delta of every arrival's operation, every job of both
 kinds against the model's (present, late, off-nominal, anchor, later end,
 gap_pos, gap_len and frame_records), that the jobs from first to last number
-exactly frame_records, that a real-time frame starts inside a settled frame
+exactly frame_records, that sweep_o rises in the cycle of a stop and that
+the sweep leaves every record with exactly the holds of its anchors, that no
+record of the first lap after a restart is dropped for its ring position,
+that a real-time frame starts inside a settled frame
 only after a whole number of settled segments, that no operation or job
 names a free record and no count goes negative, that every record is free
 at the end, that some settled job had a later end, and every counter

@@ -39,6 +39,7 @@ CTRL_CLEAR = 0x1
 CTRL_ALIGN = 0x2
 CTRL_TX = 0x4
 CTRL_HOLD = 0x8
+STATUS_ALIGN_SWEEP = 0x20
 
 PHC_SNAPSHOT = 0x1
 PHC_SET = 0x2
@@ -66,6 +67,7 @@ class Bench:
         self.env = env
         self.model = env.model
         self.bridge = env.bridge
+        self.stopped = False
         self.rate = rate
         self.base_ns = base_ns
         self.deadline_ns = deadline_ns
@@ -240,6 +242,8 @@ class Bench:
         """CTRL write. An aligner enable is placed away from any deadline, so
         the start slot of the block and of the model is the same."""
         clear = self.clear if clear is None else clear
+        if align and not self.model.align_en and expect_err is None and self.stopped:
+            self.wait_sweep()
         if align and not self.model.align_en:
             mapping = self.mapping()
             now = self.now_ns()
@@ -256,7 +260,19 @@ class Bench:
         err = self.env.write(Reg.CTRL, value, expect_err=expect_err)
         if align and not was_on and self.model.align_en:
             self.model.start_alignment(self.phc.at(self.bridge.cycle_of_last_access))
+            self.stopped = False
+        if was_on and not align:
+            self.stopped = True
         return err
+
+    def wait_sweep(self, limit=200):
+        """Poll STATUS until the aligner has released its ring after a
+        stop, as software must before it sets ALIGN_EN again."""
+        for _ in range(limit):
+            if not self.env.read(Reg.STATUS)[0] & STATUS_ALIGN_SWEEP:
+                return True
+            self.env.wait(32)
+        return self.env.check(False, "STATUS.ALIGN_SWEEP still set after a stop")
 
     def bring_up(self, epoch=0x10, **station_args):
         self.network()

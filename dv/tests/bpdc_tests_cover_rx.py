@@ -265,12 +265,10 @@ def test_rt_far_deadline(env):
 def test_stale_close(env):
     """ALIGN_EN cleared while two slots still hold records for their
     settled close, the PHC moved ahead by a whole ring while it is off,
-    then set again, so the first real-time close of the restart lands on a
-    position that still holds records from before it. Those records are
-    released, the first slots get substitutes from the anchors, and the
-    block runs on. Records are sent only for slots whose positions were not
-    stale, because a stale position drops arrivals until the real-time
-    close of its slot."""
+    then set again once STATUS.ALIGN_SWEEP has cleared, so the first
+    real-time close of the restart lands on a position that held records
+    before the stop. The sweep has released them, the first slots get
+    substitutes from the anchors, and the block runs on."""
     bench = Bench(env)
     bench.bring_up()
     mapping = bench.mapping()
@@ -288,7 +286,7 @@ def test_stale_close(env):
     bench.control()
     start = bench.first_slot()
     env.expect_eq(start % bm.RING_SLOTS, (first + 1) % bm.RING_SLOTS,
-                  "start slot on a stale position")
+                  "start slot on a position that held records")
     for slot in range(start + 2, start + 5):
         bench.send_slot(slot)
     bench.end_slot(start + 5)
