@@ -138,7 +138,7 @@ TOP_PLUSARGS = +test=$(1) +peer=$(TOP_PEER) +pcap=$(2)/$(1).pcap +seed=$(TOP_SEE
 # Targets
 # -----------------------------------------------------------------------------
 
-.PHONY: test-top test-top-long test-top-ends
+.PHONY: test-top test-top-long test-top-ends test-top-x
 
 # Each log ends with the test's own result line and the exit status; the
 # summary judges them, so a failing test does not stop the others.
@@ -152,6 +152,22 @@ top-%:
 	@echo "top $*"
 	@$(call sim_run_rand,$(TOP_SOURCES) $(TOP_PARAMS) $(call TOP_PLUSARGS,$*,$(TOP_BUILD)),bpdc_tb,$(TOP_SEED),bpdc_top) \
 	  > $(TOP_BUILD)/top-$*.log 2>&1; echo "exit $$?" >> $(TOP_BUILD)/top-$*.log
+
+# From X: the same cases in four states with no random start, so a reset
+# that leaves a control flop unknown fires the assertions
+TOP_X_CASES := bringup reset_core
+
+top-x-%:
+	@mkdir -p $(TOP_BUILD)/x
+	@echo "top $* from X"
+	@$(call sim_run,$(TOP_SOURCES) $(TOP_PARAMS) $(call TOP_PLUSARGS,$*,$(TOP_BUILD)/x),bpdc_tb,$(TOP_SEED)) \
+	  > $(TOP_BUILD)/top-x-$*.log 2>&1; echo "exit $$?" >> $(TOP_BUILD)/top-x-$*.log
+
+test-top-x: $(addprefix top-x-,$(TOP_X_CASES))
+	@mkdir -p $(RESULTS)
+	@$(PYTHON) scripts/summarize.py $(TOP_BUILD) $(addprefix top-x-,$(TOP_X_CASES)) \
+	  > $(RESULTS)/test-top-x.log 2>&1; echo "exit $$?" >> $(RESULTS)/test-top-x.log
+	@cat $(RESULTS)/test-top-x.log
 
 test-top: top-model $(addprefix top-,$(TOP_CASES))
 	@mkdir -p $(RESULTS)
@@ -242,6 +258,6 @@ test-line-rate-long: top-line_rate_long
 	@grep -h 'line_rate_long\]' $(TOP_BUILD)/top-line_rate_long.log || true
 	@cat $(RESULTS)/test-line-rate-long.log
 
-TOP_TESTS += test-top test-top-ends
+TOP_TESTS += test-top test-top-ends test-top-x
 
 include dv/tb/verilator.mk

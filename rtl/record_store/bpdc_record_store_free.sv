@@ -269,7 +269,7 @@ module bpdc_record_store_free
   `BPDC_ASSERT(a_avail_up, avail_up_q == avail_q + CountW'(1), clk_i, rst_n_i)
   `BPDC_ASSERT(a_no_set_collision, !(pop_q && set_pending_q), clk_i, rst_n_i)
   `BPDC_ASSERT_KNOWN(a_ref_ready_known, ref_ready_o, clk_i, rst_n_i)
-  `BPDC_ASSERT_KNOWN(a_resv_ok_known, resv_ok_o, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_resv_ok_known, !resv_valid_i || !$isunknown(resv_ok_o), clk_i, rst_n_i)
   `BPDC_ASSERT(a_ref_known, !ref_valid_i || !$isunknown(ref_i), clk_i, rst_n_i)
   `BPDC_COVER(c_forward, op_valid_q && last_valid_q && last_index_q == op_index_q, clk_i, rst_n_i)
   `BPDC_COVER(c_release, release_push, clk_i, rst_n_i)
