@@ -86,7 +86,7 @@ pnr:
 # -----------------------------------------------------------------------------
 
 PNR_GATE_OUT   = $(PNR_OUT)/top
-PNR_GATE_TESTS ?= bringup reset_core
+PNR_GATE_TESTS ?= bringup reset_core reset_mac settled_frames
 PNR_GATE_SEED  ?= 1
 PNR_GATE_PARAMS := $(addprefix -G,$(PNR_SIZES))
 
