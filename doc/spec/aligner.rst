@@ -103,7 +103,12 @@ reset.
 
 When alignment starts, the aligner and the timer wheel both take the first
 slot whose real-time deadline is still ahead of the PHC, n0. The tags are
-set to the 32 slots from n0. A settled close of slot k retags its position
+set to the 32 slots from n0. The aligner reads the slot registers a cycle after
+the timer wheel, so an enable while both slot mappers derive after a change
+of those registers starts the aligner one cycle later. If a real-time
+deadline falls in that cycle, the wheel's first real-time close is one slot
+before n0. Its position then serves a later slot, so the close is counted
+and skipped, and no frame is sent for that slot. A settled close of slot k retags its position
 to k + 32. A record is accepted only for the slot that its position serves,
 which is always less than 32 slots above the oldest slot not yet closed by
 its settled close. A record for a later slot is never placed over an older
@@ -461,8 +466,10 @@ runs are listed below.
    seeds                               draining records, a stream drained and enabled
                                        again, forward steps of 3 and 100 slots, a
                                        backward step of 2 slots, a stop with records
-                                       in every ring position and a restart, a core
-                                       reset in
+                                       in every ring position and a restart, an
+                                       enable while the slot mappers derive whose
+                                       start falls one slot after the timer
+                                       wheel's, a core reset in
                                        mid-traffic with an arrival in the first cycle
                                        after it, wind-down to zero holds
    4 and 512 streams                   The same at the ends of NUM_STREAMS

@@ -378,6 +378,7 @@ module bpdc_aligner_tb;
   int unsigned     frame_size    [2];
   int unsigned     rt_closes;
   int unsigned     st_closes;
+  int unsigned     rt_skips;
   bit              anc_busy;
 
   always @(posedge clk) begin
@@ -624,7 +625,10 @@ module bpdc_aligner_tb;
       rt_closes++;
       want_cnt[CNT_AL_RT_CLOSE]++;
     end
-    if (skip) return;
+    if (skip) begin
+      if (!c.settled) rt_skips++;
+      return;
+    end
     job_slot[k] = n;
     last_stream = NumStreams;
     enabled     = 0;
@@ -914,6 +918,101 @@ module bpdc_aligner_tb;
     now.ns = 64'(longint'(now.ns) + delta);
   endtask
 
+  // PHC m cycles after a PHC value, as the clock process advances it
+  function automatic tb_time_t phc_after(input tb_time_t t, input int unsigned m);
+    tb_time_t r;
+    r = t;
+    repeat (m) begin
+      r.frac = r.frac + 64'h1555_5555;
+      r.ns   = r.ns + 2 + (r.frac >> 32);
+      r.frac = r.frac & 64'hFFFF_FFFF;
+    end
+    return r;
+  endfunction
+
+  // Stop the aligner with every job complete and wait for its sweep
+  task automatic stop_and_sweep();
+    @(negedge clk);
+    gate = 1'b0;
+    wait_walks();
+    for (int idle = 0; idle < 300; idle++) begin
+      @(posedge clk);
+      if (job_valid || anc_valid || ref_valid || dones.size() != 0) idle = 0;
+    end
+    @(negedge clk);
+    cfg_glb.align_en = 1'b0;
+    for (int i = 0; i < 100_000 && sweep !== 1'b0; i++) @(posedge clk);
+    check(sweep === 1'b0, "sweep never ended");
+    run_cycles(20);
+  endtask
+
+  // Glitch the reciprocal so that both slot mappers derive again, and
+  // return the negedges until the timer wheel's mapper is ready
+  task automatic glitch_recip(input bit enable, output int unsigned settle);
+    @(negedge clk);
+    cfg_slot.recip = cfg_slot.recip + 32'd1;
+    @(negedge clk);
+    cfg_slot.recip = cfg_slot.recip - 32'd1;
+    if (enable) cfg_glb.align_en = 1'b1;
+    settle = 1;
+    while (u_wheel.map_ready !== 1'b1) begin
+      @(negedge clk);
+      settle++;
+    end
+  endtask
+
+  // The aligner takes the slot registers a cycle after the timer wheel, so
+  // an enable while both mappers derive starts it a cycle later. With a
+  // real-time deadline inside that cycle, the wheel's first real-time close
+  // is one slot before the aligner's ring, and its walk is skipped.
+  task automatic late_start();
+    int unsigned     settle;
+    int unsigned     unused;
+    int unsigned     skips;
+    longint unsigned n;
+    longint unsigned first;
+    tb_time_t        deadline;
+    tb_time_t        wheel_phc;
+    tb_time_t        aligner_phc;
+    tb_time_t        at;
+
+    stop_and_sweep();
+    glitch_recip(1'b0, settle);
+    run_cycles(100);
+
+    // Glitch so that the wheel samples the PHC just before a deadline and
+    // the aligner the cycle after it. At a posedge, now holds the PHC of the
+    // next negedge, where the glitch starts.
+    at = phc_now();
+    n = slot_of(at.ns) + 1;
+    deadline = '{slot_time(n).ns + Deadline, slot_time(n).frac};
+    while (1) begin
+      @(posedge clk);
+      wheel_phc   = phc_after(now, settle);
+      aligner_phc = phc_after(now, settle + 1);
+      if (time_ge(aligner_phc, deadline)) begin
+        if (!time_ge(wheel_phc, deadline)) break;
+        n++;
+        deadline = '{slot_time(n).ns + Deadline, slot_time(n).frac};
+      end
+    end
+    skips = rt_skips;
+    glitch_recip(1'b1, unused);
+    check(unused == settle, $sformatf("mappers settled after %0d cycles, before %0d", unused, settle
+          ));
+
+    // The aligner starts from the PHC of the next cycle
+    first = slot_of(aligner_phc.ns - Deadline);
+    if (time_ge(aligner_phc, '{slot_time(first).ns + Deadline, slot_time(first).frac})) first++;
+    check(first == n + 1, $sformatf("aligner start slot %0d, want %0d", first, n + 1));
+    ring_start(first);
+    @(negedge clk);
+    gate = 1'b1;
+    run_cycles(200);
+    traffic(6, 70);
+    check(rt_skips > skips, "no real-time close skipped after the late start");
+  endtask
+
   // Records of every model entry's hold count, anchors included
   function automatic int unsigned anchor_holds(input int unsigned idx);
     int unsigned n;
@@ -1045,6 +1144,7 @@ module bpdc_aligner_tb;
     jobs_seen        = 0;
     rt_closes        = 0;
     st_closes        = 0;
+    rt_skips         = 0;
     gate             = 1'b1;
     release_walks    = 1'b0;
     arr_valid        = 1'b0;
@@ -1149,6 +1249,10 @@ module bpdc_aligner_tb;
     // Stop and start with records in every ring position
     restart_sweep();
     traffic(20, 60);
+
+    // Enable while the slot mappers derive, one cycle before a deadline
+    late_start();
+    traffic(10, 60);
 
     // Reset in mid-traffic, then start again
     fork
