@@ -41,7 +41,10 @@ PSLVERR and changes nothing, SLOT_SPAN included.
    Write                            Refused when
    ===============================  ============================================
    CTRL with ALIGN_EN from 0 to 1   span ≥ 32, span ≥ WINDOW, or
-                                    STREAMS_ON × (span + 2) > NUM_RECORDS
+                                    STREAMS_ON × (span + 2) > NUM_RECORDS, or
+                                    the aligner reports its sweep
+                                    (STATUS.ALIGN_SWEEP) in the first access
+                                    cycle
    Slot-shaping register            CTRL.ALIGN_EN is 1
    STREAM_CTRL enable               the stream has not drained, or ALIGN_EN is 1
                                     and (STREAMS_ON + 1) × (SLOT_SPAN + 2) >
