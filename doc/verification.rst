@@ -1047,8 +1047,8 @@ and seed 1 (``coverage-units``). Their cover points count towards the cover
 point check, so a point is reached when a top-level test or a listed unit
 testbench reaches it. Their line and branch points are not merged, and the
 line and branch figures below are those of the top-level tests alone. The
-transmit transport, timer wheel, receive parser, transmit abort and crypto
-unit testbenches are on the list. A unit joins it when its ``unit.mk`` names
+transmit transport, timer wheel, receive parser, transmit abort, crypto and
+aligner unit testbenches are on the list. A unit joins it when its ``unit.mk`` names
 its sources and top in ``UNIT_COV_SRCS_<unit>`` and ``UNIT_COV_TOP_<unit>``,
 and the plusargs of its run in ``UNIT_COV_ARGS_<unit>`` (the crypto
 testbench reads its cipher case file from ``+cases``).

@@ -62,3 +62,7 @@ test-aligner:
 	echo "exit $$status" >> $(RESULTS)/test-aligner.log; \
 	cat $(RESULTS)/test-aligner.log; \
 	exit $$status
+
+# Coverage run of the aligner testbench at its default parameters
+UNIT_COV_SRCS_aligner := +incdir+rtl/common $(subst $(ALIGNER_ROOT)/,,$(filter %.sv,$(ALIGNER_FULL)))
+UNIT_COV_TOP_aligner  := bpdc_aligner_tb
