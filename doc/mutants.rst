@@ -41,7 +41,7 @@ The table lists every drawn mutant and its last result.
    20, "time", "rtl/time/bpdc_time_phc.sv:232", "carry_up_q <= 1'b0;", "carry_up_q <= 1'b1;", "test-time", "killed"
    21, "rx_parser", "rtl/rx_parser/bpdc_rx_csum.sv:110", "udp_acc_a_q <= (pair_first_q ? '0 : udp_acc_a_q) + AccW'(udp_pair_a_q);", "udp_acc_a_q <= (pair_first_q ? '0 : udp_acc_a_q) - AccW'(udp_pair_a_q);", "test-rx_parser", "killed"
    22, "aligner", "rtl/aligner/bpdc_aligner_horizon.sv:83", "p1_high_gt_q <= phc_i.sec[SecW-1:32] > in_sec_i[SecW-1:32];", "p1_high_gt_q <= phc_i.sec[SecW-1:32] >= in_sec_i[SecW-1:32];", "test-aligner", "killed"
-   23, "tx_path", "rtl/tx_path/bpdc_tx_mac_side.sv:223", "frame_end_q <= 1'b0;", "frame_end_q <= 1'b1;", "test-tx_path", "waived: frame_end_q differs only in the first cycle after reset, when end_beat_q is 0, so no stamp can be valid. The equivalence checker starts both copies from any state rather than from reset, so no proof was run"
+   23, "tx_path", "rtl/tx_path/bpdc_tx_mac_side.sv:224", "frame_end_q <= 1'b0;", "frame_end_q <= 1'b1;", "test-tx_path", "waived: frame_end_q differs only in the first cycle after reset, when end_beat_q is 0, so no stamp can be valid. The equivalence checker starts both copies from any state rather than from reset, so no proof was run"
    24, "ctrl", "rtl/ctrl/bpdc_ctrl_host_rx.sv:138", "ptp: in_beat_q.sop ? (in_beat_q.hclass == HCLASS_PTP) : ptp_q,", "ptp: in_beat_q.sop ? (in_beat_q.hclass != HCLASS_PTP) : ptp_q,", "test-ctrl", "killed"
    25, "rx_transport", "rtl/rx_transport/bpdc_rxt_rules.sv:64", "assign behind_in  = behind_i < 32'(WINDOW);", "assign behind_in  = behind_i <= 32'(WINDOW);", "test-rx_transport", "killed"
    26, "rx_parser", "rtl/rx_parser/bpdc_rx_header.sv:378", "&& ((payload_len[2:0] != '0) || (payload_len < 16'(MinTransportPayload))));", "|| ((payload_len[2:0] != '0) || (payload_len < 16'(MinTransportPayload))));", "test-rx_parser", "killed"
@@ -60,10 +60,10 @@ The table lists every drawn mutant and its last result.
    39, "subst", "rtl/subst/bpdc_subst.sv:484", "drain_q <= drain_q - DrainW'(1);", "drain_q <= drain_q + DrainW'(1);", "test-subst", "killed"
    40, "subst", "rtl/subst/bpdc_subst_angle.sv:88", "assign span = SpanW'(ns_d1_q) + second_ns;", "assign span = SpanW'(ns_d1_q) - second_ns;", "test-subst", "killed"
    41, "tx_transport", "rtl/tx_transport/bpdc_tx_retx_timer.sv:52", "assign exp_take = exp_i && !(arm_pend_q && !arm_cancel_q);", "assign exp_take = exp_i || !(arm_pend_q && !arm_cancel_q);", "test-tx_transport", "killed"
-   42, "tx_transport", "rtl/tx_transport/bpdc_tx_retx_walk.sv:143", "if (base_pipe_q[READ_LATENCY-1] && !base_walk_q[READ_LATENCY-1] && !(alloc_i && empty)) begin", "if (base_pipe_q[READ_LATENCY-1] && base_walk_q[READ_LATENCY-1] && !(alloc_i && empty)) begin", "test-tx_transport", "survived"
+   42, "tx_transport", "rtl/tx_transport/bpdc_tx_retx_walk.sv:146", "if (base_pipe_q[READ_LATENCY-1] && !base_walk_q[READ_LATENCY-1] && !(alloc_i && empty)) begin", "if (base_pipe_q[READ_LATENCY-1] && base_walk_q[READ_LATENCY-1] && !(alloc_i && empty)) begin", "test-tx_transport", "survived"
    43, "tx_transport", "rtl/tx_transport/bpdc_tx_retx_search.sv:71", "group_hit[Groups] = |(resend_q[tail_group*GroupBits+:GroupBits] & ~tail_high_mask);", "group_hit[Groups] = |(resend_q[tail_group*GroupBits+:GroupBits] | ~tail_high_mask);", "test-tx_transport", "killed"
-   44, "tx_transport", "rtl/tx_transport/bpdc_tx_retx.sv:393", "assign take      = take_rs || take_fs;", "assign take      = take_rs && take_fs;", "test-tx_transport", "killed"
-   45, "tx_path", "rtl/tx_path/bpdc_tx_framer.sv:551", "assign idle_o         = (state_q == FR_IDLE);", "assign idle_o         = (state_q != FR_IDLE);", "test-tx_path", "killed"
-   46, "tx_path", "rtl/tx_path/bpdc_tx_framer.sv:239", "ip_len_q <= {1'b0, words, 3'd0} + 16'd28;", "ip_len_q <= {1'b1, words, 3'd0} + 16'd28;", "test-tx_path", "killed"
+   44, "tx_transport", "rtl/tx_transport/bpdc_tx_retx.sv:397", "assign take      = take_rs || take_fs;", "assign take      = take_rs && take_fs;", "test-tx_transport", "killed"
+   45, "tx_path", "rtl/tx_path/bpdc_tx_framer.sv:554", "assign idle_o         = (state_q == FR_IDLE);", "assign idle_o         = (state_q != FR_IDLE);", "test-tx_path", "killed"
+   46, "tx_path", "rtl/tx_path/bpdc_tx_framer.sv:241", "ip_len_q <= {1'b0, words, 3'd0} + 16'd28;", "ip_len_q <= {1'b1, words, 3'd0} + 16'd28;", "test-tx_path", "killed"
    47, "out_builder", "rtl/out_builder/bpdc_out_builder.sv:129", "assign sub_take = sub_valid_i && sub_ready_o;", "assign sub_take = sub_valid_i || sub_ready_o;", "test-out_builder", "killed"
    48, "aligner", "rtl/aligner/bpdc_aligner.sv:518", "close_busy_q[k] <= 1'b1;", "close_busy_q[k] <= 1'b0;", "test-aligner", "killed"

@@ -570,7 +570,8 @@ package bpdc_pkg;
     CNT_TT_GIVEUP        = 58,
     CNT_TT_CTL_NO_DEST   = 59,
     CNT_TT_BUF_FULL      = 60,
-    CNT_TT_CTL_DROP      = 61
+    CNT_TT_CTL_DROP      = 61,
+    CNT_TT_READ_CUT      = 62
   } bpdc_cnt_e;
 
   localparam int unsigned NumCnt = 64;

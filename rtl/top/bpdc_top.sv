@@ -565,6 +565,7 @@ module bpdc_top
   logic          [  DataW-1:0]                  retx_rd_data;
   logic          [  KeepW-1:0]                  retx_rd_keep;
   logic                                         retx_rd_last;
+  logic                                         retx_rd_cut;
   logic                                         retx_rd_ready;
   logic          [NumDest-1:0]                  dest_sent;
 
@@ -600,6 +601,7 @@ module bpdc_top
       .rd_data_o        (retx_rd_data),
       .rd_keep_o        (retx_rd_keep),
       .rd_last_o        (retx_rd_last),
+      .rd_cut_o         (retx_rd_cut),
       .rd_ready_i       (retx_rd_ready),
       .rxc_valid_i      (rxc_valid),
       .rxc_ready_o      (rxc_ready),
@@ -658,6 +660,7 @@ module bpdc_top
       .rd_data_i        (retx_rd_data),
       .rd_keep_i        (retx_rd_keep),
       .rd_last_i        (retx_rd_last),
+      .rd_cut_i         (retx_rd_cut),
       .rd_ready_o       (retx_rd_ready),
       .ctl_valid_i      (ctl_valid),
       .ctl_ready_o      (ctl_ready),

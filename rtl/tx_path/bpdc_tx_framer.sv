@@ -44,6 +44,8 @@ module bpdc_tx_framer
     input  logic [DataW-1:0] ring_data_i,
     input  logic [KeepW-1:0] ring_keep_i,
     input  logic             ring_last_i,
+    // A cut read ends with one beat that keeps no byte
+    input  logic             ring_cut_i,
 
     // Host and PTP frames
     input  logic               htx_valid_i,
@@ -466,7 +468,8 @@ module bpdc_tx_framer
         out_last = htx_beat_i.last;
       end
       FR_RING: begin
-        push_o   = ring_fire;
+        // A cut before the first word leaves nothing to abort
+        push_o   = ring_fire && !(ring_cut_i && hdr_index_q == 3'd0);
         out_data = bpdc_lane_swap(ring_data_i);
         out_keep = ring_keep_i;
         out_sop  = (hdr_index_q == 3'd0);
@@ -549,7 +552,7 @@ module bpdc_tx_framer
   end
 
   assign idle_o         = (state_q == FR_IDLE);
-  assign done_o         = push_o && out_last;
+  assign done_o         = push_o && out_last && !((state_q == FR_RING) && ring_cut_i);
   assign done_dropped_o = dropped_q || mac_rst_i;
   assign done_rt_o      = (state_q == FR_TAIL) && is_rt_q;
   assign done_ctl_o     = (state_q == FR_TAIL) && !is_rt_q;
@@ -574,5 +577,8 @@ module bpdc_tx_framer
   `BPDC_ASSERT(a_keep_last, !push_o || out_last || out_keep == 8'hFF, clk_i, rst_n_i)
   `BPDC_COVER(c_pay_stall, (state_q == FR_PAY) && fifo_full_i, clk_i, rst_n_i)
   `BPDC_COVER(c_drop_in_frame, push_o && mac_rst_i, clk_i, rst_n_i)
+  `BPDC_COVER(c_ring_cut, ring_fire && ring_cut_i && hdr_index_q != 3'd0, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_ring_cut_last,
+               !(ring_valid_i && ring_cut_i) || (ring_last_i && ring_keep_i == '0), clk_i, rst_n_i)
 
 endmodule

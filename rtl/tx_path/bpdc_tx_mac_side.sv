@@ -90,7 +90,8 @@ module bpdc_tx_mac_side
       end else if (take_head) begin
         tx_tvalid_o <= 1'b1;
         tx_tlast_o  <= head_last;
-        tx_tuser_o  <= 1'b0;
+        // A last beat that keeps no byte closes a cut read as an abort
+        tx_tuser_o  <= head_last && (head_keep == '0);
         open_q      <= !head_last;
         first_q     <= head_sop;
       end else begin
@@ -104,7 +105,7 @@ module bpdc_tx_mac_side
   always_ff @(posedge clk_i) begin
     if (load_ok) begin
       tx_tdata_o <= abort_now ? '0 : head_data;
-      tx_tkeep_o <= abort_now ? KeepW'(1) : head_keep;
+      tx_tkeep_o <= (abort_now || head_keep == '0) ? KeepW'(1) : head_keep;
     end
   end
 

@@ -56,6 +56,7 @@ module bpdc_tx_path
     input  logic [  DataW-1:0]            rd_data_i,
     input  logic [  KeepW-1:0]            rd_keep_i,
     input  logic                          rd_last_i,
+    input  logic                          rd_cut_i,
     output logic                          rd_ready_o,
 
     // Control packets from the receive transport
@@ -435,6 +436,7 @@ module bpdc_tx_path
       .ring_data_i   (rd_data_i),
       .ring_keep_i   (rd_keep_i),
       .ring_last_i   (rd_last_i),
+      .ring_cut_i    (rd_cut_i),
       .htx_valid_i   (htx_valid_i),
       .htx_ready_o   (htx_ready_o),
       .htx_beat_i    (htx_beat_i),

@@ -62,17 +62,19 @@ module bpdc_tx_retx
     output logic [DataW-1:0] rd_data_o,
     output logic [KeepW-1:0] rd_keep_o,
     output logic             rd_last_o,
+    output logic             rd_cut_o,
     input  logic             rd_ready_i,
 
     output logic abandon_o,
-    output logic giveup_o
+    output logic giveup_o,
+    output logic cut_o
 );
 
   // ===========================================================================
   // Sizes
   // ===========================================================================
 
-  localparam int unsigned RingWords = RETX_BYTES / 8;
+  localparam int unsigned RingWords = RETX_BYTES / 32;
   localparam int unsigned RingAddrW = $clog2(RingWords);
   localparam int unsigned SlotW = $clog2(TX_ENTRIES);
   localparam int unsigned CountW = SlotW + 1;
@@ -80,8 +82,9 @@ module bpdc_tx_retx
   localparam int unsigned Groups = TX_ENTRIES / GroupBits;
   localparam int unsigned GroupW = $clog2(Groups);
   localparam int unsigned MaxFrameWords = 1127;
+  localparam int unsigned MaxFrameSlots = 282;
 
-  if ((1 << RingAddrW) != RingWords || RingWords < 8192 || RingWords > 65536) begin : g_bad_ring
+  if ((1 << RingAddrW) != RingWords || RingWords < 2048 || RingWords > 16384) begin : g_bad_ring
     $error("RETX_BYTES must be a power of two from 65536 to 524288");
   end
 
@@ -97,8 +100,9 @@ module bpdc_tx_retx
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  function automatic logic [FrameWordW-1:0] words_of(input logic [FrameBytesW-1:0] bytes);
-    return FrameWordW'((bytes + FrameBytesW'(7)) >> 3);
+  // Ring words of a frame, which starts on a ring word
+  function automatic logic [RingAddrW-1:0] slots_of(input logic [FrameBytesW-1:0] bytes);
+    return RingAddrW'((bytes + FrameBytesW'(31)) >> 5);
   endfunction
 
   // ===========================================================================
@@ -116,8 +120,8 @@ module bpdc_tx_retx
   logic [ RingAddrW-1:0] ring_tail;
   logic [    CountW-1:0] used;
   logic                  reading;
-  logic [ RingAddrW-1:0] read_base;
-  logic [FrameWordW-1:0] read_words;
+  logic                  flushing;
+  logic                  taken;
   logic [    CountW-1:0] in_flight;
   logic [   RingAddrW:0] ring_free;
   logic                  empty;
@@ -129,14 +133,12 @@ module bpdc_tx_retx
   assign in_flight = CountW'(send_q - tail_q);
   assign empty     = (head_q == tail_q);
 
-  // The descriptors of an entry being read may be reused, because the read
-  // holds its base and length, but its ring words are kept until the read ends
-  logic [RingAddrW:0] tail_free;
-  logic [RingAddrW:0] read_free;
+  // An allocation or a skip takes the entry at the head
+  assign taken     = alloc_i || skip_i;
 
-  assign tail_free = empty ? (RingAddrW + 1)'(RingWords) : {1'b0, ring_tail - ring_head_q};
-  assign read_free = (read_base == ring_head_q) ? '0 : {1'b0, read_base - ring_head_q};
-  assign ring_free = (reading && read_free < tail_free) ? read_free : tail_free;
+  // A read does not hold ring words. An append that reaches words a read has
+  // still to fetch cuts that read instead, so the builder never waits.
+  assign ring_free = empty ? (RingAddrW + 1)'(RingWords) : {1'b0, ring_tail - ring_head_q};
   // Room and busy are registered to keep the pointers off the grant. A value
   // one cycle old is safe: an allocation, a commit and the walk each set busy
   // in the cycle they happen, and room only grows between them.
@@ -145,15 +147,15 @@ module bpdc_tx_retx
   logic room_q;
   logic busy_q;
 
-  assign room = !filling_q && (32'(used) < TX_ENTRIES) && (32'(ring_free) >= MaxFrameWords);
+  assign room = !filling_q && (32'(used) < TX_ENTRIES) && (32'(ring_free) >= MaxFrameSlots);
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       room_q <= 1'b0;
       busy_q <= 1'b1;
     end else begin
-      room_q <= room && !alloc_i && !skip_i;
-      busy_q <= busy || alloc_i || skip_i || done_valid_i || epoch_wr_i;
+      room_q <= room && !taken;
+      busy_q <= busy || taken || done_valid_i || epoch_wr_i;
     end
   end
 
@@ -233,7 +235,7 @@ module bpdc_tx_retx
   ) u_walk (
       .clk_i        (clk_i),
       .rst_n_i      (rst_n_i),
-      .alloc_i      (alloc_i || skip_i),
+      .alloc_i      (taken),
       .hole_i       (skip_i),
       .done_valid_i (done_valid_i),
       .epoch_wr_i   (epoch_wr_i),
@@ -301,9 +303,11 @@ module bpdc_tx_retx
   logic                     take_fs;
   logic                     skip_send;
 
-  assign first_ready = (send_q != head_q) && !(filling_q && (send_q == head_q - 32'd1));
-  assign desc_re     = turn_q ? first_ready : cand_slot_found;
-  assign desc_raddr  = turn_q ? slot_of(send_q) : cand_slot;
+  // The newest entry is sendable once its held ring words are written
+  assign first_ready = (send_q != head_q)
+                     && !((filling_q || flushing) && (send_q == head_q - 32'd1));
+  assign desc_re = turn_q ? first_ready : cand_slot_found;
+  assign desc_raddr = turn_q ? slot_of(send_q) : cand_slot;
 
   // The limit is registered, so the window register stays off the offer path
   always_ff @(posedge clk_i or negedge rst_n_i) begin
@@ -325,7 +329,7 @@ module bpdc_tx_retx
   // the walk holds the grant for longer than the read takes.
   assign alloc_slot = slot_of(head_q);
   assign rs_load    = desc_pipe_q[READ_LATENCY-1] && !desc_kind_q[READ_LATENCY-1];
-  assign rs_stale   = (alloc_i || skip_i) && rs_valid_q && (alloc_slot == rs_slot_q);
+  assign rs_stale   = taken && rs_valid_q && (alloc_slot == rs_slot_q);
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -406,19 +410,23 @@ module bpdc_tx_retx
   ) u_read (
       .clk_i        (clk_i),
       .rst_n_i      (rst_n_i),
+      .app_valid_i  (app_valid_i),
+      .app_word_i   (app_word_i),
+      .app_data_i   (app_data_i),
+      .fill_base_i  (fill_base_q),
+      .done_valid_i (done_valid_i),
+      .done_cancel_i(done_cancel_i),
+      .flushing_o   (flushing),
       .start_i      (take),
       .start_base_i (take_desc.base),
       .start_bytes_i(take_desc.bytes),
-      .app_valid_i  (app_valid_i),
-      .app_addr_i   (fill_base_q + RingAddrW'(app_word_i)),
-      .app_data_i   (app_data_i),
       .reading_o    (reading),
-      .read_base_o  (read_base),
-      .read_words_o (read_words),
+      .cut_o        (cut_o),
       .rd_valid_o   (rd_valid_o),
       .rd_data_o    (rd_data_o),
       .rd_keep_o    (rd_keep_o),
       .rd_last_o    (rd_last_o),
+      .rd_cut_o     (rd_cut_o),
       .rd_ready_i   (rd_ready_i)
   );
 
@@ -569,7 +577,7 @@ module bpdc_tx_retx
 
   // A settled grant waits while the buffer is still making room after the
   // last commit, so it is skipped only for a read that holds the ring
-  assign busy = filling_q || walk_busy || tail_move;
+  assign busy = filling_q || flushing || walk_busy || tail_move;
 
   // The next head is kept in a register, so the allocation, which comes
   // from the request port in its own cycle, only selects it. A skipped
@@ -585,7 +593,7 @@ module bpdc_tx_retx
       fill_base_q <= '0;
       ring_head_q <= '0;
     end else begin
-      if (alloc_i || skip_i) begin
+      if (taken) begin
         head_q      <= head_next_q;
         head_next_q <= head_next_q + 32'd1;
       end
@@ -596,7 +604,7 @@ module bpdc_tx_retx
       if (done_valid_i) begin
         filling_q <= 1'b0;
         if (!done_cancel_i) begin
-          ring_head_q <= fill_base_q + RingAddrW'(words_of(done_bytes_i));
+          ring_head_q <= fill_base_q + slots_of(done_bytes_i);
         end
       end
 
@@ -631,11 +639,10 @@ module bpdc_tx_retx
   `BPDC_ASSERT(a_take_offered, (take_i & ~offer_valid_o) == 2'b00, clk_i, rst_n_i)
   `BPDC_ASSERT(a_free_not_sent_after, !(take_rs && free_bits[rs_slot_q]), clk_i, rst_n_i)
   `BPDC_ASSERT(a_send_live, !take_fs || live_q[slot_of(send_q)], clk_i, rst_n_i)
-  `BPDC_ASSERT(
-      a_write_not_on_read,
-      !(app_valid_i && reading) || (32'(RingAddrW'(fill_base_q + RingAddrW'(app_word_i) - read_base)) >= 32'(read_words)),
-      clk_i, rst_n_i)
+  `BPDC_ASSERT(a_write_in_slots, !app_valid_i || (32'(app_word_i) < 4 * MaxFrameSlots), clk_i,
+               rst_n_i)
   `BPDC_ASSERT(a_gate, !take_fs || !gate, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_cut_freed, !cut_o || !live_q[read_slot_q], clk_i, rst_n_i)
   `BPDC_ASSERT(a_head_next, head_next_q == head_q + 32'd1, clk_i, rst_n_i)
 
   // Descriptor last committed to each slot
@@ -663,7 +670,7 @@ module bpdc_tx_retx
     end
   end
 
-  `BPDC_ASSERT(a_resend_read_current, !((alloc_i || skip_i) && resend_read_hit), clk_i, rst_n_i)
+  `BPDC_ASSERT(a_resend_read_current, !(taken && resend_read_hit), clk_i, rst_n_i)
 `endif
 
   `BPDC_COVER(c_abandon, walk_abandon, clk_i, rst_n_i)

@@ -10,7 +10,7 @@ module bpdc_tx_retx_walk
     parameter  int unsigned RETX_BYTES   = 524288,
     parameter  int unsigned TX_ENTRIES   = 1024,
     parameter  int unsigned READ_LATENCY = 1,
-    localparam int unsigned RingAddrW    = $clog2(RETX_BYTES / 8)
+    localparam int unsigned RingAddrW    = $clog2(RETX_BYTES / 32)
 ) (
     input logic clk_i,
     // The assertions' disable iff reads the reset as data
@@ -43,8 +43,8 @@ module bpdc_tx_retx_walk
 
   localparam int unsigned SlotW = $clog2(TX_ENTRIES);
   localparam int unsigned CountW = SlotW + 1;
-  localparam int unsigned MaxFrameWords = 1127;
-  localparam int unsigned ReserveWords = 2 * MaxFrameWords;
+  localparam int unsigned MaxFrameSlots = 282;
+  localparam int unsigned ReserveSlots = 2 * MaxFrameSlots;
 
   // Entry numbers are wider than the slots they index
   /* verilator lint_off UNUSEDSIGNAL */
@@ -160,8 +160,8 @@ module bpdc_tx_retx_walk
   assign force_walk = (force_until_i != drop_q) && ((force_until_i - drop_q) <= 32'(TX_ENTRIES));
   assign walk_more  = (drop_q != head_i) && !(filling_i && (drop_q == head_i - 32'd1))
                     && (force_walk || (32'(drop_used) >= TX_ENTRIES)
-                        || (32'(drop_free) < (filling_i ? ReserveWords + MaxFrameWords
-                                                        : ReserveWords)));
+                        || (32'(drop_free) < (filling_i ? ReserveSlots + MaxFrameSlots
+                                                        : ReserveSlots)));
   assign walk_abandon = (walk_q == WALK_DECIDE) && walk_more && drop_live_i;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin

@@ -56,6 +56,7 @@ module bpdc_tx_transport
     output logic [  DataW-1:0]                       rd_data_o,
     output logic [  KeepW-1:0]                       rd_keep_o,
     output logic                                     rd_last_o,
+    output logic                                     rd_cut_o,
     input  logic                                     rd_ready_i,
 
     // Control packets from the crypto unit
@@ -262,6 +263,8 @@ module bpdc_tx_transport
   logic [NumDest-1:0][      DataW-1:0] rd_data;
   logic [NumDest-1:0][      KeepW-1:0] rd_keep;
   logic [NumDest-1:0]                  rd_last;
+  logic [NumDest-1:0]                  rd_cut;
+  logic [NumDest-1:0]                  cut;
   logic [NumDest-1:0]                  abandon;
   logic [NumDest-1:0]                  giveup;
   logic [NumDest-1:0]                  ctl_drop;
@@ -326,9 +329,11 @@ module bpdc_tx_transport
         .rd_data_o     (rd_data[d]),
         .rd_keep_o     (rd_keep[d]),
         .rd_last_o     (rd_last[d]),
+        .rd_cut_o      (rd_cut[d]),
         .rd_ready_i    (rd_ready_i && rd_active[d]),
         .abandon_o     (abandon[d]),
-        .giveup_o      (giveup[d])
+        .giveup_o      (giveup[d]),
+        .cut_o         (cut[d])
     );
   end
 
@@ -338,12 +343,14 @@ module bpdc_tx_transport
     rd_data_o  = '0;
     rd_keep_o  = '0;
     rd_last_o  = 1'b0;
+    rd_cut_o   = 1'b0;
     for (int d = 0; d < NumDest; d++) begin
       if (rd_active[d]) begin
         rd_valid_o = rd_valid[d];
         rd_data_o  = rd_data[d];
         rd_keep_o  = rd_keep[d];
         rd_last_o  = rd_last[d];
+        rd_cut_o   = rd_cut[d];
       end
     end
   end
@@ -391,12 +398,16 @@ module bpdc_tx_transport
   logic [2:0] abandon_pend_q;
   logic [2:0] giveup_pend_q;
   logic [2:0] drop_pend_q;
+  logic       cut_q;
 
+  // Only the destination being read can cut a read
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       skip_q <= 1'b0;
+      cut_q  <= 1'b0;
     end else begin
       skip_q <= skip;
+      cut_q  <= |cut;
     end
   end
 
@@ -421,6 +432,7 @@ module bpdc_tx_transport
     cnt_evt_o[CNT_TT_CTL_NO_DEST] = ctl_none_q;
     cnt_evt_o[CNT_TT_BUF_FULL]    = skip_q;
     cnt_evt_o[CNT_TT_CTL_DROP]    = (drop_pend_q != '0);
+    cnt_evt_o[CNT_TT_READ_CUT]    = cut_q;
     irq_evt_o                     = '0;
     irq_evt_o[IRQ_EPOCH_LIMIT]    = hit_limit || hit_warn;
   end
@@ -430,7 +442,7 @@ module bpdc_tx_transport
   // ===========================================================================
 
   `BPDC_ASSERT_KNOWN(a_gnt_known, seq_gnt_o, clk_i, rst_n_i)
-  `BPDC_ASSERT_KNOWN(a_rsp_known, seq_rsp_o, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_rsp_known, !seq_gnt_o || !$isunknown(seq_rsp_o), clk_i, rst_n_i)
   `BPDC_ASSERT_KNOWN(a_rxc_ready_known, rxc_ready_o, clk_i, rst_n_i)
   `BPDC_ASSERT(a_no_gnt_without_req, !seq_gnt_o || seq_req_valid_i, clk_i, rst_n_i)
   `BPDC_ASSERT(a_no_gnt_before_epoch, !seq_gnt_o || cfg_epoch_i.epoch_valid, clk_i, rst_n_i)
@@ -443,6 +455,7 @@ module bpdc_tx_transport
   `BPDC_ASSERT(a_one_load, $onehot0(ctl_load), clk_i, rst_n_i)
   `BPDC_ASSERT(a_exp_drained, !tmr_exp_valid_i || tmr_exp_ready_o, clk_i, rst_n_i)
   `BPDC_ASSERT(a_one_read, $onehot0(rd_active), clk_i, rst_n_i)
+  `BPDC_ASSERT(a_cut_active, (cut & ~rd_active) == '0, clk_i, rst_n_i)
   `BPDC_ASSERT(a_take_idle, !take_valid_i || (rd_active == '0), clk_i, rst_n_i)
   `BPDC_ASSERT(a_pend_bound,
                (abandon_pend_q < 3'd6) && (giveup_pend_q < 3'd6) && (drop_pend_q < 3'd6), clk_i,

@@ -75,6 +75,7 @@ module bpdc_tx_transport_fv
   logic [DataW-1:0]              rd_data;
   logic [KeepW-1:0]              rd_keep;
   logic                          rd_last;
+  logic                          rd_cut;
   logic                          rxc_ready;
   logic                          tmr_arm_valid;
   bpdc_tmr_arm_t                 tmr_arm;
@@ -177,6 +178,7 @@ module bpdc_tx_transport_fv
       .rd_data_o        (rd_data),
       .rd_keep_o        (rd_keep),
       .rd_last_o        (rd_last),
+      .rd_cut_o         (rd_cut),
       .rd_ready_i       (rd_ready_i),
       .rxc_valid_i      (rxc_valid_i),
       .rxc_ready_o      (rxc_ready),

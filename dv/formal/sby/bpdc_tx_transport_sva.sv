@@ -26,6 +26,7 @@ module bpdc_tx_transport_sva
     input logic                                     rd_valid_o,
     input logic            [  DataW-1:0]            rd_data_o,
     input logic                                     rd_last_o,
+    input logic                                     rd_cut_o,
     input logic                                     rd_ready_i,
     input logic                                     rxc_valid_i,
     input logic                                     rxc_ready_o,
@@ -122,7 +123,10 @@ module bpdc_tx_transport_sva
         read_match.delete();
         foreach (stored[read_dest][k]) read_match[k] = 1'b1;
       end
-      if (rd_valid_o && rd_ready_i && reading) begin
+      // A cut read sends nothing
+      if (rd_valid_o && rd_ready_i && reading && rd_cut_o) begin
+        reading <= 1'b0;
+      end else if (rd_valid_o && rd_ready_i && reading) begin
         foreach (stored[read_dest][k]) begin
           if (read_match.exists(k) && stored[read_dest][k].words.exists(read_count)
               && stored[read_dest][k].words[read_count] !== rd_data_o)
@@ -176,6 +180,7 @@ bind bpdc_tx_transport bpdc_tx_transport_sva u_retx_sva (
     .rd_valid_o       (rd_valid_o),
     .rd_data_o        (rd_data_o),
     .rd_last_o        (rd_last_o),
+    .rd_cut_o         (rd_cut_o),
     .rd_ready_i       (rd_ready_i),
     .rxc_valid_i      (rxc_valid_i),
     .rxc_ready_o      (rxc_ready_o),

@@ -128,6 +128,7 @@ module bpdc_tx_path_tb;
       .rd_data_i        (rd_data),
       .rd_keep_i        (rd_keep),
       .rd_last_i        (rd_last),
+      .rd_cut_i         (1'b0),
       .rd_ready_o       (rd_ready),
       .ctl_valid_i     (ctl_valid),
       .ctl_ready_o     (ctl_ready),

@@ -47,6 +47,8 @@ module bpdc_tx_retx_tb
   logic [      DataW-1:0] rd_data;
   logic [      KeepW-1:0] rd_keep;
   logic                   rd_last;
+  logic                   rd_cut;
+  logic                   cut;
   logic                   abandon;
   logic                   giveup_evt;
 
@@ -91,9 +93,11 @@ module bpdc_tx_retx_tb
       .rd_data_o     (rd_data),
       .rd_keep_o     (rd_keep),
       .rd_last_o     (rd_last),
+      .rd_cut_o      (rd_cut),
       .rd_ready_i    (1'b1),
       .abandon_o     (abandon),
-      .giveup_o      (giveup_evt)
+      .giveup_o      (giveup_evt),
+      .cut_o         (cut)
   );
 
   // ===========================================================================

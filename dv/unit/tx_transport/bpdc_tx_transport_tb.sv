@@ -16,8 +16,9 @@ module bpdc_tx_transport_tb
   localparam int unsigned WatchdogCycles = 2_000_000;
   localparam int unsigned Entries = 128;
   localparam int unsigned RingBytes = 65536;
-  localparam int unsigned RingWords = RingBytes / 8;
-  localparam int unsigned MaxFrameWords = 1127;
+  localparam int unsigned RingWords = RingBytes / 32;
+  localparam int unsigned MaxFrameSlots = 282;
+  localparam int unsigned HeldWords = 8;
   localparam int unsigned Timeout = 100;
 
   // ===========================================================================
@@ -51,6 +52,7 @@ module bpdc_tx_transport_tb
   logic            [DataW-1:0]           rd_data;
   logic            [KeepW-1:0]           rd_keep;
   logic                                  rd_last;
+  logic                                  rd_cut;
   logic                                  rd_ready;
   logic                                  rxc_valid;
   logic                                  rxc_ready;
@@ -99,6 +101,7 @@ module bpdc_tx_transport_tb
       .rd_data_o        (rd_data),
       .rd_keep_o        (rd_keep),
       .rd_last_o        (rd_last),
+      .rd_cut_o         (rd_cut),
       .rd_ready_i       (rd_ready),
       .rxc_valid_i      (rxc_valid),
       .rxc_ready_o      (rxc_ready),
@@ -162,6 +165,7 @@ module bpdc_tx_transport_tb
     bit          sent;
     int unsigned base;
     int          abandon_at;
+    int          csum;
   } entry_t;
 
   entry_t      ent      [NumDest][$];
@@ -177,8 +181,45 @@ module bpdc_tx_transport_tb
     return {seq ^ 32'(k * 32'h9E37_79B9), 16'(k), 8'(d), epoch[7:0]};
   endfunction
 
+  // Kept bytes of word k of a frame, byte 0 in bits 7:0
+  function automatic logic [63:0] kept(input logic [63:0] word, input int bytes, input int k);
+    int n;
+    n = bytes - 8 * k;
+    if (n >= 8) return word;
+    return word & ((64'd1 << (8 * n)) - 64'd1);
+  endfunction
+
+  // Sum of the 16-bit lanes of every kept byte but the field itself, in the
+  // top lane of word 1, which the frame carries like a UDP checksum
+  function automatic logic [15:0] csum_of(input int unsigned d, input logic [31:0] epoch,
+                                          input logic [31:0] seq, input int bytes);
+    logic [31:0] sum;
+    logic [63:0] word;
+    sum = 0;
+    for (int k = 0; k < (bytes + 7) / 8; k++) begin
+      word = kept(frame_word(d, epoch, seq, k), bytes, k);
+      if (k == 1) word[63:48] = 16'd0;
+      for (int lane = 0; lane < 4; lane++) sum += 32'(word[16*lane+:16]);
+    end
+    while (sum[31:16] != 0) sum = 32'(sum[15:0]) + 32'(sum[31:16]);
+    return ~sum[15:0];
+  endfunction
+
+  // Word k as stored, with the checksum field where the entry has one
+  function automatic logic [63:0] stored_word(input entry_t e, input int k);
+    logic [63:0] word;
+    word = frame_word(e.d, e.epoch, e.seq, k);
+    if (k == 1 && e.csum >= 0) word[63:48] = 16'(e.csum);
+    return word;
+  endfunction
+
   function automatic int words_of(input int bytes);
     return (bytes + 7) / 8;
+  endfunction
+
+  // Ring words of 32 bytes, each frame starting on one
+  function automatic int slots_of(input int bytes);
+    return (bytes + 31) / 32;
   endfunction
 
   // Oldest entry that still holds its place, as the tail sees it when idle
@@ -197,7 +238,7 @@ module bpdc_tx_transport_tb
     if (drop_m[d] < tail_m[d]) drop_m[d] = tail_m[d];
     while (drop_m[d] < ent[d].size()
            && ((ent[d].size() - drop_m[d]) >= Entries
-               || model_room_free(d, drop_m[d]) < 2 * MaxFrameWords)) begin
+               || model_room_free(d, drop_m[d]) < 2 * MaxFrameSlots)) begin
       if (ent[d][drop_m[d]].live) begin
         ent[d][drop_m[d]].live       = 0;
         ent[d][drop_m[d]].abandon_at = cycles;
@@ -266,6 +307,11 @@ module bpdc_tx_transport_tb
 
   // Settled grant, frame words and commit, as the transmit path does
   task automatic append(input int d, input int bytes, output bit stored);
+    append_frame(d, bytes, 1'b0, stored);
+  endtask
+
+  task automatic append_frame(input int d, input int bytes, input bit with_csum,
+                              output bit stored);
     bit            granted;
     bit            skipped;
     bpdc_seq_rsp_t rsp;
@@ -286,24 +332,40 @@ module bpdc_tx_transport_tb
     e.sent   = 0;
     e.base   = ring_head[d];
     e.abandon_at = -1;
+    e.csum   = with_csum ? int'(csum_of(d, rsp.epoch, rsp.seq, bytes)) : -1;
     stored   = !skipped;
     ent[d].push_back(e);
     if (skipped) begin
       model_commit(d);
       return;
     end
-    for (int k = words_of(bytes) - 1; k >= 0; k--) begin
+    write_words(e, bytes);
+    commit(d, bytes, 1'b0);
+    ring_head[d] = (ring_head[d] + slots_of(bytes)) % RingWords;
+    model_commit(d);
+  endtask
+
+  // Frame words in the transmit path's order: the words past the held
+  // header words in order, then the header words last, from the end
+  task automatic write_words(input entry_t e, input int bytes);
+    for (int k = HeldWords; k < words_of(bytes); k++) begin
       @(negedge clk);
-      app_valid    = '0;
-      app_valid[d] = 1'b1;
-      app_word[d]  = 11'(k);
-      app_data[d]  = frame_word(d, rsp.epoch, rsp.seq, k);
+      app_valid      = '0;
+      app_valid[e.d] = 1'b1;
+      app_word[e.d]  = 11'(k);
+      app_data[e.d]  = stored_word(e, k);
+    end
+    for (int k = HeldWords - 1; k >= 0; k--) begin
+      if (k < words_of(bytes)) begin
+        @(negedge clk);
+        app_valid      = '0;
+        app_valid[e.d] = 1'b1;
+        app_word[e.d]  = 11'(k);
+        app_data[e.d]  = stored_word(e, k);
+      end
     end
     @(negedge clk);
     app_valid = '0;
-    commit(d, bytes, 1'b0);
-    ring_head[d] = (ring_head[d] + words_of(bytes)) % RingWords;
-    model_commit(d);
   endtask
 
   task automatic send_ctl(input int d, input bpdc_ptype_e ptype, input logic [15:0] stream,
@@ -402,10 +464,13 @@ module bpdc_tx_transport_tb
   } sent_t;
 
   sent_t sent_log[$];
+  int    cuts_seen = 0;
   bit    sched_on = 0;
   bit    sched_class_mask[2] = '{1, 1};
   int    rd_stall_pct = 0;
   bit    dest_pick = 0;
+  int    read_gaps = 0;
+  int    csum_checked = 0;
 
   // Reads one whole frame and checks it against the stored entry
   // The abandon rule acts a few cycles after the commit, so an entry that the
@@ -422,12 +487,28 @@ module bpdc_tx_transport_tb
     logic [31:0] epoch;
     logic [31:0] seq;
     bit          ok;
-    k  = 0;
-    ok = 1;
+    logic [31:0] sum;
+    logic [15:0] field;
+    logic [63:0] word;
+    bit          was_cut;
+    k       = 0;
+    ok      = 1;
+    sum     = 0;
+    was_cut = 0;
     forever begin
       @(negedge clk);
       rd_ready = ($urandom_range(99) >= rd_stall_pct);
       @(posedge clk);
+      // A word missing inside a frame that the reader is ready for
+      if (k > 0 && rd_ready && !rd_valid) read_gaps++;
+      if (rd_ready && rd_valid && rd_cut) begin
+        // A cut read ends with one beat and is not a send
+        check(rd_last && rd_keep == '0, "cut beat is the last and keeps no byte");
+        if (k > 0) void'(sent_log.pop_back());
+        cuts_seen++;
+        was_cut = 1;
+        break;
+      end
       if (rd_ready && rd_valid) begin
         if (k == 0) begin
           w0    = rd_data;
@@ -455,7 +536,13 @@ module bpdc_tx_transport_tb
           ent[d][idx].sent = 1;
           sent_log.push_back('{d, resend, epoch, seq});
         end
-        if (rd_data !== frame_word(d, epoch, seq, k)) ok = 0;
+        if (rd_data !== stored_word(ent[d][idx], k)) ok = 0;
+        word = kept(rd_data, ent[d][idx].bytes, k);
+        if (k == 1) begin
+          field = word[63:48];
+          word[63:48] = 16'd0;
+        end
+        for (int lane = 0; lane < 4; lane++) sum += 32'(word[16*lane+:16]);
         if (rd_last !== (k == nwords - 1)) ok = 0;
         if (rd_last && rd_keep !== ((ent[d][idx].bytes % 8 == 0) ? 8'hFF
                                     : 8'((1 << (ent[d][idx].bytes % 8)) - 1))) ok = 0;
@@ -467,6 +554,14 @@ module bpdc_tx_transport_tb
     @(negedge clk);
     rd_ready = 1'b0;
     check(ok, $sformatf("d%0d seq %0d read byte for byte", d, seq));
+
+    // The checksum in the held header word, against the bytes as read
+    if (k > 1 && !was_cut && ent[d][idx].csum >= 0) begin
+      while (sum[31:16] != 0) sum = 32'(sum[15:0]) + 32'(sum[31:16]);
+      check(field == ~sum[15:0], $sformatf("d%0d seq %0d checksum %04h want %04h", d, seq,
+                                           field, ~sum[15:0]));
+      csum_checked++;
+    end
   endtask
 
   initial begin
@@ -1042,10 +1137,13 @@ module bpdc_tx_transport_tb
     wait_sends(100);
   endtask
 
-  // A read stalled at the tail is abandoned, finishes, and skips are counted
+  // A read stalled at the tail is abandoned, and the append that reaches its
+  // ring words cuts it, so no grant is skipped
   task automatic case_pinned_read();
     bit                          stored;
     int                          skips;
+    int                          cuts;
+    int                          cuts_tb;
     int                          resends_prior;
     int                          live_sent;
     bpdc_range_t [NumRanges-1:0] r;
@@ -1056,15 +1154,21 @@ module bpdc_tx_transport_tb
     rd_stall_pct = 97;
     sched_on     = 1;
     skips        = events[CNT_TT_BUF_FULL];
+    cuts         = events[CNT_TT_READ_CUT];
+    cuts_tb      = cuts_seen;
     append(0, 9014, stored);
     wait_sends(20);
     for (int i = 0; i < 8; i++) begin
       append(0, 9014, stored);
+      check(stored, "no skip while the tail read is held");
     end
-    check(events[CNT_TT_BUF_FULL] > skips, "skips while the tail read is held");
+    check(events[CNT_TT_BUF_FULL] == skips, "no skip counted while the tail read is held");
+    check(events[CNT_TT_READ_CUT] > cuts, "the held read is cut");
     rd_stall_pct = 0;
     wait_sends(60000);
     check(!dut.g_dest[0].u_retx.rd_active_o, "read finished");
+    check(cuts_seen - cuts_tb == events[CNT_TT_READ_CUT] - cuts, $sformatf(
+          "cut beats %0d, cuts counted %0d", cuts_seen - cuts_tb, events[CNT_TT_READ_CUT] - cuts));
 
     // Skipped sequences hold no entry, so acks by sequence still find theirs
     current = "acks after skipped sequences";
@@ -1086,12 +1190,13 @@ module bpdc_tx_transport_tb
     wait_sends(100);
   endtask
 
-  // Acks by sequence on both sides of a run of skipped grants. The held read
-  // is a resend of an entry that is then acknowledged, so the ring room stops
-  // at it while the abandon rule keeps the newer entries.
+  // Acks by sequence around a held resend. The held read is a resend of an
+  // entry that is then acknowledged, so the appends reach its ring words and
+  // cut it, and no grant is skipped.
   task automatic case_skip_runs();
     bit          stored;
     int          skips;
+    int          cuts;
     int          resends_prior;
     int          live_model;
     int          live_design;
@@ -1116,8 +1221,10 @@ module bpdc_tx_transport_tb
     check(dut.g_dest[0].u_retx.rd_active_o, "resend of the oldest entry held");
     ack_nak(0, 0, 32'h0000_0580, held_seq, no_ranges(), 0);
     skips = events[CNT_TT_BUF_FULL];
+    cuts  = events[CNT_TT_READ_CUT];
     for (int i = 0; i < 8; i++) append(0, 9014, stored);
-    check(events[CNT_TT_BUF_FULL] > skips, "skips while the read is held");
+    check(events[CNT_TT_BUF_FULL] == skips, "no skip while the read is held");
+    check(events[CNT_TT_READ_CUT] > cuts, "the held resend of a freed entry is cut");
     rd_stall_pct = 0;
     wait_sends(60000);
     after_first = ref_seq[0][1];
@@ -1472,14 +1579,292 @@ module bpdc_tx_transport_tb
     @(posedge clk);
     #0.1;
     take_valid = 1'b0;
-    check(int'(dut.g_dest[0].u_retx.u_read.read_base_o) == int'(ent[0][newest].base), $sformatf(
-          "read base %0d want %0d", dut.g_dest[0].u_retx.u_read.read_base_o, ent[0][newest].base));
+    check(int'(dut.g_dest[0].u_retx.u_read.fetch_addr_q) == int'(ent[0][newest].base), $sformatf(
+          "read base %0d want %0d", dut.g_dest[0].u_retx.u_read.fetch_addr_q, ent[0][newest].base));
     read_frame(0, 1'b1, offered, cycles);
     check(sent_log[$].resend && sent_log[$].seq == ent[0][newest].seq, $sformatf(
           "resent sequence %0d want %0d", sent_log[$].seq, ent[0][newest].seq));
 
     @(negedge clk);
     sched_class_mask = '{1, 1};
+    wait_sends(100);
+  endtask
+
+  // ===========================================================================
+  // Cases: ring words, gather, prefetch and cut reads
+  // ===========================================================================
+
+  // Port events of destination 0's ring: a fetch held back by a write, an
+  // append word and a read word in one cycle, and an abandon of the entry
+  // being read while a fetch of it is on its way
+  int port_waits = 0;
+  int both_words = 0;
+  int abandon_in_flight = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dut.g_dest[0].u_retx.u_read.wr_valid_q && dut.g_dest[0].u_retx.u_read.reading_q
+          && !dut.g_dest[0].u_retx.u_read.cut_q && dut.g_dest[0].u_retx.u_read.fetch_left_q != 0
+          && 32'(dut.g_dest[0].u_retx.u_read.prefetch_count)
+             + 32'(dut.g_dest[0].u_retx.u_read.flight_q) < 4)
+        port_waits++;
+      if (app_valid[0] && rd_valid && rd_ready && take_dest == 0) both_words++;
+      if (dut.g_dest[0].u_retx.walk_abandon && dut.g_dest[0].u_retx.reading
+          && dut.g_dest[0].u_retx.read_slot_q == dut.g_dest[0].u_retx.drop[$clog2(Entries)-1:0]
+          && dut.g_dest[0].u_retx.u_read.flight_q != 0)
+        abandon_in_flight++;
+    end
+  end
+
+  // Frames of every length modulo 32 bytes, each with a checksum in its held
+  // header word, back to back
+  task automatic case_lengths();
+    bit stored;
+    int bases[3] = '{64, 1024, 8985};
+    int gaps_prior;
+    int csum_prior;
+    int sent_prior;
+    current = "every length modulo 32 bytes";
+    do_reset();
+    write_epoch(32'h0000_0b00);
+    set_window(Entries);
+    rd_stall_pct = 0;
+    sched_on     = 1;
+    gaps_prior   = read_gaps;
+    csum_prior   = csum_checked;
+    foreach (bases[b]) begin
+      for (int r = 0; r < 32; r++) begin
+        append_frame(0, bases[b] + r, 1'b1, stored);
+        check(stored, $sformatf("frame of %0d bytes stored", bases[b] + r));
+      end
+    end
+    wait_sends(12000);
+    sent_prior = count_sent(0, 0);
+    check(csum_checked - csum_prior == sent_prior, $sformatf(
+          "checksums checked %0d, first sends %0d", csum_checked - csum_prior, sent_prior));
+    check(sent_prior >= 90, $sformatf("first sends %0d of 96", sent_prior));
+    check(read_gaps == gaps_prior, $sformatf("%0d missing words inside frames",
+                                             read_gaps - gaps_prior));
+    sched_on = 0;
+    wait_sends(100);
+  endtask
+
+  // Resends of the whole ring run while appends go on, for more than a lap
+  task automatic case_ring_lap();
+    bit          stored;
+    int          gaps_prior;
+    int          waits_prior;
+    int          both_prior;
+    int          cuts_prior;
+    logic [31:0] first;
+    current = "appends and resends over a ring lap";
+    do_reset();
+    write_epoch(32'h0000_0c00);
+    set_window(Entries);
+    rd_stall_pct = 0;
+    sched_on     = 1;
+    first        = ref_seq[0][1];
+    for (int i = 0; i < 4; i++) append(0, 4000, stored);
+    wait_sends(3000);
+    gaps_prior  = read_gaps;
+    waits_prior = port_waits;
+    both_prior  = both_words;
+    cuts_prior  = cuts_seen;
+    fork
+      begin
+        for (int i = 0; i < 20; i++) append(0, 4000, stored);
+      end
+      begin
+        repeat (14) begin
+          ack_nak(0, 1, 32'h0000_0c00, first - 32'd1, no_ranges(), 1);
+          wait_sends(1200);
+        end
+      end
+    join
+    wait_sends(20000);
+    check(both_words - both_prior >= RingWords * 4, $sformatf(
+          "cycles with an append word and a read word %0d, a lap is %0d",
+          both_words - both_prior, RingWords * 4));
+    check(port_waits > waits_prior, "a full gather register met a fetch");
+    check(read_gaps == gaps_prior, $sformatf("%0d missing words inside frames",
+                                             read_gaps - gaps_prior));
+    check(events[CNT_TT_READ_CUT] >= cuts_seen - cuts_prior, "cut beats counted");
+    sched_on = 0;
+    wait_sends(100);
+  endtask
+
+  // The entry being resent is abandoned while a fetch of it is on its way
+  task automatic case_abandon_in_flight();
+    bit stored;
+    int cuts_prior;
+    int cut_beats_prior;
+    current = "abandon with a fetch in flight";
+    do_reset();
+    write_epoch(32'h0000_0d00);
+    set_window(Entries);
+    rd_stall_pct    = 50;
+    sched_on        = 1;
+    cuts_prior      = events[CNT_TT_READ_CUT];
+    cut_beats_prior = cuts_seen;
+    for (int round = 0; round < 6 && abandon_in_flight == 0; round++) begin
+      fork
+        begin
+          for (int i = 0; i < 10; i++) append(0, 9014, stored);
+        end
+        begin
+          repeat (12) begin
+            expire(0);
+            wait_sends(700);
+          end
+        end
+      join
+    end
+    rd_stall_pct = 0;
+    wait_sends(40000);
+    // With a one-cycle read the walk's decision after a commit meets the
+    // writes of the held words, which hold fetches back, so no fetch is in
+    // flight there
+    if (READ_LATENCY >= 2) begin
+      check(abandon_in_flight > 0, "an entry abandoned with its fetch in flight");
+    end else begin
+      $display("abandon with a fetch in flight: not reached with a one-cycle read, not checked");
+    end
+    check(!dut.g_dest[0].u_retx.rd_active_o, "reads ended");
+    check(cuts_seen - cut_beats_prior == events[CNT_TT_READ_CUT] - cuts_prior, $sformatf(
+          "cut beats %0d, cuts counted %0d", cuts_seen - cut_beats_prior,
+          events[CNT_TT_READ_CUT] - cuts_prior));
+    sched_on = 0;
+    wait_sends(100);
+  endtask
+
+  // The MAC holds a 9,000-byte resend with the ring at its reserve while the
+  // appends go on. The read ends in one cut beat, counted once, and no word
+  // of another frame is read.
+  task automatic case_reserve_hold();
+    bit          stored;
+    int          cuts_prior;
+    int          skips_prior;
+    int          idx;
+    int          beats;
+    int          wait_cycles;
+    bit          ok;
+    logic [63:0] words[$];
+    current = "resend held at the ring reserve";
+    do_reset();
+    write_epoch(32'h0000_0e00);
+    set_window(Entries);
+    rd_stall_pct = 0;
+    sched_on     = 1;
+    for (int i = 0; i < 7; i++) append(0, 9014, stored);
+    wait_sends(12000);
+    check(count_sent(0, 0) == 7, $sformatf("seven first sends, %0d", count_sent(0, 0)));
+    sched_on = 0;
+    wait_sends(20);
+
+    // Resend of the oldest entry, taken by hand and held after 20 words
+    expire(0);
+    wait_cycles = 0;
+    @(negedge clk);
+    while (!offer_valid[0][0] && wait_cycles < 100) begin
+      @(negedge clk);
+      wait_cycles++;
+    end
+    check(offer_valid[0][0] && int'(offer_bytes[0][0]) == 9014, "9,014-byte resend offered");
+    #0.2;
+    take_valid = 1'b1;
+    take_dest  = DestW'(0);
+    take_class = 1'b0;
+    @(posedge clk);
+    #0.1;
+    take_valid = 1'b0;
+    beats      = 0;
+    while (beats < 20) begin
+      @(negedge clk);
+      rd_ready = 1'b1;
+      @(posedge clk);
+      if (rd_valid) begin
+        words.push_back(rd_data);
+        check(!rd_cut, "no cut before the appends");
+        beats++;
+      end
+    end
+    @(negedge clk);
+    rd_ready = 1'b0;
+    idx = -1;
+    foreach (ent[0][i]) if (ent[0][i].seq == words[0][31:0]) idx = i;
+    check(idx >= 0, "held read is a stored entry");
+    ok = (idx >= 0);
+    foreach (words[k]) if (idx >= 0 && words[k] !== stored_word(ent[0][idx], k)) ok = 0;
+    check(ok, "held read words match its entry");
+
+    // Appends go on and cut the read
+    cuts_prior  = events[CNT_TT_READ_CUT];
+    skips_prior = events[CNT_TT_BUF_FULL];
+    for (int i = 0; i < 6; i++) begin
+      append(0, 9014, stored);
+      check(stored, "append stored with the read held");
+    end
+    check(events[CNT_TT_BUF_FULL] == skips_prior, "no skip with the read held");
+    check(events[CNT_TT_READ_CUT] - cuts_prior == 1, $sformatf(
+          "cuts counted %0d want 1", events[CNT_TT_READ_CUT] - cuts_prior));
+
+    // The MAC takes the next beat, which is the cut beat
+    @(negedge clk);
+    rd_ready    = 1'b1;
+    wait_cycles = 0;
+    @(posedge clk);
+    while (!rd_valid && wait_cycles < 20) begin
+      @(posedge clk);
+      wait_cycles++;
+    end
+    check(rd_valid && rd_cut && rd_last && rd_keep == '0, "the held read ends in one cut beat");
+    @(negedge clk);
+    rd_ready = 1'b0;
+    wait_sends(10);
+    check(!dut.g_dest[0].u_retx.rd_active_o, "read ended at the cut beat");
+    check(events[CNT_TT_READ_CUT] - cuts_prior == 1, "the cut is counted once");
+    sched_on = 1;
+    wait_sends(20000);
+    sched_on = 0;
+    wait_sends(100);
+  endtask
+
+  // A reset with the gather register half full leaves nothing to write
+  task automatic case_reset_gather();
+    bit            stored;
+    bit            granted;
+    bit            skipped;
+    bpdc_seq_rsp_t rsp;
+    current = "reset with the gather register half full";
+    do_reset();
+    write_epoch(32'h0000_0f00);
+    set_window(Entries);
+    request(0, 1'b1, granted, skipped, rsp);
+    for (int wait_cycles = 0; !granted && wait_cycles < 4000; wait_cycles++) begin
+      request(0, 1'b1, granted, skipped, rsp);
+    end
+    check(granted && !skipped, "settled grant");
+    for (int k = HeldWords; k < HeldWords + 6; k++) begin
+      @(negedge clk);
+      app_valid    = '0;
+      app_valid[0] = 1'b1;
+      app_word[0]  = 11'(k);
+      app_data[0]  = frame_word(0, rsp.epoch, rsp.seq, k);
+    end
+    @(negedge clk);
+    app_valid = '0;
+    check(dut.g_dest[0].u_retx.u_read.gather_open_q, "gather register half full");
+    do_reset();
+    check(!dut.g_dest[0].u_retx.u_read.gather_open_q && !dut.g_dest[0].u_retx.u_read.wr_valid_q
+          && dut.g_dest[0].u_retx.u_read.flush_q == '0, "no write left after the reset");
+    write_epoch(32'h0000_0f01);
+    sched_on = 1;
+    append_frame(0, 500, 1'b1, stored);
+    append_frame(0, 333, 1'b1, stored);
+    wait_sends(2000);
+    check(count_sent(0, 0) == 2, $sformatf("both frames after the reset sent, %0d",
+                                           count_sent(0, 0)));
+    sched_on = 0;
     wait_sends(100);
   endtask
 
@@ -1537,6 +1922,11 @@ module bpdc_tx_transport_tb
     case_reused_slot_resend();
     case_ack_queue_full();
     case_ctl_queue_full();
+    case_lengths();
+    case_ring_lap();
+    case_abandon_in_flight();
+    case_reserve_hold();
+    case_reset_gather();
 
     current = "reset";
     @(negedge clk);

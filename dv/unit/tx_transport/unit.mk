@@ -7,14 +7,14 @@ TX_TRANSPORT_OUT  := $(BUILD)/unit/tx_transport
 TX_RETX_PARTS     := rtl/tx_transport/bpdc_tx_retx_epoch.sv rtl/tx_transport/bpdc_tx_retx_walk.sv \
                      rtl/tx_transport/bpdc_tx_retx_search.sv rtl/tx_transport/bpdc_tx_retx_timer.sv
 TX_TRANSPORT_SRCS := +incdir+rtl/common rtl/pkg/bpdc_pkg.sv \
-                     rtl/common/bpdc_fifo_sync.sv rtl/common/bpdc_ram_1r1w.sv rtl/common/bpdc_ram_read_stage.sv \
+                     rtl/common/bpdc_fifo_sync.sv rtl/common/bpdc_ram_1r1w.sv rtl/common/bpdc_ram_sp.sv rtl/common/bpdc_ram_read_stage.sv \
                      rtl/tx_transport/bpdc_tx_retx_ack.sv rtl/tx_transport/bpdc_tx_retx_read.sv \
                      $(TX_RETX_PARTS) \
                      rtl/tx_transport/bpdc_tx_retx.sv \
                      rtl/tx_transport/bpdc_tx_transport.sv \
                      $(TX_TRANSPORT_DIR)/bpdc_tx_transport_tb.sv
 TX_RETX_SRCS      := +incdir+rtl/common rtl/pkg/bpdc_pkg.sv \
-                     rtl/common/bpdc_fifo_sync.sv rtl/common/bpdc_ram_1r1w.sv rtl/common/bpdc_ram_read_stage.sv \
+                     rtl/common/bpdc_fifo_sync.sv rtl/common/bpdc_ram_1r1w.sv rtl/common/bpdc_ram_sp.sv rtl/common/bpdc_ram_read_stage.sv \
                      rtl/tx_transport/bpdc_tx_retx_ack.sv rtl/tx_transport/bpdc_tx_retx_read.sv \
                      $(TX_RETX_PARTS) \
                      rtl/tx_transport/bpdc_tx_retx.sv dv/formal/sby/bpdc_tx_retx_sva.sv \
