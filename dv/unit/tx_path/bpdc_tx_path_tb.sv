@@ -128,7 +128,7 @@ module bpdc_tx_path_tb;
       .rd_data_i        (rd_data),
       .rd_keep_i        (rd_keep),
       .rd_last_i        (rd_last),
-      .rd_cut_i         (1'b0),
+      .rd_cut_i         (rd_cut),
       .rd_ready_o       (rd_ready),
       .ctl_valid_i     (ctl_valid),
       .ctl_ready_o     (ctl_ready),
@@ -279,6 +279,9 @@ module bpdc_tx_path_tb;
   int             read_index;
   int             read_word;
   int             pop_dest = -1;
+  // Word at which the transport cuts the next read, or -1
+  int             cut_at = -1;
+  logic           rd_cut;
 
   always_comb begin
     for (int d = 0; d < NumDest; d++) begin
@@ -291,9 +294,12 @@ module bpdc_tx_path_tb;
   end
 
   assign rd_valid = reading;
-  assign rd_data  = reading ? stored[read_dest][read_index].words[read_word] : '0;
-  assign rd_last  = reading && (read_word == stored[read_dest][read_index].words.size() - 1);
-  assign rd_keep  = (rd_last && (stored[read_dest][read_index].bytes % 8 != 0))
+  assign rd_cut   = reading && (read_word == cut_at);
+  assign rd_data  = (reading && !rd_cut) ? stored[read_dest][read_index].words[read_word] : '0;
+  assign rd_last  = reading && (rd_cut
+                  || (read_word == stored[read_dest][read_index].words.size() - 1));
+  assign rd_keep  = rd_cut ? 8'h00
+                  : (rd_last && (stored[read_dest][read_index].bytes % 8 != 0))
                   ? 8'((1 << (stored[read_dest][read_index].bytes % 8)) - 1) : 8'hFF;
 
   always @(posedge clk_core or negedge rst_core_n) begin
@@ -1620,6 +1626,43 @@ module bpdc_tx_path_tb;
       end
       check(ids[6].kind == 3 && ids[7].kind == 3, "first sends after the resends");
       check(cnt[CNT_TX_RETX] - prior[CNT_TX_RETX] == 6, $sformatf("resends counted, %0d and %0d first sends", cnt[CNT_TX_RETX] - prior[CNT_TX_RETX], cnt[CNT_TX_SETTLED] - prior[CNT_TX_SETTLED]));
+
+      // A resend cut by the transport after ten words ends in one abort beat,
+      // and one cut before its first word leaves nothing on the wire
+      phase = "settled read cut by the transport";
+      begin
+        int aborts_prior;
+        int sent_prior;
+        wait_frames(0, phase);
+        frames.delete();
+        prior        = cnt;
+        aborts_prior = aborts_seen;
+        sent_prior   = cnt_dest_sent[0];
+        @(negedge clk_core);
+        cut_at = 10;
+        resend_q[0].push_back(2);
+        idle_core(3000);
+        check(frames.size() == 1 && frames[0].user, "cut resend ends in one abort beat");
+        check(frames.size() == 1 && frames[0].data.size() == 10 * 8 + 1, $sformatf(
+              "ten words and the abort beat on the wire, %0d bytes",
+              (frames.size() != 0) ? frames[0].data.size() : 0));
+        check(aborts_seen - aborts_prior == 1, "one abort at the MAC port");
+        check(cnt[CNT_TX_RETX] == prior[CNT_TX_RETX] && cnt[CNT_TX_FRAMES] == prior[CNT_TX_FRAMES]
+              && cnt[CNT_TX_ABORT] == prior[CNT_TX_ABORT], "the cut frame is not counted as sent");
+        check(cnt_dest_sent[0] == sent_prior, "the cut frame is not reported as sent");
+        frames.delete();
+        @(negedge clk_core);
+        cut_at = 0;
+        resend_q[0].push_back(1);
+        idle_core(3000);
+        check(frames.size() == 0 && aborts_seen - aborts_prior == 1,
+              "a read cut before its first word leaves nothing on the wire");
+        @(negedge clk_core);
+        cut_at = -1;
+        resend_q[0].push_back(0);
+        take_frames(1, "resend after the cuts", ids);
+        check(ids.size() == 1 && ids[0].kind == 3, "resend after the cuts sent whole");
+      end
     end
 
     // -------------------------------------------------------------------------
