@@ -274,6 +274,21 @@ tests, and each is fixed in the design or listed in the known issues.
      - A frame starting in the first MAC cycle after a MAC reset was dropped without a count
      - It counts on CNT_RX_RESET_DROP, and frames lost whole in the FIFO to a MAC reset are specified as uncounted
      - top-reset_mac, test-rx_parser
+   * - LR-24
+     - medium
+     - The UDP checksum of a settled frame covers the ciphertext and tag and is known only after the last word, when the ring word that holds it would already be written, and the one-port ring macro has no write mask to patch it
+     - The first two ring words of each settled frame stay in a register until the commit and are written then, and the entry is offered only after that write
+     - test-tx_transport (every length modulo 32 bytes, checksum in the held header words checked against the bytes read), top-settled_frames
+   * - LR-25
+     - high
+     - A 9,014-byte resend read at wire pace takes about 3,471 cycles while an append comes every 1,240 or so. With the ring at its reserve and the tail held by the read, the third append would wait or overwrite words still to be read
+     - A read holds no ring words. An append into words the read has still to fetch cuts it with one cut beat, counted in CNT_TT_READ_CUT, and a started frame ends with an abort beat at the MAC port
+     - test-tx_transport (resend held at the reserve, read held at the tail, abandon with a fetch in flight)
+   * - LR-26
+     - low
+     - A fair arbiter on the ring's one port that gives the cycle after a full gather register to a read loses an append word
+     - A full gather register always wins the port, and the reads have a prefetch buffer of four ring words
+     - test-tx_transport (appends over a ring lap, fetches held back by a full gather register, no missing word inside a frame)
 
 Release review
 ==============

@@ -294,7 +294,7 @@ use are listed below, and the others read 0.
    11     CNT_CR_CONTROL        27     CNT_AL_DUPLICATE      43     CNT_TX_SETTLED        59     CNT_TT_CTL_NO_DEST
    12     CNT_CR_CLEAR_REFUSED  28     CNT_AL_FUTURE         44     CNT_TX_CONTROL        60     CNT_TT_BUF_FULL
    13     CNT_CR_AUTH_FAIL      29     CNT_AL_PAST           45     CNT_TX_RETX           61     CNT_TT_CTL_DROP
-   14     CNT_CR_NO_KEY         30     CNT_AL_LATE           46     CNT_TX_PTP
+   14     CNT_CR_NO_KEY         30     CNT_AL_LATE           46     CNT_TX_PTP            62     CNT_TT_READ_CUT
    15     CNT_CR_HOLD_FULL      31     CNT_AL_OFFNOM         47     CNT_TX_HOST
    =====  ====================  =====  ====================  =====  ====================  =====  ====================
 
@@ -307,7 +307,9 @@ settled entries abandoned after GIVEUP retransmit timeouts, CNT_TT_ABANDON
 those abandoned to make room or at an epoch renewal, CNT_TT_BUF_FULL settled
 copies not stored for lack of room, CNT_TT_CTL_NO_DEST packets on the control
 port that match no enabled destination and CNT_TT_CTL_DROP acks and NAKs that
-found their queue full.
+found their queue full. CNT_TT_READ_CUT counts settled first sends and
+resends cut by an append into ring words they had still to read, each of
+which ends at the MAC port with an abort beat if it had started there.
 
 Interrupts
 ----------

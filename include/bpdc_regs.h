@@ -301,6 +301,7 @@
 #define BPDC_CNT_TT_CTL_NO_DEST    59u
 #define BPDC_CNT_TT_BUF_FULL       60u
 #define BPDC_CNT_TT_CTL_DROP       61u
+#define BPDC_CNT_TT_READ_CUT       62u
 
 /* --------------------------------------------------------------------------
  * Interrupts

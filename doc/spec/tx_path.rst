@@ -96,6 +96,15 @@ The frame in the ring is the frame on the wire without FCS. First sends and
 resends read these stored words unchanged. A change of the destination's
 addresses does not change frames already stored.
 
+The transport cuts a read when an append reaches ring words it has still to
+read, and ends it with one beat that has ``rd_cut_i`` and ``rd_last_i`` set
+and keeps no byte. If the frame has put a word on the wire, the framer
+passes that beat on, and the MAC side ends the frame with one abort beat
+(``tx_tlast_o`` and ``tx_tuser_o`` set, ``tx_tkeep_o`` of 0x01, zero data),
+which no frame counter counts and which takes no egress stamp. A frame cut
+before its first word leaves nothing on the wire. The transport counts the
+cut on CNT_TT_READ_CUT.
+
 Frame formats
 -------------
 
@@ -639,9 +648,9 @@ The ports are listed below. Ports in the MAC clock domain are marked.
      - out
      - Offer taken
    * - ``rd_valid_i``, ``rd_data_i``, ``rd_keep_i``, ``rd_last_i``,
-       ``rd_ready_o``
-     - in, in, in, in, out
-     - Words of the taken settled frame
+       ``rd_cut_i``, ``rd_ready_o``
+     - in, in, in, in, in, out
+     - Words of the taken settled frame, and the cut beat of a cut read
    * - ``ctl_valid_i``, ``ctl_ready_o``, ``ctl_pkt_i``
      - in, out, in
      - Control packets from the receive transport

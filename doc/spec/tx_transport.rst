@@ -15,15 +15,15 @@ sent once. The settled stream is sent under the sender rules below, from a
 buffer that holds every settled packet exactly as it was first framed.
 
 Each destination has its own buffer (``bpdc_tx_retx``): a ring of RETX_BYTES
-in a RAM macro and a descriptor table of TX_ENTRIES entries, with their own
+in one-port SRAM macros and a descriptor table of TX_ENTRIES entries, with their own
 pointers, timer and ack engine. Nothing is shared between the two buffers
 except the read port towards the transmit path, which serves one frame at a
 time, so a destination that stops acknowledging never holds the other back.
 
 The ring and the descriptor table answer a read READ_LATENCY cycles after it
 is issued (1 to 4, and 4 in the default build). At the default size a ring
-spans 512 RAM tiles, so a latency of 4 registers the write port, the read
-address and each stage of the read mux near the tiles.
+spans 64 SRAM macros, so a latency of 4 registers the port and each stage of
+the read mux near the macros.
 
 Sequence allocation
 ~~~~~~~~~~~~~~~~~~~
@@ -59,16 +59,17 @@ packet from pairing the new epoch with a sequence of the old one.
 
 A settled grant also allocates the next descriptor of that destination's
 table for the packet (the entry is filling). If the ring has less than one
-maximum frame (1,127 words) free, the grant carries ``seq_skip_o``: the
+maximum frame (282 ring words) free, the grant carries ``seq_skip_o``: the
 sequence is used up, the transmit path discards that copy, and
 CNT_TT_BUF_FULL counts it. The skipped sequence still takes the next entry,
 which holds no ring words and is never live, so every sequence of an epoch
 has an entry of its own. The abandon rule below keeps a descriptor and that
-ring room free after every append and every skip, so a skip can only happen
-while a read holds ring words that the next append needs, that is while the
-MAC holds back the read of an old frame for longer than two appends take. A settled copy therefore waits only for the commit of
-its destination's previous frame (its writer finishes about 35 cycles after
-the last tag word) and the few cycles above, never for room in the buffer.
+ring room free after every append and every skip, and a read holds no ring
+words (see Cut reads), so a skip is not expected in operation. A settled
+copy therefore waits only for the commit of its destination's previous
+frame (its writer finishes about 35 cycles after the last tag word), the
+write of its held header words and the few cycles above, never for room in
+the buffer.
 
 The real-time and settled stream numbers of a destination must differ,
 because both streams are sealed with the destination's key. An assertion
@@ -80,20 +81,23 @@ Retransmit buffer
 The transmit path writes each settled packet into the ring as a complete
 Ethernet frame without FCS, in big-endian 64-bit words starting at word 0 of
 the entry, and then commits it with its length in bytes. First sends and
-resends read the same stored words. The ring and the descriptors are sized as
-follows.
+resends read the same stored words. The ring is organized in ring words of
+256 bits, four frame words each, and every frame starts on a ring word. The
+ring and the descriptors are sized as follows.
 
 .. table:: Retransmit buffer sizing
 
    ================  ===========================  ============================
    Item              Default build                Rule
    ================  ===========================  ============================
-   Ring              65,536 words of 64 bits      RETX_BYTES / 8 words, a power
-                                                  of two from 8,192 to 65,536
+   Ring              16,384 ring words of 256     RETX_BYTES / 32 ring words, a
+                     bits                         power of two from 2,048 to
+                                                  16,384
    Descriptor table  1,024 entries                TX_ENTRIES, a power of two
                                                   from 128 to 1,024
-   Maximum frame     1,127 words (9,014 bytes)    14 + MTU of 9,000, rounded up
-                                                  to a whole word
+   Maximum frame     1,127 words (9,014 bytes),   14 + MTU of 9,000, rounded up
+                     282 ring words               to a whole word and a whole
+                                                  ring word
    ================  ===========================  ============================
 
 Each descriptor holds the entry's first ring word and its length in bytes.
@@ -132,12 +136,93 @@ previous entry. Four pointers describe a destination's buffer.
 The tail moves over an entry that is no longer live at one entry per cycle,
 which frees its descriptor and its ring words. A read keeps its frame's
 first ring word and length from the take on, so the descriptor of an entry
-being read may be reused. Its ring words may not: while a frame is being
-read, the ring room counts only up to that frame's first word, so the ring
-tail never passes an entry being read. Because the sequences of one epoch
+being read may be reused. Its ring words are free once the tail has passed
+the entry, and an append that reaches words the read has still to fetch
+cuts the read (see Cut reads). Because the sequences of one epoch
 are granted in order and each takes the next entry, skipped or not, the
 entry of sequence *s* of an epoch is *s* plus that epoch's offset, the entry
 number at which the epoch started.
+
+Ring writes
+~~~~~~~~~~~
+
+Frame words from word 8 on must arrive in order, and words 0 to 7 in any
+order before the commit, as the transmit path writes them: payload first,
+header words last. Words 8 and above are gathered four to a ring word, and a
+full gather register is written to the ring in the next cycle. Words 0 to 7
+fill the two held header words, a register of two ring words, because the
+UDP checksum in word 5 (IPv4) or word 7 (IPv6) covers the ciphertext and
+tag and is known only after the last word. The macro has no write mask, so
+the ring word that holds the checksum cannot be patched later.
+
+The commit writes a gather register that is partly filled and then the two
+held header words, in up to three cycles. The entry is offered for its
+first send only after the last of these writes, and the next settled grant
+of the destination waits for them. A cancel drops the gather register and
+the held words. The lanes of the last ring word after the frame's last word
+are zero and are never read.
+
+Ring reads and the port
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A first send or resend fetches ring words in order into a prefetch buffer
+of four ring words and hands them to the transmit path one 64-bit word per
+cycle while ``rd_ready_i`` is high. A fetch is issued only while the
+buffer, counting the fetches in flight, has room for it. One arbiter per
+ring shares the one port between the write of the gather register or held
+words and the fetch. A write always wins, because a full gather register
+is overwritten by the next append word, while the reads have the prefetch
+buffer. A fair arbiter would lose an append word.
+
+At one word per cycle on both sides each needs one access in four cycles,
+and the commit adds at most three writes in a row. A fetch issued while the
+buffer holds three ring words lands READ_LATENCY cycles later, while those
+three words last twelve cycles, so a fetch can wait up to 12 − READ_LATENCY
+cycles, more than the writes ever hold the port, and the transmit path sees
+no gap inside a frame. The writer never waits, because it has the port in
+every cycle it asks for it.
+
+Cut reads
+~~~~~~~~~
+
+A read holds no ring words. Once the tail has passed an entry that is being
+read (it was acknowledged, abandoned or given up while the MAC or the wire
+held the read), its ring words count as free, so the abandon rule never
+waits for a read and the builder never waits for ring room. A write into a
+ring word that the read has still to fetch cuts the read. The read stops
+fetching, drops what it has fetched, and ends with one cut beat:
+``rd_valid_o``, ``rd_last_o`` and ``rd_cut_o`` high and ``rd_keep_o`` zero.
+CNT_TT_READ_CUT counts the cut once. The transmit path closes a frame it has
+started with one abort beat at the MAC port (``tx_tuser_o``), as for its
+other aborts, and drops a frame that has no word on the wire yet. No word
+written after the cut reaches the wire, so no frame mixes two entries. The
+entry is already free, so it is never offered again.
+
+RAMs
+~~~~
+
+The RAMs of the unit at the default size are listed below. The ring is
+written one ring word at a time and read the same way, so one port serves
+both at the rates above. The descriptor RAMs are read in almost every cycle
+by the offers, the tail and the abandon rule while the commit or the
+allocation writes them, and they are small, so they stay on register-file
+tiles.
+
+.. table:: Transmit transport RAMs at the default size
+
+   ===============  ======================  ====================  ================
+   RAM              Size per destination    Kind                  Macros, both
+                                                                  destinations
+   ===============  ======================  ====================  ================
+   Ring             16,384 × 256 bits       One-port SRAM,        128
+                                            256 × 256 macros
+   Descriptors      1,024 × 28 bits         Register file, one    8
+                                            read and one write
+   First ring word  1,024 × 14 bits         Register file, one    4
+                                            read and one write
+   ===============  ======================  ====================  ================
+
+The entry flags are flops.
 
 Sender rules
 ~~~~~~~~~~~~
@@ -222,15 +307,17 @@ Abandon rule
 ~~~~~~~~~~~~
 
 After every commit and every skip, the destination's oldest entries are
-abandoned until a descriptor is free and two maximum frames (2,254 words) of
-ring are free.
+abandoned until a descriptor is free and two maximum frames (564 ring words)
+of ring are free.
 The rule works on the drop pointer: while ``head - drop`` is TX_ENTRIES or
-more, or fewer than 2,254 ring words lie between the ring end of head and
+more, or fewer than 564 ring words lie between the ring end of head and
 the first ring word of drop, the entry at drop is abandoned if it is still
-live (counted in CNT_TT_ABANDON), and drop moves one entry on. The entry
-being read may be abandoned like any other, so the rule never waits for a
-read. Its descriptor is free once the tail passes it, and its ring words
-when the read ends. An abandoned entry is never sent again.
+live (counted in CNT_TT_ABANDON), and drop moves one entry on. The rule
+stops when drop reaches the newest entry, where abandoning frees no more
+space. The entry being read may be abandoned like any other, so the rule
+never waits for a read. Its descriptor and ring words are free once the
+tail passes it, and an append that then reaches its ring words cuts the
+read. An abandoned entry is never sent again.
 The rule looks at one entry every READ_LATENCY + 2 cycles, because it reads
 the first ring word of each entry from the descriptor RAM. The freed space is available
 to the next grant as soon as the tail has passed it.
@@ -241,26 +328,35 @@ Buffer sizing
 An entry holds its ring words from its commit until its ack reaches the
 block. That time is its wait for the port, its time on the wire and the
 control center's round trip, including the center's own ack delay. The ring
-must hold the settled data written in that time beside the 2,254 words that
-the abandon rule keeps free, or the oldest entries are abandoned and counted
+must hold the settled data written in that time beside the 564 ring words
+that the abandon rule keeps free, or the oldest entries are abandoned and counted
 in CNT_TT_ABANDON. A settled frame may be larger than the ring, because its
 first segments are acknowledged while the rest is still written and sent.
 
 The table below gives the settled data of one destination at an MTU of
-1,500 over IPv4 (10 records per segment), and the time that the ring holds
-at 240 slots per second. A resend needs the round trip and the retransmit
-timeout within that time. The time shrinks about in proportion to the
-number of streams and the slot rate.
+1,500 over IPv4 (10 records per segment, 174 words for a full segment), and
+the time that the ring holds at 240 slots per second. The figures are
+computed from the frame sizes, not measured. A resend needs the round trip
+and the retransmit timeout within that time. The time shrinks about in
+proportion to the number of streams and the slot rate.
 
 .. table:: Settled data against the ring
 
-   =======  ===============  ===========  =================  ==================
-   Streams  Words per frame  Words per    Held by 64 KiB     Held by 512 KiB
-                             ms at 240/s  (5,938 words)      (63,282 words)
-   =======  ===============  ===========  =================  ==================
-   64       1,122            269          22.0 ms            235 ms
-   512      8,920            2,141        2.77 ms            29.6 ms
-   =======  ===============  ===========  =================  ==================
+   =======  ===============  ===========  ===========  ===============  ================
+   Streams  Words per slot   Ring words   Ring words   Held by 64 KiB   Held by 512 KiB
+                                          per ms at    (1,484 ring      (15,820 ring
+                                          240/s        words)           words)
+   =======  ===============  ===========  ===========  ===============  ================
+   64       1,122            284          68.2         21.8 ms          232 ms
+   512      8,920            2,256        541          2.74 ms          29.2 ms
+   =======  ===============  ===========  ===========  ===============  ================
+
+Because every frame starts on a ring word, a frame of *b* bytes takes
+ceil(*b* / 32) ring words, and up to three 64-bit words after its last word
+are unused. At the sizes of the table this costs 1.2 % of the ring (284
+ring words per slot against 280.5 at 64 streams, 2,256 against 2,230 at
+512), 0.1 % for a 9,014-byte frame and at most three words (24 bytes) for
+any frame.
 
 Epoch renewal
 ~~~~~~~~~~~~~
@@ -368,8 +464,10 @@ Resets
 
 A core reset clears the sequence counters, the stop, the synchronized bits,
 the stored epochs and sequences, every pointer and flag of both buffers, the
-control queues and the pending timer arms. The ring contents are not
-cleared and are never read before they are written again. No request is
+control queues and the pending timer arms. A filling entry is dropped with
+its gather register and held header words, and writes not yet made are not
+made. The ring contents are not cleared and are never read before they are
+written again. No request is
 granted and no control packet is accepted while the reset lasts or in the
 first cycle after it. The epoch must be written again before the next grant,
 since the control unit clears ``epoch_valid`` on the same reset. A MAC reset
@@ -396,6 +494,7 @@ destinations in one cycle are counted one per cycle in the following cycles.
    CNT_TT_CTL_NO_DEST  A packet on the control port matches no enabled destination
    CNT_TT_BUF_FULL     A settled grant is skipped for lack of buffer room
    CNT_TT_CTL_DROP     An accepted control packet finds its destination's queue full
+   CNT_TT_READ_CUT     A first send or resend is cut by an append into its ring words
    IRQ_EPOCH_LIMIT     A stream reaches 2^30 packets, or the stop above
    ==================  =============================================================
 
@@ -420,7 +519,7 @@ offer and read ports connect to the transmit path.
    app_valid_i[d]                            in         Ring word write of destination d's
                                                         filling entry
    app_word_i[d], app_data_i[d]              in         Word index in the entry (0 to 1,126),
-                                                        big-endian data
+                                                        big-endian data, in order from word 8
    app_done_valid_i[d]                       in         Commit of destination d's filling entry
    app_done_bytes_i[d],                      in         Frame length in bytes (60 to 9,014), or
    app_done_cancel_i[d]                                 cancel (the entry is freed, never sent)
@@ -429,6 +528,8 @@ offer and read ports connect to the transmit path.
    take_valid_i, take_dest_i, take_class_i   in         Offer taken, in a cycle it is offered
    rd_valid_o, rd_data_o, rd_keep_o,         out        Frame words of the taken entry, keep bit
    rd_last_o                                            i for byte i (byte 0 in bits 63:56)
+   rd_cut_o                                  out        With the last beat, the read was cut and
+                                                        the beat carries no byte
    rd_ready_i                                in         Word taken
    rxc_valid_i, rxc_ready_o, rxc_pkt_i       in, out,   Committed control packets from the crypto
                                              in         unit, ready from the first cycle after
@@ -445,7 +546,8 @@ offer and read ports connect to the transmit path.
 A take is legal only for an offer that is valid in that cycle, and only
 while no read is in progress. The read port presents words in frame order,
 one per cycle while ``rd_ready_i`` is high, the first word READ_LATENCY + 2
-cycles after the take. ``rd_keep_o`` is 0xFF except on the last word. A
+cycles after the take, or up to three cycles later when the writes of a
+commit hold the port. ``rd_keep_o`` is 0xFF except on the last word. A
 write with ``app_valid_i`` must name a destination with a filling entry and
 a word below the maximum frame. A commit names the destination of the
 filling entry, and words of the frame that were not written read as
@@ -485,14 +587,14 @@ from a random register state (``make test-tx_transport``).
                                 the model's, survivors sent in order, no skip
                                 while a held read keeps the oldest descriptor,
                                 the other destination unaffected
-   Read held at the tail        Skips counted while the MAC holds the oldest read,
-                                the read ends, and an ack of the newest sequence
-                                after the skips frees exactly its own entry
-   Acks across skipped grants   With a resend held on an acknowledged entry,
-                                skips between older and newer entries, acks of
-                                sequences on both sides free exactly the named
-                                entries, and a tail NAK resends only the two
-                                newest
+   Read held at the tail        No skip while the MAC holds the oldest read, the
+                                read is cut and each cut beat is counted once,
+                                and an ack of the newest sequence frees exactly
+                                its own entry
+   Acks around a held resend    With a resend held on an acknowledged entry, no
+                                skip and the read is cut, acks of sequences on
+                                both sides free exactly the named entries, and a
+                                tail NAK resends only the two newest
    Epoch renewal                Old-epoch resend, new epoch held until the old
                                 entries are acknowledged, second renewal abandons
                                 the oldest epoch
@@ -508,4 +610,27 @@ from a random register state (``make test-tx_transport``).
    Ack queue full               Twelve acks in twelve cycles, the drops counted in
                                 CNT_TT_CTL_DROP, and a tail NAK then resends
                                 exactly as many entries as acks were dropped
+   Every length modulo 32       Frames of 64 to 95, 1,024 to 1,055 and 8,985 to
+                                9,016 bytes back to back, each with a checksum
+                                in its held header words that is checked against
+                                the bytes read, and no missing word inside a
+                                frame
+   Appends over a ring lap      Twenty 4,000-byte appends while NAKs keep resends
+                                running: at least a ring lap of cycles with an
+                                append word and a read word, fetches held back by
+                                a full gather register, no missing word inside a
+                                frame, every frame read byte for byte
+   Abandon with a fetch in      The entry being resent is abandoned while a fetch
+   flight                       of it is in flight, and every cut beat is counted
+                                once (checked at a read latency of 2 and 4; with
+                                one cycle the abandon rule's decision after a
+                                commit always meets the held-word writes, and the
+                                testbench says so)
+   Resend held at the reserve   A 9,014-byte resend held by the MAC after 20 words
+                                with the ring at its reserve while six appends go
+                                on: no skip, one cut counted, the next beat is the
+                                cut beat, and the 20 words were the entry's own
+   Reset with a half-full       A core reset with six words in the gather
+   gather register              register leaves no write pending, and the next
+                                frames are sent byte for byte
    ===========================  ===================================================
