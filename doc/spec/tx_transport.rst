@@ -201,7 +201,10 @@ entry is already free, so it is never offered again.
 RAMs
 ~~~~
 
-The RAMs of the unit at the default size are listed below. The ring is
+The RAMs of the unit at the default size are listed below, with the macros
+that synthesis of the unit alone maps them to (``make
+synth-unit-tx_transport``: 128 fakeram7_256x256 and 12
+fakeregfile_128x64). The ring is
 written one ring word at a time and read the same way, so one port serves
 both at the rates above. The descriptor RAMs are read in almost every cycle
 by the offers, the tail and the abandon rule while the commit or the

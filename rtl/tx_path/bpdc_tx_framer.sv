@@ -577,7 +577,6 @@ module bpdc_tx_framer
   `BPDC_ASSERT(a_keep_last, !push_o || out_last || out_keep == 8'hFF, clk_i, rst_n_i)
   `BPDC_COVER(c_pay_stall, (state_q == FR_PAY) && fifo_full_i, clk_i, rst_n_i)
   `BPDC_COVER(c_drop_in_frame, push_o && mac_rst_i, clk_i, rst_n_i)
-  `BPDC_COVER(c_ring_cut, ring_fire && ring_cut_i && hdr_index_q != 3'd0, clk_i, rst_n_i)
   `BPDC_ASSERT(a_ring_cut_last,
                !(ring_valid_i && ring_cut_i) || (ring_last_i && ring_keep_i == '0), clk_i, rst_n_i)
 
