@@ -564,9 +564,10 @@ each discarded segment, which misses a copy at both destinations.
                         so ring room bounds the backup's entries, and four
                         110 µs stalls that hold the read of a resend of the
                         backup's oldest entry while five settled closes append:
-                        skips counted in CNT_TT_BUF_FULL and equal to the
-                        sequences never sent, and no entry sent after an ack
-                        that names it
+                        no grant skipped, an abort beat only for a read cut
+                        and counted in CNT_TT_READ_CUT (no read is cut in
+                        this run), and
+                        no entry sent after an ack that names it
    cover_tx_both_rings  Both destinations' settled streams at MTU 600 with 2 µs   passes
                         stalls while the settled frames are sealed, then NAKs
                         of both centers' three newest sequences, once in a

@@ -205,9 +205,12 @@ def test_cover_tx_ring(env):
     the settled streams enabled, so that settled sealing never waits for the
     port. Once the ring is full, the MAC stalls for 110 us, more than five
     slot periods, starting after the slot's frames have left and before the
-    retransmit timer resends the backup's oldest entry. The read of that
-    resend then holds its ring words while the appends of five settled
-    closes need them, so grants are skipped and counted."""
+    retransmit timer resends the backup's oldest entry. The abandon rule
+    then frees the held entry's ring words, so no grant is skipped while the
+    read is held. The appends of five closes stay within the ring's reserve
+    and do not reach the words still to be read, so no read is expected to be
+    cut here (the transport unit test cuts one); an abort beat may only come
+    from a counted cut."""
     slots = 56
     stalls = {20 + 9 * k: (offset, 110_000) for k, offset in enumerate((8_000, 9_500, 11_000,
                                                                       12_500))}
@@ -216,7 +219,12 @@ def test_cover_tx_ring(env):
     bench.compare()
     skipped, abandoned = finish_silent_backup(env, bench, first, slots, stalled=True)
     env.check(abandoned > 0, f"backup entries abandoned for ring room ({abandoned})")
-    env.notes.append(f"{len(stalls)} MAC stalls of 110 us")
+    cuts = bench.counter_at("tt_read_cut")
+    aborted = sum(1 for _, _, abort in env.bridge.tx if abort)
+    env.log(f"{cuts} reads cut, {aborted} frames ended with an abort beat")
+    env.check(aborted <= cuts, f"abort beats ({aborted}) only for cut reads ({cuts})")
+    env.expect_eq(skipped, 0, "grants skipped while a read is held")
+    env.notes.append(f"{len(stalls)} MAC stalls of 110 us, {cuts} reads cut")
 
 
 # =============================================================================

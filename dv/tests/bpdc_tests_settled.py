@@ -15,7 +15,8 @@ ECC_INJECT = 0x0024
 # Counters of the transmit transport that the shared table does not name yet
 TT_COUNTERS = {"tt_abandon": 50, "tt_ctl_replay": 52, "tt_giveup": 58, "tt_ctl_no_dest": 59,
                "tt_buf_full": 60, "tt_ctl_drop": 61, "rs_poison": 25, "ob_rt_drop": 40,
-               "rxt_no_records": 22, "al_past": 29, "tx_retx": 45, "tx_settled": 43}
+               "rxt_no_records": 22, "al_past": 29, "tx_retx": 45, "tx_settled": 43,
+               "tt_read_cut": 62}
 
 
 CYCLES_PER_NS = 0.48
