@@ -176,26 +176,26 @@ its own target.
        sequence, by the abandon rule or by a give-up
        (``a_freed_by_ack_or_abandon``)
      - Transmit transport
-     - 128 entries, ring of 8,192 words, window 8
-     - 19 cycles
+     - 128 entries, ring of 2,048 ring words, window 8
+     - 22 cycles
      - Pass
-     - 954 s
+     - 456 s
      - ``formal-tx_transport-bmc``
    * - A freed retransmit entry is never taken for the wire again
        (``a_never_sent_after_free``)
      - Transmit transport
-     - 128 entries, ring of 8,192 words, window 8
-     - 19 cycles
+     - 128 entries, ring of 2,048 ring words, window 8
+     - 22 cycles
      - Pass
-     - 954 s
+     - 456 s
      - ``formal-tx_transport-bmc``
    * - No allocation takes the slot of a resend descriptor read that is
        still in the RAM (``a_resend_read_not_reused``)
      - Transmit transport
-     - 128 entries, ring of 8,192 words, window 8
-     - 19 cycles
+     - 128 entries, ring of 2,048 ring words, window 8
+     - 22 cycles
      - Pass
-     - 954 s
+     - 456 s
      - ``formal-tx_transport-bmc``
    * - A NAK queued by a NAK or arrival expiry is handed to the transmit
        path, or its build ends without a packet, within 15 + 24 ×
@@ -315,9 +315,10 @@ say which entry an abandon or a give-up takes, so the wrapper reads the free
 of the watched slot and its cause from destination 0's buffer, and checks
 the ack against the control packets taken at the port. Any number of acks
 and NAKs with any ranges, epoch writes and timer expiries may arrive in a
-trace. The first free of the watched entry is reached at cycle 9 by the
-abandon rule after two epoch writes, at cycle 10 by a give-up and at cycle
-15 by an ack, and a resend of it at cycle 19.
+trace. The first free of the watched entry is reached at cycle 12 by the
+abandon rule and by a give-up and at cycle 17 by an ack, and a resend of it
+at cycle 21, because the writes of the held header words after each
+commit come before the first send.
 
 The timer wheel's slot mapper needs about 40 cycles after reset for its
 derived constants. The start search and the first steps of the trackers
@@ -425,10 +426,10 @@ proof would then be empty. The cover runs are listed below.
      - Pass. A job that ends on an anchor word, and an anchor word taken
        right after a record word, at cycle 2
    * - ``formal-tx_transport-cover``
-     - 1,472 s
-     - Pass. The watched entry freed by the abandon rule at cycle 9, by a
-       give-up at cycle 10 and by an ack at cycle 15, and taken a second
-       time at cycle 19
+     - 138 s
+     - Pass. The watched entry freed by the abandon rule and by a give-up
+       at cycle 12 and by an ack at cycle 17, and taken a second time at
+       cycle 21
 
 A forward step counts when the PHC moves by more than one period in one
 cycle. The first runs of the timer wheel proof left the configuration and
@@ -468,7 +469,8 @@ transmit transport's two bind files are compiled into every top-level test
 instead. The first keeps the words of every stored entry, matches each
 frame read for the wire against them, and fails when every entry with
 those words had its ack taken more than 128 cycles before the take (four
-queued control packets and its own, at most 25 cycles each). The second is
+queued control packets and its own, at most 25 cycles each). A read that
+ends in a cut beat sends nothing and is not matched. The second is
 bound into each destination's retransmit buffer and holds the three proved
 properties for every slot. It keeps the epoch and sequence of each slot's
 entry and whether an ack taken into the buffer's queue named it, counting
@@ -564,7 +566,7 @@ Not proved
 The properties below are required at the proof sizes and are not yet in
 ``make formal``.
 
-* The retransmit rule beyond 19 cycles, and at the default read latency of
+* The retransmit rule beyond 22 cycles, and at the default read latency of
   four. Two unbounded attempts were run at the proof size with the RAMs at
   a read latency of four, and neither decides, so the proof in ``make
   formal`` stays bounded. PDR (``formal-tx_transport-pdr``) reached frame
@@ -576,14 +578,16 @@ The properties below are required at the proof sizes and are not yet in
   the ack engine's queue and spans, are not written. Both attempts are
   outside ``make formal``.
 
-  The bounded proof takes a RAM read of one cycle. Its 19 cycles cover
+  The bounded proof takes a RAM read of one cycle. Its 22 cycles cover
   reset, the first epoch write and grants, commits two cycles after each
-  grant, first sends and resends through the alternating descriptor port,
+  grant and the writes of their held header words, first sends and resends
+  through the alternating descriptor port,
   three steps of the abandon walk (three cycles each), two ack packets
   through the ack engine (seven cycles or more each) and timer expiries up
-  to a give-up. The watched entry is first freed at cycle 9 and resent at
-  cycle 19. They do not cover a wrap of the ring, which holds at least
-  seven maximum frames, a full ack queue, which needs four packets queued
+  to a give-up. The watched entry is first freed at cycle 12 and resent at
+  cycle 21. They do not cover a wrap of the ring, which holds at least
+  seven maximum frames, so no read is cut in the proof, a full ack queue,
+  which needs four packets queued
   behind a fifth, the reuse of a table slot, which needs TX_ENTRIES (128)
   allocations, or any cycle in which a descriptor or base read is in the
   RAM for more than one cycle, as it is at the default latency of four. A

@@ -13,8 +13,8 @@ bmc: mode bmc
 cover: mode cover
 prove: mode prove
 pdr: mode prove
-bmc: depth 19
-cover: depth 20
+bmc: depth 22
+cover: depth 22
 prove: depth 8
 
 [engines]
