@@ -643,6 +643,8 @@ module bpdc_tx_retx
                rst_n_i)
   `BPDC_ASSERT(a_gate, !take_fs || !gate, clk_i, rst_n_i)
   `BPDC_ASSERT(a_cut_freed, !cut_o || !live_q[read_slot_q], clk_i, rst_n_i)
+  `BPDC_ASSERT(a_first_send_written, !take_fs || !(flushing && (send_q == head_q - 32'd1)), clk_i,
+               rst_n_i)
   `BPDC_ASSERT(a_head_next, head_next_q == head_q + 32'd1, clk_i, rst_n_i)
 
   // Descriptor last committed to each slot

@@ -1203,7 +1203,7 @@ module bpdc_tx_transport_tb
     logic [31:0] held_seq;
     logic [31:0] before_high;
     logic [31:0] after_first;
-    current = "acks across skipped grants";
+    current = "acks around a held resend";
     do_reset();
     write_epoch(32'h0000_0580);
     set_window(Entries);
