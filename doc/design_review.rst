@@ -275,16 +275,21 @@ tests, and each is fixed in the design or listed in the known issues.
      - It counts on CNT_RX_RESET_DROP, and frames lost whole in the FIFO to a MAC reset are specified as uncounted
      - top-reset_mac, test-rx_parser
    * - LR-24
+     - high
+     - A core reset cut a transmit frame while the MAC held the presented beat, and the MAC took that beat only after the FIFO's reset flag had cleared. The frame stayed open with no abort beat and was aborted and counted only at the next start of frame (found under Verilator with two core resets 4 and 8 cycles apart)
+     - The MAC side keeps the cut until it loads the abort beat, counts an abort when the MAC takes its beat, and an assertion at the port checks that a cut frame ends with one abort beat
+     - test-tx_path (two and three core resets 1 to 40 cycles apart, MAC resets, overlapping resets, from a random register state in both simulators), vl-cover_tx_host_share, top-cover_tx_host_share
+   * - LR-25
      - medium
      - The UDP checksum of a settled frame covers the ciphertext and tag and is known only after the last word, when the ring word that holds it would already be written, and the one-port ring macro has no write mask to patch it
      - The first two ring words of each settled frame stay in a register until the commit and are written then, and the entry is offered only after that write
      - test-tx_transport (every length modulo 32 bytes, checksum in the held header words checked against the bytes read), top-settled_frames
-   * - LR-25
+   * - LR-26
      - high
      - A 9,014-byte resend read at wire pace takes about 3,471 cycles while an append comes every 1,240 or so. With the ring at its reserve and the tail held by the read, the third append would wait or overwrite words still to be read
      - A read holds no ring words. An append into words the read has still to fetch cuts it with one cut beat, counted in CNT_TT_READ_CUT, and a started frame ends with an abort beat at the MAC port
-     - test-tx_transport (resend held at the reserve, read held at the tail, abandon with a fetch in flight)
-   * - LR-26
+     - test-tx_transport (resend held at the reserve, read held at the tail, abandon with a fetch in flight), test-tx_path (settled read cut by the transport)
+   * - LR-27
      - low
      - A fair arbiter on the ring's one port that gives the cycle after a full gather register to a read loses an append word
      - A full gather register always wins the port, and the reads have a prefetch buffer of four ring words

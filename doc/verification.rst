@@ -773,6 +773,26 @@ CNT_CR_TX_NO_KEY must equal the generator's totals, and CNT_CR_HOLD_FULL
 must be 0. ``make test-gcm`` runs the cases with two seeds and once from a
 random register state.
 
+A second case file, ``dv/tests/cases/gcm_rekey.txt``, is written by the
+same generator with ``--rekey`` and run once more by ``make test-gcm``. It
+commits phase 0 of all 18 slots, then phase 1 of every slot and then phase
+0 of every slot again, one commit per step in a random slot order. Each
+commit starts up to 15 cycles into its step, beside four receive packets
+(one-record data packets and acks or NAKs), four one-block data packets to
+seal and three control tags, all sealed and driven with no idle cycle and
+every ready high. A step's packets use neither the phase that its own
+commit writes nor the phase of the next step's commit, so each outcome is
+known in advance, and the first packet of each direction uses the phase
+that the step before wrote. A packet that read a slot before its write had
+finished, or a lookup that lost its read to the write, fails its tag or its
+sealed words.
+
+The crypto unit testbench commits a packet's own slot and phase during
+long sealed packets and during lookups every other cycle from two-word
+cuts (``case_commit_in_traffic`` in ``make test-crypto``). Each long packet
+must commit with the key it read, and the next one with the key that the
+last commit restored.
+
 Multiplier unit testbench
 -------------------------
 
@@ -801,6 +821,39 @@ the substitution datapath.
                                                  27 bits each)
    20 x 12                 yes       5           1
    ======================  ========  ==========  ============
+
+Transmit abort testbench
+------------------------
+
+``bpdc_tx_abort_tb`` drives host frames through ``bpdc_tx_path`` behind the
+reset synchronizers and release register of the top, with a MAC clock of
+random phase and a MAC that takes beats always, at random (10 % or 50 %), or
+never from the first reset to a random point after the last. Each case opens
+a 600-byte frame at the port and then applies one of the reset patterns
+below, with lengths drawn from 1 to 40 cycles. Every frame on the port must
+be a whole host frame or a prefix of one closed by a well-formed abort beat,
+and after each case the next frame must pass whole.
+
+.. table:: Transmit abort cases
+
+   ===========================  =========================================================
+   Case                         Checks
+   ===========================  =========================================================
+   One core reset               One abort beat, counted once after the reset
+   Two and three core resets,   One abort beat. At most one count after the last reset
+   1 to 40 cycles apart         and at least one in all, and exactly one when the resets
+                                are at most 8 cycles apart
+   MAC reset alone, 1 to 20     No valid in the reset, no abort beat and no count
+   MAC cycles
+   Core and MAC resets, the     No valid in the MAC reset, at most one abort beat and one
+   MAC reset 40 core cycles     report, and neither when the MAC reset comes first
+   before to 40 after
+   ===========================  =========================================================
+
+``make test-tx_path`` runs the testbench once in the simulator from seed 1,
+twice through the cases from a random register state of the unit and the
+reset synchronizers (seed 2), and four times under Verilator with
+``--x-initial unique`` and ``+verilator+rand+reset+2`` (seed 3).
 
 Results
 =======
@@ -992,9 +1045,11 @@ and seed 1 (``coverage-units``). Their cover points count towards the cover
 point check, so a point is reached when a top-level test or a listed unit
 testbench reaches it. Their line and branch points are not merged, and the
 line and branch figures below are those of the top-level tests alone. The
-transmit transport testbench is the only unit on the list. A unit joins it
-when its ``unit.mk`` names its sources and top in ``UNIT_COV_SRCS_<unit>``
-and ``UNIT_COV_TOP_<unit>``.
+transmit transport, timer wheel, receive parser, transmit abort and crypto
+unit testbenches are on the list. A unit joins it when its ``unit.mk`` names
+its sources and top in ``UNIT_COV_SRCS_<unit>`` and ``UNIT_COV_TOP_<unit>``,
+and the plusargs of its run in ``UNIT_COV_ARGS_<unit>`` (the crypto
+testbench reads its cipher case file from ``+cases``).
 
 Verilator keeps one copy of a module for every set of parameters with which
 it is instanced, and counts the points of each copy. A line of the CORDIC
