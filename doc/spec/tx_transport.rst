@@ -194,22 +194,22 @@ fetching, drops what it has fetched, and ends with one cut beat:
 ``rd_valid_o``, ``rd_last_o`` and ``rd_cut_o`` high and ``rd_keep_o`` zero.
 CNT_TT_READ_CUT counts the cut once. The transmit path closes a frame it has
 started with one abort beat at the MAC port (``tx_tuser_o``), as for its
-other aborts, and drops a frame that has no word on the wire yet. No word
-written after the cut reaches the wire, so no frame mixes two entries. The
-entry is already free, so it is never offered again.
+other aborts, and drops a frame that has no word on the wire yet. Every
+word sent before the cut was fetched before any write reached the frame, so
+no frame mixes two entries. The entry is already free, so it is never
+offered again.
 
 RAMs
 ~~~~
 
 The RAMs of the unit at the default size are listed below, with the macros
 that synthesis of the unit alone maps them to (``make
-synth-unit-tx_transport``: 128 fakeram7_256x256 and 12
-fakeregfile_128x64). The ring is
-written one ring word at a time and read the same way, so one port serves
-both at the rates above. The descriptor RAMs are read in almost every cycle
-by the offers, the tail and the abandon rule while the commit or the
-allocation writes them, and they are small, so they stay on register-file
-tiles.
+synth-unit-tx_transport``: 128 fakeram7_256x256 and 12 fakeregfile_128x64).
+The ring is written one ring word at a time and read the same way, so one
+port serves both at the rates above. The descriptor RAMs are read in almost
+every cycle by the offers, the tail and the abandon rule while the commit or
+the allocation writes them, and they are small, so they stay on
+register-file tiles.
 
 .. table:: Transmit transport RAMs at the default size
 
