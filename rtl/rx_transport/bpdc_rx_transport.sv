@@ -45,7 +45,8 @@ module bpdc_rx_transport
   // ===========================================================================
 
   localparam int unsigned AddrW = (NUM_STREAMS > 1) ? $clog2(NUM_STREAMS) : 1;
-  localparam int unsigned CtlDepth = 2 * NUM_STREAMS;
+  localparam int unsigned ReqDepth = NUM_STREAMS;
+  localparam int unsigned ReqCountW = $clog2(ReqDepth + 1);
   localparam int unsigned ArmDepth = 16;
   localparam int unsigned ArmCountW = $clog2(ArmDepth + 1);
   localparam int unsigned StateW = $bits(bpdc_rxt_state_t);
@@ -78,11 +79,20 @@ module bpdc_rx_transport
   logic          [    StreamW-1:0]                reset_head;
   logic                                           reset_full;
 
-  logic                                           ctl_req_empty;
-  logic          [      StreamW:0]                ctl_req_head;
-  logic                                           ctl_req_full;
-  logic                                           ctl_req_push;
-  logic          [      StreamW:0]                ctl_req_data;
+  logic                                           nak_req_empty;
+  logic          [    StreamW-1:0]                nak_req_head;
+  logic                                           nak_req_full;
+  logic                                           nak_req_push;
+  logic                                           nak_req_pop;
+  logic                                           ack_req_empty;
+  logic          [    StreamW-1:0]                ack_req_head;
+  logic                                           ack_req_full;
+  logic                                           ack_req_push;
+  logic                                           ack_req_pop;
+  logic          [  ReqCountW-1:0]                nak_req_count;
+  logic          [  ReqCountW-1:0]                ack_req_count;
+  logic                                           build_nak;
+  logic          [    StreamW-1:0]                build_stream;
   logic                                           build_busy_q;
   logic                                           builder_busy;
 
@@ -216,24 +226,44 @@ module bpdc_rx_transport
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  // One pending bit per stream and kind keeps this queue from overflowing
+  // One pending bit per stream and kind keeps each queue from overflowing
   bpdc_fifo_sync #(
-      .WIDTH(StreamW + 1),
-      .DEPTH(CtlDepth)
-  ) u_ctl_req_fifo (
+      .WIDTH(StreamW),
+      .DEPTH(ReqDepth)
+  ) u_nak_req_fifo (
       .clk_i  (clk_i),
       .rst_n_i(rst_n_i),
-      .push_i (ctl_req_push),
-      .wdata_i(ctl_req_data),
-      .full_o (ctl_req_full),
-      .pop_i  (sel_build),
-      .rdata_o(ctl_req_head),
-      .empty_o(ctl_req_empty),
-      // Occupancy is not needed here
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count_o()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .push_i (nak_req_push),
+      .wdata_i(s4_op_q.stream),
+      .full_o (nak_req_full),
+      .pop_i  (nak_req_pop),
+      .rdata_o(nak_req_head),
+      .empty_o(nak_req_empty),
+      .count_o(nak_req_count)
   );
+
+  bpdc_fifo_sync #(
+      .WIDTH(StreamW),
+      .DEPTH(ReqDepth)
+  ) u_ack_req_fifo (
+      .clk_i  (clk_i),
+      .rst_n_i(rst_n_i),
+      .push_i (ack_req_push),
+      .wdata_i(s4_op_q.stream),
+      .full_o (ack_req_full),
+      .pop_i  (ack_req_pop),
+      .rdata_o(ack_req_head),
+      .empty_o(ack_req_empty),
+      .count_o(ack_req_count)
+  );
+
+  // Every waiting NAK is built before any ack. The choice follows the count,
+  // which the RAM queue raises before its head can be read, so an ack never
+  // passes a NAK pushed one cycle earlier.
+  assign build_nak    = (nak_req_count != '0);
+  assign build_stream = build_nak ? nak_req_head : ack_req_head;
+  assign nak_req_pop  = sel_build && build_nak;
+  assign ack_req_pop  = sel_build && !build_nak;
 
   // ===========================================================================
   // Issue
@@ -269,8 +299,9 @@ module bpdc_rx_transport
                 StreamW'(rxd_pkt_i.hdr.stream)
             )) begin
           sel_pkt = 1'b1;
-        end else if (!ctl_req_empty && !build_busy_q && cfg_epoch_i.epoch_valid && !hazard(
-                ctl_req_head[StreamW:1]
+        end else if ((build_nak ? !nak_req_empty : !ack_req_empty) && !build_busy_q
+                     && cfg_epoch_i.epoch_valid && !hazard(
+                build_stream
             )) begin
           sel_build = 1'b1;
         end
@@ -293,8 +324,8 @@ module bpdc_rx_transport
       issue_op.stream = StreamW'(rxd_pkt_i.hdr.stream);
     end else begin
       issue_op.kind   = OP_BUILD;
-      issue_op.tmr    = ctl_req_head[0] ? TMR_NAK : TMR_ACK;
-      issue_op.stream = ctl_req_head[StreamW:1];
+      issue_op.tmr    = build_nak ? TMR_NAK : TMR_ACK;
+      issue_op.stream = build_stream;
     end
   end
 
@@ -554,8 +585,8 @@ module bpdc_rx_transport
   // Control requests and packets
   // ===========================================================================
 
-  assign ctl_req_push    = s4_valid_q && s4_req_q;
-  assign ctl_req_data    = {s4_op_q.stream, s4_req_nak_q};
+  assign nak_req_push    = s4_valid_q && s4_req_q && s4_req_nak_q;
+  assign ack_req_push    = s4_valid_q && s4_req_q && !s4_req_nak_q;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -602,7 +633,8 @@ module bpdc_rx_transport
   `BPDC_ASSERT_HANDSHAKE(a_arm_hs, tmr_arm_valid_o, tmr_arm_ready_i, tmr_arm_o, clk_i, rst_n_i)
   `BPDC_ASSERT_HANDSHAKE(a_ctl_hs, ctl_valid_o, ctl_ready_i, ctl_pkt_o, clk_i, rst_n_i)
   `BPDC_ASSERT_NO_OVERFLOW(a_reset_fifo, stream_reset_valid_i, reset_full, clk_i, rst_n_i)
-  `BPDC_ASSERT_NO_OVERFLOW(a_ctl_req_fifo, ctl_req_push, ctl_req_full, clk_i, rst_n_i)
+  `BPDC_ASSERT_NO_OVERFLOW(a_nak_req_fifo, nak_req_push, nak_req_full, clk_i, rst_n_i)
+  `BPDC_ASSERT_NO_OVERFLOW(a_ack_req_fifo, ack_req_push, ack_req_full, clk_i, rst_n_i)
   `BPDC_ASSERT(a_arm_fifo, (arm_push & arm_full) == '0, clk_i, rst_n_i)
   `BPDC_ASSERT_KNOWN(a_inputs_known, {rxd_valid_i, tmr_exp_valid_i, stream_reset_valid_i}, clk_i,
                      rst_n_i)
@@ -659,6 +691,50 @@ module bpdc_rx_transport
       a_ctl_seq_monotonic,
       s4_write && s4_old_q.ctl_valid && s4_new_q.ctl_epoch == s4_old_q.ctl_epoch |-> !bpdc_seq_newer(
       s4_old_q.ctl_seq, s4_new_q.ctl_seq), clk_i, rst_n_i)
+
+  // A stream is queued at most once per kind, and its pending bit stays set
+  // until its build reads it. The queued sets are kept for the checks only.
+`ifndef BPDC_NO_SVA
+  logic [NUM_STREAMS-1:0] nak_queued_q;
+  logic [NUM_STREAMS-1:0] ack_queued_q;
+  logic [AddrW-1:0] push_stream;
+
+  assign push_stream = AddrW'(s4_op_q.stream);
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      nak_queued_q <= '0;
+      ack_queued_q <= '0;
+    end else begin
+      if (nak_req_pop) begin
+        nak_queued_q[AddrW'(nak_req_head)] <= 1'b0;
+      end
+      if (ack_req_pop) begin
+        ack_queued_q[AddrW'(ack_req_head)] <= 1'b0;
+      end
+      if (nak_req_push) begin
+        nak_queued_q[push_stream] <= 1'b1;
+      end
+      if (ack_req_push) begin
+        ack_queued_q[push_stream] <= 1'b1;
+      end
+    end
+  end
+
+  `BPDC_ASSERT(a_nak_req_once, nak_req_push |-> !nak_queued_q[push_stream], clk_i, rst_n_i)
+  `BPDC_ASSERT(a_ack_req_once, ack_req_push |-> !ack_queued_q[push_stream], clk_i, rst_n_i)
+  `BPDC_ASSERT(a_nak_req_count, $countones(nak_queued_q) == 32'(nak_req_count), clk_i, rst_n_i)
+  `BPDC_ASSERT(a_ack_req_count, $countones(ack_queued_q) == 32'(ack_req_count), clk_i, rst_n_i)
+  `BPDC_ASSERT(
+      a_nak_pending,
+      s4_valid_q && s4_op_q.kind == OP_BUILD && s4_op_q.tmr == TMR_NAK |-> s4_old_q.nak_pend,
+      clk_i, rst_n_i)
+  `BPDC_ASSERT(
+      a_ack_pending,
+      s4_valid_q && s4_op_q.kind == OP_BUILD && s4_op_q.tmr != TMR_NAK |-> s4_old_q.ack_pend,
+      clk_i, rst_n_i)
+  `BPDC_ASSERT(a_nak_first, ack_req_pop |-> nak_req_empty, clk_i, rst_n_i)
+`endif
 
   `BPDC_COVER(c_forward, s1_valid_q && wb_valid_q && wb_stream_q == s1_op_q.stream, clk_i, rst_n_i)
   `BPDC_ASSERT(a_resv_request, s4_resv_q == s4_resv, clk_i, rst_n_i)

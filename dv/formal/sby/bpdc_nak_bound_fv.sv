@@ -31,8 +31,9 @@ module bpdc_nak_bound_fv
   // ===========================================================================
 
   // Counted cycles: from an expiry offered to its stage 4, from one build
-  // issued to the next, and from a build issued to its handshake
-  localparam int unsigned Requests  = 2 * NUM_STREAMS;
+  // issued to the next, and from a build issued to its handshake. NAKs are
+  // built before acks, so only the NAK queue lies ahead.
+  localparam int unsigned Requests  = NUM_STREAMS;
   localparam int unsigned TakeMax   = 5;
   localparam int unsigned BuildMax  = 10;
   localparam int unsigned PopMax    = BuildMax + 2;
@@ -130,9 +131,9 @@ module bpdc_nak_bound_fv
 
   logic                 busy;
   logic                 pop;
-  logic                 push;
-  logic [   StreamW:0]  push_data;
+  logic                 pop_nak;
   logic [PosW:0]        queued;
+  logic [PosW:0]        acks_queued;
   logic                 scan;
   logic                 built;
   logic [        2:0]   found;
@@ -142,9 +143,9 @@ module bpdc_nak_bound_fv
 
   assign busy      = u_dut.build_busy_q;
   assign pop       = u_dut.sel_build;
-  assign push      = u_dut.ctl_req_push;
-  assign push_data = u_dut.ctl_req_data;
-  assign queued    = (PosW + 1)'(u_dut.u_ctl_req_fifo.count_q);
+  assign pop_nak   = u_dut.nak_req_pop;
+  assign queued      = (PosW + 1)'(u_dut.u_nak_req_fifo.count_q);
+  assign acks_queued = (PosW + 1)'(u_dut.u_ack_req_fifo.count_q);
   assign scan      = u_dut.u_ctl_build.scan_q;
   assign built     = u_dut.u_ctl_build.valid_q;
   assign found     = 3'(u_dut.u_ctl_build.found_q);
@@ -214,7 +215,7 @@ module bpdc_nak_bound_fv
 
   assign due = tmr_exp_valid_i && StreamW'(tmr_exp_i.id) == watch_stream_i
                && (tmr_exp_i.kind == TMR_NAK || tmr_exp_i.kind == TMR_ARRIVAL);
-  assign queue_own = push && push_data == {watch_stream_i, 1'b1};
+  assign queue_own = u_dut.nak_req_push && u_dut.s4_op_q.stream == watch_stream_i;
 
   always_comb begin
     unique case (phase_q)
@@ -262,7 +263,7 @@ module bpdc_nak_bound_fv
           if (take_age_q == 3'd4) begin
             if (queue_own) begin
               phase_q     <= W_QUEUED;
-              ahead_q     <= PosW'(queued) - PosW'(pop);
+              ahead_q     <= PosW'(queued) - PosW'(pop_nak);
               pops_q      <= '0;
               since_pop_q <= '0;
             end else begin
@@ -271,7 +272,7 @@ module bpdc_nak_bound_fv
           end
         end
         W_QUEUED: begin
-          if (pop) begin
+          if (pop_nak) begin
             pops_q      <= pops_q + PosW'(1);
             since_pop_q <= '0;
             if (ahead_q == '0) begin
@@ -306,7 +307,8 @@ module bpdc_nak_bound_fv
   always_comb begin
     if (rst_n_i) begin
       a_build : assert (!busy || build_age_q <= AgeW'(BuildMax));
-      h_queue_depth : assert (queued <= (PosW + 1)'(Requests));
+      h_queue_depth : assert (queued <= (PosW + 1)'(Requests)
+                              && acks_queued <= (PosW + 1)'(Requests));
       h_found : assert (found <= 3'(NumRanges));
       h_one_build : assert ($countones({stage_build, scan, built}) <= 1);
       h_busy : assert (busy == ({stage_build, scan, built} != '0));
@@ -360,9 +362,11 @@ module bpdc_nak_bound_fv
   logic [NUM_STREAMS-1:0][1:0]            ram_pend;
   logic [NUM_STREAMS-1:0][1:0][PosW:0]    fifo_count;
   logic [NUM_STREAMS-1:0][1:0]            in_build;
-  logic [Slots-1:0]                       occupied;
-  logic [Slots-1:0][StreamW:0]            slot;
-  logic [SlotW-1:0]                       read_addr;
+  logic [1:0][Slots-1:0]                  occupied;
+  logic [1:0][Slots-1:0][StreamW-1:0]     slot;
+  logic [1:0][SlotW-1:0]                  read_addr;
+  logic [1:0][SlotW-1:0]                  write_addr;
+  logic [1:0][PosW:0]                     kind_queued;
   logic                                   slots_in_range;
   logic                                   spacing;
   logic                                   s1_agrees;
@@ -375,7 +379,11 @@ module bpdc_nak_bound_fv
   bpdc_rxt_state_t                        s1_read;
   logic                                   init_clean;
 
-  assign read_addr = u_dut.u_ctl_req_fifo.g_flops.rd_addr_q;
+  // Index 1 is the NAK queue, 0 the ack queue
+  assign read_addr   = {u_dut.u_nak_req_fifo.g_flops.rd_addr_q,
+                        u_dut.u_ack_req_fifo.g_flops.rd_addr_q};
+  assign write_addr  = {u_dut.u_nak_req_fifo.wr_addr_q, u_dut.u_ack_req_fifo.wr_addr_q};
+  assign kind_queued = {queued, acks_queued};
 
   // Stream resets wait in a queue of four, whose entries are in range
   logic       resets_in_range;
@@ -397,13 +405,18 @@ module bpdc_nak_bound_fv
 
   always_comb begin
     for (int j = 0; j < Slots; j++) begin
-      slot[j]     = u_dut.u_ctl_req_fifo.g_flops.mem_q[j];
-      occupied[j] = 32'(SlotW'(j - 32'(read_addr))) < 32'(queued);
+      slot[1][j] = u_dut.u_nak_req_fifo.g_flops.mem_q[j];
+      slot[0][j] = u_dut.u_ack_req_fifo.g_flops.mem_q[j];
+      for (int k = 0; k < 2; k++) begin
+        occupied[k][j] = 32'(SlotW'(j - 32'(read_addr[k]))) < 32'(kind_queued[k]);
+      end
     end
     slots_in_range = 1'b1;
-    for (int j = 0; j < Slots; j++) begin
-      if (occupied[j] && 32'(slot[j][StreamW:1]) >= NUM_STREAMS) begin
-        slots_in_range = 1'b0;
+    for (int k = 0; k < 2; k++) begin
+      for (int j = 0; j < Slots; j++) begin
+        if (occupied[k][j] && 32'(slot[k][j]) >= NUM_STREAMS) begin
+          slots_in_range = 1'b0;
+        end
       end
     end
     for (int st = 0; st < NUM_STREAMS; st++) begin
@@ -412,7 +425,7 @@ module bpdc_nak_bound_fv
       for (int k = 0; k < 2; k++) begin
         fifo_count[st][k] = '0;
         for (int j = 0; j < Slots; j++) begin
-          if (occupied[j] && slot[j] == {StreamW'(st), 1'(k)}) begin
+          if (occupied[k][j] && slot[k][j] == StreamW'(st)) begin
             fifo_count[st][k] = fifo_count[st][k] + (PosW + 1)'(1);
           end
         end
@@ -490,7 +503,8 @@ module bpdc_nak_bound_fv
 
   always_comb begin
     init_clean = !u_dut.s1_valid_q && !u_dut.s2_valid_q && !u_dut.s3_valid_q
-                 && !u_dut.s4_valid_q && queued == '0 && !busy && !u_dut.wb_valid_q;
+                 && !u_dut.s4_valid_q && queued == '0 && acks_queued == '0 && !busy
+                 && !u_dut.wb_valid_q;
     for (int st = 0; st < NUM_STREAMS; st++) begin
       if (32'(st) < 32'(u_dut.init_addr_q) && ram_pend[st] != '0) begin
         init_clean = 1'b0;
@@ -504,7 +518,8 @@ module bpdc_nak_bound_fv
       h_slots : assert (slots_in_range);
       h_resets : assert (reset_count <= 3'd4 && resets_in_range
                          && u_dut.u_reset_fifo.wr_addr_q == 2'(32'(reset_read) + 32'(reset_count)));
-      h_fifo_tail : assert (u_dut.u_ctl_req_fifo.wr_addr_q == SlotW'(32'(read_addr) + 32'(queued)));
+      h_fifo_tail : assert (write_addr[1] == SlotW'(32'(read_addr[1]) + 32'(queued))
+                            && write_addr[0] == SlotW'(32'(read_addr[0]) + 32'(acks_queued)));
       h_spacing : assert (spacing);
       h_s1 : assert (u_dut.init_q || s1_agrees);
       h_s2 : assert (u_dut.init_q || s2_agrees);

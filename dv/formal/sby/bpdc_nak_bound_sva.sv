@@ -13,9 +13,10 @@ module bpdc_nak_bound_sva
     input logic                  tmr_exp_ready_o,
     input bpdc_tmr_exp_t         tmr_exp_i,
     input logic                  req_push_i,
-    input logic [   StreamW:0]   req_data_i,
+    input logic [ StreamW-1:0]   req_stream_i,
+    input logic                  build_pop_i,
     input logic                  req_pop_i,
-    input logic [   StreamW:0]   req_head_i,
+    input logic [ StreamW-1:0]   req_head_i,
     input logic                  build_done_i,
     input logic                  build_nak_i,
     input logic                  build_send_i,
@@ -27,11 +28,12 @@ module bpdc_nak_bound_sva
   // Counted cycles from an expiry offered to its stage 4 (one for the take
   // and four in the pipeline), from one build issued to the next, and from a
   // build issued to its handshake. Only cycles in which the request at the
-  // head of the queue can move count.
+  // head of the queue can move count. NAKs are built before acks, so at most
+  // one NAK of every other stream lies ahead.
   localparam longint TakeMax  = 5;
   localparam longint BuildMax = 10;
   localparam longint PopMax   = BuildMax + 2;
-  localparam longint Bound    = TakeMax + 2 * NUM_STREAMS * PopMax + BuildMax;
+  localparam longint Bound    = TakeMax + NUM_STREAMS * PopMax + BuildMax;
 
   // ===========================================================================
   // Expiries and the NAK requests they queue
@@ -57,7 +59,7 @@ module bpdc_nak_bound_sva
   // which no build is in flight and none is issued, do not count
   assign nak_due = tmr_exp_i.kind == TMR_NAK || tmr_exp_i.kind == TMR_ARRIVAL;
   assign refused = ctl_valid_o && !ctl_ready_i;
-  assign moved   = busy_i ? !refused : req_pop_i;
+  assign moved   = busy_i ? !refused : build_pop_i;
 
   always_comb begin
     worst = 0;
@@ -88,11 +90,11 @@ module bpdc_nak_bound_sva
       end
 
       // Stage 4 of the expiry queues a NAK, or finds one queued already
-      if (line_q[3].valid && req_push_i && req_data_i == {line_q[3].stream, 1'b1}) begin
+      if (line_q[3].valid && req_push_i && req_stream_i == line_q[3].stream) begin
         queue.push_back('{valid: 1'b1, stream: line_q[3].stream, start: moved_q + (moved ? 1 : 0)});
       end
 
-      if (req_pop_i && req_head_i[0]) begin
+      if (req_pop_i) begin
         if (queue.size() != 0) begin
           building_q <= queue.pop_front();
         end
@@ -120,8 +122,7 @@ module bpdc_nak_bound_sva
   // Requests leave the queue in order
   a_nak_order :
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
-                   !(req_pop_i && req_head_i[0]) || queue.size() == 0
-                   || req_head_i[StreamW:1] == queue[0].stream)
+                   !req_pop_i || queue.size() == 0 || req_head_i == queue[0].stream)
   else $error("%m: a_nak_order");
 
 endmodule
@@ -134,10 +135,11 @@ bind bpdc_rx_transport bpdc_nak_bound_sva #(
     .tmr_exp_valid_i(tmr_exp_valid_i),
     .tmr_exp_ready_o(tmr_exp_ready_o),
     .tmr_exp_i      (tmr_exp_i),
-    .req_push_i     (ctl_req_push),
-    .req_data_i     (ctl_req_data),
-    .req_pop_i      (sel_build),
-    .req_head_i     (ctl_req_head),
+    .req_push_i     (nak_req_push),
+    .req_stream_i   (s4_op_q.stream),
+    .build_pop_i    (sel_build),
+    .req_pop_i      (nak_req_pop),
+    .req_head_i     (nak_req_head),
     .build_done_i   (s4_valid_q && s4_op_q.kind == OP_BUILD),
     .build_nak_i    (s4_op_q.tmr == TMR_NAK),
     .build_send_i   (s4_send_q),

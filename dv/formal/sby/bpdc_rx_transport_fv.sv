@@ -290,13 +290,26 @@ module bpdc_rx_transport_fv
   logic       verdict_kept;
   logic [31:0] verdict_behind;
 
-  localparam int unsigned ReqW = $clog2(2 * NUM_STREAMS);
+  localparam int unsigned ReqW = $clog2(NUM_STREAMS);
 
-  logic [ReqW:0]   request_count;
-  logic [ReqW-1:0] request_read;
+  logic [1:0][ReqW:0]   request_count;
+  logic [1:0][ReqW-1:0] request_read;
+  logic [1:0][ReqW-1:0] request_write;
+  logic [1:0][NUM_STREAMS-1:0][StreamW-1:0] request_mem;
 
-  assign request_count = (ReqW + 1)'(u_dut.u_ctl_req_fifo.count_q);
-  assign request_read  = u_dut.u_ctl_req_fifo.g_flops.rd_addr_q;
+  always_comb begin
+    for (int j = 0; j < NUM_STREAMS; j++) begin
+      request_mem[1][j] = u_dut.u_nak_req_fifo.g_flops.mem_q[j];
+      request_mem[0][j] = u_dut.u_ack_req_fifo.g_flops.mem_q[j];
+    end
+  end
+
+  // Index 1 is the NAK queue, 0 the ack queue
+  assign request_count = {(ReqW + 1)'(u_dut.u_nak_req_fifo.count_q),
+                          (ReqW + 1)'(u_dut.u_ack_req_fifo.count_q)};
+  assign request_read  = {u_dut.u_nak_req_fifo.g_flops.rd_addr_q,
+                          u_dut.u_ack_req_fifo.g_flops.rd_addr_q};
+  assign request_write = {u_dut.u_nak_req_fifo.wr_addr_q, u_dut.u_ack_req_fifo.wr_addr_q};
 
   assign stage_op    = {u_dut.s4_op_q, u_dut.s3_op_q, u_dut.s2_op_q, u_dut.s1_op_q};
   assign stage_valid = {u_dut.s4_valid_q, u_dut.s3_valid_q, u_dut.s2_valid_q, u_dut.s1_valid_q};
@@ -309,10 +322,16 @@ module bpdc_rx_transport_fv
         in_range = 1'b0;
       end
     end
-    for (int j = 0; j < 2 * NUM_STREAMS; j++) begin
-      if (32'(ReqW'(j - 32'(request_read))) < 32'(request_count)
-          && 32'(u_dut.u_ctl_req_fifo.g_flops.mem_q[j][StreamW:1]) >= NUM_STREAMS) begin
+    for (int q = 0; q < 2; q++) begin
+      if (32'(request_count[q]) > NUM_STREAMS
+          || request_write[q] != ReqW'(32'(request_read[q]) + 32'(request_count[q]))) begin
         in_range = 1'b0;
+      end
+      for (int j = 0; j < NUM_STREAMS; j++) begin
+        if (32'(ReqW'(j - 32'(request_read[q]))) < 32'(request_count[q])
+            && 32'(request_mem[q][j]) >= NUM_STREAMS) begin
+          in_range = 1'b0;
+        end
       end
     end
     lines_agree = 1'b1;
@@ -341,9 +360,7 @@ module bpdc_rx_transport_fv
 
   always_comb begin
     if (rst_n_i) begin
-      h_in_range : assert (in_range && 32'(request_count) <= 2 * NUM_STREAMS
-                           && u_dut.u_ctl_req_fifo.wr_addr_q
-                              == ReqW'(32'(request_read) + 32'(request_count)));
+      h_in_range : assert (in_range);
       h_lines : assert (lines_agree);
       h_verdict : assert (verdict_kept);
       h_epoch_near : assert ((u_dut.init_q && 32'(watch_stream_i) >= 32'(u_dut.init_addr_q))

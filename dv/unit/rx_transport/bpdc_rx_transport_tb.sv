@@ -55,7 +55,15 @@ module bpdc_rx_transport_tb
   bpdc_ctl_pkt_t                exp_ctl        [          $];
   int unsigned                  exp_cnt        [     NumCnt];
   int unsigned                  got_cnt        [     NumCnt];
-  bit               [StreamW:0] model_req      [          $];
+  // Requests of each kind (0 ack, 1 NAK) in queue order, each with the cycle
+  // from which stage 4 has pushed it and a build can see it
+  typedef struct {
+    int unsigned stream;
+    int unsigned seen;
+  } model_req_t;
+
+  model_req_t                   model_req      [2][$];
+  int unsigned                  nak_seen       [NUM_STREAMS];
   bit                           model_accepts  [          $];
 
   // Reservation answers in request order, filled by the model from the
@@ -100,8 +108,10 @@ module bpdc_rx_transport_tb
     exp_arm[arm_slot(kind)].push_back(arm);
   endfunction
 
+  // The request is pushed in stage 4, four cycles after the issue, and the
+  // queue shows it one cycle later
   function automatic void request(int unsigned s, bit nak);
-    model_req.push_back({StreamW'(s), nak});
+    model_req[nak].push_back('{stream: s, seen: cycle + 5});
   endfunction
 
   function automatic void model_packet(bpdc_rx_pkt_t pkt);
@@ -292,6 +302,7 @@ module bpdc_rx_transport_tb
   int unsigned   pkt_wait;
   bit            auto_timers;
   bit            busy_ready;
+  bit            ctl_hold;
   int unsigned   ctl_count    [2];
 
   // Timer model: the latest arm of a kind and stream replaces the earlier one
@@ -317,13 +328,13 @@ module bpdc_rx_transport_tb
             model_expiry(tmr_exp);
           end
           bpdc_rxt_pkg::OP_BUILD: begin
-            check(
-                model_req.size() > 0 && model_req[0] ==
-                  {dut.issue_op.stream, dut.issue_op.tmr == TMR_NAK},
-                "control build order");
-            if (model_req.size() > 0) begin
-              model_build(model_req[0][StreamW:1], model_req[0][0]);
-              void'(model_req.pop_front());
+            automatic bit nak = (model_req[1].size() > 0 && model_req[1][0].seen <= cycle);
+            check(dut.issue_op.tmr == (nak ? TMR_NAK : TMR_ACK), "NAKs built before acks");
+            check(model_req[nak].size() > 0 && model_req[nak][0].stream == dut.issue_op.stream,
+                  "control build order");
+            if (model_req[nak].size() > 0) begin
+              model_build(model_req[nak][0].stream, nak);
+              void'(model_req[nak].pop_front());
             end
           end
           default: begin
@@ -370,6 +381,9 @@ module bpdc_rx_transport_tb
               ));
         if (exp_ctl.size() > 0) void'(exp_ctl.pop_front());
         ctl_count[ctl_pkt.hdr.ptype==PTYPE_NAK]++;
+        if (ctl_pkt.hdr.ptype == PTYPE_NAK && ctl_pkt.hdr.stream < NUM_STREAMS) begin
+          nak_seen[ctl_pkt.hdr.stream]++;
+        end
       end
 
       for (int i = 0; i < NumCnt; i++) begin
@@ -420,7 +434,7 @@ module bpdc_rx_transport_tb
         tmr_exp_valid <= 1'b1;
         tmr_exp       <= exp_queue.pop_front();
       end
-      ctl_ready     <= busy_ready ? ($urandom_range(3) != 0) : 1'b1;
+      ctl_ready     <= ctl_hold ? 1'b0 : busy_ready ? ($urandom_range(3) != 0) : 1'b1;
       tmr_arm_ready <= busy_ready ? ($urandom_range(4) != 0) : 1'b1;
     end
   end
@@ -459,7 +473,8 @@ module bpdc_rx_transport_tb
       if (pkt_queue.size() == 0 && !rxd_valid && exp_queue.size() == 0 && !tmr_exp_valid
           && !ctl_valid && !tmr_arm_valid && exp_verdict.size() == 0 && !dut.build_busy_q
           && !dut.s1_valid_q && !dut.s2_valid_q && !dut.s3_valid_q && !dut.s4_valid_q
-          && dut.ctl_req_empty && model_req.size() == 0) begin
+          && dut.nak_req_empty && dut.ack_req_empty && model_req[0].size() == 0
+          && model_req[1].size() == 0) begin
         idle++;
       end else begin
         idle = 0;
@@ -700,7 +715,8 @@ module bpdc_rx_transport_tb
     exp_verdict.delete();
     exp_resv.delete();
     exp_ctl.delete();
-    model_req.delete();
+    model_req[0].delete();
+    model_req[1].delete();
     model_accepts.delete();
     resv_plan.delete();
     resv_dut_index = 0;
@@ -717,6 +733,73 @@ module bpdc_rx_transport_tb
     send(1, 13, 0);
     expect_pattern("after core reset", '{1, 1});
     check(got_cnt[CNT_RXT_ACCEPT] == exp_cnt[CNT_RXT_ACCEPT], "accepts after core reset");
+  endtask
+
+  // Wait until the pipeline is empty while the control port is held
+  task automatic settle_held();
+    int unsigned idle = 0;
+    while (idle < 20) begin
+      @(posedge clk);
+      if (pkt_queue.size() == 0 && !rxd_valid && exp_queue.size() == 0 && !tmr_exp_valid
+          && exp_verdict.size() == 0 && !dut.s1_valid_q && !dut.s2_valid_q && !dut.s3_valid_q
+          && !dut.s4_valid_q) begin
+        idle++;
+      end else begin
+        idle = 0;
+      end
+    end
+  endtask
+
+  function automatic void fire_nak(int unsigned s);
+    deadline[1][s] = 0;
+    exp_queue.push_back('{kind: TMR_NAK, id: TimerIdW'(s)});
+  endfunction
+
+  // A NAK of every stream waits behind the held control port. Then one
+  // stream moves to a newer epoch and another is enabled again, both with
+  // new gaps and NAK expiries while their old requests are still queued.
+  // Their pending bits stay set, so nothing is pushed twice, the stale
+  // requests send nothing, and later gaps of both streams are NAKed.
+  task automatic case_pending_kept();
+    int unsigned moved = NUM_STREAMS - 2;
+    int unsigned renewed = NUM_STREAMS - 1;
+    int unsigned naks_before[2];
+    current = "pending kept";
+    drain_timers();
+    for (int s = 0; s < NUM_STREAMS; s++) begin
+      send(s, 40, 100);
+      send(s, 40, 102);
+    end
+    quiesce();
+    ctl_hold = 1'b1;
+    for (int s = 0; s < NUM_STREAMS; s++) fire_nak(s);
+    settle_held();
+    check(32'(dut.nak_req_count) == NUM_STREAMS - 1, $sformatf(
+          "NAK queue holds %0d of %0d", dut.nak_req_count, NUM_STREAMS - 1));
+
+    send(moved, 41, 500);
+    send(moved, 41, 503);
+    pulse_reset(renewed);
+    send(renewed, 41, 700);
+    send(renewed, 41, 705);
+    settle_held();
+    fire_nak(moved);
+    fire_nak(renewed);
+    settle_held();
+    check(32'(dut.nak_req_count) == NUM_STREAMS - 1, "no second entry of a queued stream");
+
+    ctl_hold = 1'b0;
+    quiesce();
+    drain_timers();
+    naks_before = '{nak_seen[moved], nak_seen[renewed]};
+    send(moved, 41, 520);
+    send(renewed, 41, 720);
+    quiesce();
+    drain_timers();
+    check(nak_seen[moved] > naks_before[0], "later gap of the stream at a newer epoch is NAKed");
+    check(nak_seen[renewed] > naks_before[1], "later gap of the stream enabled again is NAKed");
+    model_accepts.delete();
+    current = "";
   endtask
 
   // ===========================================================================
@@ -777,6 +860,7 @@ module bpdc_rx_transport_tb
     stream_reset            = '0;
     auto_timers             = 1'b0;
     busy_ready              = 1'b0;
+    ctl_hold                = 1'b0;
     cfg_tmr                 = '0;
     cfg_tmr.ack_delay       = AckDelay;
     cfg_tmr.nak_delay       = NakDelay;
@@ -808,6 +892,7 @@ module bpdc_rx_transport_tb
     @(negedge clk);
     cfg_epoch.epoch = 32'h0000_0043;
     case_lost_ack();
+    case_pending_kept();
 
     stream_en[Disabled] = 1'b0;
     auto_timers = 1'b1;
