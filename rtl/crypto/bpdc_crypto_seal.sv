@@ -103,7 +103,6 @@ module bpdc_crypto_seal
 
   // Input side
   in_state_e                      in_state_q;
-  logic                           ctl_turn_q;
   logic                           pick_ctl_q;
   bpdc_seal_ctx_t                 ctx_q;
   bpdc_thdr_t                     ctl_hdr_q;
@@ -158,18 +157,20 @@ module bpdc_crypto_seal
   logic            [  BlockW-1:0] hash_block;
 
   // ===========================================================================
-  // Packet intake, control headers and data packets in turn
+  // Packet intake, control headers ahead of data packets
   // ===========================================================================
 
-  assign take_ctl  = (in_state_q == IN_IDLE) && ctl_seal_valid_i
-      && (ctl_turn_q || !(seal_in_valid_i && seal_in_beat_i.sop));
+  // A waiting control header is always taken before the next data packet.
+  // The transmit path offers one only while its sealed control queue has
+  // room, and that queue drains at the wire rate of control frames, so data
+  // packets keep most of the intake.
+  assign take_ctl = (in_state_q == IN_IDLE) && ctl_seal_valid_i;
   assign take_data = (in_state_q == IN_IDLE) && !take_ctl && seal_in_valid_i && seal_in_beat_i.sop;
   assign ctl_seal_ready_o = take_ctl;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       in_state_q <= IN_IDLE;
-      ctl_turn_q <= 1'b0;
       pick_ctl_q <= 1'b0;
       ctl_word_q <= '0;
     end else begin
@@ -178,7 +179,6 @@ module bpdc_crypto_seal
           if (take_ctl || take_data) begin
             in_state_q <= IN_LOOKUP;
             pick_ctl_q <= take_ctl;
-            ctl_turn_q <= !take_ctl;
           end
         end
         IN_LOOKUP: begin

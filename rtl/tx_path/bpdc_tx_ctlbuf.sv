@@ -1,5 +1,5 @@
 // =============================================================================
-// bpdc_tx_ctlbuf.sv : control packet staging, tag and checksum
+// bpdc_tx_ctlbuf.sv : control packet sealing, checksum and queues
 // =============================================================================
 
 `include "bpdc_assert.svh"
@@ -30,105 +30,148 @@ module bpdc_tx_ctlbuf
     input  logic                   take_i
 );
 
+  // ===========================================================================
+  // Sizes
+  // ===========================================================================
+
+  // Four packets cover the seal latency at the wire rate of control frames
+  // (about 44 cycles each), so the queue stays full through a burst and the
+  // frames leave back to back. Every packet taken in counts against the same
+  // four, from intake to the wire, so neither sealed queue can overflow.
+  localparam int unsigned CtlDepth = 4;
+  localparam int unsigned IdxW = $clog2(CtlDepth);
+  localparam int unsigned CountW = $clog2(CtlDepth + 1);
   localparam int unsigned NumChunks = 2 + ThdrWords + 2;
 
-  typedef enum logic [2:0] {
-    CTL_EMPTY,
-    CTL_SEAL,
-    CTL_TAG,
-    CTL_SUM,
-    CTL_READY
-  } ctl_state_e;
+  typedef struct packed {
+    bpdc_ctl_pkt_t pkt;
+    logic [31:0]   sum;
+    logic [127:0]  tag;
+  } sealed_t;
 
-  logic                  alive_q;
-  ctl_state_e            state_q;
-  bpdc_ctl_pkt_t         pkt_q;
-  logic          [  3:0] chunk_q;
-  logic          [127:0] tag_q;
-  logic                  feed;
-  logic          [ 63:0] chunk;
-  logic                  sum_valid;
-  logic          [ 31:0] sum;
-  logic          [ 31:0] sum_q;
+  // ===========================================================================
+  // Packets waiting for their seal and tag
+  // ===========================================================================
 
-  assign ctl_ready_o = alive_q && (state_q == CTL_EMPTY);
-  assign feed        = (state_q == CTL_SUM) && (chunk_q != 4'(NumChunks));
+  bpdc_ctl_pkt_t              wait_q      [CtlDepth];
+  logic          [  IdxW-1:0] wait_wr_q;
+  logic          [  IdxW-1:0] wait_seal_q;
+  logic          [  IdxW-1:0] wait_tag_q;
+  logic          [CountW-1:0] unsealed_q;
+  logic          [CountW-1:0] untagged_q;
+  logic          [CountW-1:0] held;
+  logic          [CountW-1:0] nak_count;
+  logic          [CountW-1:0] ack_count;
+  logic                       alive_q;
+  logic                       take_in;
+  logic                       seal_taken;
+  logic                       tag_taken;
+  logic                       sum_busy_q;
 
-  // Destination address, header and tag chunks, summed as one run
-  always_comb begin
-    case (chunk_q)
-      4'd0:    chunk = pkt_q.peer.ipv6 ? pkt_q.peer.ip[127:64] : 64'd0;
-      4'd1:    chunk = pkt_q.peer.ipv6 ? pkt_q.peer.ip[63:0] : {32'd0, pkt_q.peer.ip[31:0]};
-      4'd2:    chunk = pkt_q.hdr[255:192];
-      4'd3:    chunk = pkt_q.hdr[191:128];
-      4'd4:    chunk = pkt_q.hdr[127:64];
-      4'd5:    chunk = pkt_q.hdr[63:0];
-      4'd6:    chunk = tag_q[127:64];
-      default: chunk = tag_q[63:0];
-    endcase
-  end
+  // Packets held from intake until they leave: waiting, at the sealer, in
+  // the checksum or queued
+  assign held = untagged_q + CountW'(sum_busy_q) + nak_count + ack_count;
+
+  assign ctl_ready_o = alive_q && (held < CountW'(CtlDepth));
+  assign take_in = ctl_valid_i && ctl_ready_o;
 
   // Sealing context, taken from the header's own flags so the two agree
-  assign seal_valid_o        = (state_q == CTL_SEAL);
-  assign seal_hdr_o          = pkt_q.hdr;
-  assign seal_ctx_o.key_slot = KeySlotW'(pkt_q.hdr.stream);
-  assign seal_ctx_o.phase    = pkt_q.hdr.flags.key_phase;
-  assign seal_ctx_o.nonce    = {pkt_q.hdr.stream, 15'd0, 1'b1, pkt_q.hdr.epoch, pkt_q.hdr.seq};
-  assign seal_ctx_o.clear    = pkt_q.hdr.flags.clear;
-  assign tag_ready_o         = (state_q == CTL_TAG);
+  bpdc_thdr_t seal_hdr;
+
+  assign seal_hdr = wait_q[wait_seal_q].hdr;
+  assign seal_valid_o = (unsealed_q != '0);
+  assign seal_hdr_o = seal_hdr;
+  assign seal_ctx_o.key_slot = KeySlotW'(seal_hdr.stream);
+  assign seal_ctx_o.phase = seal_hdr.flags.key_phase;
+  assign seal_ctx_o.nonce = {seal_hdr.stream, 15'd0, 1'b1, seal_hdr.epoch, seal_hdr.seq};
+  assign seal_ctx_o.clear = seal_hdr.flags.clear;
+  assign seal_taken = seal_valid_o && seal_ready_i;
+
+  // Tags return in the order the headers were taken
+  assign tag_ready_o = (untagged_q != unsealed_q) && !sum_busy_q;
+  assign tag_taken = tag_valid_i && tag_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      alive_q <= 1'b0;
-      state_q <= CTL_EMPTY;
-      chunk_q <= '0;
+      alive_q     <= 1'b0;
+      wait_wr_q   <= '0;
+      wait_seal_q <= '0;
+      wait_tag_q  <= '0;
+      unsealed_q  <= '0;
+      untagged_q  <= '0;
     end else begin
-      alive_q <= 1'b1;
-      case (state_q)
-        CTL_EMPTY: begin
-          if (ctl_valid_i && ctl_ready_o) begin
-            state_q <= CTL_SEAL;
-            chunk_q <= '0;
-          end
-        end
-        CTL_SEAL: begin
-          if (seal_ready_i) begin
-            state_q <= CTL_TAG;
-          end
-        end
-        // A packet whose key phase holds no key is dropped here; the crypto
-        // unit counts it
-        CTL_TAG: begin
-          if (tag_valid_i) begin
-            state_q <= tag_fail_i ? CTL_EMPTY : CTL_SUM;
-          end
-        end
-        CTL_SUM: begin
-          if (feed) begin
-            chunk_q <= chunk_q + 4'd1;
-          end
-          if (sum_valid) begin
-            state_q <= CTL_READY;
-          end
-        end
-        default: begin
-          if (take_i) begin
-            state_q <= CTL_EMPTY;
-          end
-        end
-      endcase
+      alive_q    <= 1'b1;
+      unsealed_q <= unsealed_q + CountW'(take_in) - CountW'(seal_taken);
+      untagged_q <= untagged_q + CountW'(take_in) - CountW'(tag_taken);
+      if (take_in) begin
+        wait_wr_q <= wait_wr_q + IdxW'(1);
+      end
+      if (seal_taken) begin
+        wait_seal_q <= wait_seal_q + IdxW'(1);
+      end
+      if (tag_taken) begin
+        wait_tag_q <= wait_tag_q + IdxW'(1);
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (ctl_valid_i && ctl_ready_o) begin
-      pkt_q <= ctl_pkt_i;
+    if (take_in) begin
+      wait_q[wait_wr_q] <= ctl_pkt_i;
     end
-    if (sum_valid) begin
-      sum_q <= sum;
+  end
+
+  // ===========================================================================
+  // Checksum of address, header and tag
+  // ===========================================================================
+
+  // A packet whose key phase holds no key is dropped at its tag; the crypto
+  // unit counts it
+  bpdc_ctl_pkt_t         sum_pkt_q;
+  logic          [127:0] sum_tag_q;
+  logic          [  3:0] chunk_q;
+  logic                  feed;
+  logic          [ 63:0] chunk;
+  logic                  sum_valid;
+  logic          [ 31:0] sum;
+
+  assign feed = sum_busy_q && (chunk_q != 4'(NumChunks));
+
+  always_comb begin
+    case (chunk_q)
+      4'd0: chunk = sum_pkt_q.peer.ipv6 ? sum_pkt_q.peer.ip[127:64] : 64'd0;
+      4'd1:
+      chunk = sum_pkt_q.peer.ipv6 ? sum_pkt_q.peer.ip[63:0] : {32'd0, sum_pkt_q.peer.ip[31:0]};
+      4'd2: chunk = sum_pkt_q.hdr[255:192];
+      4'd3: chunk = sum_pkt_q.hdr[191:128];
+      4'd4: chunk = sum_pkt_q.hdr[127:64];
+      4'd5: chunk = sum_pkt_q.hdr[63:0];
+      4'd6: chunk = sum_tag_q[127:64];
+      default: chunk = sum_tag_q[63:0];
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      sum_busy_q <= 1'b0;
+      chunk_q    <= '0;
+    end else if (tag_taken && !tag_fail_i) begin
+      sum_busy_q <= 1'b1;
+      chunk_q    <= '0;
+    end else begin
+      if (feed) begin
+        chunk_q <= chunk_q + 4'd1;
+      end
+      if (sum_valid) begin
+        sum_busy_q <= 1'b0;
+      end
     end
-    if (tag_valid_i && tag_ready_o) begin
-      tag_q <= tag_i;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (tag_taken) begin
+      sum_pkt_q <= wait_q[wait_tag_q];
+      sum_tag_q <= tag_i;
     end
   end
 
@@ -143,10 +186,64 @@ module bpdc_tx_ctlbuf
       .sum_o      (sum)
   );
 
-  assign ready_o = (state_q == CTL_READY);
-  assign pkt_o   = pkt_q;
-  assign sum_o   = sum_q;
-  assign tag_o   = tag_q;
+  // ===========================================================================
+  // Sealed queues, NAKs ahead of acks
+  // ===========================================================================
+
+  sealed_t sealed_in;
+  sealed_t nak_head;
+  sealed_t ack_head;
+  logic    sum_nak;
+  logic    nak_push;
+  logic    ack_push;
+  logic    nak_empty;
+  logic    ack_empty;
+  logic    nak_full;
+  logic    ack_full;
+  logic    nak_pop;
+  logic    ack_pop;
+
+  assign sealed_in = '{pkt: sum_pkt_q, sum: sum, tag: sum_tag_q};
+  assign sum_nak   = (sum_pkt_q.hdr.ptype == PTYPE_NAK);
+  assign nak_push  = sum_busy_q && sum_valid && sum_nak;
+  assign ack_push  = sum_busy_q && sum_valid && !sum_nak;
+
+  bpdc_fifo_sync #(
+      .WIDTH($bits(sealed_t)),
+      .DEPTH(CtlDepth)
+  ) u_nak_fifo (
+      .clk_i  (clk_i),
+      .rst_n_i(rst_n_i),
+      .push_i (nak_push),
+      .wdata_i(sealed_in),
+      .full_o (nak_full),
+      .pop_i  (nak_pop),
+      .rdata_o(nak_head),
+      .empty_o(nak_empty),
+      .count_o(nak_count)
+  );
+
+  bpdc_fifo_sync #(
+      .WIDTH($bits(sealed_t)),
+      .DEPTH(CtlDepth)
+  ) u_ack_fifo (
+      .clk_i  (clk_i),
+      .rst_n_i(rst_n_i),
+      .push_i (ack_push),
+      .wdata_i(sealed_in),
+      .full_o (ack_full),
+      .pop_i  (ack_pop),
+      .rdata_o(ack_head),
+      .empty_o(ack_empty),
+      .count_o(ack_count)
+  );
+
+  assign nak_pop = take_i && !nak_empty;
+  assign ack_pop = take_i && nak_empty;
+  assign ready_o = !nak_empty || !ack_empty;
+  assign pkt_o   = nak_empty ? ack_head.pkt : nak_head.pkt;
+  assign sum_o   = nak_empty ? ack_head.sum : nak_head.sum;
+  assign tag_o   = nak_empty ? ack_head.tag : nak_head.tag;
 
   // ===========================================================================
   // Checks
@@ -156,5 +253,11 @@ module bpdc_tx_ctlbuf
   `BPDC_ASSERT_HANDSHAKE(a_ctl_in, ctl_valid_i, ctl_ready_o, ctl_pkt_i, clk_i, rst_n_i)
   `BPDC_ASSERT_HANDSHAKE(a_seal_out, seal_valid_o, seal_ready_i, seal_hdr_o, clk_i, rst_n_i)
   `BPDC_ASSERT(a_take_ready, !take_i || ready_o, clk_i, rst_n_i)
+  `BPDC_ASSERT_NO_OVERFLOW(a_nak_fifo, nak_push, nak_full, clk_i, rst_n_i)
+  `BPDC_ASSERT_NO_OVERFLOW(a_ack_fifo, ack_push, ack_full, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_held, held <= CountW'(CtlDepth) && unsealed_q <= untagged_q, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_tag_expected, !tag_valid_i || untagged_q != unsealed_q, clk_i, rst_n_i)
+  `BPDC_COVER(c_queue_full, held == CountW'(CtlDepth) && seal_valid_o, clk_i, rst_n_i)
+  `BPDC_COVER(c_nak_passes_ack, take_i && !nak_empty && !ack_empty, clk_i, rst_n_i)
 
 endmodule

@@ -306,6 +306,10 @@ module bpdc_tx_sched
         start_rt_o = rt_ready_i && rt_lead_i;
       end else if (promoted && htx_go) begin
         start_htx_o = 1'b1;
+      end else if (promoted && !htx_stands) begin
+        // A share that has come due waits the few cycles of its verdict, so
+        // that the next control packet does not take its turn
+        start_htx_o = 1'b0;
       end else if (ctl_ready_i && ok_ctl) begin
         start_ctl_o = 1'b1;
       end else if (rt_ready_i && (rt_lead_i || (rt_aged && ok_rt_q))) begin

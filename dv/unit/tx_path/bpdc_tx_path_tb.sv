@@ -344,13 +344,26 @@ module bpdc_tx_path_tb;
   end
 
   // ===========================================================================
-  // Control headers get a zero tag one cycle after they are taken
+  // Control headers get a zero tag CtlTagDelay cycles after they are taken,
+  // in the order taken, and several may be in flight
+  localparam int CtlTagDelay = 40;
+
+  longint ctl_tag_due[$];
+  longint ctl_tag_now = 0;
+
   always @(posedge clk_core) begin
-    if (ctl_seal_valid && ctl_seal_ready) begin
-      ctl_tag_valid <= 1'b1;
-    end else if (ctl_tag_ready) begin
-      ctl_tag_valid <= 1'b0;
+    ctl_tag_now++;
+    if (!rst_core_n) begin
+      ctl_tag_due.delete();
+    end else begin
+      if (ctl_tag_valid && ctl_tag_ready) begin
+        void'(ctl_tag_due.pop_front());
+      end
+      if (ctl_seal_valid && ctl_seal_ready) begin
+        ctl_tag_due.push_back(ctl_tag_now + CtlTagDelay);
+      end
     end
+    ctl_tag_valid <= ctl_tag_due.size() > 0 && ctl_tag_due[0] <= ctl_tag_now;
   end
 
   // Sealing model: words pass through, then a 16-byte zero tag
@@ -714,7 +727,9 @@ module bpdc_tx_path_tb;
     int key;
     bit lead;
     int seq;
+    bit nak;
     realtime t_first;
+    realtime t_end;
   } frame_id_t;
 
   // Checks the Ethernet, IP and UDP layers against the sender and peer;
@@ -767,7 +782,7 @@ module bpdc_tx_path_tb;
     int     pay_at;
     string  tag;
     bit     is_udp;
-    id = '{kind: 2, dest: 0, key: 0, lead: 0, seq: 0, t_first: 0.0};
+    id = '{kind: 2, dest: 0, key: 0, lead: 0, seq: 0, nak: 0, t_first: 0.0, t_end: 0.0};
     is_udp = (b.size() > 42) && ((field(b, 12, 2) == 16'h0800 && b[23] == 8'd17) ||
                                  (field(b, 12, 2) == 16'h86DD && b[20] == 8'd17));
     if (is_udp) begin
@@ -804,6 +819,7 @@ module bpdc_tx_path_tb;
         return;
       end
       pkt = ctl_db[key];
+      id.nak = (pkt.hdr.ptype == PTYPE_NAK);
       tag = $sformatf("control %0d", key);
       check_ip_udp(b, pkt.peer, cfg_net.port, tag, pay_at);
       check(b.size() == pay_at + 48, {tag, " length"});
@@ -911,6 +927,7 @@ module bpdc_tx_path_tb;
       end
       check_frame(f, id);
       id.t_first = f.t_first;
+      id.t_end   = f.t_end;
       if ($test$plusargs("trace")) begin
         $display("%s: frame kind %0d dest %0d key %0d, %0d bytes, %0t to %0t", what, id.kind,
                  id.dest, id.key, f.data.size(), f.t_first, f.t_end);
@@ -1160,6 +1177,81 @@ module bpdc_tx_path_tb;
               ));
       end
       check(ptp_at.size() != 0 && ptp_at[0] <= 16, "first PTP frame within sixteen");
+    end
+
+    // -------------------------------------------------------------------------
+    // Sealed control packets: NAKs ahead of acks that were sealed earlier
+    // -------------------------------------------------------------------------
+    phase = "naks ahead of acks sealed earlier";
+    begin
+      automatic int keys[$];
+      automatic int pos_ack = -1;
+      automatic int pos_nak[$];
+      ready_mode = 1;
+      for (int i = 0; i < 3; i++) begin
+        send_ctl(1'(i % 2), PTYPE_ACK);
+        keys.push_back(ctl_serial);
+        idle_core(60);
+      end
+      for (int i = 0; i < 2; i++) begin
+        send_ctl(1'(i % 2), PTYPE_NAK);
+        keys.push_back(ctl_serial);
+      end
+      idle_core(200);
+      ready_mode = 0;
+      take_frames(5, "naks first", ids);
+      foreach (ids[i]) begin
+        if (ids[i].key == keys[2]) pos_ack = i;
+        if (ids[i].nak) pos_nak.push_back(i);
+      end
+      check(pos_nak.size() == 2, "both NAKs sent");
+      if (pos_nak.size() == 2) begin
+        check(pos_ack > pos_nak[1], $sformatf(
+              "queued ack at %0d after the NAKs at %0d and %0d", pos_ack, pos_nak[0], pos_nak[1]));
+        check(ids[pos_nak[0]].key == keys[3], "NAKs in the order handed over");
+      end
+    end
+
+    // -------------------------------------------------------------------------
+    // Control packets back to back after a maximum frame, PTP share kept
+    // -------------------------------------------------------------------------
+    phase = "control packets back to back after a maximum frame";
+    begin
+      automatic int controls = 24;
+      automatic int ctl_runs = 0;
+      automatic int since_ptp = 0;
+      automatic realtime worst_gap = 0.0;
+      automatic int last_ctl = -1;
+      fork
+        begin
+          send_htx(host_frame(30, 9018), HCLASS_HOST);
+          for (int i = 0; i < 2; i++) send_htx(ptp_frame(0, 9, 200 + i), HCLASS_PTP);
+        end
+        begin
+          idle_core(200);
+          for (int i = 0; i < controls; i++) send_ctl(1'(i % 3 == 0), (i % 2) ? PTYPE_NAK : PTYPE_ACK);
+        end
+      join
+      take_frames(controls + 3, "back to back", ids);
+      check(ids.size() == controls + 3 && ids[0].kind == 2, "maximum frame first");
+      for (int i = 1; i < ids.size(); i++) begin
+        if (ids[i].kind == 1) begin
+          if (last_ctl == i - 1) begin
+            if (ids[i].t_first - ids[i-1].t_end > worst_gap) begin
+              worst_gap = ids[i].t_first - ids[i-1].t_end;
+            end
+          end
+          last_ctl = i;
+          since_ptp++;
+        end else begin
+          check(ids[i].kind == 2 && ids[i].key < 0, $sformatf("frame %0d is a PTP share", i));
+          check(i == 1 || since_ptp >= 15, $sformatf("PTP share after %0d controls", since_ptp));
+          since_ptp = 0;
+        end
+      end
+      check(worst_gap <= MacPeriod, $sformatf(
+            "control frames back to back, largest gap %0.1f ns", worst_gap));
+      $display("back to back: %0d control frames, largest gap %0.1f ns", controls, worst_gap);
     end
 
     // -------------------------------------------------------------------------
