@@ -1,5 +1,5 @@
 // =============================================================================
-// bpdc_tx_ctlbuf.sv : control packet sealing, checksum and queues
+// bpdc_tx_ctlbuf.sv : control packet queues, sealing and checksum
 // =============================================================================
 
 `include "bpdc_assert.svh"
@@ -12,6 +12,7 @@ module bpdc_tx_ctlbuf
     /* verilator lint_off SYNCASYNCNET */
     input  logic                   rst_n_i,
     /* verilator lint_on SYNCASYNCNET */
+    input  logic                   pause_i,
     input  logic                   ctl_valid_i,
     output logic                   ctl_ready_o,
     input  bpdc_ctl_pkt_t          ctl_pkt_i,
@@ -34,14 +35,19 @@ module bpdc_tx_ctlbuf
   // Sizes
   // ===========================================================================
 
-  // Four packets cover the seal latency at the wire rate of control frames
-  // (about 44 cycles each), so the queue stays full through a burst and the
-  // frames leave back to back. Every packet taken in counts against the same
-  // four, from intake to the wire, so neither sealed queue can overflow.
-  localparam int unsigned CtlDepth = 4;
-  localparam int unsigned IdxW = $clog2(CtlDepth);
+  // A data packet holds the sealer for up to 1,130 cycles, in which the MAC
+  // port takes up to 31 IPv4 control frames of 12 beats. The sealer then
+  // refills about one in 7 cycles while one leaves in 37, after a tag latency
+  // of some 50 cycles, so 48 packets keep the frames back to back across a
+  // data packet with a margin. Every packet counts against the 48 from intake
+  // until it leaves, so no queue below can overflow. Acks wait in a queue of
+  // 8 of their own, which the NAKs pass.
+  localparam int unsigned CtlDepth = 48;
+  localparam int unsigned AckDepth = 8;
+  localparam int unsigned FlightDepth = 8;
   localparam int unsigned CountW = $clog2(CtlDepth + 1);
-  localparam int unsigned NumChunks = 2 + ThdrWords + 2;
+  localparam int unsigned AckCountW = $clog2(AckDepth + 1);
+  localparam int unsigned FlightW = $clog2(FlightDepth + 1);
 
   typedef struct packed {
     bpdc_ctl_pkt_t pkt;
@@ -49,201 +55,271 @@ module bpdc_tx_ctlbuf
     logic [127:0]  tag;
   } sealed_t;
 
-  // ===========================================================================
-  // Packets waiting for their seal and tag
-  // ===========================================================================
+  logic                          alive_q;
+  logic                          take_in;
+  logic                          in_nak;
+  logic          [   CountW-1:0] wait_nak_count;
+  logic          [AckCountW-1:0] wait_ack_count;
+  logic                          wait_nak_empty;
+  logic                          wait_ack_empty;
+  bpdc_ctl_pkt_t                 wait_nak_head;
+  bpdc_ctl_pkt_t                 wait_ack_head;
+  logic                          stage_valid_q;
+  bpdc_ctl_pkt_t                 stage_q;
+  logic                          stage_load;
+  logic                          stage_nak;
+  logic                          seal_taken;
+  logic          [  FlightW-1:0] flight_count;
+  logic                          flight_full;
+  logic                          flight_empty;
+  bpdc_ctl_pkt_t                 flight_head;
+  logic                          tag_taken;
+  logic                          feed_busy_q;
+  logic                          fin_valid_q;
+  logic          [   CountW-1:0] sealed_count;
+  logic          [         31:0] held;
 
-  bpdc_ctl_pkt_t              wait_q      [CtlDepth];
-  logic          [  IdxW-1:0] wait_wr_q;
-  logic          [  IdxW-1:0] wait_seal_q;
-  logic          [  IdxW-1:0] wait_tag_q;
-  logic          [CountW-1:0] unsealed_q;
-  logic          [CountW-1:0] untagged_q;
-  logic          [CountW-1:0] held;
-  logic          [CountW-1:0] nak_count;
-  logic          [CountW-1:0] ack_count;
-  logic                       alive_q;
-  logic                       take_in;
-  logic                       seal_taken;
-  logic                       tag_taken;
-  logic                       sum_busy_q;
-
-  // Packets held from intake until they leave: waiting, at the sealer, in
-  // the checksum or queued
-  assign held = untagged_q + CountW'(sum_busy_q) + nak_count + ack_count;
-
-  assign ctl_ready_o = alive_q && (held < CountW'(CtlDepth));
-  assign take_in = ctl_valid_i && ctl_ready_o;
-
-  // Sealing context, taken from the header's own flags so the two agree
-  bpdc_thdr_t seal_hdr;
-
-  assign seal_hdr = wait_q[wait_seal_q].hdr;
-  assign seal_valid_o = (unsealed_q != '0);
-  assign seal_hdr_o = seal_hdr;
-  assign seal_ctx_o.key_slot = KeySlotW'(seal_hdr.stream);
-  assign seal_ctx_o.phase = seal_hdr.flags.key_phase;
-  assign seal_ctx_o.nonce = {seal_hdr.stream, 15'd0, 1'b1, seal_hdr.epoch, seal_hdr.seq};
-  assign seal_ctx_o.clear = seal_hdr.flags.clear;
-  assign seal_taken = seal_valid_o && seal_ready_i;
-
-  // Tags return in the order the headers were taken
-  assign tag_ready_o = (untagged_q != unsealed_q) && !sum_busy_q;
-  assign tag_taken = tag_valid_i && tag_ready_o;
+  // Packets held from intake until they leave
+  assign held = 32'(wait_nak_count) + 32'(wait_ack_count) + 32'(stage_valid_q)
+              + 32'(flight_count) + 32'(feed_busy_q) + 32'(fin_valid_q) + 32'(sealed_count);
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      alive_q     <= 1'b0;
-      wait_wr_q   <= '0;
-      wait_seal_q <= '0;
-      wait_tag_q  <= '0;
-      unsealed_q  <= '0;
-      untagged_q  <= '0;
+      alive_q <= 1'b0;
     end else begin
-      alive_q    <= 1'b1;
-      unsealed_q <= unsealed_q + CountW'(take_in) - CountW'(seal_taken);
-      untagged_q <= untagged_q + CountW'(take_in) - CountW'(tag_taken);
-      if (take_in) begin
-        wait_wr_q <= wait_wr_q + IdxW'(1);
-      end
-      if (seal_taken) begin
-        wait_seal_q <= wait_seal_q + IdxW'(1);
-      end
-      if (tag_taken) begin
-        wait_tag_q <= wait_tag_q + IdxW'(1);
-      end
+      alive_q <= 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Packets waiting for the sealer, NAKs and acks apart
+  // ===========================================================================
+
+  assign ctl_ready_o = alive_q && (held < CtlDepth) && (in_nak || wait_ack_count < AckCountW'(AckDepth));
+  assign take_in = ctl_valid_i && ctl_ready_o;
+  assign in_nak = (ctl_pkt_i.hdr.ptype == PTYPE_NAK);
+
+  bpdc_fifo_sync #(
+      .WIDTH($bits(bpdc_ctl_pkt_t)),
+      .DEPTH(CtlDepth)
+  ) u_wait_nak (
+      .clk_i  (clk_i),
+      .rst_n_i(rst_n_i),
+      .push_i (take_in && in_nak),
+      .wdata_i(ctl_pkt_i),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .full_o (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .pop_i  (stage_load && stage_nak),
+      .rdata_o(wait_nak_head),
+      .empty_o(wait_nak_empty),
+      .count_o(wait_nak_count)
+  );
+
+  bpdc_fifo_sync #(
+      .WIDTH($bits(bpdc_ctl_pkt_t)),
+      .DEPTH(AckDepth)
+  ) u_wait_ack (
+      .clk_i  (clk_i),
+      .rst_n_i(rst_n_i),
+      .push_i (take_in && !in_nak),
+      .wdata_i(ctl_pkt_i),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .full_o (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .pop_i  (stage_load && !stage_nak),
+      .rdata_o(wait_ack_head),
+      .empty_o(wait_ack_empty),
+      .count_o(wait_ack_count)
+  );
+
+  // The stage is loaded NAK first. The choice follows the counts, which rise
+  // before a RAM queue's head can be read, so an ack never passes a NAK that
+  // is already queued.
+  assign stage_nak = (wait_nak_count != '0);
+  assign stage_load = (!stage_valid_q || seal_taken)
+                    && (stage_nak ? !wait_nak_empty : !wait_ack_empty);
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      stage_valid_q <= 1'b0;
+    end else if (stage_load) begin
+      stage_valid_q <= 1'b1;
+    end else if (seal_taken) begin
+      stage_valid_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (take_in) begin
-      wait_q[wait_wr_q] <= ctl_pkt_i;
+    if (stage_load) begin
+      stage_q <= stage_nak ? wait_nak_head : wait_ack_head;
     end
   end
+
+  // ===========================================================================
+  // Sealing
+  // ===========================================================================
+
+  // Sealing pauses while the lead hold is set, so a lead segment never waits
+  // behind control headers. No control frame may start then anyway.
+  logic offer_q;
+
+  assign seal_valid_o = stage_valid_q && (offer_q || (!flight_full && !pause_i));
+  assign seal_taken   = seal_valid_o && seal_ready_i;
+
+  // An offer stands until the sealer takes it
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      offer_q <= 1'b0;
+    end else begin
+      offer_q <= seal_valid_o && !seal_ready_i;
+    end
+  end
+
+  // Context from the header's own flags, so the two agree
+  assign seal_hdr_o = stage_q.hdr;
+  assign seal_ctx_o.key_slot = KeySlotW'(stage_q.hdr.stream);
+  assign seal_ctx_o.phase = stage_q.hdr.flags.key_phase;
+  assign seal_ctx_o.nonce = {stage_q.hdr.stream, 15'd0, 1'b1, stage_q.hdr.epoch, stage_q.hdr.seq};
+  assign seal_ctx_o.clear = stage_q.hdr.flags.clear;
+
+  // Tags return in the order the headers were taken. Eight in flight cover
+  // the sealer's tag latency at its intake rate.
+  bpdc_fifo_sync #(
+      .WIDTH($bits(bpdc_ctl_pkt_t)),
+      .DEPTH(FlightDepth)
+  ) u_flight (
+      .clk_i  (clk_i),
+      .rst_n_i(rst_n_i),
+      .push_i (seal_taken),
+      .wdata_i(stage_q),
+      .full_o (flight_full),
+      .pop_i  (tag_taken),
+      .rdata_o(flight_head),
+      .empty_o(flight_empty),
+      .count_o(flight_count)
+  );
 
   // ===========================================================================
   // Checksum of address, header and tag
   // ===========================================================================
 
-  // A packet whose key phase holds no key is dropped at its tag; the crypto
-  // unit counts it
-  bpdc_ctl_pkt_t         sum_pkt_q;
-  logic          [127:0] sum_tag_q;
-  logic          [  3:0] chunk_q;
-  logic                  feed;
-  logic          [ 63:0] chunk;
-  logic                  sum_valid;
-  logic          [ 31:0] sum;
+  // Two accumulators take the eight chunks in pairs, so a packet is summed in
+  // four cycles, faster than the sealer takes control headers. A packet whose
+  // key phase holds no key is dropped at its tag; the crypto unit counts it.
+  bpdc_ctl_pkt_t               feed_pkt_q;
+  logic          [127:0]       feed_tag_q;
+  logic          [  1:0]       pair_q;
+  logic                        feed_last;
+  logic          [  1:0][63:0] pair;
+  logic          [  1:0]       part_valid;
+  logic          [  1:0][31:0] part;
+  bpdc_ctl_pkt_t               fin_pkt_q;
+  logic          [127:0]       fin_tag_q;
+  logic                        total_valid_q;
+  logic          [ 31:0]       total_q;
 
-  assign feed = sum_busy_q && (chunk_q != 4'(NumChunks));
-
-  always_comb begin
-    case (chunk_q)
-      4'd0: chunk = sum_pkt_q.peer.ipv6 ? sum_pkt_q.peer.ip[127:64] : 64'd0;
-      4'd1:
-      chunk = sum_pkt_q.peer.ipv6 ? sum_pkt_q.peer.ip[63:0] : {32'd0, sum_pkt_q.peer.ip[31:0]};
-      4'd2: chunk = sum_pkt_q.hdr[255:192];
-      4'd3: chunk = sum_pkt_q.hdr[191:128];
-      4'd4: chunk = sum_pkt_q.hdr[127:64];
-      4'd5: chunk = sum_pkt_q.hdr[63:0];
-      4'd6: chunk = sum_tag_q[127:64];
-      default: chunk = sum_tag_q[63:0];
+  function automatic logic [63:0] chunk_of(input bpdc_ctl_pkt_t pkt, input logic [127:0] tag,
+                                           input logic [2:0] index);
+    case (index)
+      3'd0:    return pkt.peer.ipv6 ? pkt.peer.ip[127:64] : 64'd0;
+      3'd1:    return pkt.peer.ipv6 ? pkt.peer.ip[63:0] : {32'd0, pkt.peer.ip[31:0]};
+      3'd2:    return pkt.hdr[255:192];
+      3'd3:    return pkt.hdr[191:128];
+      3'd4:    return pkt.hdr[127:64];
+      3'd5:    return pkt.hdr[63:0];
+      3'd6:    return tag[127:64];
+      default: return tag[63:0];
     endcase
-  end
+  endfunction
+
+  assign tag_ready_o = !flight_empty && (!feed_busy_q || feed_last);
+  assign tag_taken   = tag_valid_i && tag_ready_o;
+  assign feed_last   = feed_busy_q && (pair_q == 2'd3);
+  assign pair[0]     = chunk_of(feed_pkt_q, feed_tag_q, {pair_q, 1'b0});
+  assign pair[1]     = chunk_of(feed_pkt_q, feed_tag_q, {pair_q, 1'b1});
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      sum_busy_q <= 1'b0;
-      chunk_q    <= '0;
-    end else if (tag_taken && !tag_fail_i) begin
-      sum_busy_q <= 1'b1;
-      chunk_q    <= '0;
+      feed_busy_q   <= 1'b0;
+      pair_q        <= '0;
+      fin_valid_q   <= 1'b0;
+      total_valid_q <= 1'b0;
     end else begin
-      if (feed) begin
-        chunk_q <= chunk_q + 4'd1;
+      if (tag_taken && !tag_fail_i) begin
+        feed_busy_q <= 1'b1;
+        pair_q      <= '0;
+      end else if (feed_last) begin
+        feed_busy_q <= 1'b0;
+      end else if (feed_busy_q) begin
+        pair_q <= pair_q + 2'd1;
       end
-      if (sum_valid) begin
-        sum_busy_q <= 1'b0;
+      if (feed_last) begin
+        fin_valid_q <= 1'b1;
+      end else if (total_valid_q) begin
+        fin_valid_q <= 1'b0;
       end
+      total_valid_q <= part_valid[0];
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (tag_taken) begin
-      sum_pkt_q <= wait_q[wait_tag_q];
-      sum_tag_q <= tag_i;
+      feed_pkt_q <= flight_head;
+      feed_tag_q <= tag_i;
     end
+    if (feed_last) begin
+      fin_pkt_q <= feed_pkt_q;
+      fin_tag_q <= feed_tag_q;
+    end
+    total_q <= part[0] + part[1];
   end
 
-  bpdc_tx_csum_acc u_csum (
-      .clk_i      (clk_i),
-      .rst_n_i    (rst_n_i),
-      .valid_i    (feed),
-      .first_i    (chunk_q == 4'd0),
-      .last_i     (chunk_q == 4'(NumChunks - 1)),
-      .data_i     (chunk),
-      .sum_valid_o(sum_valid),
-      .sum_o      (sum)
-  );
+  for (genvar k = 0; k < 2; k++) begin : g_csum
+    bpdc_tx_csum_acc u_csum (
+        .clk_i      (clk_i),
+        .rst_n_i    (rst_n_i),
+        .valid_i    (feed_busy_q),
+        .first_i    (pair_q == 2'd0),
+        .last_i     (pair_q == 2'd3),
+        .data_i     (pair[k]),
+        .sum_valid_o(part_valid[k]),
+        .sum_o      (part[k])
+    );
+  end
 
   // ===========================================================================
-  // Sealed queues, NAKs ahead of acks
+  // Sealed packets in sealing order
   // ===========================================================================
 
   sealed_t sealed_in;
-  sealed_t nak_head;
-  sealed_t ack_head;
-  logic    sum_nak;
-  logic    nak_push;
-  logic    ack_push;
-  logic    nak_empty;
-  logic    ack_empty;
-  logic    nak_full;
-  logic    ack_full;
-  logic    nak_pop;
-  logic    ack_pop;
+  sealed_t sealed_head;
+  logic    sealed_push;
+  logic    sealed_full;
+  logic    sealed_empty;
 
-  assign sealed_in = '{pkt: sum_pkt_q, sum: sum, tag: sum_tag_q};
-  assign sum_nak   = (sum_pkt_q.hdr.ptype == PTYPE_NAK);
-  assign nak_push  = sum_busy_q && sum_valid && sum_nak;
-  assign ack_push  = sum_busy_q && sum_valid && !sum_nak;
+  assign sealed_in   = '{pkt: fin_pkt_q, sum: total_q, tag: fin_tag_q};
+  assign sealed_push = total_valid_q;
 
   bpdc_fifo_sync #(
       .WIDTH($bits(sealed_t)),
       .DEPTH(CtlDepth)
-  ) u_nak_fifo (
+  ) u_sealed (
       .clk_i  (clk_i),
       .rst_n_i(rst_n_i),
-      .push_i (nak_push),
+      .push_i (sealed_push),
       .wdata_i(sealed_in),
-      .full_o (nak_full),
-      .pop_i  (nak_pop),
-      .rdata_o(nak_head),
-      .empty_o(nak_empty),
-      .count_o(nak_count)
+      .full_o (sealed_full),
+      .pop_i  (take_i),
+      .rdata_o(sealed_head),
+      .empty_o(sealed_empty),
+      .count_o(sealed_count)
   );
 
-  bpdc_fifo_sync #(
-      .WIDTH($bits(sealed_t)),
-      .DEPTH(CtlDepth)
-  ) u_ack_fifo (
-      .clk_i  (clk_i),
-      .rst_n_i(rst_n_i),
-      .push_i (ack_push),
-      .wdata_i(sealed_in),
-      .full_o (ack_full),
-      .pop_i  (ack_pop),
-      .rdata_o(ack_head),
-      .empty_o(ack_empty),
-      .count_o(ack_count)
-  );
-
-  assign nak_pop = take_i && !nak_empty;
-  assign ack_pop = take_i && nak_empty;
-  assign ready_o = !nak_empty || !ack_empty;
-  assign pkt_o   = nak_empty ? ack_head.pkt : nak_head.pkt;
-  assign sum_o   = nak_empty ? ack_head.sum : nak_head.sum;
-  assign tag_o   = nak_empty ? ack_head.tag : nak_head.tag;
+  assign ready_o = !sealed_empty;
+  assign pkt_o   = sealed_head.pkt;
+  assign sum_o   = sealed_head.sum;
+  assign tag_o   = sealed_head.tag;
 
   // ===========================================================================
   // Checks
@@ -253,11 +329,14 @@ module bpdc_tx_ctlbuf
   `BPDC_ASSERT_HANDSHAKE(a_ctl_in, ctl_valid_i, ctl_ready_o, ctl_pkt_i, clk_i, rst_n_i)
   `BPDC_ASSERT_HANDSHAKE(a_seal_out, seal_valid_o, seal_ready_i, seal_hdr_o, clk_i, rst_n_i)
   `BPDC_ASSERT(a_take_ready, !take_i || ready_o, clk_i, rst_n_i)
-  `BPDC_ASSERT_NO_OVERFLOW(a_nak_fifo, nak_push, nak_full, clk_i, rst_n_i)
-  `BPDC_ASSERT_NO_OVERFLOW(a_ack_fifo, ack_push, ack_full, clk_i, rst_n_i)
-  `BPDC_ASSERT(a_held, held <= CountW'(CtlDepth) && unsealed_q <= untagged_q, clk_i, rst_n_i)
-  `BPDC_ASSERT(a_tag_expected, !tag_valid_i || untagged_q != unsealed_q, clk_i, rst_n_i)
-  `BPDC_COVER(c_queue_full, held == CountW'(CtlDepth) && seal_valid_o, clk_i, rst_n_i)
-  `BPDC_COVER(c_nak_passes_ack, take_i && !nak_empty && !ack_empty, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_held, held <= CtlDepth, clk_i, rst_n_i)
+  `BPDC_ASSERT_NO_OVERFLOW(a_sealed, sealed_push, sealed_full, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_tag_expected, !tag_valid_i || !flight_empty, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_nak_first, !(stage_load && !stage_nak) || wait_nak_count == '0, clk_i, rst_n_i)
+  `BPDC_COVER(c_queue_full, held == CtlDepth && ctl_valid_i, clk_i, rst_n_i)
+  `BPDC_COVER(c_nak_passes_ack, stage_load && stage_nak && wait_ack_count != '0, clk_i, rst_n_i)
+  `BPDC_COVER(c_flight_full, flight_full && stage_valid_q, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_parts_together, part_valid[0] == part_valid[1], clk_i, rst_n_i)
+  `BPDC_ASSERT(a_fin_ready, !part_valid[0] || fin_valid_q, clk_i, rst_n_i)
 
 endmodule

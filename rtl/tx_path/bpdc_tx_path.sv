@@ -326,10 +326,12 @@ module bpdc_tx_path
   logic          [ 31:0] ctl_sum;
   logic          [127:0] ctl_tag;
   logic                  start_ctl;
+  logic                  hold;
 
   bpdc_tx_ctlbuf u_ctlbuf (
       .clk_i       (clk_core_i),
       .rst_n_i     (rst_core_n_i),
+      .pause_i     (hold),
       .ctl_valid_i (ctl_valid_i),
       .ctl_ready_o (ctl_ready_o),
       .ctl_pkt_i   (ctl_pkt_i),
@@ -358,7 +360,6 @@ module bpdc_tx_path
   logic [DestW-1:0] ring_dest;
   logic             ring_class;
   logic             mac_rst;
-  logic             hold;
 
   bpdc_tx_sched #(
       .FIFO_DEPTH(FifoDepth)

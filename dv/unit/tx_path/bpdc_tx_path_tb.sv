@@ -60,6 +60,7 @@ module bpdc_tx_path_tb;
   bpdc_seal_beat_t                  seal_out_beat = '0;
   logic                             ctl_seal_valid;
   logic                             ctl_seal_ready = 1'b1;
+  bit                               ctl_seal_allow = 1'b1;
   bpdc_thdr_t                       ctl_seal_hdr;
   bpdc_seal_ctx_t                   ctl_seal_ctx;
   logic                             ctl_tag_valid = 1'b0;
@@ -344,12 +345,20 @@ module bpdc_tx_path_tb;
   end
 
   // ===========================================================================
-  // Control headers get a zero tag CtlTagDelay cycles after they are taken,
-  // in the order taken, and several may be in flight
+  // Control headers are taken at most one in CtlTakeSpacing cycles, as the
+  // crypto unit's intake does, and get a zero tag CtlTagDelay cycles after
+  // they are taken, in the order taken
   localparam int CtlTagDelay = 40;
+  localparam int CtlTakeSpacing = 7;
 
   longint ctl_tag_due[$];
   longint ctl_tag_now = 0;
+  longint ctl_last_take = -100;
+
+  // Driven on the falling edge, as the other inputs are
+  always @(negedge clk_core) begin
+    ctl_seal_ready <= ctl_seal_allow && (ctl_tag_now - ctl_last_take >= CtlTakeSpacing);
+  end
 
   always @(posedge clk_core) begin
     ctl_tag_now++;
@@ -361,6 +370,7 @@ module bpdc_tx_path_tb;
       end
       if (ctl_seal_valid && ctl_seal_ready) begin
         ctl_tag_due.push_back(ctl_tag_now + CtlTagDelay);
+        ctl_last_take = ctl_tag_now;
       end
     end
     ctl_tag_valid <= ctl_tag_due.size() > 0 && ctl_tag_due[0] <= ctl_tag_now;
@@ -1182,33 +1192,30 @@ module bpdc_tx_path_tb;
     // -------------------------------------------------------------------------
     // Sealed control packets: NAKs ahead of acks that were sealed earlier
     // -------------------------------------------------------------------------
-    phase = "naks ahead of acks sealed earlier";
+    phase = "naks sealed ahead of acks handed over earlier";
     begin
       automatic int keys[$];
-      automatic int pos_ack = -1;
-      automatic int pos_nak[$];
-      ready_mode = 1;
+      automatic int pos[int];
+      // The sealer is busy, as with a long data packet, while three acks and
+      // then two NAKs are handed over. The first ack is already offered.
+      ctl_seal_allow = 1'b0;
       for (int i = 0; i < 3; i++) begin
         send_ctl(1'(i % 2), PTYPE_ACK);
         keys.push_back(ctl_serial);
-        idle_core(60);
       end
       for (int i = 0; i < 2; i++) begin
         send_ctl(1'(i % 2), PTYPE_NAK);
         keys.push_back(ctl_serial);
       end
-      idle_core(200);
-      ready_mode = 0;
+      idle_core(100);
+      ctl_seal_allow = 1'b1;
       take_frames(5, "naks first", ids);
-      foreach (ids[i]) begin
-        if (ids[i].key == keys[2]) pos_ack = i;
-        if (ids[i].nak) pos_nak.push_back(i);
-      end
-      check(pos_nak.size() == 2, "both NAKs sent");
-      if (pos_nak.size() == 2) begin
-        check(pos_ack > pos_nak[1], $sformatf(
-              "queued ack at %0d after the NAKs at %0d and %0d", pos_ack, pos_nak[0], pos_nak[1]));
-        check(ids[pos_nak[0]].key == keys[3], "NAKs in the order handed over");
+      foreach (ids[i]) pos[ids[i].key] = i;
+      check(pos.size() == 5, "all five sent");
+      if (pos.size() == 5) begin
+        check(pos[keys[0]] == 0, "offered ack first");
+        check(pos[keys[3]] == 1 && pos[keys[4]] == 2, "NAKs next, in the order handed over");
+        check(pos[keys[1]] == 3 && pos[keys[2]] == 4, "waiting acks after the NAKs");
       end
     end
 
@@ -1252,6 +1259,52 @@ module bpdc_tx_path_tb;
       check(worst_gap <= MacPeriod, $sformatf(
             "control frames back to back, largest gap %0.1f ns", worst_gap));
       $display("back to back: %0d control frames, largest gap %0.1f ns", controls, worst_gap);
+    end
+
+    // -------------------------------------------------------------------------
+    // Control packets back to back while data packets hold the sealer
+    // -------------------------------------------------------------------------
+    phase = "control packets back to back between data packets at the sealer";
+    begin
+      automatic int controls = 320;
+      automatic int blocks = 0;
+      automatic bit sending = 1'b1;
+      automatic realtime worst_gap = 0.0;
+      fork
+        begin
+          for (int i = 0; i < controls; i++) send_ctl(1'(i % 4 == 0), (i % 3) ? PTYPE_NAK : PTYPE_ACK);
+          sending = 1'b0;
+        end
+        // A data packet of 1,127 words holds the sealer for 1,130 cycles,
+        // and the control headers waiting at its end are taken before the
+        // next one
+        begin
+          idle_core(300);
+          while (sending) begin
+            ctl_seal_allow = 1'b0;
+            idle_core(1130);
+            ctl_seal_allow = 1'b1;
+            blocks++;
+            do @(negedge clk_core); while (ctl_seal_valid);
+          end
+        end
+      join
+      take_frames(controls, "between data packets", ids);
+      for (int i = 1; i < ids.size(); i++) begin
+        check(ids[i].kind == 1, $sformatf("frame %0d is a control packet", i));
+        if (ids[i].t_first - ids[i-1].t_end > MacPeriod) begin
+          $display("gap %0.1f ns before control frame %0d at %0t", ids[i].t_first - ids[i-1].t_end,
+                   i, ids[i].t_first);
+        end
+        if (ids[i].t_first - ids[i-1].t_end > worst_gap) begin
+          worst_gap = ids[i].t_first - ids[i-1].t_end;
+        end
+      end
+      check(blocks >= 3, $sformatf("sealer held %0d times", blocks));
+      check(worst_gap <= MacPeriod, $sformatf(
+            "control frames back to back between data packets, largest gap %0.1f ns", worst_gap));
+      $display("between data packets: %0d control frames, sealer held %0d times, largest gap %0.1f ns",
+               controls, blocks, worst_gap);
     end
 
     // -------------------------------------------------------------------------
