@@ -36,13 +36,11 @@ module bpdc_tx_ctlbuf
   // ===========================================================================
 
   // A data packet holds the sealer for up to 1,130 cycles, in which the MAC
-  // port takes up to 31 IPv4 control frames of 12 beats. The sealer then
-  // refills about one in 7 cycles while one leaves in 37, after a tag latency
-  // of some 50 cycles, so 48 packets keep the frames back to back across a
-  // data packet with a margin. Every packet counts against the 48 from intake
-  // until it leaves, so no queue below can overflow. Acks wait in a queue of
-  // 8 of their own, which the NAKs pass.
-  localparam int unsigned CtlDepth = 48;
+  // port takes 31 IPv4 control frames, so some 40 sealed packets keep them
+  // back to back. 64 is the next power of two, which keeps a RAM queue's
+  // addresses in range before its first reset. Every packet counts against
+  // the 64 until it leaves, so no queue overflows. Acks wait in a queue of 8.
+  localparam int unsigned CtlDepth = 64;
   localparam int unsigned AckDepth = 8;
   localparam int unsigned FlightDepth = 8;
   localparam int unsigned CountW = $clog2(CtlDepth + 1);
