@@ -1353,6 +1353,54 @@ module bpdc_tx_path_tb;
             ));
     end
 
+    // A run of control frames meets a deadline: none overlaps it, the leads
+    // go first, and the run goes on back to back after them
+    phase = "control frames at a deadline";
+    begin
+      automatic int controls = 60;
+      automatic int after = 0;
+      automatic int first_after = -1;
+      automatic realtime worst_gap = 0.0;
+      idle_core(200);
+      guard_check    = 1'b1;
+      guard_errors   = 0;
+      guard_latest   = 0.0;
+      next_deadline  = $realtime + 3000.0;
+      guard_deadline = next_deadline;
+      fork
+        for (int i = 0; i < controls; i++) send_ctl(1'(i % 3 == 0), PTYPE_NAK);
+        begin
+          @(posedge rt_deadline);
+          repeat (BuilderFixed) @(negedge clk_core);
+          send_segment(13, 0, 4, 1'b1, 1'b0);
+        end
+      join
+      take_frames(controls + 2, "controls at a deadline", ids);
+      foreach (ids[i]) begin
+        if (ids[i].t_first >= guard_deadline) begin
+          if (after < 2) begin
+            check(ids[i].kind == 0 && ids[i].lead && ids[i].dest == after, $sformatf(
+                  "frame %0d after the deadline is the lead to destination %0d", after, after));
+          end else if (after == 2) begin
+            first_after = i;
+          end
+          after++;
+        end
+      end
+      check(guard_errors == 0, $sformatf("no control frame overlaps the deadline (%0d did)",
+                                         guard_errors));
+      check(guard_latest > guard_deadline - 600.0, $sformatf(
+            "control frames up to %0.0f ns before the deadline", guard_deadline - guard_latest));
+      for (int i = first_after + 1; first_after > 0 && i < ids.size(); i++) begin
+        if (ids[i].t_first - ids[i-1].t_end > worst_gap) begin
+          worst_gap = ids[i].t_first - ids[i-1].t_end;
+        end
+      end
+      check(first_after > 0 && worst_gap <= MacPeriod, $sformatf(
+            "control frames back to back after the leads, largest gap %0.1f ns", worst_gap));
+      guard_check = 1'b0;
+    end
+
     // Short frames by their own length, padded to 60 bytes, and a frame
     // longer than the MTU by its whole length
     phase = "wire guard of short frames";
