@@ -122,7 +122,7 @@ its own target.
      - 4 streams, window 8
      - Full (induction, depth 6)
      - Pass
-     - 85 s
+     - 34 s
      - ``formal-rx_transport-prove``
    * - A sequence is never delivered once a sequence W or more above it was
        delivered in the same epoch (``a_in_window``)
@@ -130,7 +130,7 @@ its own target.
      - 4 streams, window 8
      - Full (induction, depth 6)
      - Pass
-     - 85 s
+     - 34 s
      - ``formal-rx_transport-prove``
    * - Every data packet gets one verdict, five cycles after its handshake,
        for its own stream (``a_verdict_per_packet``, ``a_verdict_stream``)
@@ -138,7 +138,7 @@ its own target.
      - 4 streams, window 8
      - Full (induction, depth 6)
      - Pass
-     - 85 s
+     - 34 s
      - ``formal-rx_transport-prove``
    * - Real-time and settled closes each leave in increasing slot time
        (``a_close_order``)
@@ -198,14 +198,14 @@ its own target.
      - 954 s
      - ``formal-tx_transport-bmc``
    * - A NAK queued by a NAK or arrival expiry is handed to the transmit
-       path, or its build ends without a packet, within 15 + 24 ×
-       NUM_STREAMS counted cycles (111) of the expiry's first offer
+       path, or its build ends without a packet, within 15 + 12 ×
+       NUM_STREAMS counted cycles (63) of the expiry's first offer
        (``a_nak_bound``)
      - Receive transport
      - 4 streams, window 8
      - Full (induction, depth 4)
      - Pass
-     - 44 s
+     - 16 s
      - ``formal-nak_bound-prove``
    * - A due transport timer is sent out within 9 × buckets + 8 × running
        timers cycles (26) of the start of its due tick
@@ -282,13 +282,15 @@ The NAK bound counts the cycles that the receive transport chapter names,
 so the proof needs no rates from its neighbours. The wrapper follows one
 NAK or arrival expiry of a watched stream, chosen by the solver, through
 the take, the pipeline, the request queue and the build, and reads the
-unit's own pipeline registers, request queue and state RAM to do so. The
-induction rests on invariants proved with it: the request queue and the
-build in flight hold exactly the pending bits set in the state RAM, every
+unit's own pipeline registers, request queues and state RAM to do so. Only
+the NAK queue lies ahead of the watched request, because no ack is built
+while a NAK waits. The induction rests on invariants proved with it: the two
+request queues and the build in flight hold exactly the pending bits set in
+the state RAM, every
 copy of a stream's state in the pipeline agrees with the RAM on those bits,
 two stages never hold one stream, and the age of the build in flight
 matches the stage or the range extraction step it is in. The first of these
-is also the reason the request queue never overflows. A copy of the unit
+is also the reason neither request queue overflows. A copy of the unit
 whose range extraction may take a fifth step fails the proof.
 
 The timer delivery bound of the timer wheel chapter is 9 × 1,024 + 8 × 14
@@ -397,7 +399,7 @@ proof would then be empty. The cover runs are listed below.
      - Run time
      - Result
    * - ``formal-rx_transport-cover``
-     - 19 s
+     - 14 s
      - Pass, both covers reached at cycle 14
    * - ``formal-timer_wheel-cover``
      - 365 s
@@ -409,7 +411,7 @@ proof would then be empty. The cover runs are listed below.
      - 4 s
      - Pass, covers reached at cycles 20 and 21
    * - ``formal-nak_bound-cover``
-     - 297 s
+     - 157 s
      - Pass. A watched NAK is handed over at cycle 20, and a watched
        request is issued after two or more other builds at cycle 26
    * - ``formal-tmr_delivery-cover``
@@ -492,8 +494,25 @@ The timer delivery bound follows every running timer, takes the 1,024
 buckets and 3 × NUM_STREAMS + 2 timers of the build, and does not count the
 cycles in which the walk waits for room in a full expiry queue, because the
 bound assumes that each expiry port takes its expiry at once. It is checked
-only while the tick is at least the bound divided by the bucket count. The
-results of the targets with the bind files are given below.
+only while the tick is at least the bound divided by the bucket count.
+
+The NAK bound's bind file also holds the NAK bound to the wire of the
+receive transport chapter, bound into the top level and so checked in every
+top-level test. It follows every NAK from the take of its expiry through the
+request queue, the build and the control port, then through the transmit
+path's control queues to the cycle in which the scheduler starts its frame,
+and adds the crossing to the MAC port as the fixed term X. It fails when a
+NAK has waited longer than W with one lead window for each real-time
+deadline in its wait, at least one (``a_nak_wire_bound``), and when NAK
+frames start in another order than their handshakes on the control port
+(``a_nak_wire_order``). A NAK dropped at its tag, because its key phase
+holds no key, leaves the check. It does not count the cycles in which a NAK
+waits in the request queue while the receive pipeline takes other work,
+the cycles in which the MAC port is held (sampled on the core clock) and
+those in which the MAC side is in reset. At the end of a run it prints the
+number of NAKs followed and the longest wait.
+
+The results of the targets with the bind files are given below.
 
 .. list-table:: Unit test targets with the bind files
    :header-rows: 1
@@ -504,7 +523,7 @@ results of the targets with the bind files are given below.
      - Result
    * - ``test-rx_transport``
      - 13
-     - 51693 passed, 0 failed
+     - 74090 passed, 0 failed
    * - ``test-timer_wheel``
      - 8
      - 3461788 passed, 0 failed

@@ -147,3 +147,243 @@ bind bpdc_rx_transport bpdc_nak_bound_sva #(
     .ctl_valid_o    (ctl_valid_o),
     .ctl_ready_i    (ctl_ready_i)
 );
+
+// =============================================================================
+// NAK bound to the wire, from the expiry to the control frame's start
+// =============================================================================
+
+// Bound into the top level. A NAK is followed from the take of its expiry
+// through the request queue and its build to the control port, and then
+// through the transmit path's control queues to the scheduler's start of its
+// frame, which puts its first word into the MAC FIFO. The crossing to the MAC
+// port is added as a fixed term. Cycles in which the receive pipeline does
+// other work ahead of a queued NAK, the MAC holds its port back or the MAC
+// side is in reset do not count.
+module bpdc_nak_wire_sva
+  import bpdc_pkg::*;
+#(
+    parameter int unsigned NUM_STREAMS = 512
+) (
+    input logic                 clk_i,
+    input logic                 rx_rst_n_i,
+    input logic                 tx_rst_n_i,
+    input logic                 exp_take_i,
+    input bpdc_tmr_exp_t        exp_i,
+    input logic                 req_push_i,
+    input logic [  StreamW-1:0] req_stream_i,
+    input logic                 req_pop_i,
+    input logic [  StreamW-1:0] req_head_i,
+    input logic                 req_queued_i,
+    input logic                 build_pop_i,
+    input logic                 build_busy_i,
+    input logic                 build_done_i,
+    input logic                 build_send_i,
+    input logic                 ctl_fire_i,
+    input bpdc_ctl_pkt_t        ctl_pkt_i,
+    input logic                 drop_i,
+    input bpdc_thdr_t           drop_hdr_i,
+    input logic                 start_i,
+    input bpdc_ctl_pkt_t        start_pkt_i,
+    input logic                 deadline_i,
+    input logic                 mac_rst_i,
+    input logic                 port_stall_i
+);
+
+  // ===========================================================================
+  // Bound in core cycles
+  // ===========================================================================
+
+  // Wire bytes become core cycles at 1.25 bytes per ns and 2.0833 ns per
+  // cycle, so one byte is 48/125 of a cycle
+  function automatic longint cycles_of(input longint bytes);
+    return (bytes * 48 + 124) / 125;
+  endfunction
+
+  localparam longint WireExtra = 24;
+  localparam longint MaxFrame = 16383 + WireExtra;
+  localparam longint MaxData = 9014 + WireExtra;
+  localparam longint CtlFrame = 110 + WireExtra;
+  localparam longint GuardBytes = 200;
+  localparam longint CtlQueue = 64;
+  localparam longint Controls = NUM_STREAMS + CtlQueue + 1;
+  localparam longint Shares = 2 + 2 * ((Controls - 1) / 14);
+  localparam longint SealHold = 1130 + 50;
+  localparam longint LeadHold = 1024;
+  localparam longint Crossing = 65;
+
+  localparam longint Lead = cycles_of(CtlFrame + GuardBytes) + LeadHold + cycles_of(MaxData);
+  localparam longint Base = cycles_of(MaxFrame) + SealHold + cycles_of(Controls * CtlFrame)
+                          + Shares * cycles_of(MaxFrame);
+
+  // ===========================================================================
+  // Tracking
+  // ===========================================================================
+
+  typedef struct {
+    logic [StreamW-1:0] stream;
+    logic [31:0]        seq;
+    longint             start;
+    longint             deadlines;
+  } nak_t;
+
+  longint now_q;
+  longint deadlines_q;
+  logic   stalled;
+  logic   due;
+  logic   rst_n;
+  nak_t   line_q    [4];
+  logic   line_v_q  [4];
+  nak_t   rx_queue  [$];
+  nak_t   building_q;
+  logic   building_v_q;
+  logic   sending_q;
+  nak_t   tx_queue  [$];
+  longint worst;
+  longint worst_limit;
+  longint max_wait;
+  int     handed;
+  int     started;
+
+  assign rst_n   = rx_rst_n_i && tx_rst_n_i;
+  assign due     = exp_take_i && (exp_i.kind == TMR_NAK || exp_i.kind == TMR_ARRIVAL);
+  assign stalled = (req_queued_i && !build_busy_i && !build_pop_i) || mac_rst_i || port_stall_i;
+
+  function automatic longint limit_of(input nak_t nak);
+    longint windows = deadlines_q - nak.deadlines;
+    return Base + ((windows > 1) ? windows : 1) * Lead + Crossing;
+  endfunction
+
+  always_comb begin
+    worst       = 0;
+    worst_limit = Base + Lead + Crossing;
+    if (rx_queue.size() != 0) begin
+      worst       = now_q - rx_queue[0].start;
+      worst_limit = limit_of(rx_queue[0]);
+    end
+    if (building_v_q && now_q - building_q.start > worst) begin
+      worst       = now_q - building_q.start;
+      worst_limit = limit_of(building_q);
+    end
+    if (tx_queue.size() != 0 && now_q - tx_queue[0].start > worst) begin
+      worst       = now_q - tx_queue[0].start;
+      worst_limit = limit_of(tx_queue[0]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      now_q        <= 0;
+      deadlines_q  <= 0;
+      building_v_q <= 1'b0;
+      sending_q    <= 1'b0;
+      for (int i = 0; i < 4; i++) begin
+        line_v_q[i] <= 1'b0;
+      end
+      rx_queue.delete();
+      tx_queue.delete();
+    end else begin
+      now_q       <= now_q + (stalled ? 0 : 1);
+      deadlines_q <= deadlines_q + (deadline_i ? 1 : 0);
+
+      // Expiry in the pipeline, then its request
+      line_v_q[0] <= due;
+      line_q[0]   <= '{stream: StreamW'(exp_i.id), seq: 0, start: now_q, deadlines: deadlines_q};
+      for (int i = 1; i < 4; i++) begin
+        line_v_q[i] <= line_v_q[i-1];
+        line_q[i]   <= line_q[i-1];
+      end
+      if (line_v_q[3] && req_push_i && req_stream_i == line_q[3].stream) begin
+        rx_queue.push_back(line_q[3]);
+      end
+
+      // Build, then the handshake on the control port
+      if (req_pop_i && rx_queue.size() != 0) begin
+        building_q   <= rx_queue.pop_front();
+        building_v_q <= 1'b1;
+      end else if (build_done_i && building_v_q && !sending_q) begin
+        if (build_send_i) begin
+          sending_q <= 1'b1;
+        end else begin
+          building_v_q <= 1'b0;
+        end
+      end else if (sending_q && ctl_fire_i && ctl_pkt_i.hdr.ptype == PTYPE_NAK) begin
+        sending_q    <= 1'b0;
+        building_v_q <= 1'b0;
+        tx_queue.push_back('{stream: building_q.stream, seq: ctl_pkt_i.hdr.seq,
+                             start: building_q.start, deadlines: building_q.deadlines});
+        handed++;
+      end
+
+      // A NAK dropped at its tag, or its frame started
+      if (drop_i && drop_hdr_i.ptype == PTYPE_NAK) begin
+        foreach (tx_queue[i]) begin
+          if (tx_queue[i].stream == StreamW'(drop_hdr_i.stream) && tx_queue[i].seq == drop_hdr_i.seq) begin
+            tx_queue.delete(i);
+            break;
+          end
+        end
+      end
+      if (start_i && start_pkt_i.hdr.ptype == PTYPE_NAK && tx_queue.size() != 0
+          && tx_queue[0].stream == StreamW'(start_pkt_i.hdr.stream)
+          && tx_queue[0].seq == start_pkt_i.hdr.seq) begin
+        if (now_q - tx_queue[0].start > max_wait) begin
+          max_wait <= now_q - tx_queue[0].start;
+        end
+        void'(tx_queue.pop_front());
+        started++;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Properties
+  // ===========================================================================
+
+  a_nak_wire_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_n) worst + Crossing <= worst_limit)
+  else $error("%m: a_nak_wire_bound, a NAK due %0d counted cycles ago, bound %0d", worst,
+              worst_limit);
+
+  // The NAK that was handed over first starts first
+  a_nak_wire_order :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+                   !(start_i && start_pkt_i.hdr.ptype == PTYPE_NAK) || tx_queue.size() == 0
+                   || (tx_queue[0].stream == StreamW'(start_pkt_i.hdr.stream)
+                       && tx_queue[0].seq == start_pkt_i.hdr.seq))
+  else $error("%m: a_nak_wire_order");
+
+  final begin
+    $display("%m: %0d NAKs followed to the wire, %0d started, longest wait %0d counted cycles, bound %0d",
+             handed, started, max_wait, Base + Lead + Crossing);
+  end
+
+endmodule
+
+bind bpdc_top bpdc_nak_wire_sva #(
+    .NUM_STREAMS(NUM_STREAMS)
+) u_nak_wire_sva (
+    .clk_i        (clk_core_i),
+    .rx_rst_n_i   (u_rx_transport.rst_n_i),
+    .tx_rst_n_i   (u_tx_path.rst_core_n_i),
+    .exp_take_i   (rx_tmr_exp_valid && rx_tmr_exp_ready),
+    .exp_i        (rx_tmr_exp),
+    .req_push_i   (u_rx_transport.nak_req_push),
+    .req_stream_i (u_rx_transport.s4_op_q.stream),
+    .req_pop_i    (u_rx_transport.nak_req_pop),
+    .req_head_i   (u_rx_transport.nak_req_head),
+    .req_queued_i (u_rx_transport.nak_req_count != '0),
+    .build_pop_i  (u_rx_transport.sel_build),
+    .build_busy_i (u_rx_transport.build_busy_q),
+    .build_done_i (u_rx_transport.s4_valid_q && u_rx_transport.s4_op_q.kind == bpdc_rxt_pkg::OP_BUILD
+                   && u_rx_transport.s4_op_q.tmr == TMR_NAK),
+    .build_send_i (u_rx_transport.s4_send_q),
+    .ctl_fire_i   (ctl_valid && ctl_ready),
+    .ctl_pkt_i    (ctl_pkt),
+    .drop_i       (u_tx_path.u_ctlbuf.tag_taken && u_tx_path.u_ctlbuf.tag_fail_i),
+    .drop_hdr_i   (u_tx_path.u_ctlbuf.flight_head.hdr),
+    .start_i      (u_tx_path.start_ctl),
+    .start_pkt_i  (u_tx_path.ctl_pkt),
+    .deadline_i   (u_tx_path.rt_deadline_i),
+    .mac_rst_i    (u_tx_path.mac_rst),
+    .port_stall_i (tx_tvalid_o && !tx_tready_i)
+);
