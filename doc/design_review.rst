@@ -95,6 +95,21 @@ the design carries and the test or run that covers it.
      - A slot entry of a 14-bit index and three flags does not fit 16 bits
      - About 17 bits, with presence in a bitmap
      - test-aligner (slot entries)
+   * - DR-17
+     - high
+     - A newer epoch or an enable clears a stream's pending NAK bit while its number is still queued. The stream queues again, the queue holds two entries of one stream and overflows, or a push is dropped with its bit left set, and the stream is never NAKed again
+     - A pending bit is cleared only by the build that takes its entry, one queue per kind, and a stale request is judged on the state its build reads
+     - test-rx_transport (case pending kept, assertions a_nak_req_once and a_nak_req_count), formal-rx_transport-prove, formal-nak_bound-prove
+   * - DR-19
+     - medium
+     - Control packets and segments share one sealer, and one control packet is staged at a time, so 512 NAKs leave one per data frame
+     - Control packets wait in queues of their own, NAKs first, and are sealed ahead of the next data packet, so they leave back to back at each frame boundary
+     - test-tx_path (NAKs sealed ahead of acks, control frames back to back after a maximum frame and between data packets at the sealer), top-recovery
+   * - DR-20
+     - medium
+     - The NAK bound stopped at the control port and left out the transmit path, the PTP and host share and the lead window
+     - The bound runs to the first beat at the MAC port and counts a maximum frame, a busy sealer, a lead window, the shares and a request due on every stream
+     - Assertion a_nak_wire_bound in every top-level run, top-nak_resend, top-recovery
 
 Second review
 =============

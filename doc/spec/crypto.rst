@@ -222,8 +222,10 @@ plaintext, whose length must be a whole number of 16-byte blocks and equal
 the header's length field. The unit returns the header, the ciphertext and
 two tag words on ``seal_out``, with the end mark on the last tag word. An
 ack or NAK is sealed by handing its header and context to ``ctl_seal``, and
-its tag is returned on ``ctl_tag``. Data packets and control headers are
-taken in turn, one whole packet at a time, and leave in the order taken.
+its tag is returned on ``ctl_tag``. A waiting control header is taken
+before the next data packet, one whole packet at a time, and packets leave
+in the order taken. The transmit path offers a control header only while its
+sealed control queue has room (Transmit path, section Control packets).
 
 The context selects the outcome as in the table below.
 
@@ -295,7 +297,7 @@ Requests that meet on one resource are ordered as in the table below.
    commit                                    then the other direction
    Transmit GHASH block and a commit         The block, the product waits a cycle
    product
-   Data packet and control header at the     Taken in turn
+   Data packet and control header at the     Control header first
    seal intake
    ========================================  ===========================================
 

@@ -131,11 +131,20 @@ a duplicate sets only ack_armed, a resend that arrives after a lost ack
 brings a fresh ack. A give-up is never followed by another NAK for the
 abandoned sequences, and a later gap starts a new count.
 
-Queued requests wait in a FIFO of 2 x NUM_STREAMS entries of stream and kind,
-so it never overflows. A request is built only while ``epoch_valid`` is set,
-one at a time. The build reads the stream state through the pipeline, so a
-control packet always shows the newest state. The table below gives the
-fields of the packet on ``ctl_pkt_o``.
+Requests wait as stream numbers in two queues of NUM_STREAMS entries, one
+for NAKs and one for acks. A request is queued only when the stream's
+pending bit of that kind (nak_pend or ack_pend) is clear, and the bit is set
+with it. The bit is cleared only by the build that takes the request from
+its queue. A newer epoch, a stream reset and a give-up leave both bits as
+they are, so a stream is never queued twice in one kind and neither queue
+can overflow. A request is built only while ``epoch_valid`` is set, one at a
+time, and every waiting NAK is built before any ack. The choice follows the
+NAK queue's count, so an ack is not built in the cycle after a NAK was
+queued. The build reads the stream state through the pipeline, so a control
+packet always shows the newest state, and a request that has gone stale
+since it was queued (a newer epoch, a stream enabled again) is judged on
+that state. The table below gives the fields of the packet on
+``ctl_pkt_o``.
 
 .. table:: Ack and NAK packet fields
 
@@ -157,7 +166,10 @@ fields of the packet on ``ctl_pkt_o``.
    ===============  ==============================================================
 
 A build on a stream that is not live, or a NAK build with nothing NAK-able
-and no tail flag, clears the request and sends nothing. Each packet sent
+and no tail flag, clears the request and sends nothing. A NAK queued before
+a newer epoch therefore sends only the gaps of the new epoch, if any, and
+one queued before a stream reset sends nothing unless the stream has been
+synchronized again. Each packet sent
 advances ctl_seq by one. ctl_seq survives stream disable and enable and
 restarts from 0 only when the block epoch changes.
 
@@ -205,7 +217,7 @@ A NAK becomes due when a TMR_NAK or TMR_ARRIVAL expiry of a stream is first
 offered on ``tmr_exp_valid_i``. When stage 4 of that expiry queues a NAK
 request, the request is finished within
 
-   B = 15 + 24 × NUM_STREAMS counted cycles
+   B = 15 + 12 × NUM_STREAMS counted cycles
 
 of that first offer. The request is finished in the cycle of the handshake
 of its NAK on ``ctl_valid_o`` and ``ctl_ready_i``, or in stage 4 of its
@@ -232,9 +244,10 @@ cycles to the wait (its issue and three cycles of its stream in stages 1 to
 adds one.
 
 The counted figure follows from the pipeline. The take and stages 1 to 4
-of the expiry take 5 cycles. One pending bit per stream and kind leaves at
-most 2 × NUM_STREAMS − 1 requests ahead, so the request is issued at the
-latest as the 2 × NUM_STREAMS-th build from the queueing. A build is issued
+of the expiry take 5 cycles. One pending bit per stream leaves at most
+NUM_STREAMS − 1 NAKs ahead in the NAK queue, and no ack is built while a NAK
+waits, so the request is issued at the latest as the NUM_STREAMS-th build
+from the queueing. A build is issued
 at most 12 counted cycles after the previous one, or after the queueing:
 stages 1 to 4, up to five cycles of range extraction (four ranges and the
 end), the handshake, and the cycle of the next issue. The request's own
@@ -246,15 +259,85 @@ B at the stream counts of the builds are listed below.
    ===========  ===========
    NUM_STREAMS  B (cycles)
    ===========  ===========
-   4            111
-   16           399
-   64           1,551
-   512          12,303
+   4            63
+   16           207
+   64           783
+   512          6,159
    ===========  ===========
 
 The bound is proved for every trace at 4 streams and a window of 8, and it
 is checked as a concurrent assertion in every unit and top-level simulation
 (Formal proofs, section Properties).
+
+NAK bound to the wire
+~~~~~~~~~~~~~~~~~~~~~
+
+The bound W below runs from the take of a NAK or arrival expiry that queues
+a NAK to the first beat of that NAK's frame at the MAC transmit port. It
+holds for the worst case that the transmit path allows: a NAK or ack due on
+every stream, a maximum frame on the wire when the NAK becomes due, the
+sealer busy with a data packet, a lead-segment window, and PTP and host
+frames waiting with their share of the wire. The MAC is assumed to take
+beats at the line rate. As for B, cycles in which the receive pipeline takes
+other work ahead of a queued NAK (the first two kinds above) do not count,
+and neither do cycles in which the MAC holds its port or its side of the
+path is in reset.
+
+   W = F + H + L + K × C + S × F + X core cycles
+
+The terms are given in the table below, in core cycles at 480 MHz with
+1.25 bytes per ns on the wire. Wire lengths include 24 bytes of FCS,
+preamble and gap.
+
+.. table:: Terms of the NAK bound to the wire
+
+   ====  =========================================================  ================
+   Term  Meaning                                                    Value
+   ====  =========================================================  ================
+   F     A maximum frame, a host frame of 16,383 bytes              6,301
+   H     The sealer busy with a data packet of 1,127 words, and     1,180
+         the tag latency of the first control packet after it
+   L     Lead window: the wire guard for a control frame            4,624
+         (334 bytes), the lead hold (1,024 cycles) and the last
+         lead copy (9,038 bytes)
+   C     An IPv6 control frame of 134 bytes                         51.5
+   K     Control frames up to and with the NAK: NUM_STREAMS − 1     NUM_STREAMS + 65
+         NAKs queued ahead, one build in flight, the 64 packets of
+         the transmit path's control queues and the NAK itself
+   S     Share frames among them: 2 + 2 × ⌊(K − 1) / 14⌋, because   see below
+         a PTP and a host frame may each start after 15 other
+         frames, and both may be due at once
+   X     The crossing to the MAC port: 17 words ahead in the FIFO   65
+         and its output register, and the synchronizer
+   ====  =========================================================  ================
+
+Apart from the frame counted in F, which may also start while the sealer
+is busy, a NAK never waits for a data frame. Control frames have priority
+over every data frame, and the control queues refill faster than the wire
+drains them (Transmit path, section Control packets). Each
+further real-time deadline inside the wait adds one L. The values at the
+stream counts of the builds are listed below. The share term dominates,
+so the second column gives W for share frames of 1,518 bytes for
+comparison.
+
+.. table:: NAK bound to the wire
+
+   ===========  =====  ==  ======================  ======================
+   NUM_STREAMS  K      S   W (cycles, µs)          W with 1,518-byte
+                                                   shares (cycles, µs)
+   ===========  =====  ==  ======================  ======================
+   4            69     10  78,731 (164.0)          21,651 (45.1)
+   16           81     12  91,950 (191.6)          23,454 (48.9)
+   64           129    20  144,828 (301.7)         30,668 (63.9)
+   512          577    84  571,145 (1,189.9)       91,673 (191.0)
+   ===========  =====  ==  ======================  ======================
+
+W is checked as a concurrent assertion in every top-level simulation, up to
+the start of the NAK's frame at the scheduler, which puts its first word
+into the MAC FIFO in the same cycle, with X added (Formal proofs, section
+Bind files in simulation). It is not proved. The longest waits seen were 966
+counted cycles over 512 NAKs in ``top-line_rate_settled`` and 763 counted
+cycles over 753 NAKs in ``top-recovery``.
 
 Counters
 ~~~~~~~~
@@ -282,10 +365,12 @@ bypass exists.
 * Stages 2 and 3 compute only, and stage 4 writes the whole state. Rejected
   packets write nothing, except that a duplicate or too-old packet sets
   ack_armed.
-* Stage 4 pushes at most one request (stream and kind) into the request FIFO,
-  and only when the pending bit of that kind was clear. A build clears the
-  bit. The invariant is that a pending bit is set exactly when its request is
-  in the FIFO or its build is in flight.
+* Stage 4 pushes at most one request into the queue of its kind, and only
+  when the pending bit of that kind was clear. A build clears the bit. The
+  invariant is that a pending bit is set exactly when its request is in its
+  queue or its build is in flight.
+* A build takes the NAK queue while its count is not zero, else the ack
+  queue.
 * The resulting properties are: every data packet gets one verdict in
   order, a sequence is accepted at most once per epoch, and no update is lost
   between two updates of one stream at any distance.

@@ -314,6 +314,65 @@ that the crypto unit could not seal (fail mark) is dropped there. A sealed
 real-time packet with the fail mark frees its slot of the sealed buffer
 without being sent or counted as a real-time drop.
 
+Control packets
+---------------
+
+Control packets wait in queues of their own, which hold up to 64 packets
+from the handshake on ``ctl_valid_i`` until their frame starts. While 64 are
+held, or while 8 acks wait for the sealer and ``ctl_pkt_i`` holds an ack,
+``ctl_ready_o`` is low. The steps are listed below.
+
+.. list-table:: Control packet queues
+   :header-rows: 1
+   :widths: 25 15 60
+
+   * - Queue
+     - Entries
+     - Use
+   * - NAKs to seal
+     - 64
+     - NAKs in the order handed over
+   * - Acks to seal
+     - 8
+     - Acks in the order handed over
+   * - Offer
+     - 1
+     - The packet offered to the sealer. It is loaded from the NAK queue
+       whenever that queue holds a packet, else from the ack queue, and it
+       stays until the sealer takes it.
+   * - At the sealer
+     - 8
+     - Packets taken by the sealer, waiting for their tags
+   * - Checksum
+     - 2
+     - Address, header and tag summed in pairs of words in four cycles,
+       then the sum of the two halves
+   * - Sealed
+     - 64
+     - Sealed packets in sealing order, offered to the scheduler
+
+The sealer takes a waiting control header before its next data packet
+(Crypto unit, section Sealing service), so the control headers that wait
+when a data packet has been sealed are all sealed before the next one. A
+data packet of 1,127 words holds the sealer for about 1,130 cycles, in which
+the MAC port can take 31 IPv4 control frames of 12 beats. The sealer then
+takes a control header in at least 7 cycles and returns its tag about 30
+cycles after the header's last word, while a control frame leaves in 37. About 40 sealed packets
+therefore keep control frames back to back across a data packet, and the
+queues are 64 deep, the next power of two. Control frames have priority over
+every data frame at the scheduler, so at each frame boundary the sealed
+control packets leave back to back before the next data frame, and a burst
+of NAKs from the receive transport leaves as one run of control frames,
+broken only by the PTP and host shares and the lead window. The bound that
+follows is given in the receive transport chapter (section NAK bound to the
+wire).
+
+No control header is offered to the sealer while the lead hold is set, so a
+lead segment never waits behind control headers there. No control frame may
+start in that time anyway. A NAK handed over after an ack that is already
+offered to the sealer leaves after that ack, and before every other ack
+still waiting.
+
 Scheduler
 ---------
 
@@ -352,7 +411,9 @@ below.
 
 PTP and host frames share one input and leave in the order of the host queue.
 The class in the first beat decides which share applies, so each class gets at
-least one frame in every sixteen while it has a frame waiting. Real-time copies
+least one frame in every sixteen while it has a frame waiting. A share that
+has come due while the head's guard verdict is still forming waits those
+cycles, up to three, rather than let a control packet take its turn. Real-time copies
 leave in the order they were sealed, so a segment goes to the primary and then
 to the backup before the next segment.
 
