@@ -733,7 +733,7 @@ module bpdc_rx_transport
       a_ack_pending,
       s4_valid_q && s4_op_q.kind == OP_BUILD && s4_op_q.tmr != TMR_NAK |-> s4_old_q.ack_pend,
       clk_i, rst_n_i)
-  `BPDC_ASSERT(a_nak_first, ack_req_pop |-> nak_req_empty, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_nak_first, ack_req_pop |-> nak_req_count == '0, clk_i, rst_n_i)
 `endif
 
   `BPDC_COVER(c_forward, s1_valid_q && wb_valid_q && wb_stream_q == s1_op_q.stream, clk_i, rst_n_i)
