@@ -77,9 +77,21 @@ module bpdc_tx_ctlbuf
   logic          [   CountW-1:0] sealed_count;
   logic          [         31:0] held;
 
-  // Packets held from intake until they leave
+  // Packets held from intake until they leave, counted in a register of its
+  // own rather than summed from the queues, so the ready does not wait for
+  // the sum
+  logic          [   CountW-1:0] held_q;
+
   assign held = 32'(wait_nak_count) + 32'(wait_ack_count) + 32'(stage_valid_q)
               + 32'(flight_count) + 32'(feed_busy_q) + 32'(fin_valid_q) + 32'(sealed_count);
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      held_q <= '0;
+    end else begin
+      held_q <= held_q + CountW'(take_in) - CountW'(take_i) - CountW'(tag_taken && tag_fail_i);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -93,7 +105,7 @@ module bpdc_tx_ctlbuf
   // Packets waiting for the sealer, NAKs and acks apart
   // ===========================================================================
 
-  assign ctl_ready_o = alive_q && (held < CtlDepth) && (in_nak || wait_ack_count < AckCountW'(AckDepth));
+  assign ctl_ready_o = alive_q && (held_q < CountW'(CtlDepth)) && (in_nak || wait_ack_count < AckCountW'(AckDepth));
   assign take_in = ctl_valid_i && ctl_ready_o;
   assign in_nak = (ctl_pkt_i.hdr.ptype == PTYPE_NAK);
 
@@ -327,11 +339,11 @@ module bpdc_tx_ctlbuf
   `BPDC_ASSERT_HANDSHAKE(a_ctl_in, ctl_valid_i, ctl_ready_o, ctl_pkt_i, clk_i, rst_n_i)
   `BPDC_ASSERT_HANDSHAKE(a_seal_out, seal_valid_o, seal_ready_i, seal_hdr_o, clk_i, rst_n_i)
   `BPDC_ASSERT(a_take_ready, !take_i || ready_o, clk_i, rst_n_i)
-  `BPDC_ASSERT(a_held, held <= CtlDepth, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_held, held == 32'(held_q) && held <= CtlDepth, clk_i, rst_n_i)
   `BPDC_ASSERT_NO_OVERFLOW(a_sealed, sealed_push, sealed_full, clk_i, rst_n_i)
   `BPDC_ASSERT(a_tag_expected, !tag_valid_i || !flight_empty, clk_i, rst_n_i)
   `BPDC_ASSERT(a_nak_first, !(stage_load && !stage_nak) || wait_nak_count == '0, clk_i, rst_n_i)
-  `BPDC_COVER(c_queue_full, held == CtlDepth && ctl_valid_i, clk_i, rst_n_i)
+  `BPDC_COVER(c_queue_full, held_q == CountW'(CtlDepth) && ctl_valid_i, clk_i, rst_n_i)
   `BPDC_COVER(c_nak_passes_ack, stage_load && stage_nak && wait_ack_count != '0, clk_i, rst_n_i)
   `BPDC_COVER(c_flight_full, flight_full && stage_valid_q, clk_i, rst_n_i)
   `BPDC_ASSERT(a_parts_together, part_valid[0] == part_valid[1], clk_i, rst_n_i)
