@@ -1,5 +1,5 @@
 // =============================================================================
-// bpdc_nak_bound_sva.sv : NAK bound of the receive transport, for simulation
+// bpdc_nak_bound_sva.sv : NAK bounds to the control port and the wire
 // =============================================================================
 
 module bpdc_nak_bound_sva
@@ -375,7 +375,7 @@ bind bpdc_top bpdc_nak_wire_sva #(
     .build_pop_i  (u_rx_transport.sel_build),
     .build_busy_i (u_rx_transport.build_busy_q),
     .build_done_i (u_rx_transport.s4_valid_q && u_rx_transport.s4_op_q.kind == bpdc_rxt_pkg::OP_BUILD
-                   && u_rx_transport.s4_op_q.tmr == TMR_NAK),
+                   && u_rx_transport.s4_op_q.tmr == bpdc_pkg::TMR_NAK),
     .build_send_i (u_rx_transport.s4_send_q),
     .ctl_fire_i   (ctl_valid && ctl_ready),
     .ctl_pkt_i    (ctl_pkt),
