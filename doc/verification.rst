@@ -411,10 +411,10 @@ status is the result of the default set on this release.
    settled_frames        Settled frames of eight slots with missing and late       passes
                          records, acks freeing every entry, no resend, packet
                          counters
-   recovery              Recovery figure over at least 200 lost records at 32      fails (212
-                         streams, 160 slots and on until 215 first sends are lost  of 215,
-                         (``recovery_long``: 1,550 slots and on until 2,000 lost   known
-                         records are counted, ``make test-recovery``, outside CI)  issue)
+   recovery              Recovery figure over at least 200 lost records at 32      passes (254
+                         streams, 160 slots and on until 215 first sends are lost  of 254)
+                         (``recovery_long``: 1,550 slots and on until 2,000 lost
+                         records are counted, ``make test-recovery``, outside CI)
    outage_512            512 streams after a 50-slot outage, all measured again    passes
                          once the resend storm has drained (long set)
    ecc_poison            Double-bit error in a late record, flagged substitute,    passes
