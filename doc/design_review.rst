@@ -99,7 +99,7 @@ the design carries and the test or run that covers it.
      - high
      - A newer epoch or an enable clears a stream's pending NAK bit while its number is still queued. The stream queues again, the queue holds two entries of one stream and overflows, or a push is dropped with its bit left set, and the stream is never NAKed again
      - A pending bit is cleared only by the build that takes its entry, one queue per kind, and a stale request is judged on the state its build reads
-     - test-rx_transport (case pending kept, assertions a_nak_req_once and a_nak_req_count), formal-rx_transport-prove, formal-nak_bound-prove
+     - test-rx_transport (case pending kept, assertions a_nak_req_once and a_nak_req_count), formal-rx_transport-prove, formal-nak_bound-prove, model-rxt_pipe
    * - DR-19
      - medium
      - Control packets and segments share one sealer, and one control packet is staged at a time, so 512 NAKs leave one per data frame

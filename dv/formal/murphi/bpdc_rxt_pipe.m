@@ -246,15 +246,35 @@ begin
   fifo_count := fifo_count + 1;
 end;
 
-procedure PopFifo();
+-- Requests of each kind leave in order, so one array with the kinds mixed
+-- stands for the NAK queue and the ack queue
+procedure PopFifo(at : FifoIndex);
 begin
   for i : FifoIndex do
-    if i + 1 < fifo_count then
+    if i >= at & i + 1 < fifo_count then
       fifo[i] := fifo[i + 1];
     endif;
   endfor;
   fifo_count := fifo_count - 1;
   undefine fifo[fifo_count];
+end;
+
+-- The oldest NAK request if one is queued, else the oldest ack request
+function NextBuild() : FifoIndex;
+var pick : FifoIndex;
+    found : boolean;
+begin
+  pick  := 0;
+  found := false;
+  for i : FifoIndex do
+    if !found & i < fifo_count then
+      if fifo[i].kind = REQ_NAK then
+        pick  := i;
+        found := true;
+      endif;
+    endif;
+  endfor;
+  return pick;
 end;
 
 -- =============================================================================
@@ -267,10 +287,11 @@ var issue  : Slot;
     loaded : State;
     write     : Forward;
     head      : FifoEntry;
+    at        : FifoIndex;
     next_read : State;
 begin
-  -- stage 0 arbitration: expiry, then packet, then build. The chosen
-  -- operation enters stage 1 at the end of the cycle.
+  -- stage 0 arbitration: expiry, then packet, then build, NAKs before acks.
+  -- The chosen operation enters stage 1 at the end of the cycle.
   undefine issue;
   issue.valid := false;
   if timer_in.valid & !Hazard(timer_in.stream) then
@@ -288,9 +309,10 @@ begin
     undefine packet_in;
     packet_in.valid := false;
   elsif fifo_count > 0 & !BuildInFlight() then
-    head := fifo[0];
+    at   := NextBuild();
+    head := fifo[at];
     if !Hazard(head.stream) then
-      PopFifo();
+      PopFifo(at);
       issue.valid  := true;
       issue.stream := head.stream;
       issue.op     := (head.kind = REQ_ACK ? OP_BUILD_ACK : OP_BUILD_NAK);
