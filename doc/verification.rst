@@ -471,17 +471,17 @@ that counts fewer than 200 fails. ``make top-recovery`` takes about 100 s.
 
 The settled figures below were measured with clear-text packets before the
 settled stream was merged with the sealing, except the recovery figure of
-the long run. That run, sealed, on the RTL of this release, saw 2,090 of
-2,098 lost records unflagged in the settled stream (99.62 %) and the other
-8 interpolated (``make test-recovery``).
+the long run. That run, sealed, on the RTL of this release, saw 2,121 of
+2,123 lost records unflagged in the settled stream (99.91 %) and the other
+2 interpolated (``make test-recovery``).
 
 .. table:: Settled stream figures
 
    ==============================================  ==============================  ======================
    Figure                                          Result                          Make target
    ==============================================  ==============================  ======================
-   Lost records unflagged in the settled stream    2,090 of 2,098 (99.62 %), the   ``test-recovery``
-   (2 % loss and bursts of eight both ways, round  other 8 interpolated (sealed,
+   Lost records unflagged in the settled stream    2,121 of 2,123 (99.91 %), the   ``test-recovery``
+   (2 % loss and bursts of eight both ways, round  other 2 interpolated (sealed,
    trip a quarter of the horizon)                  this release)
    Lead latency with both closes together at 25,   155 to 157 (primary), 395 to    ``top-close_coincide``
    50, 100 and 200 per second, core cycles         397 (backup)
