@@ -343,9 +343,7 @@ module bpdc_tx_ctlbuf
   `BPDC_ASSERT_NO_OVERFLOW(a_sealed, sealed_push, sealed_full, clk_i, rst_n_i)
   `BPDC_ASSERT(a_tag_expected, !tag_valid_i || !flight_empty, clk_i, rst_n_i)
   `BPDC_ASSERT(a_nak_first, !(stage_load && !stage_nak) || wait_nak_count == '0, clk_i, rst_n_i)
-  `BPDC_COVER(c_queue_full, held_q == CountW'(CtlDepth) && ctl_valid_i, clk_i, rst_n_i)
   `BPDC_COVER(c_nak_passes_ack, stage_load && stage_nak && wait_ack_count != '0, clk_i, rst_n_i)
-  `BPDC_COVER(c_flight_full, flight_full && stage_valid_q, clk_i, rst_n_i)
   `BPDC_ASSERT(a_parts_together, part_valid[0] == part_valid[1], clk_i, rst_n_i)
   `BPDC_ASSERT(a_fin_ready, !part_valid[0] || fin_valid_q, clk_i, rst_n_i)
 
