@@ -341,8 +341,10 @@ held, or while 8 acks wait for the sealer and ``ctl_pkt_i`` holds an ack,
        whenever that queue holds a packet, else from the ack queue, and it
        stays until the sealer takes it.
    * - At the sealer
-     - 8
-     - Packets taken by the sealer, waiting for their tags
+     - 16
+     - Packets taken by the sealer, waiting for their tags. A tag can wait
+       behind the output of a data packet, and 16 cover a tag latency of
+       112 cycles at the sealer's intake rate.
    * - Checksum
      - 2
      - Address, header and tag summed in pairs of words in four cycles,

@@ -42,7 +42,7 @@ module bpdc_tx_ctlbuf
   // the 64 until it leaves, so no queue overflows. Acks wait in a queue of 8.
   localparam int unsigned CtlDepth = 64;
   localparam int unsigned AckDepth = 8;
-  localparam int unsigned FlightDepth = 8;
+  localparam int unsigned FlightDepth = 16;
   localparam int unsigned CountW = $clog2(CtlDepth + 1);
   localparam int unsigned AckCountW = $clog2(AckDepth + 1);
   localparam int unsigned FlightW = $clog2(FlightDepth + 1);
@@ -193,8 +193,9 @@ module bpdc_tx_ctlbuf
   assign seal_ctx_o.nonce = {stage_q.hdr.stream, 15'd0, 1'b1, stage_q.hdr.epoch, stage_q.hdr.seq};
   assign seal_ctx_o.clear = stage_q.hdr.flags.clear;
 
-  // Tags return in the order the headers were taken. Eight in flight cover
-  // the sealer's tag latency at its intake rate.
+  // Tags return in the order the headers were taken. A tag can wait behind
+  // the output of a data packet, and 16 at the sealer cover a latency of 112
+  // cycles at the intake rate of one header in 7 cycles.
   bpdc_fifo_sync #(
       .WIDTH($bits(bpdc_ctl_pkt_t)),
       .DEPTH(FlightDepth)

@@ -346,9 +346,9 @@ module bpdc_tx_path_tb;
 
   // ===========================================================================
   // Control headers are taken at most one in CtlTakeSpacing cycles, as the
-  // crypto unit's intake does, and get a zero tag CtlTagDelay cycles after
+  // crypto unit's intake does, and get a zero tag ctl_tag_delay cycles after
   // they are taken, in the order taken
-  localparam int CtlTagDelay = 40;
+  int ctl_tag_delay = 40;
   localparam int CtlTakeSpacing = 7;
 
   longint ctl_tag_due[$];
@@ -369,7 +369,7 @@ module bpdc_tx_path_tb;
         void'(ctl_tag_due.pop_front());
       end
       if (ctl_seal_valid && ctl_seal_ready) begin
-        ctl_tag_due.push_back(ctl_tag_now + CtlTagDelay);
+        ctl_tag_due.push_back(ctl_tag_now + ctl_tag_delay);
         ctl_last_take = ctl_tag_now;
       end
     end
@@ -1266,6 +1266,8 @@ module bpdc_tx_path_tb;
     // -------------------------------------------------------------------------
     phase = "control packets back to back between data packets at the sealer";
     begin
+      // Tags that wait behind the output of data packets come late
+      ctl_tag_delay = 106;
       automatic int controls = 320;
       automatic int blocks = 0;
       automatic bit sending = 1'b1;
@@ -1305,6 +1307,7 @@ module bpdc_tx_path_tb;
             "control frames back to back between data packets, largest gap %0.1f ns", worst_gap));
       $display("between data packets: %0d control frames, sealer held %0d times, largest gap %0.1f ns",
                controls, blocks, worst_gap);
+      ctl_tag_delay = 40;
     end
 
     // -------------------------------------------------------------------------
