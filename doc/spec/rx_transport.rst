@@ -295,8 +295,9 @@ preamble and gap.
    Term  Meaning                                                    Value
    ====  =========================================================  ================
    F     A maximum frame, a host frame of 16,383 bytes              6,301
-   H     The sealer busy with a data packet of 1,127 words, and     1,180
-         the tag latency of the first control packet after it
+   H     The sealer busy with a data packet of 1,127 words, and     1,242
+         the longest tag latency that the transmit path covers
+         (112 cycles)
    L     Lead window: the wire guard for a control frame            4,624
          (334 bytes), the lead hold (1,024 cycles) and the last
          lead copy (9,038 bytes)
@@ -326,10 +327,10 @@ comparison.
    NUM_STREAMS  K      S   W (cycles, µs)          W with 1,518-byte
                                                    shares (cycles, µs)
    ===========  =====  ==  ======================  ======================
-   4            69     10  78,731 (164.0)          21,651 (45.1)
-   16           81     12  91,950 (191.6)          23,454 (48.9)
-   64           129    20  144,828 (301.7)         30,668 (63.9)
-   512          577    84  571,145 (1,189.9)       91,673 (191.0)
+   4            69     10  78,793 (164.2)          21,713 (45.2)
+   16           81     12  92,012 (191.7)          23,516 (49.0)
+   64           129    20  144,890 (301.9)         30,730 (64.0)
+   512          577    84  571,207 (1,190.0)       91,735 (191.1)
    ===========  =====  ==  ======================  ======================
 
 W is checked as a concurrent assertion in every top-level simulation, up to

@@ -207,7 +207,7 @@ module bpdc_nak_wire_sva
   localparam longint CtlQueue = 64;
   localparam longint Controls = NUM_STREAMS + CtlQueue + 1;
   localparam longint Shares = 2 + 2 * ((Controls - 1) / 14);
-  localparam longint SealHold = 1130 + 50;
+  localparam longint SealHold = 1130 + 112;
   localparam longint LeadHold = 1024;
   localparam longint Crossing = 65;
 
