@@ -414,10 +414,10 @@ status is the result of the default set on this release.
    settled_frames        Settled frames of eight slots with missing and late       passes
                          records, acks freeing every entry, no resend, packet
                          counters
-   recovery              Recovery figure over at least 200 lost records at 32      fails (212
-                         streams, 160 slots and on until 215 first sends are lost  of 215,
-                         (``recovery_long``: 1,550 slots and on until 2,000 lost   known
-                         records are counted, ``make test-recovery``, outside CI)  issue)
+   recovery              Recovery figure over at least 200 lost records at 32      passes (254
+                         streams, 160 slots and on until 215 first sends are lost  of 254)
+                         (``recovery_long``: 1,550 slots and on until 2,000 lost
+                         records are counted, ``make test-recovery``, outside CI)
    outage_512            512 streams after a 50-slot outage, all measured again    passes
                          once the resend storm has drained (long set)
    ecc_poison            Double-bit error in a late record, flagged substitute,    passes
@@ -474,17 +474,17 @@ that counts fewer than 200 fails. ``make top-recovery`` takes about 100 s.
 
 The settled figures below were measured with clear-text packets before the
 settled stream was merged with the sealing, except the recovery figure of
-the long run. That run, sealed, on the RTL of this release, saw 2,090 of
-2,098 lost records unflagged in the settled stream (99.62 %) and the other
-8 interpolated (``make test-recovery``).
+the long run. That run, sealed, on the RTL of this release, saw 2,121 of
+2,123 lost records unflagged in the settled stream (99.91 %) and the other
+2 interpolated (``make test-recovery``).
 
 .. table:: Settled stream figures
 
    ==============================================  ==============================  ======================
    Figure                                          Result                          Make target
    ==============================================  ==============================  ======================
-   Lost records unflagged in the settled stream    2,090 of 2,098 (99.62 %), the   ``test-recovery``
-   (2 % loss and bursts of eight both ways, round  other 8 interpolated (sealed,
+   Lost records unflagged in the settled stream    2,121 of 2,123 (99.91 %), the   ``test-recovery``
+   (2 % loss and bursts of eight both ways, round  other 2 interpolated (sealed,
    trip a quarter of the horizon)                  this release)
    Lead latency with both closes together at 25,   155 to 157 (primary), 395 to    ``top-close_coincide``
    50, 100 and 200 per second, core cycles         397 (backup)

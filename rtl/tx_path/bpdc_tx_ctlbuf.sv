@@ -1,5 +1,5 @@
 // =============================================================================
-// bpdc_tx_ctlbuf.sv : control packet staging, tag and checksum
+// bpdc_tx_ctlbuf.sv : control packet queues, sealing and checksum
 // =============================================================================
 
 `include "bpdc_assert.svh"
@@ -12,6 +12,7 @@ module bpdc_tx_ctlbuf
     /* verilator lint_off SYNCASYNCNET */
     input  logic                   rst_n_i,
     /* verilator lint_on SYNCASYNCNET */
+    input  logic                   pause_i,
     input  logic                   ctl_valid_i,
     output logic                   ctl_ready_o,
     input  bpdc_ctl_pkt_t          ctl_pkt_i,
@@ -30,123 +31,306 @@ module bpdc_tx_ctlbuf
     input  logic                   take_i
 );
 
-  localparam int unsigned NumChunks = 2 + ThdrWords + 2;
+  // ===========================================================================
+  // Sizes
+  // ===========================================================================
 
-  typedef enum logic [2:0] {
-    CTL_EMPTY,
-    CTL_SEAL,
-    CTL_TAG,
-    CTL_SUM,
-    CTL_READY
-  } ctl_state_e;
+  // A data packet holds the sealer for up to 1,130 cycles, in which the MAC
+  // port takes 31 IPv4 control frames, so some 40 sealed packets keep them
+  // back to back. 64 is the next power of two, which keeps a RAM queue's
+  // addresses in range before its first reset. Every packet counts against
+  // the 64 until it leaves, so no queue overflows. Acks wait in a queue of 8.
+  localparam int unsigned CtlDepth = 64;
+  localparam int unsigned AckDepth = 8;
+  localparam int unsigned FlightDepth = 16;
+  localparam int unsigned CountW = $clog2(CtlDepth + 1);
+  localparam int unsigned AckCountW = $clog2(AckDepth + 1);
+  localparam int unsigned FlightW = $clog2(FlightDepth + 1);
 
-  logic                  alive_q;
-  ctl_state_e            state_q;
-  bpdc_ctl_pkt_t         pkt_q;
-  logic          [  3:0] chunk_q;
-  logic          [127:0] tag_q;
-  logic                  feed;
-  logic          [ 63:0] chunk;
-  logic                  sum_valid;
-  logic          [ 31:0] sum;
-  logic          [ 31:0] sum_q;
+  typedef struct packed {
+    bpdc_ctl_pkt_t pkt;
+    logic [31:0]   sum;
+    logic [127:0]  tag;
+  } sealed_t;
 
-  assign ctl_ready_o = alive_q && (state_q == CTL_EMPTY);
-  assign feed        = (state_q == CTL_SUM) && (chunk_q != 4'(NumChunks));
+  logic                          alive_q;
+  logic                          take_in;
+  logic                          in_nak;
+  logic          [   CountW-1:0] wait_nak_count;
+  logic          [AckCountW-1:0] wait_ack_count;
+  logic                          wait_nak_empty;
+  logic                          wait_ack_empty;
+  bpdc_ctl_pkt_t                 wait_nak_head;
+  bpdc_ctl_pkt_t                 wait_ack_head;
+  logic                          stage_valid_q;
+  bpdc_ctl_pkt_t                 stage_q;
+  logic                          stage_load;
+  logic                          stage_nak;
+  logic                          seal_taken;
+  logic          [  FlightW-1:0] flight_count;
+  logic                          flight_full;
+  logic                          flight_empty;
+  bpdc_ctl_pkt_t                 flight_head;
+  logic                          tag_taken;
+  logic                          feed_busy_q;
+  logic                          fin_valid_q;
+  logic          [   CountW-1:0] sealed_count;
+  logic          [         31:0] held;
 
-  // Destination address, header and tag chunks, summed as one run
-  always_comb begin
-    case (chunk_q)
-      4'd0:    chunk = pkt_q.peer.ipv6 ? pkt_q.peer.ip[127:64] : 64'd0;
-      4'd1:    chunk = pkt_q.peer.ipv6 ? pkt_q.peer.ip[63:0] : {32'd0, pkt_q.peer.ip[31:0]};
-      4'd2:    chunk = pkt_q.hdr[255:192];
-      4'd3:    chunk = pkt_q.hdr[191:128];
-      4'd4:    chunk = pkt_q.hdr[127:64];
-      4'd5:    chunk = pkt_q.hdr[63:0];
-      4'd6:    chunk = tag_q[127:64];
-      default: chunk = tag_q[63:0];
-    endcase
+  // Packets held from intake until they leave, counted in a register of its
+  // own rather than summed from the queues, so the ready does not wait for
+  // the sum
+  logic          [   CountW-1:0] held_q;
+
+  assign held = 32'(wait_nak_count) + 32'(wait_ack_count) + 32'(stage_valid_q)
+              + 32'(flight_count) + 32'(feed_busy_q) + 32'(fin_valid_q) + 32'(sealed_count);
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      held_q <= '0;
+    end else begin
+      held_q <= held_q + CountW'(take_in) - CountW'(take_i) - CountW'(tag_taken && tag_fail_i);
+    end
   end
-
-  // Sealing context, taken from the header's own flags so the two agree
-  assign seal_valid_o        = (state_q == CTL_SEAL);
-  assign seal_hdr_o          = pkt_q.hdr;
-  assign seal_ctx_o.key_slot = KeySlotW'(pkt_q.hdr.stream);
-  assign seal_ctx_o.phase    = pkt_q.hdr.flags.key_phase;
-  assign seal_ctx_o.nonce    = {pkt_q.hdr.stream, 15'd0, 1'b1, pkt_q.hdr.epoch, pkt_q.hdr.seq};
-  assign seal_ctx_o.clear    = pkt_q.hdr.flags.clear;
-  assign tag_ready_o         = (state_q == CTL_TAG);
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       alive_q <= 1'b0;
-      state_q <= CTL_EMPTY;
-      chunk_q <= '0;
     end else begin
       alive_q <= 1'b1;
-      case (state_q)
-        CTL_EMPTY: begin
-          if (ctl_valid_i && ctl_ready_o) begin
-            state_q <= CTL_SEAL;
-            chunk_q <= '0;
-          end
-        end
-        CTL_SEAL: begin
-          if (seal_ready_i) begin
-            state_q <= CTL_TAG;
-          end
-        end
-        // A packet whose key phase holds no key is dropped here; the crypto
-        // unit counts it
-        CTL_TAG: begin
-          if (tag_valid_i) begin
-            state_q <= tag_fail_i ? CTL_EMPTY : CTL_SUM;
-          end
-        end
-        CTL_SUM: begin
-          if (feed) begin
-            chunk_q <= chunk_q + 4'd1;
-          end
-          if (sum_valid) begin
-            state_q <= CTL_READY;
-          end
-        end
-        default: begin
-          if (take_i) begin
-            state_q <= CTL_EMPTY;
-          end
-        end
-      endcase
+    end
+  end
+
+  // ===========================================================================
+  // Packets waiting for the sealer, NAKs and acks apart
+  // ===========================================================================
+
+  assign ctl_ready_o = alive_q && (held_q < CountW'(CtlDepth)) && (in_nak || wait_ack_count < AckCountW'(AckDepth));
+  assign take_in = ctl_valid_i && ctl_ready_o;
+  assign in_nak = (ctl_pkt_i.hdr.ptype == PTYPE_NAK);
+
+  bpdc_fifo_sync #(
+      .WIDTH($bits(bpdc_ctl_pkt_t)),
+      .DEPTH(CtlDepth)
+  ) u_wait_nak (
+      .clk_i  (clk_i),
+      .rst_n_i(rst_n_i),
+      .push_i (take_in && in_nak),
+      .wdata_i(ctl_pkt_i),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .full_o (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .pop_i  (stage_load && stage_nak),
+      .rdata_o(wait_nak_head),
+      .empty_o(wait_nak_empty),
+      .count_o(wait_nak_count)
+  );
+
+  bpdc_fifo_sync #(
+      .WIDTH($bits(bpdc_ctl_pkt_t)),
+      .DEPTH(AckDepth)
+  ) u_wait_ack (
+      .clk_i  (clk_i),
+      .rst_n_i(rst_n_i),
+      .push_i (take_in && !in_nak),
+      .wdata_i(ctl_pkt_i),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .full_o (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .pop_i  (stage_load && !stage_nak),
+      .rdata_o(wait_ack_head),
+      .empty_o(wait_ack_empty),
+      .count_o(wait_ack_count)
+  );
+
+  // The stage is loaded NAK first. The choice follows the counts, which rise
+  // before a RAM queue's head can be read, so an ack never passes a NAK that
+  // is already queued.
+  assign stage_nak = (wait_nak_count != '0);
+  assign stage_load = (!stage_valid_q || seal_taken)
+                    && (stage_nak ? !wait_nak_empty : !wait_ack_empty);
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      stage_valid_q <= 1'b0;
+    end else if (stage_load) begin
+      stage_valid_q <= 1'b1;
+    end else if (seal_taken) begin
+      stage_valid_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (ctl_valid_i && ctl_ready_o) begin
-      pkt_q <= ctl_pkt_i;
-    end
-    if (sum_valid) begin
-      sum_q <= sum;
-    end
-    if (tag_valid_i && tag_ready_o) begin
-      tag_q <= tag_i;
+    if (stage_load) begin
+      stage_q <= stage_nak ? wait_nak_head : wait_ack_head;
     end
   end
 
-  bpdc_tx_csum_acc u_csum (
-      .clk_i      (clk_i),
-      .rst_n_i    (rst_n_i),
-      .valid_i    (feed),
-      .first_i    (chunk_q == 4'd0),
-      .last_i     (chunk_q == 4'(NumChunks - 1)),
-      .data_i     (chunk),
-      .sum_valid_o(sum_valid),
-      .sum_o      (sum)
+  // ===========================================================================
+  // Sealing
+  // ===========================================================================
+
+  // Sealing pauses while the lead hold is set, so a lead segment never waits
+  // behind control headers. No control frame may start then anyway.
+  logic offer_q;
+
+  assign seal_valid_o = stage_valid_q && (offer_q || (!flight_full && !pause_i));
+  assign seal_taken   = seal_valid_o && seal_ready_i;
+
+  // An offer stands until the sealer takes it
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      offer_q <= 1'b0;
+    end else begin
+      offer_q <= seal_valid_o && !seal_ready_i;
+    end
+  end
+
+  // Context from the header's own flags, so the two agree
+  assign seal_hdr_o = stage_q.hdr;
+  assign seal_ctx_o.key_slot = KeySlotW'(stage_q.hdr.stream);
+  assign seal_ctx_o.phase = stage_q.hdr.flags.key_phase;
+  assign seal_ctx_o.nonce = {stage_q.hdr.stream, 15'd0, 1'b1, stage_q.hdr.epoch, stage_q.hdr.seq};
+  assign seal_ctx_o.clear = stage_q.hdr.flags.clear;
+
+  // Tags return in the order the headers were taken. A tag can wait behind
+  // the output of a data packet, and 16 at the sealer cover a latency of 112
+  // cycles at the intake rate of one header in 7 cycles.
+  bpdc_fifo_sync #(
+      .WIDTH($bits(bpdc_ctl_pkt_t)),
+      .DEPTH(FlightDepth)
+  ) u_flight (
+      .clk_i  (clk_i),
+      .rst_n_i(rst_n_i),
+      .push_i (seal_taken),
+      .wdata_i(stage_q),
+      .full_o (flight_full),
+      .pop_i  (tag_taken),
+      .rdata_o(flight_head),
+      .empty_o(flight_empty),
+      .count_o(flight_count)
   );
 
-  assign ready_o = (state_q == CTL_READY);
-  assign pkt_o   = pkt_q;
-  assign sum_o   = sum_q;
-  assign tag_o   = tag_q;
+  // ===========================================================================
+  // Checksum of address, header and tag
+  // ===========================================================================
+
+  // Two accumulators take the eight chunks in pairs, so a packet is summed in
+  // four cycles, faster than the sealer takes control headers. A packet whose
+  // key phase holds no key is dropped at its tag; the crypto unit counts it.
+  bpdc_ctl_pkt_t               feed_pkt_q;
+  logic          [127:0]       feed_tag_q;
+  logic          [  1:0]       pair_q;
+  logic                        feed_last;
+  logic          [  1:0][63:0] pair;
+  logic          [  1:0]       part_valid;
+  logic          [  1:0][31:0] part;
+  bpdc_ctl_pkt_t               fin_pkt_q;
+  logic          [127:0]       fin_tag_q;
+  logic                        total_valid_q;
+  logic          [ 31:0]       total_q;
+
+  function automatic logic [63:0] chunk_of(input bpdc_ctl_pkt_t pkt, input logic [127:0] tag,
+                                           input logic [2:0] index);
+    case (index)
+      3'd0:    return pkt.peer.ipv6 ? pkt.peer.ip[127:64] : 64'd0;
+      3'd1:    return pkt.peer.ipv6 ? pkt.peer.ip[63:0] : {32'd0, pkt.peer.ip[31:0]};
+      3'd2:    return pkt.hdr[255:192];
+      3'd3:    return pkt.hdr[191:128];
+      3'd4:    return pkt.hdr[127:64];
+      3'd5:    return pkt.hdr[63:0];
+      3'd6:    return tag[127:64];
+      default: return tag[63:0];
+    endcase
+  endfunction
+
+  assign tag_ready_o = !flight_empty && (!feed_busy_q || feed_last);
+  assign tag_taken   = tag_valid_i && tag_ready_o;
+  assign feed_last   = feed_busy_q && (pair_q == 2'd3);
+  assign pair[0]     = chunk_of(feed_pkt_q, feed_tag_q, {pair_q, 1'b0});
+  assign pair[1]     = chunk_of(feed_pkt_q, feed_tag_q, {pair_q, 1'b1});
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      feed_busy_q   <= 1'b0;
+      pair_q        <= '0;
+      fin_valid_q   <= 1'b0;
+      total_valid_q <= 1'b0;
+    end else begin
+      if (tag_taken && !tag_fail_i) begin
+        feed_busy_q <= 1'b1;
+        pair_q      <= '0;
+      end else if (feed_last) begin
+        feed_busy_q <= 1'b0;
+      end else if (feed_busy_q) begin
+        pair_q <= pair_q + 2'd1;
+      end
+      if (feed_last) begin
+        fin_valid_q <= 1'b1;
+      end else if (total_valid_q) begin
+        fin_valid_q <= 1'b0;
+      end
+      total_valid_q <= part_valid[0];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (tag_taken) begin
+      feed_pkt_q <= flight_head;
+      feed_tag_q <= tag_i;
+    end
+    if (feed_last) begin
+      fin_pkt_q <= feed_pkt_q;
+      fin_tag_q <= feed_tag_q;
+    end
+    total_q <= part[0] + part[1];
+  end
+
+  for (genvar k = 0; k < 2; k++) begin : g_csum
+    bpdc_tx_csum_acc u_csum (
+        .clk_i      (clk_i),
+        .rst_n_i    (rst_n_i),
+        .valid_i    (feed_busy_q),
+        .first_i    (pair_q == 2'd0),
+        .last_i     (pair_q == 2'd3),
+        .data_i     (pair[k]),
+        .sum_valid_o(part_valid[k]),
+        .sum_o      (part[k])
+    );
+  end
+
+  // ===========================================================================
+  // Sealed packets in sealing order
+  // ===========================================================================
+
+  sealed_t sealed_in;
+  sealed_t sealed_head;
+  logic    sealed_push;
+  logic    sealed_full;
+  logic    sealed_empty;
+
+  assign sealed_in   = '{pkt: fin_pkt_q, sum: total_q, tag: fin_tag_q};
+  assign sealed_push = total_valid_q;
+
+  bpdc_fifo_sync #(
+      .WIDTH($bits(sealed_t)),
+      .DEPTH(CtlDepth)
+  ) u_sealed (
+      .clk_i  (clk_i),
+      .rst_n_i(rst_n_i),
+      .push_i (sealed_push),
+      .wdata_i(sealed_in),
+      .full_o (sealed_full),
+      .pop_i  (take_i),
+      .rdata_o(sealed_head),
+      .empty_o(sealed_empty),
+      .count_o(sealed_count)
+  );
+
+  assign ready_o = !sealed_empty;
+  assign pkt_o   = sealed_head.pkt;
+  assign sum_o   = sealed_head.sum;
+  assign tag_o   = sealed_head.tag;
 
   // ===========================================================================
   // Checks
@@ -156,5 +340,12 @@ module bpdc_tx_ctlbuf
   `BPDC_ASSERT_HANDSHAKE(a_ctl_in, ctl_valid_i, ctl_ready_o, ctl_pkt_i, clk_i, rst_n_i)
   `BPDC_ASSERT_HANDSHAKE(a_seal_out, seal_valid_o, seal_ready_i, seal_hdr_o, clk_i, rst_n_i)
   `BPDC_ASSERT(a_take_ready, !take_i || ready_o, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_held, held == 32'(held_q) && held <= CtlDepth, clk_i, rst_n_i)
+  `BPDC_ASSERT_NO_OVERFLOW(a_sealed, sealed_push, sealed_full, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_tag_expected, !tag_valid_i || !flight_empty, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_nak_first, !(stage_load && !stage_nak) || wait_nak_count == '0, clk_i, rst_n_i)
+  `BPDC_COVER(c_nak_passes_ack, stage_load && stage_nak && wait_ack_count != '0, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_parts_together, part_valid[0] == part_valid[1], clk_i, rst_n_i)
+  `BPDC_ASSERT(a_fin_ready, !part_valid[0] || fin_valid_q, clk_i, rst_n_i)
 
 endmodule

@@ -60,6 +60,7 @@ module bpdc_tx_path_tb;
   bpdc_seal_beat_t                  seal_out_beat = '0;
   logic                             ctl_seal_valid;
   logic                             ctl_seal_ready = 1'b1;
+  bit                               ctl_seal_allow = 1'b1;
   bpdc_thdr_t                       ctl_seal_hdr;
   bpdc_seal_ctx_t                   ctl_seal_ctx;
   logic                             ctl_tag_valid = 1'b0;
@@ -351,13 +352,35 @@ module bpdc_tx_path_tb;
   end
 
   // ===========================================================================
-  // Control headers get a zero tag one cycle after they are taken
+  // Control headers are taken at most one in CtlTakeSpacing cycles, as the
+  // crypto unit's intake does, and get a zero tag ctl_tag_delay cycles after
+  // they are taken, in the order taken
+  int ctl_tag_delay = 40;
+  localparam int CtlTakeSpacing = 7;
+
+  longint ctl_tag_due[$];
+  longint ctl_tag_now = 0;
+  longint ctl_last_take = -100;
+
+  // Driven on the falling edge, as the other inputs are
+  always @(negedge clk_core) begin
+    ctl_seal_ready <= ctl_seal_allow && (ctl_tag_now - ctl_last_take >= CtlTakeSpacing);
+  end
+
   always @(posedge clk_core) begin
-    if (ctl_seal_valid && ctl_seal_ready) begin
-      ctl_tag_valid <= 1'b1;
-    end else if (ctl_tag_ready) begin
-      ctl_tag_valid <= 1'b0;
+    ctl_tag_now++;
+    if (!rst_core_n) begin
+      ctl_tag_due.delete();
+    end else begin
+      if (ctl_tag_valid && ctl_tag_ready) begin
+        void'(ctl_tag_due.pop_front());
+      end
+      if (ctl_seal_valid && ctl_seal_ready) begin
+        ctl_tag_due.push_back(ctl_tag_now + ctl_tag_delay);
+        ctl_last_take = ctl_tag_now;
+      end
     end
+    ctl_tag_valid <= ctl_tag_due.size() > 0 && ctl_tag_due[0] <= ctl_tag_now;
   end
 
   // Sealing model: words pass through, then a 16-byte zero tag
@@ -721,7 +744,9 @@ module bpdc_tx_path_tb;
     int key;
     bit lead;
     int seq;
+    bit nak;
     realtime t_first;
+    realtime t_end;
   } frame_id_t;
 
   // Checks the Ethernet, IP and UDP layers against the sender and peer;
@@ -774,7 +799,7 @@ module bpdc_tx_path_tb;
     int     pay_at;
     string  tag;
     bit     is_udp;
-    id = '{kind: 2, dest: 0, key: 0, lead: 0, seq: 0, t_first: 0.0};
+    id = '{kind: 2, dest: 0, key: 0, lead: 0, seq: 0, nak: 0, t_first: 0.0, t_end: 0.0};
     is_udp = (b.size() > 42) && ((field(b, 12, 2) == 16'h0800 && b[23] == 8'd17) ||
                                  (field(b, 12, 2) == 16'h86DD && b[20] == 8'd17));
     if (is_udp) begin
@@ -811,6 +836,7 @@ module bpdc_tx_path_tb;
         return;
       end
       pkt = ctl_db[key];
+      id.nak = (pkt.hdr.ptype == PTYPE_NAK);
       tag = $sformatf("control %0d", key);
       check_ip_udp(b, pkt.peer, cfg_net.port, tag, pay_at);
       check(b.size() == pay_at + 48, {tag, " length"});
@@ -918,6 +944,7 @@ module bpdc_tx_path_tb;
       end
       check_frame(f, id);
       id.t_first = f.t_first;
+      id.t_end   = f.t_end;
       if ($test$plusargs("trace")) begin
         $display("%s: frame kind %0d dest %0d key %0d, %0d bytes, %0t to %0t", what, id.kind,
                  id.dest, id.key, f.data.size(), f.t_first, f.t_end);
@@ -1170,6 +1197,127 @@ module bpdc_tx_path_tb;
     end
 
     // -------------------------------------------------------------------------
+    // Sealed control packets: NAKs ahead of acks that were sealed earlier
+    // -------------------------------------------------------------------------
+    phase = "naks sealed ahead of acks handed over earlier";
+    begin
+      automatic int keys[$];
+      automatic int pos[int];
+      // The sealer is busy, as with a long data packet, while three acks and
+      // then two NAKs are handed over. The first ack is already offered.
+      ctl_seal_allow = 1'b0;
+      for (int i = 0; i < 3; i++) begin
+        send_ctl(1'(i % 2), PTYPE_ACK);
+        keys.push_back(ctl_serial);
+      end
+      for (int i = 0; i < 2; i++) begin
+        send_ctl(1'(i % 2), PTYPE_NAK);
+        keys.push_back(ctl_serial);
+      end
+      idle_core(100);
+      ctl_seal_allow = 1'b1;
+      take_frames(5, "naks first", ids);
+      foreach (ids[i]) pos[ids[i].key] = i;
+      check(pos.size() == 5, "all five sent");
+      if (pos.size() == 5) begin
+        check(pos[keys[0]] == 0, "offered ack first");
+        check(pos[keys[3]] == 1 && pos[keys[4]] == 2, "NAKs next, in the order handed over");
+        check(pos[keys[1]] == 3 && pos[keys[2]] == 4, "waiting acks after the NAKs");
+      end
+    end
+
+    // -------------------------------------------------------------------------
+    // Control packets back to back after a maximum frame, PTP share kept
+    // -------------------------------------------------------------------------
+    phase = "control packets back to back after a maximum frame";
+    begin
+      automatic int controls = 24;
+      automatic int ctl_runs = 0;
+      automatic int since_ptp = 0;
+      automatic realtime worst_gap = 0.0;
+      automatic int last_ctl = -1;
+      fork
+        begin
+          send_htx(host_frame(30, 9018), HCLASS_HOST);
+          for (int i = 0; i < 2; i++) send_htx(ptp_frame(0, 9, 200 + i), HCLASS_PTP);
+        end
+        begin
+          idle_core(200);
+          for (int i = 0; i < controls; i++) send_ctl(1'(i % 3 == 0), (i % 2) ? PTYPE_NAK : PTYPE_ACK);
+        end
+      join
+      take_frames(controls + 3, "back to back", ids);
+      check(ids.size() == controls + 3 && ids[0].kind == 2, "maximum frame first");
+      for (int i = 1; i < ids.size(); i++) begin
+        if (ids[i].kind == 1) begin
+          if (last_ctl == i - 1) begin
+            if (ids[i].t_first - ids[i-1].t_end > worst_gap) begin
+              worst_gap = ids[i].t_first - ids[i-1].t_end;
+            end
+          end
+          last_ctl = i;
+          since_ptp++;
+        end else begin
+          check(ids[i].kind == 2 && ids[i].key < 0, $sformatf("frame %0d is a PTP share", i));
+          check(i == 1 || since_ptp >= 15, $sformatf("PTP share after %0d controls", since_ptp));
+          since_ptp = 0;
+        end
+      end
+      check(worst_gap <= MacPeriod, $sformatf(
+            "control frames back to back, largest gap %0.1f ns", worst_gap));
+      $display("back to back: %0d control frames, largest gap %0.1f ns", controls, worst_gap);
+    end
+
+    // -------------------------------------------------------------------------
+    // Control packets back to back while data packets hold the sealer
+    // -------------------------------------------------------------------------
+    phase = "control packets back to back between data packets at the sealer";
+    begin
+      // Tags that wait behind the output of data packets come late
+      ctl_tag_delay = 106;
+      automatic int controls = 320;
+      automatic int blocks = 0;
+      automatic bit sending = 1'b1;
+      automatic realtime worst_gap = 0.0;
+      fork
+        begin
+          for (int i = 0; i < controls; i++) send_ctl(1'(i % 4 == 0), (i % 3) ? PTYPE_NAK : PTYPE_ACK);
+          sending = 1'b0;
+        end
+        // A data packet of 1,127 words holds the sealer for 1,130 cycles,
+        // and the control headers waiting at its end are taken before the
+        // next one
+        begin
+          idle_core(300);
+          while (sending) begin
+            ctl_seal_allow = 1'b0;
+            idle_core(1130);
+            ctl_seal_allow = 1'b1;
+            blocks++;
+            do @(negedge clk_core); while (ctl_seal_valid);
+          end
+        end
+      join
+      take_frames(controls, "between data packets", ids);
+      for (int i = 1; i < ids.size(); i++) begin
+        check(ids[i].kind == 1, $sformatf("frame %0d is a control packet", i));
+        if (ids[i].t_first - ids[i-1].t_end > MacPeriod) begin
+          $display("gap %0.1f ns before control frame %0d at %0t", ids[i].t_first - ids[i-1].t_end,
+                   i, ids[i].t_first);
+        end
+        if (ids[i].t_first - ids[i-1].t_end > worst_gap) begin
+          worst_gap = ids[i].t_first - ids[i-1].t_end;
+        end
+      end
+      check(blocks >= 3, $sformatf("sealer held %0d times", blocks));
+      check(worst_gap <= MacPeriod, $sformatf(
+            "control frames back to back between data packets, largest gap %0.1f ns", worst_gap));
+      $display("between data packets: %0d control frames, sealer held %0d times, largest gap %0.1f ns",
+               controls, blocks, worst_gap);
+      ctl_tag_delay = 40;
+    end
+
+    // -------------------------------------------------------------------------
     // Wire guard
     // -------------------------------------------------------------------------
     phase = "wire guard";
@@ -1213,6 +1361,54 @@ module bpdc_tx_path_tb;
             "control frames kept flowing up to %0.0f ns before the deadline",
             guard_deadline - guard_latest
             ));
+    end
+
+    // A run of control frames meets a deadline: none overlaps it, the leads
+    // go first, and the run goes on back to back after them
+    phase = "control frames at a deadline";
+    begin
+      automatic int controls = 60;
+      automatic int after = 0;
+      automatic int first_after = -1;
+      automatic realtime worst_gap = 0.0;
+      idle_core(200);
+      guard_check    = 1'b1;
+      guard_errors   = 0;
+      guard_latest   = 0.0;
+      next_deadline  = $realtime + 3000.0;
+      guard_deadline = next_deadline;
+      fork
+        for (int i = 0; i < controls; i++) send_ctl(1'(i % 3 == 0), PTYPE_NAK);
+        begin
+          @(posedge rt_deadline);
+          repeat (BuilderFixed) @(negedge clk_core);
+          send_segment(13, 0, 4, 1'b1, 1'b0);
+        end
+      join
+      take_frames(controls + 2, "controls at a deadline", ids);
+      foreach (ids[i]) begin
+        if (ids[i].t_first >= guard_deadline) begin
+          if (after < 2) begin
+            check(ids[i].kind == 0 && ids[i].lead && ids[i].dest == after, $sformatf(
+                  "frame %0d after the deadline is the lead to destination %0d", after, after));
+          end else if (after == 2) begin
+            first_after = i;
+          end
+          after++;
+        end
+      end
+      check(guard_errors == 0, $sformatf("no control frame overlaps the deadline (%0d did)",
+                                         guard_errors));
+      check(guard_latest > guard_deadline - 600.0, $sformatf(
+            "control frames up to %0.0f ns before the deadline", guard_deadline - guard_latest));
+      for (int i = first_after + 1; first_after > 0 && i < ids.size(); i++) begin
+        if (ids[i].t_first - ids[i-1].t_end > worst_gap) begin
+          worst_gap = ids[i].t_first - ids[i-1].t_end;
+        end
+      end
+      check(first_after > 0 && worst_gap <= MacPeriod, $sformatf(
+            "control frames back to back after the leads, largest gap %0.1f ns", worst_gap));
+      guard_check = 1'b0;
     end
 
     // Short frames by their own length, padded to 60 bytes, and a frame
