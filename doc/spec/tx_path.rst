@@ -491,6 +491,10 @@ being written (the transport forgets its entry on the same reset), and
 reset until the first cycle after it. The MAC side is not in reset and
 behaves as follows.
 
+* Until it sees the reset through the FIFO, on the fourth MAC clock edge
+  after the reset asserts at the latest (see Reset crossing), it goes on
+  presenting beats that were written before the reset. A frame whose last
+  beat is among them ends whole.
 * A beat that is being presented stays until it is accepted.
 * If a frame is open, it is then ended with one beat that has ``tx_tlast_o``
   and ``tx_tuser_o`` set (abort), ``tx_tkeep_o`` of 0x01 and zero data. This
@@ -500,11 +504,14 @@ behaves as follows.
   is presented.
 
 The MAC side keeps each abort until the clock-crossing FIFO shows the core
-side out of reset, and then reports it across the clock domains. Each abort
-adds one to ``CNT_TX_ABORT`` about 12 core cycles after the end of the core
-reset or after the abort beat is loaded, whichever is later. A core reset
-that starts before the report is taken withdraws it, and the report is made
-again after that reset. A count already taken is cleared by a later core
+side out of reset, and then reports it across the clock domains. The core
+side answers a report only while the FIFO shows the MAC side running,
+because until the FIFO's reset handshake has crossed the report it sees may
+be one that the MAC side is about to withdraw. Each abort adds one to
+``CNT_TX_ABORT`` a few core cycles after the handshake has crossed or after
+the abort beat is loaded, whichever is later. A core reset that starts
+before the report is taken withdraws it once the MAC side sees the reset,
+and the report is made again after that reset. A count already taken is cleared by a later core
 reset like every other counter. Up to three aborts can wait for the core
 side.
 

@@ -528,11 +528,19 @@ module bpdc_tx_path
       .q_o    (abort_ack_mac)
   );
 
+  // A request is answered only once the FIFO shows the MAC side running.
+  // The MAC side withdraws a request when it sees the core reset, a few MAC
+  // cycles after it asserts, so until the FIFO's handshake has crossed the
+  // request seen here may be one that will be withdrawn and made again.
+  logic abort_seen;
+
+  assign abort_seen = abort_req_core && !mac_rst;
+
   always_ff @(posedge clk_core_i or negedge rst_core_n_i) begin
     if (!rst_core_n_i) begin
       abort_ack_q <= 1'b0;
     end else begin
-      abort_ack_q <= abort_req_core;
+      abort_ack_q <= abort_seen;
     end
   end
 
@@ -593,7 +601,7 @@ module bpdc_tx_path
     cnt_evt_o[CNT_TX_RETX]       = frame_ok && done_ring && sent_resend_q;
     cnt_evt_o[CNT_TX_HOST]       = frame_ok && !done_rt && !done_ctl && !done_ptp && !done_ring;
     cnt_evt_o[CNT_TX_RESET_DROP] = done && done_dropped;
-    cnt_evt_o[CNT_TX_ABORT]      = abort_req_core && !abort_ack_q;
+    cnt_evt_o[CNT_TX_ABORT]      = abort_seen && !abort_ack_q;
     cnt_evt_o[CNT_OB_RT_DROP]    = (drop_pending_q != 4'd0);
     irq_evt_o                    = '0;
     irq_evt_o[IRQ_RT_DROP]       = (drop_new != 4'd0);
