@@ -98,15 +98,16 @@ with no PHC command in progress.
    Quantity                                       Bound           Measured
    =============================================  ==============  ==========
    mac_time_o minus phc_o, steady state           -10 to +10 ns   -2 to +3 ns
-   Relock after a PHC step                        96 MAC cycles   25
-   Relock after a MAC reset alone                 96 MAC cycles   46
-   Relock after a core reset alone                96 MAC cycles   33
+   Relock after a PHC step                        96 MAC cycles   29
+   Relock after a MAC reset alone                 96 MAC cycles   48
+   Relock after a core reset alone                96 MAC cycles   68
    =============================================  ==============  ==========
 
 The difference is taken between the two outputs at the same instant, and
 relock means that the difference is back within 10 ns and stays there. The
-measured values come from the unit testbench at an increment of 2.0833 ns,
-at an increment about 80 ppm larger and across second boundaries. A
+measured values come from the unit testbench (``make test-time``) at an
+increment of 2.0833 ns, at an increment about 80 ppm larger and across
+second boundaries. A
 correction can move ``mac_time_o`` back by as much as the bound, so stamps
 taken less than 10 ns apart may be out of order.
 
@@ -156,8 +157,8 @@ is shown on ``ets_rd_o`` while ``ets_rd_valid_o`` is high, and
 timestamp written while the FIFO is full is dropped, and the entries already
 in the FIFO are kept. Entries leave in the order they were written. After
 either reset ends, the FIFO takes no entry until its reset handshake has
-crossed, which takes at most three MAC cycles, and a timestamp written in
-that time is dropped. The transmit path cannot start a frame so soon after a
+crossed, which takes at most seven MAC cycles after a reset of five MAC
+cycles or more, and a timestamp written in that time is dropped. The transmit path cannot start a frame so soon after a
 reset, so no stamp of a frame on the wire is lost this way.
 
 The seconds count wraps from 2^48 - 1 to 0, the same modulo rule that an

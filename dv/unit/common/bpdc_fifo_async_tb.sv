@@ -13,7 +13,16 @@ module bpdc_fifo_async_tb #(
   localparam int unsigned SlowHalf = 3200;  // 156.25 MHz
   localparam int unsigned Words = 20000;
   localparam int unsigned Resets = 40;
-  localparam longint Watchdog = 2_000_000_000;
+  localparam int unsigned Phases = 600;
+  localparam longint Watchdog = 4_000_000_000;
+
+  // A side must show a reset of its peer at the latest on this edge of its
+  // own clock after the assertion: two flag stages plus one edge that may
+  // fall in the setup window
+  localparam int unsigned SeenBy = 4;
+
+  // Releases follow the side's own edge, as its reset synchronizer does
+  localparam int unsigned ReleaseDelay = 20;
 
   int unsigned passed;
   int unsigned failed;
@@ -22,6 +31,9 @@ module bpdc_fifo_async_tb #(
   // Clocks
   // ===========================================================================
 
+  // Fast edges fall on even and slow edges on odd picoseconds, so a reset
+  // moved by an even offset from an edge of one clock never meets an edge of
+  // the other exactly
   logic fast_clk;
   logic slow_clk;
 
@@ -84,16 +96,6 @@ module bpdc_fifo_async_tb #(
     );
   end
 
-  // ===========================================================================
-  // Scoreboard
-  // ===========================================================================
-
-  logic        [Width-1:0] expected       [2] [$];
-  int unsigned             pushed         [2];
-  int unsigned             popped         [2];
-  int unsigned             popped_at_reset[2];
-  bit                      done           [2];
-
   task automatic check(input bit ok, input string what);
     if (ok) begin
       passed++;
@@ -103,135 +105,327 @@ module bpdc_fifo_async_tb #(
     end
   endtask
 
-  // Writer of one path: random pushes, counted only when accepted
-  task automatic writer(input int p);
-    int unsigned serial;
-    serial = 0;
-    forever begin
-      @(posedge wr_clk[p]);
+  // ===========================================================================
+  // Reset drivers
+  // ===========================================================================
+
+  // Every reset goes through these tasks, which note the time of each
+  // assertion before they drive it
+  time         wr_rst_at   [2];
+  time         rd_rst_at   [2];
+  time         wr_free_at  [2];
+  time         rd_free_at  [2];
+  int          wr_pulses   [2];
+  int          rd_pulses   [2];
+  time         wr_edge_at  [2];
+  time         rd_edge_at  [2];
+  bit          rules;
+  int unsigned rule_errors [2];
+  bit          wr_owes     [2];
+  bit          rd_owes     [2];
+  int unsigned wr_edges    [2];
+  int unsigned rd_edges    [2];
+  int unsigned missed      [2];
+
+  task automatic assert_wr(input int p);
+    wr_rst_at[p] = $time;
+    rd_owes[p]   = 1'b1;
+    rd_edges[p]  = 0;
+    wr_pulses[p]++;
+    wr_gone(p);
+    wr_rst_n[p] = 1'b0;
+  endtask
+
+  task automatic assert_rd(input int p);
+    rd_rst_at[p] = $time;
+    wr_owes[p]   = 1'b1;
+    wr_edges[p]  = 0;
+    rd_pulses[p]++;
+    rd_gone(p);
+    rd_rst_n[p] = 1'b0;
+  endtask
+
+  task automatic release_wr(input int p, input int unsigned edges);
+    repeat (edges) @(posedge wr_clk[p]);
+    #(ReleaseDelay);
+    wr_free_at[p] = $time;
+    wr_rst_n[p]   = 1'b1;
+  endtask
+
+  task automatic release_rd(input int p, input int unsigned edges);
+    repeat (edges) @(posedge rd_clk[p]);
+    #(ReleaseDelay);
+    rd_free_at[p] = $time;
+    rd_rst_n[p]   = 1'b1;
+  endtask
+
+  // ===========================================================================
+  // Scoreboard
+  // ===========================================================================
+
+  // Every accepted word waits here until it is popped or a reset takes it.
+  // A write reset takes the words behind it only once the read side shows
+  // it, because the read side may pop them until then. A read reset takes
+  // them at once, and a word the write side takes after a read reset dies
+  // when the write side shows that reset. Each pop must be the oldest live
+  // word, whole, so a lost, repeated or mixed word fails.
+  typedef struct {
+    logic [Width-1:0] data;
+    bit               write_reset;
+  } entry_t;
+
+  entry_t      model        [2] [$];
+  int unsigned taken        [2];
+  int unsigned delivered    [2];
+  int unsigned dropped      [2];
+  bit          traffic;
+  bit          draining;
+  logic [Width-1:0] serial  [2];
+  int unsigned push_percent;
+  int unsigned pop_percent;
+
+  function automatic void wr_gone(input int p);
+    for (int i = 0; i < model[p].size(); i++) model[p][i].write_reset = 1'b1;
+  endfunction
+
+  function automatic void rd_gone(input int p);
+    dropped[p] += model[p].size();
+    model[p].delete();
+  endfunction
+
+  function automatic void drop_where(input int p, input bit write_reset);
+    entry_t kept[$];
+    for (int i = 0; i < model[p].size(); i++) begin
+      if (model[p][i].write_reset == write_reset) dropped[p]++;
+      else kept.push_back(model[p][i]);
+    end
+    model[p] = kept;
+  endfunction
+
+  for (genvar p = 0; p < 2; p++) begin : g_board
+    // Write side: the pointer clears on every edge that shows the peer flag
+    always @(posedge wr_clk[p]) begin
+      if (wr_rst_n[p] && wr_peer_rst[p]) begin
+        drop_where(p, 1'b0);
+      end
       if (wr_rst_n[p] && push[p] && !full[p] && !wr_peer_rst[p]) begin
-        expected[p].push_back(wdata[p]);
-        pushed[p]++;
+        model[p].push_back('{data: wdata[p], write_reset: 1'b0});
+        taken[p]++;
       end
-      #1;
-      if (done[p]) begin
-        push_want[p] = 1'b0;
-      end else begin
-        push_want[p] = ($urandom_range(0, 3) != 0);
-        wdata[p] = {p[3:0], serial[27:0]};
-        serial++;
+      #(100);
+      push_want[p] = traffic && !draining && ($urandom_range(1, 100) <= push_percent);
+      if (push_want[p]) begin
+        wdata[p]  = serial[p];
+        serial[p] = serial[p] + 1;
       end
     end
-  endtask
 
-  // Reader of one path: random pops, each checked against the queue
-  task automatic reader(input int p);
-    logic [Width-1:0] want;
-    forever begin
-      @(posedge rd_clk[p]);
+    // Read side: an edge that shows the peer flag ends the words of a
+    // write reset
+    always @(posedge rd_clk[p]) begin
+      if (!rd_rst_n[p] || rd_peer_rst[p]) begin
+        drop_where(p, 1'b1);
+      end
       if (rd_rst_n[p] && pop[p] && !empty[p]) begin
-        if (expected[p].size() == 0) begin
-          check(1'b0, $sformatf("path %0d popped %h from an empty model", p, rdata[p]));
+        int found;
+        found = -1;
+        for (int i = 0; i < model[p].size(); i++) if (found < 0 && model[p][i].data === rdata[p]) found = i;
+        if (found < 0) begin
+          check(1'b0, $sformatf("path %0d popped %h, which is not a live word", p, rdata[p]));
         end else begin
-          want = expected[p].pop_front();
-          check(rdata[p] === want, $sformatf("path %0d read %h, expected %h", p, rdata[p], want));
+          check(found == 0, $sformatf(
+                "path %0d popped %h past %0d live words", p, rdata[p], found));
+          repeat (found + 1) void'(model[p].pop_front());
+          delivered[p]++;
         end
-        popped[p]++;
       end
-      #1;
-      pop_want[p] = ($urandom_range(0, 2) != 0);
+      #(100);
+      pop_want[p] = traffic && ($urandom_range(1, 100) <= pop_percent);
+    end
+  end
+
+  // ===========================================================================
+  // Flag rules
+  // ===========================================================================
+
+  // A side's flags change only on an edge of its own clock or when its own
+  // reset asserts. While its own reset is asserted it shows the peer in
+  // reset and takes nothing. Every assertion of the peer's reset, however
+  // short, is shown by the SeenBy-th edge, and it is shown for as long as
+  // the peer stays in reset past that edge.
+
+  task automatic rule(input int p, input bit ok, input string what);
+    if (!ok) begin
+      rule_errors[p]++;
+      if (rule_errors[p] <= 10) $display("ERROR path %0d at %0t: %s", p, $time, what);
     end
   endtask
 
-  // A reset of either side loses every word not yet popped
-  task automatic reset_side(input int p, input bit write_side);
-    int unsigned cycles;
-    cycles = $urandom_range(0, 1) ? 1 : $urandom_range(2, 24);
-    popped_at_reset[p] = popped[p];
-    if (write_side) begin
-      @(negedge wr_clk[p]);
-      wr_rst_n[p] = 1'b0;
-      expected[p].delete();
-      repeat (cycles) @(posedge wr_clk[p]);
-      #1;
-      wr_rst_n[p] = 1'b1;
-    end else begin
-      @(negedge rd_clk[p]);
-      rd_rst_n[p] = 1'b0;
-      expected[p].delete();
-      repeat (cycles) @(posedge rd_clk[p]);
-      #1;
-      rd_rst_n[p] = 1'b1;
+  // An edge in the same step as the peer's assertion sampled the flags
+  // before it, so it is not counted
+  for (genvar p = 0; p < 2; p++) begin : g_rules
+    always @(posedge wr_clk[p]) begin
+      wr_edge_at[p] = $time;
+      if (rules && rd_rst_at[p] != $time) begin
+        if (!wr_rst_n[p] && wr_rst_at[p] != $time) begin
+          rule(p, wr_peer_rst[p] && !full[p], "write side in reset shows no peer reset");
+        end
+        if (!wr_rst_n[p] || wr_peer_rst[p]) wr_owes[p] = 1'b0;
+        wr_edges[p]++;
+        if (wr_edges[p] == SeenBy && wr_owes[p]) missed[p]++;
+        rule(p, wr_edges[p] != SeenBy || !wr_owes[p], "write side missed a read reset");
+        rule(p, wr_edges[p] < SeenBy || rd_rst_n[p] || wr_peer_rst[p],
+             "write side shows the read side live in its reset");
+      end
     end
+
+    always @(posedge rd_clk[p]) begin
+      rd_edge_at[p] = $time;
+      if (rules && wr_rst_at[p] != $time) begin
+        if (!rd_rst_n[p] && rd_rst_at[p] != $time) begin
+          rule(p, rd_peer_rst[p] && empty[p], "read side in reset shows no peer reset");
+        end
+        if (!rd_rst_n[p] || rd_peer_rst[p]) rd_owes[p] = 1'b0;
+        rd_edges[p]++;
+        if (rd_edges[p] == SeenBy && rd_owes[p]) missed[p]++;
+        rule(p, rd_edges[p] != SeenBy || !rd_owes[p], "read side missed a write reset");
+        rule(p, rd_edges[p] < SeenBy || wr_rst_n[p] || rd_peer_rst[p],
+             "read side shows the write side live in its reset");
+      end
+    end
+
+    always @(full[p] or wr_peer_rst[p]) begin
+      if (rules) begin
+        rule(p, $time == wr_edge_at[p] || $time == wr_rst_at[p], $sformatf(
+             "write flags changed off the write clock (full %b, peer reset %b)", full[p],
+             wr_peer_rst[p]));
+      end
+    end
+
+    always @(empty[p] or rd_peer_rst[p]) begin
+      if (rules) begin
+        rule(p, $time == rd_edge_at[p] || $time == rd_rst_at[p], $sformatf(
+             "read flags changed off the read clock (empty %b, peer reset %b)", empty[p],
+             rd_peer_rst[p]));
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Common steps
+  // ===========================================================================
+
+  // Time from the later release until both peer flags clear. The bounds
+  // are seven MAC cycles after resets of five MAC cycles or more, which the
+  // other side has seen before they end, and twelve after shorter ones.
+  localparam time MacPeriod = 2 * SlowHalf;
+  localparam time LongPulse = 5 * MacPeriod;
+  localparam time LongBound = 7 * MacPeriod;
+  localparam time ShortBound = 12 * MacPeriod;
+
+  time longest_handshake[2];
+  time longest_after_long[2];
+
+  task automatic handshake(input int p, input string what);
+    int  cycles;
+    time from;
+    time took;
+    bit  long_pulses;
+    cycles      = 0;
+    from        = wr_free_at[p] > rd_free_at[p] ? wr_free_at[p] : rd_free_at[p];
+    long_pulses = wr_free_at[p] - wr_rst_at[p] >= LongPulse
+               && rd_free_at[p] - rd_rst_at[p] >= LongPulse;
+    while ((wr_peer_rst[p] || rd_peer_rst[p]) && cycles < 100) begin
+      @(posedge wr_clk[p] or posedge rd_clk[p]);
+      cycles++;
+    end
+    took = $time - from;
+    check(cycles < 100, $sformatf("path %0d %s: peer flags clear", p, what));
+    check(took <= ShortBound, $sformatf("path %0d %s: handshake took %0d ps", p, what, took));
+    check(!long_pulses || took <= LongBound, $sformatf(
+          "path %0d %s: handshake took %0d ps after long resets", p, what, took));
+    if (took > longest_handshake[p]) longest_handshake[p] = took;
+    if (long_pulses && took > longest_after_long[p]) longest_after_long[p] = took;
+  endtask
+
+  // Both resets from power-up, with the registers in a random state
+  task automatic power_up();
+    for (int p = 0; p < 2; p++) begin
+      serial[p]    = 32'(p) << 28;
+      wdata[p]     = '0;
+      taken[p]     = 0;
+      delivered[p] = 0;
+      dropped[p]   = 0;
+    end
+    assert_wr(0);
+    assert_wr(1);
+    assert_rd(0);
+    assert_rd(1);
+    #(20_000);
+    rules = 1'b1;
+    fork
+      release_wr(0, 1);
+      release_wr(1, 1);
+      release_rd(0, 1);
+      release_rd(1, 1);
+    join
+    handshake(0, "power-up");
+    handshake(1, "power-up");
+  endtask
+
+  // Stop the writers, let the readers empty both paths, check the end state
+  task automatic drain();
+    draining = 1'b1;
+    repeat (200) @(posedge slow_clk);
+    for (int p = 0; p < 2; p++) begin
+      check(model[p].size() == 0, $sformatf("path %0d left %0d words unread", p, model[p].size()));
+      check(empty[p] && !full[p], $sformatf("path %0d flags wrong after drain", p));
+      check(rule_errors[p] == 0, $sformatf("path %0d: %0d flag rule errors", p, rule_errors[p]));
+      $display("path %0d: %0d words taken, %0d delivered, %0d lost to %0d write and %0d read resets",
+               p, taken[p], delivered[p], dropped[p], wr_pulses[p], rd_pulses[p]);
+      $display("path %0d: longest handshake %0d ps after the later release, %0d after long resets",
+               p, longest_handshake[p], longest_after_long[p]);
+    end
+  endtask
+
+  // ===========================================================================
+  // Resets of one side alone in traffic
+  // ===========================================================================
+
+  task automatic run_traffic();
+    push_percent = 75;
+    pop_percent  = 67;
+    traffic      = 1'b1;
+    power_up();
+
+    for (int r = 0; r < Resets; r++) begin
+      for (int p = 0; p < 2; p++) begin
+        int unsigned resumed_from;
+        int unsigned edges;
+        repeat ($urandom_range(200, 600)) @(posedge slow_clk);
+        resumed_from = delivered[p];
+        edges  = $urandom_range(0, 1) ? 1 : $urandom_range(2, 24);
+        if (r[0]) begin
+          @(negedge wr_clk[p]);
+          assert_wr(p);
+          release_wr(p, edges);
+        end else begin
+          @(negedge rd_clk[p]);
+          assert_rd(p);
+          release_rd(p, edges);
+        end
+        repeat (400) @(posedge slow_clk);
+        check(delivered[p] > resumed_from, $sformatf("path %0d made no progress after reset %0d", p, r));
+      end
+    end
+
+    wait (taken[0] >= Words && taken[1] >= Words);
+    drain();
   endtask
 
   // ===========================================================================
   // Reset sequences of both sides
   // ===========================================================================
-
-  // With +reset_sequences the two paths run the reset sequences below under
-  // random traffic. A word is expected only if it was pushed while the write
-  // side was out of reset, the peer flag low and the FIFO not full. Any reset
-  // loses every word not yet popped.
-  bit               sequences;
-  logic [Width-1:0] seq_model          [2] [$];
-  int               seq_pushed         [2];
-  int               seq_popped         [2];
-  int               seq_errors         [2];
-  logic [Width-1:0] seq_next           [2];
-  bit               seq_traffic = 1'b1;
-  bit               seq_started = 1'b0;
-
-  for (genvar p = 0; p < 2; p++) begin : g_traffic
-    always @(negedge wr_rst_n[p] or negedge rd_rst_n[p]) if (sequences) seq_model[p].delete();
-
-    always @(posedge wr_clk[p])
-      if (sequences) begin
-        if (wr_rst_n[p] && rd_rst_n[p] && push[p] && !full[p] && !wr_peer_rst[p]) begin
-          seq_model[p].push_back(wdata[p]);
-          seq_pushed[p]++;
-        end
-        // The flags are checked once the first edges have applied the reset,
-        // because the random start state sees no reset edge at time 0
-        if (seq_started && !rd_rst_n[p] && !wr_peer_rst[p]) begin
-          seq_errors[p]++;
-          $display("ERROR path %0d: write side sees the read side live during its reset", p);
-        end
-        #(100);
-        push_want[p] = seq_traffic && ($urandom_range(0, 2) != 0);
-        if (push_want[p]) begin
-          wdata[p] = seq_next[p];
-          seq_next[p]++;
-        end
-      end
-
-    always @(posedge rd_clk[p])
-      if (sequences) begin
-        if (rd_rst_n[p] && wr_rst_n[p] && pop[p] && !empty[p]) begin
-          if (seq_model[p].size() == 0) begin
-            seq_errors[p]++;
-            $display("ERROR path %0d: seq_popped %h with nothing seq_pushed", p, rdata[p]);
-          end else if (rdata[p] != seq_model[p][0]) begin
-            seq_errors[p]++;
-            $display("ERROR path %0d: seq_popped %h, want %h", p, rdata[p], seq_model[p][0]);
-            void'(seq_model[p].pop_front());
-          end else begin
-            void'(seq_model[p].pop_front());
-            seq_popped[p]++;
-          end
-        end
-        if (seq_started && (!wr_rst_n[p] || !rd_rst_n[p]) && !empty[p]) begin
-          seq_errors[p]++;
-          $display("ERROR path %0d: not empty during a reset", p);
-        end
-        if (seq_started && !wr_rst_n[p] && !rd_peer_rst[p]) begin
-          seq_errors[p]++;
-          $display("ERROR path %0d: read side sees the write side live during its reset", p);
-        end
-        #(100);
-        pop_want[p] = ($urandom_range(0, 3) != 0);
-      end
-  end
 
   typedef enum int {
     SEQ_WRITE_ONLY,
@@ -254,8 +448,7 @@ module bpdc_fifo_async_tb #(
   } step_t;
 
   // The short sequences last two cycles of the fast side, shorter than one
-  // period of the slow side, and release on the side's own edge as its reset
-  // synchronizer does
+  // period of the slow side
   function automatic void steps_of(input seq_e seq, output step_t steps[$]);
     case (seq)
       SEQ_WRITE_ONLY:        steps = '{'{0, 1, 0, 20000}, '{1, 1, 0, 0}};
@@ -267,17 +460,20 @@ module bpdc_fifo_async_tb #(
       SEQ_WRITE_INSIDE_READ:
       steps = '{'{1, 0, 0, 4100}, '{0, 0, 0, 2200}, '{1, 0, 0, 15500}, '{1, 1, 0, 0}};
       SEQ_BOTH_AT_ONCE:      steps = '{'{0, 0, 0, 17000}, '{1, 1, 0, 0}};
-      SEQ_SHORT_WRITE:       steps = '{'{0, 1, 2, 50}, '{1, 1, 0, 0}};
-      default:               steps = '{'{1, 0, 2, 50}, '{1, 1, 0, 0}};
+      SEQ_SHORT_WRITE:       steps = '{'{0, 1, 2, 0}, '{1, 1, 0, 0}};
+      default:               steps = '{'{1, 0, 2, 0}, '{1, 1, 0, 0}};
     endcase
   endfunction
 
+  // A release lands just after an edge of the side's own clock
   task automatic apply(input int p, input seq_e seq);
     step_t steps[$];
     steps_of(seq, steps);
     foreach (steps[i]) begin
-      wr_rst_n[p] = steps[i].wr_n;
-      rd_rst_n[p] = steps[i].rd_n;
+      if (wr_rst_n[p] && !steps[i].wr_n) assert_wr(p);
+      if (rd_rst_n[p] && !steps[i].rd_n) assert_rd(p);
+      if (!wr_rst_n[p] && steps[i].wr_n) release_wr(p, 1);
+      if (!rd_rst_n[p] && steps[i].rd_n) release_rd(p, 1);
       repeat (steps[i].edges) begin
         if (!steps[i].wr_n) @(posedge wr_clk[p]);
         else @(posedge rd_clk[p]);
@@ -286,58 +482,157 @@ module bpdc_fifo_async_tb #(
     end
   endtask
 
-  // Cycles of each clock from the later release until both peer flags clear
-  task automatic handshake(input int p, input string what);
-    int cycles;
-    cycles = 0;
-    while ((wr_peer_rst[p] || rd_peer_rst[p]) && cycles < 100) begin
-      @(posedge wr_clk[p] or posedge rd_clk[p]);
-      cycles++;
-    end
-    check(cycles < 100, $sformatf("path %0d %s: peer flags clear", p, what));
-  endtask
-
   task automatic run_sequences();
-    wr_rst_n = '0;
-    rd_rst_n = '0;
-    for (int p = 0; p < 2; p++) begin
-      seq_next[p]   = 32'(p) << 28;
-      seq_pushed[p] = 0;
-      seq_popped[p] = 0;
-      seq_errors[p] = 0;
-    end
-    #(10000);
-    seq_started = 1'b1;
-    #(10000);
-    wr_rst_n = '1;
-    rd_rst_n = '1;
+    push_percent = 67;
+    pop_percent  = 75;
+    traffic      = 1'b1;
+    power_up();
     #(200000);
 
     for (int round = 0; round < 3; round++) begin
       for (int s = 0; s <= int'(SEQ_SHORT_READ); s++) begin
         for (int p = 0; p < 2; p++) begin
-          int   popped_before;
-          seq_e seq;
-          seq = seq_e'(s);
-          popped_before = seq_popped[p];
+          int unsigned resumed_from;
+          seq_e        seq;
+          seq    = seq_e'(s);
+          resumed_from = delivered[p];
           #($urandom_range(0, 9) * 370);
           apply(p, seq);
           handshake(p, seq.name());
           #(300000);
-          check(seq_popped[p] > popped_before, $sformatf(
-                "path %0d %s: traffic resumes", p, seq.name()));
+          check(delivered[p] > resumed_from, $sformatf("path %0d %s: traffic resumes", p, seq.name()));
         end
       end
     end
 
-    seq_traffic = 1'b0;
-    #(200000);
-    for (int p = 0; p < 2; p++) begin
-      check(seq_errors[p] == 0, $sformatf(
-            "path %0d: %0d scoreboard errors, %0d words popped", p, seq_errors[p], seq_popped[p]));
-      check(seq_model[p].size() == 0, $sformatf(
-            "path %0d: %0d words never arrived", p, seq_model[p].size()));
+    drain();
+  endtask
+
+  // ===========================================================================
+  // Reset phases against the other clock
+  // ===========================================================================
+
+  // Each round asserts one or both resets of a path at a chosen offset from
+  // an edge of the other side's clock, from far before it to just after it,
+  // so assertions land in every part of the peer's cycle and in its setup
+  // window. Pulses last from one own edge up, and the second reset follows
+  // the first by a sub-cycle or multi-cycle gap in either order.
+  localparam int Offsets[16] = '{-400, -160, -100, -60, -40, -20, -10, -4, -2, 0, 2, 4, 10, 40,
+                                 160, 900};
+
+  typedef enum int {
+    PH_WRITE,
+    PH_READ,
+    PH_WRITE_THEN_READ,
+    PH_READ_THEN_WRITE
+  } phase_e;
+
+  int unsigned near_edge[2];
+
+  // Wait for an edge of the given clock of path p, then for the offset; a
+  // negative offset aims before the following edge
+  task automatic aim(input int p, input bit at_write_clock, input int offset);
+    bit          slow;
+    int unsigned period;
+    slow   = at_write_clock ? p == 1 : p == 0;
+    period = slow ? 2 * SlowHalf : 2 * FastHalf;
+    if (at_write_clock) @(posedge wr_clk[p]);
+    else @(posedge rd_clk[p]);
+    if (offset < 0) #(period + offset);
+    else if (offset > 0) #(offset);
+    if (offset >= -100 && offset <= 10) near_edge[p]++;
+  endtask
+
+  // Pulse lengths in own edges: mostly the shortest, some longer
+  function automatic int unsigned pulse_edges();
+    int unsigned pick;
+    pick = $urandom_range(0, 9);
+    if (pick < 4) return 1;
+    if (pick < 7) return $urandom_range(2, 4);
+    return $urandom_range(5, 30);
+  endfunction
+
+  task automatic run_phases();
+    push_percent = 70;
+    pop_percent  = 70;
+    traffic      = 1'b1;
+    power_up();
+    #(100_000);
+
+    for (int round = 0; round < Phases; round++) begin
+      for (int p = 0; p < 2; p++) begin
+        phase_e      kind;
+        int          offset;
+        int unsigned gap;
+        int unsigned wr_len;
+        int unsigned rd_len;
+        int unsigned resumed_from;
+
+        kind   = phase_e'($urandom_range(0, 3));
+        offset = Offsets[$urandom_range(0, 15)];
+        if ($urandom_range(0, 3) == 0) offset = 2 * $urandom_range(0, 3000);
+        gap    = 2 * ($urandom_range(0, 1) ? $urandom_range(1, 1500) : $urandom_range(1, 8000)) + 1;
+        wr_len = pulse_edges();
+        rd_len = pulse_edges();
+        resumed_from = delivered[p];
+
+        // The write reset is aimed at the read clock and the read reset at the
+        // write clock. The gap to the second reset is odd, so it lands off the
+        // edges of its own clock.
+        case (kind)
+          PH_WRITE: begin
+            aim(p, 1'b0, offset);
+            assert_wr(p);
+            release_wr(p, wr_len);
+          end
+          PH_READ: begin
+            aim(p, 1'b1, offset);
+            assert_rd(p);
+            release_rd(p, rd_len);
+          end
+          PH_WRITE_THEN_READ: begin
+            aim(p, 1'b0, offset);
+            assert_wr(p);
+            fork
+              release_wr(p, wr_len);
+              begin
+                #(gap);
+                if (rd_rst_n[p]) begin
+                  assert_rd(p);
+                  release_rd(p, rd_len);
+                end
+              end
+            join
+          end
+          default: begin
+            aim(p, 1'b1, offset);
+            assert_rd(p);
+            fork
+              release_rd(p, rd_len);
+              begin
+                #(gap);
+                if (wr_rst_n[p]) begin
+                  assert_wr(p);
+                  release_wr(p, wr_len);
+                end
+              end
+            join
+          end
+        endcase
+
+        handshake(p, kind.name());
+        repeat ($urandom_range(20, 120)) @(posedge slow_clk);
+        check(delivered[p] > resumed_from, $sformatf("path %0d round %0d %s: traffic resumes", p, round,
+                                               kind.name()));
+      end
     end
+
+    for (int p = 0; p < 2; p++) begin
+      check(near_edge[p] > Phases / 4, $sformatf(
+            "path %0d: %0d assertions near a peer edge", p, near_edge[p]));
+      check(missed[p] == 0, $sformatf("path %0d: %0d resets missed", p, missed[p]));
+    end
+    drain();
   endtask
 
   // ===========================================================================
@@ -347,61 +642,33 @@ module bpdc_fifo_async_tb #(
   initial begin
     push_want = '0;
     pop_want = '0;
-    wr_rst_n = '0;
-    rd_rst_n = '0;
+    wr_rst_n = '1;
+    rd_rst_n = '1;
     passed = 0;
     failed = 0;
-    sequences = $test$plusargs("reset_sequences");
-    if (sequences) begin
+    rules = 1'b0;
+    traffic = 1'b0;
+    draining = 1'b0;
+    for (int p = 0; p < 2; p++) begin
+      wr_pulses[p]   = 0;
+      rd_pulses[p]   = 0;
+      rule_errors[p] = 0;
+      missed[p]      = 0;
+      near_edge[p]   = 0;
+      wr_rst_at[p]   = 0;
+      rd_rst_at[p]   = 0;
+      wr_free_at[p]  = 0;
+      rd_free_at[p]  = 0;
+      longest_handshake[p] = 0;
+      longest_after_long[p] = 0;
+    end
+
+    if ($test$plusargs("reset_phases")) begin
+      run_phases();
+    end else if ($test$plusargs("reset_sequences")) begin
       run_sequences();
-      $display("%0d passed, %0d failed", passed, failed);
-      if (failed != 0) $fatal(1, "bpdc_fifo_async_tb failed");
-      $finish;
-    end
-    for (int p = 0; p < 2; p++) begin
-      pushed[p] = 0;
-      popped[p] = 0;
-      done[p]   = 1'b0;
-      wdata[p]  = '0;
-    end
-
-    #(20_000);
-    @(posedge fast_clk);
-    #1;
-    wr_rst_n[0] = 1'b1;
-    rd_rst_n[1] = 1'b1;
-    @(posedge slow_clk);
-    #1;
-    wr_rst_n[1] = 1'b1;
-    rd_rst_n[0] = 1'b1;
-
-    fork
-      writer(0);
-      writer(1);
-      reader(0);
-      reader(1);
-    join_none
-
-    // Resets of each side alone in mid-traffic
-    for (int r = 0; r < Resets; r++) begin
-      for (int p = 0; p < 2; p++) begin
-        repeat ($urandom_range(200, 600)) @(posedge slow_clk);
-        reset_side(p, r[0]);
-        repeat (400) @(posedge slow_clk);
-        check(popped[p] > popped_at_reset[p], $sformatf(
-              "path %0d made no progress after reset %0d", p, r));
-      end
-    end
-
-    // Run out the remaining words and drain
-    wait (pushed[0] >= Words && pushed[1] >= Words);
-    done[0] = 1'b1;
-    done[1] = 1'b1;
-    repeat (100) @(posedge slow_clk);
-    for (int p = 0; p < 2; p++) begin
-      check(expected[p].size() == 0, $sformatf(
-            "path %0d left %0d words unread", p, expected[p].size()));
-      check(empty[p] && !full[p], $sformatf("path %0d flags wrong after drain", p));
+    end else begin
+      run_traffic();
     end
 
     $display("%0d passed, %0d failed", passed, failed);

@@ -18,6 +18,9 @@ COMMON_RAM    := $(COMMON_FLAGS) $(addprefix $(COMMON_ROOT)/,rtl/common/bpdc_ram
                  rtl/common/bpdc_ram_1r1w.sv rtl/common/bpdc_ram_read_stage.sv \
                  dv/unit/common/bpdc_ram_tb.sv)
 COMMON_RESETS := $(COMMON_ASYNC) -G DEPTH=8 +reset_sequences
+COMMON_PHASES := $(COMMON_ASYNC) -G DEPTH=8 +reset_phases
+COMMON_META   := $(COMMON_FLAGS) $(addprefix $(COMMON_ROOT)/,dv/unit/common/meta/bpdc_sync.sv \
+                 rtl/common/bpdc_fifo_async.sv dv/unit/common/bpdc_fifo_async_tb.sv) +reset_phases
 
 # Each run writes its own log, and the target log holds the totals
 .PHONY: test-common
@@ -40,11 +43,18 @@ test-common:
 	$(call sim_run,$(COMMON_RESETS),bpdc_fifo_async_tb,2) > resets_2.log 2>&1 || status=1; \
 	$(call sim_run_rand,$(COMMON_RESETS),bpdc_fifo_async_tb,4,bpdc_fifo_async) \
 	  > resets_rand_4.log 2>&1 || status=1; \
+	$(call sim_run_rand_each,$(COMMON_PHASES),bpdc_fifo_async_tb,5,bpdc_fifo_async bpdc_sync) \
+	  > phases_rand_5.log 2>&1 || status=1; \
+	$(call sim_run_rand_each,$(COMMON_META) -G DEPTH=8,bpdc_fifo_async_tb,6,bpdc_fifo_async bpdc_sync) \
+	  > phases_meta_6.log 2>&1 || status=1; \
+	$(call sim_run_rand_each,$(COMMON_META),bpdc_fifo_async_tb,8,bpdc_fifo_async bpdc_sync) \
+	  > phases_meta_8.log 2>&1 || status=1; \
 	awk '/^[0-9]+ passed, [0-9]+ failed/ { p += $$1; f += $$3; n++ } \
-	  END { if (n != 13) f += 13 - n; printf "%d passed, %d failed\n", p, f }' \
+	  END { if (n != 16) f += 16 - n; printf "%d passed, %d failed\n", p, f }' \
 	  async_1.log async_7.log async_rand_3.log sync_1.log sync_rand_5.log \
 	  secded_1.log secded_9.log ram_lat2_2.log ram_lat3_3.log ram_lat4_4.log \
 	  resets_1.log resets_2.log resets_rand_4.log \
+	  phases_rand_5.log phases_meta_6.log phases_meta_8.log \
 	  > $(RESULTS)/test-common.log; \
 	echo "exit $$status" >> $(RESULTS)/test-common.log; \
 	cat $(RESULTS)/test-common.log; \
