@@ -279,6 +279,11 @@ tests, and each is fixed in the design or listed in the known issues.
      - A core reset cut a transmit frame while the MAC held the presented beat, and the MAC took that beat only after the FIFO's reset flag had cleared. The frame stayed open with no abort beat and was aborted and counted only at the next start of frame (found under Verilator with two core resets 4 and 8 cycles apart)
      - The MAC side keeps the cut until it loads the abort beat, counts an abort when the MAC takes its beat, and an assertion at the port checks that a cut frame ends with one abort beat
      - test-tx_path (two and three core resets 1 to 40 cycles apart, MAC resets, overlapping resets, from a random register state in both simulators), vl-cover_tx_host_share, top-cover_tx_host_share
+   * - LR-25
+     - high
+     - Either reset cleared the live flags of both sides of a clock-crossing FIFO at once, so the peer-reset, full and empty flags of the other side changed between that side's clock edges. A reset asserting in the setup time of the other side's edge could leave some of its registers seeing the reset and some not, so a transmit frame could close without its abort beat or a FIFO word be half taken
+     - A reset acts at once only on its own side, and the other side learns of it through synchronized up and down flags. A side comes up only after the other side has shown that it saw the reset, and the pointers cross one flop behind the flags. The core side answers an abort report only while the FIFO shows the MAC side running, since the MAC side now withdraws a report a few cycles after a core reset
+     - test-common (resets at offsets across the other clock's cycle, in both orders, from one own edge up, under traffic, with a synchronizer model that resolves setup-window samples at random, from a random register state), test-tx_path, top-reset_core, top-reset_mac
 
 Release review
 ==============

@@ -179,13 +179,69 @@ falls close to an edge.
                    segment lost this way is counted, and a settled packet lost
                    this way is resent by the transport.
    Core alone      All transport, slot, record and key state is cleared. The MAC
-                   side drops received frames and, on transmit, finishes the beat
-                   it is presenting, ends an open frame with an abort beat and
-                   then holds ``tx_tvalid_o`` low. The abort is counted in
-                   ``CNT_TX_ABORT`` once the core side runs again.
-                   ``pready_o`` stays low. Software must write the block's
-                   epoch again before anything is sent.
+                   side drops received frames and, on transmit, finishes the
+                   beats it takes before it sees the reset, ends an open frame
+                   with an abort beat and then holds ``tx_tvalid_o`` low. The
+                   abort is counted in ``CNT_TX_ABORT`` once the core side runs
+                   again. ``pready_o`` stays low. Software must write the
+                   block's epoch again before anything is sent.
    ==============  ================================================================
+
+Reset crossing
+--------------
+
+A reset reaches the other domain only through the asynchronous FIFOs of the
+receive parser, the transmit path and the time unit. A reset clears its own
+side of each FIFO at once. The other side learns of it from flags taken
+through a two-flop synchronizer, and only the synchronizer's output is used
+there. The peer-reset, full and empty flags of a side, and every register
+that reads them, therefore change only on an edge of that side's own clock.
+
+Each side sends two flags to the other. Its up flag is cleared by its reset
+and set once the other side's down flag shows that the reset was seen. Its
+down flag follows the inverse of the other side's up flag, one cycle later.
+A side runs, and takes pushes or pops, while its own up flag is set and it
+sees the other side's up flag set and down flag clear. A side that does not
+run clears its pointer, and it sets its down flag in the same cycle or
+later. The steps after a reset of side A are listed below.
+
+.. table:: Reset handshake of a FIFO
+
+   ====  ========================================================================
+   Step  Event
+   ====  ========================================================================
+   1     The reset clears A's pointer and up flag and sets A's down flag.
+   2     Side B sees A's up flag low, stops, clears its pointer and sets its own
+         down flag.
+   3     A leaves reset, sees B's down flag and sets its up flag. A sees B's up
+         flag and clears its down flag.
+   4     B sees A's up flag set and down flag clear, clears its own down flag
+         and runs.
+   5     A sees B's down flag clear and runs.
+   ====  ========================================================================
+
+A stays out of step 3 until B has reached step 2, so a reset is never
+missed, however short. The reset synchronizers give the shortest reset that
+reaches a FIFO, which is low from the assertion to the second rising edge of
+its clock after the release, at least one clock period. The FIFO needs no
+more than the time its registers take to reset, and its testbench applies
+resets that end on the first edge of the side's own clock after they assert.
+
+Each pointer crosses through three flops, one more than the flags. A reset
+clears a pointer and its side's up flag at the same instant, and a pointer
+that jumps to zero changes many Gray bits at once. With the extra flop, B
+sees the up flag low no later than the first sample that mixes old and new
+pointer bits, and it ignores its copy of the pointer from then on. B uses
+the copy again only in step 4, when both pointers have been zero for a
+round trip of the flags, so the copy is the cleared pointer.
+
+B sees a reset of A on the fourth edge of its own clock after the reset
+asserts at the latest. Until then the read side can still pop words written
+before a reset of the write side, and words that the write side pushes after
+the read side's reset asserts are lost. Both sides run again at most seven
+MAC cycles after the later release for resets of five MAC cycles or more,
+which the other side has seen before they end, and at most twelve for
+shorter ones. The FIFO's unit testbench measures both (``make test-common``).
 
 Clock steps
 ===========

@@ -834,6 +834,66 @@ twice through the cases from a random register state of the unit and the
 reset synchronizers (seed 2), and four times under Verilator with
 ``--x-initial unique`` and ``+verilator+rand+reset+2`` (seed 3).
 
+Clock-crossing FIFO testbench
+-----------------------------
+
+``bpdc_fifo_async_tb`` runs two FIFOs at once, one written at 480 MHz and
+read at 156.25 MHz and one the other way round, with random pushes and pops
+gated by the flags. A scoreboard holds every word taken. A read reset ends
+the words at once. A write reset ends them only once the read side shows the
+reset flag, and a word taken after a read reset ends once the write side
+shows it. Each pop must be the oldest live word, whole, so a lost, repeated,
+stale or mixed word fails. Besides the words, the testbench checks the flag
+rules below on every edge.
+
+.. table:: Flag rules of the FIFO testbench
+
+   ===========================================  ==================================
+   Rule                                         Checked
+   ===========================================  ==================================
+   A side's flags change only on its own clock  Every change of full, empty and
+   edge or when its own reset asserts           the peer-reset flags
+   A side in reset shows the peer in reset and  Every edge in reset
+   takes nothing
+   Every peer reset is shown by the fourth own  Every edge, every reset
+   edge after it asserts, however short
+   The peer reset is shown while it lasts       Every edge from the fourth on
+   Both sides run again after the later         Every reset: seven MAC cycles
+   release                                      after resets of five or more,
+                                                twelve after shorter ones
+   ===========================================  ==================================
+
+The testbench has three modes. The default mode resets each side alone 40
+times in traffic and then drains 20,000 words per direction. With
+``+reset_sequences`` it runs eight fixed sequences of both resets three
+times. With ``+reset_phases`` it runs 600 rounds per FIFO, each asserting
+one reset or both in either order. Each reset is aimed at an offset from an
+edge of the other side's clock, from 400 ps before the next edge to 900 ps
+after one or at random, so that many land in the setup window. Resets last
+from the first edge of the side's own clock up to 30 edges, and the second
+reset follows the first by 1 ps to 16 ns. Fast and slow edges fall on even
+and odd picoseconds, so a reset never meets an edge of its own clock.
+
+Because a simulation has no setup window, the runs of the phase mode named
+meta replace ``bpdc_sync`` with a testbench model of it
+(``dv/unit/common/meta/bpdc_sync.sv``). A bit whose input changed less than
+120 ps before an edge enters its first flop as the old or the new value at
+random, and each bit of a pointer resolves on its own. Three faults were
+planted in copies of the FIFO and run in the phase mode with the model from
+seeds 6 and 7, and each failed. With the pointers crossing through two flops
+instead of three, stale words were popped. With the write side coming up
+without waiting for the read side's down flag, short read resets were
+missed and words were lost and repeated. With the read side running without
+the down flag in its run condition, words were lost and repeated. The FIFO
+of the previous release failed the first flag rule.
+
+``make test-common`` runs the default mode from seeds 1 and 7 and from a
+random register state of the FIFO (seed 3), the sequence mode at a depth of
+8 from seeds 1 and 2 and from a random state (seed 4), and the phase mode
+from a random state of the FIFO and its synchronizers with the real
+synchronizer (depth 8, seed 5) and with the model (depth 8, seed 6, and
+depth 16, seed 8).
+
 Results
 =======
 

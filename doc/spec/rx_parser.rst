@@ -194,6 +194,10 @@ outcomes of a reset of one domain are given below.
                   count to CNT_RX_FIFO_DROP in an idle cycle once the core side
                   is back. After its reset the core side discards beats until a
                   start of frame. Both outputs stop at once, without eop.
+                  The MAC side sees the reset on the fourth MAC clock edge
+                  after it asserts at the latest. Beats it writes before then
+                  are lost with the FIFO, and a frame whose last beat is among
+                  them is lost without a count.
    MAC alone      The FIFO empties. A frame in progress on the core side is
                   closed with an eop beat that has the good bit clear (on the
                   host output, with no byte kept), or is dropped if it is not
