@@ -621,6 +621,8 @@ module bpdc_tx_path
   `BPDC_ASSERT(a_hold_no_settled, !hold || !(start_ctl || start_ring), clk_core_i, rst_core_n_i)
   `BPDC_ASSERT(a_route_known, !seal_out_valid_i || !route_empty, clk_core_i, rst_core_n_i)
   `BPDC_ASSERT_NO_OVERFLOW(a_route, alloc, route_full, clk_core_i, rst_core_n_i)
+  `BPDC_ASSERT(a_abort_ack_running, !$rose(abort_ack_q) || $past(!mac_rst), clk_core_i,
+               rst_core_n_i)
   `BPDC_COVER(c_rt_drop, drop_new != 4'd0, clk_core_i, rst_core_n_i)
 
 endmodule
