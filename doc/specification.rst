@@ -220,8 +220,12 @@ later. The steps after a reset of side A are listed below.
    5     A sees B's down flag clear and runs.
    ====  ========================================================================
 
-A stays out of step 3 until B has reached step 2, so a reset is never
-missed, however short. The reset synchronizers give the shortest reset that
+A stays out of step 3 until it sees B's down flag set, so a reset of any
+length is seen by B whenever B's down flag was clear when the reset
+asserted. A down flag that is still set from B's own start, or from an
+earlier reset of A whose end B has not yet seen, lets A skip the wait. The
+known issues of the README give the sequence, which a model of the
+handshake found. The reset synchronizers give the shortest reset that
 reaches a FIFO, which is low from the assertion to the second rising edge of
 its clock after the release, at least one clock period. The FIFO needs no
 more than the time its registers take to reset, and its testbench applies

@@ -887,6 +887,17 @@ missed and words were lost and repeated. With the read side running without
 the down flag in its run condition, words were lost and repeated. The FIFO
 of the previous release failed the first flag rule.
 
+The handshake is also checked by a Murphi model (``dv/formal/murphi/
+bpdc_fifo_reset.m``, ``make model-fifo_reset``). It holds the flags,
+synchronizers and pointers of both sides at a depth of 2, runs the two
+clocks at any ratio and lets the first flop of each synchronizer take
+either value of a bit that changed at the other side's last edge or reset.
+A reset lasts at least one edge of its own side. A reference of the words
+in flight follows the same rules as the testbench's scoreboard, with each
+word tagged by the count of write resets before it, and the model also
+checks that neither side runs before the other has seen its reset. It finds
+a counterexample within a second, which the known issues describe.
+
 ``make test-common`` runs the default mode from seeds 1 and 7 and from a
 random register state of the FIFO (seed 3), the sequence mode at a depth of
 8 from seeds 1 and 2 and from a random state (seed 4), and the phase mode

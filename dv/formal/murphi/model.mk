@@ -14,7 +14,7 @@ MODEL_CFLAGS := -O2 -mcx16
 # one sender epoch, with an epoch renewal and two packets per epoch, and with
 # a receiver restart and two packets per epoch. Together they run past the
 # time limit.
-MODELS := transport transport_renew transport_restart rxt_pipe
+MODELS := transport transport_renew transport_restart rxt_pipe fifo_reset
 
 .PHONY: model
 model: $(addprefix model-,$(MODELS))
@@ -35,6 +35,10 @@ $(MODEL_OUT)/transport_restart.m: $(MODEL_DIR)/bpdc_transport.m
 	grep -q 'RX_EPOCHS     : 2;' $@
 
 $(MODEL_OUT)/rxt_pipe.m: $(MODEL_DIR)/bpdc_rxt_pipe.m
+	@mkdir -p $(MODEL_OUT)
+	cp $< $@
+
+$(MODEL_OUT)/fifo_reset.m: $(MODEL_DIR)/bpdc_fifo_reset.m
 	@mkdir -p $(MODEL_OUT)
 	cp $< $@
 
