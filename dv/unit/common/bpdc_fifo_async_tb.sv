@@ -111,21 +111,21 @@ module bpdc_fifo_async_tb #(
 
   // Every reset goes through these tasks, which note the time of each
   // assertion before they drive it
-  time         wr_rst_at   [2];
-  time         rd_rst_at   [2];
-  time         wr_free_at  [2];
-  time         rd_free_at  [2];
-  int          wr_pulses   [2];
-  int          rd_pulses   [2];
-  time         wr_edge_at  [2];
-  time         rd_edge_at  [2];
+  time         wr_rst_at  [2];
+  time         rd_rst_at  [2];
+  time         wr_free_at [2];
+  time         rd_free_at [2];
+  int          wr_pulses  [2];
+  int          rd_pulses  [2];
+  time         wr_edge_at [2];
+  time         rd_edge_at [2];
   bit          rules;
-  int unsigned rule_errors [2];
-  bit          wr_owes     [2];
-  bit          rd_owes     [2];
-  int unsigned wr_edges    [2];
-  int unsigned rd_edges    [2];
-  int unsigned missed      [2];
+  int unsigned rule_errors[2];
+  bit          wr_owes    [2];
+  bit          rd_owes    [2];
+  int unsigned wr_edges   [2];
+  int unsigned rd_edges   [2];
+  int unsigned missed     [2];
 
   task automatic assert_wr(input int p);
     wr_rst_at[p] = $time;
@@ -174,15 +174,15 @@ module bpdc_fifo_async_tb #(
     bit               write_reset;
   } entry_t;
 
-  entry_t      model        [2] [$];
-  int unsigned taken        [2];
-  int unsigned delivered    [2];
-  int unsigned dropped      [2];
-  bit          traffic;
-  bit          draining;
-  logic [Width-1:0] serial  [2];
-  int unsigned push_percent;
-  int unsigned pop_percent;
+  entry_t                  model        [2] [$];
+  int unsigned             taken        [2];
+  int unsigned             delivered    [2];
+  int unsigned             dropped      [2];
+  bit                      traffic;
+  bit                      draining;
+  logic        [Width-1:0] serial       [2];
+  int unsigned             push_percent;
+  int unsigned             pop_percent;
 
   function automatic void wr_gone(input int p);
     for (int i = 0; i < model[p].size(); i++) model[p][i].write_reset = 1'b1;
@@ -229,12 +229,13 @@ module bpdc_fifo_async_tb #(
       if (rd_rst_n[p] && pop[p] && !empty[p]) begin
         int found;
         found = -1;
-        for (int i = 0; i < model[p].size(); i++) if (found < 0 && model[p][i].data === rdata[p]) found = i;
+        for (int i = 0; i < model[p].size(); i++)
+        if (found < 0 && model[p][i].data === rdata[p]) found = i;
         if (found < 0) begin
           check(1'b0, $sformatf("path %0d popped %h, which is not a live word", p, rdata[p]));
         end else begin
-          check(found == 0, $sformatf(
-                "path %0d popped %h past %0d live words", p, rdata[p], found));
+          check(found == 0, $sformatf("path %0d popped %h past %0d live words", p, rdata[p], found
+                ));
           repeat (found + 1) void'(model[p].pop_front());
           delivered[p]++;
         end
@@ -297,16 +298,20 @@ module bpdc_fifo_async_tb #(
     always @(full[p] or wr_peer_rst[p]) begin
       if (rules) begin
         rule(p, $time == wr_edge_at[p] || $time == wr_rst_at[p], $sformatf(
-             "write flags changed off the write clock (full %b, peer reset %b)", full[p],
-             wr_peer_rst[p]));
+             "write flags changed off the write clock (full %b, peer reset %b)",
+             full[p],
+             wr_peer_rst[p]
+             ));
       end
     end
 
     always @(empty[p] or rd_peer_rst[p]) begin
       if (rules) begin
         rule(p, $time == rd_edge_at[p] || $time == rd_rst_at[p], $sformatf(
-             "read flags changed off the read clock (empty %b, peer reset %b)", empty[p],
-             rd_peer_rst[p]));
+             "read flags changed off the read clock (empty %b, peer reset %b)",
+             empty[p],
+             rd_peer_rst[p]
+             ));
       end
     end
   end
@@ -323,7 +328,7 @@ module bpdc_fifo_async_tb #(
   localparam time LongBound = 7 * MacPeriod;
   localparam time ShortBound = 12 * MacPeriod;
 
-  time longest_handshake[2];
+  time longest_handshake [2];
   time longest_after_long[2];
 
   task automatic handshake(input int p, input string what);
@@ -331,8 +336,8 @@ module bpdc_fifo_async_tb #(
     time from;
     time took;
     bit  long_pulses;
-    cycles      = 0;
-    from        = wr_free_at[p] > rd_free_at[p] ? wr_free_at[p] : rd_free_at[p];
+    cycles = 0;
+    from = wr_free_at[p] > rd_free_at[p] ? wr_free_at[p] : rd_free_at[p];
     long_pulses = wr_free_at[p] - wr_rst_at[p] >= LongPulse
                && rd_free_at[p] - rd_rst_at[p] >= LongPulse;
     while ((wr_peer_rst[p] || rd_peer_rst[p]) && cycles < 100) begin
@@ -381,8 +386,9 @@ module bpdc_fifo_async_tb #(
       check(model[p].size() == 0, $sformatf("path %0d left %0d words unread", p, model[p].size()));
       check(empty[p] && !full[p], $sformatf("path %0d flags wrong after drain", p));
       check(rule_errors[p] == 0, $sformatf("path %0d: %0d flag rule errors", p, rule_errors[p]));
-      $display("path %0d: %0d words taken, %0d delivered, %0d lost to %0d write and %0d read resets",
-               p, taken[p], delivered[p], dropped[p], wr_pulses[p], rd_pulses[p]);
+      $display(
+          "path %0d: %0d words taken, %0d delivered, %0d lost to %0d write and %0d read resets", p,
+          taken[p], delivered[p], dropped[p], wr_pulses[p], rd_pulses[p]);
       $display("path %0d: longest handshake %0d ps after the later release, %0d after long resets",
                p, longest_handshake[p], longest_after_long[p]);
     end
@@ -404,7 +410,7 @@ module bpdc_fifo_async_tb #(
         int unsigned edges;
         repeat ($urandom_range(200, 600)) @(posedge slow_clk);
         resumed_from = delivered[p];
-        edges  = $urandom_range(0, 1) ? 1 : $urandom_range(2, 24);
+        edges = $urandom_range(0, 1) ? 1 : $urandom_range(2, 24);
         if (r[0]) begin
           @(negedge wr_clk[p]);
           assert_wr(p);
@@ -415,7 +421,8 @@ module bpdc_fifo_async_tb #(
           release_rd(p, edges);
         end
         repeat (400) @(posedge slow_clk);
-        check(delivered[p] > resumed_from, $sformatf("path %0d made no progress after reset %0d", p, r));
+        check(delivered[p] > resumed_from, $sformatf(
+              "path %0d made no progress after reset %0d", p, r));
       end
     end
 
@@ -451,17 +458,17 @@ module bpdc_fifo_async_tb #(
   // period of the slow side
   function automatic void steps_of(input seq_e seq, output step_t steps[$]);
     case (seq)
-      SEQ_WRITE_ONLY:        steps = '{'{0, 1, 0, 20000}, '{1, 1, 0, 0}};
-      SEQ_READ_ONLY:         steps = '{'{1, 0, 0, 20000}, '{1, 1, 0, 0}};
+      SEQ_WRITE_ONLY: steps = '{'{0, 1, 0, 20000}, '{1, 1, 0, 0}};
+      SEQ_READ_ONLY: steps = '{'{1, 0, 0, 20000}, '{1, 1, 0, 0}};
       SEQ_WRITE_THEN_READ:
       steps = '{'{0, 1, 0, 7300}, '{0, 0, 0, 9100}, '{1, 0, 0, 11900}, '{1, 1, 0, 0}};
       SEQ_READ_THEN_WRITE:
       steps = '{'{1, 0, 0, 5200}, '{0, 0, 0, 13700}, '{0, 1, 0, 3300}, '{1, 1, 0, 0}};
       SEQ_WRITE_INSIDE_READ:
       steps = '{'{1, 0, 0, 4100}, '{0, 0, 0, 2200}, '{1, 0, 0, 15500}, '{1, 1, 0, 0}};
-      SEQ_BOTH_AT_ONCE:      steps = '{'{0, 0, 0, 17000}, '{1, 1, 0, 0}};
-      SEQ_SHORT_WRITE:       steps = '{'{0, 1, 2, 0}, '{1, 1, 0, 0}};
-      default:               steps = '{'{1, 0, 2, 0}, '{1, 1, 0, 0}};
+      SEQ_BOTH_AT_ONCE: steps = '{'{0, 0, 0, 17000}, '{1, 1, 0, 0}};
+      SEQ_SHORT_WRITE: steps = '{'{0, 1, 2, 0}, '{1, 1, 0, 0}};
+      default: steps = '{'{1, 0, 2, 0}, '{1, 1, 0, 0}};
     endcase
   endfunction
 
@@ -500,7 +507,8 @@ module bpdc_fifo_async_tb #(
           apply(p, seq);
           handshake(p, seq.name());
           #(300000);
-          check(delivered[p] > resumed_from, $sformatf("path %0d %s: traffic resumes", p, seq.name()));
+          check(delivered[p] > resumed_from, $sformatf("path %0d %s: traffic resumes", p, seq.name()
+                ));
         end
       end
     end
@@ -517,8 +525,24 @@ module bpdc_fifo_async_tb #(
   // so assertions land in every part of the peer's cycle and in its setup
   // window. Pulses last from one own edge up, and the second reset follows
   // the first by a sub-cycle or multi-cycle gap in either order.
-  localparam int Offsets[16] = '{-400, -160, -100, -60, -40, -20, -10, -4, -2, 0, 2, 4, 10, 40,
-                                 160, 900};
+  localparam int Offsets[16] = '{
+      -400,
+      -160,
+      -100,
+      -60,
+      -40,
+      -20,
+      -10,
+      -4,
+      -2,
+      0,
+      2,
+      4,
+      10,
+      40,
+      160,
+      900
+  };
 
   typedef enum int {
     PH_WRITE,
@@ -571,7 +595,7 @@ module bpdc_fifo_async_tb #(
         kind   = phase_e'($urandom_range(0, 3));
         offset = Offsets[$urandom_range(0, 15)];
         if ($urandom_range(0, 3) == 0) offset = 2 * $urandom_range(0, 3000);
-        gap    = 2 * ($urandom_range(0, 1) ? $urandom_range(1, 1500) : $urandom_range(1, 8000)) + 1;
+        gap = 2 * ($urandom_range(0, 1) ? $urandom_range(1, 1500) : $urandom_range(1, 8000)) + 1;
         wr_len = pulse_edges();
         rd_len = pulse_edges();
         resumed_from = delivered[p];
@@ -622,8 +646,8 @@ module bpdc_fifo_async_tb #(
 
         handshake(p, kind.name());
         repeat ($urandom_range(20, 120)) @(posedge slow_clk);
-        check(delivered[p] > resumed_from, $sformatf("path %0d round %0d %s: traffic resumes", p, round,
-                                               kind.name()));
+        check(delivered[p] > resumed_from, $sformatf(
+              "path %0d round %0d %s: traffic resumes", p, round, kind.name()));
       end
     end
 
@@ -650,16 +674,16 @@ module bpdc_fifo_async_tb #(
     traffic = 1'b0;
     draining = 1'b0;
     for (int p = 0; p < 2; p++) begin
-      wr_pulses[p]   = 0;
-      rd_pulses[p]   = 0;
-      rule_errors[p] = 0;
-      missed[p]      = 0;
-      near_edge[p]   = 0;
-      wr_rst_at[p]   = 0;
-      rd_rst_at[p]   = 0;
-      wr_free_at[p]  = 0;
-      rd_free_at[p]  = 0;
-      longest_handshake[p] = 0;
+      wr_pulses[p]          = 0;
+      rd_pulses[p]          = 0;
+      rule_errors[p]        = 0;
+      missed[p]             = 0;
+      near_edge[p]          = 0;
+      wr_rst_at[p]          = 0;
+      rd_rst_at[p]          = 0;
+      wr_free_at[p]         = 0;
+      rd_free_at[p]         = 0;
+      longest_handshake[p]  = 0;
       longest_after_long[p] = 0;
     end
 

@@ -25,7 +25,7 @@ module bpdc_sync #(
   logic [STAGES-1:0][WIDTH-1:0] stage_q;
   logic [ WIDTH-1:0]            d_last;
   logic [ WIDTH-1:0]            d_before;
-  time                          changed_at [WIDTH];
+  time                          changed_at[WIDTH];
 
   initial begin
     d_last = 'x;
