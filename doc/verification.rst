@@ -922,9 +922,9 @@ Section Coverage gives the coverage figures.
    ==============================================  ===============================
    Figure                                          Result
    ==============================================  ===============================
-   Lead latency, primary (IPv4, 4 records,         223 to 226 core cycles
+   Lead latency, primary (IPv4, 4 records,         226 to 229 core cycles
    sealed, seeds 1 to 5)
-   Lead latency, backup (IPv4, 4 records,          463 to 465 core cycles
+   Lead latency, backup (IPv4, 4 records,          466 to 469 core cycles
    sealed, seeds 1 to 5)
    Ingress stamp minus PHC at the first beat       1.5 to 6.0 ns
    Egress stamp minus PHC at the first beat        -7.6 to -6.0 ns

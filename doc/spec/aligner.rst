@@ -345,8 +345,9 @@ earlier one, moves every bound 16 cycles earlier.
    ==================  ==================  ============  =============================
 
 The bounds leave about 30 cycles on either side of the cycles at which the
-outcome was seen to change, which were -77 and -76 at a deadline (-110 and
--108 with two records ahead in the packet) and -107 and -106 at a horizon
+outcome was seen to change, which were -78 and -76 or -77 at a deadline
+(-110 and -109 with two records ahead in the packet) and -111 or -110 and
+-109 or -108 at a horizon
 (``make top-deadline_sweep`` at seeds 1 and 2 and ``make
 top-deadline_ahead`` at seed 1, with BPDC_DEADLINE_MEASURE=1). The settled rows assume that the
 slot's real-time close has passed. The frames agree with whichever outcome
