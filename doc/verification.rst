@@ -123,6 +123,9 @@ number is decimal. The messages from Python are given below.
    ``APBW addr data [strb]``           APB write, answered by ``APBW``
    ``APBR addr``                       APB read, answered by ``APBR``
    ``RESET core|mac|both cycles``      Assert the reset for that many core cycles
+   ``RESET which cycles beat``         The same once an open transmit frame has
+                                       beat beats taken, answered by ``NOW``
+                                       with the cycle after which it starts
    ``TREADY always|random P|stall N``  Ready always, P percent of MAC cycles, or
                                        low for N MAC cycles and then as before
    ``DONE pass|fail text``             Print text as the final line and end
@@ -138,8 +141,9 @@ of their own so that the testbench never blocks on a full pipe.
    Message                             Meaning
    ==================================  ============================================
    ``NOW cycle``                       Answer to ``WAIT``
-   ``TX cycle hex abort``              Transmit frame, core cycle of its first
-                                       beat, abort set by ``tx_tuser_o``
+   ``TX cycle hex abort last``         Transmit frame, core cycles of its first
+                                       and last beats, abort set by
+                                       ``tx_tuser_o``
    ``APBR addr data err cycle``        Read result and the completing cycle
    ``APBW addr err cycle``             Write result and the completing cycle
    ``IRQ level cycle``                 ``irq_o`` changed

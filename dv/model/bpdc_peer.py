@@ -49,6 +49,7 @@ class Bridge:
         self.rx_ends = []
         self.rx_waiters = {}
         self.tx = []
+        self.tx_last = []
         self.irq = []
         self.pps = []
         self.tx_listeners = []
@@ -77,6 +78,7 @@ class Bridge:
                 item = (int(parts[1]), frame, int(parts[3]))
                 self.cycle = max(self.cycle, item[0])
                 self.tx.append(item)
+                self.tx_last.append(int(parts[4]) if len(parts) > 4 else item[0])
                 for listener in list(self.tx_listeners):
                     listener(*item)
             elif parts[0] == "IRQ":
@@ -128,6 +130,13 @@ class Bridge:
 
     def reset(self, which, cycles):
         self._send(f"RESET {which} {int(cycles)}")
+
+    def reset_at_beat(self, which, cycles, beat):
+        """Assert a reset once an open transmit frame has beat beats taken.
+        Returns the cycle after which the reset starts, on the next edge."""
+        self._send(f"RESET {which} {int(cycles)} {int(beat)}")
+        self.cycle = int(self._expect("NOW")[1])
+        return self.cycle
 
     def pps_in(self, cycles):
         """Raise pps_i for the given core cycles. Returns the first cycle in

@@ -12,8 +12,11 @@
  *   APBW addr data [strb]         APB write (hex), strobes 0xf unless given,
  *                                 answered by APBW
  *   APBR addr                     APB read (hex), answered by APBR
- *   RESET core|mac|both cycles    assert the reset for that many core cycles,
- *                                 beside the commands that follow
+ *   RESET core|mac|both cycles [beat]
+ *                                 assert the reset for that many core cycles,
+ *                                 beside the commands that follow; with beat,
+ *                                 once an open transmit frame has that many
+ *                                 beats taken, answered by NOW
  *   TREADY always|random P|stall N
  *                                 transmit ready pattern (P percent high, or
  *                                 low for N MAC cycles, then back as before)
@@ -23,7 +26,8 @@
  *
  *   To Python                     Meaning
  *   NOW cycle                     answer to WAIT
- *   TX cycle hex abort            transmit frame, cycle of its first beat
+ *   TX cycle hex abort last       transmit frame, cycles of its first and
+ *                                 last beats
  *   APBR addr data err cycle      read result (hex address and data), cycle
  *                                 in which the access completed
  *   APBW addr err cycle           write result (hex address)
@@ -244,7 +248,8 @@ int bpdc_bridge_next(long long *arg0, long long *arg1, long long *arg2) {
 
   if (!strcmp(word, "RESET")) {
     char which[16] = "";
-    sscanf(rest, "%15s %lld", which, arg1);
+    *arg2 = -1;
+    sscanf(rest, "%15s %lld %lld", which, arg1, arg2);
     *arg0 = !strcmp(which, "core") ? 1 : !strcmp(which, "mac") ? 2 : 3;
     return CMD_RESET;
   }
@@ -288,7 +293,8 @@ void bpdc_bridge_tx_byte(int value) {
   if (tx_length < FRAME_MAX) tx_frame[tx_length++] = (uint8_t)value;
 }
 
-void bpdc_bridge_tx_end(long long cycle, long long time_ps, int aborted) {
+void bpdc_bridge_tx_end(long long cycle, long long time_ps, int aborted,
+                        long long last_cycle) {
   static const char digits[] = "0123456789abcdef";
   char head[64];
   int i;
@@ -305,7 +311,7 @@ void bpdc_bridge_tx_end(long long cycle, long long time_ps, int aborted) {
     snprintf(head, sizeof head, "TX %lld ", cycle);
     fputs(head, to_peer);
     fputs(tx_length ? tx_hex : "-", to_peer);
-    fprintf(to_peer, " %d\n", aborted);
+    fprintf(to_peer, " %d %lld\n", aborted, last_cycle);
     fflush(to_peer);
   }
   tx_length = 0;

@@ -32,7 +32,7 @@ module bpdc_tb
   import "DPI-C" function string bpdc_bridge_done_text();
   import "DPI-C" function void bpdc_bridge_tx_byte(input int value);
   import "DPI-C" function void bpdc_bridge_tx_end(input longint cycle, input longint time_ps,
-                                                  input int aborted);
+                                                  input int aborted, input longint last_cycle);
   import "DPI-C" function void bpdc_bridge_send_now(input longint cycle);
   import "DPI-C" function void bpdc_bridge_send_apbr(input int addr, input int data,
                                                      input int err, input longint cycle);
@@ -366,6 +366,7 @@ module bpdc_tb
   bit     tx_open = 1'b0;
   longint tx_first_cycle;
   longint tx_first_ps;
+  int     tx_beats = 0;
 
   always @(posedge clk_mac) begin
     if (rst_mac_n && tx_tvalid === 1'b1 && tx_tready) begin
@@ -373,12 +374,14 @@ module bpdc_tb
         tx_open        = 1'b1;
         tx_first_cycle = cycle;
         tx_first_ps    = $time;
+        tx_beats       = 0;
       end
+      tx_beats++;
       for (int k = 0; k < KeepW; k++) begin
         if (tx_tkeep[k]) bpdc_bridge_tx_byte(int'(tx_tdata[8*k+:8]));
       end
       if (tx_tlast) begin
-        bpdc_bridge_tx_end(tx_first_cycle, tx_first_ps, int'(tx_tuser));
+        bpdc_bridge_tx_end(tx_first_cycle, tx_first_ps, int'(tx_tuser), cycle);
         tx_open = 1'b0;
       end
     end
@@ -386,7 +389,7 @@ module bpdc_tb
 
   // A MAC reset drops the frame that the model was collecting
   always @(negedge rst_mac_n) begin
-    if (tx_open) bpdc_bridge_tx_end(tx_first_cycle, tx_first_ps, 1);
+    if (tx_open) bpdc_bridge_tx_end(tx_first_cycle, tx_first_ps, 1, cycle);
     tx_open = 1'b0;
   end
 
@@ -499,12 +502,23 @@ module bpdc_tb
           bpdc_bridge_send_apbr(int'(arg0), int'(rdata), int'(err), cycle);
         end
 
+        // With a beat count the reset waits for an open frame at the
+        // transmit port with that many beats taken, and the reply names
+        // the edge after which it starts
         CmdReset: begin
           automatic int     which = int'(arg0);
           automatic longint length = arg1;
+          automatic longint waited = 0;
+          if (arg2 >= 0) begin
+            while (!(tx_open && tx_beats >= arg2)) begin
+              @(posedge clk_core);
+              if (++waited > apb_timeout * 64) fail("no transmit frame reached the reset beat");
+            end
+          end
           fork
             apply_reset(which, length);
           join_none
+          if (arg2 >= 0) bpdc_bridge_send_now(cycle);
         end
 
         CmdTready: begin
