@@ -49,6 +49,12 @@ TOP_COVER_RX_CASES := rx_udp_zero rx_trailer rx_mac_cut host_rx_full sealed_shor
 
 TOP_CASES += $(TOP_COVER_RX_CASES)
 
+# Core reset trains at a few spacings; every spacing runs in test-reset-spacing
+TOP_CASES += reset_spacing
+
+# NAK order at the port, aligner restart with the ring full, held resends
+TOP_CASES += nak_order align_sweep held_resends
+
 # The 50-slot outage at 512 streams runs for about half an hour
 TOP_LONG_CASES := slot_map_full outage_512
 
@@ -241,6 +247,15 @@ test-line-rate-long: top-line_rate_long
 	  > $(RESULTS)/test-line-rate-long.log 2>&1; echo "exit $$?" >> $(RESULTS)/test-line-rate-long.log
 	@grep -h 'line_rate_long\]' $(TOP_BUILD)/top-line_rate_long.log || true
 	@cat $(RESULTS)/test-line-rate-long.log
+
+# Core reset trains at every spacing from 1 to 40 cycles, in the simulator
+# and under Verilator, outside CI
+.PHONY: test-reset-spacing
+test-reset-spacing: top-reset_spacing_full vl-reset_spacing_full
+	@mkdir -p $(RESULTS)
+	@$(PYTHON) scripts/summarize.py $(TOP_BUILD) top-reset_spacing_full verilator/vl-reset_spacing_full \
+	  > $(RESULTS)/test-reset-spacing.log 2>&1; echo "exit $$?" >> $(RESULTS)/test-reset-spacing.log
+	@cat $(RESULTS)/test-reset-spacing.log
 
 TOP_TESTS += test-top test-top-ends
 

@@ -32,6 +32,9 @@ VL_CASES_STREAMS128  := records_full
 VL_ALL_CASES         := $(TOP_CASES)
 VL_CASES             := $(filter-out $(VL_CASES_WINDOW16) $(VL_CASES_STREAMS128),$(VL_ALL_CASES))
 
+# Runs of the default build outside the coverage totals
+VL_EXTRA_CASES       := reset_spacing_full
+
 # Every RTL source and every testbench file of the top-level build, bind
 # files included
 VL_DEPS := $(shell find rtl -name '*.sv' -o -name '*.svh' -o -name '*.f') \
@@ -74,7 +77,7 @@ define vl_run
 	  > $(VL_BUILD)/vl-$(2).log 2>&1; echo "exit $$?" >> $(VL_BUILD)/vl-$(2).log
 endef
 
-$(addprefix vl-,$(VL_CASES)): vl-%: $(VL_BINARY)
+$(addprefix vl-,$(VL_CASES) $(VL_EXTRA_CASES)): vl-%: $(VL_BINARY)
 	$(call vl_run,$(VL_BINARY),$*)
 
 $(addprefix vl-,$(VL_CASES_WINDOW16)): vl-%: $(VL_BINARY_WINDOW16)
