@@ -41,6 +41,9 @@ IP_HDR_ALLOWANCE = 40
 UDP_BYTES = 8
 RING_SLOTS = 32
 
+# STATUS bit of the aligner release sweep
+STATUS_ALIGN_SWEEP = 1 << 5
+
 BLOCK_ID = 0x42504443
 
 # Counter indices, in the order of the counter block
@@ -467,6 +470,7 @@ class Model:
         self.counters = [0] * 64
         self.irq_enable = 0
         self.ecc_inject = 0
+        self.sweeping = False
         self.reset_alignment()
 
     def reset_alignment(self):
@@ -477,10 +481,10 @@ class Model:
         self.stop_alignment()
 
     def stop_alignment(self):
-        """ALIGN_EN falling stops both close trackers. Anchors are released
-        only by the events of the holder table, so they outlive a restart.
-        Slot entries left behind become stale; tests let every slot pass
-        its horizon before a restart, so none remain."""
+        """ALIGN_EN falling stops both close trackers and releases every
+        slot entry, which the block does by its release sweep. Anchors are
+        released only by the events of the holder table, so they outlive a
+        restart."""
         self.slots = {}
         self.closed_rt = set()
         self.rt_next = None
@@ -489,6 +493,12 @@ class Model:
     # -------------------------------------------------------------------------
     # Registers
     # -------------------------------------------------------------------------
+
+    def sweep(self, running):
+        """The release sweep after ALIGN_EN falls, as a test sees it in
+        STATUS. Its length depends on the ring positions held, so the test
+        says when it runs; an enable write meanwhile is refused."""
+        self.sweeping = running
 
     def enabled_streams(self):
         return [i for i, s in enumerate(self.streams) if s.enabled]
@@ -529,7 +539,7 @@ class Model:
         if addr == Reg.CTRL:
             align = bool(data & 0x2)
             if align and not self.align_en:
-                if not self.slot_rules_hold():
+                if self.sweeping or not self.slot_rules_hold():
                     return 1
                 self.slot_span = self.span()
             if self.align_en and not align:
@@ -1108,6 +1118,44 @@ class Model:
                                         slot_index=mapping.slot_index(slot))
                 result[index].append((header, segment, chunk, dest.ipv6))
         return result
+
+
+class ControlTimers:
+    """Due cycles of the acks and NAKs that the receive transport queues
+    for one input stream, from the cycles at which it accepts data. An
+    accept arms the ack timer if it is idle, and a new gap (a sequence more
+    than one above the highest) arms the NAK timer if it is idle. A timer
+    expires up to one tick after its delay, and an ack expiry leaves the
+    ack timer idle. A NAK timer stays armed while sequences are missing,
+    so a stream with one gap has one NAK due from it."""
+
+    def __init__(self, tick, ack_delay, nak_delay):
+        self.tick = tick
+        self.ack_delay = ack_delay
+        self.nak_delay = nak_delay
+        self.high = None
+        self.ack_armed_until = None
+        self.nak_armed = False
+        self.acks = []
+        self.naks = []
+
+    def accept(self, cycle, seq):
+        """One accepted data packet; returns the gap it opened, if any."""
+        gap = []
+        if self.high is not None and seq_newer(seq, self.high):
+            gap = [(self.high + k) & 0xFFFFFFFF for k in range(1, (seq - self.high) & 0xFFFFFFFF)]
+            self.high = seq
+        elif self.high is None:
+            self.high = seq
+        if self.ack_armed_until is None or cycle > self.ack_armed_until:
+            due = cycle + self.ack_delay * self.tick
+            self.ack_armed_until = due + self.tick
+            self.acks.append((due, due + self.tick))
+        if gap and not self.nak_armed:
+            due = cycle + self.nak_delay * self.tick
+            self.nak_armed = True
+            self.naks.append((due, due + self.tick, gap))
+        return gap
 
 
 def ip6_text(value):
