@@ -679,6 +679,69 @@ the store can be filled within the configuration rules.
 The latency test prints the range of the lead latency of each destination,
 and the line-rate test prints the outputs that it enabled.
 
+The tests below are in the default set and check rules of resets, control
+packet order, the aligner restart and held resends at the ports. They are in
+``dv/tests/bpdc_tests_resets.py``, ``bpdc_tests_naks.py``,
+``bpdc_tests_restart.py`` and ``bpdc_tests_resend.py``. A test that fails
+on the RTL of this release is listed in ``dv/known_issues.txt`` with its
+reason.
+
+.. table:: Port rule tests
+
+   ==============  ========================================================  ===============
+   Test            Checked                                                   Status
+   ==============  ========================================================  ===============
+   reset_spacing   Trains of two and of three core resets of 3, 12 or 40     fails (two
+                   cycles, 1, 4, 8, 13 and 40 cycles apart, started at a     short resets
+                   chosen beat of an open host, PTP, real-time or settled    1 cycle apart
+                   frame, with ready always high, random, or held low from   leave a PTP
+                   the first reset: every frame whole or ended by one abort  frame open
+                   beat within 200 cycles of the last reset or stall, no     with no abort
+                   frame started during the resets, a probe frame alone and  beat or count)
+                   whole after the block is configured again, and
+                   CNT_TX_ABORT read then against the report rule
+   nak_order       NAK timers of 12 streams, then the arrival watchdogs of   fails (acks
+                   12 streams, expire from 1.5 µs before to 6 µs after a     and data
+                   real-time deadline that meets a settled close: every NAK  frames leave
+                   due reaches the wire within the bound below after its     ahead of NAKs
+                   expiry, no ack whose timer expired after a NAK was due    due before
+                   leaves ahead of it, no data frame but a lead starts       them)
+                   between the NAK's sealing and its departure, resent
+                   records in the settled stream as the model predicts
+   align_sweep     Three rounds: records of one lap in 29 of the 32 ring     fails (no
+                   positions of 16 streams, aligner stopped, an enable 30    sweep status,
+                   to 40 cycles later refused with PSLVERR and nothing       enable taken,
+                   changed while STATUS.ALIGN_SWEEP shows the sweep, a new   first lap
+                   slot shape, an enable after the sweep, and the records    dropped on
+                   of the whole first lap sent at once: every record         CNT_AL_FUTURE)
+                   placed, the first slots measured, counters as the model
+   held_resends    Settled streams only at MTU 600, backup center not        fails (no read
+                   acking and losing a quarter of its frames, four 110 µs    cut, appends
+                   MAC stalls while resends are read and closes append:      refused
+                   every frame whole or ended by one abort beat, every       instead)
+                   resend equal to its first send, a cut entry never sent
+                   again, cut reads seen and counted
+   ==============  ========================================================  ===============
+
+The NAK bound used by ``nak_order`` is the worst case of the plan of record
+until the receive transport chapter states a figure to the MAC port. It adds
+the counted bound of the receive transport (15 + 24 × NUM_STREAMS cycles),
+one frame of the largest segment on the wire, the lead window (480 cycles
+and two lead segments), a PTP and a host frame of the largest size, one
+control frame for each stream and 100 cycles for the clock crossing, which
+gives 4,151 core cycles at 16 streams and MTU 1500. The test also allows
+48 cycles for sealing each control packet ahead of the one it follows,
+because the specification gives no figure for it.
+
+The report rule of the abort count decides the value read after a reset
+train. The report of an abort follows each reset by about 12 cycles and is
+withdrawn by a reset that starts before it is taken, and a count taken is
+cleared by a later reset. So the count reads 1 when every gap is at most 6
+cycles after the core side left reset, 0 when one gap is 30 cycles or more
+after both that point and the abort beat, and either value in between.
+``make test-reset-spacing`` runs the same trains at every spacing from 1 to
+40 cycles in the simulator and under Verilator, outside CI.
+
 Substitution accuracy
 ---------------------
 
@@ -896,6 +959,9 @@ its log and capture under ``$(BUILD)/top`` and ends with the line
    ``coverage``             ``coverage-top`` and ``coverage-units``, then the
                             check of the targets
    ``vl-NAME``              One test under Verilator
+   ``test-reset-spacing``   ``reset_spacing_full``, the core reset trains at every
+                            spacing from 1 to 40 cycles, in the simulator and
+                            under Verilator
    ``vlunit-UNIT``          One unit testbench under Verilator
    =======================  ======================================================
 

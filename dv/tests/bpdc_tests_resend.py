@@ -1,0 +1,113 @@
+# =============================================================================
+# bpdc_tests_resend.py : resends held by the MAC while the ring fills
+# =============================================================================
+
+import bpdc_model as bm
+from bpdc_model import Reg
+from bpdc_tests_cover_tx import stall_mac
+from bpdc_tests_resets import ip_frame_whole
+from bpdc_tests_settled import SettledBench, cycles, recovery_parameters
+
+MTU = 600
+SLOTS = 56
+DOWN_LOSS = 0.25
+RETX_TIMEOUT = 100
+
+# Once the backup's ring is full, the MAC is held for 110 us, more than five
+# slot periods, from a point after a slot's frames have left. Resends of the
+# backup's oldest entries, by its NAKs and by the retransmit timer, are then
+# read and held while the next closes append to the ring.
+STALLS = {20 + 9 * k: offset for k, offset in enumerate((8_000, 9_500, 11_000, 12_500))}
+STALL_NS = 110_000
+
+# Counter of reads cut by an append, once the register map names it. Until
+# then the count cannot be checked, and the check fails.
+CUT_COUNTER = None
+
+
+def settled_key(frame):
+    """(stream, epoch, seq) of a settled data frame or of the part of one
+    that left before its abort, if its transport header left."""
+    offset = {0x0800: 42, 0x86DD: 62}.get(int.from_bytes(frame[12:14], "big"))
+    if offset is None or len(frame) < offset + 17:
+        return None
+    header = bm.TransportHeader.unpack(bytes(frame[offset:offset + bm.THDR_BYTES]).ljust(
+        bm.THDR_BYTES, b"\x00"))
+    if header.ptype != bm.PTYPE_DATA:
+        return None
+    return header.stream, header.epoch, header.seq
+
+
+def test_held_resends(env):
+    """Settled stream only, MTU 600. The backup's center acks nothing and
+    loses a quarter of what reaches it, so it NAKs, and its ring fills and
+    is kept free by the abandon rule. The MAC is held for 60 us in every
+    slot while those resends are read and the builder appends. Every frame
+    at the port is whole or ends in one abort beat, every settled frame is
+    byte for byte its first send, and an entry whose read was cut is never
+    sent again and is counted."""
+    bench = SettledBench(env, **recovery_parameters(), rt=(False, False),
+                         timers={"RETX_TIMEOUT": RETX_TIMEOUT, "GIVEUP": 255})
+    bench.bring_up()
+    env.write(Reg.MTU, MTU)
+    backup = bench.centers[1].settled
+    backup.acking = False
+    backup.down.loss = DOWN_LOSS
+    mapping = bench.mapping()
+    first = bench.first_slot() + 1
+    for index, slot in enumerate(range(first, first + SLOTS)):
+        bench.send_slot(slot)
+        if index in STALLS:
+            # The settled close of slot - 4 falls on the next slot time
+            bench.advance_ns(mapping.slot_time(slot - 4) + bench.horizon_ns + STALLS[index])
+            stall_mac(env, STALL_NS)
+    bench.settle(first + SLOTS - 1)
+    bench.quiet_point()
+    bench.control(align=False)
+    bench.advance_to(env.bridge.cycle + cycles(40_000))
+
+    # Port rule
+    broken = []
+    cut = []
+    for (cycle, frame, abort) in env.bridge.tx:
+        if abort:
+            if frame[-1:] != b"\x00":
+                broken.append((cycle, len(frame), "abort beat"))
+            key = settled_key(frame)
+            if key is not None:
+                cut.append((cycle, key))
+        elif not ip_frame_whole(frame):
+            broken.append((cycle, len(frame), "length"))
+    env.expect_eq(broken[:4], [], "frames neither whole nor ended by one abort beat")
+    env.expect_eq([c.settled.unopened for c in bench.centers], [0, 0],
+                  "settled frames that fail to open at their center")
+
+    # Resends are their first send, and a cut entry is not sent again
+    bench.check_sender(0)
+    peer = bench.centers[1].settled
+    first_send = {}
+    changed = []
+    for cycle, key, payload in peer.sends:
+        if first_send.setdefault(key, payload) != payload:
+            changed.append(key)
+    env.expect_eq(changed[:4], [], "backup resends that differ from their first send")
+    stream = bench.centers[1].settled_stream
+    again = [(key, cycle) for cycle, key in cut if key[0] == stream
+             for sent, (epoch, seq), _ in peer.sends
+             if (epoch, seq) == key[1:] and sent > cycle]
+    env.expect_eq(again[:4], [], "cut entries sent again after their cut")
+
+    # The scenario must cut reads, and each cut is counted
+    env.log(f"{len(cut)} reads cut, {len(peer.sends)} backup sends, "
+            f"{bench.counter_at('tt_abandon')} abandoned, {bench.counter_at('tt_buf_full')} "
+            f"appends refused for ring room")
+    env.check(cut, f"resends held by the MAC were cut by appends ({len(cut)})")
+    if CUT_COUNTER is None:
+        env.check(False, f"counter of cut reads not in the register map, so the {len(cut)} "
+                         f"cuts are not checked against a count")
+    else:
+        env.expect_eq(env.read(Reg.CNT_BASE + 4 * CUT_COUNTER)[0], len(cut),
+                      "counter of reads cut by an append")
+    bench.compare_settled(dests=(0,))
+    env.notes.append(f"{len(STALLS)} MAC stalls of {STALL_NS // 1000} us, {len(cut)} reads cut, "
+                     f"{len(peer.sends)} backup sends")
