@@ -348,5 +348,31 @@ check(receiver.expire(31) == [] and receiver.floor == 103, "give-up moves the NA
 check(receiver.receive(5, 101, 31) == "accept", "a late resend inside the window is accepted")
 check(receiver.receive(5, 101, 32) == "duplicate", "and only once")
 
+# =============================================================================
+# Control timers and the aligner sweep
+# =============================================================================
+
+timers = bm.ControlTimers(tick=48, ack_delay=40, nak_delay=20)
+check(timers.accept(1_000, 7) == [] and timers.acks == [(2_920, 2_968)] and not timers.naks,
+      "first accept arms the ack timer only")
+check(timers.accept(2_000, 10) == [8, 9] and timers.naks == [(2_960, 3_008, [8, 9])],
+      "a gap arms the NAK timer for the NAK delay")
+check(len(timers.acks) == 1, "an accept while the ack timer runs arms nothing")
+check(timers.accept(2_500, 12) == [11] and len(timers.naks) == 1,
+      "a second gap while the NAK timer runs arms nothing")
+check(timers.accept(3_100, 8) == [] and timers.acks[-1] == (5_020, 5_068),
+      "an accept after the ack expiry arms the ack timer again")
+
+model = bm.Model({"NUM_STREAMS": 4})
+model.slots = {7: {"records": {0: None}}}
+model.align_en = True
+check(model.apb_write(bm.Reg.CTRL, 0x4) == 0 and model.slots == {},
+      "a stop releases every slot entry")
+model.sweep(True)
+check(model.apb_write(bm.Reg.CTRL, 0x6) == 1 and not model.align_en,
+      "an enable during the sweep is refused and changes nothing")
+model.sweep(False)
+check(model.apb_write(bm.Reg.CTRL, 0x6) == 0 and model.align_en, "an enable after it is taken")
+
 print(f"{passed} passed, {failed} failed")
 sys.exit(1 if failed else 0)
