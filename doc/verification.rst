@@ -740,7 +740,8 @@ cleared by a later reset. So the count reads 1 when every gap is at most 6
 cycles after the core side left reset, 0 when one gap is 30 cycles or more
 after both that point and the abort beat, and either value in between.
 ``make test-reset-spacing`` runs the same trains at every spacing from 1 to
-40 cycles in the simulator and under Verilator, outside CI.
+40 cycles, each with resets of 3, 12 and 40 cycles, in the simulator and
+under Verilator, outside CI.
 
 Substitution accuracy
 ---------------------
@@ -960,8 +961,8 @@ its log and capture under ``$(BUILD)/top`` and ends with the line
                             check of the targets
    ``vl-NAME``              One test under Verilator
    ``test-reset-spacing``   ``reset_spacing_full``, the core reset trains at every
-                            spacing from 1 to 40 cycles, in the simulator and
-                            under Verilator
+                            spacing from 1 to 40 cycles and three reset lengths,
+                            in the simulator and under Verilator
    ``vlunit-UNIT``          One unit testbench under Verilator
    =======================  ======================================================
 

@@ -303,7 +303,10 @@ def ready_of(kind, index):
     return ("always", 0)
 
 
-def reset_sweep(env, spacings):
+def reset_sweep(env, spacings, every_length=False):
+    """Trains of each kind at each spacing. The reset length, the beat and
+    the ready pattern move on with every train, or every length is taken at
+    each spacing."""
     counts = {}
     index = 0
     env.expect_eq(env.read(Reg.CNT_BASE + 4 * bm.COUNTER_INDEX["tx_abort"]), (0, 0),
@@ -311,10 +314,12 @@ def reset_sweep(env, spacings):
     for kind in KINDS:
         for resets in (2, 3):
             for spacing in spacings:
-                length = RESET_LENGTHS[index % len(RESET_LENGTHS)]
-                ResetRun(env, kind, resets, spacing, length, beats_of(kind, index),
-                         ready_of(kind, index)).run(counts)
-                index += 1
+                lengths = RESET_LENGTHS if every_length else \
+                    (RESET_LENGTHS[index % len(RESET_LENGTHS)],)
+                for length in lengths:
+                    ResetRun(env, kind, resets, spacing, length, beats_of(kind, index),
+                             ready_of(kind, index)).run(counts)
+                    index += 1
     env.log(f"frames cut per kind: {counts}")
     for kind in KINDS:
         cut = counts.get(kind, {}).get(kind, 0)
@@ -333,5 +338,6 @@ def test_reset_spacing(env):
 
 
 def test_reset_spacing_full(env):
-    """The reset spacing test at every spacing from 1 to 40 core cycles."""
-    reset_sweep(env, SPACINGS_FULL)
+    """The reset spacing test at every spacing from 1 to 40 core cycles,
+    each with resets of 3, 12 and 40 cycles."""
+    reset_sweep(env, SPACINGS_FULL, every_length=True)
