@@ -20,9 +20,9 @@ RETX_TIMEOUT = 100
 STALLS = {20 + 9 * k: offset for k, offset in enumerate((8_000, 9_500, 11_000, 12_500))}
 STALL_NS = 110_000
 
-# Counter of reads cut by an append, once the register map names it. Until
-# then the count cannot be checked, and the check fails.
-CUT_COUNTER = None
+# CNT_TT_READ_CUT counts every cut read, also one cut before its first word
+# left, which the port never shows
+CNT_TT_READ_CUT = 62
 
 
 def settled_key(frame):
@@ -44,8 +44,8 @@ def test_held_resends(env):
     is kept free by the abandon rule. The MAC is held for 60 us in every
     slot while those resends are read and the builder appends. Every frame
     at the port is whole or ends in one abort beat, every settled frame is
-    byte for byte its first send, and an entry whose read was cut is never
-    sent again and is counted."""
+    byte for byte its first send, an entry whose read was cut is never sent
+    again, every cut is counted and no grant is skipped for ring room."""
     bench = SettledBench(env, **recovery_parameters(), rt=(False, False),
                          timers={"RETX_TIMEOUT": RETX_TIMEOUT, "GIVEUP": 255})
     bench.bring_up()
@@ -98,16 +98,16 @@ def test_held_resends(env):
     env.expect_eq(again[:4], [], "cut entries sent again after their cut")
 
     # The scenario must cut reads, and each cut is counted
-    env.log(f"{len(cut)} reads cut, {len(peer.sends)} backup sends, "
-            f"{bench.counter_at('tt_abandon')} abandoned, {bench.counter_at('tt_buf_full')} "
-            f"appends refused for ring room")
-    env.check(cut, f"resends held by the MAC were cut by appends ({len(cut)})")
-    if CUT_COUNTER is None:
-        env.check(False, f"counter of cut reads not in the register map, so the {len(cut)} "
-                         f"cuts are not checked against a count")
-    else:
-        env.expect_eq(env.read(Reg.CNT_BASE + 4 * CUT_COUNTER)[0], len(cut),
-                      "counter of reads cut by an append")
+    counted, err = env.read(Reg.CNT_BASE + 4 * CNT_TT_READ_CUT)
+    skipped = bench.counter_at("tt_buf_full")
+    env.log(f"{len(cut)} cut frames at the port, CNT_TT_READ_CUT {counted}, {len(peer.sends)} "
+            f"backup sends, {bench.counter_at('tt_abandon')} abandoned, {skipped} grants "
+            f"skipped for ring room")
+    env.check(err == 0 and counted > 0, f"reads held by the MAC cut by appends (CNT_TT_READ_CUT "
+                                        f"{counted})")
+    env.check(counted >= len(cut), f"CNT_TT_READ_CUT {counted} counts the {len(cut)} cut frames "
+                                   f"seen at the port")
+    env.expect_eq(skipped, 0, "grants skipped for ring room (CNT_TT_BUF_FULL)")
     bench.compare_settled(dests=(0,))
-    env.notes.append(f"{len(STALLS)} MAC stalls of {STALL_NS // 1000} us, {len(cut)} reads cut, "
-                     f"{len(peer.sends)} backup sends")
+    env.notes.append(f"{len(STALLS)} MAC stalls of {STALL_NS // 1000} us, {len(cut)} cut frames "
+                     f"at the port, {counted} reads cut, {len(peer.sends)} backup sends")
