@@ -8,17 +8,19 @@ from bpdc_tests_cover_tx import stall_mac
 from bpdc_tests_resets import ip_frame_whole
 from bpdc_tests_settled import SettledBench, cycles, recovery_parameters
 
-MTU = 600
-SLOTS = 56
+MTU = 9_000
+SLOTS = 64
 DOWN_LOSS = 0.25
 RETX_TIMEOUT = 100
 
-# Once the backup's ring is full, the MAC is held for 110 us, more than five
-# slot periods, from a point after a slot's frames have left. Resends of the
-# backup's oldest entries, by its NAKs and by the retransmit timer, are then
-# read and held while the next closes append to the ring.
-STALLS = {20 + 9 * k: offset for k, offset in enumerate((8_000, 9_500, 11_000, 12_500))}
-STALL_NS = 110_000
+# Once the backup's ring is full, the MAC is held for 250 us, more than
+# twelve slot periods, from a point after a slot's frames have left. A
+# resend of the backup's oldest entry, by its NAKs or by the retransmit
+# timer, is then held open while the next closes append more than the two
+# maximum segments that the abandon rule keeps free, so the appends reach
+# the ring words that the read has still to fetch.
+STALLS = {16 + 14 * k: offset for k, offset in enumerate((8_000, 9_500, 11_000, 12_500))}
+STALL_NS = 250_000
 
 # CNT_TT_READ_CUT counts every cut read, also one cut before its first word
 # left, which the port never shows
