@@ -13,14 +13,14 @@ SLOTS = 64
 DOWN_LOSS = 0.25
 RETX_TIMEOUT = 100
 
-# Once the backup's ring is full, the MAC is held for 250 us, more than
-# twelve slot periods, from a point after a slot's frames have left. A
-# resend of the backup's oldest entry, by its NAKs or by the retransmit
-# timer, is then held open while the next closes append more than the two
-# maximum segments that the abandon rule keeps free, so the appends reach
-# the ring words that the read has still to fetch.
-STALLS = {16 + 14 * k: offset for k, offset in enumerate((8_000, 9_500, 11_000, 12_500))}
-STALL_NS = 250_000
+# Once the backup's ring is full, the MAC is held for 180 us, nine slot
+# periods, from a point after a slot's frames have left. A resend of the
+# backup's oldest entry, by its NAKs or by the retransmit timer, is then
+# held open while the next closes append more than the two maximum segments
+# that the abandon rule keeps free, so the appends reach the ring words that
+# the read has still to fetch. The last stall ends six slots before the run.
+STALLS = {12 + 18 * k: offset for k, offset in enumerate((8_000, 10_000, 12_000))}
+STALL_NS = 180_000
 
 # CNT_TT_READ_CUT counts every cut read, also one cut before its first word
 # left, which the port never shows
