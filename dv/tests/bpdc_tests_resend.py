@@ -41,10 +41,10 @@ def settled_key(frame):
 
 
 def test_held_resends(env):
-    """Settled stream only, MTU 600. The backup's center acks nothing and
+    """Settled streams only, MTU 9000. The backup's center acks nothing and
     loses a quarter of what reaches it, so it NAKs, and its ring fills and
-    is kept free by the abandon rule. The MAC is held for 60 us in every
-    slot while those resends are read and the builder appends. Every frame
+    is kept free by the abandon rule. The MAC is held for 180 us at three
+    points while those resends are read and the builder appends. Every frame
     at the port is whole or ends in one abort beat, every settled frame is
     byte for byte its first send, an entry whose read was cut is never sent
     again, every cut is counted and no grant is skipped for ring room."""
