@@ -128,6 +128,8 @@ number is decimal. The messages from Python are given below.
                                        with the cycle after which it starts
    ``TREADY always|random P|stall N``  Ready always, P percent of MAC cycles, or
                                        low for N MAC cycles and then as before
+   ``TREADY stall N beat``             The stall once an open transmit frame has
+                                       beat beats taken, answered by ``NOW``
    ``DONE pass|fail text``             Print text as the final line and end
    ==================================  ============================================
 

@@ -148,6 +148,13 @@ class Bridge:
     def tready(self, mode, value=0):
         self._send(f"TREADY {mode} {int(value)}" if mode != "always" else "TREADY always")
 
+    def stall_at_beat(self, cycles, beat):
+        """Hold tx_tready low for cycles MAC cycles once an open transmit
+        frame has beat beats taken. Returns the cycle of the start."""
+        self._send(f"TREADY stall {int(cycles)} {int(beat)}")
+        self.cycle = int(self._expect("NOW")[1])
+        return self.cycle
+
     def done(self, passed, text):
         self._send(f"DONE {'pass' if passed else 'fail'} {text}")
         self.closed = True

@@ -17,9 +17,12 @@
  *                                 beside the commands that follow; with beat,
  *                                 once an open transmit frame has that many
  *                                 beats taken, answered by NOW
- *   TREADY always|random P|stall N
+ *   TREADY always|random P|stall N [beat]
  *                                 transmit ready pattern (P percent high, or
- *                                 low for N MAC cycles, then back as before)
+ *                                 low for N MAC cycles, then back as before);
+ *                                 a stall with beat starts once an open
+ *                                 transmit frame has that many beats taken,
+ *                                 answered by NOW
  *   PPSIN n                       raise pps_i at the next core edge for n
  *                                 cycles, answered by NOW with that edge
  *   DONE pass|fail text           end of test, text is the final line
@@ -256,7 +259,8 @@ int bpdc_bridge_next(long long *arg0, long long *arg1, long long *arg2) {
 
   if (!strcmp(word, "TREADY")) {
     char mode[16] = "";
-    sscanf(rest, "%15s %lld", mode, arg1);
+    *arg2 = -1;
+    sscanf(rest, "%15s %lld %lld", mode, arg1, arg2);
     *arg0 = !strcmp(mode, "random") ? 1 : !strcmp(mode, "stall") ? 2 : 0;
     return CMD_TREADY;
   }

@@ -521,12 +521,21 @@ module bpdc_tb
           if (arg2 >= 0) bpdc_bridge_send_now(cycle);
         end
 
+        // A stall with a beat count waits like a reset with one
         CmdTready: begin
+          automatic longint waited = 0;
+          if (arg0 == 2 && arg2 >= 0) begin
+            while (!(tx_open && tx_beats >= arg2)) begin
+              @(posedge clk_core);
+              if (++waited > apb_timeout * 64) fail("no transmit frame reached the stall beat");
+            end
+          end
           if (arg0 == 2) stall_left = int'(arg1);
           else begin
             tready_mode = int'(arg0);
             tready_percent = int'(arg1);
           end
+          if (arg0 == 2 && arg2 >= 0) bpdc_bridge_send_now(cycle);
         end
 
         // The reply names the edge after which pps_i is high

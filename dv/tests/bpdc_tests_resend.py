@@ -4,7 +4,6 @@
 
 import bpdc_model as bm
 from bpdc_model import Reg
-from bpdc_tests_cover_tx import stall_mac
 from bpdc_tests_resets import ip_frame_whole
 from bpdc_tests_settled import SettledBench, cycles, recovery_parameters
 
@@ -14,13 +13,16 @@ DOWN_LOSS = 0.25
 RETX_TIMEOUT = 100
 
 # Once the backup's ring is full, the MAC is held for 180 us, nine slot
-# periods, from a point after a slot's frames have left. A resend of the
-# backup's oldest entry, by its NAKs or by the retransmit timer, is then
-# held open while the next closes append more than the two maximum segments
-# that the abandon rule keeps free, so the appends reach the ring words that
-# the read has still to fetch. The last stall ends six slots before the run.
-STALLS = {12 + 18 * k: offset for k, offset in enumerate((8_000, 10_000, 12_000))}
+# periods, from beat STALL_BEAT of the first long frame after a slot's
+# first sends have left. Only the backup's settled stream is on, so that
+# frame is a resend of one of its oldest entries, by a NAK or by the
+# retransmit timer. The next closes append more than the two maximum
+# segments that the abandon rule keeps free, so they reach the ring words
+# that the held read has still to fetch. The last stall ends before the run.
+STALLS = {12 + 18 * k: offset for k, offset in enumerate((6_000, 8_000, 10_000))}
 STALL_NS = 180_000
+STALL_BEAT = 100
+MAC_CYCLES_PER_NS = 0.15625
 
 # CNT_TT_READ_CUT counts every cut read, also one cut before its first word
 # left, which the port never shows
@@ -41,14 +43,15 @@ def settled_key(frame):
 
 
 def test_held_resends(env):
-    """Settled streams only, MTU 9000. The backup's center acks nothing and
-    loses a quarter of what reaches it, so it NAKs, and its ring fills and
-    is kept free by the abandon rule. The MAC is held for 180 us at three
-    points while those resends are read and the builder appends. Every frame
-    at the port is whole or ends in one abort beat, every settled frame is
-    byte for byte its first send, an entry whose read was cut is never sent
-    again, every cut is counted and no grant is skipped for ring room."""
-    bench = SettledBench(env, **recovery_parameters(), rt=(False, False),
+    """The backup's settled stream only, MTU 9000. Its center acks nothing
+    and loses a quarter of what reaches it, so it NAKs, and its ring fills
+    and is kept free by the abandon rule. The MAC is held for 180 us at
+    three points, each from a beat inside a resend, while the builder
+    appends. Every frame at the port is whole or ends in one abort beat,
+    every settled frame is byte for byte its first send, an entry whose
+    read was cut is never sent again, every cut is counted and no grant is
+    skipped for ring room."""
+    bench = SettledBench(env, **recovery_parameters(), rt=(False, False), settled=(False, True),
                          timers={"RETX_TIMEOUT": RETX_TIMEOUT, "GIVEUP": 255})
     bench.bring_up()
     env.write(Reg.MTU, MTU)
@@ -57,12 +60,13 @@ def test_held_resends(env):
     backup.down.loss = DOWN_LOSS
     mapping = bench.mapping()
     first = bench.first_slot() + 1
+    held = []
     for index, slot in enumerate(range(first, first + SLOTS)):
         bench.send_slot(slot)
         if index in STALLS:
             # The settled close of slot - 4 falls on the next slot time
             bench.advance_ns(mapping.slot_time(slot - 4) + bench.horizon_ns + STALLS[index])
-            stall_mac(env, STALL_NS)
+            held.append(env.bridge.stall_at_beat(int(STALL_NS * MAC_CYCLES_PER_NS), STALL_BEAT))
     bench.settle(first + SLOTS - 1)
     bench.quiet_point()
     bench.control(align=False)
@@ -85,7 +89,6 @@ def test_held_resends(env):
                   "settled frames that fail to open at their center")
 
     # Resends are their first send, and a cut entry is not sent again
-    bench.check_sender(0)
     peer = bench.centers[1].settled
     first_send = {}
     changed = []
@@ -110,6 +113,6 @@ def test_held_resends(env):
     env.check(counted >= len(cut), f"CNT_TT_READ_CUT {counted} counts the {len(cut)} cut frames "
                                    f"seen at the port")
     env.expect_eq(skipped, 0, "grants skipped for ring room (CNT_TT_BUF_FULL)")
-    bench.compare_settled(dests=(0,))
+    env.log(f"stalls from cycles {held}")
     env.notes.append(f"{len(STALLS)} MAC stalls of {STALL_NS // 1000} us, {len(cut)} cut frames "
                      f"at the port, {counted} reads cut, {len(peer.sends)} backup sends")
