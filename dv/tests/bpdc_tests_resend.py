@@ -8,19 +8,20 @@ from bpdc_tests_resets import ip_frame_whole
 from bpdc_tests_settled import SettledBench, cycles, recovery_parameters
 
 MTU = 9_000
-SLOTS = 64
 DOWN_LOSS = 0.25
 RETX_TIMEOUT = 100
 
-# Once the backup's ring is full, the MAC is held for 180 us, nine slot
+# Once the backup's ring is full, the MAC is held for 320 us, 16 slot
 # periods, from beat STALL_BEAT of the first long frame after a slot's
 # first sends have left. Only the backup's settled stream is on, so that
 # frame is a resend of one of its oldest entries, by a NAK or by the
-# retransmit timer. The next closes append more than the two maximum
-# segments that the abandon rule keeps free, so they reach the ring words
-# that the held read has still to fetch. The last stall ends before the run.
-STALLS = {12 + 18 * k: offset for k, offset in enumerate((6_000, 8_000, 10_000))}
-STALL_NS = 180_000
+# retransmit timer. The abandon rule keeps two maximum segments (about
+# 18 KB) free ahead of the appends, so the appends of the 16 closes in the
+# stall, about 35 KB, reach the ring words that the held read has still to
+# fetch. The last stall ends before the run.
+SLOTS = 80
+STALLS = {12 + 24 * k: offset for k, offset in enumerate((6_000, 8_000, 10_000))}
+STALL_NS = 320_000
 STALL_BEAT = 100
 MAC_CYCLES_PER_NS = 0.15625
 
@@ -45,7 +46,7 @@ def settled_key(frame):
 def test_held_resends(env):
     """The backup's settled stream only, MTU 9000. Its center acks nothing
     and loses a quarter of what reaches it, so it NAKs, and its ring fills
-    and is kept free by the abandon rule. The MAC is held for 180 us at
+    and is kept free by the abandon rule. The MAC is held for 320 us at
     three points, each from a beat inside a resend, while the builder
     appends. Every frame at the port is whole or ends in one abort beat,
     every settled frame is byte for byte its first send, an entry whose
