@@ -717,12 +717,13 @@ reason.
                    slot shape, an enable after the sweep, and the records    dropped on
                    of the whole first lap sent at once: every record         CNT_AL_FUTURE)
                    placed, the first slots measured, counters as the model
-   held_resends    Settled streams only at MTU 600, backup center not        fails (no read
-                   acking and losing a quarter of its frames, four 110 µs    cut, appends
-                   MAC stalls while resends are read and closes append:      refused
-                   every frame whole or ended by one abort beat, every       instead)
-                   resend equal to its first send, a cut entry never sent
-                   again, cut reads seen and counted
+   held_resends    The backup's settled stream only at MTU 9000, its center  fails (no read
+                   not acking and losing a quarter of its frames, three      cut, grants
+                   320 µs MAC stalls from beat 100 of a resend while 16      skipped for
+                   closes append: every frame whole or ended by one abort    ring room
+                   beat, every resend equal to its first send, a cut entry   instead)
+                   never sent again, CNT_TT_READ_CUT above zero and at
+                   least the cut frames seen, no grant skipped
    ==============  ========================================================  ===============
 
 The NAK bound used by ``nak_order`` is the worst case of the plan of record
