@@ -726,15 +726,17 @@ reason.
                    least the cut frames seen, no grant skipped
    ==============  ========================================================  ===============
 
-The NAK bound used by ``nak_order`` is the worst case of the plan of record
-until the receive transport chapter states a figure to the MAC port. It adds
-the counted bound of the receive transport (15 + 24 × NUM_STREAMS cycles),
-one frame of the largest segment on the wire, the lead window (480 cycles
-and two lead segments), a PTP and a host frame of the largest size, one
-control frame for each stream and 100 cycles for the clock crossing, which
-gives 4,151 core cycles at 16 streams and MTU 1500. The test also allows
-48 cycles for sealing each control packet ahead of the one it follows,
-because the specification gives no figure for it.
+The bound used by ``nak_order`` is the worst case of a NAK's wait in that
+test, in which no frame is longer than the largest segment. It adds the
+counted bound of the receive transport (15 + 24 × NUM_STREAMS cycles), one
+frame of the largest segment on the wire, a segment being sealed with its
+tag, the wire guard and both leads of a deadline (a control frame, 480
+cycles and two lead segments), a PTP and a host frame of the largest
+segment on their share, an ack sealed earlier and a NAK due on every stream,
+and 100 cycles for the clock crossing. That gives 5,290 core cycles at 16
+streams and MTU 1500. The test also allows 48 cycles for sealing each
+control packet ahead of the one it follows, because the specification
+gives no figure for it.
 
 The report rule of the abort count decides the value read after a reset
 train. The report of an abort follows each reset by about 12 cycles and is

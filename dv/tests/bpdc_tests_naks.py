@@ -25,7 +25,7 @@ NAK_STREAMS = range(0, 12)
 TAIL_STREAMS = range(4, 16)
 
 # -----------------------------------------------------------------------------
-# NAK bound of the plan
+# Worst-case NAK wait
 # -----------------------------------------------------------------------------
 
 WIRE_OVERHEAD = 4 + 8 + 12
@@ -33,6 +33,7 @@ CYCLES_PER_NS = 0.48
 FRAME_HEADERS = 14 + 40 + 8
 CONTROL_FRAME = FRAME_HEADERS + bm.THDR_BYTES + bm.TAG_BYTES
 CROSSING_CYCLES = 100
+TAG_CYCLES = 60
 
 # Time to seal one control packet, allowed for each NAK sealed ahead of the
 # one followed. The specification gives no figure; this is one pass of the
@@ -52,15 +53,20 @@ def receive_bound(streams):
 
 
 def nak_bound(streams, mtu=MTU):
-    """Cycles from a NAK's expiry to its first beat at the MAC port in the
-    plan's worst case: one maximum frame on the wire, the lead window of a
-    deadline, a PTP and a host frame on their share, and a request due on
-    every stream ahead of it."""
+    """Cycles from a NAK's expiry to its first beat at the MAC port when
+    everything that may go first does: its hand-off, one frame of the
+    largest segment on the wire, a segment being sealed, the wire guard and
+    both leads of a deadline, a PTP and a host frame on their share, and an
+    ack sealed earlier and a NAK due on every stream. The test sends no
+    frame longer than its largest segment."""
     largest = wire_cycles(mtu + FRAME_HEADERS)
+    control = wire_cycles(CONTROL_FRAME)
     lead = wire_cycles(FRAME_HEADERS + bm.THDR_BYTES + bm.SEG_HDR_BYTES +
                        bm.RECORD_BYTES * LEAD_RECORDS + bm.TAG_BYTES)
-    return (receive_bound(streams) + largest + LATENCY_LIMIT + 2 * lead + 2 * largest +
-            streams * max(12, wire_cycles(CONTROL_FRAME)) + CROSSING_CYCLES)
+    sealing = (mtu + FRAME_HEADERS) // 8 + TAG_CYCLES
+    guard = control + LATENCY_LIMIT + 2 * lead
+    return (receive_bound(streams) + largest + sealing + guard + 2 * largest +
+            2 * streams * control + CROSSING_CYCLES)
 
 
 def seal_margin(streams, mtu=MTU):
@@ -255,7 +261,7 @@ def test_nak_order(env):
     streams, expire across a real-time deadline whose close meets a
     settled close, so the NAKs fall due during the burst of real-time
     segments and settled frames. Every due NAK reaches the wire within the
-    plan's bound after its expiry, no ack whose timer expired after a NAK
+    worst-case bound after its expiry, no ack whose timer expired after a NAK
     was due leaves ahead of that NAK, and no data frame but a lead starts
     between a NAK's sealing and its departure. Resent records reach the
     settled stream as the model predicts."""
@@ -289,4 +295,4 @@ def test_nak_order(env):
     bench.compare_settled()
     bench.check_counters(["rxt_accept", "rxt_duplicate", "al_late", "al_records"])
     env.notes.append(f"{len(departures)} NAKs of {len(due)} due on the wire, worst {worst} cycles "
-                     f"after expiry against the plan's bound of {bound}")
+                     f"after expiry against the worst-case bound of {bound}")
