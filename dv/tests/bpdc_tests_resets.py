@@ -26,7 +26,7 @@ REPORT_SURE_TAKEN = 30
 # within a few MAC cycles of the reset or of the end of a stall; the bound
 # leaves room for random ready
 ABORT_BOUND = 200
-MAC_CYCLE_CORE_CYCLES = 6_400 / 2_083.33
+CORE_CYCLES_PER_MAC_CYCLE = 6_400 / 2_083.33
 
 HOST_LENGTH = 1_400
 PROBE_LENGTH = 64
@@ -186,7 +186,7 @@ class ResetRun:
         self.stall_end = trigger
         if mode == "stall":
             env.bridge.tready("stall", value)
-            self.stall_end = trigger + int(value * MAC_CYCLE_CORE_CYCLES) + 1
+            self.stall_end = trigger + int(value * CORE_CYCLES_PER_MAC_CYCLE) + 1
         starts = [trigger + 1]
         for _ in range(self.resets - 1):
             env.wait(self.length + self.spacing)
