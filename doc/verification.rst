@@ -726,6 +726,11 @@ reason.
                    least the cut frames seen, no grant skipped
    ==============  ========================================================  ===============
 
+At seed 1 on the shared machine the four tests took 35 s, 26 s, 21 s and
+36 s in the simulator, and ``vl-reset_spacing`` took 120 s under Verilator.
+On the RTL of this release every NAK of ``nak_order`` reached the wire, the
+longest 2,682 core cycles after its expiry (``make top-nak_order``).
+
 The bound used by ``nak_order`` is the worst case of a NAK's wait in that
 test, in which no frame is longer than the largest segment. It adds the
 counted bound of the receive transport (15 + 24 × NUM_STREAMS cycles), one
