@@ -188,7 +188,12 @@ The model covers the parts listed below.
                            period with a rounded-up fraction, off-nominal flag
    Aligner                 Future, past and ring limits, duplicates, late
                            records, close order with the real-time close first
-                           on a tie, draining
+                           on a tie, draining, release of every slot entry at
+                           a stop and an enable refused while the test sees
+                           the release sweep in STATUS
+   Control timers          Due cycles of each stream's acks and NAKs from the
+                           cycles of its accepted packets, by the arming rules
+                           of the receive transport, within one tick
    Substitution            Measured, held, extrapolated and no-data records
                            with their words, in the real-time stream.
                            Interpolated and extrapolated records in the
@@ -227,8 +232,9 @@ The readings are listed below.
    Direction field of the nonce    The 16-bit field holds 1 for the block's packets
    Anchors when ALIGN_EN falls     Kept, since only the events of the holder table
                                    release them
-   Slot entries when ALIGN_EN      Released. Tests let every slot pass its horizon
-   falls                           before a restart, so no stale entry is left
+   Slot entries when ALIGN_EN      Released at once. The block releases them by its
+   falls                           sweep, which a test sees done in STATUS before
+                                   it enables again
    Sequence of a copy with no key  Taken and skipped, so tests of that case compare
                                    sequences only for increase
    ==============================  ==================================================
