@@ -239,15 +239,6 @@ test-recovery: top-recovery_long
 	@grep -h 'recovery:' $(TOP_BUILD)/top-recovery_long.log || true
 	@cat $(RESULTS)/test-recovery.log
 
-# Ten slots of line-rate bursts with the settled stream, outside CI
-.PHONY: test-line-rate-long
-test-line-rate-long: top-line_rate_long
-	@mkdir -p $(RESULTS)
-	@$(PYTHON) scripts/summarize.py $(TOP_BUILD) top-line_rate_long \
-	  > $(RESULTS)/test-line-rate-long.log 2>&1; echo "exit $$?" >> $(RESULTS)/test-line-rate-long.log
-	@grep -h 'line_rate_long\]' $(TOP_BUILD)/top-line_rate_long.log || true
-	@cat $(RESULTS)/test-line-rate-long.log
-
 # Core reset trains at every spacing from 1 to 40 cycles, in the simulator
 # and under Verilator, outside CI
 .PHONY: test-reset-spacing
@@ -256,6 +247,15 @@ test-reset-spacing: top-reset_spacing_full vl-reset_spacing_full
 	@$(PYTHON) scripts/summarize.py $(TOP_BUILD) top-reset_spacing_full verilator/vl-reset_spacing_full \
 	  > $(RESULTS)/test-reset-spacing.log 2>&1; echo "exit $$?" >> $(RESULTS)/test-reset-spacing.log
 	@cat $(RESULTS)/test-reset-spacing.log
+
+# Ten slots of line-rate bursts with the settled stream, outside CI
+.PHONY: test-line-rate-long
+test-line-rate-long: top-line_rate_long
+	@mkdir -p $(RESULTS)
+	@$(PYTHON) scripts/summarize.py $(TOP_BUILD) top-line_rate_long \
+	  > $(RESULTS)/test-line-rate-long.log 2>&1; echo "exit $$?" >> $(RESULTS)/test-line-rate-long.log
+	@grep -h 'line_rate_long\]' $(TOP_BUILD)/top-line_rate_long.log || true
+	@cat $(RESULTS)/test-line-rate-long.log
 
 TOP_TESTS += test-top test-top-ends
 
