@@ -232,9 +232,8 @@ The readings are listed below.
    Direction field of the nonce    The 16-bit field holds 1 for the block's packets
    Anchors when ALIGN_EN falls     Kept, since only the events of the holder table
                                    release them
-   Slot entries when ALIGN_EN      Released at once. The block releases them by its
-   falls                           sweep, which a test sees done in STATUS before
-                                   it enables again
+   Slot entries when ALIGN_EN      Released, as the sweep at the stop releases
+   falls                           them before an enable is taken
    Sequence of a copy with no key  Taken and skipped, so tests of that case compare
                                    sequences only for increase
    ==============================  ==================================================
