@@ -698,13 +698,13 @@ reason.
    ==============  ========================================================  ===============
    Test            Checked                                                   Status
    ==============  ========================================================  ===============
-   reset_spacing   Trains of two and of three core resets of 3, 12 or 40     fails (two
-                   cycles, 1, 4, 8, 13 and 40 cycles apart, started at a     short resets
-                   chosen beat of an open host, PTP, real-time or settled    1 cycle apart
-                   frame, with ready always high, random, or held low from   leave a PTP
-                   the first reset: every frame whole or ended by one abort  frame open
-                   beat within 200 cycles of the last reset or stall, no     with no abort
-                   frame started during the resets, a probe frame alone and  beat or count)
+   reset_spacing   Trains of two and of three core resets of 3, 12 or 40     passes
+                   cycles, 1, 4, 8, 13 and 40 cycles apart, started at a
+                   chosen beat of an open host, PTP, real-time or settled
+                   frame, with ready always high, random, or held low from
+                   the first reset: every frame whole or ended by one abort
+                   beat within 200 cycles of the last reset or stall, no
+                   frame started during the resets, a probe frame alone and
                    whole after the block is configured again, and
                    CNT_TX_ABORT read then against the report rule
    nak_order       NAK timers of 12 streams, then the arrival watchdogs of   fails (acks
@@ -756,7 +756,10 @@ cycles after the core side left reset, 0 when one gap is 30 cycles or more
 after both that point and the abort beat, and either value in between.
 ``make test-reset-spacing`` runs the same trains at every spacing from 1 to
 40 cycles, each with resets of 3, 12 and 40 cycles, in the simulator and
-under Verilator, outside CI.
+under Verilator, outside CI. Its 960 trains passed in the simulator in
+350 s at seed 1. Before the abort of a cut frame was kept across a second
+reset, two of them, and one train of ``reset_spacing``, left a PTP frame
+open for about 3,200 cycles after two resets of 3 cycles.
 
 Substitution accuracy
 ---------------------
