@@ -759,7 +759,8 @@ after both that point and the abort beat, and either value in between.
 under Verilator, outside CI. Its 960 trains passed in the simulator in
 350 s at seed 1. Before the abort of a cut frame was kept across a second
 reset, two of them, and one train of ``reset_spacing``, left a PTP frame
-open for about 3,200 cycles after two resets of 3 cycles.
+open for about 3,200 cycles after two resets of 3 cycles in the simulator.
+Under Verilator all 960 passed on that earlier RTL, in 2,400 s.
 
 Substitution accuracy
 ---------------------
