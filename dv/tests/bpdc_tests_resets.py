@@ -236,9 +236,9 @@ class ResetRun:
                 env.check(last <= end, f"{where}: frame of {len(frame)} bytes open at the reset, "
                                        f"cycles {first_cycle} to {last}, ended without an abort "
                                        f"beat after the resets")
-                continue
-            env.check(not starts[0] <= first_cycle <= end + 4,
-                      f"{where}: no frame starts during the resets (frame at {first_cycle})")
+            else:
+                env.check(first_cycle > end + 4,
+                          f"{where}: no frame starts during the resets (frame at {first_cycle})")
             env.check(frame in self.queued or ip_frame_whole(frame),
                       f"{where}: frame of {len(frame)} bytes at cycle {first_cycle} is whole")
         env.expect_eq([frame for _, frame, _ in frames[-1:]], [self.probe],
