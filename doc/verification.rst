@@ -126,8 +126,13 @@ number is decimal. The messages from Python are given below.
    ``APBW addr data [strb]``           APB write, answered by ``APBW``
    ``APBR addr``                       APB read, answered by ``APBR``
    ``RESET core|mac|both cycles``      Assert the reset for that many core cycles
+   ``RESET which cycles beat``         The same once an open transmit frame has
+                                       beat beats taken, answered by ``NOW``
+                                       with the cycle after which it starts
    ``TREADY always|random P|stall N``  Ready always, P percent of MAC cycles, or
                                        low for N MAC cycles and then as before
+   ``TREADY stall N beat``             The stall once an open transmit frame has
+                                       beat beats taken, answered by ``NOW``
    ``DONE pass|fail text``             Print text as the final line and end
    ==================================  ============================================
 
@@ -141,8 +146,9 @@ of their own so that the testbench never blocks on a full pipe.
    Message                             Meaning
    ==================================  ============================================
    ``NOW cycle``                       Answer to ``WAIT``
-   ``TX cycle hex abort``              Transmit frame, core cycle of its first
-                                       beat, abort set by ``tx_tuser_o``
+   ``TX cycle hex abort last``         Transmit frame, core cycles of its first
+                                       and last beats, abort set by
+                                       ``tx_tuser_o``
    ``APBR addr data err cycle``        Read result and the completing cycle
    ``APBW addr err cycle``             Write result and the completing cycle
    ``IRQ level cycle``                 ``irq_o`` changed
@@ -185,7 +191,12 @@ The model covers the parts listed below.
                            period with a rounded-up fraction, off-nominal flag
    Aligner                 Future, past and ring limits, duplicates, late
                            records, close order with the real-time close first
-                           on a tie, draining
+                           on a tie, draining, release of every slot entry at
+                           a stop and an enable refused while the test sees
+                           the release sweep in STATUS
+   Control timers          Due cycles of each stream's acks and NAKs from the
+                           cycles of its accepted packets, by the arming rules
+                           of the receive transport, within one tick
    Substitution            Measured, held, extrapolated and no-data records
                            with their words, in the real-time stream.
                            Interpolated and extrapolated records in the
@@ -679,6 +690,82 @@ the store can be filled within the configuration rules.
 The latency test prints the range of the lead latency of each destination,
 and the line-rate test prints the outputs that it enabled.
 
+The tests below are in the default set and check rules of resets, control
+packet order, the aligner restart and held resends at the ports. They are in
+``dv/tests/bpdc_tests_resets.py``, ``bpdc_tests_naks.py``,
+``bpdc_tests_restart.py`` and ``bpdc_tests_resend.py``. A test that fails
+on the RTL of this release is listed in ``dv/known_issues.txt`` with its
+reason.
+
+.. table:: Port rule tests
+
+   ==============  ========================================================  ===============
+   Test            Checked                                                   Status
+   ==============  ========================================================  ===============
+   reset_spacing   Trains of two and of three core resets of 3, 12 or 40     passes
+                   cycles, 1, 4, 8, 13 and 40 cycles apart, started at a
+                   chosen beat of an open host, PTP, real-time or settled
+                   frame, with ready always high, random, or held low from
+                   the first reset: every frame whole or ended by one abort
+                   beat within 200 cycles of the last reset or stall, no
+                   frame started during the resets, a probe frame alone and
+                   whole after the block is configured again, and
+                   CNT_TX_ABORT read then against the report rule
+   nak_order       NAK timers of 12 streams, then the arrival watchdogs of   fails (acks
+                   12 streams, expire from 1.5 µs before to 6 µs after a     and data
+                   real-time deadline that meets a settled close: every NAK  frames leave
+                   due reaches the wire within the bound below after its     ahead of NAKs
+                   expiry, no ack whose timer expired after a NAK was due    due before
+                   leaves ahead of it, no data frame but a lead starts       them)
+                   between the NAK's sealing and its departure, resent
+                   records in the settled stream as the model predicts
+   align_sweep     Three rounds: records of one lap in 29 of the 32 ring     fails (no
+                   positions of 16 streams, aligner stopped, an enable 30    sweep status,
+                   to 40 cycles later refused with PSLVERR and nothing       enable taken,
+                   changed while STATUS.ALIGN_SWEEP shows the sweep, a new   first lap
+                   slot shape, an enable after the sweep, and the records    dropped on
+                   of the whole first lap sent at once: every record         CNT_AL_FUTURE)
+                   placed, the first slots measured, counters as the model
+   held_resends    The backup's settled stream only at MTU 9000, its center  fails (no read
+                   not acking and losing a quarter of its frames, three      cut, grants
+                   320 µs MAC stalls from beat 100 of a resend while 16      skipped for
+                   closes append: every frame whole or ended by one abort    ring room
+                   beat, every resend equal to its first send, a cut entry   instead)
+                   never sent again, CNT_TT_READ_CUT above zero and at
+                   least the cut frames seen, no grant skipped
+   ==============  ========================================================  ===============
+
+At seed 1 on the shared machine the four tests took 35 s, 26 s, 21 s and
+36 s in the simulator, and ``vl-reset_spacing`` took 120 s under Verilator.
+On the RTL of this release every NAK of ``nak_order`` reached the wire, the
+longest 2,682 core cycles after its expiry (``make top-nak_order``).
+
+The bound used by ``nak_order`` is the worst case of a NAK's wait in that
+test, in which no frame is longer than the largest segment. It adds the
+counted bound of the receive transport (15 + 24 × NUM_STREAMS cycles), one
+frame of the largest segment on the wire, a segment being sealed with its
+tag, the wire guard and both leads of a deadline (a control frame, 480
+cycles and two lead segments), a PTP and a host frame of the largest
+segment on their share, an ack sealed earlier and a NAK due on every stream,
+and 100 cycles for the clock crossing. That gives 5,290 core cycles at 16
+streams and MTU 1500. The test also allows 48 cycles for sealing each
+control packet ahead of the one it follows, because the specification
+gives no figure for it.
+
+The report rule of the abort count decides the value read after a reset
+train. The report of an abort follows each reset by about 12 cycles and is
+withdrawn by a reset that starts before it is taken, and a count taken is
+cleared by a later reset. So the count reads 1 when every gap is at most 6
+cycles after the core side left reset, 0 when one gap is 30 cycles or more
+after both that point and the abort beat, and either value in between.
+``make test-reset-spacing`` runs the same trains at every spacing from 1 to
+40 cycles, each with resets of 3, 12 and 40 cycles, in the simulator and
+under Verilator, outside CI. Its 960 trains passed in the simulator in
+350 s at seed 1. Before the abort of a cut frame was kept across a second
+reset, two of them, and one train of ``reset_spacing``, left a PTP frame
+open for about 3,200 cycles after two resets of 3 cycles in the simulator.
+Under Verilator all 960 passed on that earlier RTL, in 2,400 s.
+
 Substitution accuracy
 ---------------------
 
@@ -1020,6 +1107,9 @@ its log and capture under ``$(BUILD)/top`` and ends with the line
    ``coverage``             ``coverage-top`` and ``coverage-units``, then the
                             check of the targets
    ``vl-NAME``              One test under Verilator
+   ``test-reset-spacing``   ``reset_spacing_full``, the core reset trains at every
+                            spacing from 1 to 40 cycles and three reset lengths,
+                            in the simulator and under Verilator
    ``vlunit-UNIT``          One unit testbench under Verilator
    =======================  ======================================================
 

@@ -49,6 +49,7 @@ class Bridge:
         self.rx_ends = []
         self.rx_waiters = {}
         self.tx = []
+        self.tx_last = []
         self.irq = []
         self.pps = []
         self.tx_listeners = []
@@ -77,6 +78,7 @@ class Bridge:
                 item = (int(parts[1]), frame, int(parts[3]))
                 self.cycle = max(self.cycle, item[0])
                 self.tx.append(item)
+                self.tx_last.append(int(parts[4]) if len(parts) > 4 else item[0])
                 for listener in list(self.tx_listeners):
                     listener(*item)
             elif parts[0] == "IRQ":
@@ -129,6 +131,13 @@ class Bridge:
     def reset(self, which, cycles):
         self._send(f"RESET {which} {int(cycles)}")
 
+    def reset_at_beat(self, which, cycles, beat):
+        """Assert a reset once an open transmit frame has beat beats taken.
+        Returns the cycle after which the reset starts, on the next edge."""
+        self._send(f"RESET {which} {int(cycles)} {int(beat)}")
+        self.cycle = int(self._expect("NOW")[1])
+        return self.cycle
+
     def pps_in(self, cycles):
         """Raise pps_i for the given core cycles. Returns the first cycle in
         which it is high, counted as the PHC model counts."""
@@ -138,6 +147,13 @@ class Bridge:
 
     def tready(self, mode, value=0):
         self._send(f"TREADY {mode} {int(value)}" if mode != "always" else "TREADY always")
+
+    def stall_at_beat(self, cycles, beat):
+        """Hold tx_tready low for cycles MAC cycles once an open transmit
+        frame has beat beats taken. Returns the cycle of the start."""
+        self._send(f"TREADY stall {int(cycles)} {int(beat)}")
+        self.cycle = int(self._expect("NOW")[1])
+        return self.cycle
 
     def done(self, passed, text):
         self._send(f"DONE {'pass' if passed else 'fail'} {text}")

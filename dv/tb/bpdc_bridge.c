@@ -12,18 +12,25 @@
  *   APBW addr data [strb]         APB write (hex), strobes 0xf unless given,
  *                                 answered by APBW
  *   APBR addr                     APB read (hex), answered by APBR
- *   RESET core|mac|both cycles    assert the reset for that many core cycles,
- *                                 beside the commands that follow
- *   TREADY always|random P|stall N
+ *   RESET core|mac|both cycles [beat]
+ *                                 assert the reset for that many core cycles,
+ *                                 beside the commands that follow; with beat,
+ *                                 once an open transmit frame has that many
+ *                                 beats taken, answered by NOW
+ *   TREADY always|random P|stall N [beat]
  *                                 transmit ready pattern (P percent high, or
- *                                 low for N MAC cycles, then back as before)
+ *                                 low for N MAC cycles, then back as before);
+ *                                 a stall with beat starts once an open
+ *                                 transmit frame has that many beats taken,
+ *                                 answered by NOW
  *   PPSIN n                       raise pps_i at the next core edge for n
  *                                 cycles, answered by NOW with that edge
  *   DONE pass|fail text           end of test, text is the final line
  *
  *   To Python                     Meaning
  *   NOW cycle                     answer to WAIT
- *   TX cycle hex abort            transmit frame, cycle of its first beat
+ *   TX cycle hex abort last       transmit frame, cycles of its first and
+ *                                 last beats
  *   APBR addr data err cycle      read result (hex address and data), cycle
  *                                 in which the access completed
  *   APBW addr err cycle           write result (hex address)
@@ -244,14 +251,16 @@ int bpdc_bridge_next(long long *arg0, long long *arg1, long long *arg2) {
 
   if (!strcmp(word, "RESET")) {
     char which[16] = "";
-    sscanf(rest, "%15s %lld", which, arg1);
+    *arg2 = -1;
+    sscanf(rest, "%15s %lld %lld", which, arg1, arg2);
     *arg0 = !strcmp(which, "core") ? 1 : !strcmp(which, "mac") ? 2 : 3;
     return CMD_RESET;
   }
 
   if (!strcmp(word, "TREADY")) {
     char mode[16] = "";
-    sscanf(rest, "%15s %lld", mode, arg1);
+    *arg2 = -1;
+    sscanf(rest, "%15s %lld %lld", mode, arg1, arg2);
     *arg0 = !strcmp(mode, "random") ? 1 : !strcmp(mode, "stall") ? 2 : 0;
     return CMD_TREADY;
   }
@@ -288,7 +297,8 @@ void bpdc_bridge_tx_byte(int value) {
   if (tx_length < FRAME_MAX) tx_frame[tx_length++] = (uint8_t)value;
 }
 
-void bpdc_bridge_tx_end(long long cycle, long long time_ps, int aborted) {
+void bpdc_bridge_tx_end(long long cycle, long long time_ps, int aborted,
+                        long long last_cycle) {
   static const char digits[] = "0123456789abcdef";
   char head[64];
   int i;
@@ -305,7 +315,7 @@ void bpdc_bridge_tx_end(long long cycle, long long time_ps, int aborted) {
     snprintf(head, sizeof head, "TX %lld ", cycle);
     fputs(head, to_peer);
     fputs(tx_length ? tx_hex : "-", to_peer);
-    fprintf(to_peer, " %d\n", aborted);
+    fprintf(to_peer, " %d %lld\n", aborted, last_cycle);
     fflush(to_peer);
   }
   tx_length = 0;
