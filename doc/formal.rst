@@ -583,6 +583,12 @@ the proof inductive. The rows proved this way are listed below.
      - Depth
      - Run time
      - Make target
+   * - 23
+     - Every register of the MAC transmit side equal, but for the frame end
+       flag, which may differ only while the end beat register holds zero
+     - k-induction, 2
+     - 1 s
+     - ``mutant-equiv-23``
    * - 31
      - Every register of the GHASH engine and its multiplier equal, but for
        the flush flag, which may differ only while no packet is open

@@ -41,7 +41,7 @@ The table lists every drawn mutant and its last result.
    20, "time", "rtl/time/bpdc_time_phc.sv:232", "carry_up_q <= 1'b0;", "carry_up_q <= 1'b1;", "test-time", "killed"
    21, "rx_parser", "rtl/rx_parser/bpdc_rx_csum.sv:110", "udp_acc_a_q <= (pair_first_q ? '0 : udp_acc_a_q) + AccW'(udp_pair_a_q);", "udp_acc_a_q <= (pair_first_q ? '0 : udp_acc_a_q) - AccW'(udp_pair_a_q);", "test-rx_parser", "killed"
    22, "aligner", "rtl/aligner/bpdc_aligner_horizon.sv:83", "p1_high_gt_q <= phc_i.sec[SecW-1:32] > in_sec_i[SecW-1:32];", "p1_high_gt_q <= phc_i.sec[SecW-1:32] >= in_sec_i[SecW-1:32];", "test-aligner", "killed"
-   23, "tx_path", "rtl/tx_path/bpdc_tx_mac_side.sv:224", "frame_end_q <= 1'b0;", "frame_end_q <= 1'b1;", "test-tx_path", "waived: frame_end_q differs only in the first cycle after reset, when end_beat_q is 0, so no stamp can be valid. The equivalence checker starts both copies from any state rather than from reset, so no proof was run"
+   23, "tx_path", "rtl/tx_path/bpdc_tx_mac_side.sv:238", "frame_end_q <= 1'b0;", "frame_end_q <= 1'b1;", "test-tx_path", "equivalent: sequential proof mutant-equiv-23 (dv/formal/eqy/bpdc_mutant_23.sby), k-induction from one reset on a miter of the original and the mutated copy. The flag's reset value shows only while the end beat register holds zero, where no stamp is valid, and is overwritten at the next edge"
    24, "ctrl", "rtl/ctrl/bpdc_ctrl_host_rx.sv:138", "ptp: in_beat_q.sop ? (in_beat_q.hclass == HCLASS_PTP) : ptp_q,", "ptp: in_beat_q.sop ? (in_beat_q.hclass != HCLASS_PTP) : ptp_q,", "test-ctrl", "killed"
    25, "rx_transport", "rtl/rx_transport/bpdc_rxt_rules.sv:64", "assign behind_in  = behind_i < 32'(WINDOW);", "assign behind_in  = behind_i <= 32'(WINDOW);", "test-rx_transport", "killed"
    26, "rx_parser", "rtl/rx_parser/bpdc_rx_header.sv:378", "&& ((payload_len[2:0] != '0) || (payload_len < 16'(MinTransportPayload))));", "|| ((payload_len[2:0] != '0) || (payload_len < 16'(MinTransportPayload))));", "test-rx_parser", "killed"

@@ -37,7 +37,7 @@ $(addprefix eqy-,$(EQY_PROOFS)): eqy-%:
 # reached. The mutated module is renamed with a _mutant suffix, and a miter
 # runs both copies from one reset on the same inputs. The proof is by
 # k-induction with the state relation of the miter as an asserted property.
-MUTANT_EQUIV_ROWS := 31
+MUTANT_EQUIV_ROWS := 23 31
 MUTANT_EQUIV_OUT   = $(BUILD)/mutant-equiv
 SBY               ?= sby
 
