@@ -60,7 +60,7 @@ The table lists every drawn mutant and its last result.
    39, "subst", "rtl/subst/bpdc_subst.sv:484", "drain_q <= drain_q - DrainW'(1);", "drain_q <= drain_q + DrainW'(1);", "test-subst", "killed"
    40, "subst", "rtl/subst/bpdc_subst_angle.sv:88", "assign span = SpanW'(ns_d1_q) + second_ns;", "assign span = SpanW'(ns_d1_q) - second_ns;", "test-subst", "killed"
    41, "tx_transport", "rtl/tx_transport/bpdc_tx_retx_timer.sv:52", "assign exp_take = exp_i && !(arm_pend_q && !arm_cancel_q);", "assign exp_take = exp_i || !(arm_pend_q && !arm_cancel_q);", "test-tx_transport", "killed"
-   42, "tx_transport", "rtl/tx_transport/bpdc_tx_retx_walk.sv:146", "if (base_pipe_q[READ_LATENCY-1] && !base_walk_q[READ_LATENCY-1] && !(alloc_i && empty)) begin", "if (base_pipe_q[READ_LATENCY-1] && base_walk_q[READ_LATENCY-1] && !(alloc_i && empty)) begin", "test-tx_transport", "survived"
+   42, "tx_transport", "rtl/tx_transport/bpdc_tx_retx_walk.sv:146", "if (base_pipe_q[READ_LATENCY-1] && !base_walk_q[READ_LATENCY-1] && !(alloc_i && empty)) begin", "if (base_pipe_q[READ_LATENCY-1] && base_walk_q[READ_LATENCY-1] && !(alloc_i && empty)) begin", "test-tx_transport", "killed"
    43, "tx_transport", "rtl/tx_transport/bpdc_tx_retx_search.sv:71", "group_hit[Groups] = |(resend_q[tail_group*GroupBits+:GroupBits] & ~tail_high_mask);", "group_hit[Groups] = |(resend_q[tail_group*GroupBits+:GroupBits] | ~tail_high_mask);", "test-tx_transport", "killed"
    44, "tx_transport", "rtl/tx_transport/bpdc_tx_retx.sv:397", "assign take      = take_rs || take_fs;", "assign take      = take_rs && take_fs;", "test-tx_transport", "killed"
    45, "tx_path", "rtl/tx_path/bpdc_tx_framer.sv:554", "assign idle_o         = (state_q == FR_IDLE);", "assign idle_o         = (state_q != FR_IDLE);", "test-tx_path", "killed"

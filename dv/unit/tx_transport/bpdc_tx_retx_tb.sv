@@ -251,6 +251,63 @@ module bpdc_tx_retx_tb
     check(!u_dut.live_q[0], "old-epoch entry freed by its own ack");
   endtask
 
+  // Entry 0 is filled with two epoch writes, the second lead cycles before
+  // the commit, so the walk forces entry 0 out near the end of its fill or
+  // while its header words flush. The walk's next read is of the head slot,
+  // which holds a stale or unwritten first ring word. Entry 0 holds two of
+  // the 2,048 ring words, so room must be known and high from the second
+  // cycle after the commit, busy or not. The entry must be freed by one
+  // abandon, and the emptied buffer must offer room again.
+  task automatic case_abandon_flushing(input int lead);
+    int abandons;
+    bit room_known;
+    int room_low;
+    int waited;
+
+    epoch = 32'd5;
+    while (!(room && !busy)) tick();
+    alloc = 1'b1;
+    tick();
+    alloc = 1'b0;
+
+    abandons   = 0;
+    room_known = 1'b1;
+    room_low   = 0;
+    for (int w = 0; w < int'(OldBytes) / 8; w++) begin
+      app_valid = 1'b1;
+      app_word  = 11'(w);
+      epoch_wr  = (w == 0) || (w == int'(OldBytes) / 8 - lead);
+      if (epoch_wr) epoch = epoch + 32'd1;
+      tick();
+      if (abandon) abandons++;
+      if ($isunknown(room)) room_known = 1'b0;
+    end
+    app_valid  = 1'b0;
+    epoch_wr   = 1'b0;
+    done_valid = 1'b1;
+    done_bytes = OldBytes;
+    tick();
+    done_valid = 1'b0;
+
+    waited = 0;
+    while (waited < 60) begin
+      if (abandon) abandons++;
+      if ($isunknown(room)) room_known = 1'b0;
+      if (waited >= 1 && room !== 1'b1) room_low++;
+      tick();
+      waited++;
+    end
+    while (busy && waited < 2000) begin
+      tick();
+      waited++;
+    end
+
+    check(room_known, $sformatf("room known with the second epoch write %0d cycles ahead", lead));
+    check(room_low == 0, $sformatf("room high after the commit (%0d cycles low)", room_low));
+    check(abandons == 1 && !u_dut.live_q[0], $sformatf("entry 0 abandoned once (%0d)", abandons));
+    check(!busy && room && (u_dut.head_q == u_dut.tail_q), "buffer empty with room");
+  endtask
+
   // ===========================================================================
   // Run
   // ===========================================================================
@@ -274,6 +331,10 @@ module bpdc_tx_retx_tb
     case_freed_resend();
     reset_unit();
     case_epoch_ack();
+    for (int lead = 1; lead <= 6; lead++) begin
+      reset_unit();
+      case_abandon_flushing(lead);
+    end
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin

@@ -26,7 +26,8 @@ UNIT_TESTS += test-tx_transport
 # The second run starts the transport's registers random, the next two take
 # the smallest window and a two-cycle RAM read, the next the four-cycle read
 # of the default build. The last runs one buffer alone with its bound checks,
-# for freed entries and acks across an epoch write.
+# for freed entries, acks across an epoch write and an entry forced out while
+# its header words flush.
 .PHONY: test-tx_transport
 test-tx_transport:
 	mkdir -p $(TX_TRANSPORT_OUT)
