@@ -62,9 +62,9 @@ $(addprefix mutant-equiv-,$(MUTANT_EQUIV_ROWS)): mutant-equiv-%:
 # Netlist of a mutated copy against the RTL
 # -----------------------------------------------------------------------------
 
-# The surviving rows, each synthesized from its mutated copy and compared with
-# the original RTL from one reset. Not part of CI: none of them is decided
-# within its budget, which the row's entry in the known issues records.
+# Rows 31 and 42, each synthesized from its mutated copy and compared with the
+# original RTL from one reset. Not part of CI: row 31 is not decided within
+# its budget, and row 42 differs there because the buffer's inputs are free.
 MUTANT_NETLIST_ROWS    := 31 42
 MUTANT_NETLIST_BUDGET  ?= 900
 MUTANT_NETLIST_OUT      = $(BUILD)/mutant-netlist
