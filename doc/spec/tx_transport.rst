@@ -637,3 +637,11 @@ from a random register state (``make test-tx_transport``).
    gather register              register leaves no write pending, and the next
                                 frames are sent byte for byte
    ===========================  ===================================================
+
+A second testbench drives one retransmit buffer alone, at a RAM read latency
+of 1 and 2. A resend offer of a reused slot must carry the new entry's
+length, and an ack of the new epoch must leave an old-epoch entry live while
+an ack of its own epoch frees it. An entry that two epoch writes force out
+while its held header words are written must be abandoned once, and room
+must stay high from the second cycle after its commit, while busy is still
+high.

@@ -15,6 +15,7 @@ module bpdc_tx_retx_tb
   localparam int unsigned WatchdogCycles = 200_000;
   localparam logic [13:0] OldBytes = 14'd64;
   localparam logic [13:0] NewBytes = 14'd72;
+  localparam logic [13:0] FlushBytes = 14'd128;
 
   // ===========================================================================
   // Clock, reset and the unit
@@ -253,8 +254,9 @@ module bpdc_tx_retx_tb
 
   // Entry 0 is filled with two epoch writes, the second lead cycles before
   // the commit, so the walk forces entry 0 out near the end of its fill or
-  // while its header words flush. The walk's next read is of the head slot,
-  // which holds a stale or unwritten first ring word. Entry 0 holds two of
+  // while its header words flush. The walk's next read is of slot 1, which
+  // still holds the first ring word of an entry 1 from before the reset, set
+  // up by the caller to equal the ring head after entry 0. Entry 0 holds 4 of
   // the 2,048 ring words, so room must be known and high from the second
   // cycle after the commit, busy or not. The entry must be freed by one
   // abandon, and the emptied buffer must offer room again.
@@ -273,10 +275,10 @@ module bpdc_tx_retx_tb
     abandons   = 0;
     room_known = 1'b1;
     room_low   = 0;
-    for (int w = 0; w < int'(OldBytes) / 8; w++) begin
+    for (int w = 0; w < int'(FlushBytes) / 8; w++) begin
       app_valid = 1'b1;
       app_word  = 11'(w);
-      epoch_wr  = (w == 0) || (w == int'(OldBytes) / 8 - lead);
+      epoch_wr  = (w == 0) || (w == int'(FlushBytes) / 8 - lead);
       if (epoch_wr) epoch = epoch + 32'd1;
       tick();
       if (abandon) abandons++;
@@ -285,7 +287,7 @@ module bpdc_tx_retx_tb
     app_valid  = 1'b0;
     epoch_wr   = 1'b0;
     done_valid = 1'b1;
-    done_bytes = OldBytes;
+    done_bytes = FlushBytes;
     tick();
     done_valid = 1'b0;
 
@@ -331,7 +333,11 @@ module bpdc_tx_retx_tb
     case_freed_resend();
     reset_unit();
     case_epoch_ack();
-    for (int lead = 1; lead <= 6; lead++) begin
+    // Entry 1's first ring word stays in slot 1 across the resets below
+    reset_unit();
+    add_entry(FlushBytes);
+    add_entry(FlushBytes);
+    for (int lead = 1; lead <= 8; lead++) begin
       reset_unit();
       case_abandon_flushing(lead);
     end

@@ -19,15 +19,16 @@ TX_RETX_SRCS      := +incdir+rtl/common rtl/pkg/bpdc_pkg.sv \
                      $(TX_RETX_PARTS) \
                      rtl/tx_transport/bpdc_tx_retx.sv dv/formal/sby/bpdc_tx_retx_sva.sv \
                      $(TX_TRANSPORT_DIR)/bpdc_tx_retx_tb.sv
-TX_TRANSPORT_LOGS := sim.log sim_rand.log sim_w8.log sim_lat2.log sim_lat4.log sim_retx.log
+TX_TRANSPORT_LOGS := sim.log sim_rand.log sim_w8.log sim_lat2.log sim_lat4.log sim_retx.log \
+                     sim_retx_lat2.log
 
 UNIT_TESTS += test-tx_transport
 
 # The second run starts the transport's registers random, the next two take
 # the smallest window and a two-cycle RAM read, the next the four-cycle read
-# of the default build. The last runs one buffer alone with its bound checks,
-# for freed entries, acks across an epoch write and an entry forced out while
-# its header words flush.
+# of the default build. The last two run one buffer alone with its bound
+# checks, for freed entries, acks across an epoch write and an entry forced
+# out while its header words flush, with a one-cycle and a two-cycle read.
 .PHONY: test-tx_transport
 test-tx_transport:
 	mkdir -p $(TX_TRANSPORT_OUT)
@@ -44,6 +45,8 @@ test-tx_transport:
 	grep -E '^[0-9]+ passed' $(TX_TRANSPORT_OUT)/sim_lat4.log || echo 'no result'; \
 	$(call sim_run,$(TX_RETX_SRCS),bpdc_tx_retx_tb,9) > $(TX_TRANSPORT_OUT)/sim_retx.log 2>&1 || status=1; \
 	grep -E '^[0-9]+ passed' $(TX_TRANSPORT_OUT)/sim_retx.log || echo 'no result'; \
+	$(call sim_run,$(TX_RETX_SRCS) -GREAD_LATENCY=2,bpdc_tx_retx_tb,11) > $(TX_TRANSPORT_OUT)/sim_retx_lat2.log 2>&1 || status=1; \
+	grep -E '^[0-9]+ passed' $(TX_TRANSPORT_OUT)/sim_retx_lat2.log || echo 'no result'; \
 	mkdir -p $(RESULTS); \
 	cd $(TX_TRANSPORT_OUT) && awk '/^[0-9]+ passed, [0-9]+ failed/ { p += $$1; f += $$3; n++ } \
 	  END { if (n != $(words $(TX_TRANSPORT_LOGS))) f += $(words $(TX_TRANSPORT_LOGS)) - n; printf "%d passed, %d failed\n", p, f }' \
