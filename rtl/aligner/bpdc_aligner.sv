@@ -65,8 +65,9 @@ module bpdc_aligner
 
   // The PHC and the slot settings come from registers across the die. They
   // are registered once more here so that the horizon subtraction and the
-  // slot mapper start from a flop. A settings change reaches the mapper a
-  // cycle later, which its own change detection absorbs.
+  // slot mapper start from a flop. The timer wheel registers the slot
+  // settings the same way, so both slot mappers see a change in the same
+  // cycle, become ready together and start from the same PHC sample.
   bpdc_phc_t                 phc_q;
   bpdc_cfg_slot_t            cfg_slot_q;
   logic           [MtuW-1:0] mtu_q;

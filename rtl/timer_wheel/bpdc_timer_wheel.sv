@@ -43,6 +43,22 @@ module bpdc_timer_wheel
   /* verilator lint_on UNUSEDPARAM */
 
   // ===========================================================================
+  // Slot registers
+  // ===========================================================================
+
+  // The slot registers are taken through one register, as in the aligner,
+  // so that both slot mappers see a write in the same cycle and become ready
+  // together. An enable then starts both units from the same PHC sample.
+  // Only the slot-shaping fields and the two offsets are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  bpdc_cfg_slot_t cfg_slot_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk_i) begin
+    cfg_slot_q <= cfg_slot_i;
+  end
+
+  // ===========================================================================
   // Enable
   // ===========================================================================
 
@@ -128,8 +144,8 @@ module bpdc_timer_wheel
   logic                       close_pending_q;
   logic                       close_settled_q;
 
-  assign back_offset = (search_q == SEARCH_ST_JUMP) ? cfg_slot_i.horizon_ns
-                                                    : cfg_slot_i.deadline_ns;
+  assign back_offset = (search_q == SEARCH_ST_JUMP) ? cfg_slot_q.horizon_ns
+                                                    : cfg_slot_q.deadline_ns;
 
   logic    req_go;
   search_e req_kind;
@@ -178,7 +194,7 @@ module bpdc_timer_wheel
   bpdc_slot_back u_back (
       .clk_i      (clk_i),
       .rst_n_i    (rst_n_i),
-      .cfg_slot_i (cfg_slot_i),
+      .cfg_slot_i (cfg_slot_q),
       .start_i    (back_start),
       .phc_i      (phc_i),
       .offset_ns_i(back_offset),
@@ -198,7 +214,7 @@ module bpdc_timer_wheel
   ) u_map (
       .clk_i        (clk_i),
       .rst_n_i      (rst_n_i),
-      .cfg_slot_i   (cfg_slot_i),
+      .cfg_slot_i   (cfg_slot_q),
       .cfg_ready_o  (map_ready),
       .in_valid_i   (back_done && enabled),
       .in_sec_i     (back_time.sec),
@@ -278,8 +294,8 @@ module bpdc_timer_wheel
   bpdc_close_track u_track_rt (
       .clk_i         (clk_i),
       .rst_n_i       (rst_n_i),
-      .cfg_slot_i    (cfg_slot_i),
-      .offset_ns_i   (cfg_slot_i.deadline_ns),
+      .cfg_slot_i    (cfg_slot_q),
+      .offset_ns_i   (cfg_slot_q.deadline_ns),
       .phc_i         (phc_i),
       .clear_i       (!enabled),
       .load_i        (rt_load),
@@ -299,8 +315,8 @@ module bpdc_timer_wheel
   bpdc_close_track u_track_st (
       .clk_i         (clk_i),
       .rst_n_i       (rst_n_i),
-      .cfg_slot_i    (cfg_slot_i),
-      .offset_ns_i   (cfg_slot_i.horizon_ns),
+      .cfg_slot_i    (cfg_slot_q),
+      .offset_ns_i   (cfg_slot_q.horizon_ns),
       .phc_i         (phc_i),
       .clear_i       (!enabled),
       .load_i        (st_load),

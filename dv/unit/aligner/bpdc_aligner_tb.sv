@@ -365,9 +365,9 @@ module bpdc_aligner_tb;
     bit              clean;
   } done_t;
 
-  want_job_t       want_jobs     [2] [$];
+  want_job_t       want_jobs     [2]                [$];
   done_t           dones         [$];
-  bpdc_close_t     closes_in     [2] [$];
+  bpdc_close_t     closes_in     [2]                [$];
   longint unsigned job_slot      [2];
   int unsigned     st_frame_jobs;
   int unsigned     st_frame_size;
@@ -379,6 +379,8 @@ module bpdc_aligner_tb;
   int unsigned     rt_closes;
   int unsigned     st_closes;
   int unsigned     rt_skips;
+  longint unsigned rt_walked     [$];
+  int unsigned     rt_frame_jobs [longint unsigned];
   bit              anc_busy;
 
   always @(posedge clk) begin
@@ -482,6 +484,7 @@ module bpdc_aligner_tb;
       if (job.last) begin
         check(frame_jobs[k] == frame_size[k], $sformatf(
               "frame of %0d jobs carried frame records %0d", frame_jobs[k], frame_size[k]));
+        if (!job.settled) rt_frame_jobs[job_slot[0]] = frame_jobs[0];
       end
       if (job.present) check(refs[job.index] > 0, "job names a freed record");
       if (job.anchor_valid)
@@ -540,6 +543,11 @@ module bpdc_aligner_tb;
     longint unsigned t;
     t = longint'(phc.sec[SecW-1:32]) << 32 | longint'(s.sec);
     return slot_of(t * Billion + longint'(s.ns));
+  endfunction
+
+  // Slot of the first real-time close counted after the first count of them
+  function automatic longint unsigned first_rt_after(input int unsigned count);
+    return (rt_walked.size() > count) ? rt_walked[count] : 0;
   endfunction
 
   task automatic release_position(input int unsigned p);
@@ -623,6 +631,7 @@ module bpdc_aligner_tb;
       want_cnt[CNT_AL_ST_CLOSE]++;
     end else begin
       rt_closes++;
+      rt_walked.push_back(n);
       want_cnt[CNT_AL_RT_CLOSE]++;
     end
     if (skip) begin
@@ -842,16 +851,16 @@ module bpdc_aligner_tb;
 
   // Start half-way between two real-time deadlines, so that the model's
   // first slot cannot differ from the one the units find
-  task automatic start_alignment();
+  task automatic start_alignment(input longint unsigned deadline = Deadline);
     longint unsigned first;
-    while ((phc_now().ns + Period - Deadline) % Period < Period / 2 - 500
-           || (phc_now().ns + Period - Deadline) % Period > Period / 2 + 500)
+    while ((phc_now().ns + Period - deadline) % Period < Period / 2 - 500
+           || (phc_now().ns + Period - deadline) % Period > Period / 2 + 500)
       @(posedge clk);
     @(negedge clk);
     cfg_glb.align_en = 1'b1;
     @(posedge clk);
-    first = slot_of(phc_now().ns - Deadline);
-    if (slot_time(first).ns + Deadline <= phc_now().ns) first++;
+    first = slot_of(phc_now().ns - deadline);
+    if (slot_time(first).ns + deadline <= phc_now().ns) first++;
     ring_start(first);
     run_cycles(200);
   endtask
@@ -944,6 +953,9 @@ module bpdc_aligner_tb;
     for (int i = 0; i < 100_000 && sweep !== 1'b0; i++) @(posedge clk);
     check(sweep === 1'b0, "sweep never ended");
     run_cycles(20);
+
+    // The sweep has released every ring entry
+    entries.delete();
   endtask
 
   // Glitch the reciprocal so that both slot mappers derive again, and
@@ -961,56 +973,114 @@ module bpdc_aligner_tb;
     end
   endtask
 
-  // The aligner takes the slot registers a cycle after the timer wheel, so
-  // an enable while both mappers derive starts it a cycle later. With a
-  // real-time deadline inside that cycle, the wheel's first real-time close
-  // is one slot before the aligner's ring, and its walk is skipped.
+  // Enable while both slot mappers derive, with a real-time deadline in the
+  // cycle after the start sample. The first slot whose deadline is ahead of
+  // the sample must be closed, walked and sent, not skipped.
   task automatic late_start();
     int unsigned     settle;
     int unsigned     unused;
     int unsigned     skips;
+    int unsigned     closes;
+    int unsigned     sent;
+    int unsigned     want;
     longint unsigned n;
     longint unsigned first;
     tb_time_t        deadline;
-    tb_time_t        wheel_phc;
-    tb_time_t        aligner_phc;
+    tb_time_t        start_phc;
+    tb_time_t        next_phc;
     tb_time_t        at;
 
     stop_and_sweep();
     glitch_recip(1'b0, settle);
     run_cycles(100);
 
-    // Glitch so that the wheel samples the PHC just before a deadline and
-    // the aligner the cycle after it. At a posedge, now holds the PHC of the
-    // next negedge, where the glitch starts.
+    // Glitch so that the start search samples the PHC just before a
+    // deadline. At a posedge, now holds the PHC of the next negedge, where
+    // the glitch starts.
     at = phc_now();
     n = slot_of(at.ns) + 1;
     deadline = '{slot_time(n).ns + Deadline, slot_time(n).frac};
     while (1) begin
       @(posedge clk);
-      wheel_phc   = phc_after(now, settle);
-      aligner_phc = phc_after(now, settle + 1);
-      if (time_ge(aligner_phc, deadline)) begin
-        if (!time_ge(wheel_phc, deadline)) break;
+      start_phc = phc_after(now, settle);
+      next_phc  = phc_after(now, settle + 1);
+      if (time_ge(next_phc, deadline)) begin
+        if (!time_ge(start_phc, deadline)) break;
         n++;
         deadline = '{slot_time(n).ns + Deadline, slot_time(n).frac};
       end
     end
-    skips = rt_skips;
+    skips  = rt_skips;
+    closes = rt_closes;
     glitch_recip(1'b1, unused);
     check(unused == settle, $sformatf("mappers settled after %0d cycles, before %0d", unused, settle
           ));
 
-    // The aligner starts from the PHC of the next cycle
-    first = slot_of(aligner_phc.ns - Deadline);
-    if (time_ge(aligner_phc, '{slot_time(first).ns + Deadline, slot_time(first).frac})) first++;
-    check(first == n + 1, $sformatf("aligner start slot %0d, want %0d", first, n + 1));
+    first = slot_of(start_phc.ns - Deadline);
+    if (time_ge(start_phc, '{slot_time(first).ns + Deadline, slot_time(first).frac})) first++;
+    check(first == n, $sformatf("start slot %0d, want %0d", first, n));
     ring_start(first);
     @(negedge clk);
     gate = 1'b1;
-    run_cycles(200);
+
+    // The first real-time close is walked and its frame sent
+    for (int i = 0; i < 4 * Period && !rt_frame_jobs.exists(n); i++) @(posedge clk);
+    check(rt_closes > closes, "no real-time close after the enable");
+    check(rt_skips == skips, $sformatf(
+          "%0d real-time closes skipped after the enable", rt_skips - skips));
+    check(first_rt_after(closes) == n, $sformatf(
+          "first real-time close after the enable for slot %0d, want %0d", first_rt_after(closes), n
+          ));
+    sent = rt_frame_jobs.exists(n) ? rt_frame_jobs[n] : 0;
+    want = $countones(stream_en);
+    check(sent == want, $sformatf(
+          "real-time frame of slot %0d has %0d jobs, want %0d", n, sent, want));
+
+    // Jobs the model still waits for would hold every later step
+    if (!rt_frame_jobs.exists(n)) begin
+      $display("%0d passed, %0d failed", passed, failed);
+      $fatal(1, "late start");
+    end
     traffic(6, 70);
-    check(rt_skips > skips, "no real-time close skipped after the late start");
+  endtask
+
+  // A settled horizon below the real-time deadline, which the slot registers
+  // accept. Each slot's settled close comes first and retags its position,
+  // so its real-time close is counted and skipped. The deadline is placed
+  // well past the horizon, so that each settled walk ends before its
+  // real-time close arrives.
+  task automatic settled_first();
+    int unsigned     skips;
+    int unsigned     closes;
+    longint unsigned deadline;
+
+    stop_and_sweep();
+    deadline             = Period / 4 + 12_000;
+    cfg_slot.horizon_ns  = NsW'(Period / 4);
+    cfg_slot.deadline_ns = NsW'(deadline);
+    run_cycles(100);
+    skips = rt_skips;
+    closes = st_closes;
+    // A restart with other offsets may close slots again that closed
+    // before the stop
+    last_close = '{0, 0};
+    start_alignment(deadline);
+    @(negedge clk);
+    gate = 1'b1;
+    while (st_closes < closes + 3) @(posedge clk);
+    @(negedge clk);
+    gate = 1'b0;
+    wait_walks();
+    check(rt_skips > skips, "no real-time close skipped with the horizon below the deadline");
+
+    stop_and_sweep();
+    cfg_slot.horizon_ns  = NsW'(Horizon);
+    cfg_slot.deadline_ns = NsW'(Deadline);
+    run_cycles(100);
+    last_close = '{0, 0};
+    start_alignment();
+    @(negedge clk);
+    gate = 1'b1;
   endtask
 
   // Records of every model entry's hold count, anchors included
@@ -1252,6 +1322,10 @@ module bpdc_aligner_tb;
 
     // Enable while the slot mappers derive, one cycle before a deadline
     late_start();
+    traffic(10, 60);
+
+    // Horizon below the deadline: no real-time frame
+    settled_first();
     traffic(10, 60);
 
     // Reset in mid-traffic, then start again

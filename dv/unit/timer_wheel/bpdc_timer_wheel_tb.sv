@@ -335,6 +335,9 @@ module bpdc_timer_wheel_tb;
     int unsigned start_st;
     enable(1'b0);
     started = '{0, 0};
+    // The register file takes slot writes only once alignment is off
+    run_cycles(2);
+    @(negedge clk);
     set_slots(base, r, deadline, horizon);
     run_cycles(80);
     exact_timing = 1'b1;
