@@ -314,6 +314,11 @@ tests, and each is fixed in the design or listed in the known issues.
      - Either reset cleared the live flags of both sides of a clock-crossing FIFO at once, so the peer-reset, full and empty flags of the other side changed between that side's clock edges. A reset asserting in the setup time of the other side's edge could leave some of its registers seeing the reset and some not, so a transmit frame could close without its abort beat or a FIFO word be half taken
      - A reset acts at once only on its own side, and the other side learns of it through synchronized up and down flags. A side comes up only after the other side has shown that it saw the reset, and the pointers cross one flop behind the flags. The core side answers an abort report only while the FIFO shows the MAC side running, since the MAC side now withdraws a report a few cycles after a core reset
      - test-common (resets at offsets across the other clock's cycle, in both orders, from one own edge up, under traffic, with a synchronizer model that resolves setup-window samples at random, from a random register state), test-tx_path, top-reset_core, top-reset_mac. The handshake model (model-fifo_reset) still finds a sequence with a stale down flag, listed in the known issues
+   * - LR-29
+     - high
+     - An enable while both slot mappers derived after a slot-register write started the aligner a cycle after the timer wheel, because only the aligner took the slot registers through an input register. With a real-time deadline in that cycle, the wheel's first real-time close named a slot that the aligner's ring did not hold, and the aligner skipped it, so no frame was sent for that slot
+     - The timer wheel takes the slot registers through the same input register, so both mappers are ready in the same cycle and both units start from the PHC of that cycle
+     - test-aligner (enable while the mappers derive with a real-time deadline in the cycle after the start sample, first slot walked with a job for every enabled stream), test-timer_wheel
 
 Release review
 ==============

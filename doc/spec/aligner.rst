@@ -103,13 +103,12 @@ reset.
 
 When alignment starts, the aligner and the timer wheel both take the first
 slot whose real-time deadline is still ahead of the PHC, n0. The tags are
-set to the 32 slots from n0. The aligner reads the slot registers a cycle after
-the timer wheel, so an enable while both slot mappers derive after a change
-of those registers starts the aligner one cycle later. If a real-time
-deadline falls in that cycle, the wheel's first real-time close is one slot
-before n0. Its position then serves a later slot, so the close is counted
-and skipped, and no frame is sent for that slot. A settled close of slot k retags its position
-to k + 32. A record is accepted only for the slot that its position serves,
+set to the 32 slots from n0. Both units take the slot registers through one
+input register and run the same slot mapper from the same reset, so after a
+change of those registers both mappers are ready in the same cycle. An
+enable, even one while the mappers derive, therefore starts both units from
+the PHC of the same cycle, and the wheel's first real-time close is that of
+n0. A settled close of slot k retags its position to k + 32. A record is accepted only for the slot that its position serves,
 which is always less than 32 slots above the oldest slot not yet closed by
 its settled close. A record for a later slot is never placed over an older
 slot's entry, even after a long forward step of the PHC.
@@ -140,8 +139,8 @@ CNT_AL_RECORDS counts placed records, late or not, and CNT_AL_OFFNOM the
 placed records flagged off-nominal. The future test uses the PHC of the
 cycle in which the arrival is taken. The horizon test uses the PHC 28 cycles
 later, as phc_i passes an input register on its way to that test. The slot
-registers (cfg_slot_i) pass the same kind of register, so a change of them
-takes effect in the aligner one cycle after it reaches the port.
+registers (cfg_slot_i) pass the same kind of register, as in the timer
+wheel, so a change of them takes effect one cycle after it reaches the port.
 
 While align_en is 0, arr_ready_o is high and all records are dropped as
 draining. From the rise of align_en until the start slot is known (about 35
@@ -287,6 +286,16 @@ whose position already serves a later slot is counted and does nothing
 else. Records for a position that arrive while such a releasing close
 walks are dropped as past. CNT_AL_RT_CLOSE and CNT_AL_ST_CLOSE count the
 closes taken.
+
+A real-time close finds its position serving a later slot only when the
+settled close of the same slot came first and its walk has ended. The wheel
+offers a slot's settled close first only when horizon_ns is below
+deadline_ns, a setting that the slot registers accept. Every real-time
+close whose settled walk has ended is then skipped, and no real-time frame
+is sent for its slot. With horizon_ns at or above deadline_ns, a settled
+close never precedes the real-time close of its slot, because both kinds
+start at n0 and each closes in time order. This follows from the close
+order and has not been proved.
 
 Records at a close
 ~~~~~~~~~~~~~~~~~~
@@ -468,9 +477,10 @@ runs are listed below.
                                        again, forward steps of 3 and 100 slots, a
                                        backward step of 2 slots, a stop with records
                                        in every ring position and a restart, an
-                                       enable while the slot mappers derive whose
-                                       start falls one slot after the timer
-                                       wheel's, a core reset in
+                                       enable while the slot mappers derive with a
+                                       real-time deadline in the cycle after the
+                                       start sample, a horizon below the deadline,
+                                       a core reset in
                                        mid-traffic with an arrival in the first cycle
                                        after it, wind-down to zero holds
    4 and 512 streams                   The same at the ends of NUM_STREAMS
@@ -488,6 +498,9 @@ gap_pos, gap_len and frame_records), that the jobs from first to last number
 exactly frame_records, that sweep_o rises in the cycle of a stop and that
 the sweep leaves every record with exactly the holds of its anchors, that no
 record of the first lap after a restart is dropped for its ring position,
+that the first slot after an enable while the mappers derive is walked with
+a job for every enabled stream, that every real-time close is skipped while
+the horizon is below the deadline,
 that a real-time frame starts inside a settled frame
 only after a whole number of settled segments, that no operation or job
 names a free record and no count goes negative, that every record is free
