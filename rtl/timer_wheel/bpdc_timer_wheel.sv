@@ -46,10 +46,10 @@ module bpdc_timer_wheel
   // Slot registers
   // ===========================================================================
 
-  // The slot registers are taken through one register, as in the aligner,
-  // so that both slot mappers see a write in the same cycle and become ready
-  // together. An enable then starts both units from the same PHC sample.
-  // Only the slot-shaping fields and the two offsets are read
+  // The slot registers pass one register, as in the aligner, so both slot
+  // mappers see a write in the same cycle and become ready together. An
+  // enable then starts both units from the same PHC sample. Fields that the
+  // wheel does not read are left unused.
   /* verilator lint_off UNUSEDSIGNAL */
   bpdc_cfg_slot_t cfg_slot_q;
   /* verilator lint_on UNUSEDSIGNAL */

@@ -170,9 +170,14 @@ module bpdc_aligner_tb;
 
   tb_time_t    now;
   int unsigned cycle;
+  int unsigned ready_mismatches;
 
+  // Both slot mappers must be ready in the same cycle, or the two units can
+  // start from different slots. The check shares the clock process so that
+  // the random streams of the other processes stay as they were.
   always @(negedge clk) begin
     cycle++;
+    if (rst_n && u_wheel.map_ready !== u_dut.map_ready) ready_mismatches++;
     phc.sec  = SecW'(now.ns / Billion);
     phc.ns   = NsW'(now.ns % Billion);
     phc.frac = FracW'(now.frac);
@@ -1215,6 +1220,7 @@ module bpdc_aligner_tb;
     rt_closes        = 0;
     st_closes        = 0;
     rt_skips         = 0;
+    ready_mismatches = 0;
     gate             = 1'b1;
     release_walks    = 1'b0;
     arr_valid        = 1'b0;
@@ -1351,6 +1357,8 @@ module bpdc_aligner_tb;
     check(want_jobs[0].size() + want_jobs[1].size() == 0, $sformatf(
           "%0d jobs never issued", want_jobs[0].size() + want_jobs[1].size()));
     check(later_ends > 0, "no settled job had a later end");
+    check(ready_mismatches == 0, $sformatf(
+          "slot mappers of the wheel and the aligner differed in %0d cycles", ready_mismatches));
     if (WantPasses) check(passes > 0, "no real-time frame passed a settled one");
     for (int c = CNT_AL_RECORDS; c <= CNT_AL_ST_CLOSE; c++) begin
       check(seen_cnt[c] == want_cnt[c], $sformatf(
