@@ -498,8 +498,9 @@ gap_pos, gap_len and frame_records), that the jobs from first to last number
 exactly frame_records, that sweep_o rises in the cycle of a stop and that
 the sweep leaves every record with exactly the holds of its anchors, that no
 record of the first lap after a restart is dropped for its ring position,
-that the first slot after an enable while the mappers derive is walked with
-a job for every enabled stream, that every real-time close is skipped while
+that the slot mappers of the aligner and the timer wheel are ready in the
+same cycles, that the first slot after an enable while the mappers derive
+is walked with a job for every enabled stream, that every real-time close is skipped while
 the horizon is below the deadline,
 that a real-time frame starts inside a settled frame
 only after a whole number of settled segments, that no operation or job
