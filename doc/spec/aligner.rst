@@ -288,7 +288,8 @@ walks are dropped as past. CNT_AL_RT_CLOSE and CNT_AL_ST_CLOSE count the
 closes taken.
 
 A real-time close finds its position serving a later slot only when the
-settled close of the same slot came first and its walk has ended. The wheel
+settled close of that slot, or of a later slot at the same position, came
+first and its walk has ended. The wheel
 offers a slot's settled close first only when horizon_ns is below
 deadline_ns, a setting that the slot registers accept. Every real-time
 close whose settled walk has ended is then skipped, and no real-time frame
