@@ -302,6 +302,7 @@ module bpdc_ctrl_cfg
   logic        [AccW-1:0] span_sum_q;
   logic        [AccW-1:0] span_acc_q;
   logic        [ RingW:0] span_count_q;
+  logic                   horizon_short_q;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -331,11 +332,13 @@ module bpdc_ctrl_cfg
   // The target is below 2^31 and the period below 2^30, and the run stops
   // one add after the total reaches the target, so 32 bits cannot overflow.
   // The operands are loaded in every idle cycle to keep span_start_i, which
-  // comes late from the access checks, off the adder.
+  // comes late from the access checks, off the adder. The horizon compare is
+  // registered there too, so that it stays off the PSLVERR path.
   always_ff @(posedge clk_i) begin
     if (span_state_q == SPAN_IDLE) begin
-      span_sum_q <= AccW'(slot_q.horizon_ns) + AccW'(slot_q.future_ns);
-      span_acc_q <= '0;
+      span_sum_q      <= AccW'(slot_q.horizon_ns) + AccW'(slot_q.future_ns);
+      span_acc_q      <= '0;
+      horizon_short_q <= slot_q.horizon_ns < slot_q.deadline_ns;
     end else if (span_state_q == SPAN_RUN) begin
       span_acc_q <= span_acc_q + AccW'(slot_q.period_ns);
     end
@@ -343,9 +346,12 @@ module bpdc_ctrl_cfg
 
   assign span_done_o = (span_state_q == SPAN_CHECK);
   // A period of 0 is refused even when horizon and future are 0 and the
-  // adder stops at once with a span of 0
+  // adder stops at once with a span of 0. A horizon below the deadline is
+  // refused because each settled close would then retag its ring position
+  // ahead of the real-time close, which is skipped.
   assign span_err_o     = (32'(span_count_q) >= RingSlots) || (32'(span_count_q) >= WINDOW)
-                       || (streams_on_i > StreamLimit[span_count_q]) || (slot_q.period_ns == '0);
+                       || (streams_on_i > StreamLimit[span_count_q]) || (slot_q.period_ns == '0)
+                       || horizon_short_q;
 
   // ===========================================================================
   // Register writes
@@ -555,7 +561,10 @@ module bpdc_ctrl_cfg
   `BPDC_ASSERT(a_span_rules,
                glb_q.align_en |-> (32'(slot_q.span) < RingSlots) && (32'(slot_q.span) < WINDOW),
                clk_i, rst_n_i)
+  `BPDC_ASSERT(a_horizon_rule, glb_q.align_en |-> slot_q.horizon_ns >= slot_q.deadline_ns, clk_i,
+               rst_n_i)
   `BPDC_ASSERT_KNOWN(a_cfg_known, {glb_q, epoch_q, epoch_wr_q, slot_q.span}, clk_i, rst_n_i)
   `BPDC_COVER(c_span_over, span_state_q == SPAN_CHECK && span_err_o, clk_i, rst_n_i)
+  `BPDC_COVER(c_horizon_short, span_state_q == SPAN_CHECK && horizon_short_q, clk_i, rst_n_i)
 
 endmodule

@@ -629,6 +629,14 @@ module bpdc_ctrl_tb
     return (span < 32) && (span < WINDOW) && (streams * (span + 2) <= NUM_RECORDS);
   endfunction
 
+  // Deadline as the test last wrote it
+  int unsigned deadline_model;
+
+  task automatic set_deadline(input int unsigned deadline);
+    wr(RegDeadline, deadline);
+    deadline_model = deadline;
+  endtask
+
   // Try ALIGN_EN with the given slot shape and check the outcome
   task automatic try_align(input int unsigned horizon, input int unsigned future,
                            input int unsigned period, input string what);
@@ -640,9 +648,9 @@ module bpdc_ctrl_tb
     wr(RegFuture, future);
     wr(RegSlotPeriod, period);
     span = span_of(horizon, future, period);
-    ok   = align_allowed(span, streams_on_model);
-    $display("%s: span %0d, %0d streams, expected %s", what, span, streams_on_model,
-             ok ? "accepted" : "refused");
+    ok   = align_allowed(span, streams_on_model) && (horizon >= deadline_model);
+    $display("%s: span %0d, %0d streams, deadline %0d, expected %s", what, span, streams_on_model,
+             deadline_model, ok ? "accepted" : "refused");
     wr(RegCtrl, 32'h2, !ok, $sformatf("%s span %0d streams %0d", what, span, streams_on_model));
     check(last_waits > 0 && last_waits <= 36, $sformatf(
           "%s: PREADY low for %0d cycles", what, last_waits));
@@ -795,6 +803,9 @@ module bpdc_ctrl_tb
   task automatic test_slot_rules();
     logic [31:0] data;
 
+    // A deadline of 0 leaves the span rules alone to decide
+    set_deadline(0);
+
     // Slot-shaping registers are frozen while aligned
     wr(RegHorizon, 1000);
     wr(RegFuture, 0);
@@ -825,6 +836,42 @@ module bpdc_ctrl_tb
     try_align(1_000_000, 0, 0, "period 0");
     try_align(30'h3FFF_FFFF, 30'h3FFF_FFFF, 1, "huge span");
     try_align(30'h3FFF_FFFF, 30'h3FFF_FFFF, 30'h3FFF_FFFF, "span 2 at full width");
+
+    // Horizon against the deadline, alone and with a span rule broken
+    set_deadline(5000);
+    try_align(5000, 0, 1000, "horizon at the deadline");
+    try_align(4999, 0, 1000, "horizon one below the deadline");
+    try_align(4999, 2, 1000, "horizon below the deadline, span kept");
+    try_align(5001, 0, 1000, "horizon one above the deadline");
+    try_align(4999, 0, 100, "horizon below the deadline and span over");
+    try_align(0, 0, 1000, "horizon 0 below the deadline");
+    set_deadline(1);
+    try_align(0, 1000, 1000, "horizon 0 against a deadline of 1");
+    set_deadline(30'h3FFF_FFFF);
+    try_align(30'h3FFF_FFFF, 0, 30'h3FFF_FFFF, "horizon at the largest deadline");
+    try_align(30'h3FFF_FFFE, 0, 30'h3FFF_FFFF, "horizon one below the largest deadline");
+
+    // A refused enable sets none of the other CTRL bits
+    set_deadline(5000);
+    wr(RegSlotPeriod, 1000);
+    wr(RegFuture, 0);
+    wr(RegHorizon, 4999);
+    wr(RegCtrl, 32'hF, 1'b1, "CTRL with a horizon below the deadline");
+    rd_check(RegCtrl, 32'h0, "CTRL after a refused horizon");
+    check(!cfg_glb.clear_en && !cfg_glb.align_en && !cfg_glb.tx_en && !cfg_glb.hold_mode,
+          "cfg_glb_o after a refused horizon");
+    rd_check(RegHorizon, 4999, "HORIZON after a refused enable");
+    rd_check(RegDeadline, 5000, "DEADLINE after a refused enable");
+
+    // Deadline lowered after the refusal, then the enable goes through
+    set_deadline(4999);
+    wr(RegCtrl, 32'hF, 1'b0, "CTRL with the horizon at the deadline");
+    rd_check(RegCtrl, 32'hF, "CTRL after an accepted horizon");
+    rd_check(RegSlotSpan, 5, "SLOT_SPAN at the horizon rule's edge");
+    wr(RegDeadline, 5000, 1'b1, "DEADLINE while aligned");
+    rd_check(RegDeadline, 4999, "DEADLINE unchanged while aligned");
+    wr(RegCtrl, 32'h0);
+    set_deadline(0);
   endtask
 
   task automatic test_record_rule();
@@ -1517,6 +1564,7 @@ module bpdc_ctrl_tb
     apb(1'b0, RegId, '0, 4'h0, data, err);
     check(!err && data == BlockId, "ID read in the first cycle after reset");
     streams_on_model = 0;
+    deadline_model   = 20_000_000;
     rd_check(RegCtrl, 32'h0, "CTRL after reset");
     rd_check(RegMtu, 1500, "MTU after reset");
     rd_check(RegHtxStatus, HostBytes, "HTX_STATUS after reset");
@@ -1562,31 +1610,36 @@ module bpdc_ctrl_tb
     return value;
   endfunction
 
-  // Slot shape in the order period, horizon, future
-  task automatic write_shape(input logic [31:0] period, input logic [31:0] horizon,
-                             input logic [31:0] future, input string what);
+  // Slot shape in the order period, deadline, horizon, future
+  task automatic write_shape(input logic [31:0] period, input logic [31:0] deadline,
+                             input logic [31:0] horizon, input logic [31:0] future,
+                             input string what);
     wr(RegSlotPeriod, period, 1'b0, what);
+    wr(RegDeadline, deadline, 1'b0, what);
+    deadline_model = deadline;
     wr(RegHorizon, horizon, 1'b0, what);
     wr(RegFuture, future, 1'b0, what);
   endtask
 
   // The corner cases' shape, whose span check holds PREADY low for a while
   task automatic corner_shape(input string what);
-    write_shape(32'd1000, 32'(1000 * (CornerSpan - 1)), 32'd500, what);
+    write_shape(32'd1000, 32'd1000, 32'(1000 * (CornerSpan - 1)), 32'd500, what);
   endtask
 
   task automatic reset_shape(input string what);
-    write_shape(32'd20_000_000, 32'd100_000_000, 32'd20_000_000, what);
+    write_shape(32'd20_000_000, 32'd20_000_000, 32'd100_000_000, 32'd20_000_000, what);
   endtask
 
   // A period of 0 must be refused even when horizon and future are 0
   task automatic case_period_zero();
+    set_deadline(0);
     wr(RegHorizon, 32'd0, 1'b0, "period zero");
     wr(RegFuture, 32'd0, 1'b0, "period zero");
     wr(RegSlotPeriod, 32'd0, 1'b0, "period zero");
     wr(RegCtrl, 32'h2, 1'b1, "ALIGN_EN with a period of 0");
     rd_check(RegCtrl, 32'h0, "CTRL after a refused ALIGN_EN");
     if (cfg_glb.align_en) wr(RegCtrl, 32'h0, 1'b0, "period zero cleanup");
+    reset_shape("period zero cleanup");
   endtask
 
   // Span found by the adder at exact multiples and one past them
@@ -1605,6 +1658,7 @@ module bpdc_ctrl_tb
       want[i] = int'((total + period - 1) / period);
     end
     wr(RegSlotPeriod, period, 1'b0, "span edges");
+    set_deadline(0);
     foreach (sums[i]) begin
       wr(RegHorizon, sums[i] / 2, 1'b0, "span edges");
       wr(RegFuture, sums[i] - sums[i] / 2, 1'b0, "span edges");
@@ -1620,7 +1674,7 @@ module bpdc_ctrl_tb
     end
 
     // Largest horizon and future with the largest period
-    write_shape(32'h3FFF_FFFF, 32'h3FFF_FFFF, 32'h3FFF_FFFF, "span edges");
+    write_shape(32'h3FFF_FFFF, 32'h3FFF_FFFF, 32'h3FFF_FFFF, 32'h3FFF_FFFF, "span edges");
     wr(RegCtrl, 32'h2, 1'b0, "ALIGN_EN at the largest times");
     rd_check(RegSlotSpan, 32'd2, "span at the largest times");
     wr(RegCtrl, 32'h0, 1'b0, "span edges");
@@ -2101,6 +2155,7 @@ module bpdc_ctrl_tb
     failed           = 0;
     cycle            = 0;
     streams_on_model = 0;
+    deadline_model   = 20_000_000;
     tx_ready_pct     = 100;
     tx_current       = 0;
     rst_n            = 1'b0;
