@@ -512,7 +512,8 @@ class Model:
     def slot_rules_hold(self):
         span = self.span()
         return (span < RING_SLOTS and span < self.window
-                and len(self.enabled_streams()) * (span + 2) <= self.num_records)
+                and len(self.enabled_streams()) * (span + 2) <= self.num_records
+                and self.horizon_ns >= self.deadline_ns)
 
     SHAPING = {Reg.SLOT_RATE: ("rate", 0xFF), Reg.SLOT_BASE: ("base_ns", 0x3FFFFFFF),
                Reg.SLOT_RECIP: ("recip", 0xFFFFFFFF), Reg.SLOT_PERIOD: ("period_ns", 0x3FFFFFFF),

@@ -204,8 +204,14 @@ check([len(c) for _, c, _ in segments] == [4, 10, 2], "lead of 4, then 10 and 2"
 check([f for f, _, _ in segments] == [0, 4, 14] and segments[-1][2], "first streams and last flag")
 
 model.rate, model.base_ns, model.period_ns = 50, 1_000_000, 20_000
-model.horizon_ns, model.future_ns = 40_000, 10_000
+model.deadline_ns, model.horizon_ns, model.future_ns = 10_000, 40_000, 10_000
 check(model.span() == 3, "span of 50 us over 20 us periods is 3")
+check(model.slot_rules_hold(), "span 3 with the horizon past the deadline keeps the rules")
+model.deadline_ns = 40_000
+check(model.slot_rules_hold(), "horizon at the deadline keeps the rules")
+model.deadline_ns = 40_001
+check(not model.slot_rules_hold(), "horizon one below the deadline breaks the horizon rule")
+model.deadline_ns = 10_000
 model.horizon_ns = 620_000
 check(model.span() == 32 and not model.slot_rules_hold(), "span 32 breaks the ring rule")
 model.period_ns = 0

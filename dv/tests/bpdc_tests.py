@@ -1190,6 +1190,17 @@ def test_slot_rules(env):
     bench.control(expect_err=1)
     env.write(Reg.SLOT_PERIOD, period)
 
+    # Horizon one below the real-time deadline, then at it
+    env.write(Reg.HORIZON, bench.deadline_ns - 1)
+    bench.control(expect_err=1)
+    env.expect_eq(env.read(Reg.CTRL)[0] & CTRL_ALIGN, 0, "aligner stays off, horizon below deadline")
+    env.expect_eq(env.read(Reg.SLOT_SPAN)[0], 0, "SLOT_SPAN unchanged, horizon below deadline")
+    env.write(Reg.HORIZON, bench.deadline_ns)
+    bench.control()
+    env.expect_eq(env.read(Reg.SLOT_SPAN)[0], model.span(), "SLOT_SPAN, horizon at the deadline")
+    bench.control(align=False)
+    env.write(Reg.HORIZON, bench.horizon_ns)
+
     # Span not below the window
     if model.window < 32:
         env.write(Reg.HORIZON, model.window * period - bench.future_ns)
