@@ -319,6 +319,11 @@ tests, and each is fixed in the design or listed in the known issues.
      - An enable while both slot mappers derived after a slot-register write started the aligner a cycle after the timer wheel, because only the aligner took the slot registers through an input register. With a real-time deadline in that cycle, the wheel's first real-time close named a slot that the aligner's ring did not hold, and the aligner skipped it, so no frame was sent for that slot
      - The timer wheel takes the slot registers through the same input register, so both mappers are ready in the same cycle and both units start from the PHC of that cycle
      - test-aligner (enable while the mappers derive with a real-time deadline in the cycle after the start sample, first slot walked with a job for every enabled stream), test-timer_wheel
+   * - LR-30
+     - medium
+     - The slot registers accepted a settled horizon below the real-time deadline. The settled close of each slot then came ahead of its real-time close and retagged the ring position, so every real-time close was skipped and no real-time frame was sent, with no error reported
+     - The span check of the ALIGN_EN write refuses a horizon below the deadline with PSLVERR, and an assertion holds the rule while the aligner is enabled. The aligner still handles the setting if it is given one
+     - test-ctrl (horizon at, one below and one above the deadline, at the largest deadline, with a span rule broken as well, and a refused write that changes no CTRL bit), top-slot_rules (one below refused, at the deadline accepted), top-model
 
 Release review
 ==============

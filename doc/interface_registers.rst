@@ -107,7 +107,9 @@ The slot registers below can be written only while ALIGN_EN is 0. A write
 while it is 1 completes with PSLVERR and changes nothing. Times are in
 nanoseconds. The reset values describe 50 reports per second with a 20 ms
 deadline and a 100 ms horizon. The reciprocal must be written by software
-before the aligner is enabled.
+before the aligner is enabled. HORIZON must not be below DEADLINE. The span
+check of the ALIGN_EN write compares them, and a HORIZON below DEADLINE makes
+that write complete with PSLVERR.
 
 .. table:: Slot registers
 

@@ -263,15 +263,18 @@ moves only the slot deadlines.
 Configuration rules
 ===================
 
-Three rules tie the slot registers to the build. With P the slot period, H
-the settled horizon, F the future window and span the ceiling of
-``(H + F) / P``:
+Four rules tie the slot registers to each other and to the build. With P
+the slot period, D the real-time deadline, H the settled horizon, F the
+future window and span the ceiling of ``(H + F) / P``:
 
 * span must be below 32, the number of ring slots.
 * span must be below the window W, so that a lost sequence is still inside
   the window when its resend arrives.
 * the enabled streams times ``(span + 2)`` must not exceed NUM_RECORDS, which
   leaves room for the anchors.
+* H must not be below D. A settled close ahead of the real-time close of its
+  slot would retag the ring position, and the real-time close would then be
+  skipped with no frame sent.
 
 The rules are checked when the aligner is enabled and at each stream enable
 while it runs. A write that would break one completes with PSLVERR and

@@ -332,6 +332,7 @@ of each failure.
    Draining              stream_drain             Disable in traffic, early enable refused,       passes
                                                   enable after drain with a new epoch
    Slot rules            slot_rules               Span 32, span at W, record rule, period 0,      passes
+                                                  horizon one below and at the deadline,
                                                   shaping writes while aligned
    Destinations          dest_ip6                 IPv6 and IPv4 destinations, swapped in traffic  passes
    Backpressure          backpressure             Random ready and a 300-cycle stall              passes

@@ -291,7 +291,8 @@ A real-time close finds its position serving a later slot only when the
 settled close of that slot, or of a later slot at the same position, came
 first and its walk has ended. The wheel
 offers a slot's settled close first only when horizon_ns is below
-deadline_ns, a setting that the slot registers accept. Every real-time
+deadline_ns, a setting that the register interface refuses at the aligner
+enable but that the aligner still handles. Every real-time
 close whose settled walk has ended is then skipped, and no real-time frame
 is sent for its slot. With horizon_ns at or above deadline_ns, a settled
 close never precedes the real-time close of its slot, because both kinds
