@@ -23,10 +23,42 @@ create_clock -name clk_core -period $core_period $core_clock_port
 
 if {[llength $mac_clock_port] > 0} {
   create_clock -name clk_mac -period $mac_period $mac_clock_port
+}
 
-  # Every crossing between the two domains goes through bpdc_sync or
-  # bpdc_fifo_async, so no path between the clocks is timed.
-  set_clock_groups -asynchronous -group {clk_core} -group {clk_mac}
+# -----------------------------------------------------------------------------
+# Port clocks
+# -----------------------------------------------------------------------------
+
+# Ports of a unit alone are timed against virtual copies of its clocks. In
+# the top they face registers of other units on the same balanced tree, so
+# once the unit's tree is built the layout gives each copy the unit's own
+# insertion delay as source latency. Until then the copies have no latency
+# and time exactly as the real clocks did.
+#
+# The top's ports stay on the real clocks, because what drives them lies
+# outside the block. The top is told by its APB select beside the core
+# reset port, a pair that no unit has.
+set is_top [expr {[llength [get_ports -quiet psel_i]] > 0
+                  && [llength [get_ports -quiet rst_core_n_i]] > 0}]
+
+if {$is_top} {
+  set core_port_clock clk_core
+  set mac_port_clock  clk_mac
+} else {
+  set core_port_clock clk_core_port
+  set mac_port_clock  clk_mac_port
+  create_clock -name clk_core_port -period $core_period
+  if {[llength $mac_clock_port] > 0} {
+    create_clock -name clk_mac_port -period $mac_period
+  }
+}
+
+# Every crossing between the two domains goes through bpdc_sync or
+# bpdc_fifo_async, so no path between the clocks is timed.
+if {[llength $mac_clock_port] > 0} {
+  set_clock_groups -asynchronous \
+    -group [get_clocks -quiet [list clk_core $core_port_clock]] \
+    -group [get_clocks -quiet [list clk_mac $mac_port_clock]]
 }
 
 # -----------------------------------------------------------------------------
@@ -78,18 +110,18 @@ foreach port [all_outputs] {
   }
 }
 
-set_input_delay  -clock clk_core -max $core_in_max  $core_inputs
-set_input_delay  -clock clk_core -min $core_in_min  $core_inputs
-set_output_delay -clock clk_core -max $core_out_max $core_outputs
-set_output_delay -clock clk_core -min $core_out_min $core_outputs
+set_input_delay  -clock $core_port_clock -max $core_in_max  $core_inputs
+set_input_delay  -clock $core_port_clock -min $core_in_min  $core_inputs
+set_output_delay -clock $core_port_clock -max $core_out_max $core_outputs
+set_output_delay -clock $core_port_clock -min $core_out_min $core_outputs
 
 if {[llength $mac_clock_port] > 0 && [llength $mac_inputs] > 0} {
-  set_input_delay  -clock clk_mac -max $mac_in_max  $mac_inputs
-  set_input_delay  -clock clk_mac -min $mac_in_min  $mac_inputs
+  set_input_delay  -clock $mac_port_clock -max $mac_in_max  $mac_inputs
+  set_input_delay  -clock $mac_port_clock -min $mac_in_min  $mac_inputs
 }
 if {[llength $mac_clock_port] > 0 && [llength $mac_outputs] > 0} {
-  set_output_delay -clock clk_mac -max $mac_out_max $mac_outputs
-  set_output_delay -clock clk_mac -min $mac_out_min $mac_outputs
+  set_output_delay -clock $mac_port_clock -max $mac_out_max $mac_outputs
+  set_output_delay -clock $mac_port_clock -min $mac_out_min $mac_outputs
 }
 
 # -----------------------------------------------------------------------------
@@ -133,17 +165,17 @@ foreach port [all_outputs] {
 }
 
 if {[llength $resv_store_inputs] > 0} {
-  set_input_delay -clock clk_core -max $resv_out_leg $resv_store_inputs
+  set_input_delay -clock $core_port_clock -max $resv_out_leg $resv_store_inputs
 }
 if {[llength $resv_store_outputs] > 0} {
-  set_output_delay -clock clk_core -max $resv_in_leg $resv_store_outputs
+  set_output_delay -clock $core_port_clock -max $resv_in_leg $resv_store_outputs
 }
 if {[llength $resv_rxt_outputs] > 0} {
-  set_output_delay -clock clk_core -max [expr {$resv_store_leg + $resv_in_leg}] \
+  set_output_delay -clock $core_port_clock -max [expr {$resv_store_leg + $resv_in_leg}] \
     $resv_rxt_outputs
 }
 if {[llength $resv_rxt_inputs] > 0} {
-  set_input_delay -clock clk_core -max [expr {$resv_out_leg + $resv_store_leg}] \
+  set_input_delay -clock $core_port_clock -max [expr {$resv_out_leg + $resv_store_leg}] \
     $resv_rxt_inputs
 }
 

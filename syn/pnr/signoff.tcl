@@ -18,6 +18,48 @@ foreach corner $::env(CORNERS) {
 }
 
 # -----------------------------------------------------------------------------
+# Port clocks
+# -----------------------------------------------------------------------------
+
+# The source latency of each virtual clock is read back from the constraints
+# as they stand at the end, where write_sdc gives one line per value.
+set clock_sdc $::env(REPORTS_DIR)/signoff_clocks.sdc
+write_sdc -no_timestamp $clock_sdc
+set clock_channel [open $clock_sdc r]
+set clock_lines [split [read $clock_channel] "\n"]
+close $clock_channel
+
+foreach clock [all_clocks] {
+  if {[llength [get_property $clock sources]] > 0} {
+    continue
+  }
+  set name  [get_property $clock full_name]
+  set early {}
+  set late  {}
+  foreach line $clock_lines {
+    if {![string match "set_clock_latency *-source*" $line]
+        || ![string match "*\{$name\}*" $line]} {
+      continue
+    }
+    if {![regexp {\s(-?[0-9.]+)\s} $line -> value]} {
+      continue
+    }
+    if {![string match "* -late *" $line]} {
+      lappend early $value
+    }
+    if {![string match "* -early *" $line]} {
+      lappend late $value
+    }
+  }
+  if {[llength $early] == 0 || [llength $late] == 0} {
+    puts $channel "latency $name none"
+  } else {
+    puts $channel [format "latency %s early %.2f late %.2f" $name \
+      [tcl::mathfunc::min {*}$early] [tcl::mathfunc::max {*}$late]]
+  }
+}
+
+# -----------------------------------------------------------------------------
 # Routed nets
 # -----------------------------------------------------------------------------
 

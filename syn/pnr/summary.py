@@ -7,9 +7,10 @@
 Usage: summary.py PNR_OUT UNIT...
 
 A unit passes when every signal net is routed, the router reports no DRC
-violation, no setup or hold slack is negative at either corner and the
-equivalence check exited 0. A missing report or a line that does not parse
-fails the unit. The exit status is 1 if any unit fails.
+violation, no setup or hold slack is negative at either corner, every
+virtual port clock has a source latency and the equivalence check exited 0.
+A missing report or a line that does not parse fails the unit. The exit
+status is 1 if any unit fails.
 """
 
 import json
@@ -23,6 +24,7 @@ CHECKS = ("setup", "hold")
 SLACK_LINE = re.compile(r"slack (\w+) (setup|hold) wns (-?[0-9.]+) tns (-?[0-9.]+)$")
 NETS_LINE = re.compile(r"nets signal (\d+) unrouted (\d+)$")
 CELLS_LINE = re.compile(r"cells logic (\d+) macros (\d+)$")
+LATENCY_LINE = re.compile(r"latency (\w+) (?:none|early (-?[0-9.]+) late (-?[0-9.]+))$")
 
 
 class ReportError(Exception):
@@ -50,7 +52,7 @@ def read_keyed(path, keys):
 
 
 def read_signoff(path):
-    result = {"slack": {}}
+    result = {"slack": {}, "latency": {}}
     for line in read_lines(path):
         if match := SLACK_LINE.fullmatch(line):
             corner, check, wns, tns = match.groups()
@@ -61,6 +63,9 @@ def read_signoff(path):
         elif match := CELLS_LINE.fullmatch(line):
             result["cells"] = int(match.group(1))
             result["macros"] = int(match.group(2))
+        elif match := LATENCY_LINE.fullmatch(line):
+            clock, early, late = match.groups()
+            result["latency"][clock] = None if early is None else (float(early), float(late))
         else:
             raise ReportError(f"unparsed line in {path}: {line}")
     for corner in CORNERS:
@@ -70,6 +75,8 @@ def read_signoff(path):
     for key in ("nets", "cells"):
         if key not in result:
             raise ReportError(f"{path} lacks the {key} line")
+    if "clk_core_port" not in result["latency"]:
+        raise ReportError(f"{path} lacks the latency of clk_core_port")
     return result
 
 
@@ -109,6 +116,9 @@ def unit_row(out, unit):
                 row["faults"].append(f"negative {check} slack at {corner}: {wns:.2f} ps")
         if signoff["unrouted"]:
             row["faults"].append(f"{signoff['unrouted']} nets not routed")
+        for clock, latency in signoff["latency"].items():
+            if latency is None:
+                row["faults"].append(f"no source latency on {clock}")
     if "drc" in row and row["drc"]:
         row["faults"].append(f"{row['drc']} router DRC violations")
     if "equiv" in row and row["equiv"]["exit"] != 0:
@@ -132,6 +142,13 @@ def slack_text(row, corner, check):
     return f"{wns:.1f}/{tns:.1f}"
 
 
+def latency_text(row, clock):
+    latency = row.get("signoff", {}).get("latency", {}).get(clock)
+    if latency is None:
+        return "-"
+    return f"{latency[0]:.1f}/{latency[1]:.1f}"
+
+
 def main(argv):
     if len(argv) < 3:
         print(__doc__.strip(), file=sys.stderr)
@@ -140,7 +157,7 @@ def main(argv):
     rows = [unit_row(out, unit) for unit in argv[2:]]
 
     header = ("Unit", "Synth cells", "Layout cells", "Macros", "WC setup", "WC hold",
-              "BC setup", "BC hold", "DRC", "Nets", "Unrouted", "Equiv", "Flow s",
+              "BC setup", "BC hold", "Port clock", "DRC", "Nets", "Unrouted", "Equiv", "Flow s",
               "Equiv s", "Result")
     lines = [header]
     for row in rows:
@@ -153,6 +170,7 @@ def main(argv):
             slack_text(row, "WC", "hold"),
             slack_text(row, "BC", "setup"),
             slack_text(row, "BC", "hold"),
+            latency_text(row, "clk_core_port"),
             cell(row, "drc"),
             cell(row, "signoff", "nets"),
             cell(row, "signoff", "unrouted"),
@@ -162,7 +180,7 @@ def main(argv):
             "pass" if not row["faults"] else "FAIL",
         ))
     widths = [max(len(line[i]) for line in lines) for i in range(len(header))]
-    print("Slack as WNS/TNS in ps")
+    print("Slack as WNS/TNS in ps, port clock latency as early/late in ps")
     for line in lines:
         print("  ".join(text.ljust(width) for text, width in zip(line, widths)).rstrip())
     for row in rows:
