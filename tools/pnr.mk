@@ -44,12 +44,17 @@ pnr_synth = mkdir -p $(4) && $(GATESYN) $(SYNTH_TCL) \
 # $(call pnr_flow,TOP,NETLIST,WORKDIR,CONFIG,SDC)
 # The stock flow from the synthesized netlist. Its synthesis step only copies
 # the netlist, and -o keeps make from running it again on a later call.
+# pnr_clocks.tcl runs before the clock tree and every step after it, so the
+# virtual port clocks of the SDC follow the unit's own tree.
+PNR_CLOCK_HOOK := $(abspath tools/pnr_clocks.tcl)
+PNR_CLOCK_STEPS := CTS GLOBAL_ROUTE DETAIL_ROUTE FINAL_REPORT
+pnr_clock_hooks = $(foreach step,$(PNR_CLOCK_STEPS),PRE_$(step)_TCL=$(PNR_CLOCK_HOOK))
 pnr_flow_results = $(3)/results/asap7/$(1)/base
 pnr_flow = mkdir -p $(call pnr_flow_results,$(1),$(2),$(3)) \
   && cp $(2) $(call pnr_flow_results,$(1),$(2),$(3))/1_2_yosys.v \
   && cp $(5) $(call pnr_flow_results,$(1),$(2),$(3))/1_2_yosys.sdc \
   && start=$$(date +%s) \
-  && { MAKEFLAGS= MAKELEVEL= $(MAKE) --no-print-directory -C $(3) -f $(FLOW_HOME)/Makefile \
+  && { MAKEFLAGS= MAKELEVEL= $(pnr_clock_hooks) $(MAKE) --no-print-directory -C $(3) -f $(FLOW_HOME)/Makefile \
        DESIGN_CONFIG=$(abspath $(4)) DESIGN_NAME=$(1) SYNTH_NETLIST_FILES=$(2) \
        WORK_HOME=$(3) OPENROAD_EXE=$(LAYPNR_EXE) NUM_CORES=$(PNR_CORES) \
        -o $(call pnr_flow_results,$(1),$(2),$(3))/1_2_yosys.v \

@@ -1,0 +1,9 @@
+# =============================================================================
+# pnr_clocks.tcl : port clocks that follow the unit's clock tree
+# =============================================================================
+
+# The flow sources this before each step from the clock tree on. The virtual
+# port clocks of the constraints take the clock arrival at the unit's own
+# registers as source latency, and keep following it through every repair
+# and report of the step, so write_sdc carries the latest values onward.
+align_virtual_clocks -follow
