@@ -25,6 +25,9 @@ export ADDITIONAL_LEFS  = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(ma
 export ADDITIONAL_LIBS  = $(foreach macro,$(PNR_MACROS),$(PNR_LIB_DIR)/$(macro).lib)
 export GDS_ALLOW_EMPTY  = fake.*
 
+# The macro placer keeps 2 um around each tile. The record store and the
+# receive transport, the units that keep the macro placer, route with no
+# violation at that halo.
 export MACRO_PLACE_HALO = 2 2
 
 # The macro placer packs register file tiles a few um apart, with pin edges
@@ -57,6 +60,8 @@ export BC_LIB_FILES  = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan, placement and routing
 # -----------------------------------------------------------------------------
 
+# Repair and hold buffering added 7% to 35% to the synthesized cells of
+# the units at 40%, which that utilization leaves room for
 export CORE_UTILIZATION   = 40
 export CORE_ASPECT_RATIO  = 1
 export CORE_MARGIN        = 2
