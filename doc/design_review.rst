@@ -401,6 +401,11 @@ there, each fixed in the design or listed in the known issues.
      - The close handshake assertion fired when alignment stopped with a close waiting, though the wheel withdraws it by rule
      - The assertion holds the close only while the wheel stays enabled
      - test-timer_wheel (alignment stopped while a close waits), top-cover_tx_rt_overrun
+   * - RR-23
+     - medium
+     - A unit laid out alone had its port delays taken from an ideal clock edge while its registers sat behind its own clock tree, so the transmit path missed hold from its input ports at both corners
+     - The ports of a unit alone are timed against virtual clocks whose source latency follows the unit's own clock arrival from clock tree synthesis on. The top keeps its ports on the real clocks
+     - make pnr-unit-tx_path and the other nine units that were laid out
 
 Model counterexamples
 =====================
