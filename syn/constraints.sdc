@@ -29,19 +29,24 @@ if {[llength $mac_clock_port] > 0} {
 # Port clocks
 # -----------------------------------------------------------------------------
 
-# Ports of a unit alone are timed against virtual copies of its clocks. In
-# the top they face registers of other units on the same balanced tree, so
-# once the unit's tree is built the layout gives each copy the unit's own
-# insertion delay as source latency. Until then the copies have no latency
-# and time exactly as the real clocks did.
+# In the layout, the ports of a unit alone are timed against virtual copies
+# of its clocks. In the top they face registers of other units on the same
+# balanced tree, so once the unit's tree is built the layout gives each copy
+# the unit's own insertion delay as source latency. The layout configuration
+# asks for the copies by BPDC_PORT_CLOCKS.
 #
-# The top's ports stay on the real clocks, because what drives them lies
-# outside the block. The top is told by its APB select beside the core
-# reset port, a pair that no unit has.
+# Synthesis and the placement check keep the ports on the real clocks,
+# because the synthesis estimate already puts the ports of a real clock
+# level with its registers and gives a virtual clock without latency none of
+# that tree. The top's ports stay on the real clocks too, because what
+# drives them lies outside the block. The top is told by its APB select
+# beside the core reset port, a pair that no unit has.
 set is_top [expr {[llength [get_ports -quiet psel_i]] > 0
                   && [llength [get_ports -quiet rst_core_n_i]] > 0}]
+set want_port_clocks [expr {[info exists ::env(BPDC_PORT_CLOCKS)]
+                            && $::env(BPDC_PORT_CLOCKS) eq "virtual"}]
 
-if {$is_top} {
+if {$is_top || !$want_port_clocks} {
   set core_port_clock clk_core
   set mac_port_clock  clk_mac
 } else {

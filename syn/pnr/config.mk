@@ -11,6 +11,10 @@ export DESIGN_NICKNAME  = $(DESIGN_NAME)
 PNR_CONFIG_DIR := $(dir $(lastword $(MAKEFILE_LIST)))
 
 export SDC_FILE        = $(abspath $(PNR_CONFIG_DIR)../constraints.sdc)
+
+# Ports are timed against virtual clocks that take the unit's own clock
+# insertion delay, because in the top they face registers on the same tree
+export BPDC_PORT_CLOCKS = virtual
 export VERILOG_FILES   = $(SYNTH_NETLIST_FILES)
 
 # -----------------------------------------------------------------------------
@@ -60,7 +64,7 @@ export BC_LIB_FILES  = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan, placement and routing
 # -----------------------------------------------------------------------------
 
-# Repair and hold buffering added 7% to 35% to the synthesized cells of
+# Repair and hold buffering added 8% to 33% to the synthesized cells of
 # the units at 40%, which that utilization leaves room for
 export CORE_UTILIZATION   = 40
 export CORE_ASPECT_RATIO  = 1
