@@ -404,7 +404,7 @@ there, each fixed in the design or listed in the known issues.
    * - RR-23
      - medium
      - A unit laid out alone had its port delays taken from an ideal clock edge while its registers sat behind its own clock tree, so the transmit path missed hold from its input ports at both corners
-     - The ports of a unit alone are timed against virtual clocks whose source latency follows the unit's own clock arrival from clock tree synthesis on. The top keeps its ports on the real clocks
+     - In the layout, the ports of a unit alone are timed against virtual clocks whose source latency follows the unit's own clock arrival from clock tree synthesis on. Synthesis, the placement check and the top keep the ports on the real clocks
      - make pnr-unit-tx_path and the other nine units that were laid out
 
 Model counterexamples
