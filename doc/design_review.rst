@@ -104,12 +104,12 @@ the design carries and the test or run that covers it.
      - medium
      - Control packets and segments share one sealer, and one control packet is staged at a time, so 512 NAKs leave one per data frame
      - Control packets wait in queues of their own, NAKs first, and are sealed ahead of the next data packet, so they leave back to back at each frame boundary
-     - test-tx_path (NAKs sealed ahead of acks, control frames back to back after a maximum frame and between data packets at the sealer), top-recovery
+     - test-tx_path (NAKs sealed ahead of acks, control frames back to back after a maximum frame and between data packets at the sealer), top-recovery, top-nak_order
    * - DR-20
      - medium
      - The NAK bound stopped at the control port and left out the transmit path, the PTP and host share and the lead window
      - The bound runs to the first beat at the MAC port and counts a maximum frame, a busy sealer, a lead window, the shares and a request due on every stream
-     - Assertion a_nak_wire_bound in every top-level run, top-nak_resend, top-recovery
+     - Assertion a_nak_wire_bound in every top-level run, top-nak_resend, top-recovery, top-nak_order
 
 Second review
 =============
@@ -293,7 +293,7 @@ tests, and each is fixed in the design or listed in the known issues.
      - high
      - A core reset cut a transmit frame while the MAC held the presented beat, and the MAC took that beat only after the FIFO's reset flag had cleared. The frame stayed open with no abort beat and was aborted and counted only at the next start of frame (found under Verilator with two core resets 4 and 8 cycles apart)
      - The MAC side keeps the cut until it loads the abort beat, counts an abort when the MAC takes its beat, and an assertion at the port checks that a cut frame ends with one abort beat
-     - test-tx_path (two and three core resets 1 to 40 cycles apart, MAC resets, overlapping resets, from a random register state in both simulators), vl-cover_tx_host_share, top-cover_tx_host_share
+     - test-tx_path (two and three core resets 1 to 40 cycles apart, MAC resets, overlapping resets, from a random register state in both simulators), vl-cover_tx_host_share, top-cover_tx_host_share, top-reset_spacing, test-reset-spacing (every spacing from 1 to 40 cycles, outside CI)
    * - LR-25
      - medium
      - The UDP checksum of a settled frame covers the ciphertext and tag and is known only after the last word, when the ring word that holds it would already be written, and the one-port ring macro has no write mask to patch it
@@ -303,7 +303,7 @@ tests, and each is fixed in the design or listed in the known issues.
      - high
      - A 9,014-byte resend read at wire pace takes about 3,471 cycles while an append comes every 1,240 or so. With the ring at its reserve and the tail held by the read, the third append would wait or overwrite words still to be read
      - A read holds no ring words. An append into words the read has still to fetch cuts it with one cut beat, counted in CNT_TT_READ_CUT, and a started frame ends with an abort beat at the MAC port
-     - test-tx_transport (resend held at the reserve, read held at the tail, abandon with a fetch in flight), test-tx_path (settled read cut by the transport)
+     - test-tx_transport (resend held at the reserve, read held at the tail, abandon with a fetch in flight), test-tx_path (settled read cut by the transport), top-held_resends
    * - LR-27
      - low
      - A fair arbiter on the ring's one port that gives the cycle after a full gather register to a read loses an append word
@@ -400,7 +400,7 @@ there, each fixed in the design or listed in the known issues.
      - medium
      - The 512-stream parameter end enabled 16 streams, so frames of 512 records were never checked
      - bringup, latency and both reset tests over every stream, slot_map over every stream in the long set
-     - topend-streams512-*, topend-streams512-slot_map_all
+     - topend-streams512-bringup, topend-streams512-latency, topend-streams512-reset_core, topend-streams512-reset_mac, topend-streams512-slot_map_all
    * - RR-15
      - medium
      - Line coverage read 56.9 % because the CORDIC stage's arctangent function, evaluated only at elaboration, gave 1,248 unreachable points over 48 parameter copies, and cover points were not gated
@@ -462,7 +462,7 @@ given below.
      - high
      - A release sweep run at the enable costs up to 15,360 count updates (about 32 µs), while a record accepted just before the enable reaches the aligner about 93 cycles later. If its ring position is not yet swept, the old present bit makes it a duplicate and the old record goes out with code none
      - The sweep runs when ALIGN_EN is cleared, one ring entry per cycle, and keeps the anchors. STATUS.ALIGN_SWEEP shows it, and an enable while it is set completes with PSLVERR, so the first lap after a restart finds an empty ring
-     - test-aligner (stop with records in every ring position, every count back to its anchors' holds, first lap placed), test-ctrl (enable refused during the sweep and at its last cycle), top-align_restart, top-stale_close
+     - test-aligner (stop with records in every ring position, every count back to its anchors' holds, first lap placed), test-ctrl (enable refused during the sweep and at its last cycle), top-align_restart, top-stale_close, top-align_sweep
 
 Model counterexamples
 =====================
