@@ -348,14 +348,34 @@ of each failure.
    Replay                replay                   Replay inside and below the window              passes
    Latency               latency                  Deadline to each lead at the port, both         passes
                                                   destinations, acks and a host frame waiting
-   Wire guard            wire_guard_short         PTP and host frames of 60 to 1,500 bytes        fails on
-                                                  queued 100 ns before their wire bound leave     the RTL of
-                                                  ahead of the deadline and clear the wire        this
-                                                  before the lead, those queued 20 ns after it    release
-                                                  wait for both leads, leads within the limit     (fixed
-                                                                                                  guard)
+   Wire guard            wire_guard_short         PTP and host frames of 60 to 1,500 bytes        passes
+                                                  queued 100 ns before their wire bound leave
+                                                  ahead of the deadline and clear the wire
+                                                  before the lead, those queued 20 ns after it
+                                                  wait for both leads, leads within the limit
+
    PTP time              ptp_time                 Alignment and PHC snapshot at 1,767,225,600 s   passes
                                                   and past 2^32 s
+   Aligner restart       align_restart            ALIGN_EN cleared while records wait for their   passes
+                                                  settled close and set again, three rounds:
+                                                  held records released, anchors kept for the
+                                                  first substitutes, no record leaked
+   PHC set               phc_frac                 Seconds, nanoseconds and fraction loaded        passes
+                                                  together, a fraction carrying into the
+                                                  nanoseconds, a second boundary in the first
+                                                  cycles
+   PHC adjustment        phc_adjust               Increment changes and atomic steps against the  passes
+                                                  model's PHC, refused commands, the step flag
+   PPS output            pps_out                  pps_o rises in the cycle in which the PHC       passes
+                                                  reaches each second, also after an increment
+                                                  change and a step in that second
+   PPS capture           pps_capture              pps_i captures the PHC at its rising edge       passes
+                                                  before and after a step and an increment
+                                                  change in the same second, IRQ_PPS
+   Egress stamps         egress_fifo              PTP event stamps fill the 16-entry FIFO in      passes
+                                                  order, later stamps dropped, stamps through a
+                                                  step and an increment change, a pop of an
+                                                  empty FIFO changes nothing
    Tampering             gcm_tamper               Header, ciphertext and tag each tampered, a     passes
                                                   phase with no key and a slot never written:
                                                   each dropped and counted, then the same
@@ -425,8 +445,8 @@ status is the result of the default set on this release.
    settled_frames        Settled frames of eight slots with missing and late       passes
                          records, acks freeing every entry, no resend, packet
                          counters
-   recovery              Recovery figure over at least 200 lost records at 32      passes (254
-                         streams, 160 slots and on until 215 first sends are lost  of 254)
+   recovery              Recovery figure over at least 200 lost records at 32      passes (243
+                         streams, 160 slots and on until 215 first sends are lost  of 243)
                          (``recovery_long``: 1,550 slots and on until 2,000 lost
                          records are counted, ``make test-recovery``, outside CI)
    outage_512            512 streams after a 50-slot outage, all measured again    passes
@@ -483,11 +503,10 @@ The margin covers records lost before their stream's first packet and those
 of slots that close too late to be compared, which are not counted. A run
 that counts fewer than 200 fails. ``make top-recovery`` takes about 100 s.
 
-The settled figures below were measured with clear-text packets before the
-settled stream was merged with the sealing, except the recovery figure of
-the long run. That run, sealed, on the RTL of this release, saw 2,121 of
-2,123 lost records unflagged in the settled stream (99.91 %) and the other
-2 interpolated (``make test-recovery``).
+The settled figures below were measured with sealed packets. The long
+recovery run was made before the retransmit rings, the control queues and
+the FIFO reset crossing were merged, and was not repeated on this RTL. The
+two latency figures were measured on this RTL at seed 1.
 
 .. table:: Settled stream figures
 
@@ -495,11 +514,11 @@ the long run. That run, sealed, on the RTL of this release, saw 2,121 of
    Figure                                          Result                          Make target
    ==============================================  ==============================  ======================
    Lost records unflagged in the settled stream    2,121 of 2,123 (99.91 %), the   ``test-recovery``
-   (2 % loss and bursts of eight both ways, round  other 2 interpolated (sealed,
-   trip a quarter of the horizon)                  this release)
-   Lead latency with both closes together at 25,   155 to 157 (primary), 395 to    ``top-close_coincide``
-   50, 100 and 200 per second, core cycles         397 (backup)
-   Lead latency with the backup not acking, core   156 to 157 and 395 to 397       ``top-dest_stops_acking``
+   (2 % loss and bursts of eight both ways, round  other 2 interpolated (earlier
+   trip a quarter of the horizon)                  RTL)
+   Lead latency with both closes together at 25,   226 to 230 (primary), 466 to    ``top-close_coincide``
+   50, 100 and 200 per second, core cycles         470 (backup)
+   Lead latency with the backup not acking, core   226 to 228 and 466 to 467       ``top-dest_stops_acking``
    cycles, MTU 1500
    ==============================================  ==============================  ======================
 
@@ -711,34 +730,35 @@ reason.
                    frame started during the resets, a probe frame alone and
                    whole after the block is configured again, and
                    CNT_TX_ABORT read then against the report rule
-   nak_order       NAK timers of 12 streams, then the arrival watchdogs of   fails (acks
-                   12 streams, expire from 1.5 µs before to 6 µs after a     and data
-                   real-time deadline that meets a settled close: every NAK  frames leave
-                   due reaches the wire within the bound below after its     ahead of NAKs
-                   expiry, no ack whose timer expired after a NAK was due    due before
-                   leaves ahead of it, no data frame but a lead starts       them)
+   nak_order       NAK timers of 12 streams, then the arrival watchdogs of   passes
+                   12 streams, expire from 1.5 µs before to 6 µs after a
+                   real-time deadline that meets a settled close: every NAK
+                   due reaches the wire within the bound below after its
+                   expiry, no ack whose timer expired after a NAK was due
+                   leaves ahead of it, no data frame but a lead starts
                    between the NAK's sealing and its departure, resent
                    records in the settled stream as the model predicts
-   align_sweep     Three rounds: records of one lap in 29 of the 32 ring     fails (no
-                   positions of 16 streams, aligner stopped, an enable 30    sweep status,
-                   to 40 cycles later refused with PSLVERR and nothing       enable taken,
-                   changed while STATUS.ALIGN_SWEEP shows the sweep, a new   first lap
-                   slot shape, an enable after the sweep, and the records    dropped on
-                   of the whole first lap sent at once: every record         CNT_AL_FUTURE)
+   align_sweep     Three rounds: records of one lap in 29 of the 32 ring     passes
+                   positions of 16 streams, aligner stopped, an enable 30
+                   to 40 cycles later refused with PSLVERR and nothing
+                   changed while STATUS.ALIGN_SWEEP shows the sweep, a new
+                   slot shape, an enable after the sweep, and the records
+                   of the whole first lap sent at once: every record
                    placed, the first slots measured, counters as the model
-   held_resends    The backup's settled stream only at MTU 9000, its center  fails (no read
-                   not acking and losing a quarter of its frames, three      cut, grants
-                   320 µs MAC stalls from beat 100 of a resend while 16      skipped for
-                   closes append: every frame whole or ended by one abort    ring room
-                   beat, every resend equal to its first send, a cut entry   instead)
+   held_resends    The backup's settled stream only at MTU 9000, its center  passes
+                   not acking and losing a quarter of its frames, three
+                   320 µs MAC stalls from beat 100 of a resend while 16
+                   closes append: every frame whole or ended by one abort
+                   beat, every resend equal to its first send, a cut entry
                    never sent again, CNT_TT_READ_CUT above zero and at
                    least the cut frames seen, no grant skipped
    ==============  ========================================================  ===============
 
-At seed 1 on the shared machine the four tests took 35 s, 26 s, 21 s and
-36 s in the simulator, and ``vl-reset_spacing`` took 120 s under Verilator.
-On the RTL of this release every NAK of ``nak_order`` reached the wire, the
-longest 2,682 core cycles after its expiry (``make top-nak_order``).
+At seed 1 on the shared machine the four tests took 39 s, 20 s, 17 s and
+43 s in the simulator, and ``vl-reset_spacing`` took 120 s under Verilator
+on an earlier RTL. On the RTL of this release all 24 NAKs of ``nak_order``
+reached the wire, the longest 716 core cycles after its expiry (``make
+top-nak_order``).
 
 The bound used by ``nak_order`` is the worst case of a NAK's wait in that
 test, in which no frame is longer than the largest segment. It adds the
@@ -765,6 +785,62 @@ under Verilator, outside CI. Its 960 trains passed in the simulator in
 reset, two of them, and one train of ``reset_spacing``, left a PTP frame
 open for about 3,200 cycles after two resets of 3 cycles in the simulator.
 Under Verilator all 960 passed on that earlier RTL, in 2,400 s.
+
+Unit testbenches
+----------------
+
+The unit targets below are part of ``make test``. Each runs its unit's
+testbenches in the simulator at the sizes and seeds of its ``unit.mk``
+and writes the totals of its runs to its log. Every unit testbench of
+``dv/unit`` is listed.
+
+.. table:: Unit testbenches
+
+   =====================  ================================  ====================================================
+   Target                 Testbenches                       Runs
+   =====================  ================================  ====================================================
+   test-common            bpdc_fifo_async_tb                FIFOs and SECDED code at fixed seeds and from a
+                          bpdc_fifo_sync_tb                 random register state, RAM wrappers at read
+                          bpdc_secded_tb                    latencies 2 to 4, FIFO resets at offsets across
+                          bpdc_ram_tb                       the other clock with a synchronizer model
+   test-mul_pipe          bpdc_mul_pipe_tb                  The aligner's and the substitution's shapes, an
+                                                            odd digit width and another stage count
+   test-rx_parser         bpdc_rx_parser_tb                 Two seeds, a random register state and a MAC
+                                                            clock of 2,090 ps
+   test-time              bpdc_time_tb                      Two seeds and a random register state
+   test-crypto            bpdc_crypto_tb                    Two seeds, 512 streams and a random register
+                                                            state
+   test-gcm               bpdc_gcm_tb                       Cipher cases at two seeds and from a random
+                                                            register state, commits of every slot under
+                                                            line-rate traffic
+   test-rx_transport      bpdc_rx_transport_tb              Every window end and 512 streams, the corner
+                          bpdc_rx_transport_probe_tb        cases and the model counterexamples at both
+                          bpdc_rx_transport_model_tb        ends of the stream count and the window, each
+                                                            also from a random register state
+   test-timer_wheel       bpdc_timer_wheel_tb               Two seeds, random states of the wheel and the
+                          bpdc_tmr_buckets_tb               close tracker, the buckets up to 512 streams
+   test-record_store      bpdc_record_store_tb              1,024, 16 and 16,384 records and a random
+                                                            register state
+   test-aligner           bpdc_slot_map_tb                  The slot mapper at three seeds, the aligner at
+                          bpdc_aligner_tb                   4, 16, 64 and 512 streams, at 240 and 10
+                                                            reports per second and with the settled pause,
+                                                            and random states of the aligner and its slot
+                                                            table
+   test-subst             bpdc_subst_tb                     Two seeds, random states of the substitution
+                                                            unit and the output builder
+   test-subst-accuracy    bpdc_subst_accuracy_tb            Section Substitution accuracy
+   test-out_builder       bpdc_out_builder_tb               A fixed seed and a random register state
+   test-tx_transport      bpdc_tx_transport_tb              A fixed seed, a random state at window 128,
+                          bpdc_tx_retx_tb                   window 8, read latencies 2 and 4, and one
+                                                            retransmit buffer alone at read latencies 1
+                                                            and 2
+   test-tx_path           bpdc_tx_path_tb                   A fixed seed and a random state, then reset
+                          bpdc_tx_abort_tb                  sweeps against the MAC side behind the top's
+                                                            reset synchronizers (section Transmit abort
+                                                            testbench)
+   test-ctrl              bpdc_ctrl_tb                      The largest, proof, smallest-window and a
+                                                            middle size, random states at two sizes
+   =====================  ================================  ====================================================
 
 Substitution accuracy
 ---------------------
@@ -1037,15 +1113,13 @@ Section Coverage gives the coverage figures.
    sealed, seeds 1 to 5)
    Lead latency, backup (IPv4, 4 records,          466 to 469 core cycles
    sealed, seeds 1 to 5)
-   Ingress stamp minus PHC at the first beat       1.5 to 6.0 ns
-   Egress stamp minus PHC at the first beat        -7.6 to -6.0 ns
+   Ingress stamp minus PHC at the first beat       1.0 to 7.0 ns
+   Egress stamp minus PHC at the first beat        -7.9 to -7.2 ns
    Sealed receive at 10 Gb/s, 512 streams          1,024 one-record packets and 64
                                                    control packets, none dropped
-   64 key commits under line-rate sealed traffic   4,800 core cycles, none dropped
-   Lead latency with a 9,000-byte MTU, 128         measured before the substitution
-   streams (``gcm_jumbo``)                         datapath was merged: 193 to 195
-                                                   (primary) and 433 to 435 (backup)
-                                                   core cycles
+   64 key commits under line-rate sealed traffic   5,380 core cycles, none dropped
+   Lead latency with a 9,000-byte MTU, 128         227 to 229 (primary) and 467 to
+   streams (``gcm_jumbo``)                         468 (backup) core cycles
    Default set, six jobs in parallel               65 s, 198 s of processor time
    ==============================================  ===============================
 
@@ -1064,8 +1138,8 @@ The substitution figures below name the target that measured them.
    Worst phasor error in the real-time stream      243 LSB              ``top-subst_extrap``
    Worst phasor error over gaps of up to ten       285 LSB              ``top-subst_extrap_long_gap``
    slots
-   Lead latency with every lead record             186 to 188 and 426   ``top-subst_latency``
-   extrapolated, primary and backup (clear text)   to 428 core cycles
+   Lead latency with every lead record             226 to 228 and 466   ``top-subst_latency``
+   extrapolated, primary and backup (sealed)       to 467 core cycles
    ==============================================  ===================  ===========================
 
 At seed 1 the default set passes except the tests listed in
