@@ -1,3 +1,8 @@
+..
+   ===========================================================================
+   mutants.rst : drawn RTL mutants, written by scripts/mutants.py
+   ===========================================================================
+
 Mutants
 =======
 

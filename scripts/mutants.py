@@ -72,6 +72,11 @@ def quote(text):
 
 def write_table(rows):
     lines = [
+        "..",
+        "   " + "=" * 75,
+        "   mutants.rst : drawn RTL mutants, written by scripts/mutants.py",
+        "   " + "=" * 75,
+        "",
         "Mutants",
         "=======",
         "",

@@ -1,3 +1,8 @@
+..
+   ===========================================================================
+   tx_path.rst : transmit path unit
+   ===========================================================================
+
 Transmit path
 =============
 

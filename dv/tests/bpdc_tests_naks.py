@@ -1,5 +1,5 @@
 # =============================================================================
-# bpdc_tests_naks.py : NAKs ahead of acks and the NAK bound at the port
+# bpdc_tests_naks.py : NAK order and the NAK bound at the port
 # =============================================================================
 
 import bpdc_model as bm

@@ -1,5 +1,5 @@
 # =============================================================================
-# bpdc_subst_reread.sby : no job ends on an anchor read right after a record
+# bpdc_subst_reread.sby : no job ends on an anchor after a record
 # =============================================================================
 
 [tasks]
