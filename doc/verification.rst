@@ -1333,10 +1333,13 @@ The regions below are marked off for Verilator's coverage with
 Figures
 -------
 
-The figures below were measured by ``make coverage`` on the final RTL of
-this release, on a clean clone, over the tests of the default set, the
-merged points of the three builds and the point file of the transmit
-transport unit run.
+The figures below were measured by ``make coverage`` on a clean clone, over
+the tests of the default set, the merged points of the three builds and the
+point file of the transmit transport unit run, the only unit testbench on
+the list at the time. That RTL came before the retransmit rings, key slots
+and hold buffer moved to one-port RAMs, the control queues, the aligner's
+release sweep and the FIFO reset crossing, and the new tests of the default
+set. The figures were not measured again on this RTL.
 
 .. table:: Coverage figures
 
@@ -1349,8 +1352,9 @@ transport unit run.
    Cover points, by module and label   93 of 98, the other 5 listed    all
    ==================================  ==============================  ======
 
-The top-level runs passed 1,250,768 checks, with ``vl-cover_tx_host_share``
-failing four as a listed known issue, and the unit run 7,546. The
+In that run the top-level runs passed 1,250,768 checks, with
+``vl-cover_tx_host_share`` failing four, then listed as a known issue, and
+the unit run 7,546. The
 128-stream build adds module copies whose points are partly reached, so
 line coverage is lower than the 92.2 % of the two builds alone.
 
