@@ -39,6 +39,12 @@ The parts of the environment are listed below.
                                    ``bpdc_tests_*.py`` beside it
    dv/tests/bpdc_tests_gcm.py      Top-level tests of sealing and rekeying
    dv/tests/bpdc_tests_subst.py    Substitution tests
+   dv/tests/bpdc_tests_*.py        The other top-level tests by topic: settled
+                                   stream, line rate, transmit and receive
+                                   corners, slot closes, resets, NAK order,
+                                   restart, held resends and time
+   dv/model/bpdc_settled.py        Settled stream sender rules and peers
+   dv/tests/bpdc_subst_cases.py    Generator of the substitution accuracy cases
    dv/tests/bpdc_selftest.py       Checks of the model's formats and arithmetic
    dv/tests/cases/                 Slot mapping vectors, record time offsets,
                                    substitution jobs and the cipher unit cases
