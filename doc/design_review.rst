@@ -419,8 +419,8 @@ there, each fixed in the design or listed in the known issues.
    * - RR-18
      - medium
      - The synthesized top at the layout size, run from X with traffic, drives tx_tvalid_o unknown after about 19,900 cycles
-     - None in the RTL. The unknown starts in the checksum region masks of the first frame, decoded from header bytes that the unreset header register has not captured yet. Every value of those bytes gives the same masks, but the cell models cannot see that. With that register seeded at power-up the gate-level reset_core run passes. Listed in the known issues
-     - make pnr-gate (bringup passes)
+     - The unknown started in the checksum region masks of the first frame, decoded from header bytes that the unreset header register had not captured yet. Every value of those bytes gives the same masks, but the cell models cannot see that. The receive parser's header register is now reset
+     - make pnr-gate (bringup, reset_core, reset_mac and settled_frames from X)
    * - RR-19
      - low
      - The scheduler recorded a settled offer's length while the offer was idle, so on its first valid cycle the age counter compared against a descriptor that may never have been written (unknown in a run from X)
