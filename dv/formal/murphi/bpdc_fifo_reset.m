@@ -5,6 +5,11 @@
 const
   DEPTH : 2;
   PTRS  : 4;
+  HOLD  : 4;
+
+  -- 0: safety with traffic and resets at any time. 1: no traffic, and once
+  -- resets stop both sides must be able to run again.
+  LIVE  : 0;
 
 type
   Side  : 0..1;
@@ -15,15 +20,14 @@ type
   Word  : array [Bit] of boolean;
 
   -- One side's registers. Bits of a word crossing to the other side:
-  -- 0 up, 1 down, 2 and 3 the Gray pointer.
+  -- 0 request, 1 acknowledge, 2 and 3 the Gray pointer.
   SideState : record
-    rst     : boolean;
-    up      : boolean;
-    down    : boolean;
-    bin     : Ptr;
-    flag_up : array [0..1] of boolean;
-    flag_dn : array [0..1] of boolean;
-    gray    : array [0..2] of array [0..1] of boolean;
+    req      : boolean;
+    ack      : boolean;
+    bin      : Ptr;
+    peer_req : array [0..1] of boolean;
+    peer_ack : array [0..1] of boolean;
+    gray     : array [0..2] of array [0..1] of boolean;
   end;
 
   -- Write resets are counted modulo 4
@@ -59,7 +63,7 @@ var
   -- ===========================================================================
 
   -- The write side's reset count, its value before the write side's last
-  -- event, and the count carried beside the up flag through the read
+  -- event, and the count carried beside the request through the read
   -- side's synchronizer
   epoch   : Epoch;
   epoch_b : Epoch;
@@ -68,6 +72,16 @@ var
   queue  : array [Slot] of Entry;
   queued : Count;
   owes   : array [Side] of boolean;
+
+  -- Edges of the other side since a side's reset, and the side's own edges
+  -- since that count reached HOLD. The request stays low until both are
+  -- full. This stands for the hold counter, which is sized from the ratio
+  -- of the two clocks.
+  peer_edges : array [Side] of 0..HOLD;
+  own_edges  : array [Side] of 0..2;
+
+  -- Set once, after which no side resets
+  quiet : boolean;
 
 -- =============================================================================
 -- Design rules
@@ -94,8 +108,8 @@ end;
 function Out(s : Side) : Word;
 var w : Word;
 begin
-  w[0] := side[s].up;
-  w[1] := side[s].down;
+  w[0] := side[s].req;
+  w[1] := side[s].ack;
   w[2] := Gray(side[s].bin, 0);
   w[3] := Gray(side[s].bin, 1);
   return w;
@@ -103,7 +117,8 @@ end;
 
 function Active(s : Side) : boolean;
 begin
-  return !side[s].rst & side[s].up & side[s].flag_up[1] & !side[s].flag_dn[1];
+  return side[s].req & side[s].ack &
+         side[s].peer_req[1] & side[s].peer_ack[1];
 end;
 
 function PeerBin(s : Side) : Ptr;
@@ -121,6 +136,18 @@ begin
   return !Active(1) | side[1].bin = PeerBin(1);
 end;
 
+-- A side's old word matters only while the other side may still sample it
+procedure Forget(s : Side);
+begin
+  recent[s] := false;
+  for b : Bit do
+    before[s][b] := false;
+  endfor;
+  if s = 0 then
+    epoch_b := epoch;
+  endif;
+end;
+
 procedure Note(s : Side);
 begin
   before[s] := Out(s);
@@ -132,12 +159,12 @@ end;
 
 procedure ClearSide(s : Side);
 begin
-  side[s].up      := false;
-  side[s].down    := true;
-  side[s].bin     := 0;
+  side[s].req := false;
+  side[s].ack := false;
+  side[s].bin := 0;
   for k : 0..1 do
-    side[s].flag_up[k] := false;
-    side[s].flag_dn[k] := false;
+    side[s].peer_req[k] := false;
+    side[s].peer_ack[k] := true;
   endfor;
   for k : 0..2 do
     for b : 0..1 do
@@ -260,6 +287,20 @@ begin
   Pop();
 end;
 
+-- The reset count modulo 4 orders a word's epoch only within two write
+-- resets. A third write reset waits until the read side has seen the first.
+function EpochRoom() : boolean;
+begin
+  for i : Slot do
+    if i < queued then
+      if queue[i].gone & (epoch + 4 - queue[i].epoch) % 4 >= 2 then
+        return false;
+      endif;
+    endif;
+  endfor;
+  return true;
+end;
+
 -- =============================================================================
 -- Edges and resets
 -- =============================================================================
@@ -269,14 +310,15 @@ end;
 ruleset s : Side; pick0 : boolean; pick1 : boolean; pick2 : boolean; pick3 : boolean;
         move : boolean do
   rule "edge"
-    true
+    LIVE = 0 | !move
   ==>
-  var p      : Side;
-  var w      : Word;
-  var sample : Word;
-  var run    : boolean;
-  var slot   : Slot;
+  var p        : Side;
+  var w        : Word;
+  var sample   : Word;
+  var run      : boolean;
+  var slot     : Slot;
   var seen_pre : Epoch;
+  var held     : boolean;
   begin
     p := 1 - s;
     w := Out(p);
@@ -284,7 +326,7 @@ ruleset s : Side; pick0 : boolean; pick1 : boolean; pick2 : boolean; pick3 : boo
       sample[b] := w[b];
     endfor;
     seen_pre := seen_ep[1];
-    if s = 1 & !side[s].rst then
+    if s = 1 then
       seen_ep[1] := seen_ep[0];
       if recent[p] & pick0 then
         seen_ep[0] := epoch_b;
@@ -298,95 +340,108 @@ ruleset s : Side; pick0 : boolean; pick1 : boolean; pick2 : boolean; pick3 : boo
       if pick2 then sample[2] := before[p][2]; endif;
       if pick3 then sample[3] := before[p][3]; endif;
     endif;
-    recent[p] := false;
+    Forget(p);
 
-    run := Active(s);
+    run  := Active(s);
+    held := own_edges[s] = 2;
+    if own_edges[s] < 2 & peer_edges[s] = HOLD then
+      own_edges[s] := own_edges[s] + 1;
+    endif;
+    if peer_edges[p] < HOLD then
+      peer_edges[p] := peer_edges[p] + 1;
+    endif;
 
-    if !side[s].rst then
-      -- Reference: a write edge that does not run clears the pointer, which
-      -- marks the words taken since the last write reset. The words of a
-      -- write reset end once the read side sees the write side after it.
-      if !run then
-        owes[s] := false;
-        if s = 0 then
-          for i : Slot do
-            if i < queued & !queue[i].gone then
-              queue[i].cleared := true;
-            endif;
-          endfor;
-        endif;
-      endif;
-      if s = 1 then
-        DropSeen(seen_pre);
-      endif;
-
-      -- The other side runs only after this side saw its reset
-      if run then
-        assert !owes[p] "a side runs before the other side saw its reset";
-      endif;
-
-      -- Transfers
-      if run & move then
-        slot := side[s].bin % DEPTH;
-        if s = 0 & !Full() then
-          for i : Slot do
-            if i < queued then
-              assert queue[i].slot != slot | queue[i].cleared "a push overwrites a live word";
-            endif;
-          endfor;
-          Overwrite(slot);
-          queue[queued].slot    := slot;
-          queue[queued].epoch   := epoch;
-          queue[queued].gone    := false;
-          queued := queued + 1;
-          queue[queued - 1].cleared := false;
-        elsif s = 1 & !Empty() then
-          TakeAt(slot);
-        endif;
-      endif;
-
-      Note(s);
-
-      -- Registers
-      if !run then
-        side[s].bin := 0;
-      elsif move & ((s = 0 & !Full()) | (s = 1 & !Empty())) then
-        side[s].bin := (side[s].bin + 1) % PTRS;
-      endif;
-      if side[s].flag_dn[1] then
-        side[s].up := true;
-      endif;
-      side[s].down       := !side[s].flag_up[1];
-      side[s].flag_up[1] := side[s].flag_up[0];
-      side[s].flag_dn[1] := side[s].flag_dn[0];
-      side[s].flag_up[0] := sample[0];
-      side[s].flag_dn[0] := sample[1];
-      side[s].gray[2]    := side[s].gray[1];
-      side[s].gray[1]    := side[s].gray[0];
-      side[s].gray[0][0] := sample[2];
-      side[s].gray[0][1] := sample[3];
-    else
+    -- Reference: a write edge that does not run clears the pointer, which
+    -- marks the words taken since the last write reset. The words of a
+    -- write reset end once the read side sees the write side after it.
+    if !run then
       owes[s] := false;
-      if s = 1 then
-        Drop(true, false);
+      if s = 0 then
+        for i : Slot do
+          if i < queued & !queue[i].gone then
+            queue[i].cleared := true;
+          endif;
+        endfor;
       endif;
     endif;
+    if s = 1 then
+      DropSeen(seen_pre);
+    endif;
+
+    -- The other side runs only after this side saw its reset
+    if run then
+      assert !owes[p] "a side runs before the other side saw its reset";
+    endif;
+
+    -- Transfers
+    if run & move then
+      slot := side[s].bin % DEPTH;
+      if s = 0 & !Full() then
+        for i : Slot do
+          if i < queued then
+            assert queue[i].slot != slot | queue[i].cleared "a push overwrites a live word";
+          endif;
+        endfor;
+        Overwrite(slot);
+        queue[queued].slot    := slot;
+        queue[queued].epoch   := epoch;
+        queue[queued].gone    := false;
+        queued := queued + 1;
+        queue[queued - 1].cleared := false;
+      elsif s = 1 & !Empty() then
+        TakeAt(slot);
+      endif;
+    endif;
+
+    Note(s);
+
+    -- Registers
+    if !run then
+      side[s].bin := 0;
+    elsif move & ((s = 0 & !Full()) | (s = 1 & !Empty())) then
+      side[s].bin := (side[s].bin + 1) % PTRS;
+    endif;
+    if !side[s].peer_ack[1] & held then
+      side[s].req := true;
+    endif;
+    side[s].ack         := side[s].peer_req[1];
+    side[s].peer_req[1] := side[s].peer_req[0];
+    side[s].peer_ack[1] := side[s].peer_ack[0];
+    side[s].peer_req[0] := sample[0];
+    side[s].peer_ack[0] := sample[1];
+    side[s].gray[2]    := side[s].gray[1];
+    side[s].gray[1]    := side[s].gray[0];
+    side[s].gray[0][0] := sample[2];
+    side[s].gray[0][1] := sample[3];
   end;
 endruleset;
 
+-- A reset is a pulse between two edges of its own side. Its registers hold
+-- their reset values while it lasts, so an edge in reset changes nothing,
+-- and the other side's edges in it are the same as edges after the release.
 -- A reset lasts at least one period of its side's clock, as the reset
 -- synchronizer gives it, so an earlier change of the other side has settled
 -- by the side's first edge after the release.
 ruleset s : Side do
   rule "reset"
-    !side[s].rst
+    !quiet & (s = 1 | EpochRoom())
   ==>
   begin
+    peer_edges[s] := 0;
+    own_edges[s]  := 0;
     Note(s);
-    recent[1 - s] := false;
-    side[s].rst := true;
+    Forget(1 - s);
     if s = 0 then
-      epoch := (epoch + 1) % 4;
+      -- Only differences of epochs matter, so the count stays at 0 and
+      -- every older epoch steps back by one
+      epoch_b := (epoch_b + 3) % 4;
+      seen_ep[0] := (seen_ep[0] + 3) % 4;
+      seen_ep[1] := (seen_ep[1] + 3) % 4;
+      for i : Slot do
+        if i < queued then
+          queue[i].epoch := (queue[i].epoch + 3) % 4;
+        endif;
+      endfor;
     else
       seen_ep[0] := epoch;
       seen_ep[1] := epoch;
@@ -403,27 +458,29 @@ ruleset s : Side do
       endfor;
     endif;
   end;
-
-  rule "release"
-    side[s].rst
-  ==>
-  begin
-    side[s].rst := false;
-  end;
 endruleset;
 
 -- =============================================================================
 -- Start and invariants
 -- =============================================================================
 
+rule "quiet"
+  LIVE = 1 & !quiet
+==>
+begin
+  quiet := true;
+end;
+
 startstate
 begin
+  quiet := false;
   for s : Side do
-    side[s].rst := true;
     ClearSide(s);
     before[s] := Out(s);
     recent[s] := false;
     owes[s]   := false;
+    peer_edges[s] := 0;
+    own_edges[s]  := 0;
   endfor;
   queued := 0;
   undefine queue;
@@ -433,15 +490,13 @@ begin
   seen_ep[1] := 0;
 end;
 
-invariant "a side shows the other down only with its pointer cleared"
+invariant "a side drops its request or acknowledge only with its pointer cleared"
   forall s : Side do
-    !side[s].down | side[s].bin = 0
-  endforall;
-
-invariant "a side in reset does not run"
-  forall s : Side do
-    !side[s].rst | !Active(s)
+    (side[s].req & side[s].ack) | side[s].bin = 0
   endforall;
 
 invariant "no more live words than the depth"
   queued <= DEPTH;
+
+liveness "both sides run again after the last reset"
+  LIVE = 0 | (quiet & Active(0) & Active(1));

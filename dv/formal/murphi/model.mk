@@ -13,8 +13,9 @@ MODEL_CFLAGS := -O2 -mcx16
 # The messages model runs three times from one file: with three packets in
 # one sender epoch, with an epoch renewal and two packets per epoch, and with
 # a receiver restart and two packets per epoch. Together they run past the
-# time limit.
-MODELS := transport transport_renew transport_restart rxt_pipe fifo_reset
+# time limit. The FIFO reset model runs once with traffic for safety and
+# once without traffic for the return of both sides after the last reset.
+MODELS := transport transport_renew transport_restart rxt_pipe fifo_reset fifo_reset_live
 
 .PHONY: model
 model: $(addprefix model-,$(MODELS))
@@ -41,6 +42,11 @@ $(MODEL_OUT)/rxt_pipe.m: $(MODEL_DIR)/bpdc_rxt_pipe.m
 $(MODEL_OUT)/fifo_reset.m: $(MODEL_DIR)/bpdc_fifo_reset.m
 	@mkdir -p $(MODEL_OUT)
 	cp $< $@
+
+$(MODEL_OUT)/fifo_reset_live.m: $(MODEL_DIR)/bpdc_fifo_reset.m
+	@mkdir -p $(MODEL_OUT)
+	sed -e 's/^\(  LIVE  : \)0;/\11;/' $< > $@
+	grep -q '^  LIVE  : 1;' $@
 
 $(MODEL_OUT)/%.c: $(MODEL_OUT)/%.m
 	$(RUMUR) --deadlock-detection stuck --output $@ $<
