@@ -22,7 +22,7 @@ OVERRUN_SLOTS = 3
 STALL_ENDS_NS = [300, 400, 500, 600, 700, 800, 900, 1_000]
 
 # Core cycles from the end of one core reset to the start of the next
-ABORT_GAPS = [2, 4, 6, 8, 10, 12, 14, 16, 20, 30]
+ABORT_GAPS = [2, 4, 6, 8, 10, 12, 14, 16, 20, 30, 45, 60]
 
 
 def stall_mac(env, ns):
@@ -345,8 +345,9 @@ def test_cover_tx_host_share(env):
     # MAC holds open, the second after a growing gap. A second reset before
     # the abort report is taken withdraws it, and the report comes after
     # that reset, so the count reads 1. Once the report is taken first, the
-    # second reset clears the count. The report is due about 12 cycles
-    # after the first reset ends.
+    # second reset clears the count. The report is due once the FIFO runs
+    # again, up to eleven MAC cycles (35 core cycles) after the first reset
+    # ends.
     counts = []
     for gap in ABORT_GAPS:
         env.bridge.tready("random", 10)
@@ -367,7 +368,7 @@ def test_cover_tx_host_share(env):
     for gap, count in zip(ABORT_GAPS, counts):
         if gap <= 6:
             env.expect_eq(count, 1, f"gap {gap}: abort reported after the second reset")
-        elif gap >= 30:
+        elif gap >= 60:
             env.expect_eq(count, 0, f"gap {gap}: abort count cleared by the second reset")
         else:
             env.check(count in (0, 1), f"gap {gap}: abort count {count} is 0 or 1")

@@ -5,8 +5,11 @@
 `include "bpdc_assert.svh"
 
 module bpdc_fifo_async #(
-    parameter int unsigned WIDTH = 64,
-    parameter int unsigned DEPTH = 16
+    parameter int unsigned WIDTH   = 64,
+    parameter int unsigned DEPTH   = 16,
+    // Cycles of a side's own clock between its release and its request
+    parameter int unsigned WR_HOLD = 15,
+    parameter int unsigned RD_HOLD = 15
 ) (
     // Write side
     input  logic             wr_clk_i,
@@ -34,9 +37,9 @@ module bpdc_fifo_async #(
   localparam int unsigned AddrW = $clog2(DEPTH);
   localparam int unsigned PtrW = AddrW + 1;
 
-  // A reset clears a pointer and its up flag at the same instant. The extra
-  // pointer stage makes the other side see the flag fall no later than the
-  // first sample that mixes old and new pointer bits.
+  // A reset clears a pointer and its request at the same instant. The extra
+  // pointer stage makes the other side see the request fall no later than
+  // the first sample that mixes old and new pointer bits.
   localparam int unsigned FlagStages = 2;
   localparam int unsigned PtrStages = FlagStages + 1;
 
@@ -57,57 +60,77 @@ module bpdc_fifo_async #(
   // Reset handshake
   // ===========================================================================
 
-  // A reset clears only its own side at once. The other side sees it
-  // through the synchronized up and down flags, and no other flop there
-  // reads anything the reset changes. A side sets its up flag only once the
-  // other side's down flag shows the reset was seen, so no reset is missed
-  // however short. It runs while it is up and sees the other side up and no
-  // longer down.
-  logic wr_up_q;
-  logic wr_down_q;
-  logic wr_peer_up;
-  logic wr_peer_down;
-  logic wr_active;
-  logic rd_up_q;
-  logic rd_down_q;
-  logic rd_peer_up;
-  logic rd_peer_down;
-  logic rd_active;
+  // Each side sends a four-phase request and an acknowledge of the peer's
+  // request. A reset clears only its own side. A side runs while its request
+  // and acknowledge are set and it sees both of the peer's set.
+  //
+  // The peer's synchronizer can still carry a request from before a reset,
+  // which raises its acknowledge once more until its fourth edge after the
+  // reset. The request therefore stays low for a hold that covers four peer
+  // edges and two own samples, and rises only on a low acknowledge after it.
+  // The acknowledge crosses active-low, so a side fresh out of reset sees it
+  // high until its own samples show otherwise.
+  localparam int unsigned WrHoldW = $clog2(WR_HOLD + 1);
+  localparam int unsigned RdHoldW = $clog2(RD_HOLD + 1);
+
+  logic [WrHoldW-1:0] wr_hold_q;
+  logic               wr_held;
+  logic               wr_req_q;
+  logic               wr_ack_n_q;
+  logic               wr_peer_req;
+  logic               wr_peer_ack_n;
+  logic               wr_active;
+  logic [RdHoldW-1:0] rd_hold_q;
+  logic               rd_held;
+  logic               rd_req_q;
+  logic               rd_ack_n_q;
+  logic               rd_peer_req;
+  logic               rd_peer_ack_n;
+  logic               rd_active;
+
+  assign wr_held = wr_hold_q == WrHoldW'(WR_HOLD);
+  assign rd_held = rd_hold_q == RdHoldW'(RD_HOLD);
 
   always_ff @(posedge wr_clk_i or negedge wr_rst_n_i) begin
     if (!wr_rst_n_i) begin
-      wr_up_q   <= 1'b0;
-      wr_down_q <= 1'b1;
+      wr_hold_q  <= '0;
+      wr_req_q   <= 1'b0;
+      wr_ack_n_q <= 1'b1;
     end else begin
-      if (wr_peer_down) begin
-        wr_up_q <= 1'b1;
+      if (!wr_held) begin
+        wr_hold_q <= wr_hold_q + WrHoldW'(1);
       end
-      wr_down_q <= !wr_peer_up;
+      if (wr_held && wr_peer_ack_n) begin
+        wr_req_q <= 1'b1;
+      end
+      wr_ack_n_q <= !wr_peer_req;
     end
   end
 
   always_ff @(posedge rd_clk_i or negedge rd_rst_n_i) begin
     if (!rd_rst_n_i) begin
-      rd_up_q   <= 1'b0;
-      rd_down_q <= 1'b1;
+      rd_hold_q  <= '0;
+      rd_req_q   <= 1'b0;
+      rd_ack_n_q <= 1'b1;
     end else begin
-      if (rd_peer_down) begin
-        rd_up_q <= 1'b1;
+      if (!rd_held) begin
+        rd_hold_q <= rd_hold_q + RdHoldW'(1);
       end
-      rd_down_q <= !rd_peer_up;
+      if (rd_held && rd_peer_ack_n) begin
+        rd_req_q <= 1'b1;
+      end
+      rd_ack_n_q <= !rd_peer_req;
     end
   end
 
-  // The flags from the peer reset to 0, so a side fresh out of reset waits
-  // for the peer's own word that it has seen the reset
   bpdc_sync #(
       .WIDTH (2),
       .STAGES(FlagStages)
   ) u_rd_flags_to_wr (
       .clk_i  (wr_clk_i),
       .rst_n_i(wr_rst_n_i),
-      .d_i    ({rd_up_q, rd_down_q}),
-      .q_o    ({wr_peer_up, wr_peer_down})
+      .d_i    ({rd_req_q, rd_ack_n_q}),
+      .q_o    ({wr_peer_req, wr_peer_ack_n})
   );
 
   bpdc_sync #(
@@ -116,12 +139,12 @@ module bpdc_fifo_async #(
   ) u_wr_flags_to_rd (
       .clk_i  (rd_clk_i),
       .rst_n_i(rd_rst_n_i),
-      .d_i    ({wr_up_q, wr_down_q}),
-      .q_o    ({rd_peer_up, rd_peer_down})
+      .d_i    ({wr_req_q, wr_ack_n_q}),
+      .q_o    ({rd_peer_req, rd_peer_ack_n})
   );
 
-  assign wr_active     = wr_up_q && wr_peer_up && !wr_peer_down;
-  assign rd_active     = rd_up_q && rd_peer_up && !rd_peer_down;
+  assign wr_active     = wr_req_q && !wr_ack_n_q && wr_peer_req && !wr_peer_ack_n;
+  assign rd_active     = rd_req_q && !rd_ack_n_q && rd_peer_req && !rd_peer_ack_n;
   assign wr_peer_rst_o = !wr_active;
   assign rd_peer_rst_o = !rd_active;
 
@@ -212,6 +235,10 @@ module bpdc_fifo_async #(
     $error("bpdc_fifo_async needs a power-of-two DEPTH");
   end
 
+  if (WR_HOLD < 3 || RD_HOLD < 3) begin : g_bad_hold
+    $error("bpdc_fifo_async needs a hold of at least three cycles");
+  end
+
   `BPDC_ASSERT_NO_OVERFLOW(a_no_push_full, push_i, full_o, wr_clk_i, wr_rst_n_i)
   `BPDC_ASSERT_NO_OVERFLOW(a_no_pop_empty, pop_i, empty_o, rd_clk_i, rd_rst_n_i)
   `BPDC_ASSERT(a_wr_gray_step, !$past(wr_active) || $onehot0(wr_gray_q ^ $past(wr_gray_q)),
@@ -222,14 +249,16 @@ module bpdc_fifo_async #(
   `BPDC_ASSERT(a_rd_idle_cleared, $past(rd_active) || rd_bin_q == '0, rd_clk_i, rd_rst_n_i)
 
   // Handshake order
-  `BPDC_ASSERT(a_wr_up_after_down, !$rose(wr_up_q) || $past(wr_peer_down), wr_clk_i, wr_rst_n_i)
-  `BPDC_ASSERT(a_rd_up_after_down, !$rose(rd_up_q) || $past(rd_peer_down), rd_clk_i, rd_rst_n_i)
-  `BPDC_ASSERT(a_wr_up_kept, !$past(wr_up_q) || wr_up_q, wr_clk_i, wr_rst_n_i)
-  `BPDC_ASSERT(a_rd_up_kept, !$past(rd_up_q) || rd_up_q, rd_clk_i, rd_rst_n_i)
-  `BPDC_ASSERT(a_wr_down_cleared, !wr_down_q || wr_bin_q == '0, wr_clk_i, wr_rst_n_i)
-  `BPDC_ASSERT(a_rd_down_cleared, !rd_down_q || rd_bin_q == '0, rd_clk_i, rd_rst_n_i)
-  `BPDC_ASSERT(a_wr_active_up, !wr_active || wr_up_q, wr_clk_i, wr_rst_n_i)
-  `BPDC_ASSERT(a_rd_active_up, !rd_active || rd_up_q, rd_clk_i, rd_rst_n_i)
+  `BPDC_ASSERT(a_wr_req_after_hold, !$rose(wr_req_q) || $past(wr_held && wr_peer_ack_n), wr_clk_i,
+               wr_rst_n_i)
+  `BPDC_ASSERT(a_rd_req_after_hold, !$rose(rd_req_q) || $past(rd_held && rd_peer_ack_n), rd_clk_i,
+               rd_rst_n_i)
+  `BPDC_ASSERT(a_wr_req_kept, !$past(wr_req_q) || wr_req_q, wr_clk_i, wr_rst_n_i)
+  `BPDC_ASSERT(a_rd_req_kept, !$past(rd_req_q) || rd_req_q, rd_clk_i, rd_rst_n_i)
+  `BPDC_ASSERT(a_wr_idle_ptr_cleared, (wr_req_q && !wr_ack_n_q) || wr_bin_q == '0, wr_clk_i,
+               wr_rst_n_i)
+  `BPDC_ASSERT(a_rd_idle_ptr_cleared, (rd_req_q && !rd_ack_n_q) || rd_bin_q == '0, rd_clk_i,
+               rd_rst_n_i)
   `BPDC_ASSERT(a_wr_gray_match, wr_gray_q == to_gray(wr_bin_q), wr_clk_i, wr_rst_n_i)
   `BPDC_ASSERT(a_rd_gray_match, rd_gray_q == to_gray(rd_bin_q), rd_clk_i, rd_rst_n_i)
   `BPDC_ASSERT_KNOWN(a_wr_known, {full_o, wr_peer_rst_o}, wr_clk_i, wr_rst_n_i)
@@ -238,7 +267,9 @@ module bpdc_fifo_async #(
   `BPDC_COVER(c_full, full_o, wr_clk_i, wr_rst_n_i)
   `BPDC_COVER(c_wr_peer_rst, wr_peer_rst_o, wr_clk_i, wr_rst_n_i)
   `BPDC_COVER(c_rd_peer_rst, rd_peer_rst_o, rd_clk_i, rd_rst_n_i)
-  `BPDC_COVER(c_wr_up_peer_live, $rose(wr_up_q) && wr_peer_up, wr_clk_i, wr_rst_n_i)
-  `BPDC_COVER(c_rd_up_peer_live, $rose(rd_up_q) && rd_peer_up, rd_clk_i, rd_rst_n_i)
+  `BPDC_COVER(c_wr_req_peer_live, $rose(wr_req_q) && wr_peer_req, wr_clk_i, wr_rst_n_i)
+  `BPDC_COVER(c_rd_req_peer_live, $rose(rd_req_q) && rd_peer_req, rd_clk_i, rd_rst_n_i)
+  `BPDC_COVER(c_wr_held_peer_ack, wr_held && !wr_req_q && !wr_peer_ack_n, wr_clk_i, wr_rst_n_i)
+  `BPDC_COVER(c_rd_held_peer_ack, rd_held && !rd_req_q && !rd_peer_ack_n, rd_clk_i, rd_rst_n_i)
 
 endmodule

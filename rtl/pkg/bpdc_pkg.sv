@@ -46,6 +46,12 @@ package bpdc_pkg;
   localparam int unsigned ApbAddrW = 16;
   localparam int unsigned ApbDataW = 32;
 
+  // Clock-crossing FIFO hold after a reset, in cycles of the side's own
+  // clock: two plus four periods of the other clock, rounded up, for the
+  // 480 MHz core clock and the 156.25 MHz MAC clock
+  localparam int unsigned CdcHoldCore = 15;
+  localparam int unsigned CdcHoldMac = 4;
+
   // ===========================================================================
   // Time
   // ===========================================================================

@@ -60,8 +60,10 @@ module bpdc_rx_parser
   );
 
   bpdc_fifo_async #(
-      .WIDTH($bits(rx_entry_t)),
-      .DEPTH(CdcDepth)
+      .WIDTH  ($bits(rx_entry_t)),
+      .DEPTH  (CdcDepth),
+      .WR_HOLD(CdcHoldMac),
+      .RD_HOLD(CdcHoldCore)
   ) u_cdc_fifo (
       .wr_clk_i     (clk_mac_i),
       .wr_rst_n_i   (rst_mac_n_i),

@@ -78,8 +78,10 @@ module bpdc_time
   // a reset
   /* verilator lint_off PINCONNECTEMPTY */
   bpdc_fifo_async #(
-      .WIDTH($bits(snap_t)),
-      .DEPTH(SnapDepth)
+      .WIDTH  ($bits(snap_t)),
+      .DEPTH  (SnapDepth),
+      .WR_HOLD(CdcHoldCore),
+      .RD_HOLD(CdcHoldMac)
   ) u_snap_fifo (
       .wr_clk_i     (clk_core_i),
       .wr_rst_n_i   (rst_core_n_i),
@@ -170,8 +172,10 @@ module bpdc_time
 
   /* verilator lint_off PINCONNECTEMPTY */
   bpdc_fifo_async #(
-      .WIDTH($bits(bpdc_egress_ts_t)),
-      .DEPTH(EtsDepth)
+      .WIDTH  ($bits(bpdc_egress_ts_t)),
+      .DEPTH  (EtsDepth),
+      .WR_HOLD(CdcHoldMac),
+      .RD_HOLD(CdcHoldCore)
   ) u_ets_fifo (
       .wr_clk_i     (clk_mac_i),
       .wr_rst_n_i   (rst_mac_n_i),

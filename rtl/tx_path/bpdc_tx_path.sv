@@ -463,8 +463,10 @@ module bpdc_tx_path
   logic             core_rst;
 
   bpdc_fifo_async #(
-      .WIDTH(FifoW),
-      .DEPTH(FifoDepth)
+      .WIDTH  (FifoW),
+      .DEPTH  (FifoDepth),
+      .WR_HOLD(CdcHoldCore),
+      .RD_HOLD(CdcHoldMac)
   ) u_fifo (
       .wr_clk_i     (clk_core_i),
       .wr_rst_n_i   (rst_core_n_i),

@@ -78,8 +78,10 @@ module bpdc_fifo_async_tb #(
 
   for (genvar p = 0; p < 2; p++) begin : g_path
     bpdc_fifo_async #(
-        .WIDTH(Width),
-        .DEPTH(DEPTH)
+        .WIDTH  (Width),
+        .DEPTH  (DEPTH),
+        .WR_HOLD(p == 0 ? bpdc_pkg::CdcHoldCore : bpdc_pkg::CdcHoldMac),
+        .RD_HOLD(p == 0 ? bpdc_pkg::CdcHoldMac : bpdc_pkg::CdcHoldCore)
     ) u_dut (
         .wr_clk_i     (wr_clk[p]),
         .wr_rst_n_i   (wr_rst_n[p]),
@@ -320,37 +322,27 @@ module bpdc_fifo_async_tb #(
   // Common steps
   // ===========================================================================
 
-  // Time from the later release until both peer flags clear. The bounds
-  // are seven MAC cycles after resets of five MAC cycles or more, which the
-  // other side has seen before they end, and twelve after shorter ones.
+  // Time from the later release until both peer flags clear, at most
+  // eleven MAC cycles for resets of any length
   localparam time MacPeriod = 2 * SlowHalf;
-  localparam time LongPulse = 5 * MacPeriod;
-  localparam time LongBound = 7 * MacPeriod;
-  localparam time ShortBound = 12 * MacPeriod;
+  localparam time Bound = 11 * MacPeriod;
 
-  time longest_handshake [2];
-  time longest_after_long[2];
+  time longest_handshake[2];
 
   task automatic handshake(input int p, input string what);
     int  cycles;
     time from;
     time took;
-    bit  long_pulses;
     cycles = 0;
-    from = wr_free_at[p] > rd_free_at[p] ? wr_free_at[p] : rd_free_at[p];
-    long_pulses = wr_free_at[p] - wr_rst_at[p] >= LongPulse
-               && rd_free_at[p] - rd_rst_at[p] >= LongPulse;
+    from   = wr_free_at[p] > rd_free_at[p] ? wr_free_at[p] : rd_free_at[p];
     while ((wr_peer_rst[p] || rd_peer_rst[p]) && cycles < 100) begin
       @(posedge wr_clk[p] or posedge rd_clk[p]);
       cycles++;
     end
     took = $time - from;
     check(cycles < 100, $sformatf("path %0d %s: peer flags clear", p, what));
-    check(took <= ShortBound, $sformatf("path %0d %s: handshake took %0d ps", p, what, took));
-    check(!long_pulses || took <= LongBound, $sformatf(
-          "path %0d %s: handshake took %0d ps after long resets", p, what, took));
+    check(took <= Bound, $sformatf("path %0d %s: handshake took %0d ps", p, what, took));
     if (took > longest_handshake[p]) longest_handshake[p] = took;
-    if (long_pulses && took > longest_after_long[p]) longest_after_long[p] = took;
   endtask
 
   // Both resets from power-up, with the registers in a random state
@@ -389,8 +381,8 @@ module bpdc_fifo_async_tb #(
       $display(
           "path %0d: %0d words taken, %0d delivered, %0d lost to %0d write and %0d read resets", p,
           taken[p], delivered[p], dropped[p], wr_pulses[p], rd_pulses[p]);
-      $display("path %0d: longest handshake %0d ps after the later release, %0d after long resets",
-               p, longest_handshake[p], longest_after_long[p]);
+      $display("path %0d: longest handshake %0d ps after the later release", p,
+               longest_handshake[p]);
     end
   endtask
 
@@ -674,17 +666,16 @@ module bpdc_fifo_async_tb #(
     traffic = 1'b0;
     draining = 1'b0;
     for (int p = 0; p < 2; p++) begin
-      wr_pulses[p]          = 0;
-      rd_pulses[p]          = 0;
-      rule_errors[p]        = 0;
-      missed[p]             = 0;
-      near_edge[p]          = 0;
-      wr_rst_at[p]          = 0;
-      rd_rst_at[p]          = 0;
-      wr_free_at[p]         = 0;
-      rd_free_at[p]         = 0;
-      longest_handshake[p]  = 0;
-      longest_after_long[p] = 0;
+      wr_pulses[p]         = 0;
+      rd_pulses[p]         = 0;
+      rule_errors[p]       = 0;
+      missed[p]            = 0;
+      near_edge[p]         = 0;
+      wr_rst_at[p]         = 0;
+      rd_rst_at[p]         = 0;
+      wr_free_at[p]        = 0;
+      rd_free_at[p]        = 0;
+      longest_handshake[p] = 0;
     end
 
     if ($test$plusargs("reset_phases")) begin

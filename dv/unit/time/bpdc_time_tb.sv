@@ -953,14 +953,14 @@ module bpdc_time_tb;
     end
     ets_valid = 1'b0;
     drain_ets(seen);
-    // Stamps written before the FIFO's reset handshake ends (at most seven
+    // Stamps written before the FIFO's reset handshake ends (at most eleven
     // MAC cycles) are dropped; every later one is kept in order
     ordered = 1'b1;
     for (int i = 1; i < seen.size(); i++) begin
       if (seen[i] != seen[i-1] + 1) ordered = 1'b0;
     end
     check(
-        seen.size() >= stamps - 7 && seen.size() != 0 && seen[$] == 16'h300 + stamps - 1 && ordered,
+        seen.size() >= stamps - 11 && seen.size() != 0 && seen[$] == 16'h300 + stamps - 1 && ordered,
         $sformatf(
         "%s reset: %0d of %0d stamps written after it kept, first %0h",
         core_side ? "core" : "MAC",

@@ -1764,7 +1764,7 @@ module bpdc_tx_path_tb;
       rst_core_n = 1'b1;
       abort_done = 1'b0;
       send_ctl(1'b0);
-      idle_core(20);
+      idle_core(40);
       check(cnt[CNT_TX_ABORT] == abort_count + 1, $sformatf(
             "round %0d: abort counted once after the core reset", round));
       send_segment(9, 0, 2, 1'b0, 1'b1);
