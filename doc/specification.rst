@@ -197,44 +197,64 @@ through a two-flop synchronizer, and only the synchronizer's output is used
 there. The peer-reset, full and empty flags of a side, and every register
 that reads them, therefore change only on an edge of that side's own clock.
 
-Each side sends two flags to the other. Its up flag is cleared by its reset
-and set once the other side's down flag shows that the reset was seen. Its
-down flag follows the inverse of the other side's up flag, one cycle later.
-A side runs, and takes pushes or pops, while its own up flag is set and it
-sees the other side's up flag set and down flag clear. A side that does not
-run clears its pointer, and it sets its down flag in the same cycle or
-later. The steps after a reset of side A are listed below.
+Each side sends a request and an acknowledge of the other side's request,
+and each pair follows a four-phase handshake. A reset clears the side's
+pointer, request and acknowledge. The acknowledge follows the other side's
+request as seen through the synchronizer, one cycle later. The request
+rises once the side's hold has passed since the release and the other
+side's acknowledge is seen low, and it stays high until the next reset. A
+side runs, and takes pushes or pops, while its own request and
+acknowledge are high and it sees the other side's request and acknowledge
+high. A side that does not run clears its pointer. The steps after a reset
+of side A are listed below.
 
 .. table:: Reset handshake of a FIFO
 
    ====  ========================================================================
    Step  Event
    ====  ========================================================================
-   1     The reset clears A's pointer and up flag and sets A's down flag.
-   2     Side B sees A's up flag low, stops, clears its pointer and sets its own
-         down flag.
-   3     A leaves reset, sees B's down flag and sets its up flag. A sees B's up
-         flag and clears its down flag.
-   4     B sees A's up flag set and down flag clear, clears its own down flag
-         and runs.
-   5     A sees B's down flag clear and runs.
+   1     The reset clears A's pointer, request and acknowledge.
+   2     Side B sees A's request low, stops, clears its pointer and drops its
+         acknowledge.
+   3     A leaves reset, waits for its hold, sees B's acknowledge low and
+         raises its request.
+   4     B sees A's request high and raises its acknowledge. B runs, since it
+         sees A's acknowledge of its own request high again.
+   5     A sees B's acknowledge high and runs.
    ====  ========================================================================
 
-A stays out of step 3 until it sees B's down flag set, so a reset of any
-length is seen by B whenever B's down flag was clear when the reset
-asserted. A down flag that is still set from B's own start, or from an
-earlier reset of A whose end B has not yet seen, lets A skip the wait. The
-known issues of the README give the sequence, which a model of the
-handshake found. The reset synchronizers give the shortest reset that
-reaches a FIFO, which is low from the assertion to the second rising edge of
-its clock after the release, at least one clock period. The FIFO needs no
-more than the time its registers take to reset, and its testbench applies
-resets that end on the first edge of the side's own clock after they assert.
+The hold is needed because B's synchronizer can still carry a high request
+from before the reset, for example when A resets just after its request
+rose. B then raises its acknowledge once more, and it drops it for good
+only on the fourth edge of its own clock after the reset asserts. Without
+the hold, A could take a low acknowledge from before that stale rise as the
+answer to its reset. A's copy of the acknowledge resets to high, and the
+request stays low until two of A's samples were taken after B's fourth
+edge. The hold of a side therefore lasts at least two plus four times the
+ratio of the other clock's period to its own, rounded up, in cycles of the
+side's own clock from the release. The hold of each side is listed below.
+
+.. table:: Hold of the FIFO sides
+
+   ==========  ===============  ============  ==============
+   Side        Clock            Hold cycles   Constant
+   ==========  ===============  ============  ==============
+   Core side   480 MHz          15            ``CdcHoldCore``
+   MAC side    156.25 MHz       4             ``CdcHoldMac``
+   ==========  ===============  ============  ==============
+
+A FIFO between other clocks needs its hold set again from the same rule.
+The hold counts from the release, so it covers a reset of any length. The
+reset synchronizers give the shortest reset that reaches a FIFO, which is
+low from the assertion to the second rising edge of its clock after the
+release, at least one clock period. The FIFO needs no more than the time
+its registers take to reset, and its testbench applies resets that end on
+the first edge of the side's own clock after they assert.
 
 Each pointer crosses through three flops, one more than the flags. A reset
-clears a pointer and its side's up flag at the same instant, and a pointer
+clears a pointer and its side's request at the same instant, and a pointer
 that jumps to zero changes many Gray bits at once. With the extra flop, B
-sees the up flag low no later than the first sample that mixes old and new
+sees the request low no later than the first sample that mixes old and new
 pointer bits, and it ignores its copy of the pointer from then on. B uses
 the copy again only in step 4, when both pointers have been zero for a
 round trip of the flags, so the copy is the cleared pointer.
@@ -242,10 +262,15 @@ round trip of the flags, so the copy is the cleared pointer.
 B sees a reset of A on the fourth edge of its own clock after the reset
 asserts at the latest. Until then the read side can still pop words written
 before a reset of the write side, and words that the write side pushes after
-the read side's reset asserts are lost. Both sides run again at most seven
-MAC cycles after the later release for resets of five MAC cycles or more,
-which the other side has seen before they end, and at most twelve for
-shorter ones. The FIFO's unit testbench measures both (``make test-common``).
+the read side's reset asserts are lost. Both sides run again at most eleven
+MAC cycles after the later release, for resets of any length. The bound adds
+the later side's hold, two of its edges to raise the request, four edges of
+the other side to raise its acknowledge and three of the later side to see
+it. The FIFO's unit testbench measures both (``make test-common``). A
+Murphi model of the handshake (``make model-fifo_reset`` and ``make
+model-fifo_reset_live``) runs the two clocks at any ratio and checks the
+words in flight and the return of both sides after the last reset, as
+described in the verification document.
 
 Clock steps
 ===========

@@ -882,9 +882,8 @@ rules below on every edge.
    Every peer reset is shown by the fourth own  Every edge, every reset
    edge after it asserts, however short
    The peer reset is shown while it lasts       Every edge from the fourth on
-   Both sides run again after the later         Every reset: seven MAC cycles
-   release                                      after resets of five or more,
-                                                twelve after shorter ones
+   Both sides run again after the later         Every reset: eleven MAC cycles
+   release
    ===========================================  ==================================
 
 The testbench has three modes. The default mode resets each side alone 40
@@ -903,24 +902,52 @@ meta replace ``bpdc_sync`` with a testbench model of it
 (``dv/unit/common/meta/bpdc_sync.sv``). A bit whose input changed less than
 120 ps before an edge enters its first flop as the old or the new value at
 random, and each bit of a pointer resolves on its own. Three faults were
-planted in copies of the FIFO and run in the phase mode with the model from
-seeds 6 and 7, and each failed. With the pointers crossing through two flops
-instead of three, stale words were popped. With the write side coming up
-without waiting for the read side's down flag, short read resets were
-missed and words were lost and repeated. With the read side running without
-the down flag in its run condition, words were lost and repeated. The FIFO
-of the previous release failed the first flag rule.
+planted in copies of the FIFO's earlier handshake, which used up and down
+flags, and run in the phase mode with the model from seeds 6 and 7, and
+each failed. With the pointers crossing through two flops instead of three,
+stale words were popped. With the write side coming up without waiting for
+the read side's down flag, short read resets were missed and words were
+lost and repeated. With the read side running without the down flag in its
+run condition, words were lost and repeated. The FIFO of the release before
+that failed the first flag rule. A copy of the four-phase handshake without
+the hold, with its hold assertions loosened to match, passed the phase mode
+with the model at a depth of 8 from seeds 6 and 7. The testbench does not
+reach the sequence that needs the hold, which only the Murphi model below
+shows.
 
 The handshake is also checked by a Murphi model (``dv/formal/murphi/
-bpdc_fifo_reset.m``, ``make model-fifo_reset``). It holds the flags,
-synchronizers and pointers of both sides at a depth of 2, runs the two
-clocks at any ratio and lets the first flop of each synchronizer take
-either value of a bit that changed at the other side's last edge or reset.
-A reset lasts at least one edge of its own side. A reference of the words
-in flight follows the same rules as the testbench's scoreboard, with each
-word tagged by the count of write resets before it, and the model also
-checks that neither side runs before the other has seen its reset. It finds
-a counterexample within a second, which the known issues describe.
+bpdc_fifo_reset.m``). It holds the requests, acknowledges, synchronizers
+and pointers of both sides at a depth of 2, runs the two clocks at any
+ratio and lets the first flop of each synchronizer take either value of a
+bit that changed at the other side's last edge or reset. A reference of the
+words in flight follows the same rules as the testbench's scoreboard, with
+each word tagged by the count of write resets before it, and the model also
+checks that neither side runs before the other has seen its reset. It runs
+twice, as listed below.
+
+.. table:: Runs of the FIFO reset model
+
+   ===========================  ==========================================  ========
+   Target                       Checks                                      States
+   ===========================  ==========================================  ========
+   ``model-fifo_reset``         Words and run order, with traffic and       217,527
+                                resets at any time
+   ``model-fifo_reset_live``    Without traffic, both sides can run again   28,816
+                                from every state once resets stop
+   ===========================  ==========================================  ========
+
+Both runs pass, in under a minute each. The model leaves out the
+following. The hold counter is replaced by its timing assumption, four edges
+of the other side after the reset and then two of the side's own. A reset
+is a pulse between two edges of its own side. A third write reset waits
+while a word from before the first is still due to the read side, since the
+count of write resets is kept modulo 4. The return after the last reset is
+shown to be reachable, not forced, because the model has no fairness
+between the clocks. Run with a hold of three edges of the other side, or
+with one own edge instead of two, the model fails (a push over a live word
+and a pop of no word). With the copy of the acknowledge reset low instead of
+high, it still passes, so the hold alone covers a stale acknowledge and the
+reset value is a second guard.
 
 ``make test-common`` runs the default mode from seeds 1 and 7 and from a
 random register state of the FIFO (seed 3), the sequence mode at a depth of

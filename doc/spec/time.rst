@@ -157,8 +157,8 @@ is shown on ``ets_rd_o`` while ``ets_rd_valid_o`` is high, and
 timestamp written while the FIFO is full is dropped, and the entries already
 in the FIFO are kept. Entries leave in the order they were written. After
 either reset ends, the FIFO takes no entry until its reset handshake has
-crossed, which takes at most seven MAC cycles after a reset of five MAC
-cycles or more, and a timestamp written in that time is dropped. The transmit path cannot start a frame so soon after a
+crossed, which takes at most eleven MAC cycles after the later release,
+and a timestamp written in that time is dropped. The transmit path cannot start a frame so soon after a
 reset, so no stamp of a frame on the wire is lost this way.
 
 The seconds count wraps from 2^48 - 1 to 0, the same modulo rule that an
