@@ -82,6 +82,7 @@ module bpdc_tx_retx
   localparam int unsigned Groups = TX_ENTRIES / GroupBits;
   localparam int unsigned GroupW = $clog2(Groups);
   localparam int unsigned MaxFrameWords = 1127;
+  localparam int unsigned FrameSlotW = FrameWordW - 2;
   localparam int unsigned MaxFrameSlots = 282;
 
   if ((1 << RingAddrW) != RingWords || RingWords < 2048 || RingWords > 16384) begin : g_bad_ring
@@ -93,6 +94,12 @@ module bpdc_tx_retx
     logic [FrameBytesW-1:0] bytes;
   } desc_t;
 
+  typedef struct packed {
+    logic [FrameSlotW-1:0] slots;
+    logic [FrameWordW-1:0] words;
+    logic [KeepW-1:0]      keep;
+  } frame_len_t;
+
   // Entry numbers and byte counts are wider than the fields they index
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [SlotW-1:0] slot_of(input logic [31:0] entry);
@@ -103,6 +110,15 @@ module bpdc_tx_retx
   // Ring words of a frame, which starts on a ring word
   function automatic logic [RingAddrW-1:0] slots_of(input logic [FrameBytesW-1:0] bytes);
     return RingAddrW'((bytes + FrameBytesW'(31)) >> 5);
+  endfunction
+
+  // Read counts of a frame, taken from its byte count when an offer loads
+  function automatic frame_len_t len_of(input logic [FrameBytesW-1:0] bytes);
+    frame_len_t len;
+    len.slots = FrameSlotW'(slots_of(bytes));
+    len.words = FrameWordW'((bytes + FrameBytesW'(7)) >> 3);
+    len.keep  = (bytes[2:0] == 3'd0) ? 8'hFF : ((8'd1 << bytes[2:0]) - 8'd1);
+    return len;
   endfunction
 
   // ===========================================================================
@@ -281,27 +297,29 @@ module bpdc_tx_retx
   // The descriptor port alternates between the resend candidate and the
   // first-send candidate. Each offer is checked against the flags of the
   // cycle in which it is taken.
-  logic                     turn_q;
-  logic  [READ_LATENCY-1:0] desc_pipe_q;
-  logic  [READ_LATENCY-1:0] desc_kind_q;
-  logic  [       SlotW-1:0] desc_slot_pipe_q [READ_LATENCY];
-  logic  [            31:0] desc_entry_pipe_q[READ_LATENCY];
-  logic                     first_ready;
-  logic  [       SlotW-1:0] alloc_slot;
-  logic                     rs_load;
-  logic                     rs_stale;
-  logic                     rs_valid_q;
-  logic  [       SlotW-1:0] rs_slot_q;
-  desc_t                    rs_desc_q;
-  logic                     fs_valid_q;
-  logic  [            31:0] fs_entry_q;
-  desc_t                    fs_desc_q;
-  logic  [        CountW:0] window_q;
-  logic                     window_open;
-  logic  [       SlotW-1:0] read_slot_q;
-  logic                     take_rs;
-  logic                     take_fs;
-  logic                     skip_send;
+  logic                          turn_q;
+  logic       [READ_LATENCY-1:0] desc_pipe_q;
+  logic       [READ_LATENCY-1:0] desc_kind_q;
+  logic       [       SlotW-1:0] desc_slot_pipe_q [READ_LATENCY];
+  logic       [            31:0] desc_entry_pipe_q[READ_LATENCY];
+  logic                          first_ready;
+  logic       [       SlotW-1:0] alloc_slot;
+  logic                          rs_load;
+  logic                          rs_stale;
+  logic                          rs_valid_q;
+  logic       [       SlotW-1:0] rs_slot_q;
+  desc_t                         rs_desc_q;
+  frame_len_t                    rs_len_q;
+  logic                          fs_valid_q;
+  logic       [            31:0] fs_entry_q;
+  desc_t                         fs_desc_q;
+  frame_len_t                    fs_len_q;
+  logic       [        CountW:0] window_q;
+  logic                          window_open;
+  logic       [       SlotW-1:0] read_slot_q;
+  logic                          take_rs;
+  logic                          take_fs;
+  logic                          skip_send;
 
   // The newest entry is sendable once its held ring words are written
   assign first_ready = (send_q != head_q)
@@ -365,10 +383,12 @@ module bpdc_tx_retx
     if (rs_load) begin
       rs_slot_q <= desc_slot_pipe_q[READ_LATENCY-1];
       rs_desc_q <= desc_rdata;
+      rs_len_q  <= len_of(desc_rdata.bytes);
     end
     if (desc_pipe_q[READ_LATENCY-1] && desc_kind_q[READ_LATENCY-1]) begin
       fs_entry_q <= desc_entry_pipe_q[READ_LATENCY-1];
       fs_desc_q  <= desc_rdata;
+      fs_len_q   <= len_of(desc_rdata.bytes);
     end
   end
 
@@ -390,10 +410,12 @@ module bpdc_tx_retx
   // Ring and frame reads
   // ===========================================================================
 
-  desc_t take_desc;
-  logic  take;
+  desc_t      take_desc;
+  frame_len_t take_len;
+  logic       take;
 
   assign take_desc = take_rs ? rs_desc_q : fs_desc_q;
+  assign take_len  = take_rs ? rs_len_q : fs_len_q;
   assign take      = take_rs || take_fs;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
@@ -420,6 +442,9 @@ module bpdc_tx_retx
       .start_i      (take),
       .start_base_i (take_desc.base),
       .start_bytes_i(take_desc.bytes),
+      .start_slots_i(take_len.slots),
+      .start_words_i(take_len.words),
+      .start_keep_i (take_len.keep),
       .reading_o    (reading),
       .cut_o        (cut_o),
       .rd_valid_o   (rd_valid_o),

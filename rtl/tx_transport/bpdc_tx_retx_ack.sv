@@ -48,6 +48,7 @@ module bpdc_tx_retx_ack
   localparam int unsigned QueueDepth = 4;
   localparam int unsigned NumSpans = NumRanges + 1;
   localparam int unsigned OffW = SlotW + 1;
+  localparam int unsigned ReachW = 9;
 
   if (TX_ENTRIES < 2 * GroupBits || (1 << SlotW) != TX_ENTRIES) begin : g_bad_entries
     $error("TX_ENTRIES must be a power of two of at least 128");
@@ -140,6 +141,8 @@ module bpdc_tx_retx_ack
 
   assign pop = (state_q == ST_IDLE) && !queue_empty;
 
+  logic [ReachW-1:0] reach_q[NumRanges];
+
   // The queue's read mux and the epoch compares are registered before the
   // span arithmetic
   always_ff @(posedge clk_i) begin
@@ -147,6 +150,9 @@ module bpdc_tx_retx_ack
       pkt       <= head;
       map_cur_q <= (head.ack_epoch == epoch_i);
       map_old_q <= (head.ack_epoch != epoch_i) && old_live_i && (head.ack_epoch == epoch_old_i);
+      for (int r = 0; r < NumRanges; r++) begin
+        reach_q[r] <= ReachW'(head.ranges[r].offset) + ReachW'(head.ranges[r].length) - ReachW'(1);
+      end
     end
   end
 
@@ -155,14 +161,15 @@ module bpdc_tx_retx_ack
 
   // Span 0 is the high sequence of an ack, or everything after it for a NAK
   // with the tail flag. A range covers high - offset - length + 1 up to
-  // high - offset.
+  // high - offset. The reach offset + length - 1 is summed at the pop, so
+  // that each bound here is one subtraction.
   always_comb begin
     span_on[0] = (map_cur || map_old) && (!pkt.nak || pkt.tail);
     span_lo[0] = pkt.ack_high + 32'(pkt.nak);
     span_hi[0] = pkt.ack_high + (pkt.nak ? 32'(TX_ENTRIES) : 32'd0);
     for (int r = 0; r < NumRanges; r++) begin
       span_on[r+1] = (map_cur || map_old) && (pkt.ranges[r].length != 8'd0);
-      span_lo[r+1] = pkt.ack_high - 32'(pkt.ranges[r].offset) - 32'(pkt.ranges[r].length) + 32'd1;
+      span_lo[r+1] = pkt.ack_high - 32'(reach_q[r]);
       span_hi[r+1] = pkt.ack_high - 32'(pkt.ranges[r].offset);
     end
   end

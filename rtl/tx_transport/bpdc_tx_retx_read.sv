@@ -11,7 +11,8 @@ module bpdc_tx_retx_read
     parameter  int unsigned READ_LATENCY = 1,
     localparam int unsigned RingAddrW    = $clog2(RING_WORDS),
     localparam int unsigned FrameWordW   = 11,
-    localparam int unsigned FrameBytesW  = 14
+    localparam int unsigned FrameBytesW  = 14,
+    localparam int unsigned FrameSlotW   = FrameWordW - 2
 ) (
     input logic clk_i,
     // The assertions' disable iff reads the reset as data
@@ -31,7 +32,13 @@ module bpdc_tx_retx_read
     // Frame to read
     input  logic                   start_i,
     input  logic [  RingAddrW-1:0] start_base_i,
+    // The byte count is read by the checks alone
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic [FrameBytesW-1:0] start_bytes_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic [ FrameSlotW-1:0] start_slots_i,
+    input  logic [ FrameWordW-1:0] start_words_i,
+    input  logic [      KeepW-1:0] start_keep_i,
     output logic                   reading_o,
     output logic                   cut_o,
 
@@ -64,26 +71,6 @@ module bpdc_tx_retx_read
     FLUSH_HELD_1,
     FLUSH_COUNT
   } flush_e;
-
-  // Byte counts are wider than the ring words they give
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [SlotW-1:0] slots_of(input logic [FrameBytesW-1:0] bytes);
-    return SlotW'((bytes + FrameBytesW'(31)) >> 5);
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  function automatic logic [FrameWordW-1:0] words_of(input logic [FrameBytesW-1:0] bytes);
-    return FrameWordW'((bytes + FrameBytesW'(7)) >> 3);
-  endfunction
-
-  // Keep of the last word, byte 0 in bit 0
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [KeepW-1:0] last_keep(input logic [FrameBytesW-1:0] bytes);
-    logic [2:0] tail;
-    tail = bytes[2:0];
-    return (tail == 3'd0) ? 8'hFF : ((8'd1 << tail) - 8'd1);
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
   // Gather and held header words
@@ -227,10 +214,10 @@ module bpdc_tx_retx_read
       if (start_i) begin
         reading_q    <= 1'b1;
         fetch_addr_q <= start_base_i;
-        fetch_left_q <= slots_of(start_bytes_i);
-        out_left_q   <= words_of(start_bytes_i);
+        fetch_left_q <= start_slots_i;
+        out_left_q   <= start_words_i;
         out_lane_q   <= '0;
-        last_keep_q  <= last_keep(start_bytes_i);
+        last_keep_q  <= start_keep_i;
       end else begin
         if (fetch) begin
           fetch_addr_q <= fetch_addr_q + RingAddrW'(1);
