@@ -127,6 +127,7 @@ module bpdc_tx_retx
 
   logic [          31:0] head_q;
   logic [          31:0] head_next_q;
+  logic [          31:0] head_last_q;
   logic [          31:0] send_q;
   logic [          31:0] tail_q;
   logic [          31:0] drop;
@@ -144,6 +145,7 @@ module bpdc_tx_retx
   logic [TX_ENTRIES-1:0] live_q;
   logic [TX_ENTRIES-1:0] sent_q;
   logic [TX_ENTRIES-1:0] resend;
+  logic                  tail_move;
 
   assign used      = CountW'(head_q - tail_q);
   assign in_flight = CountW'(send_q - tail_q);
@@ -256,7 +258,9 @@ module bpdc_tx_retx
       .done_valid_i (done_valid_i),
       .epoch_wr_i   (epoch_wr_i),
       .head_i       (head_q),
+      .head_last_i  (head_last_q),
       .tail_i       (tail_q),
+      .tail_move_i  (tail_move),
       .filling_i    (filling_q),
       .fill_base_i  (fill_base_q),
       .ring_head_i  (ring_head_q),
@@ -285,6 +289,7 @@ module bpdc_tx_retx
       .mark_i     (resend_mark),
       .clear_i    (resend_clear),
       .tail_slot_i(slot_of(tail_q)),
+      .tail_move_i(tail_move),
       .resend_o   (resend),
       .found_o    (cand_slot_found),
       .slot_o     (cand_slot)
@@ -322,8 +327,7 @@ module bpdc_tx_retx
   logic                          skip_send;
 
   // The newest entry is sendable once its held ring words are written
-  assign first_ready = (send_q != head_q)
-                     && !((filling_q || flushing) && (send_q == head_q - 32'd1));
+  assign first_ready = (send_q != head_q) && !((filling_q || flushing) && (send_q == head_last_q));
   assign desc_re = turn_q ? first_ready : cand_slot_found;
   assign desc_raddr = turn_q ? slot_of(send_q) : cand_slot;
 
@@ -499,7 +503,6 @@ module bpdc_tx_retx
   logic tail_live;
   logic tail_sent;
   logic outstanding;
-  logic tail_move;
   logic exp_resend;
   logic exp_giveup;
 
@@ -605,13 +608,16 @@ module bpdc_tx_retx
   assign busy = filling_q || flushing || walk_busy || tail_move;
 
   // The next head is kept in a register, so the allocation, which comes
-  // from the request port in its own cycle, only selects it. A skipped
+  // from the request port in its own cycle, only selects it. The newest
+  // entry (head - 1) is kept likewise, to keep a decrement off the send
+  // and walk decisions. A skipped
   // sequence takes the next entry too, never live and holding no ring words,
   // so every sequence of an epoch lies a fixed offset from its entry.
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       head_q      <= '0;
       head_next_q <= 32'd1;
+      head_last_q <= '1;
       send_q      <= '0;
       tail_q      <= '0;
       filling_q   <= 1'b0;
@@ -621,6 +627,7 @@ module bpdc_tx_retx
       if (taken) begin
         head_q      <= head_next_q;
         head_next_q <= head_next_q + 32'd1;
+        head_last_q <= head_q;
       end
       if (alloc_i) begin
         filling_q   <= 1'b1;
@@ -671,6 +678,7 @@ module bpdc_tx_retx
   `BPDC_ASSERT(a_first_send_written, !take_fs || !(flushing && (send_q == head_q - 32'd1)), clk_i,
                rst_n_i)
   `BPDC_ASSERT(a_head_next, head_next_q == head_q + 32'd1, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_head_last, head_last_q == head_q - 32'd1, clk_i, rst_n_i)
 
   // Descriptor last committed to each slot
 `ifndef BPDC_NO_SVA

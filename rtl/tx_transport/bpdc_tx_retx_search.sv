@@ -19,6 +19,7 @@ module bpdc_tx_retx_search #(
     input logic [TX_ENTRIES-1:0] clear_i,
 
     input  logic [     SlotW-1:0] tail_slot_i,
+    input  logic                  tail_move_i,
     output logic [TX_ENTRIES-1:0] resend_o,
     output logic                  found_o,
     output logic [     SlotW-1:0] slot_o
@@ -45,8 +46,9 @@ module bpdc_tx_retx_search #(
   // The tail's own group is searched twice: from the tail up first and below
   // the tail last, so resends leave oldest first.
   logic [   GroupW-1:0] tail_group;
-  logic [          5:0] tail_bit;
   logic [GroupBits-1:0] tail_high_mask;
+  logic [GroupBits-1:0] tail_high_mask_q;
+  logic [   Groups-1:0] group_any;
   logic [     Groups:0] group_hit;
   logic [     GroupW:0] pick;
   logic                 pick_found;
@@ -59,14 +61,31 @@ module bpdc_tx_retx_search #(
   logic                 cand_slot_found_q;
   logic [    SlotW-1:0] cand_slot_q;
 
-  assign tail_group     = tail_slot_i[SlotW-1-:GroupW];
-  assign tail_bit       = tail_slot_i[5:0];
-  assign tail_high_mask = ~((GroupBits'(1) << tail_bit) - GroupBits'(1));
+  assign tail_group = tail_slot_i[SlotW-1-:GroupW];
+
+  // The mask of the tail's slot and those above it in its group follows the
+  // tail in a register, so the search does not start with a shift. The
+  // tail moves by one slot at a time.
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      tail_high_mask_q <= '1;
+    end else if (tail_move_i) begin
+      tail_high_mask_q <= tail_high_mask_q[GroupBits-2] ? tail_high_mask_q << 1 : '1;
+    end
+  end
+
+  assign tail_high_mask = tail_high_mask_q;
+
+  always_comb begin
+    for (int g = 0; g < Groups; g++) begin
+      group_any[g] = |resend_q[g*GroupBits+:GroupBits];
+    end
+  end
 
   always_comb begin
     group_hit[0] = |(resend_q[tail_group*GroupBits+:GroupBits] & tail_high_mask);
     for (int k = 1; k < Groups; k++) begin
-      group_hit[k] = |resend_q[(GroupW'(tail_group+GroupW'(k)))*GroupBits+:GroupBits];
+      group_hit[k] = group_any[GroupW'(tail_group+GroupW'(k))];
     end
     group_hit[Groups] = |(resend_q[tail_group*GroupBits+:GroupBits] & ~tail_high_mask);
     pick              = '0;
@@ -128,5 +147,8 @@ module bpdc_tx_retx_search #(
 
   `BPDC_ASSERT_KNOWN(a_found_known, found_o, clk_i, rst_n_i)
   `BPDC_ASSERT(a_pick_hits, !pick_found || group_hit[pick], clk_i, rst_n_i)
+  `BPDC_ASSERT(a_tail_mask,
+               tail_high_mask_q == ~((GroupBits'(1) << tail_slot_i[5:0]) - GroupBits'(1)), clk_i,
+               rst_n_i)
 
 endmodule

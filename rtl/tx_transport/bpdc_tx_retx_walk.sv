@@ -24,7 +24,9 @@ module bpdc_tx_retx_walk
     input logic                 done_valid_i,
     input logic                 epoch_wr_i,
     input logic [         31:0] head_i,
+    input logic [         31:0] head_last_i,
     input logic [         31:0] tail_i,
+    input logic                 tail_move_i,
     input logic                 filling_i,
     input logic [RingAddrW-1:0] fill_base_i,
     input logic [RingAddrW-1:0] ring_head_i,
@@ -54,6 +56,7 @@ module bpdc_tx_retx_walk
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic [31:0] drop_q;
+  logic [31:0] gap_q;
   logic        empty;
 
   assign empty = (head_i == tail_i);
@@ -158,11 +161,31 @@ module bpdc_tx_retx_walk
   assign drop_used = CountW'(head_i - drop_q);
   assign drop_free = {1'b0, drop_base_q - (filling_i ? fill_base_i : ring_head_i)};
   assign force_walk = (force_until_i != drop_q) && ((force_until_i - drop_q) <= 32'(TX_ENTRIES));
-  assign walk_more  = (drop_q != head_i) && !(filling_i && (drop_q == head_i - 32'd1))
+  assign walk_more  = (drop_q != head_i) && !(filling_i && (drop_q == head_last_i))
                     && (force_walk || (32'(drop_used) >= TX_ENTRIES)
                         || (32'(drop_free) < (filling_i ? ReserveSlots + MaxFrameSlots
                                                         : ReserveSlots)));
   assign walk_abandon = (walk_q == WALK_DECIDE) && walk_more && drop_live_i;
+
+  // The tail's lead over drop is counted in a register, so that the drop
+  // update compares a register instead of a 32-bit difference of the
+  // pointers. Both pointers start at 0, the tail moves by one, and drop moves
+  // by one or to the tail.
+  logic drop_step;
+  logic drop_catch;
+
+  assign drop_step  = (walk_q == WALK_DECIDE) && walk_more;
+  assign drop_catch = (gap_q <= 32'(TX_ENTRIES)) && (gap_q != '0) && (walk_q != WALK_DECIDE);
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      gap_q <= '0;
+    end else if (drop_catch) begin
+      gap_q <= 32'(tail_move_i);
+    end else begin
+      gap_q <= gap_q + 32'(tail_move_i) - 32'(drop_step);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -202,7 +225,7 @@ module bpdc_tx_retx_walk
       endcase
 
       // Drop never falls behind the tail
-      if ((tail_i - drop_q) <= 32'(TX_ENTRIES) && (tail_i != drop_q) && walk_q != WALK_DECIDE) begin
+      if (drop_catch) begin
         drop_q <= tail_i;
         if (walk_q != WALK_IDLE) begin
           walk_q <= WALK_READ;
@@ -223,6 +246,7 @@ module bpdc_tx_retx_walk
   `BPDC_ASSERT_KNOWN(a_walk_known, walk_q, clk_i, rst_n_i)
   `BPDC_ASSERT_KNOWN(a_drop_known, drop_q, clk_i, rst_n_i)
   `BPDC_ASSERT(a_abandon_decided, !walk_abandon || (walk_q == WALK_DECIDE), clk_i, rst_n_i)
+  `BPDC_ASSERT(a_gap, gap_q == tail_i - drop_q, clk_i, rst_n_i)
 
   // Slot of each walk read, so the base taken for a decision is drop's own
 `ifndef BPDC_NO_SVA
