@@ -254,7 +254,8 @@ synth`` and ``make synth SYNTH_FILELIST=rtl/bpdc_layout.f``.
    Descriptor queue        crypto              fakeregfile_32x46        10      10
    Peer queue              crypto              fakeregfile_64x64         4       4
    Stream state            receive transport   fakeregfile_128x64       32       8
-   Control request queue   receive transport   fakeregfile_128x64        2   flops
+   Ack request queue       receive transport   fakeregfile_128x64        1   flops
+   NAK request queue       receive transport   fakeregfile_128x64        1   flops
    Timer entries           timer wheel         fakeregfile_128x64       16       1
    Bucket heads            timer wheel         fakeregfile_128x64        2       2
    Slot table entries      aligner             fakeregfile_128x64       32       4
@@ -264,19 +265,21 @@ synth`` and ``make synth SYNTH_FILELIST=rtl/bpdc_layout.f``.
    Host transmit data      control             fakeregfile_128x64       16      16
    Segment buffer          transmit path       fakeregfile_128x64       18      18
    Sealed buffer           transmit path       fakeregfile_128x64       18      18
-   Retransmit rings        transmit transport  fakeregfile_128x64  2 x 512  2 x 64
+   NAKs to seal            transmit path       fakeregfile_64x64         8       8
+   Control at the sealer   transmit path       fakeregfile_32x46        10      10
+   Sealed control packets  transmit path       fakeregfile_64x64        10      10
+   Retransmit rings        transmit transport  fakeram7_256x256     2 x 64   2 x 8
    Descriptor tables       transmit transport  fakeregfile_128x64    2 x 4   flops
    Walk bases              transmit transport  fakeregfile_128x64    2 x 2   flops
-   Total                                                             1,523     250
+   Total                                                               655     166
    ======================  ==================  ==================  =======  ======
 
 The timer entries are the info, next and previous link RAMs of the timer
 wheel (8, 4 and 4 tiles at the default). At the layout sizes the stream
-state is built from fakeregfile_64x64 tiles. The retransmit rings are planned
-as one-port SRAM macros with 256-bit ring words, where appends gather four
-words into one write and reads fetch ring words ahead of the transmit path.
-Their counts above are those of the register-file rings in the present RTL
-and change with that move.
+state is built from fakeregfile_64x64 tiles. The retransmit rings hold
+256-bit ring words, so appends gather four words into one write and reads
+fetch ring words ahead of the transmit path. The three transmit path queues
+are those of the control packets (Transmit path, section Control packets).
 
 The reason for each RAM's kind is given in the table below.
 
@@ -298,7 +301,7 @@ The reason for each RAM's kind is given in the table below.
    Descriptor and peer queues  1R1W   FIFOs pushed and popped in the same cycle
    Stream state                1R1W   The update pipeline reads one stream while it writes back
                                       another, one update per cycle
-   Control request queue       1R1W   FIFO pushed and popped in the same cycle
+   Ack and NAK request queues  1R1W   FIFOs pushed and popped in the same cycle
    Timer entries and heads     1R1W   Arms, cancels and the expiry walk read and relink in the
                                       same cycle
    Slot table, presence and    1R1W   The table pipeline reads and writes back one operation per
@@ -309,8 +312,9 @@ The reason for each RAM's kind is given in the table below.
                                       per cycle
    Segment and sealed buffers  1R1W   One half is filled at one word per cycle while the other is
                                       read at one word per cycle
-   Retransmit rings            1RW    Planned with 256-bit ring words, so each side needs one
-                                      access in four cycles at one 64-bit word per cycle
+   Control packet queues       1R1W   FIFOs pushed and popped in the same cycle
+   Retransmit rings            1RW    256-bit ring words, so each side needs one access in four
+                                      cycles at one 64-bit word per cycle
    Descriptor tables and       1R1W   Appends, acks and reads of one destination in the same
    walk bases                         cycle
    ==========================  =====  ============================================================
