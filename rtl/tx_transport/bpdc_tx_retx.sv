@@ -82,6 +82,7 @@ module bpdc_tx_retx
   localparam int unsigned Groups = TX_ENTRIES / GroupBits;
   localparam int unsigned GroupW = $clog2(Groups);
   localparam int unsigned MaxFrameWords = 1127;
+  localparam int unsigned FrameSlotW = FrameWordW - 2;
   localparam int unsigned MaxFrameSlots = 282;
 
   if ((1 << RingAddrW) != RingWords || RingWords < 2048 || RingWords > 16384) begin : g_bad_ring
@@ -92,6 +93,12 @@ module bpdc_tx_retx
     logic [RingAddrW-1:0]   base;
     logic [FrameBytesW-1:0] bytes;
   } desc_t;
+
+  typedef struct packed {
+    logic [FrameSlotW-1:0] slots;
+    logic [FrameWordW-1:0] words;
+    logic [KeepW-1:0]      keep;
+  } frame_len_t;
 
   // Entry numbers and byte counts are wider than the fields they index
   /* verilator lint_off UNUSEDSIGNAL */
@@ -105,12 +112,22 @@ module bpdc_tx_retx
     return RingAddrW'((bytes + FrameBytesW'(31)) >> 5);
   endfunction
 
+  // Read counts of a frame, taken from its byte count when an offer loads
+  function automatic frame_len_t len_of(input logic [FrameBytesW-1:0] bytes);
+    frame_len_t len;
+    len.slots = FrameSlotW'(slots_of(bytes));
+    len.words = FrameWordW'((bytes + FrameBytesW'(7)) >> 3);
+    len.keep  = (bytes[2:0] == 3'd0) ? 8'hFF : ((8'd1 << bytes[2:0]) - 8'd1);
+    return len;
+  endfunction
+
   // ===========================================================================
   // Pointers
   // ===========================================================================
 
   logic [          31:0] head_q;
   logic [          31:0] head_next_q;
+  logic [          31:0] head_last_q;
   logic [          31:0] send_q;
   logic [          31:0] tail_q;
   logic [          31:0] drop;
@@ -128,6 +145,7 @@ module bpdc_tx_retx
   logic [TX_ENTRIES-1:0] live_q;
   logic [TX_ENTRIES-1:0] sent_q;
   logic [TX_ENTRIES-1:0] resend;
+  logic                  tail_move;
 
   assign used      = CountW'(head_q - tail_q);
   assign in_flight = CountW'(send_q - tail_q);
@@ -240,7 +258,9 @@ module bpdc_tx_retx
       .done_valid_i (done_valid_i),
       .epoch_wr_i   (epoch_wr_i),
       .head_i       (head_q),
+      .head_last_i  (head_last_q),
       .tail_i       (tail_q),
+      .tail_move_i  (tail_move),
       .filling_i    (filling_q),
       .fill_base_i  (fill_base_q),
       .ring_head_i  (ring_head_q),
@@ -269,6 +289,7 @@ module bpdc_tx_retx
       .mark_i     (resend_mark),
       .clear_i    (resend_clear),
       .tail_slot_i(slot_of(tail_q)),
+      .tail_move_i(tail_move),
       .resend_o   (resend),
       .found_o    (cand_slot_found),
       .slot_o     (cand_slot)
@@ -281,31 +302,32 @@ module bpdc_tx_retx
   // The descriptor port alternates between the resend candidate and the
   // first-send candidate. Each offer is checked against the flags of the
   // cycle in which it is taken.
-  logic                     turn_q;
-  logic  [READ_LATENCY-1:0] desc_pipe_q;
-  logic  [READ_LATENCY-1:0] desc_kind_q;
-  logic  [       SlotW-1:0] desc_slot_pipe_q [READ_LATENCY];
-  logic  [            31:0] desc_entry_pipe_q[READ_LATENCY];
-  logic                     first_ready;
-  logic  [       SlotW-1:0] alloc_slot;
-  logic                     rs_load;
-  logic                     rs_stale;
-  logic                     rs_valid_q;
-  logic  [       SlotW-1:0] rs_slot_q;
-  desc_t                    rs_desc_q;
-  logic                     fs_valid_q;
-  logic  [            31:0] fs_entry_q;
-  desc_t                    fs_desc_q;
-  logic  [        CountW:0] window_q;
-  logic                     window_open;
-  logic  [       SlotW-1:0] read_slot_q;
-  logic                     take_rs;
-  logic                     take_fs;
-  logic                     skip_send;
+  logic                          turn_q;
+  logic       [READ_LATENCY-1:0] desc_pipe_q;
+  logic       [READ_LATENCY-1:0] desc_kind_q;
+  logic       [       SlotW-1:0] desc_slot_pipe_q [READ_LATENCY];
+  logic       [            31:0] desc_entry_pipe_q[READ_LATENCY];
+  logic                          first_ready;
+  logic       [       SlotW-1:0] alloc_slot;
+  logic                          rs_load;
+  logic                          rs_stale;
+  logic                          rs_valid_q;
+  logic       [       SlotW-1:0] rs_slot_q;
+  desc_t                         rs_desc_q;
+  frame_len_t                    rs_len_q;
+  logic                          fs_valid_q;
+  logic       [            31:0] fs_entry_q;
+  desc_t                         fs_desc_q;
+  frame_len_t                    fs_len_q;
+  logic       [        CountW:0] window_q;
+  logic                          window_open;
+  logic       [       SlotW-1:0] read_slot_q;
+  logic                          take_rs;
+  logic                          take_fs;
+  logic                          skip_send;
 
   // The newest entry is sendable once its held ring words are written
-  assign first_ready = (send_q != head_q)
-                     && !((filling_q || flushing) && (send_q == head_q - 32'd1));
+  assign first_ready = (send_q != head_q) && !((filling_q || flushing) && (send_q == head_last_q));
   assign desc_re = turn_q ? first_ready : cand_slot_found;
   assign desc_raddr = turn_q ? slot_of(send_q) : cand_slot;
 
@@ -365,10 +387,12 @@ module bpdc_tx_retx
     if (rs_load) begin
       rs_slot_q <= desc_slot_pipe_q[READ_LATENCY-1];
       rs_desc_q <= desc_rdata;
+      rs_len_q  <= len_of(desc_rdata.bytes);
     end
     if (desc_pipe_q[READ_LATENCY-1] && desc_kind_q[READ_LATENCY-1]) begin
       fs_entry_q <= desc_entry_pipe_q[READ_LATENCY-1];
       fs_desc_q  <= desc_rdata;
+      fs_len_q   <= len_of(desc_rdata.bytes);
     end
   end
 
@@ -390,10 +414,12 @@ module bpdc_tx_retx
   // Ring and frame reads
   // ===========================================================================
 
-  desc_t take_desc;
-  logic  take;
+  desc_t      take_desc;
+  frame_len_t take_len;
+  logic       take;
 
   assign take_desc = take_rs ? rs_desc_q : fs_desc_q;
+  assign take_len  = take_rs ? rs_len_q : fs_len_q;
   assign take      = take_rs || take_fs;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
@@ -420,6 +446,9 @@ module bpdc_tx_retx
       .start_i      (take),
       .start_base_i (take_desc.base),
       .start_bytes_i(take_desc.bytes),
+      .start_slots_i(take_len.slots),
+      .start_words_i(take_len.words),
+      .start_keep_i (take_len.keep),
       .reading_o    (reading),
       .cut_o        (cut_o),
       .rd_valid_o   (rd_valid_o),
@@ -474,7 +503,6 @@ module bpdc_tx_retx
   logic tail_live;
   logic tail_sent;
   logic outstanding;
-  logic tail_move;
   logic exp_resend;
   logic exp_giveup;
 
@@ -580,13 +608,16 @@ module bpdc_tx_retx
   assign busy = filling_q || flushing || walk_busy || tail_move;
 
   // The next head is kept in a register, so the allocation, which comes
-  // from the request port in its own cycle, only selects it. A skipped
+  // from the request port in its own cycle, only selects it. The newest
+  // entry (head - 1) is kept likewise, to keep a decrement off the send
+  // and walk decisions. A skipped
   // sequence takes the next entry too, never live and holding no ring words,
   // so every sequence of an epoch lies a fixed offset from its entry.
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       head_q      <= '0;
       head_next_q <= 32'd1;
+      head_last_q <= '1;
       send_q      <= '0;
       tail_q      <= '0;
       filling_q   <= 1'b0;
@@ -596,6 +627,7 @@ module bpdc_tx_retx
       if (taken) begin
         head_q      <= head_next_q;
         head_next_q <= head_next_q + 32'd1;
+        head_last_q <= head_q;
       end
       if (alloc_i) begin
         filling_q   <= 1'b1;
@@ -646,6 +678,7 @@ module bpdc_tx_retx
   `BPDC_ASSERT(a_first_send_written, !take_fs || !(flushing && (send_q == head_q - 32'd1)), clk_i,
                rst_n_i)
   `BPDC_ASSERT(a_head_next, head_next_q == head_q + 32'd1, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_head_last, head_last_q == head_q - 32'd1, clk_i, rst_n_i)
 
   // Descriptor last committed to each slot
 `ifndef BPDC_NO_SVA
