@@ -74,7 +74,9 @@ export PLACE_DENSITY     ?= 0.60
 export HOLD_SLACK_MARGIN  ?= 20
 
 # The units with many macros get a die whose edge holds all of them in one
-# ring (see macro_place.tcl)
+# ring (see macro_place.tcl). The transmit transport's utilization was set
+# for the 128 tiles of its earlier rings and still routes with the 16
+# one-port macros of today's rings.
 ifeq ($(DESIGN_NAME),bpdc_tx_path)
 export CORE_UTILIZATION = 24
 endif
