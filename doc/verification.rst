@@ -1367,30 +1367,28 @@ The regions below are marked off for Verilator's coverage with
 Figures
 -------
 
-The figures below were measured by ``make coverage`` on a clean clone, over
-the tests of the default set, the merged points of the three builds and the
-point file of the transmit transport unit run, the only unit testbench on
-the list at the time. That RTL came before the retransmit rings, key slots
-and hold buffer moved to one-port RAMs, the control queues, the aligner's
-release sweep and the FIFO reset crossing, and the new tests of the default
-set. The figures were not measured again on this RTL.
+The figures below were measured by ``make coverage`` within ``.ci/run`` on
+a clean clone of commit a2da777, over the tests of the default set, the
+merged points of the three builds and the point files of the six unit
+testbenches on the list.
 
 .. table:: Coverage figures
 
    ==================================  ==============================  ======
    Points                              Reached                         Target
    ==================================  ==============================  ======
-   Line                                90.9 % (2,722 of 2,994)         90 %
-   Branch                              95.0 % (4,396 of 4,626)         90 %
-   User, one per module copy           63.5 % (115 of 181)             none
-   Cover points, by module and label   93 of 98, the other 5 listed    all
+   Line                                90.7 % (2,840 of 3,130)         90 %
+   Branch                              94.6 % (4,674 of 4,942)         90 %
+   User, one per module copy           62.6 % (134 of 214)             none
+   Cover points, by module and label   108 of 111, the other 3 listed  all
    ==================================  ==============================  ======
 
-In that run the top-level runs passed 1,250,768 checks, with
-``vl-cover_tx_host_share`` failing four, then listed as a known issue, and
-the unit run 7,546. The
-128-stream build adds module copies whose points are partly reached, so
-line coverage is lower than the 92.2 % of the two builds alone.
+In that run the top-level runs passed 1,285,105 checks and the unit runs
+1,063,096. The 128-stream build adds module copies whose points are partly
+reached, so line coverage is lower than that of the two other builds alone.
+The three listed points were added to ``dv/cover_unreached.txt`` after the
+run, which failed on them, and the check passed on the same point files
+with the list.
 
 On a clean build folder, ``make -j8 VL_JOBS=8 coverage`` took 1,843 s on 8
 cores, shared in its second half with another CI run: 11 minutes for the
