@@ -37,4 +37,5 @@ common/bpdc_assert.svh ../../../rtl/common/bpdc_assert.svh
 ../../../rtl/subst/bpdc_subst_fill.sv
 ../../../rtl/subst/bpdc_subst_out.sv
 ../../../rtl/subst/bpdc_subst.sv
+bpdc_subst_inst.svh
 bpdc_subst_credit_fv.sv
