@@ -69,15 +69,15 @@ pnr-summary:
 	@$(PYTHON) $(PNR_SUMMARY) $(PNR_OUT) $(PNR_UNITS)
 
 # -----------------------------------------------------------------------------
-# All units one after another, then the gate-level run of the whole top
+# Every unit and the gate-level run of the whole top
 # -----------------------------------------------------------------------------
 
+# One after another by default, or side by side under make -j, each with its
+# output held until it ends
 pnr:
 	@status=0; \
-	for unit in $(PNR_UNITS); do \
-	  $(MAKE) --no-print-directory pnr-unit-$$unit || status=1; \
-	done; \
-	$(MAKE) --no-print-directory pnr-gate || status=1; \
+	$(MAKE) --no-print-directory --output-sync=recurse -k \
+	  $(addprefix pnr-unit-,$(PNR_UNITS)) pnr-gate || status=1; \
 	$(PYTHON) $(PNR_SUMMARY) $(PNR_OUT) $(PNR_UNITS) || status=1; \
 	exit $$status
 
@@ -108,9 +108,7 @@ pnr-gate:
 # Every case runs, and the summary counts them
 pnr-gate-sim: pnr-gate-netlist
 	@status=0; \
-	for test in $(PNR_GATE_TESTS); do \
-	  $(MAKE) --no-print-directory pnr-gate-sim-$$test || status=1; \
-	done; \
+	$(MAKE) --no-print-directory -k $(addprefix pnr-gate-sim-,$(PNR_GATE_TESTS)) || status=1; \
 	passed=$$(grep -l '^gate: 1 passed, 0 failed$$' \
 	  $(addprefix $(PNR_GATE_OUT)/sim/gate-,$(addsuffix .result,$(PNR_GATE_TESTS))) 2>/dev/null \
 	  | wc -l); \
