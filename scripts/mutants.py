@@ -62,12 +62,25 @@ def read_table():
         return []
     lines = [line.strip() for line in TABLE.read_text().splitlines()
              if re.match(r"^   \d+, ", line)]
-    return [dict(zip(HEADER, fields))
+    return [dict(zip(HEADER, (unescape(field) for field in fields)))
             for fields in csv.reader(lines, skipinitialspace=True)]
 
 
+# Table cells are parsed as reStructuredText, so the characters that open
+# inline markup get a backslash
+MARKUP = re.compile(r"([\\|*`])")
+
+
+def escape(text):
+    return MARKUP.sub(r"\\\1", text)
+
+
+def unescape(text):
+    return re.sub(r"\\(.)", r"\1", text)
+
+
 def quote(text):
-    return '"' + text.replace('"', '""') + '"'
+    return '"' + escape(text).replace('"', '""') + '"'
 
 
 def write_table(rows):
