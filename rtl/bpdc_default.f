@@ -1,1 +1,5 @@
+// =============================================================================
+// bpdc_default.f : default build at the largest sizes
+// =============================================================================
+
 -f rtl/bpdc_src.f

@@ -1,3 +1,7 @@
+// =============================================================================
+// bpdc_layout.f : layout build at the sizes placed and routed
+// =============================================================================
+
 -f rtl/bpdc_src.f
 -GNUM_STREAMS=64
 -GWINDOW=64

@@ -1,3 +1,7 @@
+// =============================================================================
+// bpdc_min.f : minimum build at the smallest legal sizes
+// =============================================================================
+
 -f rtl/bpdc_src.f
 -GNUM_STREAMS=16
 -GWINDOW=16

@@ -1,3 +1,7 @@
+// =============================================================================
+// bpdc_proof.f : proof build at the formal sizes
+// =============================================================================
+
 -f rtl/bpdc_src.f
 -GNUM_STREAMS=4
 -GWINDOW=8

@@ -1,3 +1,7 @@
+// =============================================================================
+// bpdc_src.f : every RTL source, in compile order
+// =============================================================================
+
 +incdir+rtl/common
 rtl/pkg/bpdc_pkg.sv
 rtl/rx_parser/bpdc_rx_pkg.sv
