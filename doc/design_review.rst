@@ -223,7 +223,7 @@ tests, and each is fixed in the design or listed in the known issues.
      - high
      - A skipped settled sequence shifted every later ack onto the wrong entry
      - A skipped sequence takes an entry of its own that is never live (RR-20)
-     - test-tx_transport (acks after skipped sequences, acks across skipped grants)
+     - test-tx_transport (acks after skipped sequences, acks around a held resend). Neither case makes a skip, and the coverage run reaches no skipped grant (c_skip in dv/cover_unreached.txt)
    * - LR-11
      - high
      - A real-time walk running past the next deadline left non-lead copies waiting for a wire guard that could not pass while the close waited for the builder
@@ -440,7 +440,7 @@ there, each fixed in the design or listed in the known issues.
      - high
      - With the epoch offset moved back at each skip, an ack mapped sequences granted before the last skip onto other entries, so acked entries were resent and entries the ack did not name could be freed
      - A skipped sequence takes the next entry, never live and holding no ring words, and the abandon rule runs after it, so the offset stays fixed for the epoch
-     - test-tx_transport (acks across skipped grants), top-cover_tx_ring
+     - test-tx_transport (acks around a held resend), top-cover_tx_ring. Neither makes a skip, and the coverage run reaches no skipped grant (c_skip in dv/cover_unreached.txt)
    * - RR-21
      - high
      - A segment that the builder was building at a deadline reached the path after the next close was taken and was sent, while the earlier segments of its frame had been dropped
@@ -535,3 +535,31 @@ keeps every rule, and each counterexample is a directed test.
      - A watchdog expiry on a stream whose NAK is already queued is sent without the tail flag
      - The tail pending bit is set even when a NAK is already pending
      - test-rx_transport (model case P3), make model
+
+Runs outside CI
+===============
+
+Every test and run named in the tables above exists as a make target, a
+top-level test or a case of a unit testbench. Most run in ``make test``,
+``make formal`` or ``make coverage``. The rows below are covered in part by
+runs that CI does not make.
+
+.. table:: Rows covered by runs outside CI
+
+   ==================================================  ==========================================
+   Run                                                 Rows
+   ==================================================  ==========================================
+   ``make model`` (``model-rxt_pipe``,                 DR-7, DR-17, SR-3, LR-28, M1 to M5, P1 to
+   ``model-fifo_reset``, ``model-fifo_reset_live``     P3
+   and the transport models)
+   ``test-reset-spacing``                              LR-24
+   ``test-top-long`` (``top-outage_512``,              RR-9, RR-14
+   ``topend-streams512-slot_map_all``)
+   ``synth-place``, ``synth-place-unit-ctrl``,         LR-20, RR-6, RR-7, RR-8
+   ``synth-place-unit-tx_transport``
+   ``pnr-unit-NAME``                                   RR-17, RR-23
+   ``pnr-gate``                                        RR-18
+   A run of settled_frames from X in the simulator,    RR-19
+   which has no target (``test-top-x`` runs bringup
+   and reset_core)
+   ==================================================  ==========================================
