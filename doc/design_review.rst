@@ -435,7 +435,7 @@ there, each fixed in the design or listed in the known issues.
      - low
      - The scheduler recorded a settled offer's length while the offer was idle, so on its first valid cycle the age counter compared against a descriptor that may never have been written (unknown in a run from X)
      - The length is taken only while the offer is valid, with assertions that the length and age are known
-     - test-tx_path, top-settled_frames (an RTL run of settled_frames from X was made once and is not in CI)
+     - test-tx_path, top-settled_frames, top-x-settled_frames (a run of settled_frames from X in make test)
    * - RR-20
      - high
      - With the epoch offset moved back at each skip, an ack mapped sequences granted before the last skip onto other entries, so acked entries were resent and entries the ack did not name could be freed
@@ -559,7 +559,4 @@ runs that CI does not make.
    ``synth-place-unit-tx_transport``
    ``pnr-unit-NAME``                                   RR-17, RR-23
    ``pnr-gate``                                        RR-18
-   A run of settled_frames from X in the simulator,    RR-19
-   which has no target (``test-top-x`` runs bringup
-   and reset_core)
    ==================================================  ==========================================

@@ -70,9 +70,9 @@ after it.
 The DUT starts from a random state. In the simulator every register of
 ``bpdc_top`` starts at a random two-state value taken from the seed. Under
 Verilator the run uses ``+verilator+rand+reset+2``.
-``make test-top-x`` runs bringup and reset_core in four states from X with
-no random start, so an assertion that reads a flop left unknown by reset
-fires.
+``make test-top-x`` runs bringup, reset_core and settled_frames in four
+states from X with no random start, so an assertion that reads a flop left
+unknown by reset fires.
 
 Port models
 -----------

@@ -161,7 +161,7 @@ top-%:
 
 # From X: the same cases in four states with no random start, so a reset
 # that leaves a control flop unknown fires the assertions
-TOP_X_CASES := bringup reset_core
+TOP_X_CASES := bringup reset_core settled_frames
 
 top-x-%:
 	@mkdir -p $(TOP_BUILD)/x
