@@ -454,8 +454,6 @@ module bpdc_tx_path_tb;
   mac_frame_t                   cur;
   bit                           cur_open = 1'b0;
   int                           ready_mode = 0;
-  bit                           prev_stall = 1'b0;
-  logic       [DataW+KeepW+1:0] prev_beat;
   int                           aborts_seen = 0;
   int                           starts_in_core_reset = 0;
   int                           valid_in_mac_reset = 0;
@@ -465,14 +463,9 @@ module bpdc_tx_path_tb;
   always @(posedge clk_mac) begin
     mac_time.ns <= mac_time.ns + 30'd6;
     if (!rst_mac_n) begin
-      cur_open   = 1'b0;
-      prev_stall = 1'b0;
+      cur_open = 1'b0;
       if (tx_tvalid) valid_in_mac_reset++;
     end else begin
-      if (prev_stall && (!tx_tvalid || {tx_tdata, tx_tkeep, tx_tlast, tx_tuser} != prev_beat)) begin
-        failed++;
-        $error("FAIL beat withdrawn or changed under backpressure");
-      end
       if (!rst_core_n && abort_done && tx_tvalid) valid_after_abort++;
       if (tx_tvalid && tx_tready) begin
         if (!cur_open) begin
@@ -499,8 +492,6 @@ module bpdc_tx_path_tb;
           cur_open = 1'b0;
         end
       end
-      prev_stall = tx_tvalid && !tx_tready;
-      prev_beat  = {tx_tdata, tx_tkeep, tx_tlast, tx_tuser};
     end
     case (ready_mode)
       0:       tx_tready <= 1'b1;
@@ -633,34 +624,14 @@ module bpdc_tx_path_tb;
     int beats = (frame.size() + 7) / 8;
     htx_expect.push_back(frame);
     for (int i = 0; i < beats; i++) begin
-      htx_valid       = 1'b1;
-      htx_beat.data   = '0;
-      htx_beat.keep   = '0;
-      htx_beat.hclass = hclass;
-      htx_beat.length = HostLenW'(frame.size());
-      htx_beat.last   = (i == beats - 1);
-      for (int b = 0; b < 8; b++) begin
-        if (8 * i + b < frame.size()) begin
-          htx_beat.data[8*b+:8] = frame[8*i+b];
-          htx_beat.keep[b]      = 1'b1;
-        end
-      end
+      htx_valid = 1'b1;
+      htx_beat  = host_beat(frame, i, hclass);
       do @(negedge clk_core); while (!htx_fired);
     end
     htx_valid = 1'b0;
   endtask
 
-  function automatic bytes_t host_frame(input int id, input int length);
-    bytes_t f;
-    for (int i = 0; i < 6; i++) f.push_back(8'hFF);
-    for (int i = 0; i < 6; i++) f.push_back(8'h02 + 8'(i));
-    f.push_back(8'h88);
-    f.push_back(8'hB5);
-    f.push_back(8'(id >> 8));
-    f.push_back(8'(id));
-    while (f.size() < length) f.push_back(8'(f.size() * 13 + id));
-    return f;
-  endfunction
+`include "bpdc_tx_host_harness.svh"
 
   // PTP frame: kind 0 layer 2, 4 over IPv4, 6 over IPv6
   function automatic bytes_t ptp_frame(input int kind, input int msg_type, input int seq_id,

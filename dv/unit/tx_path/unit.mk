@@ -4,7 +4,7 @@
 
 TX_PATH_DIR  := dv/unit/tx_path
 TX_PATH_OUT  := $(BUILD)/unit/tx_path
-TX_PATH_SRCS := +incdir+rtl/common rtl/pkg/bpdc_pkg.sv \
+TX_PATH_SRCS := +incdir+rtl/common +incdir+$(TX_PATH_DIR) rtl/pkg/bpdc_pkg.sv \
                 rtl/common/bpdc_sync.sv rtl/common/bpdc_fifo_sync.sv \
                 rtl/common/bpdc_fifo_async.sv rtl/common/bpdc_ram_1r1w.sv \
                 rtl/tx_path/bpdc_tx_csum_acc.sv rtl/tx_path/bpdc_tx_reader.sv \
@@ -25,7 +25,8 @@ TX_ABORT_VL   := $(TX_PATH_OUT)/verilator/Vtb
 TX_ABORT_VL_FLAGS := --binary --timing --assert --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
                      --timescale 1ns/1ps -CFLAGS -O1 -j 2 --top-module bpdc_tx_abort_tb
 
-$(TX_ABORT_VL): $(filter-out +incdir+%,$(TX_ABORT_SRCS)) rtl/common/bpdc_assert.svh $(TX_PATH_DIR)/unit.mk
+$(TX_ABORT_VL): $(filter-out +incdir+%,$(TX_ABORT_SRCS)) rtl/common/bpdc_assert.svh \
+                $(TX_PATH_DIR)/bpdc_tx_host_harness.svh $(TX_PATH_DIR)/unit.mk
 	mkdir -p $(dir $@)
 	$(VERILATOR) $(TX_ABORT_VL_FLAGS) $(TX_ABORT_SRCS) --Mdir $(dir $@)obj -o $@ \
 	  > $(dir $@)build.log 2>&1 || { tail -40 $(dir $@)build.log; exit 1; }
