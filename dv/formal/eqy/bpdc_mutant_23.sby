@@ -18,4 +18,5 @@ common/bpdc_assert.svh @ROOT@/rtl/common/bpdc_assert.svh
 @ROOT@/rtl/pkg/bpdc_pkg.sv
 @ROOT@/rtl/tx_path/bpdc_tx_mac_side.sv
 @MUTANT@/bpdc_tx_mac_side_mutant.sv
+@ROOT@/dv/formal/eqy/bpdc_miter_init.svh
 @ROOT@/dv/formal/eqy/bpdc_mutant_23_miter.sv

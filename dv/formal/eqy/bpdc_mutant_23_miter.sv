@@ -118,21 +118,7 @@ module bpdc_mutant_23_miter
               && ((u_gold.frame_end_q == u_gate.frame_end_q) || (u_gold.end_beat_q == '0));
   end
 
-  // ===========================================================================
-  // Reset and power-up
-  // ===========================================================================
-
-  // Both copies power up alike, and the first cycle is a reset. The reset
-  // may come again at any time.
-  logic init_q = 1'b1;
-  always_ff @(posedge clk_i) init_q <= 1'b0;
-
-  always_comb begin
-    if (init_q) begin
-      assume (!rst_n_i);
-      assume (same_state);
-    end
-  end
+`include "bpdc_miter_init.svh"
 
   // ===========================================================================
   // Equivalence

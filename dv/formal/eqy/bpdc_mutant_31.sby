@@ -19,4 +19,6 @@ common/bpdc_assert.svh @ROOT@/rtl/common/bpdc_assert.svh
 @ROOT@/rtl/crypto/bpdc_gf128_mul.sv
 @ROOT@/rtl/crypto/bpdc_crypto_ghash.sv
 @MUTANT@/bpdc_crypto_ghash_mutant.sv
+@ROOT@/dv/formal/sby/bpdc_ghash_inst.svh
+@ROOT@/dv/formal/eqy/bpdc_miter_init.svh
 @ROOT@/dv/formal/eqy/bpdc_mutant_31_miter.sv

@@ -2,80 +2,23 @@
 // bpdc_mutant_31_miter.sv : GHASH engine against its mutated copy from reset
 // =============================================================================
 
+`include "bpdc_ghash_inst.svh"
+
 module bpdc_mutant_31_miter
   import bpdc_crypto_pkg::*;
 #(
     parameter int unsigned COUNT_W = 11
 ) (
-    input logic                      clk_i,
-    input logic                      rst_n_i,
-    input logic                      start_i,
-    input logic [COUNT_W-1:0]        blocks_i,
-    input logic [        3:0][127:0] powers_i,
-    input logic                      block_valid_i,
-    input logic [ BlockW-1:0]        block_i,
-    input logic                      flush_i,
-    input logic                      ext_valid_i,
-    input logic [ BlockW-1:0]        ext_a_i,
-    input logic [ BlockW-1:0]        ext_b_i
+    `BPDC_GHASH_PORTS
 );
 
   // ===========================================================================
   // Both copies on the same inputs
   // ===========================================================================
 
-  logic              gold_out_valid;
-  logic [BlockW-1:0] gold_out;
-  logic              gold_ext_ready;
-  logic              gold_ext_valid;
-  logic [BlockW-1:0] gold_ext_product;
-  logic              gate_out_valid;
-  logic [BlockW-1:0] gate_out;
-  logic              gate_ext_ready;
-  logic              gate_ext_valid;
-  logic [BlockW-1:0] gate_ext_product;
+  `BPDC_GHASH_INST(bpdc_crypto_ghash, u_gold, gold_)
 
-  bpdc_crypto_ghash #(
-      .COUNT_W(COUNT_W)
-  ) u_gold (
-      .clk_i        (clk_i),
-      .rst_n_i      (rst_n_i),
-      .start_i      (start_i),
-      .blocks_i     (blocks_i),
-      .powers_i     (powers_i),
-      .block_valid_i(block_valid_i),
-      .block_i      (block_i),
-      .flush_i      (flush_i),
-      .out_valid_o  (gold_out_valid),
-      .out_o        (gold_out),
-      .ext_valid_i  (ext_valid_i),
-      .ext_ready_o  (gold_ext_ready),
-      .ext_a_i      (ext_a_i),
-      .ext_b_i      (ext_b_i),
-      .ext_valid_o  (gold_ext_valid),
-      .ext_product_o(gold_ext_product)
-  );
-
-  bpdc_crypto_ghash_mutant #(
-      .COUNT_W(COUNT_W)
-  ) u_gate (
-      .clk_i        (clk_i),
-      .rst_n_i      (rst_n_i),
-      .start_i      (start_i),
-      .blocks_i     (blocks_i),
-      .powers_i     (powers_i),
-      .block_valid_i(block_valid_i),
-      .block_i      (block_i),
-      .flush_i      (flush_i),
-      .out_valid_o  (gate_out_valid),
-      .out_o        (gate_out),
-      .ext_valid_i  (ext_valid_i),
-      .ext_ready_o  (gate_ext_ready),
-      .ext_a_i      (ext_a_i),
-      .ext_b_i      (ext_b_i),
-      .ext_valid_o  (gate_ext_valid),
-      .ext_product_o(gate_ext_product)
-  );
+  `BPDC_GHASH_INST(bpdc_crypto_ghash_mutant, u_gate, gate_)
 
   // ===========================================================================
   // State relation
@@ -111,21 +54,7 @@ module bpdc_mutant_31_miter
                                 || (u_gold.remaining_q == '0));
   end
 
-  // ===========================================================================
-  // Reset and power-up
-  // ===========================================================================
-
-  // Both copies power up alike, and the first cycle is a reset. The reset
-  // may come again at any time.
-  logic init_q = 1'b1;
-  always_ff @(posedge clk_i) init_q <= 1'b0;
-
-  always_comb begin
-    if (init_q) begin
-      assume (!rst_n_i);
-      assume (same_state);
-    end
-  end
+`include "bpdc_miter_init.svh"
 
   // ===========================================================================
   // Equivalence

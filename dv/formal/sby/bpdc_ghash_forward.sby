@@ -24,4 +24,5 @@ common/bpdc_assert.svh ../../../rtl/common/bpdc_assert.svh
 ../../../rtl/crypto/bpdc_crypto_pkg.sv
 ../../../rtl/crypto/bpdc_gf128_mul.sv
 ../../../rtl/crypto/bpdc_crypto_ghash.sv
+bpdc_ghash_inst.svh
 bpdc_ghash_forward_fv.sv

@@ -2,54 +2,21 @@
 // bpdc_ghash_forward_fv.sv : GHASH lane forwarding proof wrapper
 // =============================================================================
 
+`include "bpdc_ghash_inst.svh"
+
 module bpdc_ghash_forward_fv
   import bpdc_crypto_pkg::*;
 #(
     parameter int unsigned COUNT_W = 4
 ) (
-    input logic                      clk_i,
-    input logic                      rst_n_i,
-    input logic                      start_i,
-    input logic [COUNT_W-1:0]        blocks_i,
-    input logic [        3:0][127:0] powers_i,
-    input logic                      block_valid_i,
-    input logic [ BlockW-1:0]        block_i,
-    input logic                      flush_i,
-    input logic                      ext_valid_i,
-    input logic [ BlockW-1:0]        ext_a_i,
-    input logic [ BlockW-1:0]        ext_b_i
+    `BPDC_GHASH_PORTS
 );
 
   // ===========================================================================
   // Unit under proof
   // ===========================================================================
 
-  logic              out_valid;
-  logic [BlockW-1:0] out;
-  logic              ext_ready;
-  logic              ext_valid;
-  logic [BlockW-1:0] ext_product;
-
-  bpdc_crypto_ghash #(
-      .COUNT_W(COUNT_W)
-  ) u_dut (
-      .clk_i        (clk_i),
-      .rst_n_i      (rst_n_i),
-      .start_i      (start_i),
-      .blocks_i     (blocks_i),
-      .powers_i     (powers_i),
-      .block_valid_i(block_valid_i),
-      .block_i      (block_i),
-      .flush_i      (flush_i),
-      .out_valid_o  (out_valid),
-      .out_o        (out),
-      .ext_valid_i  (ext_valid_i),
-      .ext_ready_o  (ext_ready),
-      .ext_a_i      (ext_a_i),
-      .ext_b_i      (ext_b_i),
-      .ext_valid_o  (ext_valid),
-      .ext_product_o(ext_product)
-  );
+  `BPDC_GHASH_INST(bpdc_crypto_ghash, u_dut, )
 
   // ===========================================================================
   // Input contract
