@@ -887,13 +887,45 @@ module bpdc_tx_transport_tb
     repeat (cycles) @(posedge clk);
   endtask
 
+  task automatic append_many(input int d, input int count, input int bytes);
+    bit stored;
+    repeat (count) append(d, bytes, stored);
+  endtask
+
+  // Scheduler on, then frames of one length appended and sent
+  task automatic send_many(input int d, input int count, input int bytes, input int cycles);
+    sched_on = 1;
+    append_many(d, count, bytes);
+    wait_sends(cycles);
+  endtask
+
+  task automatic stop_sends();
+    sched_on = 0;
+    wait_sends(100);
+  endtask
+
+  // Fresh unit on a new epoch and send window
+  task automatic restart(input logic [31:0] epoch, input int window);
+    do_reset();
+    write_epoch(epoch);
+    set_window(window);
+  endtask
+
+  // Resends over one scheduler burst against the model's count
+  task automatic check_resends(input int d, input int prior, input int want, input int cycles,
+                               input string what);
+    sched_on = 1;
+    wait_sends(cycles);
+    check(count_sent(d, 1) - prior == want, $sformatf(
+          "%s %0d want %0d", what, count_sent(d, 1) - prior, want));
+    stop_sends();
+  endtask
+
   // Window, acks free entries, identical first send and resend
   task automatic case_window_and_acks();
     bit stored;
     current = "window and acks";
-    do_reset();
-    write_epoch(32'h0000_0100);
-    set_window(4);
+    restart(32'h0000_0100, 4);
     sched_on = 1;
     for (int i = 0; i < 10; i++) begin
       append(0, 234 + 128 * (i % 3), stored);
@@ -935,15 +967,10 @@ module bpdc_tx_transport_tb
 
   // Freed after it was queued for resend, never sent
   task automatic case_freed_after_queued();
-    bit stored;
     int resends_prior;
     current = "freed after queued";
-    do_reset();
-    write_epoch(32'h0000_0200);
-    set_window(8);
-    sched_on = 1;
-    for (int i = 0; i < 6; i++) append(1, 300, stored);
-    wait_sends(3000);
+    restart(32'h0000_0200, 8);
+    send_many(1, 6, 300, 3000);
     check(count_sent(1, 0) == 6, "six first sends");
     sched_class_mask = '{0, 1};
     ack_nak(1, 1, 32'h0000_0200, 32'd5, one_range(1, 4), 0);
@@ -956,25 +983,19 @@ module bpdc_tx_transport_tb
     sched_class_mask = '{1, 1};
     wait_sends(3000);
     check(count_sent(1, 1) == resends_prior, "acknowledged entries never sent");
-    sched_on = 0;
-    wait_sends(100);
+    stop_sends();
   endtask
 
   // Acks back to back, past the ack engine's queue of four
   task automatic case_ctl_queue_full();
     localparam int Burst = 8;
-    bit stored;
     int prior;
     int dropped;
     int kept;
     int idx;
     current = "control queue full";
-    do_reset();
-    write_epoch(32'h0000_0300);
-    set_window(8);
-    sched_on = 1;
-    for (int i = 0; i < 16; i++) append(0, 200, stored);
-    wait_sends(3000);
+    restart(32'h0000_0300, 8);
+    send_many(0, 16, 200, 3000);
     check(count_sent(0, 0) == 8, $sformatf("window of 8 sends %0d", count_sent(0, 0)));
 
     // The engine takes at most two packets in the burst, at 7 cycles or more
@@ -1011,14 +1032,12 @@ module bpdc_tx_transport_tb
     bpdc_tmr_arm_t arm;
     int            giveups;
     current = "timeout and give-up";
-    do_reset();
-    write_epoch(32'h0000_0300);
-    set_window(8);
+    restart(32'h0000_0300, 8);
     @(negedge clk);
     cfg_tmr.retx_timeout = 24'(Timeout);
     cfg_tmr.giveup       = 8'd2;
     sched_on             = 1;
-    for (int i = 0; i < 3; i++) append(0, 500, stored);
+    append_many(0, 3, 500);
     wait_sends(3000);
     check(last_arm(0, arm) && !arm.cancel && arm.delay == 24'(Timeout) && arm.kind == TMR_RETX,
           "armed for the timeout at the first send");
@@ -1055,8 +1074,7 @@ module bpdc_tx_transport_tb
       wait_sends(2000);
     end
     check(last_arm(0, arm) && arm.delay == 24'(16 * Timeout), "backoff bounded at 16 times");
-    sched_on = 0;
-    wait_sends(100);
+    stop_sends();
   endtask
 
   // Abandon rule on ring space and on descriptors
@@ -1066,9 +1084,7 @@ module bpdc_tx_transport_tb
     int skips_prior;
     int live_n;
     current = "abandon on ring space";
-    do_reset();
-    write_epoch(32'h0000_0400);
-    set_window(0);
+    restart(32'h0000_0400, 0);
     prior = events[CNT_TT_ABANDON];
     for (int i = 0; i < 30; i++) begin
       append(0, (i % 4 == 0) ? 9014 : 1000 + 700 * (i % 4), stored);
@@ -1088,13 +1104,10 @@ module bpdc_tx_transport_tb
     wait_sends(40000);
     check(count_sent(0, 0) == live_n, $sformatf("survivors sent %0d want %0d",
                                                  count_sent(0, 0), live_n));
-    sched_on = 0;
-    wait_sends(100);
+    stop_sends();
 
     current = "abandon on descriptors";
-    do_reset();
-    write_epoch(32'h0000_0401);
-    set_window(0);
+    restart(32'h0000_0401, 0);
     prior = events[CNT_TT_ABANDON];
     for (int i = 0; i < Entries + 40; i++) begin
       append(1, 234, stored);
@@ -1108,9 +1121,7 @@ module bpdc_tx_transport_tb
 
     // A resend read held by the MAC does not hold descriptors back
     current = "abandon on descriptors with a held read";
-    do_reset();
-    write_epoch(32'h0000_0402);
-    set_window(4);
+    restart(32'h0000_0402, 4);
     rd_stall_pct = 90;
     sched_on     = 1;
     prior        = events[CNT_TT_ABANDON];
@@ -1133,8 +1144,7 @@ module bpdc_tx_transport_tb
     append(0, 700, stored);
     wait_sends(2000);
     check(count_sent(0, 0) == 1, "other destination unaffected");
-    sched_on = 0;
-    wait_sends(100);
+    stop_sends();
   endtask
 
   // A read stalled at the tail is abandoned, and the append that reaches its
@@ -1148,9 +1158,7 @@ module bpdc_tx_transport_tb
     int                          live_sent;
     bpdc_range_t [NumRanges-1:0] r;
     current = "abandon of the entry being read";
-    do_reset();
-    write_epoch(32'h0000_0500);
-    set_window(Entries);
+    restart(32'h0000_0500, Entries);
     rd_stall_pct = 97;
     sched_on     = 1;
     skips        = events[CNT_TT_BUF_FULL];
@@ -1186,15 +1194,13 @@ module bpdc_tx_transport_tb
     check(count_sent(0, 1) - resends_prior == live_sent, $sformatf(
           "the ack of the newest sequence freed its own entry, %0d resent, want %0d",
           count_sent(0, 1) - resends_prior, live_sent));
-    sched_on = 0;
-    wait_sends(100);
+    stop_sends();
   endtask
 
   // Acks by sequence around a held resend. The held read is a resend of an
   // entry that is then acknowledged, so the appends reach its ring words and
   // cut it, and no grant is skipped.
   task automatic case_skip_runs();
-    bit          stored;
     int          skips;
     int          cuts;
     int          resends_prior;
@@ -1204,13 +1210,11 @@ module bpdc_tx_transport_tb
     logic [31:0] before_high;
     logic [31:0] after_first;
     current = "acks around a held resend";
-    do_reset();
-    write_epoch(32'h0000_0580);
-    set_window(Entries);
+    restart(32'h0000_0580, Entries);
     sched_on = 1;
     held_seq = ref_seq[0][1];
-    for (int i = 0; i < 3; i++) append(0, 9014, stored);
-    for (int i = 0; i < 4; i++) append(0, 500, stored);
+    append_many(0, 3, 9014);
+    append_many(0, 4, 500);
     wait_sends(4000);
     before_high = ref_seq[0][1] - 32'd1;
     ack_nak(0, 0, 32'h0000_0580, held_seq + 32'd2, one_range(0, 2), 0);
@@ -1222,13 +1226,13 @@ module bpdc_tx_transport_tb
     ack_nak(0, 0, 32'h0000_0580, held_seq, no_ranges(), 0);
     skips = events[CNT_TT_BUF_FULL];
     cuts  = events[CNT_TT_READ_CUT];
-    for (int i = 0; i < 8; i++) append(0, 9014, stored);
+    append_many(0, 8, 9014);
     check(events[CNT_TT_BUF_FULL] == skips, "no skip while the read is held");
     check(events[CNT_TT_READ_CUT] > cuts, "the held resend of a freed entry is cut");
     rd_stall_pct = 0;
     wait_sends(60000);
     after_first = ref_seq[0][1];
-    for (int i = 0; i < 4; i++) append(0, 500, stored);
+    append_many(0, 4, 500);
     wait_sends(4000);
 
     // The entries before the skips, then the two oldest after them
@@ -1246,8 +1250,7 @@ module bpdc_tx_transport_tb
     wait_sends(20000);
     check(count_sent(0, 1) - resends_prior == 2, $sformatf(
           "resends after the acks %0d want 2", count_sent(0, 1) - resends_prior));
-    sched_on = 0;
-    wait_sends(100);
+    stop_sends();
   endtask
 
   // Old-epoch entries go on, new ones wait for them
@@ -1256,15 +1259,11 @@ module bpdc_tx_transport_tb
     int first_new;
     int prior;
     current = "epoch renewal";
-    do_reset();
-    write_epoch(32'h0000_0600);
-    set_window(16);
-    sched_on = 1;
-    for (int i = 0; i < 4; i++) append(0, 400, stored);
-    wait_sends(3000);
+    restart(32'h0000_0600, 16);
+    send_many(0, 4, 400, 3000);
     check(count_sent(0, 0) == 4, "old epoch sent");
     write_epoch(32'h0000_0601);
-    for (int i = 0; i < 3; i++) append(0, 400, stored);
+    append_many(0, 3, 400);
     wait_sends(3000);
     check(count_sent(0, 0) == 4, "no new-epoch packet while old entries wait");
 
@@ -1297,8 +1296,7 @@ module bpdc_tx_transport_tb
           "three entries of the oldest epoch abandoned, %0d", events[CNT_TT_ABANDON] - prior));
     check(count_sent(0, 0) == 8 && sent_log[$].epoch == 32'h0000_0602,
           "entry of the now old epoch sent, the newest waits");
-    sched_on = 0;
-    wait_sends(100);
+    stop_sends();
   endtask
 
   // Random acks and NAKs against the model, observed by tail NAKs
@@ -1309,9 +1307,7 @@ module bpdc_tx_transport_tb
     int                          live_sent;
     int                          resends_prior;
     current = "random spans";
-    do_reset();
-    write_epoch(32'h0000_0700);
-    set_window(96);
+    restart(32'h0000_0700, 96);
     sched_on = 1;
     for (int i = 0; i < 100; i++) append(1, 234 + 8 * (i % 5), stored);
     wait_sends(20000);
@@ -1331,12 +1327,7 @@ module bpdc_tx_transport_tb
     foreach (ent[1][i]) live_sent += int'(ent[1][i].live && ent[1][i].sent);
     resends_prior = count_sent(1, 1);
     ack_nak(1, 1, 32'h0000_0700, 32'hffff_ffff, no_ranges(), 1);
-    sched_on = 1;
-    wait_sends(40000);
-    check(count_sent(1, 1) - resends_prior == live_sent, $sformatf(
-          "tail NAK resends the live entries, %0d want %0d", count_sent(1, 1) - resends_prior, live_sent));
-    sched_on = 0;
-    wait_sends(100);
+    check_resends(1, resends_prior, live_sent, 40000, "tail NAK resends the live entries,");
   endtask
 
   // Ring space freed by acks at the tail is granted again
@@ -1345,13 +1336,11 @@ module bpdc_tx_transport_tb
     int prior;
     int skips_prior;
     current = "ring space reclaimed by acks";
-    do_reset();
-    write_epoch(32'h0000_0900);
-    set_window(Entries);
+    restart(32'h0000_0900, Entries);
     sched_on    = 1;
     prior       = events[CNT_TT_ABANDON];
     skips_prior = events[CNT_TT_BUF_FULL];
-    for (int i = 0; i < 5; i++) append(0, 9014, stored);
+    append_many(0, 5, 9014);
     wait_sends(8000);
     check(count_sent(0, 0) == 5, $sformatf("five first sends, %0d", count_sent(0, 0)));
 
@@ -1367,15 +1356,13 @@ module bpdc_tx_transport_tb
           "abandons %0d want %0d", events[CNT_TT_ABANDON] - prior, abandons_m));
     check(events[CNT_TT_BUF_FULL] == skips_prior, "no skip after the acks");
     check(count_sent(0, 0) == 9, $sformatf("nine first sends, %0d", count_sent(0, 0)));
-    sched_on = 0;
-    wait_sends(100);
+    stop_sends();
   endtask
 
   // One NAK range that wraps into the tail's own group marks entries on both
   // sides of the tail in one cycle. The second pass sends the NAK one cycle
   // later, so the offer alternation meets the marking in both phases.
   task automatic case_resend_order();
-    bit          stored;
     int          first;
     int          resends;
     bit          ascending;
@@ -1383,16 +1370,14 @@ module bpdc_tx_transport_tb
     for (int phase = 0; phase < 2; phase++) begin
       current = $sformatf("resend order, phase %0d", phase);
       epoch   = 32'h0000_0A00 + 32'(phase);
-      do_reset();
-      write_epoch(epoch);
-      set_window(Entries);
+      restart(epoch, Entries);
       sched_on = 1;
 
       // Tail at slot 10, entries 10 to 136 sent, the last nine in slots 0 to 8
-      for (int i = 0; i < 10; i++) append(0, 64, stored);
+      append_many(0, 10, 64);
       wait_sends(1000);
       ack_nak(0, 0, epoch, 32'd9, one_range(0, 10), 0);
-      for (int i = 0; i < Entries - 1; i++) append(0, 64, stored);
+      append_many(0, Entries - 1, 64);
       wait_sends(4000);
       check(count_sent(0, 0) == 9 + Entries, $sformatf("first sends %0d", count_sent(0, 0)));
 
@@ -1412,8 +1397,7 @@ module bpdc_tx_transport_tb
         if (!sent_log[i].resend || sent_log[i].seq != sent_log[i-1].seq + 32'd1) ascending = 0;
       end
       check(ascending, "resends in sequence order");
-      sched_on = 0;
-      wait_sends(100);
+      stop_sends();
     end
   endtask
 
@@ -1423,12 +1407,8 @@ module bpdc_tx_transport_tb
     bpdc_range_t [NumRanges-1:0] r;
     int                          resends_prior;
     current = "M4 ack far beyond the window";
-    do_reset();
-    write_epoch(32'h0000_0800);
-    set_window(16);
-    sched_on = 1;
-    for (int i = 0; i < 6; i++) append(0, 300, stored);
-    wait_sends(3000);
+    restart(32'h0000_0800, 16);
+    send_many(0, 6, 300, 3000);
     r           = '0;
     r[0].length = 8'd255;
     ack_nak(0, 0, 32'h0000_0800, 32'h8000_0002, r, 0);
@@ -1452,8 +1432,7 @@ module bpdc_tx_transport_tb
     wait_sends(3000);
     check(sent_log[$].epoch == 32'h0000_0801 && sent_log[$].seq == 32'd0 && sent_log[$].resend,
           "an old-epoch ack of sequence 0 leaves the new entry 0 to the timeout");
-    sched_on = 0;
-    wait_sends(100);
+    stop_sends();
   endtask
 
   // Acks at one per cycle fill the ack queue of four packets, the rest are
@@ -1464,9 +1443,7 @@ module bpdc_tx_transport_tb
     int drops_prior;
     int resends_prior;
     current = "ack queue full";
-    do_reset();
-    write_epoch(32'h0000_0900);
-    set_window(Entries);
+    restart(32'h0000_0900, Entries);
     sched_on = 1;
     for (int i = 0; i < 12; i++) begin
       append(0, 234, stored);
@@ -1492,12 +1469,7 @@ module bpdc_tx_transport_tb
     send_ctl(0, PTYPE_NAK, cfg_dest[0].settled_stream, ctl_epoch[0], ctl_seq_next[0],
              32'h0000_0900, 32'hffff_ffff, no_ranges(), 1'b1);
     ctl_seq_next[0]++;
-    sched_on = 1;
-    wait_sends(6000);
-    check(count_sent(0, 1) - resends_prior == drops, $sformatf(
-          "resends after the tail NAK %0d want %0d", count_sent(0, 1) - resends_prior, drops));
-    sched_on = 0;
-    wait_sends(100);
+    check_resends(0, resends_prior, drops, 6000, "resends after the tail NAK");
   endtask
 
   // A resend offer held for a slot whose entry was given up must not come back
@@ -1509,9 +1481,7 @@ module bpdc_tx_transport_tb
     int          wait_cycles;
     int unsigned newest;
     current = "resend offer of a reused slot";
-    do_reset();
-    write_epoch(32'h0000_0a00);
-    set_window(Entries);
+    restart(32'h0000_0a00, Entries);
     @(negedge clk);
     cfg_tmr.giveup   = 8'd1;
     sched_class_mask = '{0, 1};
@@ -1625,9 +1595,7 @@ module bpdc_tx_transport_tb
     int csum_prior;
     int sent_prior;
     current = "every length modulo 32 bytes";
-    do_reset();
-    write_epoch(32'h0000_0b00);
-    set_window(Entries);
+    restart(32'h0000_0b00, Entries);
     rd_stall_pct = 0;
     sched_on     = 1;
     gaps_prior   = read_gaps;
@@ -1645,26 +1613,22 @@ module bpdc_tx_transport_tb
     check(sent_prior >= 90, $sformatf("first sends %0d of 96", sent_prior));
     check(read_gaps == gaps_prior, $sformatf("%0d missing words inside frames",
                                              read_gaps - gaps_prior));
-    sched_on = 0;
-    wait_sends(100);
+    stop_sends();
   endtask
 
   // Resends of the whole ring run while appends go on, for more than a lap
   task automatic case_ring_lap();
-    bit          stored;
     int          gaps_prior;
     int          waits_prior;
     int          both_prior;
     int          cuts_prior;
     logic [31:0] first;
     current = "appends and resends over a ring lap";
-    do_reset();
-    write_epoch(32'h0000_0c00);
-    set_window(Entries);
+    restart(32'h0000_0c00, Entries);
     rd_stall_pct = 0;
     sched_on     = 1;
     first        = ref_seq[0][1];
-    for (int i = 0; i < 4; i++) append(0, 4000, stored);
+    append_many(0, 4, 4000);
     wait_sends(3000);
     gaps_prior  = read_gaps;
     waits_prior = port_waits;
@@ -1672,7 +1636,7 @@ module bpdc_tx_transport_tb
     cuts_prior  = cuts_seen;
     fork
       begin
-        for (int i = 0; i < 20; i++) append(0, 4000, stored);
+        append_many(0, 20, 4000);
       end
       begin
         repeat (14) begin
@@ -1689,19 +1653,15 @@ module bpdc_tx_transport_tb
     check(read_gaps == gaps_prior, $sformatf("%0d missing words inside frames",
                                              read_gaps - gaps_prior));
     check(events[CNT_TT_READ_CUT] >= cuts_seen - cuts_prior, "cut beats counted");
-    sched_on = 0;
-    wait_sends(100);
+    stop_sends();
   endtask
 
   // The entry being resent is abandoned while a fetch of it is on its way
   task automatic case_abandon_in_flight();
-    bit stored;
     int cuts_prior;
     int cut_beats_prior;
     current = "abandon with a fetch in flight";
-    do_reset();
-    write_epoch(32'h0000_0d00);
-    set_window(Entries);
+    restart(32'h0000_0d00, Entries);
     rd_stall_pct    = 50;
     sched_on        = 1;
     cuts_prior      = events[CNT_TT_READ_CUT];
@@ -1709,7 +1669,7 @@ module bpdc_tx_transport_tb
     for (int round = 0; round < 6 && abandon_in_flight == 0; round++) begin
       fork
         begin
-          for (int i = 0; i < 10; i++) append(0, 9014, stored);
+          append_many(0, 10, 9014);
         end
         begin
           repeat (12) begin
@@ -1733,8 +1693,7 @@ module bpdc_tx_transport_tb
     check(cuts_seen - cut_beats_prior == events[CNT_TT_READ_CUT] - cuts_prior, $sformatf(
           "cut beats %0d, cuts counted %0d", cuts_seen - cut_beats_prior,
           events[CNT_TT_READ_CUT] - cuts_prior));
-    sched_on = 0;
-    wait_sends(100);
+    stop_sends();
   endtask
 
   // The MAC holds a 9,000-byte resend with the ring at its reserve while the
@@ -1750,12 +1709,10 @@ module bpdc_tx_transport_tb
     bit          ok;
     logic [63:0] words[$];
     current = "resend held at the ring reserve";
-    do_reset();
-    write_epoch(32'h0000_0e00);
-    set_window(Entries);
+    restart(32'h0000_0e00, Entries);
     rd_stall_pct = 0;
     sched_on     = 1;
-    for (int i = 0; i < 7; i++) append(0, 9014, stored);
+    append_many(0, 7, 9014);
     wait_sends(12000);
     check(count_sent(0, 0) == 7, $sformatf("seven first sends, %0d", count_sent(0, 0)));
     sched_on = 0;
@@ -1825,8 +1782,7 @@ module bpdc_tx_transport_tb
     check(events[CNT_TT_READ_CUT] - cuts_prior == 1, "the cut is counted once");
     sched_on = 1;
     wait_sends(20000);
-    sched_on = 0;
-    wait_sends(100);
+    stop_sends();
   endtask
 
   // A reset with the gather register half full leaves nothing to write
@@ -1836,9 +1792,7 @@ module bpdc_tx_transport_tb
     bit            skipped;
     bpdc_seq_rsp_t rsp;
     current = "reset with the gather register half full";
-    do_reset();
-    write_epoch(32'h0000_0f00);
-    set_window(Entries);
+    restart(32'h0000_0f00, Entries);
     request(0, 1'b1, granted, skipped, rsp);
     for (int wait_cycles = 0; !granted && wait_cycles < 4000; wait_cycles++) begin
       request(0, 1'b1, granted, skipped, rsp);
@@ -1864,8 +1818,7 @@ module bpdc_tx_transport_tb
     wait_sends(2000);
     check(count_sent(0, 0) == 2, $sformatf("both frames after the reset sent, %0d",
                                            count_sent(0, 0)));
-    sched_on = 0;
-    wait_sends(100);
+    stop_sends();
   endtask
 
   // ===========================================================================
