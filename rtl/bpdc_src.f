@@ -5,12 +5,14 @@ rtl/rx_transport/bpdc_rxt_pkg.sv
 rtl/time/bpdc_time_pkg.sv
 rtl/crypto/bpdc_crypto_pkg.sv
 rtl/aligner/bpdc_aligner_pkg.sv
+rtl/common/bpdc_ram_macro_pkg.sv
 rtl/common/bpdc_fifo_async.sv
 rtl/common/bpdc_fifo_sync.sv
 rtl/common/bpdc_mul_pipe.sv
 rtl/common/bpdc_ram_1r1w.sv
 rtl/common/bpdc_ram_macro_1r1w.sv
 rtl/common/bpdc_ram_macro_sp.sv
+rtl/common/bpdc_ram_pipe_stage.sv
 rtl/common/bpdc_ram_read_stage.sv
 rtl/common/bpdc_ram_sp.sv
 rtl/common/bpdc_rst_stage.sv

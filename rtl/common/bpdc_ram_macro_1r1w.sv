@@ -26,57 +26,19 @@ module bpdc_ram_macro_1r1w #(
 );
 
   // ===========================================================================
-  // Tile table
+  // Tile choice
   // ===========================================================================
 
-  // fakeregfile_32x46, _64x64, _128x64
-  localparam int unsigned NumKinds = 3;
-  localparam int unsigned KindW = $clog2(NumKinds);
-  localparam int unsigned TileDepthTable[NumKinds] = '{32, 64, 128};
-  localparam int unsigned TileWidthTable[NumKinds] = '{46, 64, 64};
-  localparam int unsigned TileAreaTable[NumKinds] = '{82, 229, 275};
+  localparam int unsigned First = bpdc_ram_macro_pkg::RegfileFirst;
+  localparam int unsigned NumKinds = bpdc_ram_macro_pkg::RegfileKinds;
 
-  // Every tile also costs its halo, straps and a leg of the read mux. This is
-  // counted as a fixed area so that a few large tiles beat many small ones.
-  localparam int unsigned TileOverhead = 400;
-
-  // Narrow entries are packed several to a tile word and written under the
-  // tile's bit mask. The count is a power of two so that the address splits.
-  function automatic int unsigned pack_count(logic [KindW-1:0] kind);
-    int unsigned count;
-    count = 1;
-    while (2 * count * WIDTH <= TileWidthTable[kind]) begin
-      count = 2 * count;
-    end
-    return count;
-  endfunction
-
-  function automatic int unsigned tile_cost(logic [KindW-1:0] kind);
-    int unsigned words;
-    int unsigned rows;
-    int unsigned cols;
-    words = (DEPTH + pack_count(kind) - 1) / pack_count(kind);
-    rows  = (words + TileDepthTable[kind] - 1) / TileDepthTable[kind];
-    cols  = (pack_count(kind) * WIDTH + TileWidthTable[kind] - 1) / TileWidthTable[kind];
-    return rows * cols * (TileAreaTable[kind] + TileOverhead);
-  endfunction
-
-  function automatic int unsigned cheapest_kind();
-    int unsigned best;
-    best = 0;
-    for (int unsigned kind = 1; kind < NumKinds; kind++) begin
-      if (tile_cost(KindW'(kind)) < tile_cost(KindW'(best))) begin
-        best = kind;
-      end
-    end
-    return best;
-  endfunction
-
-  localparam int unsigned Kind = (MACRO != 0) ? MACRO - 1 : cheapest_kind();
-  localparam int unsigned TileDepth = TileDepthTable[Kind];
-  localparam int unsigned TileWidth = TileWidthTable[Kind];
+  localparam int unsigned Kind = (MACRO != 0) ? MACRO - 1 : bpdc_ram_macro_pkg::cheapest_kind(
+      First, NumKinds, DEPTH, WIDTH
+  );
+  localparam int unsigned TileDepth = bpdc_ram_macro_pkg::TileDepths[First+Kind];
+  localparam int unsigned TileWidth = bpdc_ram_macro_pkg::TileWidths[First+Kind];
   localparam int unsigned TileAddrW = $clog2(TileDepth);
-  localparam int unsigned Pack = pack_count(KindW'(Kind));
+  localparam int unsigned Pack = bpdc_ram_macro_pkg::pack_count(First + Kind, WIDTH);
   localparam int unsigned PackW = (Pack > 1) ? $clog2(Pack) : 0;
   localparam int unsigned SlotW = (Pack > 1) ? $clog2(Pack) : 1;
   localparam int unsigned Words = (DEPTH + Pack - 1) / Pack;
@@ -316,18 +278,15 @@ module bpdc_ram_macro_1r1w #(
       end
     end
 
-    if (MuxStage) begin : g_slot_stage
-      logic [SlotW-1:0] slot_q;
-
-      // read_slot_q only moves with a read, so this copy follows the groups
-      always_ff @(posedge clk_i) begin
-        slot_q <= read_slot_q;
-      end
-
-      assign out_slot = slot_q;
-    end else begin : g_slot_direct
-      assign out_slot = read_slot_q;
-    end
+    // read_slot_q only moves with a read, so this copy follows the groups
+    bpdc_ram_pipe_stage #(
+        .WIDTH   (SlotW),
+        .REGISTER(MuxStage)
+    ) u_slot_stage (
+        .clk_i (clk_i),
+        .data_i(read_slot_q),
+        .data_o(out_slot)
+    );
 
     assign read_entries = read_word;
     assign read_entry   = read_entries[out_slot];
@@ -335,19 +294,15 @@ module bpdc_ram_macro_1r1w #(
     assign read_entry = read_word;
   end
 
-  // The stages before hold their words between reads, so the output
-  // register needs no load enable.
-  if (OutStage) begin : g_out_stage
-    logic [WIDTH-1:0] rdata_q;
-
-    always_ff @(posedge clk_i) begin
-      rdata_q <= read_entry;
-    end
-
-    assign rdata_o = rdata_q;
-  end else begin : g_out_direct
-    assign rdata_o = read_entry;
-  end
+  // The stages before hold their words between reads
+  bpdc_ram_pipe_stage #(
+      .WIDTH   (WIDTH),
+      .REGISTER(OutStage)
+  ) u_out_stage (
+      .clk_i (clk_i),
+      .data_i(read_entry),
+      .data_o(rdata_o)
+  );
 
   // ===========================================================================
   // Checks

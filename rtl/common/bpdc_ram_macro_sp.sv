@@ -25,42 +25,17 @@ module bpdc_ram_macro_sp #(
 );
 
   // ===========================================================================
-  // Tile table
+  // Tile choice
   // ===========================================================================
 
-  // fakeram7_128x64, _256x32, _256x34, _64x256, _256x256, _2048x39
-  localparam int unsigned NumKinds = 6;
-  localparam int unsigned KindW = $clog2(NumKinds);
-  localparam int unsigned TileDepthTable[NumKinds] = '{128, 256, 256, 64, 256, 2048};
-  localparam int unsigned TileWidthTable[NumKinds] = '{64, 32, 34, 256, 256, 39};
-  localparam int unsigned TileAreaTable[NumKinds] = '{344, 344, 365, 1517, 2752, 3354};
+  localparam int unsigned First = bpdc_ram_macro_pkg::SpFirst;
+  localparam int unsigned NumKinds = bpdc_ram_macro_pkg::SpKinds;
 
-  // Every tile also costs its halo, straps and a leg of the read mux. This is
-  // counted as a fixed area so that a few large tiles beat many small ones.
-  localparam int unsigned TileOverhead = 400;
-
-  function automatic int unsigned tile_cost(logic [KindW-1:0] kind);
-    int unsigned rows;
-    int unsigned cols;
-    rows = (DEPTH + TileDepthTable[kind] - 1) / TileDepthTable[kind];
-    cols = (WIDTH + TileWidthTable[kind] - 1) / TileWidthTable[kind];
-    return rows * cols * (TileAreaTable[kind] + TileOverhead);
-  endfunction
-
-  function automatic int unsigned cheapest_kind();
-    int unsigned best;
-    best = 0;
-    for (int unsigned kind = 1; kind < NumKinds; kind++) begin
-      if (tile_cost(KindW'(kind)) < tile_cost(KindW'(best))) begin
-        best = kind;
-      end
-    end
-    return best;
-  endfunction
-
-  localparam int unsigned Kind = (MACRO != 0) ? MACRO - 1 : cheapest_kind();
-  localparam int unsigned TileDepth = TileDepthTable[Kind];
-  localparam int unsigned TileWidth = TileWidthTable[Kind];
+  localparam int unsigned Kind = (MACRO != 0) ? MACRO - 1 : bpdc_ram_macro_pkg::cheapest_kind(
+      First, NumKinds, DEPTH, WIDTH
+  );
+  localparam int unsigned TileDepth = bpdc_ram_macro_pkg::TileDepths[First+Kind];
+  localparam int unsigned TileWidth = bpdc_ram_macro_pkg::TileWidths[First+Kind];
   localparam int unsigned TileAddrW = $clog2(TileDepth);
   localparam int unsigned Rows = (DEPTH + TileDepth - 1) / TileDepth;
   localparam int unsigned Cols = (WIDTH + TileWidth - 1) / TileWidth;
@@ -319,19 +294,15 @@ module bpdc_ram_macro_sp #(
     end
   end
 
-  // The groups hold their words between reads, so the output register needs
-  // no load enable, which would reach across the array.
-  if (OutStage) begin : g_out_stage
-    logic [WIDTH-1:0] rdata_q;
-
-    always_ff @(posedge clk_i) begin
-      rdata_q <= read_word;
-    end
-
-    assign rdata_o = rdata_q;
-  end else begin : g_out_direct
-    assign rdata_o = read_word;
-  end
+  // The stages before hold their words between reads
+  bpdc_ram_pipe_stage #(
+      .WIDTH   (WIDTH),
+      .REGISTER(OutStage)
+  ) u_out_stage (
+      .clk_i (clk_i),
+      .data_i(read_word),
+      .data_o(rdata_o)
+  );
 
   // ===========================================================================
   // Checks

@@ -28,7 +28,7 @@ module bpdc_ram_sp #(
   end
 
 `ifdef BPDC_MACROS
-  localparam bit UseMacro = (DEPTH * WIDTH > 4096);
+  localparam bit UseMacro = (DEPTH * WIDTH > bpdc_ram_macro_pkg::MacroMinBits);
 `else
   localparam bit UseMacro = 1'b0;
 `endif
