@@ -201,3 +201,20 @@ set pps_port [get_ports -quiet pps_i]
 if {[llength $pps_port] > 0} {
   set_false_path -from $pps_port
 }
+
+# -----------------------------------------------------------------------------
+# Release of the one-port array groups
+# -----------------------------------------------------------------------------
+
+# The enable register of each group of a one-port macro array gets two
+# cycles of recovery from its unit's release register, because the groups
+# spread across the die. In the first cycle after the release the enable's
+# D input is low (bpdc_ram_sp asserts that en_i is low in that cycle), so the
+# register holds its reset value whether or not the release has arrived.
+# Hold stays on the launch edge.
+set group_release_ends [get_pins -quiet {*.u_macro.g_group*.g_in_stage.en_q*/RESETN}]
+set unit_release_regs [get_cells -quiet {*.u_rst_stage.stage_q*}]
+if {[llength $group_release_ends] > 0 && [llength $unit_release_regs] > 0} {
+  set_multicycle_path -setup 2 -from $unit_release_regs -to $group_release_ends
+  set_multicycle_path -hold 1 -from $unit_release_regs -to $group_release_ends
+}

@@ -92,3 +92,22 @@ close $channel
 foreach end $ends {
   report_checks -to $end -format full >> $reports/place_units.rpt
 }
+
+# Recovery ends of the unit release registers. The group enables of the
+# one-port arrays, which the constraints give two cycles, are listed apart
+# from every other end.
+set release_regs [get_cells -quiet {*.u_rst_stage.stage_q*}]
+set group_release_ends [get_pins -quiet {*.u_macro.g_group*.g_in_stage.en_q*/RESETN}]
+set channel [open $reports/place_release.rpt w]
+puts $channel "release registers [llength $release_regs], group enable resets [llength $group_release_ends]"
+close $channel
+if {[llength $release_regs] > 0 && [llength $group_release_ends] > 0} {
+  report_checks -path_delay max -from $release_regs -to $group_release_ends \
+    -format full >> $reports/place_release.rpt
+  report_checks -path_delay max -from $release_regs -to $group_release_ends \
+    -group_path_count 40 -format end >> $reports/place_release.rpt
+}
+if {[llength $release_regs] > 0} {
+  report_checks -path_delay max -from $release_regs -group_path_count 40 \
+    -format end >> $reports/place_release.rpt
+}
