@@ -141,4 +141,16 @@ module bpdc_ram_sp #(
   `BPDC_ASSERT(a_ctl_known, !en_i || !$isunknown({we_i, addr_i}), clk_i, 1'b1)
   `BPDC_ASSERT(a_addr_range, !en_i || (32'(addr_i) < DEPTH), clk_i, 1'b1)
 
+  // The constraints give the reset of the registered enable two cycles of
+  // recovery. That holds only while en_i is low in the cycle in which
+  // rst_n_i rises, so the enable loads its reset value on the first edge
+  // whether or not the release has arrived. This is checked without the
+  // usual disable on reset, which would hide that cycle, and at every read
+  // latency, so that a change of latency cannot break the constraint.
+`ifndef BPDC_NO_SVA
+  a_en_low_at_release :
+  assert property (@(posedge clk_i) (rst_n_i && ($past(rst_n_i) === 1'b0)) |-> !en_i)
+  else $error("%m: %s", "a_en_low_at_release");
+`endif
+
 endmodule

@@ -159,8 +159,9 @@ module bpdc_ram_tb #(
   // ===========================================================================
 
   // A write taken into the input stage when reset starts is dropped, and a
-  // read in the first cycle after reset returns the word as it was before.
-  // At latency 1 the write has reached the array by then.
+  // read in the second cycle after reset returns the word as it was before.
+  // At latency 1 the write has reached the array by then. The enables stay
+  // low in the cycle of the release, as the single-port wrapper requires.
   task automatic reset_case();
     int unsigned      addr;
     logic [Width-1:0] sp_expect;
@@ -191,6 +192,7 @@ module bpdc_ram_tb #(
     rst_n = 1'b0;
     repeat (2) @(negedge clk);
     rst_n = 1'b1;
+    @(negedge clk);
 
     sp_en    = 1'b1;
     sp_addr  = AddrW'(addr);
