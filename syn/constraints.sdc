@@ -206,13 +206,19 @@ if {[llength $pps_port] > 0} {
 # Release of the one-port array groups
 # -----------------------------------------------------------------------------
 
-# The enable register of each group of a one-port macro array gets two
-# cycles of recovery from its unit's release register, because the groups
-# spread across the die. In the first cycle after the release the enable's
-# D input is low (bpdc_ram_sp asserts that en_i is low in that cycle), so the
-# register holds its reset value whether or not the release has arrived.
-# Hold stays on the launch edge.
-set group_release_ends [get_pins -quiet {*.u_macro.g_group*.g_in_stage.en_q*/RESETN}]
+# The input and read stages of a one-port macro array get two cycles of
+# recovery from their unit's release register, because the groups of the
+# array spread across the die. In the first cycle after the release the D
+# input of each such register is low. The enables and the read flag load
+# en_i, which bpdc_ram_sp asserts is low in that cycle, and the group read
+# flags load the read flag, which is still held in reset. A register whose release
+# arrives late therefore keeps its reset value. Hold stays on the launch
+# edge.
+set group_release_ends [get_pins -quiet {
+  *.u_macro.g_group*.g_in_stage.en_q*/RESETN
+  *.u_macro.g_group*.g_mux_stage.any_read_q*/RESETN
+  *.u_macro.g_track_in.read_q*/RESETN
+}]
 set unit_release_regs [get_cells -quiet {*.u_rst_stage.stage_q*}]
 if {[llength $group_release_ends] > 0 && [llength $unit_release_regs] > 0} {
   set_multicycle_path -setup 2 -from $unit_release_regs -to $group_release_ends

@@ -93,11 +93,15 @@ foreach end $ends {
   report_checks -to $end -format full >> $reports/place_units.rpt
 }
 
-# Recovery ends of the unit release registers. The group enables of the
-# one-port arrays, which the constraints give two cycles, are listed apart
-# from every other end.
+# Recovery ends of the unit release registers. The input and read stages
+# of the one-port arrays, which the constraints give two cycles, are listed
+# apart from every other end.
 set release_regs [get_cells -quiet {*.u_rst_stage.stage_q*}]
-set group_release_ends [get_pins -quiet {*.u_macro.g_group*.g_in_stage.en_q*/RESETN}]
+set group_release_ends [get_pins -quiet {
+  *.u_macro.g_group*.g_in_stage.en_q*/RESETN
+  *.u_macro.g_group*.g_mux_stage.any_read_q*/RESETN
+  *.u_macro.g_track_in.read_q*/RESETN
+}]
 set channel [open $reports/place_release.rpt w]
 puts $channel "release registers [llength $release_regs], group enable resets [llength $group_release_ends]"
 close $channel
