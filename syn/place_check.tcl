@@ -103,7 +103,7 @@ set group_release_ends [get_pins -quiet {
   *.u_macro.g_track_in.read_q*/RESETN
 }]
 set channel [open $reports/place_release.rpt w]
-puts $channel "release registers [llength $release_regs], group enable resets [llength $group_release_ends]"
+puts $channel "release registers [llength $release_regs], relaxed array stage resets [llength $group_release_ends]"
 close $channel
 if {[llength $release_regs] > 0 && [llength $group_release_ends] > 0} {
   report_checks -path_delay max -from $release_regs -to $group_release_ends \
