@@ -652,6 +652,139 @@ module bpdc_fifo_async_tb #(
   endtask
 
   // ===========================================================================
+  // Reset just after a side's own request rose
+  // ===========================================================================
+
+  // A side is reset again a few peer edges after its request rose, before
+  // the peer has answered it, with the assertion placed just ahead of a peer
+  // edge. The peer's synchronizer model may then keep the request from
+  // before the reset, so the peer raises its acknowledge once more after the
+  // side has already sampled it low in its hold. The probes below count that
+  // low-then-high sequence during the hold and the hold ending on a high
+  // acknowledge.
+  localparam int unsigned Restarts = 400;
+
+  logic        [1:0] wr_req_seen;
+  logic        [1:0] rd_req_seen;
+  logic        [1:0] wr_held_seen;
+  logic        [1:0] rd_held_seen;
+  logic        [1:0] wr_ack_low_seen;
+  logic        [1:0] rd_ack_low_seen;
+
+  int unsigned       wr_stale_rises  [2];
+  int unsigned       rd_stale_rises  [2];
+  int unsigned       wr_held_on_ack  [2];
+  int unsigned       rd_held_on_ack  [2];
+  bit                wr_saw_low      [2];
+  bit                rd_saw_low      [2];
+
+  for (genvar p = 0; p < 2; p++) begin : g_probe
+    assign wr_req_seen[p]     = g_path[p].u_dut.wr_req_q;
+    assign rd_req_seen[p]     = g_path[p].u_dut.rd_req_q;
+    assign wr_held_seen[p]    = g_path[p].u_dut.wr_held;
+    assign rd_held_seen[p]    = g_path[p].u_dut.rd_held;
+    assign wr_ack_low_seen[p] = g_path[p].u_dut.wr_peer_ack_n;
+    assign rd_ack_low_seen[p] = g_path[p].u_dut.rd_peer_ack_n;
+
+    always @(posedge wr_clk[p] or negedge wr_rst_n[p]) begin
+      if (!wr_rst_n[p]) begin
+        wr_saw_low[p] = 1'b0;
+      end else if (!wr_req_seen[p]) begin
+        if (wr_held_seen[p] && !wr_ack_low_seen[p]) wr_held_on_ack[p]++;
+        if (!wr_held_seen[p] && wr_ack_low_seen[p]) wr_saw_low[p] = 1'b1;
+        if (!wr_held_seen[p] && !wr_ack_low_seen[p] && wr_saw_low[p]) begin
+          wr_stale_rises[p]++;
+          wr_saw_low[p] = 1'b0;
+        end
+      end
+    end
+
+    always @(posedge rd_clk[p] or negedge rd_rst_n[p]) begin
+      if (!rd_rst_n[p]) begin
+        rd_saw_low[p] = 1'b0;
+      end else if (!rd_req_seen[p]) begin
+        if (rd_held_seen[p] && !rd_ack_low_seen[p]) rd_held_on_ack[p]++;
+        if (!rd_held_seen[p] && rd_ack_low_seen[p]) rd_saw_low[p] = 1'b1;
+        if (!rd_held_seen[p] && !rd_ack_low_seen[p] && rd_saw_low[p]) begin
+          rd_stale_rises[p]++;
+          rd_saw_low[p] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Reset one side, wait for its request, let the given number of peer edges
+  // pass and assert the reset again offset ps ahead of the next peer edge
+  task automatic restart(input int p, input bit write_side, input int unsigned edges,
+                         input int unsigned offset);
+    bit          slow;
+    int unsigned period;
+    slow   = write_side ? p == 0 : p == 1;
+    period = slow ? 2 * SlowHalf : 2 * FastHalf;
+
+    if (write_side) begin
+      assert_wr(p);
+      release_wr(p, 1);
+      @(posedge wr_req_seen[p]);
+      repeat (edges) @(posedge rd_clk[p]);
+      @(posedge rd_clk[p]);
+      #(period - offset);
+      assert_wr(p);
+      release_wr(p, 1);
+    end else begin
+      assert_rd(p);
+      release_rd(p, 1);
+      @(posedge rd_req_seen[p]);
+      repeat (edges) @(posedge wr_clk[p]);
+      @(posedge wr_clk[p]);
+      #(period - offset);
+      assert_rd(p);
+      release_rd(p, 1);
+    end
+  endtask
+
+  task automatic run_restarts();
+    push_percent = 70;
+    pop_percent  = 70;
+    traffic      = 1'b1;
+    power_up();
+    #(100_000);
+
+    for (int round = 0; round < Restarts; round++) begin
+      for (int p = 0; p < 2; p++) begin
+        bit          write_side;
+        int unsigned edges;
+        int unsigned offset;
+        int unsigned resumed_from;
+        write_side   = round[0];
+        edges        = $urandom_range(0, 3);
+        offset       = 2 * $urandom_range(1, 50);
+        resumed_from = delivered[p];
+        restart(p, write_side, edges, offset);
+        handshake(p, write_side ? "write restart" : "read restart");
+        repeat ($urandom_range(20, 80)) @(posedge slow_clk);
+        check(delivered[p] > resumed_from, $sformatf(
+              "path %0d round %0d: traffic resumes after a restart", p, round));
+      end
+    end
+
+    // The core side samples its peer early enough in its hold to see the
+    // repeated acknowledge, the MAC side's first sample comes after it
+    check(wr_stale_rises[0] > 0, $sformatf(
+          "path 0 write side saw %0d repeated acknowledges in its hold", wr_stale_rises[0]));
+    check(rd_stale_rises[1] > 0, $sformatf(
+          "path 1 read side saw %0d repeated acknowledges in its hold", rd_stale_rises[1]));
+    for (int p = 0; p < 2; p++) begin
+      $display("path %0d: repeated acknowledges in the hold %0d write, %0d read", p,
+               wr_stale_rises[p], rd_stale_rises[p]);
+      $display("path %0d: holds ended on a high acknowledge %0d write, %0d read", p,
+               wr_held_on_ack[p], rd_held_on_ack[p]);
+      check(missed[p] == 0, $sformatf("path %0d: %0d resets missed", p, missed[p]));
+    end
+    drain();
+  endtask
+
+  // ===========================================================================
   // Sequence
   // ===========================================================================
 
@@ -676,9 +809,15 @@ module bpdc_fifo_async_tb #(
       wr_free_at[p]        = 0;
       rd_free_at[p]        = 0;
       longest_handshake[p] = 0;
+      wr_stale_rises[p]    = 0;
+      rd_stale_rises[p]    = 0;
+      wr_held_on_ack[p]    = 0;
+      rd_held_on_ack[p]    = 0;
     end
 
-    if ($test$plusargs("reset_phases")) begin
+    if ($test$plusargs("reset_restarts")) begin
+      run_restarts();
+    end else if ($test$plusargs("reset_phases")) begin
       run_phases();
     end else if ($test$plusargs("reset_sequences")) begin
       run_sequences();

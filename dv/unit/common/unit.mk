@@ -21,6 +21,15 @@ COMMON_RESETS := $(COMMON_ASYNC) -G DEPTH=8 +reset_sequences
 COMMON_PHASES := $(COMMON_ASYNC) -G DEPTH=8 +reset_phases
 COMMON_META   := $(COMMON_FLAGS) $(addprefix $(COMMON_ROOT)/,dv/unit/common/meta/bpdc_sync.sv \
                  rtl/common/bpdc_fifo_async.sv dv/unit/common/bpdc_fifo_async_tb.sv) +reset_phases
+COMMON_RESTART := $(COMMON_FLAGS) $(addprefix $(COMMON_ROOT)/,dv/unit/common/meta/bpdc_sync.sv \
+                  rtl/common/bpdc_fifo_async.sv dv/unit/common/bpdc_fifo_async_tb.sv) +reset_restarts
+
+# Coverage run under Verilator: the restarts with the synchronizer model
+UNIT_COV_SRCS_common := +incdir+rtl/common -GDEPTH=8 rtl/pkg/bpdc_pkg.sv \
+                        dv/unit/common/meta/bpdc_sync.sv rtl/common/bpdc_fifo_async.sv \
+                        dv/unit/common/bpdc_fifo_async_tb.sv
+UNIT_COV_TOP_common  := bpdc_fifo_async_tb
+UNIT_COV_ARGS_common := +reset_restarts
 
 # Each run writes its own log, and the target log holds the totals
 .PHONY: test-common
@@ -49,12 +58,17 @@ test-common:
 	  > phases_meta_6.log 2>&1 || status=1; \
 	$(call sim_run_rand_each,$(COMMON_META),bpdc_fifo_async_tb,8,bpdc_fifo_async bpdc_sync) \
 	  > phases_meta_8.log 2>&1 || status=1; \
+	$(call sim_run_rand_each,$(COMMON_RESTART) -G DEPTH=8,bpdc_fifo_async_tb,9,bpdc_fifo_async bpdc_sync) \
+	  > restarts_meta_9.log 2>&1 || status=1; \
+	$(call sim_run_rand_each,$(COMMON_ASYNC) +reset_restarts,bpdc_fifo_async_tb,11,bpdc_fifo_async bpdc_sync) \
+	  > restarts_11.log 2>&1 || status=1; \
 	awk '/^[0-9]+ passed, [0-9]+ failed/ { p += $$1; f += $$3; n++ } \
-	  END { if (n != 16) f += 16 - n; printf "%d passed, %d failed\n", p, f }' \
+	  END { if (n != 18) f += 18 - n; printf "%d passed, %d failed\n", p, f }' \
 	  async_1.log async_7.log async_rand_3.log sync_1.log sync_rand_5.log \
 	  secded_1.log secded_9.log ram_lat2_2.log ram_lat3_3.log ram_lat4_4.log \
 	  resets_1.log resets_2.log resets_rand_4.log \
 	  phases_rand_5.log phases_meta_6.log phases_meta_8.log \
+	  restarts_meta_9.log restarts_11.log \
 	  > $(RESULTS)/test-common.log; \
 	echo "exit $$status" >> $(RESULTS)/test-common.log; \
 	cat $(RESULTS)/test-common.log; \
