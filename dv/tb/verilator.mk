@@ -121,6 +121,7 @@ coverage-top: $(addprefix vl-,$(VL_ALL_CASES))
 UNIT_COV_TBS      ?= tx_transport
 UNIT_COV_TBS      += timer_wheel rx_parser tx_path
 UNIT_COV_TBS      += crypto aligner
+UNIT_COV_TBS      += common
 UNIT_COV_BUILD    := $(VL_BUILD)/unit
 UNIT_COV_FLAGS    := --binary --timing --assert --x-initial-edge --coverage-line --coverage-user \
                      -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps -CFLAGS -O1 -j $(VL_JOBS)
