@@ -16,7 +16,8 @@ no longer in the RTL is marked line gone, and a row whose line moves
 into another file when a module is split follows it there. Later draws
 only add rows. A survivor gets a new test, or its result names the
 equivalence proof (equivalent) or the reason for one of at most two
-waivers (waived).
+waivers (waived). Rows 49 and 50 are chosen, not drawn. Each removes the
+reset hold of one side of the clock-crossing FIFO.
 
 The table lists every drawn mutant and its last result.
 
@@ -72,3 +73,5 @@ The table lists every drawn mutant and its last result.
    46, "tx_path", "rtl/tx_path/bpdc_tx_framer.sv:241", "ip_len_q <= {1'b0, words, 3'd0} + 16'd28;", "ip_len_q <= {1'b1, words, 3'd0} + 16'd28;", "test-tx_path", "killed"
    47, "out_builder", "rtl/out_builder/bpdc_out_builder.sv:129", "assign sub_take = sub_valid_i && sub_ready_o;", "assign sub_take = sub_valid_i || sub_ready_o;", "test-out_builder", "killed"
    48, "aligner", "rtl/aligner/bpdc_aligner.sv:518", "close_busy_q[k] <= 1'b1;", "close_busy_q[k] <= 1'b0;", "test-aligner", "killed"
+   49, "common", "rtl/common/bpdc_fifo_async.sv:91", "assign wr_held = wr_hold_q == WrHoldW'(WR_HOLD);", "assign wr_held = 1'b1;", "test-common", "killed"
+   50, "common", "rtl/common/bpdc_fifo_async.sv:92", "assign rd_held = rd_hold_q == RdHoldW'(RD_HOLD);", "assign rd_held = 1'b1;", "test-common", "killed"
