@@ -809,7 +809,8 @@ and writes the totals of its runs to its log. Every unit testbench of
    test-common            bpdc_fifo_async_tb                FIFOs and SECDED code at fixed seeds and from a
                           bpdc_fifo_sync_tb                 random register state, RAM wrappers at read
                           bpdc_secded_tb                    latencies 2 to 4, FIFO resets at offsets across
-                          bpdc_ram_tb                       the other clock with a synchronizer model
+                          bpdc_ram_tb                       the other clock with a synchronizer model, and
+                                                            resets just after a side's request rose
    test-mul_pipe          bpdc_mul_pipe_tb                  The aligner's and the substitution's shapes, an
                                                             odd digit width and another stage count
    test-rx_parser         bpdc_rx_parser_tb                 Two seeds, a random register state and a MAC
@@ -1056,7 +1057,7 @@ rules below on every edge.
    release
    ===========================================  ==================================
 
-The testbench has three modes. The default mode resets each side alone 40
+The testbench has four modes. The default mode resets each side alone 40
 times in traffic and then drains 20,000 words per direction. With
 ``+reset_sequences`` it runs eight fixed sequences of both resets three
 times. With ``+reset_phases`` it runs 600 rounds per FIFO, each asserting
@@ -1066,6 +1067,11 @@ after one or at random, so that many land in the setup window. Resets last
 from the first edge of the side's own clock up to 30 edges, and the second
 reset follows the first by 1 ps to 16 ns. Fast and slow edges fall on even
 and odd picoseconds, so a reset never meets an edge of its own clock.
+With ``+reset_restarts`` it runs 400 rounds per FIFO. Each round resets one
+side, waits for its request to rise, lets up to three edges of the other
+clock pass and resets the side again 2 ps to 100 ps before the next edge of
+the other clock. The other side can then still carry the request from
+before the second reset and raise its acknowledge once more.
 
 Because a simulation has no setup window, the runs of the phase mode named
 meta replace ``bpdc_sync`` with a testbench model of it
@@ -1081,9 +1087,16 @@ lost and repeated. With the read side running without the down flag in its
 run condition, words were lost and repeated. The FIFO of the release before
 that failed the first flag rule. A copy of the four-phase handshake without
 the hold, with its hold assertions loosened to match, passed the phase mode
-with the model at a depth of 8 from seeds 6 and 7. The testbench does not
-reach the sequence that needs the hold, which only the Murphi model below
-shows.
+with the model at a depth of 8 from seeds 6 and 7. The restart mode reaches
+the sequence that needs the hold. On the 480 MHz side the acknowledge is
+seen low, then high again and then low during the hold, in 41 to 61 holds
+per run at seeds 1 to 9. Copies of the FIFO with the hold of the write side
+or of the read side removed (mutants 49 and 50) fail it, with words popped
+that were not live or out of order, and they pass the other runs of
+``test-common``. On the 156.25 MHz side the first sample
+after a reset comes after the other side's fourth edge, so the repeated
+acknowledge is never seen there. A copy without the hold of that side alone
+passed the restart and phase modes with the model from seeds 1 to 10.
 
 The handshake is also checked by a Murphi model (``dv/formal/murphi/
 bpdc_fifo_reset.m``). It holds the requests, acknowledges, synchronizers
