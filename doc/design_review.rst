@@ -313,7 +313,7 @@ tests, and each is fixed in the design or listed in the known issues.
      - high
      - Either reset cleared the live flags of both sides of a clock-crossing FIFO at once, so the peer-reset, full and empty flags of the other side changed between that side's clock edges. A reset asserting in the setup time of the other side's edge could leave some of its registers seeing the reset and some not, so a transmit frame could close without its abort beat or a FIFO word be half taken
      - A reset acts at once only on its own side, and the other side learns of it through a four-phase request and acknowledge in each direction. After its reset a side holds its request low for four edges of the other clock plus two of its own, and raises it only on a low acknowledge, so an acknowledge left from before the reset is never taken as the answer. The pointers cross one flop behind the flags. The core side answers an abort report only while the FIFO shows the MAC side running, since the MAC side now withdraws a report a few cycles after a core reset
-     - test-common (resets at offsets across the other clock's cycle, in both orders, from one own edge up, under traffic, with a synchronizer model that resolves setup-window samples at random, from a random register state), test-tx_path, top-reset_core, top-reset_mac, model-fifo_reset and model-fifo_reset_live (the handshake at any clock ratio with setup-window samples resolved either way)
+     - test-common (resets at offsets across the other clock's cycle, in both orders, from one own edge up, under traffic, with a synchronizer model that resolves setup-window samples at random, from a random register state, and resets just after a side's request rose), test-tx_path, top-reset_core, top-reset_mac, model-fifo_reset and model-fifo_reset_live (the handshake at any clock ratio with setup-window samples resolved either way)
    * - LR-29
      - high
      - An enable while both slot mappers derived after a slot-register write started the aligner a cycle after the timer wheel, because only the aligner took the slot registers through an input register. With a real-time deadline in that cycle, the wheel's first real-time close named a slot that the aligner's ring did not hold, and the aligner skipped it, so no frame was sent for that slot
