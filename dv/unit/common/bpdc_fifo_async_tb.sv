@@ -14,7 +14,7 @@ module bpdc_fifo_async_tb #(
   localparam int unsigned Words = 20000;
   localparam int unsigned Resets = 40;
   localparam int unsigned Phases = 600;
-  localparam longint Watchdog = 4_000_000_000;
+  localparam longint Watchdog = 64'd4_000_000_000;
 
   // A side must show a reset of its peer at the latest on this edge of its
   // own clock after the assertion: two flag stages plus one edge that may
