@@ -678,6 +678,17 @@ module bpdc_fifo_async_tb #(
   bit                wr_saw_low      [2];
   bit                rd_saw_low      [2];
 
+  // The first edge with the hold ended acts on the sample taken two own
+  // edges earlier. The cover points of a hold ending on a high acknowledge
+  // need that sample to come before the peer's acknowledge fell, so the
+  // smallest time from the fall to the sample is kept.
+  time               wr_ack_fell_at  [2];
+  time               rd_ack_fell_at  [2];
+  time               wr_hold_margin  [2];
+  time               rd_hold_margin  [2];
+  bit                wr_held_before  [2];
+  bit                rd_held_before  [2];
+
   for (genvar p = 0; p < 2; p++) begin : g_probe
     assign wr_req_seen[p]     = g_path[p].u_dut.wr_req_q;
     assign rd_req_seen[p]     = g_path[p].u_dut.rd_req_q;
@@ -685,6 +696,27 @@ module bpdc_fifo_async_tb #(
     assign rd_held_seen[p]    = g_path[p].u_dut.rd_held;
     assign wr_ack_low_seen[p] = g_path[p].u_dut.wr_peer_ack_n;
     assign rd_ack_low_seen[p] = g_path[p].u_dut.rd_peer_ack_n;
+
+    always @(posedge g_path[p].u_dut.rd_ack_n_q) wr_ack_fell_at[p] = $time;
+    always @(posedge g_path[p].u_dut.wr_ack_n_q) rd_ack_fell_at[p] = $time;
+
+    always @(posedge wr_clk[p]) begin
+      if (wr_held_seen[p] && !wr_held_before[p] && wr_ack_fell_at[p] > wr_rst_at[p]) begin
+        time since;
+        since = $time - 2 * (p == 0 ? 2 * FastHalf : 2 * SlowHalf) - wr_ack_fell_at[p];
+        if (since < wr_hold_margin[p]) wr_hold_margin[p] = since;
+      end
+      wr_held_before[p] = wr_held_seen[p];
+    end
+
+    always @(posedge rd_clk[p]) begin
+      if (rd_held_seen[p] && !rd_held_before[p] && rd_ack_fell_at[p] > rd_rst_at[p]) begin
+        time since;
+        since = $time - 2 * (p == 0 ? 2 * SlowHalf : 2 * FastHalf) - rd_ack_fell_at[p];
+        if (since < rd_hold_margin[p]) rd_hold_margin[p] = since;
+      end
+      rd_held_before[p] = rd_held_seen[p];
+    end
 
     always @(posedge wr_clk[p] or negedge wr_rst_n[p]) begin
       if (!wr_rst_n[p]) begin
@@ -779,6 +811,8 @@ module bpdc_fifo_async_tb #(
                wr_stale_rises[p], rd_stale_rises[p]);
       $display("path %0d: holds ended on a high acknowledge %0d write, %0d read", p,
                wr_held_on_ack[p], rd_held_on_ack[p]);
+      $display("path %0d: hold margin %0d ps write, %0d ps read", p, wr_hold_margin[p],
+               rd_hold_margin[p]);
       check(missed[p] == 0, $sformatf("path %0d: %0d resets missed", p, missed[p]));
     end
     drain();
@@ -813,6 +847,12 @@ module bpdc_fifo_async_tb #(
       rd_stale_rises[p]    = 0;
       wr_held_on_ack[p]    = 0;
       rd_held_on_ack[p]    = 0;
+      wr_ack_fell_at[p]    = 0;
+      rd_ack_fell_at[p]    = 0;
+      wr_hold_margin[p]    = Watchdog;
+      rd_hold_margin[p]    = Watchdog;
+      wr_held_before[p]    = 1'b0;
+      rd_held_before[p]    = 1'b0;
     end
 
     if ($test$plusargs("reset_restarts")) begin
