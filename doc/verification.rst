@@ -1098,6 +1098,14 @@ after a reset comes after the other side's fourth edge, so the repeated
 acknowledge is never seen there. A copy without the hold of that side alone
 passed the restart and phase modes with the model from seeds 1 to 10.
 
+The restart mode also reports the hold margin of each side, the smallest
+time from the other side's last acknowledge fall to the sample that the
+end of the hold acts on. The FIFO's two cover points of a hold that ends on
+a high acknowledge need a margin below zero. The margin was at least
+9,885 ps on the 480 MHz side and 12,927 ps on the 156.25 MHz side, in the
+two restart runs of ``test-common`` and in ``vlunit-common``, so neither
+point is reached.
+
 The handshake is also checked by a Murphi model (``dv/formal/murphi/
 bpdc_fifo_reset.m``). It holds the requests, acknowledges, synchronizers
 and pointers of both sides at a depth of 2, runs the two clocks at any
