@@ -656,10 +656,11 @@ module bpdc_fifo_async_tb #(
   // ===========================================================================
 
   // A side is reset again a few peer edges after its request rose, before
-  // the peer has answered it, with the assertion placed just ahead of a peer
-  // edge. The peer's synchronizer model may then keep the request from
-  // before the reset, so the peer raises its acknowledge once more after the
-  // side has already sampled it low in its hold. The probes below count that
+  // the peer has answered it, or a few edges after a reset of the peer,
+  // while the peer is still starting. The assertion is placed just ahead of
+  // a peer edge. The peer's synchronizer, or the model of it, may then keep
+  // the request from before the reset, so the peer raises its acknowledge
+  // once more after the side has already sampled it low in its hold. The probes below count that
   // low-then-high sequence during the hold and the hold ending on a high
   // acknowledge.
   localparam int unsigned Restarts = 400;
@@ -745,28 +746,39 @@ module bpdc_fifo_async_tb #(
     end
   end
 
-  // Reset one side, wait for its request, let the given number of peer edges
-  // pass and assert the reset again offset ps ahead of the next peer edge
-  task automatic restart(input int p, input bit write_side, input int unsigned edges,
-                         input int unsigned offset);
+  // Start one side, or its peer when peer_first is set, let the given number
+  // of peer edges pass after the side's request rose or after the peer's
+  // release, and reset the side offset ps ahead of the next peer edge
+  task automatic restart(input int p, input bit write_side, input bit peer_first,
+                         input int unsigned edges, input int unsigned offset);
     bit          slow;
     int unsigned period;
     slow   = write_side ? p == 0 : p == 1;
     period = slow ? 2 * SlowHalf : 2 * FastHalf;
 
     if (write_side) begin
-      assert_wr(p);
-      release_wr(p, 1);
-      @(posedge wr_req_seen[p]);
+      if (peer_first) begin
+        assert_rd(p);
+        release_rd(p, 1);
+      end else begin
+        assert_wr(p);
+        release_wr(p, 1);
+        @(posedge wr_req_seen[p]);
+      end
       repeat (edges) @(posedge rd_clk[p]);
       @(posedge rd_clk[p]);
       #(period - offset);
       assert_wr(p);
       release_wr(p, 1);
     end else begin
-      assert_rd(p);
-      release_rd(p, 1);
-      @(posedge rd_req_seen[p]);
+      if (peer_first) begin
+        assert_wr(p);
+        release_wr(p, 1);
+      end else begin
+        assert_rd(p);
+        release_rd(p, 1);
+        @(posedge rd_req_seen[p]);
+      end
       repeat (edges) @(posedge wr_clk[p]);
       @(posedge wr_clk[p]);
       #(period - offset);
@@ -792,7 +804,7 @@ module bpdc_fifo_async_tb #(
         edges        = $urandom_range(0, 3);
         offset       = 2 * $urandom_range(1, 50);
         resumed_from = delivered[p];
-        restart(p, write_side, edges, offset);
+        restart(p, write_side, round[1], edges, offset);
         handshake(p, write_side ? "write restart" : "read restart");
         repeat ($urandom_range(20, 80)) @(posedge slow_clk);
         check(delivered[p] > resumed_from, $sformatf(
