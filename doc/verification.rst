@@ -1067,11 +1067,12 @@ after one or at random, so that many land in the setup window. Resets last
 from the first edge of the side's own clock up to 30 edges, and the second
 reset follows the first by 1 ps to 16 ns. Fast and slow edges fall on even
 and odd picoseconds, so a reset never meets an edge of its own clock.
-With ``+reset_restarts`` it runs 400 rounds per FIFO. Each round resets one
-side, waits for its request to rise, lets up to three edges of the other
-clock pass and resets the side again 2 ps to 100 ps before the next edge of
-the other clock. The other side can then still carry the request from
-before the second reset and raise its acknowledge once more.
+With ``+reset_restarts`` it runs 400 rounds per FIFO. A round resets one
+side and waits for its request to rise, or it resets the other side. It
+then lets up to three edges of the other clock pass and resets the side
+2 ps to 100 ps before the next edge of the other clock. The other side can
+then still carry the side's request from before that reset and raise its
+acknowledge once more.
 
 Because a simulation has no setup window, the runs of the phase mode named
 meta replace ``bpdc_sync`` with a testbench model of it
@@ -1090,20 +1091,25 @@ the hold, with its hold assertions loosened to match, passed the phase mode
 with the model at a depth of 8 from seeds 6 and 7. The restart mode reaches
 the sequence that needs the hold. On the 480 MHz side the acknowledge is
 seen low, then high again and then low during the hold, in 41 to 61 holds
-per run at seeds 1 to 9. Copies of the FIFO with the hold of the write side
-or of the read side removed (mutants 49 and 50) fail it, with words popped
-that were not live or out of order, and they pass the other runs of
-``test-common``. On the 156.25 MHz side the first sample
-after a reset comes after the other side's fourth edge, so the repeated
-acknowledge is never seen there. A copy without the hold of that side alone
-passed the restart and phase modes with the model from seeds 1 to 10.
+per run in the three restart runs of ``test-common`` and in
+``vlunit-common``. Copies of the FIFO with the hold of the write side or of
+the read side removed (mutants 49 and 50) fail it, with words popped that
+were not live or out of order, and they pass the other runs of
+``test-common``. On the 156.25 MHz side the first sample after a reset
+comes after the other side's fourth edge, so the repeated acknowledge is
+never seen there. A copy without the hold of that side alone still failed
+the restart mode with the model at a depth of 8 from 4 of the seeds 1 to
+30 (4, 10, 22 and 30), with a word popped that was not live. It passed the
+restart mode from seed 11 with ``bpdc_sync`` and the phase mode from seeds
+1 to 10. The run from seed 4 is in ``test-common`` for this reason. The
+sequence that makes that copy fail was not analysed.
 
 The restart mode also reports the hold margin of each side, the smallest
 time from the other side's last acknowledge fall to the sample that the
 end of the hold acts on. The FIFO's two cover points of a hold that ends on
 a high acknowledge need a margin below zero. The margin was at least
-9,885 ps on the 480 MHz side and 12,927 ps on the 156.25 MHz side, in the
-two restart runs of ``test-common`` and in ``vlunit-common``, so neither
+9,909 ps on the 480 MHz side and 12,867 ps on the 156.25 MHz side, in the
+three restart runs of ``test-common`` and in ``vlunit-common``, so neither
 point is reached.
 
 The handshake is also checked by a Murphi model (``dv/formal/murphi/
