@@ -1097,12 +1097,23 @@ the read side removed (mutants 49 and 50) fail it, with words popped that
 were not live or out of order, and they pass the other runs of
 ``test-common``. On the 156.25 MHz side the first sample after a reset
 comes after the other side's fourth edge, so the repeated acknowledge is
-never seen there. A copy without the hold of that side alone still failed
-the restart mode with the model at a depth of 8 from 4 of the seeds 1 to
-30 (4, 10, 22 and 30), with a word popped that was not live. It passed the
+never seen there. A copy without the hold of that side alone failed the
+restart mode with the model at a depth of 8 from 4 of the seeds 1 to 30
+(4, 10, 22 and 30), with a word popped that was not live. It passed the
 restart mode from seed 11 with ``bpdc_sync`` and the phase mode from seeds
-1 to 10. The run from seed 4 is in ``test-common`` for this reason. The
-sequence that makes that copy fail was not analysed.
+1 to 10. The run from seed 4 is in ``test-common`` because of that
+failure. In it, the read side starts after its own reset and the write
+side runs ahead of it and pushes two words. The write side is then reset
+34 ps before a read edge, the read side comes up on that edge with flags
+taken before the reset, and it pops the first of the two words before it
+sees the reset. The runs from seeds 10, 22 and 30 show the same order of
+resets and run flags before their failures. The specification allows such
+pops until the read side sees the reset, but the scoreboard ends the words
+of a write reset at the first read edge on which the read side does not
+run. The failures therefore come from a rule of the testbench that is
+stricter than the specification, and they do not show that the
+156.25 MHz side needs its hold. Whether the FIFO with its hold can reach
+the same sequence was not established.
 
 The restart mode also reports the hold margin of each side, the smallest
 time from the other side's last acknowledge fall to the sample that the
