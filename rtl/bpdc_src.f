@@ -106,4 +106,5 @@ rtl/ctrl/bpdc_ctrl_host_rx.sv
 rtl/ctrl/bpdc_ctrl_host_tx.sv
 rtl/ctrl/bpdc_ctrl_stream.sv
 rtl/ctrl/bpdc_ctrl_time.sv
+rtl/top/bpdc_align_path.sv
 rtl/top/bpdc_top.sv

@@ -136,24 +136,20 @@ module bpdc_top
   logic            [  NumCnt-1:0] cnt_rx_parser;
   logic            [  NumCnt-1:0] cnt_crypto;
   logic            [  NumCnt-1:0] cnt_rx_transport;
-  logic            [  NumCnt-1:0] cnt_record_store;
-  logic            [  NumCnt-1:0] cnt_aligner;
-  logic            [  NumCnt-1:0] cnt_subst;
-  logic            [  NumCnt-1:0] cnt_out_builder;
+  logic            [  NumCnt-1:0] cnt_align_path;
   logic            [  NumCnt-1:0] cnt_tx_transport;
   logic            [  NumCnt-1:0] cnt_tx_path;
   logic            [  NumCnt-1:0] cnt_evt;
 
-  logic            [  NumIrq-1:0] irq_record_store;
+  logic            [  NumIrq-1:0] irq_align_path;
   logic            [  NumIrq-1:0] irq_tx_transport;
   logic            [  NumIrq-1:0] irq_tx_path;
   logic            [  NumIrq-1:0] irq_evt;
 
   // Every unit drives only its own counter and interrupt bits
-  assign cnt_evt = cnt_rx_parser | cnt_crypto | cnt_rx_transport | cnt_record_store
-                 | cnt_aligner | cnt_subst | cnt_out_builder | cnt_tx_transport
-                 | cnt_tx_path;
-  assign irq_evt = irq_record_store | irq_tx_transport | irq_tx_path;
+  assign cnt_evt = cnt_rx_parser | cnt_crypto | cnt_rx_transport | cnt_align_path
+                 | cnt_tx_transport | cnt_tx_path;
+  assign irq_evt = irq_align_path | irq_tx_transport | irq_tx_path;
 
   // ===========================================================================
   // Time
@@ -405,120 +401,7 @@ module bpdc_top
   );
 
   // ===========================================================================
-  // Record store
-  // ===========================================================================
-
-  logic          arr_valid;
-  logic          arr_ready;
-  bpdc_arrival_t arr;
-  logic          ref_valid;
-  logic          ref_ready;
-  bpdc_ref_op_t  ref_op;
-  logic          job_valid;
-  logic          job_ready;
-  bpdc_job_t     job;
-  logic          rd_valid;
-  logic          rd_ready;
-  bpdc_rec_rd_t  rd;
-
-  bpdc_record_store #(
-      .NUM_RECORDS(NUM_RECORDS)
-  ) u_record_store (
-      .clk_i            (clk_core_i),
-      .rst_n_i          (rst_unit_n[RstRecordStore]),
-      .resv_valid_i     (resv_valid),
-      .resv_count_i     (resv_count),
-      .resv_ok_o        (resv_ok),
-      .rec_wr_valid_i   (rec_wr_valid),
-      .rec_wr_ready_o   (rec_wr_ready),
-      .rec_wr_i         (rec_wr),
-      .arr_valid_o      (arr_valid),
-      .arr_ready_i      (arr_ready),
-      .arr_o            (arr),
-      .ref_valid_i      (ref_valid),
-      .ref_ready_o      (ref_ready),
-      .ref_i            (ref_op),
-      .job_valid_i      (job_valid),
-      .job_ready_o      (job_ready),
-      .job_i            (job),
-      .rd_valid_o       (rd_valid),
-      .rd_ready_i       (rd_ready),
-      .rd_o             (rd),
-      .ecc_mode_i       (ecc_mode),
-      .ecc_word_i       (ecc_word),
-      .ecc_inject_done_o(ecc_done),
-      .cnt_evt_o        (cnt_record_store),
-      .irq_evt_o        (irq_record_store)
-  );
-
-  // ===========================================================================
-  // Aligner
-  // ===========================================================================
-
-  logic             anc_valid;
-  logic             anc_ready;
-  bpdc_anchor_upd_t anc;
-
-  bpdc_aligner #(
-      .NUM_STREAMS(NUM_STREAMS),
-      .NUM_RECORDS(NUM_RECORDS)
-  ) u_aligner (
-      .clk_i           (clk_core_i),
-      .rst_n_i         (rst_unit_n[RstAligner]),
-      .cfg_glb_i       (cfg_glb),
-      .cfg_slot_i      (cfg_slot),
-      .cfg_out_i       (cfg_out),
-      .rt_slack_ns_i   (rt_slack_ns),
-      .phc_i           (phc),
-      .stream_en_i     (stream_en),
-      .stream_drained_o(stream_drained),
-      .sweep_o         (align_sweep),
-      .arr_valid_i     (arr_valid),
-      .arr_ready_o     (arr_ready),
-      .arr_i           (arr),
-      .ref_valid_o     (ref_valid),
-      .ref_ready_i     (ref_ready),
-      .ref_o           (ref_op),
-      .close_valid_i   (close_valid),
-      .close_ready_o   (close_ready),
-      .close_i         (close_evt),
-      .job_valid_o     (job_valid),
-      .job_ready_i     (job_ready),
-      .job_o           (job),
-      .anc_valid_i     (anc_valid),
-      .anc_ready_o     (anc_ready),
-      .anc_i           (anc),
-      .cnt_evt_o       (cnt_aligner)
-  );
-
-  // ===========================================================================
-  // Substitution datapath
-  // ===========================================================================
-
-  logic           sub_valid;
-  logic           sub_ready;
-  bpdc_sub_word_t sub_word;
-
-  bpdc_subst #(
-      .NUM_PHASORS(NUM_PHASORS)
-  ) u_subst (
-      .clk_i      (clk_core_i),
-      .rst_n_i    (rst_unit_n[RstSubst]),
-      .cfg_glb_i  (cfg_glb),
-      .rd_valid_i (rd_valid),
-      .rd_ready_o (rd_ready),
-      .rd_i       (rd),
-      .sub_valid_o(sub_valid),
-      .sub_ready_i(sub_ready),
-      .sub_o      (sub_word),
-      .anc_valid_o(anc_valid),
-      .anc_ready_i(anc_ready),
-      .anc_o      (anc),
-      .cnt_evt_o  (cnt_subst)
-  );
-
-  // ===========================================================================
-  // Output builder
+  // Record store, aligner, substitution and output builder
   // ===========================================================================
 
   logic           seg_valid;
@@ -526,21 +409,43 @@ module bpdc_top
   bpdc_seg_beat_t seg_beat;
   bpdc_seg_meta_t seg_meta;
 
-  bpdc_out_builder u_out_builder (
-      .clk_i        (clk_core_i),
-      .rst_n_i      (rst_unit_n[RstOutBuilder]),
-      .cfg_out_i    (cfg_out),
-      .cfg_slot_i   (cfg_slot),
-      .rt_deadline_i(rt_deadline),
-      .rt_slack_ns_i(rt_slack_ns),
-      .sub_valid_i  (sub_valid),
-      .sub_ready_o  (sub_ready),
-      .sub_i        (sub_word),
-      .seg_valid_o  (seg_valid),
-      .seg_ready_i  (seg_ready),
-      .seg_beat_o   (seg_beat),
-      .seg_meta_o   (seg_meta),
-      .cnt_evt_o    (cnt_out_builder)
+  bpdc_align_path #(
+      .NUM_STREAMS(NUM_STREAMS),
+      .NUM_RECORDS(NUM_RECORDS),
+      .NUM_PHASORS(NUM_PHASORS)
+  ) u_align_path (
+      .clk_i               (clk_core_i),
+      .rst_record_store_n_i(rst_unit_n[RstRecordStore]),
+      .rst_aligner_n_i     (rst_unit_n[RstAligner]),
+      .rst_subst_n_i       (rst_unit_n[RstSubst]),
+      .rst_out_builder_n_i (rst_unit_n[RstOutBuilder]),
+      .cfg_glb_i           (cfg_glb),
+      .cfg_slot_i          (cfg_slot),
+      .cfg_out_i           (cfg_out),
+      .rt_deadline_i       (rt_deadline),
+      .rt_slack_ns_i       (rt_slack_ns),
+      .phc_i               (phc),
+      .stream_en_i         (stream_en),
+      .stream_drained_o    (stream_drained),
+      .sweep_o             (align_sweep),
+      .resv_valid_i        (resv_valid),
+      .resv_count_i        (resv_count),
+      .resv_ok_o           (resv_ok),
+      .rec_wr_valid_i      (rec_wr_valid),
+      .rec_wr_ready_o      (rec_wr_ready),
+      .rec_wr_i            (rec_wr),
+      .close_valid_i       (close_valid),
+      .close_ready_o       (close_ready),
+      .close_i             (close_evt),
+      .seg_valid_o         (seg_valid),
+      .seg_ready_i         (seg_ready),
+      .seg_beat_o          (seg_beat),
+      .seg_meta_o          (seg_meta),
+      .ecc_mode_i          (ecc_mode),
+      .ecc_word_i          (ecc_word),
+      .ecc_inject_done_o   (ecc_done),
+      .cnt_evt_o           (cnt_align_path),
+      .irq_evt_o           (irq_align_path)
   );
 
   // ===========================================================================
