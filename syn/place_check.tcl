@@ -63,10 +63,12 @@ report_checks -path_delay max -format full > $reports/place_timing.rpt
 report_checks -path_delay max -group_path_count 40 -format end > $reports/place_ends.rpt
 report_design_area >> $reports/place_slack.rpt
 
-# Worst end in each unit, or in each block of a unit synthesized alone
+# Worst end in each unit, or in each block of a unit synthesized alone.
+# The units under u_align_path are named one level down, so each keeps its
+# own line.
 set units {}
 foreach cell [get_cells -quiet u_*] {
-  if {[regexp {^(u_[a-z0-9_]+)\.} [get_full_name $cell] -> unit]} {
+  if {[regexp {^((?:u_align_path\.)?u_[a-z0-9_]+)\.} [get_full_name $cell] -> unit]} {
     dict set units $unit 1
   }
 }
