@@ -30,7 +30,10 @@ if [ "$listed" -ne "$total" ]; then
   exit 1
 fi
 
-units=$(awk '{ split($3, part, "."); n[part[1]] += $1 }
+# The units under u_align_path count on their own
+units=$(awk '{ split($3, part, "."); unit = part[1]
+               if (unit == "u_align_path") unit = unit "." part[2]
+               n[unit] += $1 }
              END { for (u in n) printf "%s %d\n", u, n[u] }' "$dir/macros.txt" \
         | sort | awk '{ printf "%s%s %s", sep, $1, $2; sep = ", " }')
 
