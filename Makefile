@@ -22,6 +22,10 @@ include syn/pnr.mk
 # layout: the sizes that make pnr places and routes
 BUILDS := default min proof layout
 
+# Builds linted again with the RAM macros in place
+MACRO_LINT_BUILDS := default layout
+MACRO_MODELS      := dv/tb/gate/bpdc_macro_models.sv
+
 VERILATOR ?= verilator
 SLANG     ?= slang
 VERIBLE   ?= verible-verilog-format
@@ -46,11 +50,11 @@ include scripts/mutants.mk
 include dv/formal/eqy/eqy.mk
 
 .PHONY: all lint lint-format elab test coverage clean $(addprefix lint-,$(BUILDS)) \
-        $(addprefix elab-,$(BUILDS))
+        $(addprefix elab-,$(BUILDS)) $(addprefix lint-macros-,$(MACRO_LINT_BUILDS))
 
 all: lint elab test
 
-lint: lint-format $(addprefix lint-,$(BUILDS))
+lint: lint-format $(addprefix lint-,$(BUILDS)) $(addprefix lint-macros-,$(MACRO_LINT_BUILDS))
 
 # Every RTL source in the formatter's default settings, so a file that would
 # change fails and is listed
@@ -71,6 +75,18 @@ lint-$(1):
 	$$(SLANG) -q -Irtl/common -f rtl/bpdc_$(1).f --top bpdc_top
 endef
 $(foreach build,$(BUILDS),$(eval $(call lint_rule,$(build))))
+
+# The macro path of the RAM wrappers, with the macros' behavioural models in
+# place of the platform's cells. The models carry a timescale, so the RTL
+# takes the same one. Slang warnings fail here.
+define lint_macros_rule
+lint-macros-$(1):
+	$$(VERILATOR) $$(LINT_FLAGS) +define+BPDC_MACROS --timescale 1ps/1ps \
+	  -f rtl/bpdc_$(1).f $$(MACRO_MODELS) --top-module bpdc_top
+	$$(SLANG) -q -Werror --timescale 1ps/1ps -Irtl/common +define+BPDC_MACROS \
+	  -f rtl/bpdc_$(1).f $$(MACRO_MODELS) --top bpdc_top
+endef
+$(foreach build,$(MACRO_LINT_BUILDS),$(eval $(call lint_macros_rule,$(build))))
 
 elab: $(addprefix elab-,$(BUILDS))
 

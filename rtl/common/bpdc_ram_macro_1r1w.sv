@@ -258,7 +258,7 @@ module bpdc_ram_macro_1r1w #(
         for (int unsigned g = 0; g < Groups; g++) begin
           group_rdata_q[g] <= row_rdata[g*(2**LowW)+32'(read_row_q[LowW-1:0])];
         end
-        group_q <= GroupW'(read_row_q >> LowW);
+        group_q <= GroupW'(32'(read_row_q) >> LowW);
       end
     end
 

@@ -76,7 +76,7 @@ module bpdc_ram_macro_sp #(
   assign tile_addr  = addr_full[TileAddrW-1:0];
   assign row        = RowW'(addr_full >> TileAddrW);
   assign row_low    = row[LowW-1:0];
-  assign row_group  = GroupW'(row >> LowW);
+  assign row_group  = GroupW'(32'(row) >> LowW);
   assign wdata_full = WordW'(wdata_i);
 
   // ===========================================================================
