@@ -70,14 +70,12 @@ module bpdc_ram_macro_sp #(
   logic [     RowW-1:0] row;
   logic [     LowW-1:0] row_low;
   logic [   GroupW-1:0] row_group;
-  logic [    WordW-1:0] wdata_full;
 
-  assign addr_full  = FullAddrW'(addr_i);
-  assign tile_addr  = addr_full[TileAddrW-1:0];
-  assign row        = RowW'(addr_full >> TileAddrW);
-  assign row_low    = row[LowW-1:0];
-  assign row_group  = GroupW'(32'(row) >> LowW);
-  assign wdata_full = WordW'(wdata_i);
+  assign addr_full = FullAddrW'(addr_i);
+  assign tile_addr = addr_full[TileAddrW-1:0];
+  assign row       = RowW'(addr_full >> TileAddrW);
+  assign row_low   = row[LowW-1:0];
+  assign row_group = GroupW'(32'(row) >> LowW);
 
   // ===========================================================================
   // Read tracking
@@ -121,7 +119,7 @@ module bpdc_ram_macro_sp #(
       logic                 we_q;
       logic [TileAddrW-1:0] addr_q;
       logic [     LowW-1:0] low_q;
-      logic [    WordW-1:0] wdata_q;
+      logic [    WIDTH-1:0] wdata_q;
 
       always_ff @(posedge clk_i or negedge rst_n_i) begin
         if (!rst_n_i) begin
@@ -134,6 +132,9 @@ module bpdc_ram_macro_sp #(
       // Each copy loads only for its own group. A shared load enable would
       // let synthesis merge the copies back into one. Write data loads only
       // on writes, which keeps the read address path off its wide enable.
+      // Only the data bits are registered and the pad of the tile word is
+      // tied to zero. An unreset pad register would leave the tile pins
+      // unknown until the first write.
       always_ff @(posedge clk_i) begin
         if (en_i && (row_group == GroupW'(g))) begin
           we_q   <= we_i;
@@ -141,7 +142,7 @@ module bpdc_ram_macro_sp #(
           low_q  <= row_low;
         end
         if (en_i && we_i && (row_group == GroupW'(g))) begin
-          wdata_q <= wdata_full;
+          wdata_q <= wdata_i;
         end
       end
 
@@ -149,13 +150,13 @@ module bpdc_ram_macro_sp #(
       assign group_we    = we_q;
       assign group_addr  = addr_q;
       assign group_low   = low_q;
-      assign group_wdata = wdata_q;
+      assign group_wdata = WordW'(wdata_q);
     end else begin : g_in_direct
       assign group_en    = en_i && (row_group == GroupW'(g));
       assign group_we    = we_i;
       assign group_addr  = tile_addr;
       assign group_low   = row_low;
-      assign group_wdata = wdata_full;
+      assign group_wdata = WordW'(wdata_i);
     end
 
     // Row of the group read in flight, and whether the last read was here
