@@ -30,6 +30,9 @@ FORMAL_RUNS += formal-timer_wheel-prove \
 # section Not proved), so they stay outside make formal.
 FORMAL_ATTEMPTS := formal-tx_transport-pdr formal-tx_transport-prove
 
+# Unbounded attempts at room for every settled grant, also undecided
+FORMAL_ATTEMPTS += formal-retx_room-pdr formal-retx_room-prove formal-retx_room-cover
+
 .PHONY: formal $(FORMAL_RUNS) $(FORMAL_ATTEMPTS)
 formal: $(FORMAL_RUNS)
 
