@@ -50,6 +50,7 @@ class Bridge:
         self.rx_waiters = {}
         self.tx = []
         self.tx_last = []
+        self.tx_shown = []
         self.irq = []
         self.pps = []
         self.tx_listeners = []
@@ -79,6 +80,7 @@ class Bridge:
                 self.cycle = max(self.cycle, item[0])
                 self.tx.append(item)
                 self.tx_last.append(int(parts[4]) if len(parts) > 4 else item[0])
+                self.tx_shown.append(int(parts[5]) if len(parts) > 5 else self.tx_last[-1])
                 for listener in list(self.tx_listeners):
                     listener(*item)
             elif parts[0] == "IRQ":

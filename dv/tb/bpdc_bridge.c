@@ -29,8 +29,9 @@
  *
  *   To Python                     Meaning
  *   NOW cycle                     answer to WAIT
- *   TX cycle hex abort last       transmit frame, cycles of its first and
- *                                 last beats
+ *   TX cycle hex abort last shown transmit frame, cycles of its first and
+ *                                 last beats taken and of the first
+ *                                 presentation of its last beat
  *   APBR addr data err cycle      read result (hex address and data), cycle
  *                                 in which the access completed
  *   APBW addr err cycle           write result (hex address)
@@ -298,7 +299,7 @@ void bpdc_bridge_tx_byte(int value) {
 }
 
 void bpdc_bridge_tx_end(long long cycle, long long time_ps, int aborted,
-                        long long last_cycle) {
+                        long long last_cycle, long long shown_cycle) {
   static const char digits[] = "0123456789abcdef";
   char head[64];
   int i;
@@ -315,7 +316,7 @@ void bpdc_bridge_tx_end(long long cycle, long long time_ps, int aborted,
     snprintf(head, sizeof head, "TX %lld ", cycle);
     fputs(head, to_peer);
     fputs(tx_length ? tx_hex : "-", to_peer);
-    fprintf(to_peer, " %d %lld\n", aborted, last_cycle);
+    fprintf(to_peer, " %d %lld %lld\n", aborted, last_cycle, shown_cycle);
     fflush(to_peer);
   }
   tx_length = 0;

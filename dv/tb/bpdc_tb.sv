@@ -32,7 +32,8 @@ module bpdc_tb
   import "DPI-C" function string bpdc_bridge_done_text();
   import "DPI-C" function void bpdc_bridge_tx_byte(input int value);
   import "DPI-C" function void bpdc_bridge_tx_end(input longint cycle, input longint time_ps,
-                                                  input int aborted, input longint last_cycle);
+                                                  input int aborted, input longint last_cycle,
+                                                  input longint shown_cycle);
   import "DPI-C" function void bpdc_bridge_send_now(input longint cycle);
   import "DPI-C" function void bpdc_bridge_send_apbr(input int addr, input int data,
                                                      input int err, input longint cycle);
@@ -367,8 +368,14 @@ module bpdc_tb
   longint tx_first_cycle;
   longint tx_first_ps;
   int     tx_beats = 0;
+  longint tx_shown_cycle;
+  bit     tx_waiting = 1'b0;
 
+  // The cycle in which the beat now presented first showed, so the tests can
+  // tell when the MAC side loaded an abort beat
   always @(posedge clk_mac) begin
+    if (rst_mac_n && tx_tvalid === 1'b1 && !tx_waiting) tx_shown_cycle = cycle;
+    tx_waiting = rst_mac_n && tx_tvalid === 1'b1 && !tx_tready;
     if (rst_mac_n && tx_tvalid === 1'b1 && tx_tready) begin
       if (!tx_open) begin
         tx_open        = 1'b1;
@@ -381,7 +388,7 @@ module bpdc_tb
         if (tx_tkeep[k]) bpdc_bridge_tx_byte(int'(tx_tdata[8*k+:8]));
       end
       if (tx_tlast) begin
-        bpdc_bridge_tx_end(tx_first_cycle, tx_first_ps, int'(tx_tuser), cycle);
+        bpdc_bridge_tx_end(tx_first_cycle, tx_first_ps, int'(tx_tuser), cycle, tx_shown_cycle);
         tx_open = 1'b0;
       end
     end
@@ -389,7 +396,7 @@ module bpdc_tb
 
   // A MAC reset drops the frame that the model was collecting
   always @(negedge rst_mac_n) begin
-    if (tx_open) bpdc_bridge_tx_end(tx_first_cycle, tx_first_ps, 1, cycle);
+    if (tx_open) bpdc_bridge_tx_end(tx_first_cycle, tx_first_ps, 1, cycle, cycle);
     tx_open = 1'b0;
   end
 
