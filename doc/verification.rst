@@ -152,9 +152,10 @@ of their own so that the testbench never blocks on a full pipe.
    Message                             Meaning
    ==================================  ============================================
    ``NOW cycle``                       Answer to ``WAIT``
-   ``TX cycle hex abort last``         Transmit frame, core cycles of its first
+   ``TX cycle hex abort last shown``   Transmit frame, core cycles of its first
                                        and last beats, abort set by
-                                       ``tx_tuser_o``
+                                       ``tx_tuser_o``, and the cycle in which
+                                       the last beat was first presented
    ``APBR addr data err cycle``        Read result and the completing cycle
    ``APBW addr err cycle``             Write result and the completing cycle
    ``IRQ level cycle``                 ``irq_o`` changed
@@ -616,10 +617,11 @@ each discarded segment, which misses a copy at both destinations.
                         again unchanged, no abandon, skip or give-up
    cover_tx_host_share  A host frame queued in a 4 µs stall while acks to the     passes
                         stations wait leaves within 16 frames and unchanged,
-                        then ten pairs of core resets 2 to 30 cycles apart,
-                        the first cutting an open host frame: one abort beat
-                        each, CNT_TX_ABORT 1 while the second reset comes
-                        before the report and 0 once it comes after
+                        then 14 pairs of core resets 2 to 120 cycles apart,
+                        the first cutting an open host frame that a MAC
+                        ready in 10 % of its cycles holds: one abort beat
+                        each, and CNT_TX_ABORT as the model's report rule
+                        gives it from the cycle the abort beat showed
    cover_tx_rt_overrun  210 to 240 per second of a 1 ms base at MTUs of one,      passes
                         two and three records, twelve settings of three slots
                         each, so the real-time copies of a slot need more port
@@ -785,6 +787,22 @@ withdrawn by a reset that starts before it is taken, and a count taken is
 cleared by a later reset. So the count reads 1 when every gap is at most 6
 cycles after the core side left reset, 0 when one gap is 30 cycles or more
 after both that point and the abort beat, and either value in between.
+
+``top-cover_tx_host_share`` takes the count after each of its reset pairs
+from the model's form of the same rule (``tx_abort_counts``), because its MAC
+can take the presented beat after either reset. The report is taken no
+earlier than 17 core cycles after the first reset ends (the reset
+synchronizer and the core side's hold) or 4 cycles before the abort beat
+shows at the port, whichever is later. It is taken no later than 46 cycles
+after the first reset ends, or 12 cycles after the abort beat shows if that
+is later. A second reset that starts after this window finds the report
+taken and clears the count, so the count must read 0. One that starts
+before the window withdraws the report, which is made again after it, so
+the count must read 1. Inside the window either value is allowed, and 2
+cycles are allowed for the reset edges as the test knows them. Every check
+of the test passed at seeds 1 to 8 in the simulator (``TOP_SEED``). The
+run at seed 5 still fails, on the start-state assertion given in the known
+issues.
 ``make test-reset-spacing`` runs the same trains at every spacing from 1 to
 40 cycles, each with resets of 3, 12 and 40 cycles, in the simulator and
 under Verilator, outside CI. Its 960 trains passed in the simulator in

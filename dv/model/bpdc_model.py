@@ -1165,6 +1165,43 @@ def ip6_text(value):
 
 
 # =============================================================================
+# Transmit abort count
+# =============================================================================
+
+# Core cycles from the end of a core reset until the transmit FIFO's handshake
+# has crossed back to the core side. At least the reset synchronizer's two
+# edges and the core side's hold of 15. At most these, the request flop, four
+# MAC cycles for the MAC side's synchronizer and acknowledge (13 core cycles)
+# and three for the core side's synchronizer.
+ABORT_HANDSHAKE_MIN = 2 + 15
+ABORT_HANDSHAKE_MAX = 2 + 15 + 1 + 13 + 3
+
+# Core cycles from the later of the handshake and the abort beat's loading
+# until the count takes the report, and the uncertainty of the reset edges as
+# the tests know them
+ABORT_REPORT_MAX = 12
+ABORT_EDGE_SLACK = 2
+
+# The beat shows at the port one MAC cycle after the MAC side loads it
+ABORT_LOAD_LEAD = 4
+
+
+def tx_abort_counts(first_end, shown, second_start):
+    """CNT_TX_ABORT values allowed after two core resets, the first ending at
+    core cycle first_end and cutting a frame whose abort beat first showed
+    at the port in cycle shown, the second starting in cycle second_start. A
+    report taken before the second reset is cleared by it, and one still
+    waiting is withdrawn and made again after it."""
+    earliest = max(first_end + ABORT_HANDSHAKE_MIN, shown - ABORT_LOAD_LEAD)
+    latest = max(first_end + ABORT_HANDSHAKE_MAX, shown) + ABORT_REPORT_MAX
+    if latest + ABORT_EDGE_SLACK < second_start:
+        return {0}
+    if earliest - ABORT_EDGE_SLACK >= second_start:
+        return {1}
+    return {0, 1}
+
+
+# =============================================================================
 # PHC
 # =============================================================================
 

@@ -22,7 +22,8 @@ OVERRUN_SLOTS = 3
 STALL_ENDS_NS = [300, 400, 500, 600, 700, 800, 900, 1_000]
 
 # Core cycles from the end of one core reset to the start of the next
-ABORT_GAPS = [2, 4, 6, 8, 10, 12, 14, 16, 20, 30, 45, 60]
+ABORT_GAPS = [2, 4, 6, 8, 10, 12, 14, 16, 20, 30, 45, 60, 90, 120]
+ABORT_RESET_CYCLES = 40
 
 
 def stall_mac(env, ns):
@@ -342,38 +343,43 @@ def test_cover_tx_host_share(env):
     env.expect_eq(bench.counter("tx_host"), 2, "counter tx_host")
 
     # Pairs of core resets, the first cutting a long host frame that a slow
-    # MAC holds open, the second after a growing gap. A second reset before
-    # the abort report is taken withdraws it, and the report comes after
-    # that reset, so the count reads 1. Once the report is taken first, the
-    # second reset clears the count. The report is due once the FIFO runs
-    # again, up to eleven MAC cycles (35 core cycles) after the first reset
-    # ends.
+    # MAC holds open, the second after a growing gap. The MAC may take the
+    # presented beat only after either reset, so the count each pair must
+    # leave follows from when the abort beat showed at the port.
     counts = []
+    shown_after = []
+    outcomes = {0: 0, 1: 0}
     for gap in ABORT_GAPS:
         env.bridge.tready("random", 10)
         queue_host_frame(env, host_frame(bench, 1_400, index=gap))
-        env.wait(300)
-        aborts = sum(1 for _, _, abort in env.bridge.tx if abort)
-        env.bridge.reset(RESET_CORE, 40)
-        env.wait(41 + gap)
-        env.bridge.reset(RESET_CORE, 40)
-        env.wait(80)
+        before = len(env.bridge.tx)
+        now = env.wait(300)
+        env.bridge.reset(RESET_CORE, ABORT_RESET_CYCLES)
+        first_end = now + 1 + ABORT_RESET_CYCLES
+        second_start = env.wait(ABORT_RESET_CYCLES + 1 + gap) + 1
+        env.bridge.reset(RESET_CORE, ABORT_RESET_CYCLES)
+        env.wait(2 * ABORT_RESET_CYCLES)
         env.bridge.tready("always")
         env.wait(2_000)
-        cut = sum(1 for _, _, abort in env.bridge.tx if abort) - aborts
-        env.expect_eq(cut, 1, f"gap {gap}: frame cut by the first reset ends with one abort beat")
+        cut = [index for index in range(before, len(env.bridge.tx)) if env.bridge.tx[index][2]]
+        env.expect_eq(len(cut), 1, f"gap {gap}: frame cut by the first reset ends with one abort beat")
         count, _ = env.read(Reg.CNT_BASE + 4 * bm.COUNTER_INDEX["tx_abort"])
         counts.append(count)
+        if len(cut) != 1:
+            continue
+        shown = env.bridge.tx_shown[cut[0]]
+        shown_after.append(shown - first_end)
+        allowed = bm.tx_abort_counts(first_end, shown, second_start)
+        env.check(count in allowed,
+                  f"gap {gap}: abort count {count} with the abort beat shown "
+                  f"{shown - first_end} cycles after the first reset ended, "
+                  f"{second_start - first_end} before the second started (allowed {sorted(allowed)})")
+        if len(allowed) == 1:
+            outcomes[count] += 1
     env.log(f"CNT_TX_ABORT after reset pairs with gaps {ABORT_GAPS}: {counts}")
-    for gap, count in zip(ABORT_GAPS, counts):
-        if gap <= 6:
-            env.expect_eq(count, 1, f"gap {gap}: abort reported after the second reset")
-        elif gap >= 60:
-            env.expect_eq(count, 0, f"gap {gap}: abort count cleared by the second reset")
-        else:
-            env.check(count in (0, 1), f"gap {gap}: abort count {count} is 0 or 1")
-    env.check(counts == sorted(counts, reverse=True),
-              f"abort counts fall once as the gap grows ({counts})")
+    env.log(f"abort beats shown at {shown_after} cycles after the first reset ended")
+    env.notes.append(f"{outcomes[1]} reset pairs with the abort reported after the second reset, "
+                     f"{outcomes[0]} with the report cleared by it")
 
 
 # =============================================================================
