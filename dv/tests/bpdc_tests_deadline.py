@@ -32,6 +32,10 @@ WINDOWS = {
 AHEAD = 2
 WINDOWS["deadline_ahead"] = tuple(bound - 16 * AHEAD for bound in WINDOWS["deadline"])
 
+# The specification gives no window for a KEY_PHASE change of the primary,
+# so its sweep covers this span and only reports where the side changed
+MEASURED_ONLY = {"key_phase_primary": (-120, 240)}
+
 # With BPDC_DEADLINE_MEASURE=1 every event is taken as the block orders it,
 # and the sweep only reports where each order was seen. BPDC_DEADLINE_RANGES
 # (name:first:last, comma-separated) then narrows the offsets swept.
@@ -65,7 +69,7 @@ class DeadlineBench(SettledBench):
         self.fence = None
         self.rx_delay = {}
         self.write_delay = 3
-        self.seen = {name: {} for name in WINDOWS}
+        self.seen = {name: {} for name in [*WINDOWS, *MEASURED_ONLY]}
         self.tx_scanned = 0
         self.rt_seen = {}
 
@@ -117,9 +121,11 @@ class DeadlineBench(SettledBench):
         """Side of the close for an event at offset: 'before' or 'after'.
         Outside the window the side is fixed, and a block that took the
         other side fails the check."""
-        low, high = WINDOWS[name]
         self.seen[name].setdefault(offset, set()).add(observed)
         self.env.log(f"{name} at {offset:+d}: {observed} the close")
+        if name in MEASURED_ONLY:
+            return observed
+        low, high = WINDOWS[name]
         if MEASURE or low < offset < high:
             return observed
         required = "before" if offset <= low else "after"
@@ -212,7 +218,7 @@ class DeadlineBench(SettledBench):
 def sweep_offsets(name, points):
     """Offsets across the window and SWEEP_MARGIN beyond it, spread over the
     given number of points."""
-    low, high = WINDOWS[name]
+    low, high = WINDOWS[name] if name in WINDOWS else MEASURED_ONLY[name]
     first, last = RANGES.get(name, (low - SWEEP_MARGIN, high + SWEEP_MARGIN))
     span = last - first
     return [first + (k * span) // max(1, points - 1) for k in range(points)]
@@ -360,31 +366,31 @@ def variant_stream_disable(bench, slot, offset, station):
     bench.resolve(close, write, side)
 
 
-def variant_dest(bench, slot, offset, value):
-    """Write DEST_CTRL of destination 1 at offset cycles from the deadline
+def variant_dest(bench, slot, offset, value, index=1):
+    """Write DEST_CTRL of a destination at offset cycles from the deadline
     of slot, and return the real-time packets of slot to it."""
     close = bench.deadline_cycle(slot)
-    addr = Reg.dest(1, Reg.DEST_CTRL)
+    addr = Reg.dest(index, Reg.DEST_CTRL)
     bench.advance_to(close + offset - 200)
     bench.fence = close
     done, err = bench.land_write(addr, value, close + offset)
     bench.run_until(max(done, close) + 1_200)
-    packets = bench.rt_packets(slot, 1)
+    packets = bench.rt_packets(slot, index)
     return close, done, err, packets
 
 
-def dest_ctrl_value(bench, enable, phase):
-    dest = bench.model.dests[1]
+def dest_ctrl_value(bench, enable, phase, index=1):
+    dest = bench.model.dests[index]
     return int(enable) | (int(dest.ipv6) << 1) | (int(dest.rt_en) << 2) | \
         (int(dest.settled_en) << 3) | (DEST_KEY_PHASE if phase else 0)
 
 
-def resolve_dest(bench, close, done, err, value, name, observed):
+def resolve_dest(bench, close, done, err, value, name, observed, index=1):
     env = bench.env
     side = bench.order(name, done - close, observed)
 
     def write():
-        predicted = bench.model.apb_write(Reg.dest(1, Reg.DEST_CTRL), value)
+        predicted = bench.model.apb_write(Reg.dest(index, Reg.DEST_CTRL), value)
         env.expect_eq(err, predicted, f"PSLVERR of the {name} write")
 
     bench.resolve(close, write, side)
@@ -393,14 +399,22 @@ def resolve_dest(bench, close, done, err, value, name, observed):
 def run_variants(env, points, kinds):
     """Each kind lands its write at offsets across its window, one slot
     each, with every stream on time."""
-    bench = DeadlineBench(env)
+    # The settled peers hold one key, so a KEY_PHASE change of the primary
+    # runs with its settled stream off
+    if "key_phase_primary" in kinds:
+        bench = DeadlineBench(env, settled=(False, False))
+    else:
+        bench = DeadlineBench(env)
     bench.bring_up()
     center = bench.centers[1]
     bench.rekey(center, 1)
+    if "key_phase_primary" in kinds:
+        bench.rekey(bench.centers[0], 1)
     mapping = bench.mapping()
     first = slot = bench.first_slot() + 1
     disabled = None
     phase = 0
+    primary_phase = 0
 
     for kind in kinds:
         for offset in sweep_offsets(kind, points):
@@ -426,6 +440,15 @@ def run_variants(env, points, kinds):
                 env.expect_eq(len(phases), 1, f"key phases of slot {slot} to dest 1")
                 resolve_dest(bench, close, done, err, value, kind,
                              "before" if phase in phases else "after")
+            elif kind == "key_phase_primary":
+                primary_phase ^= 1
+                value = dest_ctrl_value(bench, True, primary_phase, 0)
+                close, done, err, packets = variant_dest(bench, slot, offset, value, 0)
+                phases = {int(bool(header.flags & bm.FLAG_KEY_PHASE))
+                          for _, header, _, _ in packets}
+                env.expect_eq(len(phases), 1, f"key phases of slot {slot} to dest 0")
+                resolve_dest(bench, close, done, err, value, kind,
+                             "before" if primary_phase in phases else "after", 0)
             elif kind == "phc_step":
                 variant_phc_step(bench, slot, offset)
 
@@ -515,3 +538,12 @@ def test_deadline_ahead(env):
 def test_deadline_variants(env):
     points = int(os.environ.get("BPDC_DEADLINE_VARIANT_POINTS", "40"))
     run_variants(env, points, ["stream_disable", "dest_disable", "key_phase", "phc_step"])
+
+
+def test_deadline_key_phase_primary(env):
+    """Outside CI: KEY_PHASE of the primary written at offsets around a
+    deadline, with the settled stream off. The specification gives no window
+    for it, so the test reports where the side changed, and every frame is
+    checked against the side the block took."""
+    points = int(os.environ.get("BPDC_DEADLINE_VARIANT_POINTS", "40"))
+    run_variants(env, points, ["key_phase_primary"])
