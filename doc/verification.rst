@@ -1239,6 +1239,12 @@ its log and capture under ``$(BUILD)/top`` and ends with the line
    ``vlunit-UNIT``          One unit testbench under Verilator
    =======================  ======================================================
 
+``deadline_key_phase_primary`` (outside CI) writes the primary's KEY_PHASE
+at offsets from -160 to +280 cycles around a deadline, with the settled
+stream off because the settled peers hold one key. The specification gives
+no window for it, so the test only reports where the side changed and
+checks every frame against the side the block took.
+
 The deadline tests take the environment variables below. In the measuring
 mode every event goes to the side that the block took, so the sweep maps
 where the side changes, and the windows are not checked.
@@ -1252,7 +1258,7 @@ where the side changes, and the windows are not checked.
                                    (300), and three times the packets of
                                    ``deadline_ahead``
    BPDC_DEADLINE_VARIANT_POINTS    Offsets of each write in ``deadline_variants``
-                                   (40)
+                                   and ``deadline_key_phase_primary`` (40)
    BPDC_DEADLINE_MEASURE           1 for the measuring mode
    BPDC_DEADLINE_RANGES            Offsets swept in the measuring mode, as
                                    name:first:last separated by commas
