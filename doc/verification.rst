@@ -69,7 +69,12 @@ after it.
 
 The DUT starts from a random state. In the simulator every register of
 ``bpdc_top`` starts at a random two-state value taken from the seed. Under
-Verilator the run uses ``+verilator+rand+reset+2``.
+Verilator the coverage runs start every variable at zero, because Verilator
+sees no falling edge on an asynchronous reset that starts low. ``make
+test-top-rand`` runs bringup, reset_core, reset_mac, settled_frames, latency
+and host_tx at each seed of ``TOP_RAND_SEEDS`` (1 to 6) from a random start
+state, in the simulator (``toprand-seedN-NAME``) and under Verilator with
+``+verilator+rand+reset+2`` (``vlrand-seedN-NAME``), outside CI.
 ``make test-top-x`` runs bringup and reset_core in four states from X with
 no random start, so an assertion that reads a flop left unknown by reset
 fires.
@@ -1220,6 +1225,9 @@ its log and capture under ``$(BUILD)/top`` and ends with the line
                             ahead of the probe's) and ``deadline_variants`` (40
                             offsets of each write), with the offsets at which
                             each side was seen
+   ``test-top-rand``        Six tests from a random start state at the seeds of
+                            ``TOP_RAND_SEEDS`` (1 to 6), in the simulator and
+                            under Verilator
    ``top-latency-seeds``    The latency test over the seeds of
                             ``TOP_LATENCY_SEEDS`` (1 to 5), with the range of
                             each destination over all of them

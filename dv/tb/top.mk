@@ -273,6 +273,35 @@ test-line-rate-long: top-line_rate_long
 	@grep -h 'line_rate_long\]' $(TOP_BUILD)/top-line_rate_long.log || true
 	@cat $(RESULTS)/test-line-rate-long.log
 
+# -----------------------------------------------------------------------------
+# Random start state over several seeds
+# -----------------------------------------------------------------------------
+
+# Each seed gives the top's registers a new random start state and the
+# clocks new phases. The same cases run under Verilator with random
+# variables (verilator.mk). Outside CI.
+TOP_RAND_CASES ?= bringup reset_core reset_mac settled_frames latency host_tx
+TOP_RAND_SEEDS ?= 1 2 3 4 5 6
+TOP_RAND_NAMES := $(foreach seed,$(TOP_RAND_SEEDS),$(addprefix seed$(seed)-,$(TOP_RAND_CASES)))
+
+# toprand-seedN-CASE: CASE at seed N
+toprand-%: seed = $(patsubst seed%,%,$(word 1,$(subst -, ,$*)))
+toprand-%: case = $(word 2,$(subst -, ,$*))
+toprand-%:
+	@mkdir -p $(TOP_BUILD)/rand
+	@echo "top $(case) at seed $(seed)"
+	@$(call sim_run_rand,$(TOP_SOURCES) $(TOP_PARAMS) +test=$(case) +peer=$(TOP_PEER) \
+	  +pcap=$(TOP_BUILD)/rand/$*.pcap +seed=$(seed),bpdc_tb,$(seed),bpdc_top) \
+	  > $(TOP_BUILD)/rand/toprand-$*.log 2>&1; echo "exit $$?" >> $(TOP_BUILD)/rand/toprand-$*.log
+
+.PHONY: test-top-rand
+test-top-rand: $(addprefix toprand-,$(TOP_RAND_NAMES)) $(addprefix vlrand-,$(TOP_RAND_NAMES))
+	@mkdir -p $(RESULTS)
+	@$(PYTHON) scripts/summarize.py $(TOP_BUILD)/rand $(addprefix toprand-,$(TOP_RAND_NAMES)) \
+	  $(addprefix vlrand-,$(TOP_RAND_NAMES)) \
+	  > $(RESULTS)/test-top-rand.log 2>&1; echo "exit $$?" >> $(RESULTS)/test-top-rand.log
+	@cat $(RESULTS)/test-top-rand.log
+
 TOP_TESTS += test-top test-top-ends test-top-x
 
 include dv/tb/verilator.mk

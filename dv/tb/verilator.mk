@@ -86,6 +86,18 @@ $(addprefix vl-,$(VL_CASES_WINDOW16)): vl-%: $(VL_BINARY_WINDOW16)
 $(addprefix vl-,$(VL_CASES_STREAMS128)): vl-%: $(VL_BINARY_STREAMS128)
 	$(call vl_run,$(VL_BINARY_STREAMS128),$*)
 
+# vlrand-seedN-CASE: CASE at seed N with every variable random at the start,
+# for test-top-rand
+vlrand-%: seed = $(patsubst seed%,%,$(word 1,$(subst -, ,$*)))
+vlrand-%: case = $(word 2,$(subst -, ,$*))
+vlrand-%: $(VL_BINARY)
+	@mkdir -p $(VL_BUILD)/rand $(TOP_BUILD)/rand
+	@echo "verilator $(case) at seed $(seed)"
+	@$(VL_BINARY) +verilator+rand+reset+2 +verilator+seed+$(seed) \
+	  +verilator+coverage+file+$(VL_BUILD)/rand/$*.dat +test=$(case) +peer=$(TOP_PEER) \
+	  +pcap=$(VL_BUILD)/rand/$*.pcap +seed=$(seed) \
+	  > $(TOP_BUILD)/rand/vlrand-$*.log 2>&1; echo "exit $$?" >> $(TOP_BUILD)/rand/vlrand-$*.log
+
 # -----------------------------------------------------------------------------
 # Totals
 # -----------------------------------------------------------------------------
