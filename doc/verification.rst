@@ -805,9 +805,9 @@ taken and clears the count, so the count must read 0. One that starts
 before the window withdraws the report, which is made again after it, so
 the count must read 1. Inside the window either value is allowed, and 2
 cycles are allowed for the reset edges as the test knows them. Every check
-of the test passed at seeds 1 to 8 in the simulator (``TOP_SEED``). The
-run at seed 5 still fails, on the start-state assertion given in the known
-issues.
+of the test passed at seeds 1 to 20 in the simulator (``TOP_SEED``). The
+runs at seeds 5, 10, 11, 13, 14, 17, 18 and 20 still fail, on the
+start-state assertions given in the known issues.
 ``make test-reset-spacing`` runs the same trains at every spacing from 1 to
 40 cycles, each with resets of 3, 12 and 40 cycles, in the simulator and
 under Verilator, outside CI. Its 960 trains passed in the simulator in
