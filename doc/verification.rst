@@ -69,10 +69,15 @@ after it.
 
 The DUT starts from a random state. In the simulator every register of
 ``bpdc_top`` starts at a random two-state value taken from the seed. Under
-Verilator the run uses ``+verilator+rand+reset+2``.
-``make test-top-x`` runs bringup, reset_core and settled_frames in four
-states from X with no random start, so an assertion that reads a flop left
-unknown by reset fires.
+Verilator the coverage runs start every variable at zero, because Verilator
+sees no falling edge on an asynchronous reset that starts low. ``make
+test-top-rand`` runs bringup, reset_core, reset_mac, settled_frames, latency
+and host_tx at each seed of ``TOP_RAND_SEEDS`` (1 to 6) from a random start
+state, in the simulator (``toprand-seedN-NAME``) and under Verilator with
+``+verilator+rand+reset+2`` (``vlrand-seedN-NAME``), outside CI.
+``make test-top-x`` runs bringup, reset_core and settled_frames in four states from X with
+no random start, so an assertion that reads a flop left unknown by reset
+fires.
 
 Port models
 -----------
@@ -152,9 +157,10 @@ of their own so that the testbench never blocks on a full pipe.
    Message                             Meaning
    ==================================  ============================================
    ``NOW cycle``                       Answer to ``WAIT``
-   ``TX cycle hex abort last``         Transmit frame, core cycles of its first
+   ``TX cycle hex abort last shown``   Transmit frame, core cycles of its first
                                        and last beats, abort set by
-                                       ``tx_tuser_o``
+                                       ``tx_tuser_o``, and the cycle in which
+                                       the last beat was first presented
    ``APBR addr data err cycle``        Read result and the completing cycle
    ``APBW addr err cycle``             Write result and the completing cycle
    ``IRQ level cycle``                 ``irq_o`` changed
@@ -616,10 +622,11 @@ each discarded segment, which misses a copy at both destinations.
                         again unchanged, no abandon, skip or give-up
    cover_tx_host_share  A host frame queued in a 4 µs stall while acks to the     passes
                         stations wait leaves within 16 frames and unchanged,
-                        then ten pairs of core resets 2 to 30 cycles apart,
-                        the first cutting an open host frame: one abort beat
-                        each, CNT_TX_ABORT 1 while the second reset comes
-                        before the report and 0 once it comes after
+                        then 14 pairs of core resets 2 to 120 cycles apart,
+                        the first cutting an open host frame that a MAC
+                        ready in 10 % of its cycles holds: one abort beat
+                        each, and CNT_TX_ABORT as the model's report rule
+                        gives it from the cycle the abort beat showed
    cover_tx_rt_overrun  210 to 240 per second of a 1 ms base at MTUs of one,      passes
                         two and three records, twelve settings of three slots
                         each, so the real-time copies of a slot need more port
@@ -785,6 +792,22 @@ withdrawn by a reset that starts before it is taken, and a count taken is
 cleared by a later reset. So the count reads 1 when every gap is at most 6
 cycles after the core side left reset, 0 when one gap is 30 cycles or more
 after both that point and the abort beat, and either value in between.
+
+``top-cover_tx_host_share`` takes the count after each of its reset pairs
+from the model's form of the same rule (``tx_abort_counts``), because its MAC
+can take the presented beat after either reset. The report is taken no
+earlier than 17 core cycles after the first reset ends (the reset
+synchronizer and the core side's hold) or 4 cycles before the abort beat
+shows at the port, whichever is later. It is taken no later than 46 cycles
+after the first reset ends, or 12 cycles after the abort beat shows if that
+is later. A second reset that starts after this window finds the report
+taken and clears the count, so the count must read 0. One that starts
+before the window withdraws the report, which is made again after it, so
+the count must read 1. Inside the window either value is allowed, and 2
+cycles are allowed for the reset edges as the test knows them. Every check
+of the test passed at seeds 1 to 20 in the simulator (``TOP_SEED``). The
+runs at seeds 5, 10, 11, 13, 14, 17, 18 and 20 still fail, on the
+start-state assertions given in the known issues.
 ``make test-reset-spacing`` runs the same trains at every spacing from 1 to
 40 cycles, each with resets of 3, 12 and 40 cycles, in the simulator and
 under Verilator, outside CI. Its 960 trains passed in the simulator in
@@ -1240,6 +1263,9 @@ its log and capture under ``$(BUILD)/top`` and ends with the line
                             ahead of the probe's) and ``deadline_variants`` (40
                             offsets of each write), with the offsets at which
                             each side was seen
+   ``test-top-rand``        Six tests from a random start state at the seeds of
+                            ``TOP_RAND_SEEDS`` (1 to 6), in the simulator and
+                            under Verilator
    ``top-latency-seeds``    The latency test over the seeds of
                             ``TOP_LATENCY_SEEDS`` (1 to 5), with the range of
                             each destination over all of them
@@ -1259,6 +1285,12 @@ its log and capture under ``$(BUILD)/top`` and ends with the line
    ``vlunit-UNIT``          One unit testbench under Verilator
    =======================  ======================================================
 
+``deadline_key_phase_primary`` (outside CI) writes the primary's KEY_PHASE
+at offsets from -160 to +280 cycles around a deadline, with the settled
+stream off because the settled peers hold one key. The specification gives
+no window for it, so the test only reports where the side changed and
+checks every frame against the side the block took.
+
 The deadline tests take the environment variables below. In the measuring
 mode every event goes to the side that the block took, so the sweep maps
 where the side changes, and the windows are not checked.
@@ -1272,7 +1304,7 @@ where the side changes, and the windows are not checked.
                                    (300), and three times the packets of
                                    ``deadline_ahead``
    BPDC_DEADLINE_VARIANT_POINTS    Offsets of each write in ``deadline_variants``
-                                   (40)
+                                   and ``deadline_key_phase_primary`` (40)
    BPDC_DEADLINE_MEASURE           1 for the measuring mode
    BPDC_DEADLINE_RANGES            Offsets swept in the measuring mode, as
                                    name:first:last separated by commas
