@@ -4,7 +4,7 @@
    ===========================================================================
 
 Transmit path
-=============
+-------------
 
 The transmit path turns segments from the output builder, control packets
 from the receive transport, stored settled frames from the transmit transport
@@ -23,7 +23,7 @@ lane order (byte 0 in bits 7:0) at the FIFO. Host frames arrive and leave in
 lane order unchanged.
 
 Segments
---------
+~~~~~~~~
 
 Segments arrive as record words with start and end markers. The segment
 description (``seg_meta_i``) is valid from the first word and must hold the
@@ -78,7 +78,7 @@ payload is summed as they arrive. The packet may be framed once the tag has
 arrived, because the UDP checksum covers it.
 
 Settled frames
---------------
+~~~~~~~~~~~~~~
 
 Each destination has a frame writer that turns its sealed settled copy into
 a complete frame in the ring, in the formats of the next section. The
@@ -111,7 +111,7 @@ before its first word leaves nothing on the wire. The transport counts the
 cut on CNT_TT_READ_CUT.
 
 Frame formats
--------------
+~~~~~~~~~~~~~
 
 Every frame from this path starts with the Ethernet header below. No VLAN tag
 is added.
@@ -329,7 +329,7 @@ real-time packet with the fail mark frees its slot of the sealed buffer
 without being sent or counted as a real-time drop.
 
 Control packets
----------------
+~~~~~~~~~~~~~~~
 
 Control packets wait in queues of their own, which hold up to 64 packets
 from the handshake on ``ctl_valid_i`` until their frame starts. While 64 are
@@ -390,7 +390,7 @@ offered to the sealer leaves after that ack, and before every other ack
 still waiting.
 
 Scheduler
----------
+~~~~~~~~~
 
 A new frame starts only when the previous one has been pushed into the FIFO.
 The scheduler then picks the first eligible class in the order of the table
@@ -445,7 +445,7 @@ its words are then read from ``rd_*`` and pushed unchanged, at one word per
 cycle while the FIFO has room.
 
 Lead hold
----------
+~~~~~~~~~
 
 A real-time deadline sets the lead hold when at least one destination has
 ``enable`` and ``rt_en`` set. While the hold is set only copies of a lead
@@ -455,7 +455,7 @@ between the deadline and the two leads, and between the primary's lead and
 the backup's.
 
 Wire guard
-----------
+~~~~~~~~~~
 
 Before a real-time deadline no frame starts whose time on the wire could
 overlap the lead segments of that slot. With ``S`` the slack in ns
@@ -479,7 +479,7 @@ drop of the slack by more than 8 ns from one cycle to the next (a new
 deadline or a clock step) holds every start for three cycles.
 
 Deadline drops
---------------
+~~~~~~~~~~~~~~
 
 At each real-time deadline every copy of a real-time segment that has not
 started on the way to the FIFO is dropped. Settled segments and copies are
@@ -509,7 +509,7 @@ every cycle in which copies are dropped. A copy already being framed is sent
 whole.
 
 MAC side
---------
+~~~~~~~~
 
 The MAC side presents the FIFO's beats on the AXI4-Stream port and keeps a
 beat until ``tx_tready_i`` accepts it. The core side pushes a frame at one
@@ -552,7 +552,7 @@ VLAN-tagged frames and IPv4 headers with options are not recognized.
 Only messageType values 0 to 3 are stamped.
 
 Resets
-------
+~~~~~~
 
 A MAC reset alone empties the MAC side and the FIFO, and ``tx_tvalid_o`` is
 low while it lasts. The core side sees it through the FIFO's reset flag. A
@@ -598,7 +598,7 @@ has not accepted is dropped with its frame, and it is counted only if its
 report was taken before the MAC reset.
 
 Latency
--------
+~~~~~~~
 
 A lead copy leaves once its last sealed word and its UDP checksum exist. The
 payload sum is formed as the sealed words arrive and is ready two cycles after
@@ -674,7 +674,7 @@ than one MAC cycle, so any further latency there must come out of the cycles
 before the builder's first word.
 
 Counters and interrupts
------------------------
+~~~~~~~~~~~~~~~~~~~~~~~
 
 The path drives the events below. Each is a one-cycle pulse in the core clock
 domain.
@@ -704,7 +704,7 @@ destination *d* has been pushed whole into the FIFO. The control unit counts
 these pulses in DEST_TX_COUNT.
 
 Ports
------
+~~~~~
 
 The ports are listed below. Ports in the MAC clock domain are marked.
 
