@@ -69,7 +69,7 @@ the design carries and the test or run that covers it.
      - medium
      - Loss found only by the next arrival misses the horizon at low report rates
      - An arrival watchdog per stream that sends a tail NAK
-     - test-rx_transport (watchdog tail NAK), top-nak_resend, top-watchdog_loss
+     - test-rx_transport (arrival expiries after the directed cases and in the random traffic, each tail NAK checked against the model, and model case P3), top-nak_resend, top-watchdog_loss
    * - DR-10
      - medium
      - With W = 16 at 240/s a lost sequence leaves the window before its resend arrives
@@ -94,7 +94,7 @@ the design carries and the test or run that covers it.
      - low
      - A slot entry of a 14-bit index and three flags does not fit 16 bits
      - About 17 bits, with presence in a bitmap
-     - test-aligner (slot entries)
+     - test-aligner (every job built from the slot entries checked against the model, at 1,024 records), topend-streams512-bringup (16,384 records, every stream enabled)
    * - DR-17
      - high
      - A newer epoch or an enable clears a stream's pending NAK bit while its number is still queued. The stream queues again, the queue holds two entries of one stream and overflows, or a push is dropped with its bit left set, and the stream is never NAKed again
@@ -109,7 +109,7 @@ the design carries and the test or run that covers it.
      - medium
      - The NAK bound stopped at the control port and left out the transmit path, the PTP and host share and the lead window
      - The bound runs to the first beat at the MAC port and counts a maximum frame, a busy sealer, a lead window, the shares and a request due on every stream
-     - Assertion a_nak_wire_bound in every top-level run, top-nak_resend, top-recovery, top-nak_order
+     - Assertion a_nak_wire_bound in every top-level RTL run, top-nak_resend, top-recovery, top-nak_order
 
 Second review
 =============
@@ -135,7 +135,7 @@ test or a rule of the specification.
      - high
      - Enabling a stream again restarted its outgoing control sequence, so an ack reused a nonce under the same key
      - The outgoing control sequence is kept across disable and enable, and restarts only with a new block epoch
-     - test-rx_transport (stream reset keeps the control sequence), assertion on the control sequence
+     - test-rx_transport (stream reset keeps the control sequence), assertion a_ctl_seq_monotonic
    * - SR-3
      - medium
      - The control replay check ignored the epoch, so after a restart every ack and NAK was rejected until the old count was passed
@@ -193,7 +193,7 @@ tests, and each is fixed in the design or listed in the known issues.
      - medium
      - A transmit packet whose plaintext is shorter than its header length hung the sealing service
      - The length block flushes the GHASH engine, and the length is asserted
-     - assertion a_length_matches
+     - Assertion a_length_matches in test-crypto, test-gcm and every top-level RTL run. No test gives a plaintext shorter than its header length, because the assertion would fail it, so the flush after a short plaintext is not exercised (listed in the known issues)
    * - LR-5
      - medium
      - A key commit could starve while both directions used the shared pipeline on every cycle
@@ -233,7 +233,7 @@ tests, and each is fixed in the design or listed in the known issues.
      - high
      - An entry freed after it was queued for resend was sent
      - The offer is checked against the entry's flags in the cycle it is taken
-     - test-tx_transport (freed after queued), formal-tx_transport-bmc, the bound property in every top-level run
+     - test-tx_transport (freed after queued), formal-tx_transport-bmc, assertions a_never_sent_after_free and a_never_sent_after_ack in every top-level RTL run
    * - LR-13
      - medium
      - An ack or NAK of a long span could back up into the receive path
@@ -355,7 +355,7 @@ there, each fixed in the design or listed in the known issues.
      - high
      - The resend offer register kept the descriptor of a freed entry, so once its slot was reused and marked, a take sent the old entry's ring words with its length
      - A held resend descriptor is dropped when its slot is allocated again, and no allocation meets a resend read in flight; assertions on every take and every allocation
-     - test-tx_transport (resend offer of a reused slot, and the buffer alone), bind files in every top-level run
+     - test-tx_transport (resend offer of a reused slot, and the buffer alone), bind files in every top-level RTL run
    * - RR-4
      - high
      - An ack of the current epoch for a sequence never sent (such as 2^32 - 1) freed the newest old-epoch entry
@@ -394,13 +394,13 @@ there, each fixed in the design or listed in the known issues.
    * - RR-11
      - medium
      - No bound on a NAK could be stated without rates, because control builds have the lowest issue priority
-     - The bound is stated in counted cycles, 15 + 24 × NUM_STREAMS, and each request taken ahead adds at most four
-     - formal-nak_bound-prove, bind file in every simulation
+     - The bound is stated in counted cycles, 15 + 12 × NUM_STREAMS, and each request taken ahead adds at most four
+     - formal-nak_bound-prove, bind file in test-rx_transport and every top-level RTL run
    * - RR-12
      - low
      - The transport timer delivery bound was derived, not proved, and its derivation left out a bucket walk restarted by an arm
-     - Proved on a reduced wheel with free arms, checked at full size by an assertion in every simulation
-     - formal-tmr_delivery-bmc, bind file in every simulation
+     - Proved on a reduced wheel with free arms, checked at full size by an assertion in every top-level RTL run
+     - formal-tmr_delivery-bmc, bind file in test-timer_wheel and every top-level RTL run
    * - RR-13
      - medium
      - The reference model predicted settled substitutes twice, so the two predictions could disagree unseen
@@ -455,14 +455,16 @@ there, each fixed in the design or listed in the known issues.
      - medium
      - A unit laid out alone had its port delays taken from an ideal clock edge while its registers sat behind its own clock tree, so the transmit path missed hold from its input ports at both corners
      - In the layout, the ports of a unit alone are timed against virtual clocks whose source latency follows the unit's own clock arrival from clock tree synthesis on. Synthesis, the placement check and the top keep the ports on the real clocks
-     - make pnr-unit-tx_path and the other nine units that were laid out
+     - make pnr-unit-tx_path and the other eleven units of make pnr
 
 Review of the restart, storage and control-queue changes
 ========================================================
 
 The changes to restart, storage and the control queues were reviewed by
 working cases through the plan in the same way. The finding on restart is
-given below.
+given below. DR-17, DR-19 and DR-20 of this review are in the first table,
+and DR-16, DR-18 and DR-21 are listed under later work as LR-26, LR-25 and
+LR-27.
 
 .. list-table:: Findings on the restart change
    :header-rows: 1
