@@ -135,7 +135,7 @@ test or a rule of the specification.
      - high
      - Enabling a stream again restarted its outgoing control sequence, so an ack reused a nonce under the same key
      - The outgoing control sequence is kept across disable and enable, and restarts only with a new block epoch
-     - test-rx_transport (stream reset keeps the control sequence), assertion a_ctl_seq_monotonic
+     - test-rx_transport (streams 0 to 3 reset at the start of the random traffic after control packets of the current block epoch, each later control sequence checked against the model), assertion a_ctl_seq_monotonic
    * - SR-3
      - medium
      - The control replay check ignored the epoch, so after a restart every ack and NAK was rejected until the old count was passed
