@@ -776,12 +776,12 @@ top-nak_order``).
 
 The bound used by ``nak_order`` is the worst case of a NAK's wait in that
 test, in which no frame is longer than the largest segment. It adds the
-counted bound of the receive transport (15 + 24 × NUM_STREAMS cycles), one
+counted bound of the receive transport (15 + 12 × NUM_STREAMS cycles), one
 frame of the largest segment on the wire, a segment being sealed with its
 tag, the wire guard and both leads of a deadline (a control frame, 480
 cycles and two lead segments), a PTP and a host frame of the largest
 segment on their share, an ack sealed earlier and a NAK due on every stream,
-and 100 cycles for the clock crossing. That gives 5,290 core cycles at 16
+and 100 cycles for the clock crossing. That gives 5,098 core cycles at 16
 streams and MTU 1500. The test also allows 48 cycles for sealing each
 control packet ahead of the one it follows, because the specification
 gives no figure for it.

@@ -49,7 +49,7 @@ def wire_cycles(length):
 def receive_bound(streams):
     """Counted cycles from the expiry to the NAK's hand-off, from the
     receive transport chapter."""
-    return 15 + 24 * streams
+    return 15 + 12 * streams
 
 
 def nak_bound(streams, mtu=MTU):
