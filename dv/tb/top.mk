@@ -146,18 +146,24 @@ TOP_PLUSARGS = +test=$(1) +peer=$(TOP_PEER) +pcap=$(2)/$(1).pcap +seed=$(TOP_SEE
 
 .PHONY: test-top test-top-long test-top-ends test-top-x
 
-# Each log ends with the test's own result line and the exit status; the
-# summary judges them, so a failing test does not stop the others.
+test-top test-top-long test-top-ends test-top-x test-deadline test-recovery test-reset-spacing \
+test-line-rate-long test-top-rand: SUMMARIZED := 1
+
+# Each log ends with the test's own result line and the exit status. A run
+# alone fails make when its log fails. Under a test-* target the summary
+# judges the logs, so a failing test does not stop the others.
 top-model:
 	@mkdir -p $(TOP_BUILD)
 	@PYTHONDONTWRITEBYTECODE=1 $(PYTHON) dv/tests/bpdc_selftest.py > $(TOP_BUILD)/top-model.log 2>&1; \
 	  echo "exit $$?" >> $(TOP_BUILD)/top-model.log
+	@$(call run_status,$(TOP_BUILD)/top-model.log,top-model)
 
 top-%:
 	@mkdir -p $(TOP_BUILD)
 	@echo "top $*"
 	@$(call sim_run_rand,$(TOP_SOURCES) $(TOP_PARAMS) $(call TOP_PLUSARGS,$*,$(TOP_BUILD)),bpdc_tb,$(TOP_SEED),bpdc_top) \
 	  > $(TOP_BUILD)/top-$*.log 2>&1; echo "exit $$?" >> $(TOP_BUILD)/top-$*.log
+	@$(call run_status,$(TOP_BUILD)/top-$*.log,top-$*)
 
 # From X: the same cases in four states with no random start, so a reset
 # that leaves a control flop unknown fires the assertions
@@ -168,6 +174,7 @@ top-x-%:
 	@echo "top $* from X"
 	@$(call sim_run,$(TOP_SOURCES) $(TOP_PARAMS) $(call TOP_PLUSARGS,$*,$(TOP_BUILD)/x),bpdc_tb,$(TOP_SEED)) \
 	  > $(TOP_BUILD)/top-x-$*.log 2>&1; echo "exit $$?" >> $(TOP_BUILD)/top-x-$*.log
+	@$(call run_status,$(TOP_BUILD)/top-x-$*.log,top-x-$*)
 
 test-top-x: $(addprefix top-x-,$(TOP_X_CASES))
 	@mkdir -p $(RESULTS)
@@ -190,6 +197,7 @@ topend-%:
 	@$(call sim_run_rand,$(TOP_SOURCES) $(TOP_END_PARAMS_$(end)) $(TOP_END_BASE) \
 	  $(call TOP_PLUSARGS,$(case),$(TOP_BUILD)/ends/$(end)),bpdc_tb,$(TOP_SEED),bpdc_top) \
 	  > $(TOP_BUILD)/ends/topend-$*.log 2>&1; echo "exit $$?" >> $(TOP_BUILD)/ends/topend-$*.log
+	@$(call run_status,$(TOP_BUILD)/ends/topend-$*.log,topend-$*)
 
 test-top-ends: $(TOP_END_TARGETS)
 	@mkdir -p $(RESULTS)
@@ -293,6 +301,7 @@ toprand-%:
 	@$(call sim_run_rand,$(TOP_SOURCES) $(TOP_PARAMS) +test=$(case) +peer=$(TOP_PEER) \
 	  +pcap=$(TOP_BUILD)/rand/$*.pcap +seed=$(seed),bpdc_tb,$(seed),bpdc_top) \
 	  > $(TOP_BUILD)/rand/toprand-$*.log 2>&1; echo "exit $$?" >> $(TOP_BUILD)/rand/toprand-$*.log
+	@$(call run_status,$(TOP_BUILD)/rand/toprand-$*.log,toprand-$*)
 
 .PHONY: test-top-rand
 test-top-rand: $(addprefix toprand-,$(TOP_RAND_NAMES)) $(addprefix vlrand-,$(TOP_RAND_NAMES))

@@ -55,6 +55,8 @@ endef
 
 .PHONY: coverage-top FORCE
 
+coverage-top coverage-units: SUMMARIZED := 1
+
 $(eval $(call vl_rules,$(VL_BINARY),$(TOP_PARAMS)))
 $(eval $(call vl_rules,$(VL_BINARY_WINDOW16),$(VL_PARAMS_WINDOW16)))
 $(eval $(call vl_rules,$(VL_BINARY_STREAMS128),$(TOP_PARAMS_STREAMS128)))
@@ -75,6 +77,7 @@ define vl_run
 	@$(1) +verilator+rand+reset+0 +verilator+seed+$(TOP_SEED) \
 	  +verilator+coverage+file+$(VL_BUILD)/cov/$(2).dat $(call TOP_PLUSARGS,$(2),$(VL_BUILD)) \
 	  > $(VL_BUILD)/vl-$(2).log 2>&1; echo "exit $$?" >> $(VL_BUILD)/vl-$(2).log
+	@$(call run_status,$(VL_BUILD)/vl-$(2).log,vl-$(2))
 endef
 
 $(addprefix vl-,$(VL_CASES) $(VL_EXTRA_CASES)): vl-%: $(VL_BINARY)
@@ -97,6 +100,7 @@ vlrand-%: $(VL_BINARY)
 	  +verilator+coverage+file+$(VL_BUILD)/rand/$*.dat +test=$(case) +peer=$(TOP_PEER) \
 	  +pcap=$(VL_BUILD)/rand/$*.pcap +seed=$(seed) \
 	  > $(TOP_BUILD)/rand/vlrand-$*.log 2>&1; echo "exit $$?" >> $(TOP_BUILD)/rand/vlrand-$*.log
+	@$(call run_status,$(TOP_BUILD)/rand/vlrand-$*.log,vlrand-$*)
 
 # -----------------------------------------------------------------------------
 # Totals
@@ -159,6 +163,7 @@ vlunit-$(1): $(UNIT_COV_BUILD)/$(1)/Vtb
 	@$$< +verilator+rand+reset+0 +verilator+seed+1 $$(UNIT_COV_ARGS_$(1)) \
 	  +verilator+coverage+file+$(UNIT_COV_BUILD)/$(1)/cov.dat \
 	  > $(VL_BUILD)/vlunit-$(1).log 2>&1; echo "exit $$$$?" >> $(VL_BUILD)/vlunit-$(1).log
+	@$$(call run_status,$(VL_BUILD)/vlunit-$(1).log,vlunit-$(1))
 endef
 
 $(foreach unit,$(UNIT_COV_TBS),$(eval $(call unit_cov_rules,$(unit))))
