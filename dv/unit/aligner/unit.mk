@@ -57,8 +57,8 @@ test-aligner:
 	$(call sim_run_rand,$(ALIGNER_FULL),bpdc_aligner_tb,7,bpdc_aligner_table) \
 	  > aligner_table_rand_7.log 2>&1 || status=1; \
 	awk '/^[0-9]+ passed, [0-9]+ failed/ { p += $$1; f += $$3; n++ } \
-	  END { if (n != 12) f += 12 - n; printf "%d passed, %d failed\n", p, f }' \
-	  $(ALIGNER_LOGS) > $(RESULTS)/test-aligner.log; \
+	  END { if (n != 12) f += 12 - n; printf "%d passed, %d failed\n", p, f; exit f != 0 }' \
+	  $(ALIGNER_LOGS) > $(RESULTS)/test-aligner.log || status=1; \
 	echo "exit $$status" >> $(RESULTS)/test-aligner.log; \
 	cat $(RESULTS)/test-aligner.log; \
 	exit $$status

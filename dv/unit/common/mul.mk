@@ -31,8 +31,8 @@ test-mul_pipe:
 	  > $(word 1,$(subst :, ,$(run))).log 2>&1 || status=1;) \
 	awk '/^[0-9]+ passed, [0-9]+ failed/ { p += $$1; f += $$3; n++ } \
 	  END { if (n != $(words $(MUL_RUNS))) f += $(words $(MUL_RUNS)) - n; \
-	  printf "%d passed, %d failed\n", p, f }' \
-	  $(MUL_LOGS) > $(RESULTS)/test-mul_pipe.log; \
+	  printf "%d passed, %d failed\n", p, f; exit f != 0 }' \
+	  $(MUL_LOGS) > $(RESULTS)/test-mul_pipe.log || status=1; \
 	echo "exit $$status" >> $(RESULTS)/test-mul_pipe.log; \
 	cat $(RESULTS)/test-mul_pipe.log; \
 	exit $$status

@@ -65,13 +65,13 @@ test-common:
 	$(call sim_run_rand_each,$(COMMON_ASYNC) +reset_restarts,bpdc_fifo_async_tb,11,bpdc_fifo_async bpdc_sync) \
 	  > restarts_11.log 2>&1 || status=1; \
 	awk '/^[0-9]+ passed, [0-9]+ failed/ { p += $$1; f += $$3; n++ } \
-	  END { if (n != 19) f += 19 - n; printf "%d passed, %d failed\n", p, f }' \
+	  END { if (n != 19) f += 19 - n; printf "%d passed, %d failed\n", p, f; exit f != 0 }' \
 	  async_1.log async_7.log async_rand_3.log sync_1.log sync_rand_5.log \
 	  secded_1.log secded_9.log ram_lat2_2.log ram_lat3_3.log ram_lat4_4.log \
 	  resets_1.log resets_2.log resets_rand_4.log \
 	  phases_rand_5.log phases_meta_6.log phases_meta_8.log \
 	  restarts_meta_4.log restarts_meta_9.log restarts_11.log \
-	  > $(RESULTS)/test-common.log; \
+	  > $(RESULTS)/test-common.log || status=1; \
 	echo "exit $$status" >> $(RESULTS)/test-common.log; \
 	cat $(RESULTS)/test-common.log; \
 	exit $$status

@@ -28,8 +28,8 @@ test-gcm:
 	$(call sim_run_rand,$(GCM_FILES),bpdc_gcm_tb,3,bpdc_crypto) > rand_3.log 2>&1 || status=1; \
 	$(call sim_run,$(GCM_SRCS) +cases=$(GCM_REKEY),bpdc_gcm_tb,4) > rekey_4.log 2>&1 || status=1; \
 	awk '/^[0-9]+ passed, [0-9]+ failed/ { p += $$1; f += $$3; n++ } \
-	  END { if (n != 4) f += 4 - n; printf "%d passed, %d failed\n", p, f }' \
-	  $(GCM_LOGS) > $(RESULTS)/test-gcm.log; \
+	  END { if (n != 4) f += 4 - n; printf "%d passed, %d failed\n", p, f; exit f != 0 }' \
+	  $(GCM_LOGS) > $(RESULTS)/test-gcm.log || status=1; \
 	echo "exit $$status" >> $(RESULTS)/test-gcm.log; \
 	cat $(RESULTS)/test-gcm.log; \
 	exit $$status

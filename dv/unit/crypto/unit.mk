@@ -42,8 +42,8 @@ test-crypto:
 	$(call sim_run_rand,$(CRYPTO_ARGS),$(CRYPTO_TB),4,bpdc_crypto) > rand_4.log 2>&1 \
 	  || status=1; \
 	awk '/^[0-9]+ passed, [0-9]+ failed/ { p += $$1; f += $$3; n++ } \
-	  END { if (n != 4) f += 4 - n; printf "%d passed, %d failed\n", p, f }' \
-	  $(CRYPTO_LOGS) > $(RESULTS)/test-crypto.log; \
+	  END { if (n != 4) f += 4 - n; printf "%d passed, %d failed\n", p, f; exit f != 0 }' \
+	  $(CRYPTO_LOGS) > $(RESULTS)/test-crypto.log || status=1; \
 	echo "exit $$status" >> $(RESULTS)/test-crypto.log; \
 	cat $(RESULTS)/test-crypto.log; \
 	exit $$status

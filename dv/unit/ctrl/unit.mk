@@ -32,8 +32,8 @@ test-ctrl:
 	$(call sim_run_rand,$(CTRL_MAX),bpdc_ctrl_tb,5,bpdc_ctrl) > rand_5.log 2>&1 || status=1; \
 	$(call sim_run_rand,$(CTRL_PROOF),bpdc_ctrl_tb,6,bpdc_ctrl) > rand_6.log 2>&1 || status=1; \
 	awk '/^[0-9]+ passed, [0-9]+ failed/ { p += $$1; f += $$3; n++ } \
-	  END { if (n != 6) f += 6 - n; printf "%d passed, %d failed\n", p, f }' \
-	  $(CTRL_LOGS) > $(RESULTS)/test-ctrl.log; \
+	  END { if (n != 6) f += 6 - n; printf "%d passed, %d failed\n", p, f; exit f != 0 }' \
+	  $(CTRL_LOGS) > $(RESULTS)/test-ctrl.log || status=1; \
 	echo "exit $$status" >> $(RESULTS)/test-ctrl.log; \
 	cat $(RESULTS)/test-ctrl.log; \
 	exit $$status

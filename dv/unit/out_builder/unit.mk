@@ -20,8 +20,8 @@ test-out_builder:
 	$(call sim_run_rand,$(BUILDER_FILES),bpdc_out_builder_tb,3,bpdc_out_builder) \
 	  > builder_rand_3.log 2>&1 || status=1; \
 	awk '/^[0-9]+ passed, [0-9]+ failed/ { p += $$1; f += $$3; n++ } \
-	  END { if (n != 2) f += 2 - n; printf "%d passed, %d failed\n", p, f }' \
-	  $(BUILDER_LOGS) > $(RESULTS)/test-out_builder.log; \
+	  END { if (n != 2) f += 2 - n; printf "%d passed, %d failed\n", p, f; exit f != 0 }' \
+	  $(BUILDER_LOGS) > $(RESULTS)/test-out_builder.log || status=1; \
 	echo "exit $$status" >> $(RESULTS)/test-out_builder.log; \
 	cat $(RESULTS)/test-out_builder.log; \
 	exit $$status

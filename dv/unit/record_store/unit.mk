@@ -32,8 +32,8 @@ test-record_store:
 	$(call sim_run_rand,$(RSTORE_FILES),bpdc_record_store_tb,4,bpdc_record_store) \
 	  > r1024_rand_4.log 2>&1 || status=1; \
 	awk '/^[0-9]+ passed, [0-9]+ failed/ { p += $$1; f += $$3; n++ } \
-	  END { if (n != 4) f += 4 - n; printf "%d passed, %d failed\n", p, f }' \
-	  $(RSTORE_LOGS) > $(RESULTS)/test-record_store.log; \
+	  END { if (n != 4) f += 4 - n; printf "%d passed, %d failed\n", p, f; exit f != 0 }' \
+	  $(RSTORE_LOGS) > $(RESULTS)/test-record_store.log || status=1; \
 	echo "exit $$status" >> $(RESULTS)/test-record_store.log; \
 	cat $(RESULTS)/test-record_store.log; \
 	exit $$status

@@ -25,9 +25,9 @@ test-rx_parser:
 	$(call sim_run,$(RXP_FILES) +mac_period_ps=2090,bpdc_rx_parser_tb,4) \
 	  > rx_parser_full_rate_4.log 2>&1 || status=1; \
 	awk '/^[0-9]+ passed, [0-9]+ failed/ { p += $$1; f += $$3; n++ } \
-	  END { if (n != 4) f += 4 - n; printf "%d passed, %d failed\n", p, f }' \
+	  END { if (n != 4) f += 4 - n; printf "%d passed, %d failed\n", p, f; exit f != 0 }' \
 	  rx_parser_1.log rx_parser_2.log rx_parser_rand_3.log rx_parser_full_rate_4.log \
-	  > $(RESULTS)/test-rx_parser.log; \
+	  > $(RESULTS)/test-rx_parser.log || status=1; \
 	echo "exit $$status" >> $(RESULTS)/test-rx_parser.log; \
 	cat $(RESULTS)/test-rx_parser.log; \
 	exit $$status

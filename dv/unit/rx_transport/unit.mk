@@ -56,8 +56,8 @@ test-rx_transport:
 	$(call sim_run_rand,$(RXT_FILES) -GNUM_STREAMS=16 -GWINDOW=64,$(RXT_MODEL),13,bpdc_rx_transport) \
 	  > model_rand_s16_w64_13.log 2>&1 || status=1; \
 	awk '/^[0-9]+ passed, [0-9]+ failed/ { p += $$1; f += $$3; n++ } \
-	  END { if (n != $(words $(RXT_LOGS))) f += $(words $(RXT_LOGS)) - n; printf "%d passed, %d failed\n", p, f }' \
-	  $(RXT_LOGS) > $(RESULTS)/test-rx_transport.log; \
+	  END { if (n != $(words $(RXT_LOGS))) f += $(words $(RXT_LOGS)) - n; printf "%d passed, %d failed\n", p, f; exit f != 0 }' \
+	  $(RXT_LOGS) > $(RESULTS)/test-rx_transport.log || status=1; \
 	echo "exit $$status" >> $(RESULTS)/test-rx_transport.log; \
 	cat $(RESULTS)/test-rx_transport.log; \
 	exit $$status

@@ -34,8 +34,8 @@ test-subst-accuracy:
 	$(call accuracy_run,$(ACCURACY_CASES),5,seed_5.log,+reset_job=300) || status=1; \
 	$(call accuracy_run,$(ACCURACY_P4),3,phasors_4.log,-GNUM_PHASORS=4) || status=1; \
 	awk '/^[0-9]+ passed, [0-9]+ failed/ { p += $$1; f += $$3; n++ } \
-	  END { if (n != 3) f += 3 - n; printf "%d passed, %d failed\n", p, f }' \
-	  seed_1.log seed_5.log phasors_4.log > $(RESULTS)/test-subst-accuracy.log; \
+	  END { if (n != 3) f += 3 - n; printf "%d passed, %d failed\n", p, f; exit f != 0 }' \
+	  seed_1.log seed_5.log phasors_4.log > $(RESULTS)/test-subst-accuracy.log || status=1; \
 	grep -h "^worst" seed_1.log seed_5.log phasors_4.log \
 	  >> $(RESULTS)/test-subst-accuracy.log; \
 	echo "exit $$status" >> $(RESULTS)/test-subst-accuracy.log; \
@@ -52,6 +52,7 @@ test-subst-accuracy-long:
 	  || status=1; \
 	grep -h "^[0-9]* passed, [0-9]* failed\|^worst" long.log \
 	  > $(RESULTS)/test-subst-accuracy-long.log; \
+	grep -q "^[0-9]* passed, 0 failed" long.log || status=1; \
 	echo "exit $$status" >> $(RESULTS)/test-subst-accuracy-long.log; \
 	cat $(RESULTS)/test-subst-accuracy-long.log; \
 	exit $$status

@@ -31,9 +31,9 @@ test-subst:
 	$(call sim_run_rand,$(SUBST_FILES),bpdc_subst_tb,8,bpdc_out_builder) \
 	  > rand_builder_8.log 2>&1 || status=1; \
 	awk '/^[0-9]+ passed, [0-9]+ failed/ { p += $$1; f += $$3; n++ } \
-	  END { if (n != 4) f += 4 - n; printf "%d passed, %d failed\n", p, f }' \
+	  END { if (n != 4) f += 4 - n; printf "%d passed, %d failed\n", p, f; exit f != 0 }' \
 	  seed_1.log seed_23.log rand_subst_6.log rand_builder_8.log \
-	  > $(RESULTS)/test-subst.log; \
+	  > $(RESULTS)/test-subst.log || status=1; \
 	echo "exit $$status" >> $(RESULTS)/test-subst.log; \
 	cat $(RESULTS)/test-subst.log; \
 	exit $$status

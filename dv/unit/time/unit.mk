@@ -19,9 +19,9 @@ test-time:
 	$(call sim_run,$(TIME_FILES),bpdc_time_tb,2) > time_2.log 2>&1 || status=1; \
 	$(call sim_run_rand,$(TIME_FILES),bpdc_time_tb,3,bpdc_time) > time_rand_3.log 2>&1 || status=1; \
 	awk '/^[0-9]+ passed, [0-9]+ failed/ { p += $$1; f += $$3; n++ } \
-	  END { if (n != 3) f += 3 - n; printf "%d passed, %d failed\n", p, f }' \
+	  END { if (n != 3) f += 3 - n; printf "%d passed, %d failed\n", p, f; exit f != 0 }' \
 	  time_1.log time_2.log time_rand_3.log \
-	  > $(RESULTS)/test-time.log; \
+	  > $(RESULTS)/test-time.log || status=1; \
 	echo "exit $$status" >> $(RESULTS)/test-time.log; \
 	cat $(RESULTS)/test-time.log; \
 	exit $$status

@@ -38,8 +38,8 @@ test-timer_wheel:
 	$(call sim_run_rand,$(WHEEL_BUCKETS),bpdc_tmr_buckets_tb,4,bpdc_tmr_buckets) \
 	  > buckets_rand_4.log 2>&1 || status=1; \
 	awk '/^[0-9]+ passed, [0-9]+ failed/ { p += $$1; f += $$3; n++ } \
-	  END { if (n != 8) f += 8 - n; printf "%d passed, %d failed\n", p, f }' \
-	  $(WHEEL_LOGS) > $(RESULTS)/test-timer_wheel.log; \
+	  END { if (n != 8) f += 8 - n; printf "%d passed, %d failed\n", p, f; exit f != 0 }' \
+	  $(WHEEL_LOGS) > $(RESULTS)/test-timer_wheel.log || status=1; \
 	echo "exit $$status" >> $(RESULTS)/test-timer_wheel.log; \
 	cat $(RESULTS)/test-timer_wheel.log; \
 	exit $$status

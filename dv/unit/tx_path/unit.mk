@@ -51,8 +51,8 @@ test-tx_path: $(TX_ABORT_VL)
 	grep -E '^[0-9]+ passed' $(TX_PATH_OUT)/abort_vl.log || echo 'no result'; \
 	mkdir -p $(RESULTS); \
 	cd $(TX_PATH_OUT) && awk '/^[0-9]+ passed, [0-9]+ failed/ { p += $$1; f += $$3; n++ } \
-	  END { if (n != 5) f += 5 - n; printf "%d passed, %d failed\n", p, f }' \
-	  sim.log sim_rand.log abort.log abort_rand.log abort_vl.log > $(RESULTS)/test-tx_path.log; \
+	  END { if (n != 5) f += 5 - n; printf "%d passed, %d failed\n", p, f; exit f != 0 }' \
+	  sim.log sim_rand.log abort.log abort_rand.log abort_vl.log > $(RESULTS)/test-tx_path.log || status=1; \
 	echo "exit $$status" >> $(RESULTS)/test-tx_path.log; \
 	exit $$status
 

@@ -49,8 +49,8 @@ test-tx_transport:
 	grep -E '^[0-9]+ passed' $(TX_TRANSPORT_OUT)/sim_retx_lat2.log || echo 'no result'; \
 	mkdir -p $(RESULTS); \
 	cd $(TX_TRANSPORT_OUT) && awk '/^[0-9]+ passed, [0-9]+ failed/ { p += $$1; f += $$3; n++ } \
-	  END { if (n != $(words $(TX_TRANSPORT_LOGS))) f += $(words $(TX_TRANSPORT_LOGS)) - n; printf "%d passed, %d failed\n", p, f }' \
-	  $(TX_TRANSPORT_LOGS) > $(RESULTS)/test-tx_transport.log; \
+	  END { if (n != $(words $(TX_TRANSPORT_LOGS))) f += $(words $(TX_TRANSPORT_LOGS)) - n; printf "%d passed, %d failed\n", p, f; exit f != 0 }' \
+	  $(TX_TRANSPORT_LOGS) > $(RESULTS)/test-tx_transport.log || status=1; \
 	echo "exit $$status" >> $(RESULTS)/test-tx_transport.log; \
 	exit $$status
 
