@@ -4,6 +4,15 @@
 
 include tools/synth.mk
 
+# The ASAP7 libraries, LEF files and cell models come from the platform folder
+# of the flow, so these targets stop here when FLOW_HOME does not name it
+FLOW_GOALS := $(filter-out pnr-summary,$(filter synth synth-% pnr pnr-% mutant-netlist-%,$(MAKECMDGOALS)))
+ifneq ($(FLOW_GOALS),)
+ifneq ($(words $(wildcard $(FLOW_HOME)/Makefile $(FLOW_HOME)/platforms/asap7/lib)),2)
+$(error $(FLOW_GOALS): FLOW_HOME must name the flow folder of OpenROAD-flow-scripts, which holds Makefile and platforms/asap7)
+endif
+endif
+
 SYNTH_OUT      = $(BUILD)/syn
 SYNTH_SDC     := syn/constraints.sdc
 SYNTH_PLACE   := syn/place_check.tcl
