@@ -122,18 +122,34 @@ module bpdc_aligner_store
     anchors_fwd_data_q  <= anchors_wdata_i;
   end
 
+  // Occupancy of the stream read
+  // The flags are looked up with the read, so the word and its flag come from
+  // the same cycle. A write of the same stream in that cycle is forwarded.
+  logic rd_has_entries_q;
+  logic rd_has_anchor_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      rd_has_entries_q <= 1'b0;
+      rd_has_anchor_q  <= 1'b0;
+    end else if (rd_i) begin
+      rd_has_entries_q <= has_entries_o[rd_stream_i];
+      rd_has_anchor_q  <= has_anchor_o[rd_stream_i];
+    end
+  end
+
   // The RAMs are not reset, so a stream that holds nothing reads as empty
   always_comb begin
     if (presence_fwd_q) begin
       presence_o = presence_fwd_data_q;
-    end else if (has_entries_o[wr_stream_i]) begin
+    end else if (rd_has_entries_q) begin
       presence_o = presence_rd;
     end else begin
       presence_o = '0;
     end
     if (anchors_fwd_q) begin
       anchors_o = anchors_fwd_data_q;
-    end else if (has_anchor_o[wr_stream_i]) begin
+    end else if (rd_has_anchor_q) begin
       anchors_o = anchors_rd;
     end else begin
       anchors_o = '0;
