@@ -555,6 +555,8 @@ module bpdc_tx_path
 
   logic [      3:0] drop_pending_q;
   logic [      3:0] drop_new;
+  logic [      2:0] seg_drop_q;
+  logic [      1:0] seal_drop_q;
   logic             frame_ok;
   logic [DestW-1:0] sent_dest_q;
   logic             sent_resend_q;
@@ -586,7 +588,19 @@ module bpdc_tx_path
     end
   end
 
-  assign drop_new = {1'b0, seg_drop} + {2'b0, seal_drop};
+  // Drops are registered before the count because the deadline logic of
+  // both buffers ahead of them is deep
+  always_ff @(posedge clk_core_i or negedge rst_core_n_i) begin
+    if (!rst_core_n_i) begin
+      seg_drop_q  <= '0;
+      seal_drop_q <= '0;
+    end else begin
+      seg_drop_q  <= seg_drop;
+      seal_drop_q <= seal_drop;
+    end
+  end
+
+  assign drop_new = {1'b0, seg_drop_q} + {2'b0, seal_drop_q};
 
   always_ff @(posedge clk_core_i or negedge rst_core_n_i) begin
     if (!rst_core_n_i) begin
@@ -609,7 +623,7 @@ module bpdc_tx_path
     cnt_evt_o[CNT_TX_ABORT]      = abort_seen && !abort_ack_q;
     cnt_evt_o[CNT_OB_RT_DROP]    = (drop_pending_q != 4'd0);
     irq_evt_o                    = '0;
-    irq_evt_o[IRQ_RT_DROP]       = (drop_new != 4'd0);
+    irq_evt_o[IRQ_RT_DROP]       = (seg_drop != '0) || (seal_drop != '0);
   end
 
   // ===========================================================================
