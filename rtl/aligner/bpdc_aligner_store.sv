@@ -27,6 +27,7 @@ module bpdc_aligner_store
     input  logic     [    RingW-1:0] wr_pos_i,
     input  logic                     presence_we_i,
     input  logic     [RingSlots-1:0] presence_wdata_i,
+    input  logic                     presence_bit_i,
     input  logic                     entry_we_i,
     input  entry_t                   entry_wdata_i,
     input  logic                     anchors_we_i,
@@ -162,13 +163,21 @@ module bpdc_aligner_store
   // Per-stream occupancy
   // ===========================================================================
 
+  // A write changes only the bit at wr_pos_i, so the flag takes the other
+  // bits from the read word and waits only for the new bit
+  logic [RingSlots-1:0] pos_mask;
+  logic                 presence_others;
+
+  assign pos_mask        = RingSlots'(1) << wr_pos_i;
+  assign presence_others = (presence_o & ~pos_mask) != '0;
+
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       has_entries_o <= '0;
       has_anchor_o  <= '0;
     end else begin
       if (presence_we_i) begin
-        has_entries_o[wr_stream_i] <= (presence_wdata_i != '0);
+        has_entries_o[wr_stream_i] <= presence_bit_i || presence_others;
       end
       if (anchors_we_i) begin
         has_anchor_o[wr_stream_i] <= anchors_wdata_i.rt.valid || anchors_wdata_i.settled.valid;
@@ -181,6 +190,10 @@ module bpdc_aligner_store
   // ===========================================================================
 
   `BPDC_ASSERT(a_no_entry_without_presence, !entry_we_i || presence_we_i, clk_i, rst_n_i)
+  `BPDC_ASSERT(
+      a_presence_one_bit,
+      !presence_we_i || presence_wdata_i == ((presence_o & ~pos_mask) | (presence_bit_i ? pos_mask : '0)),
+      clk_i, rst_n_i)
   `BPDC_COVER(c_presence_forward, presence_fwd_q, clk_i, rst_n_i)
 
 endmodule

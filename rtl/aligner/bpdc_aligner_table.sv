@@ -298,6 +298,7 @@ module bpdc_aligner_table
   // ===========================================================================
 
   logic     [RingSlots-1:0] presence_wdata;
+  logic                     presence_bit;
   logic                     presence_we;
   entry_t                   entry_wdata;
   logic                     entry_we;
@@ -319,6 +320,7 @@ module bpdc_aligner_table
       .wr_pos_i        (t1_q.pos),
       .presence_we_i   (presence_we),
       .presence_wdata_i(presence_wdata),
+      .presence_bit_i  (presence_bit),
       .entry_we_i      (entry_we),
       .entry_wdata_i   (entry_wdata),
       .anchors_we_i    (anchors_we),
@@ -390,6 +392,7 @@ module bpdc_aligner_table
   always_comb begin
     presence_we    = 1'b0;
     presence_wdata = presence;
+    presence_bit   = 1'b0;
     entry_we       = 1'b0;
     entry_wdata    = '0;
     anchors_we     = 1'b0;
@@ -423,6 +426,7 @@ module bpdc_aligner_table
           end else begin
             presence_we              = 1'b1;
             presence_wdata[t1_q.pos] = 1'b1;
+            presence_bit             = 1'b1;
             entry_we                 = 1'b1;
             entry_wdata.index        = t1_q.index;
             entry_wdata.late         = (t1_q.placement == PLACE_LATE);
