@@ -242,8 +242,10 @@ top-latency-seeds:
 	done
 	@awk '/lead latency .* to .* core cycles/ { d = $$3; lo = $$6; hi = $$8; \
 	    if (!(d in min) || lo < min[d]) min[d] = lo; if (!(d in max) || hi > max[d]) max[d] = hi } \
-	  /^[0-9]+ passed, [0-9]+ failed/ { runs++; if ($$3 != 0) bad++ } \
-	  END { for (d = 0; d < 2; d++) { \
+	  /^[0-9]+ passed, [0-9]+ failed/ { runs++; if ($$3 != 0) failed[FILENAME] = 1 } \
+	  /^exit [0-9]+$$/ { if ($$2 != 0) failed[FILENAME] = 1 } \
+	  END { for (f in failed) bad++; \
+	        for (d = 0; d < 2; d++) { \
 	          if (!(d in max)) { printf "dest %d: no latency measured\n", d; bad++ } \
 	          else printf "dest %d lead latency %d to %d core cycles over %d seeds (limit 480)\n", \
 	            d, min[d], max[d], runs; \
