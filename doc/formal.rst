@@ -67,6 +67,18 @@ free in every cycle unless the table below limits or ties it.
        sends. The two unbounded attempts take the default of four, and the
        read data of the ring is cut loose to a free value in every cycle,
        because no property reads frame words.
+   * - Retransmit buffer, grant room
+     - One destination's buffer alone, at 128 entries, a ring of 2,048
+       ring words and the default read latency of four. A grant comes only
+       while the buffer's busy output is low and never in the cycle of an
+       epoch write, which is the transport's grant rule. It allocates when
+       the room output is high and skips otherwise. Frame words and commits
+       come only while an entry is filling, with word numbers below 1,127
+       and committed lengths of 1 to 9,016 bytes, and any commit may be a
+       cancel. The scheduler takes only an offered class. Control packets
+       are acks or NAKs with any other field free. The send window is not
+       zero, the timer registers are held, and the epoch changes only with
+       its write. The ring read data is cut loose.
    * - Receive transport, NAK bound
      - Stream numbers are below the stream count, packets are data packets
        with the peer address tied to zero, and the timer wheel offers only
@@ -466,6 +478,10 @@ proof would then be empty. The cover runs are listed below.
      - Pass. The watched entry freed by the abandon rule and by a give-up
        at cycle 12 and by an ack at cycle 17, and taken a second time at
        cycle 21
+   * - ``formal-retx_room-cover``
+     - 1 s
+     - Pass, an allocation at cycle 2. The run is outside ``make formal``
+       with its undecided proof.
 
 A forward step counts when the PHC moves by more than one period in one
 cycle. The first runs of the timer wheel proof left the configuration and
@@ -660,6 +676,27 @@ The properties below are required at the proof sizes and are not yet in
   (``a_resend_read_current``) and that each base the walk takes belongs to
   drop's slot (``a_base_of_drop``), and in every top-level test also by
   ``a_resend_read_not_reused`` of the bind file.
+* A settled grant always finds a free descriptor and one maximum frame of
+  ring room, so that no grant is skipped (``a_grant_room`` in
+  ``dv/formal/sby/bpdc_retx_room_fv.sv``). The proof takes one
+  destination's retransmit buffer with the transport's grant rule as its
+  input contract (Proof setup). k-induction at depth 12
+  (``formal-retx_room-prove``, 108 s) passes its base case and fails its
+  induction step on ``a_grant_room``. In the failing state the walk is
+  idle while drop stands 14 entries ahead of a stopped tail, and the ring
+  tail register stands 124 ring words ahead of the ring head. By reasoning
+  no run from reset reaches that state. The pointer order, which the wrapper proves alongside
+  as helper assertions, does not close it. PDR (``formal-retx_room-pdr``)
+  PDR_RESULT. The invariants that
+  would close the proof are not written. They must relate the base RAM's
+  words from the tail to the head to the ring head and the ring tail
+  register, and bound how far the ring tail register and the tail lag
+  behind drop when the walk of the abandon rule ends. Because a full ring
+  and an empty one give the same 11-bit difference, these relations need
+  a count of ring words wider than the ring address, for example a count
+  of committed words and each entry's start in that count, kept in the
+  wrapper, with the base reads in flight carried alongside. The skip path
+  therefore stays in the RTL, and its cover point stays unreached.
 * The delivery bound of the transport timers at 1,024 buckets and 14
   timers, where it is 9,328 cycles, beyond any depth a bounded proof
   reaches, and on the reduced wheel with more than one running timer.

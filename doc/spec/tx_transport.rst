@@ -65,7 +65,9 @@ CNT_TT_BUF_FULL counts it. The skipped sequence still takes the next entry,
 which holds no ring words and is never live, so every sequence of an epoch
 has an entry of its own. The abandon rule below keeps a descriptor and that
 ring room free after every append and every skip, and a read holds no ring
-words (see Cut reads), so a skip is not expected in operation. A settled
+words (see Cut reads), so a skip is not expected in operation. This rests
+on reasoning, because the proof that every settled grant finds room is not
+decided (Formal proofs, section Not proved). A settled
 copy therefore waits only for the commit of its destination's previous
 frame (its writer finishes about 35 cycles after the last tag word), the
 write of its held header words and the few cycles above, never for room in
