@@ -685,9 +685,10 @@ The properties below are required at the proof sizes and are not yet in
   induction step on ``a_grant_room``. In the failing state the walk is
   idle while drop stands 14 entries ahead of a stopped tail, and the ring
   tail register stands 124 ring words ahead of the ring head. By reasoning
-  no run from reset reaches that state. The pointer order, which the wrapper proves alongside
-  as helper assertions, does not close it. PDR (``formal-retx_room-pdr``)
-  PDR_RESULT. The invariants that
+  no run from reset reaches that state. The pointer order, which the
+  wrapper proves alongside as helper assertions, does not close it. PDR
+  (``formal-retx_room-pdr``) reached frame 75 undecided and was stopped at
+  the 2,400 s limit of the formal targets. The invariants that
   would close the proof are not written. They must relate the base RAM's
   words from the tail to the head to the ring head and the ring tail
   register, and bound how far the ring tail register and the tail lag
