@@ -211,6 +211,32 @@ module bpdc_tb
     rst_mac_n  = 1'b0;
   end
 
+  // Power-on reset
+  // The reset synchronizers and unit release registers are held deasserted
+  // until the pins fall at 1 ps, so every asynchronous reset net falls with
+  // them. A tree flop that started at a random 0 would give its loads no
+  // edge, and they would keep their start values up to the first clock edge.
+  // The netlist of the gate-level runs starts from X, whose fall is an edge.
+`ifndef BPDC_GATE_NUM_STREAMS
+  localparam int RstUnits = 12;
+
+  initial begin
+    force u_dut.u_rst_sync_core.stage_q = 2'b11;
+    force u_dut.u_rst_sync_mac.stage_q = 2'b11;
+    #1;
+    release u_dut.u_rst_sync_core.stage_q;
+    release u_dut.u_rst_sync_mac.stage_q;
+  end
+
+  for (genvar unit = 0; unit < RstUnits; unit++) begin : g_power_on
+    initial begin
+      force u_dut.g_rst_unit[unit].u_rst_stage.stage_q = 1'b1;
+      #1;
+      release u_dut.g_rst_unit[unit].u_rst_stage.stage_q;
+    end
+  end
+`endif
+
   // Resets run beside the director loop, so accesses and frames can be
   // queued while a reset lasts and start in the first cycle after it
   task automatic apply_reset(input int which, input longint cycles);

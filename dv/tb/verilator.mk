@@ -9,7 +9,10 @@ VL_JOBS            ?= 2
 
 # Line, branch and user points only. Toggle and expression points are not a
 # target and took most of the compile time.
-VL_FLAGS := --binary --timing --assert --x-initial-edge --coverage-line --coverage-user -Wno-fatal -Wno-lint \
+# No --x-initial-edge here, because it runs every clocked assertion at time 0,
+# before the testbench's resets have fallen, on whatever the flops start at.
+# The testbench gives every asynchronous reset a real falling edge instead.
+VL_FLAGS := --binary --timing --assert --coverage-line --coverage-user -Wno-fatal -Wno-lint \
             -Wno-style --top-module bpdc_tb -CFLAGS -O2 -j $(VL_JOBS) --output-split 5000 \
             --output-split-cfuncs 5000
 
@@ -64,10 +67,7 @@ $(eval $(call vl_rules,$(VL_BINARY_STREAMS128),$(TOP_PARAMS_STREAMS128)))
 # -----------------------------------------------------------------------------
 
 # $(call vl_run,BINARY,CASE)
-# Every variable starts at zero. With random values Verilator sees no edge on
-# an asynchronous reset input that starts low, so flops behind the reset
-# synchronizers would hold random values at the first clock edge. The
-# simulator runs of make test start from a random state.
+# Every variable starts at zero. The runs from a random start are vlrand-%.
 define vl_run
 	@mkdir -p $(VL_BUILD)/cov
 	@rm -f $(VL_BUILD)/cov/$(2).dat
