@@ -69,12 +69,30 @@ after it.
 
 The DUT starts from a random state. In the simulator every register of
 ``bpdc_top`` starts at a random two-state value taken from the seed. Under
-Verilator the coverage runs start every variable at zero, because Verilator
-sees no falling edge on an asynchronous reset that starts low. ``make
-test-top-rand`` runs bringup, reset_core, reset_mac, settled_frames, latency
-and host_tx at each seed of ``TOP_RAND_SEEDS`` (1 to 6) from a random start
-state, in the simulator (``toprand-seedN-NAME``) and under Verilator with
-``+verilator+rand+reset+2`` (``vlrand-seedN-NAME``), outside CI.
+Verilator the coverage runs start every variable at zero
+(``+verilator+rand+reset+0``).
+
+The testbench gives the top a power-on reset. The two reset synchronizers
+(``u_rst_sync_core`` and ``u_rst_sync_mac``) and the twelve unit release
+registers (``g_rst_unit[*].u_rst_stage``) are forced high at time zero and
+released at 1 ps, when both reset pins fall. Every asynchronous reset net of
+the top therefore falls at 1 ps and clears its loads before the first clock
+edge, as the reset level would hold them in silicon. Without the force, a
+flop of the reset tree that started at 0 gave its loads no falling edge, and
+an assertion read their start values at the first clock edge. The count of
+release registers is written into the testbench and must follow the top.
+The gate-level runs leave the force out, because the netlist names its flops
+differently and starts from X. The top-level Verilator build is made without
+``--x-initial-edge``, which ran every clocked assertion at time 0, before
+the resets fell.
+
+``make test-top-rand`` runs bringup, reset_core, reset_mac, settled_frames,
+latency and host_tx at each seed of ``TOP_RAND_SEEDS`` (1 to 6) from a
+random start state, in the simulator (``toprand-seedN-NAME``) and under
+Verilator with ``+verilator+rand+reset+2`` (``vlrand-seedN-NAME``), outside
+CI. All 72 runs pass (commit 3283102). Before the power-on reset, the 6
+simulator runs at seed 5 and all 36 Verilator runs failed on such an
+assertion.
 ``make test-top-x`` runs bringup, reset_core and settled_frames in four states from X with
 no random start, so an assertion that reads a flop left unknown by reset
 fires.
