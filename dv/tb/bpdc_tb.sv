@@ -221,6 +221,7 @@ module bpdc_tb
   localparam int RstUnits = 12;
 
   initial begin
+    if ($bits(u_dut.rst_unit_n) != RstUnits) fail("release register count differs");
     force u_dut.u_rst_sync_core.stage_q = 2'b11;
     force u_dut.u_rst_sync_mac.stage_q = 2'b11;
     #1;
