@@ -80,7 +80,8 @@ the top therefore falls at 1 ps and clears its loads before the first clock
 edge, as the reset level would hold them in silicon. Without the force, a
 flop of the reset tree that started at 0 gave its loads no falling edge, and
 an assertion read their start values at the first clock edge. The count of
-release registers is written into the testbench and must follow the top.
+release registers is written into the testbench, which stops at time zero
+when the top's count differs.
 The gate-level runs leave the force out, because the netlist names its flops
 differently and starts from X. The top-level Verilator build is made without
 ``--x-initial-edge``, which ran every clocked assertion at time 0, before
@@ -90,7 +91,7 @@ the resets fell.
 latency and host_tx at each seed of ``TOP_RAND_SEEDS`` (1 to 6) from a
 random start state, in the simulator (``toprand-seedN-NAME``) and under
 Verilator with ``+verilator+rand+reset+2`` (``vlrand-seedN-NAME``), outside
-CI. All 72 runs pass (commit 3283102). Before the power-on reset, the 6
+CI. All 72 runs pass (commit c79c6f4). Before the power-on reset, the 6
 simulator runs at seed 5 and all 36 Verilator runs failed on such an
 assertion.
 ``make test-top-x`` runs bringup, reset_core and settled_frames in four states from X with
