@@ -213,10 +213,9 @@ module bpdc_tb
 
   // Power-on reset
   // The reset synchronizers and unit release registers are held deasserted
-  // until the pins fall at 1 ps, so every asynchronous reset net falls with
-  // them. A tree flop that started at a random 0 would give its loads no
-  // edge, and they would keep their start values up to the first clock edge.
-  // The netlist of the gate-level runs starts from X, whose fall is an edge.
+  // until the pins fall at 1 ps, so that one that starts at a random 0 still
+  // gives its loads a falling edge, as the reset level would in silicon. The
+  // gate-level netlist starts from X, whose fall is already an edge.
 `ifndef BPDC_GATE_NUM_STREAMS
   localparam int RstUnits = 12;
 
