@@ -81,6 +81,11 @@ TOP_RATE_PARAMS := -GNUM_STREAMS=512 -GWINDOW=64 -GNUM_RECORDS=16384 -GNUM_PHASO
                    -GRETX_BYTES=524288 -GTX_ENTRIES=1024
 top-line_rate_settled top-line_rate_long: TOP_PARAMS = $(TOP_RATE_PARAMS)
 
+# All streams recover after an outage at the full stream count. A settled
+# frame of 512 streams outruns the port by more than a 64 KiB ring holds, so
+# the run takes the default sizes as well.
+top-outage_512: TOP_PARAMS = $(TOP_RATE_PARAMS)
+
 # -----------------------------------------------------------------------------
 # Parameter ends
 # -----------------------------------------------------------------------------
@@ -112,9 +117,6 @@ TOP_END_LONG := topend-streams512-slot_map_all
 top_end_cases = $(or $(TOP_END_CASES_$(1)),$(TOP_END_CASES))
 TOP_END_TARGETS := $(foreach end,$(TOP_ENDS),$(addprefix topend-$(end)-,$(call top_end_cases,$(end))))
 
-# All streams recover after an outage at the full stream count
-top-outage_512: TOP_PARAMS = -GNUM_STREAMS=512 -GWINDOW=64 -GNUM_RECORDS=16384 -GNUM_PHASORS=12 \
-                             -GRETX_BYTES=65536 -GTX_ENTRIES=128
 
 # The CI recovery run takes the long run's build, so 160 slots lose about
 # 200 records

@@ -650,11 +650,16 @@ def test_outage_512(env):
     records come back measured in the settled stream. The stations resend
     the lost packets on NAK in the port time that first sends leave free,
     and every stream is checked from the 30th slot after the outage. The
-    last frame of 512 records is read once it has left the port. The 64 KiB
-    ring is smaller than that frame, and the note gives the abandon count.
-    The NAK timers are set in the port's own time (1 ms,
-    give-up after one NAK), since slot times here are scaled and the wire
-    is not."""
+    last frame of 512 records is read once it has left the port. The NAK
+    timers are set in the port's own time (1 ms, give-up after one NAK),
+    since slot times here are scaled and the wire is not.
+
+    The build takes the default ring. A frame of 512 records (2,256 ring
+    words) is written faster than the port sends it, and a 64 KiB ring
+    holds 1,484 ring words beside the reserve, so the abandon rule drops its
+    oldest entries, sent or not (transmit transport chapter, sections
+    Abandon rule and Buffer sizing). No abandon or skip is expected at the
+    default size."""
     streams = env.model.num_streams
     outage = 50
     after = 40
@@ -698,6 +703,8 @@ def test_outage_512(env):
                      f"all streams measured from slot {first_full} after the outage, "
                      f"{bench.counter_at('tt_abandon')} settled entries abandoned")
     bench.compare_settled(dests=(0,), slots=range(first, first + 3))
+    env.expect_eq(bench.counter_at("tt_abandon"), 0, "counter CNT_TT_ABANDON")
+    env.expect_eq(bench.counter_at("tt_buf_full"), 0, "counter CNT_TT_BUF_FULL")
     env.expect_eq(bench.counter_at("rxt_no_records"), 0, "counter CNT_RXT_NO_RECORDS")
     env.expect_eq(bench.counter("rx_fifo_drop"), 0, "counter CNT_RX_FIFO_DROP")
     bench.check_sender(0)
