@@ -335,8 +335,13 @@ block. That time is its wait for the port, its time on the wire and the
 control center's round trip, including the center's own ack delay. The ring
 must hold the settled data written in that time beside the 564 ring words
 that the abandon rule keeps free, or the oldest entries are abandoned and counted
-in CNT_TT_ABANDON. A settled frame may be larger than the ring, because its
-first segments are acknowledged while the rest is still written and sent.
+in CNT_TT_ABANDON. The transmit path writes a settled frame faster than the
+port sends it, so the wait for the port grows over the frame and most of a
+large frame is in the ring at once. A frame that does not fit beside the
+reserve loses its oldest entries to the abandon rule, whether they were sent
+or not. An entry abandoned before its first send is passed over at send, so
+its sequence never appears on the wire. At 512 streams a frame takes 2,256
+ring words, more than a 64 KiB ring holds beside the reserve.
 
 The table below gives the settled data of one destination at an MTU of
 1,500 over IPv4 (10 records per segment, 174 words for a full segment), and
