@@ -481,8 +481,9 @@ status is the result of the default set on this release.
                          streams, 160 slots and on until 215 first sends are lost  of 243)
                          (``recovery_long``: 1,550 slots and on until 2,000 lost
                          records are counted, ``make test-recovery``, outside CI)
-   outage_512            512 streams after a 50-slot outage, all measured again    passes
-                         once the resend storm has drained (long set)
+   outage_512            512 streams after a 50-slot outage at the default ring    passes
+                         and table sizes, all measured again once the resend
+                         storm has drained, no abandon and no skip (long set)
    ecc_poison            Double-bit error in a late record, flagged substitute,    passes
                          CNT_RS_POISON, IRQ_POISON, stream drains afterwards
    nak_replay            NAK resends once, its replay is rejected and counted      passes
