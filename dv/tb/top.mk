@@ -49,8 +49,9 @@ TOP_COVER_RX_CASES := rx_udp_zero rx_trailer rx_mac_cut host_rx_full sealed_shor
 
 TOP_CASES += $(TOP_COVER_RX_CASES)
 
-# Core reset trains at a few spacings; every spacing runs in test-reset-spacing
-TOP_CASES += reset_spacing
+# Core reset trains at a few spacings and over a held last beat; every
+# spacing runs in test-reset-spacing
+TOP_CASES += reset_spacing reset_held_last
 
 # NAK order at the port, aligner restart with the ring full, held resends
 TOP_CASES += nak_order align_sweep held_resends

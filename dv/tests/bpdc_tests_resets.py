@@ -181,10 +181,18 @@ class ResetRun:
         self.start_frame()
 
         # Each reset asserts on the edge after the command, so the first
-        # starts one cycle after the reply and the gaps are exact
-        trigger = env.bridge.reset_at_beat(RESET_CORE, self.length, self.beat)
+        # starts one cycle after the reply and the gaps are exact. A held
+        # run stalls the MAC at the beat and resets at once, so the beat
+        # after the next one is presented before the reset and held.
+        if mode == "held":
+            trigger = env.bridge.stall_at_beat(value, self.beat)
+            env.bridge.reset(RESET_CORE, self.length)
+        else:
+            trigger = env.bridge.reset_at_beat(RESET_CORE, self.length, self.beat)
         self.stall_end = trigger
-        if mode == "stall":
+        if mode == "held":
+            self.stall_end = trigger + int(value * CORE_CYCLES_PER_MAC_CYCLE) + 1
+        elif mode == "stall":
             env.bridge.tready("stall", value)
             self.stall_end = trigger + int(value * CORE_CYCLES_PER_MAC_CYCLE) + 1
         starts = [trigger + 1]
@@ -335,6 +343,18 @@ def test_reset_spacing(env):
     abort count read after the block is configured again follows the
     report rule."""
     reset_sweep(env, SPACINGS_SHORT)
+
+
+def test_reset_held_last(env):
+    """Two core resets 2 cycles apart while the MAC holds the last beat of
+    a PTP frame, which was presented before the resets. The frame ends
+    whole with its own last beat after the resets, with no abort beat and
+    no count."""
+    counts = {}
+    for length in RESET_LENGTHS:
+        run = ResetRun(env, "ptp", 2, 2, length, 6, ("held", 40))
+        run.run(counts)
+    env.log(f"frames cut per kind: {counts}")
 
 
 def test_reset_spacing_full(env):
