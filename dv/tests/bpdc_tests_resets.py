@@ -28,6 +28,12 @@ REPORT_SURE_TAKEN = 30
 ABORT_BOUND = 200
 CORE_CYCLES_PER_MAC_CYCLE = 6_400 / 2_083.33
 
+# The MAC side sees a core reset on the fourth MAC edge after it asserts at
+# the latest, and a last beat presented by then ends its frame whole even
+# when the MAC takes it after the resets. One cycle is allowed for each
+# edge as the test knows it.
+RESET_SEEN_BY_MAC = int(4 * CORE_CYCLES_PER_MAC_CYCLE) + 2
+
 HOST_LENGTH = 1_400
 PROBE_LENGTH = 64
 STREAMS = 4
@@ -109,6 +115,7 @@ class ResetRun:
         self.queued = []
         self.probe = None
         self.stall_end = 0
+        self.held_whole = 0
         self.where = f"{kind} {resets} resets of {length} cycles {spacing} apart at beat {beat}, " \
                      f"tready {ready[0]}"
 
@@ -212,10 +219,12 @@ class ResetRun:
         where = self.where
         frames = env.bridge.tx[start:]
         lasts = env.bridge.tx_last[start:]
+        shown = env.bridge.tx_shown[start:]
         end = starts[-1] + self.length
         env.log(f"resets from {starts} for {self.length} cycles, frames " + ", ".join(
-            f"{len(frame)} bytes {first}-{last}{' aborted' if abort else ''}"
-            for (first, frame, abort), last in zip(frames, lasts) if last > starts[0] - 1_000))
+            f"{len(frame)} bytes {first}-{last} shown {seen}{' aborted' if abort else ''}"
+            for (first, frame, abort), last, seen in zip(frames, lasts, shown)
+            if last > starts[0] - 1_000))
         aborted = [(item, last) for item, last in zip(frames, lasts) if item[2]]
         env.check(len(aborted) <= 1, f"{where}: at most one abort beat ({len(aborted)})")
         abort_cycle = None
@@ -237,13 +246,18 @@ class ResetRun:
         else:
             counts.setdefault(self.kind, {}).setdefault("none", 0)
             counts[self.kind]["none"] += 1
-        for (first_cycle, frame, abort), last in zip(frames, lasts):
+        self.held_whole = 0
+        for (first_cycle, frame, abort), last, seen in zip(frames, lasts, shown):
             if abort:
                 continue
             if first_cycle < starts[0]:
-                env.check(last <= end, f"{where}: frame of {len(frame)} bytes open at the reset, "
-                                       f"cycles {first_cycle} to {last}, ended without an abort "
-                                       f"beat after the resets")
+                held = seen <= starts[0] + RESET_SEEN_BY_MAC
+                env.check(last <= end or held,
+                          f"{where}: frame of {len(frame)} bytes open at the reset, cycles "
+                          f"{first_cycle} to {last}, last beat shown in cycle {seen}, ended "
+                          f"without an abort beat after the resets")
+                if last > end and held:
+                    self.held_whole += 1
             else:
                 env.check(first_cycle > end + 4,
                           f"{where}: no frame starts during the resets (frame at {first_cycle})")
@@ -354,6 +368,8 @@ def test_reset_held_last(env):
     for length in RESET_LENGTHS:
         run = ResetRun(env, "ptp", 2, 2, length, 6, ("held", 40))
         run.run(counts)
+        env.expect_eq(run.held_whole, 1, f"{run.where}: frames ended whole after the resets "
+                                         f"with their last beat held")
     env.log(f"frames cut per kind: {counts}")
 
 
