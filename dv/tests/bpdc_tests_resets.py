@@ -15,13 +15,6 @@ SPACINGS_SHORT = (1, 4, 8, 13, 40)
 SPACINGS_FULL = tuple(range(1, 41))
 RESET_LENGTHS = (40, 3, 12)
 
-# The abort is reported about 12 core cycles after the core side is out of
-# reset. A later reset that starts within REPORT_SURE_WITHDRAWN cycles of
-# that point certainly withdraws the report, and one that starts
-# REPORT_SURE_TAKEN cycles or more after it certainly finds it taken.
-REPORT_SURE_WITHDRAWN = 6
-REPORT_SURE_TAKEN = 30
-
 # The abort beat follows the beat presented at the reset, so it leaves
 # within a few MAC cycles of the reset or of the end of a stall; the bound
 # leaves room for random ready
@@ -76,22 +69,21 @@ def cut_kind(frame, centers):
     return "control"
 
 
-def expected_count(starts, length, abort_cycle):
+def expected_count(starts, length, shown):
     """CNT_TX_ABORT after the last reset of a train, as a set of allowed
-    values. The report that follows each reset is withdrawn by a later
-    reset that starts before it is taken, and a count taken is cleared by
-    a later reset."""
-    if abort_cycle is None:
+    values, from the model's rule for each reset and the one after it. A
+    report taken before the next reset is cleared by it, and one still
+    waiting is withdrawn and made again after it."""
+    if shown is None:
         return {0}
-    allowed = {1}
+    allowed = set()
     for start, following in zip(starts, starts[1:]):
-        # The report may wait for the abort beat or only for the core side
-        earliest = start + length
-        latest = max(earliest, abort_cycle)
-        if following - latest >= REPORT_SURE_TAKEN:
-            return {0}
-        if following - earliest > REPORT_SURE_WITHDRAWN:
+        pair = bm.tx_abort_counts(start + length, shown, following)
+        if 0 in pair:
             allowed.add(0)
+        if 1 not in pair:
+            return allowed
+    allowed.add(1)
     return allowed
 
 
@@ -225,11 +217,12 @@ class ResetRun:
             f"{len(frame)} bytes {first}-{last} shown {seen}{' aborted' if abort else ''}"
             for (first, frame, abort), last, seen in zip(frames, lasts, shown)
             if last > starts[0] - 1_000))
-        aborted = [(item, last) for item, last in zip(frames, lasts) if item[2]]
+        aborted = [(item, last, seen) for item, last, seen in zip(frames, lasts, shown)
+                   if item[2]]
         env.check(len(aborted) <= 1, f"{where}: at most one abort beat ({len(aborted)})")
-        abort_cycle = None
+        abort_shown = None
         if aborted:
-            (first_cycle, frame, _), abort_cycle = aborted[0]
+            (first_cycle, frame, _), abort_cycle, abort_shown = aborted[0]
             env.check(first_cycle < starts[0], f"{where}: the cut frame started before the reset")
             env.expect_eq(frame[-1:], b"\x00", f"{where}: abort beat carries one zero byte")
             bound = max(end, self.stall_end) + ABORT_BOUND
@@ -265,7 +258,7 @@ class ResetRun:
                       f"{where}: frame of {len(frame)} bytes at cycle {first_cycle} is whole")
         env.expect_eq([frame for _, frame, _ in frames[-1:]], [self.probe],
                       f"{where}: probe frame alone and whole after the resets")
-        allowed = expected_count(starts, self.length, abort_cycle)
+        allowed = expected_count(starts, self.length, abort_shown)
         env.check(count in allowed,
                   f"{where}: CNT_TX_ABORT {count} after the resets, allowed {sorted(allowed)}")
 
