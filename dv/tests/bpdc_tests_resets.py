@@ -10,8 +10,10 @@ from bpdc_tests_settled import SettledBench
 RESET_CORE = "core"
 KINDS = ("host", "ptp", "rt", "settled")
 
-# Spacings of the CI run; the full sweep takes every spacing
-SPACINGS_SHORT = (1, 4, 8, 13, 40)
+# Spacings of the CI run; the full sweep takes every spacing up to 40. At 50
+# cycles the report of a frame aborted at once is taken before the next
+# reset, so the count must read 0.
+SPACINGS_SHORT = (1, 4, 8, 13, 40, 50)
 SPACINGS_FULL = tuple(range(1, 41))
 RESET_LENGTHS = (40, 3, 12)
 
