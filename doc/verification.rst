@@ -751,47 +751,53 @@ reason.
 
 .. table:: Port rule tests
 
-   ==============  ========================================================  ===============
-   Test            Checked                                                   Status
-   ==============  ========================================================  ===============
-   reset_spacing   Trains of two and of three core resets of 3, 12 or 40     passes
-                   cycles, 1, 4, 8, 13 and 40 cycles apart, started at a
-                   chosen beat of an open host, PTP, real-time or settled
-                   frame, with ready always high, random, or held low from
-                   the first reset: every frame whole or ended by one abort
-                   beat within 200 cycles of the last reset or stall, no
-                   frame started during the resets, a probe frame alone and
-                   whole after the block is configured again, and
-                   CNT_TX_ABORT read then against the report rule
-   nak_order       NAK timers of 12 streams, then the arrival watchdogs of   passes
-                   12 streams, expire from 1.5 µs before to 6 µs after a
-                   real-time deadline that meets a settled close: every NAK
-                   due reaches the wire within the bound below after its
-                   expiry, no ack whose timer expired after a NAK was due
-                   leaves ahead of it, no data frame but a lead starts
-                   between the NAK's sealing and its departure, resent
-                   records in the settled stream as the model predicts
-   align_sweep     Three rounds: records of one lap in 29 of the 32 ring     passes
-                   positions of 16 streams, aligner stopped, an enable 30
-                   to 40 cycles later refused with PSLVERR and nothing
-                   changed while STATUS.ALIGN_SWEEP shows the sweep, a new
-                   slot shape, an enable after the sweep, and the records
-                   of the whole first lap sent at once: every record
-                   placed, the first slots measured, counters as the model
-   held_resends    The backup's settled stream only at MTU 9000, its center  passes
-                   not acking and losing a quarter of its frames, three
-                   320 µs MAC stalls from beat 100 of a resend while 16
-                   closes append: every frame whole or ended by one abort
-                   beat, every resend equal to its first send, a cut entry
-                   never sent again, CNT_TT_READ_CUT above zero and at
-                   least the cut frames seen, no grant skipped
-   ==============  ========================================================  ===============
+   ===============  ========================================================  ===============
+   Test             Checked                                                   Status
+   ===============  ========================================================  ===============
+   reset_spacing    Trains of two and of three core resets of 3, 12 or 40     passes
+                    cycles, 1, 4, 8, 13, 40 and 50 cycles apart, started
+                    at a chosen beat of an open host, PTP, real-time or
+                    settled frame, with ready always high, random, or held
+                    low from the first reset: every frame whole or ended by
+                    one abort beat within 200 cycles of the last reset or
+                    stall, no frame started during the resets, a probe
+                    frame alone and whole after the block is configured
+                    again, and CNT_TX_ABORT read then against the report
+                    rule
+   reset_held_last  Two core resets of 3, 12 or 40 cycles, 2 cycles apart,    passes
+                    while the MAC holds the last beat of a PTP frame that
+                    was presented before them: the frame ends whole after
+                    the resets with no abort beat, and CNT_TX_ABORT reads 0
+   nak_order        NAK timers of 12 streams, then the arrival watchdogs of   passes
+                    12 streams, expire from 1.5 µs before to 6 µs after a
+                    real-time deadline that meets a settled close: every NAK
+                    due reaches the wire within the bound below after its
+                    expiry, no ack whose timer expired after a NAK was due
+                    leaves ahead of it, no data frame but a lead starts
+                    between the NAK's sealing and its departure, resent
+                    records in the settled stream as the model predicts
+   align_sweep      Three rounds: records of one lap in 29 of the 32 ring     passes
+                    positions of 16 streams, aligner stopped, an enable 30
+                    to 40 cycles later refused with PSLVERR and nothing
+                    changed while STATUS.ALIGN_SWEEP shows the sweep, a new
+                    slot shape, an enable after the sweep, and the records
+                    of the whole first lap sent at once: every record
+                    placed, the first slots measured, counters as the model
+   held_resends     The backup's settled stream only at MTU 9000, its center  passes
+                    not acking and losing a quarter of its frames, three
+                    320 µs MAC stalls from beat 100 of a resend while 16
+                    closes append: every frame whole or ended by one abort
+                    beat, every resend equal to its first send, a cut entry
+                    never sent again, CNT_TT_READ_CUT above zero and at
+                    least the cut frames seen, no grant skipped
+   ===============  ========================================================  ===============
 
-At seed 1 on the shared machine the four tests took 39 s, 20 s, 17 s and
-43 s in the simulator, and ``vl-reset_spacing`` took 120 s under Verilator
-on an earlier RTL. On the RTL of this release all 24 NAKs of ``nak_order``
-reached the wire, the longest 716 core cycles after its expiry (``make
-top-nak_order``).
+At seed 1 on the shared machine ``reset_spacing``, ``nak_order``,
+``align_sweep`` and ``held_resends`` took 39 s, 20 s, 17 s and 43 s in the
+simulator, and ``vl-reset_spacing`` took 120 s under Verilator on an earlier
+RTL. ``reset_held_last`` took 4 s. On the RTL of this release all 24 NAKs
+of ``nak_order`` reached the wire, the longest 716 core cycles after its
+expiry (``make top-nak_order``).
 
 The bound used by ``nak_order`` is the worst case of a NAK's wait in that
 test, in which no frame is longer than the largest segment. It adds the
@@ -806,34 +812,56 @@ control packet ahead of the one it follows, because the specification
 gives no figure for it.
 
 The report rule of the abort count decides the value read after a reset
-train. The report of an abort follows each reset by about 12 cycles and is
-withdrawn by a reset that starts before it is taken, and a count taken is
-cleared by a later reset. So the count reads 1 when every gap is at most 6
-cycles after the core side left reset, 0 when one gap is 30 cycles or more
-after both that point and the abort beat, and either value in between.
+train. The model gives it for a reset and the one after it
+(``tx_abort_counts``). The report is taken no earlier than 17 core cycles
+after the reset ends (the reset synchronizer and the core side's hold) or 4
+cycles before the abort beat shows at the port, whichever is later. It is
+taken no later than 46 cycles after the reset ends, or 12 cycles after the
+abort beat shows if that is later. The 46 cycles add the request flop, four
+MAC cycles for the MAC side's synchronizer and acknowledge, three core cycles
+for the core side's synchronizer and 12 cycles for the report itself to the
+17. A later reset that starts after this window finds the report taken and
+clears the count, so the count must read 0. One that starts before the
+window withdraws the report, which is made again after it, so the count must
+read 1. Inside the window either value is allowed, and 2 cycles are allowed
+for the reset edges as the tests know them. In a train of three resets the
+rule is applied to each reset and the one after it.
 
-``top-cover_tx_host_share`` takes the count after each of its reset pairs
-from the model's form of the same rule (``tx_abort_counts``), because its MAC
-can take the presented beat after either reset. The report is taken no
-earlier than 17 core cycles after the first reset ends (the reset
-synchronizer and the core side's hold) or 4 cycles before the abort beat
-shows at the port, whichever is later. It is taken no later than 46 cycles
-after the first reset ends, or 12 cycles after the abort beat shows if that
-is later. A second reset that starts after this window finds the report
-taken and clears the count, so the count must read 0. One that starts
-before the window withdraws the report, which is made again after it, so
-the count must read 1. Inside the window either value is allowed, and 2
-cycles are allowed for the reset edges as the test knows them. Every check
-of the test passed at seeds 1 to 20 in the simulator (``TOP_SEED``). The
-runs at seeds 5, 10, 11, 13, 14, 17, 18 and 20 still fail, on the
-start-state assertions given in the known issues.
+``reset_spacing``, ``reset_held_last`` and ``top-cover_tx_host_share``
+check the count with this rule. The trains of ``reset_spacing`` require 1
+up to a spacing of 15 cycles and allow either value from there to 40 cycles,
+unless a stall delays the abort beat. At 50 cycles all eight trains of
+``top-reset_spacing`` require 0, and all read 0 (``make
+top-reset_spacing``, commit 7e7d46c). Every check of
+``top-cover_tx_host_share`` passed at seeds 1 to 20 in the simulator
+(``TOP_SEED``). The runs at seeds 5, 10, 11, 13, 14, 17, 18 and 20 still
+fail, on the start-state assertions given in the known issues.
+
+A frame open at the first reset of a train may also end whole after the
+resets. Its last beat must then have been presented before the MAC side saw
+the reset, on the fourth MAC edge after the reset asserts at the latest.
+``reset_spacing`` allows this when the last beat showed no later than 14
+core cycles after the first reset asserted (one cycle for each edge as the
+test knows it). ``reset_held_last`` makes it happen. The MAC stalls for 40
+MAC cycles once six beats of a 60-byte PTP frame are taken, and two core
+resets of 3, 12 or 40 cycles, 2 cycles apart, start at once. In each of the
+three trains the last beat showed 5 cycles after the first reset asserted,
+and the frame ended whole after the resets with no abort beat and a count
+of 0 (``make top-reset_held_last``, commit 1baf278).
+
 ``make test-reset-spacing`` runs the same trains at every spacing from 1 to
 40 cycles, each with resets of 3, 12 and 40 cycles, in the simulator and
-under Verilator, outside CI. Its 960 trains passed in the simulator in
-350 s at seed 1. Before the abort of a cut frame was kept across a second
-reset, two of them, and one train of ``reset_spacing``, left a PTP frame
-open for about 3,200 cycles after two resets of 3 cycles in the simulator.
-Under Verilator all 960 passed on that earlier RTL, in 2,400 s.
+under Verilator, outside CI. All 960 trains passed in the simulator in 370 s
+at seed 1 (``make top-reset_spacing_full``, commit d63b884). One PTP frame
+in them ended whole after three resets of 3 cycles, its last beat shown 8
+cycles after the first reset asserted. Before the rule above and the
+allowance for a held last beat, the same run (commit 77b41f8) failed 35
+trains, every one with a count of 1 at spacings of 30 to 32 cycles, where
+the earlier rule required 0 because it left out the hold of 15 core cycles
+in the FIFO's reset handshake, and it failed that PTP train as a frame left
+open. Under Verilator an earlier commit of the same RTL failed 33 trains of
+the count and one PTP train of the same kind, whose frame also ended whole
+with its own last beat. The Verilator run was not repeated on this commit.
 
 Unit testbenches
 ----------------
