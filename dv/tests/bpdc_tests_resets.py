@@ -10,23 +10,24 @@ from bpdc_tests_settled import SettledBench
 RESET_CORE = "core"
 KINDS = ("host", "ptp", "rt", "settled")
 
-# Spacings of the CI run; the full sweep takes every spacing
-SPACINGS_SHORT = (1, 4, 8, 13, 40)
+# Spacings of the CI run; the full sweep takes every spacing up to 40. At 50
+# cycles the report of a frame aborted at once is taken before the next
+# reset, so the count must read 0.
+SPACINGS_SHORT = (1, 4, 8, 13, 40, 50)
 SPACINGS_FULL = tuple(range(1, 41))
 RESET_LENGTHS = (40, 3, 12)
-
-# The abort is reported about 12 core cycles after the core side is out of
-# reset. A later reset that starts within REPORT_SURE_WITHDRAWN cycles of
-# that point certainly withdraws the report, and one that starts
-# REPORT_SURE_TAKEN cycles or more after it certainly finds it taken.
-REPORT_SURE_WITHDRAWN = 6
-REPORT_SURE_TAKEN = 30
 
 # The abort beat follows the beat presented at the reset, so it leaves
 # within a few MAC cycles of the reset or of the end of a stall; the bound
 # leaves room for random ready
 ABORT_BOUND = 200
 CORE_CYCLES_PER_MAC_CYCLE = 6_400 / 2_083.33
+
+# The MAC side sees a core reset on the fourth MAC edge after it asserts at
+# the latest, and a last beat presented by then ends its frame whole even
+# when the MAC takes it after the resets. One cycle is allowed for each
+# edge as the test knows it.
+RESET_SEEN_BY_MAC = int(4 * CORE_CYCLES_PER_MAC_CYCLE) + 2
 
 HOST_LENGTH = 1_400
 PROBE_LENGTH = 64
@@ -70,22 +71,21 @@ def cut_kind(frame, centers):
     return "control"
 
 
-def expected_count(starts, length, abort_cycle):
+def expected_count(starts, length, shown):
     """CNT_TX_ABORT after the last reset of a train, as a set of allowed
-    values. The report that follows each reset is withdrawn by a later
-    reset that starts before it is taken, and a count taken is cleared by
-    a later reset."""
-    if abort_cycle is None:
+    values, from the model's rule for each reset and the one after it. A
+    report taken before the next reset is cleared by it, and one still
+    waiting is withdrawn and made again after it."""
+    if shown is None:
         return {0}
-    allowed = {1}
+    allowed = set()
     for start, following in zip(starts, starts[1:]):
-        # The report may wait for the abort beat or only for the core side
-        earliest = start + length
-        latest = max(earliest, abort_cycle)
-        if following - latest >= REPORT_SURE_TAKEN:
-            return {0}
-        if following - earliest > REPORT_SURE_WITHDRAWN:
+        pair = bm.tx_abort_counts(start + length, shown, following)
+        if 0 in pair:
             allowed.add(0)
+        if 1 not in pair:
+            return allowed
+    allowed.add(1)
     return allowed
 
 
@@ -109,6 +109,7 @@ class ResetRun:
         self.queued = []
         self.probe = None
         self.stall_end = 0
+        self.held_whole = 0
         self.where = f"{kind} {resets} resets of {length} cycles {spacing} apart at beat {beat}, " \
                      f"tready {ready[0]}"
 
@@ -181,10 +182,18 @@ class ResetRun:
         self.start_frame()
 
         # Each reset asserts on the edge after the command, so the first
-        # starts one cycle after the reply and the gaps are exact
-        trigger = env.bridge.reset_at_beat(RESET_CORE, self.length, self.beat)
+        # starts one cycle after the reply and the gaps are exact. A held
+        # run stalls the MAC at the beat and resets at once, so the beat
+        # after the next one is presented before the reset and held.
+        if mode == "held":
+            trigger = env.bridge.stall_at_beat(value, self.beat)
+            env.bridge.reset(RESET_CORE, self.length)
+        else:
+            trigger = env.bridge.reset_at_beat(RESET_CORE, self.length, self.beat)
         self.stall_end = trigger
-        if mode == "stall":
+        if mode == "held":
+            self.stall_end = trigger + int(value * CORE_CYCLES_PER_MAC_CYCLE) + 1
+        elif mode == "stall":
             env.bridge.tready("stall", value)
             self.stall_end = trigger + int(value * CORE_CYCLES_PER_MAC_CYCLE) + 1
         starts = [trigger + 1]
@@ -204,15 +213,18 @@ class ResetRun:
         where = self.where
         frames = env.bridge.tx[start:]
         lasts = env.bridge.tx_last[start:]
+        shown = env.bridge.tx_shown[start:]
         end = starts[-1] + self.length
         env.log(f"resets from {starts} for {self.length} cycles, frames " + ", ".join(
-            f"{len(frame)} bytes {first}-{last}{' aborted' if abort else ''}"
-            for (first, frame, abort), last in zip(frames, lasts) if last > starts[0] - 1_000))
-        aborted = [(item, last) for item, last in zip(frames, lasts) if item[2]]
+            f"{len(frame)} bytes {first}-{last} shown {seen}{' aborted' if abort else ''}"
+            for (first, frame, abort), last, seen in zip(frames, lasts, shown)
+            if last > starts[0] - 1_000))
+        aborted = [(item, last, seen) for item, last, seen in zip(frames, lasts, shown)
+                   if item[2]]
         env.check(len(aborted) <= 1, f"{where}: at most one abort beat ({len(aborted)})")
-        abort_cycle = None
+        abort_shown = None
         if aborted:
-            (first_cycle, frame, _), abort_cycle = aborted[0]
+            (first_cycle, frame, _), abort_cycle, abort_shown = aborted[0]
             env.check(first_cycle < starts[0], f"{where}: the cut frame started before the reset")
             env.expect_eq(frame[-1:], b"\x00", f"{where}: abort beat carries one zero byte")
             bound = max(end, self.stall_end) + ABORT_BOUND
@@ -229,13 +241,18 @@ class ResetRun:
         else:
             counts.setdefault(self.kind, {}).setdefault("none", 0)
             counts[self.kind]["none"] += 1
-        for (first_cycle, frame, abort), last in zip(frames, lasts):
+        self.held_whole = 0
+        for (first_cycle, frame, abort), last, seen in zip(frames, lasts, shown):
             if abort:
                 continue
             if first_cycle < starts[0]:
-                env.check(last <= end, f"{where}: frame of {len(frame)} bytes open at the reset, "
-                                       f"cycles {first_cycle} to {last}, ended without an abort "
-                                       f"beat after the resets")
+                held = seen <= starts[0] + RESET_SEEN_BY_MAC
+                env.check(last <= end or held,
+                          f"{where}: frame of {len(frame)} bytes open at the reset, cycles "
+                          f"{first_cycle} to {last}, last beat shown in cycle {seen}, ended "
+                          f"without an abort beat after the resets")
+                if last > end and held:
+                    self.held_whole += 1
             else:
                 env.check(first_cycle > end + 4,
                           f"{where}: no frame starts during the resets (frame at {first_cycle})")
@@ -243,7 +260,7 @@ class ResetRun:
                       f"{where}: frame of {len(frame)} bytes at cycle {first_cycle} is whole")
         env.expect_eq([frame for _, frame, _ in frames[-1:]], [self.probe],
                       f"{where}: probe frame alone and whole after the resets")
-        allowed = expected_count(starts, self.length, abort_cycle)
+        allowed = expected_count(starts, self.length, abort_shown)
         env.check(count in allowed,
                   f"{where}: CNT_TX_ABORT {count} after the resets, allowed {sorted(allowed)}")
 
@@ -335,6 +352,20 @@ def test_reset_spacing(env):
     abort count read after the block is configured again follows the
     report rule."""
     reset_sweep(env, SPACINGS_SHORT)
+
+
+def test_reset_held_last(env):
+    """Two core resets 2 cycles apart while the MAC holds the last beat of
+    a PTP frame, which was presented before the resets. The frame ends
+    whole with its own last beat after the resets, with no abort beat and
+    no count."""
+    counts = {}
+    for length in RESET_LENGTHS:
+        run = ResetRun(env, "ptp", 2, 2, length, 6, ("held", 40))
+        run.run(counts)
+        env.expect_eq(run.held_whole, 1, f"{run.where}: frames ended whole after the resets "
+                                         f"with their last beat held")
+    env.log(f"frames cut per kind: {counts}")
 
 
 def test_reset_spacing_full(env):
