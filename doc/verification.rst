@@ -536,19 +536,17 @@ The margin covers records lost before their stream's first packet and those
 of slots that close too late to be compared, which are not counted. A run
 that counts fewer than 200 fails. ``make top-recovery`` takes about 100 s.
 
-The settled figures below were measured with sealed packets. The long
-recovery run was made before the retransmit rings, the control queues and
-the FIFO reset crossing were merged, and was not repeated on this RTL. The
-two latency figures were measured on this RTL at seed 1.
+The settled figures below were measured with sealed packets on the RTL of
+this release at seed 1, the long recovery run on commit 77b41f8.
 
 .. table:: Settled stream figures
 
    ==============================================  ==============================  ======================
    Figure                                          Result                          Make target
    ==============================================  ==============================  ======================
-   Lost records unflagged in the settled stream    2,121 of 2,123 (99.91 %), the   ``test-recovery``
-   (2 % loss and bursts of eight both ways, round  other 2 interpolated (earlier
-   trip a quarter of the horizon)                  RTL)
+   Lost records unflagged in the settled stream    2,094 of 2,097 (99.86 %), the   ``test-recovery``
+   (2 % loss and bursts of eight both ways, round  other 3 interpolated
+   trip a quarter of the horizon)
    Lead latency with both closes together at 25,   226 to 230 (primary), 466 to    ``top-close_coincide``
    50, 100 and 200 per second, core cycles         470 (backup)
    Lead latency with the backup not acking, core   226 to 228 and 466 to 467       ``top-dest_stops_acking``
