@@ -859,9 +859,12 @@ allowance for a held last beat, the same run (commit 77b41f8) failed 35
 trains, every one with a count of 1 at spacings of 30 to 32 cycles, where
 the earlier rule required 0 because it left out the hold of 15 core cycles
 in the FIFO's reset handshake, and it failed that PTP train as a frame left
-open. Under Verilator an earlier commit of the same RTL failed 33 trains of
-the count and one PTP train of the same kind, whose frame also ended whole
-with its own last beat. The Verilator run was not repeated on this commit.
+open. Under Verilator all 960 trains passed in 2,153 s (``make
+vl-reset_spacing_full``, commit 640491b), one PTP frame among them ending
+whole after two resets of 12 cycles with its last beat shown 5 cycles after
+the first reset asserted. On an earlier commit of the same RTL, with the
+earlier rule and check, the Verilator run had failed 33 trains of the count
+and that PTP train.
 
 Unit testbenches
 ----------------
