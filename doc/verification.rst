@@ -1487,8 +1487,8 @@ Figures
 -------
 
 The figures below were measured by ``make coverage`` within ``.ci/run`` on
-a clean clone of commit a2da777, over the tests of the default set, the
-merged points of the three builds and the point files of the six unit
+a clean clone of commit 863d5be, over the tests of the default set, the
+merged points of the three builds and the point files of the seven unit
 testbenches on the list.
 
 .. table:: Coverage figures
@@ -1496,18 +1496,15 @@ testbenches on the list.
    ==================================  ==============================  ======
    Points                              Reached                         Target
    ==================================  ==============================  ======
-   Line                                90.7 % (2,840 of 3,130)         90 %
-   Branch                              94.6 % (4,674 of 4,942)         90 %
+   Line                                90.8 % (2,846 of 3,136)         90 %
+   Branch                              94.6 % (4,682 of 4,950)         90 %
    User, one per module copy           62.6 % (134 of 214)             none
    Cover points, by module and label   108 of 111, the other 3 listed  all
    ==================================  ==============================  ======
 
-In that run the top-level runs passed 1,285,105 checks and the unit runs
-1,063,096. The 128-stream build adds module copies whose points are partly
+In that run the top-level runs passed 1,287,598 checks and the unit runs
+1,126,509. The 128-stream build adds module copies whose points are partly
 reached, so line coverage is lower than that of the two other builds alone.
-The three listed points were added to ``dv/cover_unreached.txt`` after the
-run, which failed on them, and the check passed on the same point files
-with the list.
 
 On a clean build folder, ``make -j8 VL_JOBS=8 coverage`` took 1,843 s on 8
 cores, shared in its second half with another CI run: 11 minutes for the
