@@ -41,20 +41,11 @@ TOP_TESTS  :=
 RESULTS    := $(BUILD)/results
 
 # A run that writes its own log fails make when the log fails, by the rule of
-# scripts/summarize.py: a result line with no failure, then exit 0. A target
-# that summarizes several runs sets SUMMARIZED, which its runs inherit, so
-# every run goes ahead and the summary gives the verdict.
-log_passed = awk '{ sub(/^[ \t]+/, ""); sub(/[ \t]+$$/, "") } \
-  /^exit [0-9]+$$/ { code = $$2 } \
-  /^([A-Za-z0-9_]+:[ \t]*)?[0-9]+ passed, [0-9]+ failed/ { \
-    sub(/^[A-Za-z0-9_]+:[ \t]*/, ""); result = $$1 " passed, " $$3 " failed"; failed = $$3 } \
-  END { ok = result != "" && code == "0" && failed == 0; \
-        printf "%s%s: %s, exit %s\n", ok ? "" : "FAILED ", name, \
-          result == "" ? "no result line" : result, code == "" ? "missing" : code; \
-        exit !ok }' name=$(2) $(1)
-
-# $(call run_status,LOG,NAME)
-run_status = $(if $(SUMMARIZED),true,$(call log_passed,$(1),$(2)) \
+# scripts/summarize.py, whether or not it is a known issue. A target that
+# summarizes several runs sets SUMMARIZED, which its runs inherit, so every
+# run goes ahead and the summary gives the verdict.
+# $(call run_status,LOG,NAME), where LOG is NAME.log
+run_status = $(if $(SUMMARIZED),true,$(PYTHON) scripts/summarize.py --strict $(dir $(1)) $(2) \
              || { echo "log: $(1)"; exit 1; })
 
 UNIT_DIRS := common rx_parser time crypto rx_transport timer_wheel record_store aligner \

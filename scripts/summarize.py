@@ -7,7 +7,8 @@
 A log counts only if it ends its run with a line 'N passed, M failed' and an
 'exit 0' line written by the make recipe. A missing log, a missing line or a
 non-zero exit is a failure. Targets listed in dv/known_issues.txt may fail
-without failing the run, and are reported as known issues.
+without failing the run, and are reported as known issues, except with
+--strict, which a single run uses to fail on its own log.
 """
 
 import pathlib
@@ -51,10 +52,14 @@ def judge(log: pathlib.Path):
 
 
 def main() -> int:
-    results = pathlib.Path(sys.argv[1])
-    targets = sys.argv[2:]
+    args = sys.argv[1:]
+    strict = bool(args) and args[0] == "--strict"
+    if strict:
+        args = args[1:]
+    results = pathlib.Path(args[0])
+    targets = args[1:]
     root = pathlib.Path(__file__).resolve().parent.parent
-    known = read_known(root)
+    known = set() if strict else read_known(root)
     total_passed = total_failed = 0
     broken = []
     for target in targets:
