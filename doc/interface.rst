@@ -315,7 +315,8 @@ the README.
    Receive rate                                   Full 10 Gb/s of minimum
                                                   packets, no drop
    Real-time deadline to the first beat of each   At most 1 µs (480 core cycles)
-   destination's lead segment at tx_t*
+   destination's lead segment at tx_t*, with
+   LEAD_RECORDS of 4 or less
    =============================================  ==============================
 
 Registers

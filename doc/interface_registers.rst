@@ -209,11 +209,11 @@ bits wide and are split into a high and a low register.
    0x0228   PPS_CAP_SEC_LO   RO      0x0000_0000   [31:0] seconds bits 31:0
    0x022C   PPS_CAP_NS       RO      0x0000_0000   [29:0] nanoseconds
    0x0230   ETS_STATUS       RO      0x0000_0000   [0] VALID
-   0x0234   ETS_INFO         RO      0x0000_0000   [19:16] PTP message type,
+   0x0234   ETS_INFO         RO      undefined     [19:16] PTP message type,
                                                    [15:0] PTP sequence ID
-   0x0238   ETS_SEC_HI       RO      0x0000_0000   [15:0] seconds bits 47:32
-   0x023C   ETS_SEC_LO       RO      0x0000_0000   [31:0] seconds bits 31:0
-   0x0240   ETS_NS           RO      0x0000_0000   [29:0] nanoseconds
+   0x0238   ETS_SEC_HI       RO      undefined     [15:0] seconds bits 47:32
+   0x023C   ETS_SEC_LO       RO      undefined     [31:0] seconds bits 31:0
+   0x0240   ETS_NS           RO      undefined     [29:0] nanoseconds
    0x0244   ETS_POP          WO      0x0000_0000   Any write removes the entry shown
    =======  ===============  ======  ============  ========================================
 
@@ -228,8 +228,8 @@ SNAPSHOT may be combined with SET or ADD and then reads the PHC before the
 step. The reset increment is 2.0833 ns, one cycle at 480 MHz.
 
 The PPS capture registers hold the PHC at the last captured pulse. The ETS
-registers show the oldest egress timestamp and are meaningful only while
-ETS_STATUS.VALID is 1. A write to ETS_POP while no entry is valid completes
+registers show the oldest egress timestamp and read undefined values while
+ETS_STATUS.VALID is 0. A write to ETS_POP while no entry is valid completes
 normally and does nothing.
 
 Streams and keys
@@ -244,7 +244,7 @@ stage a 256-bit key and commit it whole into a key slot.
    Offset            Name          Access  Reset         Fields
    ================  ============  ======  ============  ==================================
    0x0300            STREAM_SEL    RW      0x0000_0000   [8:0] selected stream
-   0x0304            STREAM_CTRL   RW      0x0000_0000   [0] ENABLE, [1] DRAINED (read only),
+   0x0304            STREAM_CTRL   RW      0x0000_0002   [0] ENABLE, [1] DRAINED (read only),
                                                          [2] TX_PHASE
    0x0308            STREAMS_ON    RO      0x0000_0000   [9:0] number of enabled streams
    0x0400 + 4 × i    KEY_STAGE_i   WO      0x0000_0000   [31:0] key bits
@@ -255,7 +255,8 @@ stage a 256-bit key and commit it whole into a key slot.
    ================  ============  ======  ============  ==================================
 
 STREAM_CTRL reads the enable and the drained flag of the selected stream.
-DRAINED reads 0 while the stream is enabled.
+DRAINED reads 0 while the stream is enabled, and DRAINED reads 1 once a
+disabled stream holds nothing.
 Writing ENABLE = 1 to a disabled stream enables it, unless the control unit's
 configuration checks refuse the write. A successful enable gives the receive
 transport a one-cycle ``stream_reset`` pulse naming the stream. Writing
@@ -340,8 +341,8 @@ IRQ_ENABLE. The sources are listed below.
    3    IRQ_EPOCH_LIMIT  An event pulse from the unit that owns the source,
    4    IRQ_POISON       as its own chapter of the specification describes
    5    IRQ_RT_DROP
-   6    IRQ_MAC_RESET
-   7    IRQ_HOST_TX
+   6    IRQ_MAC_RESET    Never set in this release
+   7    IRQ_HOST_TX      Never set in this release
    ===  ===============  =====================================================
 
 Bits 0 to 2 are set when their condition becomes true, so software clears

@@ -315,8 +315,8 @@
 #define BPDC_IRQ_EPOCH_LIMIT  (1u << 3)
 #define BPDC_IRQ_POISON       (1u << 4)
 #define BPDC_IRQ_RT_DROP      (1u << 5)
-#define BPDC_IRQ_MAC_RESET    (1u << 6)
-#define BPDC_IRQ_HOST_TX      (1u << 7)
+#define BPDC_IRQ_MAC_RESET    (1u << 6) /* never set in this release */
+#define BPDC_IRQ_HOST_TX      (1u << 7) /* never set in this release */
 
 /* --------------------------------------------------------------------------
  * Host queues

@@ -49,7 +49,8 @@ PSLVERR and changes nothing, SLOT_SPAN included.
    STREAM_CTRL enable               the stream has not drained, or ALIGN_EN is 1
                                     and (STREAMS_ON + 1) × (SLOT_SPAN + 2) >
                                     NUM_RECORDS
-   STREAM_SEL                       the value is NUM_STREAMS or more
+   STREAM_SEL                       the written 32-bit value is NUM_STREAMS
+                                    or more
    ===============================  ============================================
 
 While ALIGN_EN is 1 the slot-shaping registers and SLOT_SPAN cannot change,

@@ -40,8 +40,7 @@ The unit has the ports below.
    ===================  =====  ========  ===============================================
 
 The MAC delivers frames without FCS. Every beat but the last has all eight
-bytes, and a frame is delivered in consecutive cycles, as a 10GBASE-R MAC
-does.
+bytes, and beats of one frame may have idle cycles between them.
 
 Ingress path
 ~~~~~~~~~~~~
@@ -173,8 +172,10 @@ The parser raises the counter events below, each once per frame.
    CNT_RX_UDP_CSUM     UDP checksum wrong
    CNT_RX_MALFORMED    Dropped by classification rule 1, or a length check failed
    CNT_RX_OTHER        Dropped by classification rule 2 or 7
-   CNT_RX_HOST         Delivered as a host frame
-   CNT_RX_PTP          Delivered as a PTP frame
+   CNT_RX_HOST         Classified as a host frame, good or not, whether the host
+                       queue keeps it or not
+   CNT_RX_PTP          Classified as a PTP frame, good or not, whether the host
+                       queue keeps it or not
    ==================  ==============================================================
 
 Resets
@@ -207,7 +208,10 @@ outcomes of a reset of one domain are given below.
                   start. A frame whose first beat is in the first cycle after
                   the reset is therefore dropped whole. The beats dropped this
                   way up to a last beat count once on CNT_RX_RESET_DROP, which
-                  the MAC side reports in its next drop marker.
+                  the MAC side reports in its next drop marker. A frame whose
+                  first beat comes within 11 MAC cycles after rst_mac_n_i rises
+                  may be dropped whole, and is then counted on
+                  CNT_RX_RESET_DROP.
    =============  ===============================================================
 
 A MAC reset also clears the FIFO. Every frame whose first beat has reached
