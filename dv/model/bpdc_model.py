@@ -40,6 +40,8 @@ TAG_BYTES = 16
 IP_HDR_ALLOWANCE = 40
 UDP_BYTES = 8
 RING_SLOTS = 32
+MAX_PACKET_RECORDS = 69
+CORE_MHZ = 480
 
 # STATUS bit of the aligner release sweep
 STATUS_ALIGN_SWEEP = 1 << 5
@@ -709,7 +711,8 @@ class Model:
         header = TransportHeader.unpack(packet)
         body = packet[THDR_BYTES:]
         if header.ptype == PTYPE_DATA:
-            shape = 1 <= header.count <= 69 and header.length == RECORD_BYTES * header.count
+            shape = 1 <= header.count <= MAX_PACKET_RECORDS and \
+                header.length == RECORD_BYTES * header.count
         else:
             shape = header.ptype in (PTYPE_ACK, PTYPE_NAK) and header.count <= 4 and \
                 header.length == 0
@@ -1025,8 +1028,10 @@ class Model:
     # -------------------------------------------------------------------------
 
     def records_per_segment(self):
+        """Records that fit the MTU, at least one and at most the 69 that a
+        data packet can carry, whatever the MTU register holds."""
         room = self.mtu - IP_HDR_ALLOWANCE - UDP_BYTES - THDR_BYTES - SEG_HDR_BYTES - TAG_BYTES
-        return max(1, room // RECORD_BYTES)
+        return min(MAX_PACKET_RECORDS, max(1, room // RECORD_BYTES))
 
     def segments(self, records):
         """Split one frame into (first_stream, records, last) segments."""
@@ -1128,17 +1133,21 @@ class ControlTimers:
     than one above the highest) arms the NAK timer if it is idle. A timer
     expires up to one tick after its delay, and an ack expiry leaves the
     ack timer idle. A NAK timer stays armed while sequences are missing,
-    so a stream with one gap has one NAK due from it."""
+    so a stream with one gap has one NAK due from it. Given arrival in
+    ticks, every accept also arms the arrival watchdog again."""
 
-    def __init__(self, tick, ack_delay, nak_delay):
+    def __init__(self, tick, ack_delay, nak_delay, arrival=None):
         self.tick = tick
         self.ack_delay = ack_delay
         self.nak_delay = nak_delay
+        self.arrival = arrival
         self.high = None
         self.ack_armed_until = None
         self.nak_armed = False
         self.acks = []
         self.naks = []
+        self.arrival_due = None
+        self.tails = []
 
     def accept(self, cycle, seq):
         """One accepted data packet; returns the gap it opened, if any."""
@@ -1156,7 +1165,28 @@ class ControlTimers:
             due = cycle + self.nak_delay * self.tick
             self.nak_armed = True
             self.naks.append((due, due + self.tick, gap))
+        if self.arrival is not None:
+            self.tail_naks(cycle)
+            self.arrival_due = cycle + self.arrival * self.tick
         return gap
+
+    def tail_naks(self, cycle):
+        """Due cycles of the tail NAKs of the arrival watchdog up to cycle.
+        Each accept arms the watchdog again, so it expires only after the
+        last accept of a run, once per arm. A due cycle is the accept
+        cycle plus the watchdog in ticks, exact to the tick."""
+        if self.arrival_due is not None and self.arrival_due <= cycle:
+            self.tails.append(self.arrival_due)
+            self.arrival_due = None
+        return list(self.tails)
+
+
+def arrival_ticks(period_ns, tick_div, allow):
+    """Arrival watchdog in ticks: one slot period plus the allowance. The
+    period in ticks is exact here (a Fraction), and the tests allow for the
+    rounding of the block."""
+    tick_ns = Fraction(tick_div * 1_000, CORE_MHZ)
+    return Fraction(period_ns) / tick_ns + allow
 
 
 def ip6_text(value):

@@ -196,6 +196,10 @@ check(model.apb_write(bm.Reg.KEY_STATUS, 0) == 1, "KEY_STATUS is read only")
 
 model.mtu = 9000
 check(model.records_per_segment() == 69, "69 records per 9000-byte segment")
+model.mtu = 9216
+check(model.records_per_segment() == 69, "69 records at a 9216-byte MTU, the packet's limit")
+model.mtu = 16000
+check(model.records_per_segment() == 69, "69 records at a 16000-byte MTU")
 model.mtu = 1500
 check(model.records_per_segment() == 10, "10 records per 1500-byte segment")
 model.lead_records = 4
@@ -368,6 +372,16 @@ check(timers.accept(2_500, 12) == [11] and len(timers.naks) == 1,
       "a second gap while the NAK timer runs arms nothing")
 check(timers.accept(3_100, 8) == [] and timers.acks[-1] == (5_020, 5_068),
       "an accept after the ack expiry arms the ack timer again")
+
+check(bm.arrival_ticks(10_000, 48, 64) == 164, "watchdog of a 10 us period at 0.1 us ticks")
+check(bm.arrival_ticks(20_000_000, 480, 5_000) == 25_000, "watchdog at the reset values")
+timers = bm.ControlTimers(tick=48, ack_delay=40, nak_delay=20, arrival=164)
+for step in range(8):
+    timers.accept(1_000 + 4_800 * step, step)
+check(timers.tail_naks(1_000 + 4_800 * 7 + 164 * 48 - 1) == [],
+      "no tail NAK while packets come every slot period")
+check(timers.tail_naks(1_000 + 4_800 * 7 + 164 * 48) == [1_000 + 4_800 * 7 + 164 * 48],
+      "one tail NAK a period and the allowance after the last packet")
 
 model = bm.Model({"NUM_STREAMS": 4})
 model.slots = {7: {"records": {0: None}}}
