@@ -56,6 +56,11 @@ TOP_CASES += reset_spacing reset_held_last
 # NAK order at the port, aligner restart with the ring full, held resends
 TOP_CASES += nak_order align_sweep held_resends
 
+# Arrival watchdog, seconds past 2^32 multiples, segment size past 69
+# records and an epoch half the serial space away
+TOP_CASES += watchdog_period watchdog_period_reset sec_wrap sec_wrap_low segment_cap \
+             segment_cap_16000 epoch_half
+
 # The 50-slot outage at 512 streams runs for about half an hour
 TOP_LONG_CASES := slot_map_full outage_512
 
@@ -65,6 +70,11 @@ top-gcm_rate_rekey: TOP_PARAMS = -GNUM_STREAMS=512 -GWINDOW=64 -GNUM_RECORDS=163
 # Segments of 69 records need more streams than the default build
 top-gcm_jumbo: TOP_PARAMS = -GNUM_STREAMS=128 -GWINDOW=64 -GNUM_RECORDS=1024 -GNUM_PHASORS=12 \
                             -GRETX_BYTES=65536 -GTX_ENTRIES=128
+
+# Segments capped at 69 records need 100 streams at a large MTU
+top-segment_cap top-segment_cap_16000: TOP_PARAMS = -GNUM_STREAMS=128 -GWINDOW=64 \
+                                                  -GNUM_RECORDS=1024 -GNUM_PHASORS=12 \
+                                                  -GRETX_BYTES=65536 -GTX_ENTRIES=128
 
 # Every record held needs streams x (span + 2) to reach NUM_RECORDS, so the
 # store is filled at 128 streams
