@@ -1159,6 +1159,35 @@ class ControlTimers:
         return gap
 
 
+class ControlReceiver:
+    """Replay rule of a peer for the acks and NAKs it receives: a peer that
+    is not synchronized, or a newer epoch, loads the epoch and control
+    sequence, an older epoch is rejected, and within the epoch a control
+    sequence that is not newer than the last one is a replay."""
+
+    def __init__(self):
+        self.synced = False
+        self.epoch = 0
+        self.seq = 0
+        self.replays = []
+        self.stale = 0
+
+    def receive(self, header, cycle=None):
+        if not self.synced or seq_newer(header.epoch, self.epoch):
+            self.synced = True
+            self.epoch = header.epoch
+            self.seq = header.seq
+            return "accept"
+        if header.epoch != self.epoch:
+            self.stale += 1
+            return "stale"
+        if seq_newer(header.seq, self.seq):
+            self.seq = header.seq
+            return "accept"
+        self.replays.append((cycle, header.ptype, header.seq, self.seq))
+        return "replay"
+
+
 def ip6_text(value):
     groups = [(value >> (112 - 16 * i)) & 0xFFFF for i in range(8)]
     return ":".join(f"{g:x}" for g in groups)

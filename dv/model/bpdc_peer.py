@@ -253,6 +253,7 @@ class Station:
         self.acks = []
         self.resent = []
         self.resend_on_nak = True
+        self.control_rx = bm.ControlReceiver()
         self.wire_hook = None
         env.attach(self)
 
@@ -314,10 +315,20 @@ class Station:
             channel.offer(self, packet)
         return packet
 
+    def take_control(self, cycle, header):
+        """Control replay rule for an ack or NAK, in the order the packets
+        leave the port. Replays are only recorded and the packet is still
+        acted on, so that a block fault shows in the verdicts and not as
+        changed stimulus."""
+        if header.ptype in (bm.PTYPE_ACK, bm.PTYPE_NAK):
+            return self.control_rx.receive(header, cycle)
+        return None
+
     def on_packet(self, cycle, header, payload):
         """Ack and NAK from the block. A NAK is answered at once by resending
         what it lists, and a tail NAK also resends everything after ack high
         that was sent, as the sender rules say."""
+        self.take_control(cycle, header)
         if header.ptype == bm.PTYPE_ACK:
             self.acks.append((cycle, header))
             return

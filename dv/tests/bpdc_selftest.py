@@ -174,6 +174,21 @@ check(control(4, 200) == "replay", "older control epoch")
 check(control(6, 0) == "accept", "newer control epoch restarts the sequence")
 check(model.counters[bm.COUNTER_INDEX["tt_ctl_replay"]] == 3, "three replays counted")
 
+# Control replay rule of a station
+peer_rx = bm.ControlReceiver()
+
+
+def peer_control(epoch, seq):
+    return peer_rx.receive(bm.TransportHeader(ptype=bm.PTYPE_ACK, epoch=epoch, seq=seq))
+
+
+check(peer_control(0x10, 0) == "accept", "station: first control packet loads the peer")
+check(peer_control(0x10, 2) == "accept", "station: a skipped sequence is still newer")
+check(peer_control(0x10, 1) == "replay", "station: an older control sequence is a replay")
+check(peer_control(0x0F, 9) == "stale", "station: an older epoch is rejected")
+check(peer_control(0x11, 0) == "accept", "station: a newer epoch restarts the sequence")
+check(len(peer_rx.replays) == 1 and peer_rx.stale == 1, "station: one replay, one stale")
+
 # Sealing of the block's own packets
 model.clear_en = False
 check(model.seal_key(16, 0) == (bm.FLAG_DIR_OUT, stream_key), "sealed in phase 0")

@@ -62,6 +62,7 @@ class LinkedStation(bp.Station):
         return True
 
     def on_packet(self, cycle, header, payload):
+        self.take_control(cycle, header)
         if header.ptype == bm.PTYPE_ACK:
             self.acks.append((cycle, header))
             return
