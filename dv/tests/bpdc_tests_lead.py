@@ -1,0 +1,174 @@
+# =============================================================================
+# bpdc_tests_lead.py : lead latency with poisoned records and egress load
+# =============================================================================
+
+import bpdc_model as bm
+import bpdc_tests as bt
+from bpdc_model import Reg
+from bpdc_tests_settled import SettledBench
+from bpdc_tests_subst import ECC_TWO_BITS, codes_of, frequency_of, report_error
+
+# 100 reports per second at a 1 ms base, so slots of 10 us. The deadline
+# falls 3 us into the second period after the slot time and the horizon 7 us
+# into the fifth, so the real-time and settled closes never meet.
+RATE = 100
+DEADLINE_NS = 23_000
+HORIZON_NS = 47_000
+FUTURE_NS = 10_000
+
+NS_PER_BYTE = 0.8
+WIRE_OVERHEAD = 24
+INJECT_POLLS = 40
+INJECT_POLL_CYCLES = 32
+
+
+# =============================================================================
+# Helpers
+# =============================================================================
+
+def check_leads(env, latency, slots, what):
+    """Every lead of the slots within the limit, one per slot and
+    destination, with the range of each destination noted."""
+    for dest, slot, cycles in latency:
+        if slot in slots:
+            env.log(f"lead latency dest {dest} slot {slot}: {cycles} core cycles")
+            env.check(0 <= cycles <= bt.LATENCY_LIMIT,
+                      f"dest {dest} slot {slot} lead latency {cycles} cycles "
+                      f"(limit {bt.LATENCY_LIMIT})")
+    for dest in range(2):
+        values = [c for d, s, c in latency if d == dest and s in slots]
+        if values:
+            env.notes.append(f"dest {dest} lead latency {min(values)} to {max(values)} core "
+                             f"cycles, {what}")
+    env.expect_eq(len([1 for _, s, _ in latency if s in slots]), 2 * len(slots),
+                  "latency measured for every slot and destination")
+
+
+def poisoned_record(env, bench, station, slot, word):
+    """One record written with a two-bit error in word, sent alone, and
+    the injection seen taken before anything else is written."""
+    env.write(Reg.ECC_INJECT, (word << 16) | ECC_TWO_BITS)
+    record = bench.slot_record(station, slot)
+    record.freq = frequency_of(station.stream)
+    bench.send_record(station, record)
+    for _ in range(INJECT_POLLS):
+        env.wait(INJECT_POLL_CYCLES)
+        if not env.read(Reg.ECC_INJECT)[0] & 0x3:
+            return True
+    return False
+
+
+# =============================================================================
+# Tests
+# =============================================================================
+
+def test_lead_poison(env):
+    """Six streams, so the lead holds streams 0 to 3 and a second segment
+    the rest. In every slot after the first, none to all four of the lead's
+    records are written with a two-bit error, so they read back poisoned
+    and go out extrapolated from their anchors. Each count of 0 to 4 comes
+    twice, in a shuffled order. Acks and arrival watchdogs are set out of
+    reach and the records arrive 5 us after their slot time, 2 us clear of
+    the deadlines, so nothing else meets the leads at the port. Both leads
+    start within the latency limit in every slot."""
+    bench = bt.Bench(env, streams=6, rate=RATE, deadline_ns=DEADLINE_NS,
+                     horizon_ns=HORIZON_NS, future_ns=FUTURE_NS)
+    bench.network()
+    bench.set_phc()
+    env.write(Reg.ACK_DELAY, 0xFFFFFF)
+    env.write(Reg.ARRIVAL_ALLOW, 0xFFFFFF)
+    bench.slots()
+    bench.destinations()
+    bench.enable_streams()
+    env.write(Reg.EPOCH, 0x10)
+    bench.control()
+    lead = bench.model.lead_records
+    mapping = bench.mapping()
+    first = bench.first_slot() + 1
+    counts = list(range(lead + 1)) * 2
+    env.rng.shuffle(counts)
+    slots = range(first + 1, first + 1 + len(counts))
+    poisoned = {first: []}
+    for slot, count in zip(slots, counts):
+        poisoned[slot] = sorted(env.rng.sample(range(lead), count))
+
+    # Poisoned records first, each alone, then the rest of the slot
+    for slot in range(first, slots[-1] + 1):
+        bench.advance_ns(mapping.slot_time(slot) + 5_000)
+        for index in poisoned[slot]:
+            word = env.rng.randrange(16)
+            taken = poisoned_record(env, bench, bench.stations[index], slot, word)
+            env.check(taken, f"slot {slot} stream {index}: injection into word {word} taken")
+        for station in bench.stations:
+            if station.stream not in poisoned[slot]:
+                record = bench.slot_record(station, slot)
+                record.freq = frequency_of(station.stream)
+                bench.send_record(station, record)
+    bench.end_slot(slots[-1])
+
+    # Flags the model gives, then every record against it
+    for slot in range(first, slots[-1] + 1):
+        codes = codes_of(bench, slot)
+        want = {s: bm.CODE_EXTRAP if s in poisoned[slot] else bm.CODE_NONE
+                for s in range(len(bench.stations))}
+        env.expect_eq(codes, want, f"model: slot {slot} codes with {poisoned[slot]} poisoned")
+    latency = []
+    bench.compare(latency=latency)
+    by_count = {}
+    for dest, slot, cycles in latency:
+        if slot in slots:
+            key = (dest, len(poisoned[slot]))
+            by_count[key] = max(by_count.get(key, 0), cycles)
+    for (dest, count), cycles in sorted(by_count.items()):
+        env.log(f"dest {dest} with {count} lead records poisoned: worst lead latency {cycles}")
+    check_leads(env, latency, slots, "0 to 4 lead records poisoned")
+    report_error(env, bench)
+    env.expect_eq(env.read(Reg.ECC_INJECT)[0] & 0x3, 0, "ECC_INJECT MODE reads 0 once used")
+    bench.check_counters(["rs_poison", "sb_extrap", "sb_nodata", "al_records", "rxt_accept"])
+
+
+def test_lead_egress_load(env):
+    """Ten stations send one record a slot for eight slots at MTU 240, so
+    every segment holds one record and both destinations take a real-time
+    and a settled frame of ten segments each per slot. With the stations'
+    acks the egress fills about 85 % of the port from the fifth slot on,
+    when the settled closes start. Both leads start within the latency
+    limit in every slot, and every real-time and settled frame matches the
+    model."""
+    bench = SettledBench(env, streams=10, rate=RATE, deadline_ns=DEADLINE_NS,
+                         horizon_ns=HORIZON_NS, future_ns=FUTURE_NS)
+    bench.network()
+    bench.set_phc()
+    bench.slots()
+    bench.timers()
+    bench.destinations()
+    bench.enable_streams()
+    env.write(Reg.MTU, 240)
+    env.write(Reg.EPOCH, 0x10)
+    bench.control()
+    env.expect_eq(bench.model.records_per_segment(), 1, "model: one record a segment")
+    mapping = bench.mapping()
+    first = bench.first_slot() + 1
+    slots = range(first, first + 8)
+    for slot in slots:
+        bench.send_slot(slot)
+    bench.settle(slots[-1])
+
+    latency = []
+    bench.compare(latency=latency)
+    check_leads(env, latency, slots, "egress under load")
+    frames = bench.compare_settled()
+    for index in range(2):
+        got = [slot for slot in slots if len(frames[index].get(slot, {})) == len(bench.stations)]
+        env.expect_eq(got, list(slots), f"dest {index} settled frames of every slot complete")
+        bench.check_sender(index)
+    bench.check_tx_counts()
+
+    # Port load over the slots with both kinds of close
+    start = bench.phc.cycle_of(mapping.slot_time(first + 5) + DEADLINE_NS)
+    end = bench.phc.cycle_of(mapping.slot_time(slots[-1]) + DEADLINE_NS)
+    busy = sum(len(frame) + WIRE_OVERHEAD for cycle, frame, abort in env.bridge.tx
+               if not abort and start <= cycle < end) * NS_PER_BYTE
+    share = busy / float(bench.phc.at(end) - bench.phc.at(start))
+    env.notes.append(f"egress {100 * share:.0f} % of the port over slots {first + 5} to "
+                     f"{slots[-1] - 1} after their deadlines")
