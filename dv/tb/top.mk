@@ -59,6 +59,9 @@ TOP_CASES += nak_order align_sweep held_resends
 # Leads with poisoned lead records and under egress load
 TOP_CASES += lead_poison lead_egress_load
 
+# Control sequence order of acks and NAKs due together, also at the minimum build
+TOP_CASES += ctl_seq_order ctl_seq_order_min
+
 # The 50-slot outage at 512 streams runs for about half an hour
 TOP_LONG_CASES := slot_map_full outage_512
 
@@ -131,6 +134,10 @@ top-recovery: TOP_PARAMS = -GNUM_STREAMS=32 -GWINDOW=64 -GNUM_RECORDS=1024 -GNUM
 top-recovery_long: TOP_EXTRA = +max_cycles=40000000
 top-recovery_long: TOP_PARAMS = -GNUM_STREAMS=32 -GWINDOW=64 -GNUM_RECORDS=1024 -GNUM_PHASORS=12 \
                                 -GRETX_BYTES=65536 -GTX_ENTRIES=128
+
+# The smallest legal size of every parameter
+top-ctl_seq_order_min: TOP_PARAMS = -GNUM_STREAMS=16 -GWINDOW=16 -GNUM_RECORDS=1024 \
+                                    -GNUM_PHASORS=4 -GRETX_BYTES=65536 -GTX_ENTRIES=128
 
 # The receive window against the horizon needs the smallest window
 top-window_horizon: TOP_PARAMS = -GNUM_STREAMS=16 -GWINDOW=16 -GNUM_RECORDS=1024 -GNUM_PHASORS=12 \
