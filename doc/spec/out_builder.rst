@@ -36,9 +36,10 @@ cut serves both destinations. Its parts are listed below.
    =================  ==============
 
 A segment of n records is therefore 112 + 128 n bytes, and it holds the
-largest n that keeps this within the MTU, but never more than the records
-left in the frame. A segment always holds at least one record. The table
-below gives the size at some MTUs.
+largest n that keeps this within the MTU, but never more than 69 and never
+more than the records left in the frame. A segment always holds at least one
+record, so an MTU below 240 gives segments of one record that exceed it. The
+table below gives the size at some MTUs.
 
 .. table:: Records per segment
 
@@ -49,6 +50,7 @@ below gives the size at some MTUs.
    576     3
    1500    10
    9000    69
+   16383   69
    ======  ========
 
 Lead segment
@@ -117,16 +119,22 @@ Settled guard
 
 A settled segment starts only if its build ends before the next real-time
 deadline. The first word of a settled segment is not taken while
-rt_slack_ns_i of the cycle before is below the guard of 4,800 ns, the time of the longest
-settled build (2,300 cycles). At a slot period P below 9,600 ns the guard
-is P/2 instead, rounded down, because a longer guard would hold settled
-segments in every part of the period. The guard is lifted while the slack
-reads zero, because the real-time close is then due already and its jobs
-can only be queued behind the held segment. A segment already started is
-never held, and real-time segments do not wait. The aligner issues the first job
-of a settled segment only while the slack is above its own pause threshold
-(aligner chapter), so this guard holds a segment only when the output path
-has been slowed by the transmit side.
+rt_slack_ns_i of the cycle before is below the guard. The guard is 70 ns for
+each record of the segment size that the MTU register gives (4,830 ns at 69
+records), because an interpolated record takes up to 33.4 cycles to build.
+At a slot period P below twice that it is P/2 instead, rounded down, because
+a longer guard would hold settled segments in every part of the period. The
+guard is lifted while the slack reads zero, because the real-time close is
+then due already and its jobs can only be queued behind the held segment. A
+segment already started is never held, and real-time segments do not wait.
+The aligner issues the first job of a settled segment only while the slack
+is above its own pause threshold and the output path is empty (aligner
+chapter), so this guard holds a segment only when the transmit side has held
+the builder back.
+
+The builder pulses record_built_o in the cycle after it takes the last word
+of any record, sent or dropped. The aligner counts these pulses against the
+jobs it has issued.
 
 Late real-time frames
 ~~~~~~~~~~~~~~~~~~~~~
@@ -156,13 +164,15 @@ segment's last word is taken.
 Verification
 ~~~~~~~~~~~~
 
-The output builder testbench models the segment cut from the words that
-the builder takes and compares every beat and every segment description,
-and the counters, with the model. It runs from a fixed seed and from a
-random register state. It covers MTUs from 0 to 9,000 bytes at both edges
-of the 69-record size, lead sizes of 0 to 127, frames of 1 and 512 records,
-deadline pulses at and inside frame and segment edges, a real-time frame
-between two segments of a settled frame, a settled frame whose MTU changes
-after its first segment, the settled guard at 4,799 and 4,800 ns and at
-half a short slot period, the guard lifted at a slack of zero, random gaps
-and backpressure, and a reset inside a segment.
+The output builder testbench models the segment cut from the words that the
+builder takes and compares every beat and every segment description, and the
+counters, with the model. It runs from a fixed seed and from a random
+register state. It covers MTUs from 0 to 9,000 bytes at both edges of the
+69-record size, MTUs of 9,071 to 16,383 bytes at the 69-record limit, lead
+sizes of 0 to 127, frames of 1 and 512 records, deadline pulses at and
+inside frame and segment edges, a real-time frame between two segments of a
+settled frame, a settled frame whose MTU changes after its first segment,
+the settled guard 1 ns below and at its value for segments of 10 and 69
+records and at half a short slot period, the guard lifted at a slack of
+zero, random gaps and backpressure, and a reset inside a segment. It also
+counts the record_built_o pulses against the records taken.

@@ -31,6 +31,9 @@ module bpdc_out_builder
     output bpdc_seg_beat_t seg_beat_o,
     output bpdc_seg_meta_t seg_meta_o,
 
+    // Record taken, sent or dropped
+    output logic record_built_o,
+
     output logic [NumCnt-1:0] cnt_evt_o
 );
 
@@ -38,14 +41,16 @@ module bpdc_out_builder
   // header, segment header and tag. IPv6 is the larger header, so one cut
   // suits both destinations.
   localparam int unsigned SegOverhead = 40 + 8 + ThdrBytes + SegHdrBytes + TagBytes;
+  // Smallest MTU that a segment of one record more than the limit would fit
+  localparam int unsigned LimitMtu = SegOverhead + (MaxSegRecords + 1) * RecordBytes;
   localparam int unsigned FrameCountW = StreamW + 1;
   localparam logic [WordIdxW-1:0] LastWord = WordIdxW'(RecordWords - 1);
 
-  // A settled segment of up to 69 interpolated records takes at most 2,300
-  // cycles to build, which is 4,792 ns at 480 MHz. A slot period below twice
-  // that lowers the guard to half the period, or no settled segment would
-  // ever start.
-  localparam logic [23:0] SettledBuildNs = 24'd4800;
+  // A settled record takes at most 33.4 cycles to build when it is
+  // interpolated, which is 70 ns at 480 MHz. A slot period below twice the
+  // guard lowers it to half the period, or no settled segment would ever
+  // start.
+  localparam logic [23:0] RecordBuildNs = 24'd70;
 
   typedef struct packed {
     bpdc_seg_beat_t beat;
@@ -97,9 +102,11 @@ module bpdc_out_builder
 
   // A settled segment may start only if its build ends before the next
   // real-time deadline.
-  logic [NsW-1:0] half_period_q;
-  logic [   23:0] guard_ns_q;
-  logic           guard_hold_q;
+  logic [      NsW-1:0] half_period_q;
+  logic [RecCountW-1:0] fit_q;
+  logic [         23:0] build_ns_q;
+  logic [         23:0] guard_ns_q;
+  logic                 guard_hold_q;
 
   // The compare is registered to keep it off the word handshake, so the
   // guard acts on the slack of the cycle before. A slack of zero means the
@@ -107,7 +114,9 @@ module bpdc_out_builder
   // this segment, so the guard is lifted.
   always_ff @(posedge clk_i) begin
     half_period_q <= cfg_slot_i.period_ns >> 1;
-    guard_ns_q    <= (half_period_q < NsW'(SettledBuildNs)) ? 24'(half_period_q) : SettledBuildNs;
+    fit_q         <= mtu_fit;
+    build_ns_q    <= 24'(fit_q) * RecordBuildNs;
+    guard_ns_q    <= (half_period_q < NsW'(build_ns_q)) ? 24'(half_period_q) : build_ns_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
@@ -130,8 +139,15 @@ module bpdc_out_builder
   assign push = sub_take && !dropping;
 
   // Segment size, fixed at its first word
-  assign mtu_fit = (cfg_out_i.mtu < MtuW'(SegOverhead + RecordBytes)) ? RecCountW'(1)
-                 : RecCountW'((cfg_out_i.mtu - MtuW'(SegOverhead)) >> 7);
+  always_comb begin
+    if (cfg_out_i.mtu < MtuW'(SegOverhead + RecordBytes)) begin
+      mtu_fit = RecCountW'(1);
+    end else if (cfg_out_i.mtu >= MtuW'(LimitMtu)) begin
+      mtu_fit = RecCountW'(MaxSegRecords);
+    end else begin
+      mtu_fit = RecCountW'((cfg_out_i.mtu - MtuW'(SegOverhead)) >> 7);
+    end
+  end
   assign lead_limit = (cfg_out_i.lead_records == '0) ? RecCountW'(1) : cfg_out_i.lead_records;
   // A settled frame keeps the size taken at its first word, where the
   // aligner also cuts its walk
@@ -276,16 +292,21 @@ module bpdc_out_builder
 
   logic segment_done_q;
   logic segment_drop_q;
+  logic record_built_q;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       segment_done_q <= 1'b0;
       segment_drop_q <= 1'b0;
+      record_built_q <= 1'b0;
     end else begin
       segment_done_q <= push && segment_end;
       segment_drop_q <= sub_take && dropping && segment_end;
+      record_built_q <= sub_take && (sub_i.word == LastWord);
     end
   end
+
+  assign record_built_o = record_built_q;
 
   always_comb begin
     cnt_evt_o                  = '0;
@@ -304,10 +325,8 @@ module bpdc_out_builder
   `BPDC_ASSERT(a_drop_real_time, !(sub_take && dropping) || !sub_i.job.settled, clk_i, rst_n_i)
   `BPDC_ASSERT(a_frame_starts_segment, !(sub_take && record_start && sub_i.job.first) || !open_q,
                clk_i, rst_n_i)
-  `BPDC_ASSERT(
-      a_records_fit,
-      !(sub_take && segment_end) || 32'(cfg_out_i.mtu) > MtuMax || 32'(records_q) <= MaxSegRecords,
-      clk_i, rst_n_i)
+  `BPDC_ASSERT(a_records_fit, !(sub_take && segment_end) || 32'(records_q) <= MaxSegRecords, clk_i,
+               rst_n_i)
   `BPDC_ASSERT(
       a_frame_count_end,
       !(sub_take && sub_i.word == LastWord) || sub_i.job.last == (records_q == seg_records_q && seg_last_q),

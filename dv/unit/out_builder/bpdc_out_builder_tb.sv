@@ -9,7 +9,7 @@ module bpdc_out_builder_tb;
 
   localparam int unsigned MaxCycles = 200_000;
   localparam int unsigned SegOverhead = 112;
-  localparam int unsigned SettledBuildNs = 4800;
+  localparam int unsigned RecordBuildNs = 70;
 
   // ===========================================================================
   // Clock, reset and the builder
@@ -31,22 +31,24 @@ module bpdc_out_builder_tb;
   bpdc_seg_beat_t              seg_beat;
   bpdc_seg_meta_t              seg_meta;
   logic           [NumCnt-1:0] ob_cnt;
+  logic                        record_built;
 
   bpdc_out_builder u_builder (
-      .clk_i        (clk),
-      .rst_n_i      (rst_n),
-      .cfg_out_i    (cfg_out),
-      .cfg_slot_i   (cfg_slot),
-      .rt_deadline_i(rt_deadline),
-      .rt_slack_ns_i(rt_slack_ns),
-      .sub_valid_i  (sub_valid),
-      .sub_ready_o  (sub_ready),
-      .sub_i        (sub_word),
-      .seg_valid_o  (seg_valid),
-      .seg_ready_i  (seg_ready),
-      .seg_beat_o   (seg_beat),
-      .seg_meta_o   (seg_meta),
-      .cnt_evt_o    (ob_cnt)
+      .clk_i         (clk),
+      .rst_n_i       (rst_n),
+      .cfg_out_i     (cfg_out),
+      .cfg_slot_i    (cfg_slot),
+      .rt_deadline_i (rt_deadline),
+      .rt_slack_ns_i (rt_slack_ns),
+      .sub_valid_i   (sub_valid),
+      .sub_ready_o   (sub_ready),
+      .sub_i         (sub_word),
+      .seg_valid_o   (seg_valid),
+      .seg_ready_i   (seg_ready),
+      .seg_beat_o    (seg_beat),
+      .seg_meta_o    (seg_meta),
+      .record_built_o(record_built),
+      .cnt_evt_o     (ob_cnt)
   );
 
   // ===========================================================================
@@ -90,7 +92,10 @@ module bpdc_out_builder_tb;
   int          model_dropped = 0;
   int          count_sent = 0;
   int          count_dropped = 0;
+  int          count_built = 0;
+  int          model_taken = 0;
   int          guard_errors = 0;
+  int          edge_mtu          [2] = '{1500, 9000};
 
   bit          rt_open = 1'b0;
   bit          rt_late = 1'b0;
@@ -109,13 +114,14 @@ module bpdc_out_builder_tb;
   function automatic int fit_records();
     int fit;
     fit = (int'(cfg_out.mtu) - int'(SegOverhead)) / 128;
+    if (fit > int'(MaxSegRecords)) fit = int'(MaxSegRecords);
     return (int'(cfg_out.mtu) < int'(SegOverhead) + 128) ? 1 : fit;
   endfunction
 
   function automatic int guard_ns();
     int half;
     half = int'(cfg_slot.period_ns) / 2;
-    return (half < int'(SettledBuildNs)) ? half : int'(SettledBuildNs);
+    return (half < RecordBuildNs * fit_records()) ? half : RecordBuildNs * fit_records();
   endfunction
 
   function automatic int lead_limit();
@@ -133,6 +139,8 @@ module bpdc_out_builder_tb;
     end else begin
       if (ob_cnt[CNT_OB_SEGMENTS]) count_sent++;
       if (ob_cnt[CNT_OB_RT_DROP]) count_dropped++;
+      if (record_built) count_built++;
+      if (sub_valid && sub_ready && sub_word.word == WordIdxW'(RecordWords - 1)) model_taken++;
 
       // A deadline pulse counts before a word taken in the same cycle
       if (rt_deadline && rt_open) rt_late = 1'b1;
@@ -306,6 +314,8 @@ module bpdc_out_builder_tb;
             model_dropped
             ));
     end
+    if (count_built != model_taken)
+      error($sformatf("%0d records reported built, %0d taken", count_built, model_taken));
     if (guard_errors != 0)
       error($sformatf("%0d settled segments started without slack", guard_errors));
     guard_errors = 0;
@@ -347,6 +357,22 @@ module bpdc_out_builder_tb;
     send_frame(70, 1'b0, 5, 0);
     wait_drained();
     check_counts("mtu_edges");
+
+    // MTUs past the 69-record limit, up to the largest register value
+    cfg_out.mtu = MtuW'(9071);
+    send_frame(140, 1'b0, 8, 0);
+    cfg_out.mtu = MtuW'(9072);
+    send_frame(140, 1'b0, 9, 0);
+    send_frame(140, 1'b1, 9, 0);
+    cfg_out.mtu = MtuW'(9216);
+    send_frame(140, 1'b1, 10, 0);
+    cfg_out.mtu = MtuW'(16000);
+    send_frame(140, 1'b0, 11, 0);
+    cfg_out.mtu = MtuW'(16383);
+    send_frame(140, 1'b1, 12, 0);
+    cfg_out.mtu = MtuW'(1500);
+    wait_drained();
+    check_counts("mtu_limit");
 
     // MTU below one record and a lead size of 0
     cfg_out.mtu = MtuW'(239);
@@ -419,6 +445,7 @@ module bpdc_out_builder_tb;
     check_counts("settled_size_held");
 
     // Short slot period: the guard is half the period
+    cfg_out.mtu = MtuW'(9000);
     cfg_slot.period_ns = NsW'(6000);
     repeat (4) @(negedge clk);
     rt_slack_ns = 24'd2999;
@@ -432,6 +459,7 @@ module bpdc_out_builder_tb;
     join
     wait_drained();
     cfg_slot.period_ns = NsW'(20_000);
+    cfg_out.mtu = MtuW'(1500);
     repeat (4) @(negedge clk);
     check_counts("settled_guard_short_period");
 
@@ -442,26 +470,31 @@ module bpdc_out_builder_tb;
     rt_slack_ns = 24'hFF_FFFF;
     check_counts("settled_guard_due");
 
-    // Settled guard at the 4,800 ns boundary
+    // Settled guard at its edge for segments of 10 and of 69 records
+    foreach (edge_mtu[k]) begin
+      cfg_out.mtu = MtuW'(edge_mtu[k]);
+      repeat (4) @(negedge clk);
+      rt_slack_ns = 24'(guard_ns() - 1);
+      fork
+        send_frame(12, 1'b1, 17, 0);
+        begin
+          repeat (60) @(negedge clk);
+          if (seg_valid || expect_seg.size() != 0)
+            error($sformatf("settled segment started at %0d ns", guard_ns() - 1));
+          rt_slack_ns = 24'(guard_ns());
+        end
+      join
+      wait_drained();
+      rt_slack_ns = 24'hFF_FFFF;
+    end
     cfg_out.mtu = MtuW'(1500);
-    rt_slack_ns = 24'(SettledBuildNs - 1);
-    fork
-      send_frame(12, 1'b1, 17, 0);
-      begin
-        repeat (60) @(negedge clk);
-        if (seg_valid || expect_seg.size() != 0) error("settled segment started at 4,799 ns");
-        rt_slack_ns = 24'(SettledBuildNs);
-      end
-    join
-    wait_drained();
-    rt_slack_ns = 24'hFF_FFFF;
     check_counts("settled_guard_edge");
 
     // Random gaps, backpressure and deadlines
     gap_pct   = 20;
     ready_pct = 60;
     for (int n = 0; n < 30; n++) begin
-      cfg_out.mtu = MtuW'($urandom_range(200, 9000));
+      cfg_out.mtu = MtuW'($urandom_range(200, 16383));
       cfg_out.lead_records = RecCountW'($urandom_range(0, 10));
       if ($urandom_range(1) == 1) begin
         pulse_record = '{$urandom_range(0, 30)};
@@ -499,8 +532,10 @@ module bpdc_out_builder_tb;
     wait_drained();
     count_sent    = 0;
     count_dropped = 0;
+    count_built   = 0;
     model_sent    = 0;
     model_dropped = 0;
+    model_taken   = 0;
     finish_case("reset_mid_segment");
 
     $display("%0d passed, %0d failed", passed, failed);
