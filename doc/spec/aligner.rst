@@ -45,6 +45,7 @@ The unit's ports are listed below. Every port runs on the core clock.
    job_ready_i                         in         Job taken
    anc_valid_i, anc_i                  in         Completion of a job (bpdc_anchor_upd_t)
    anc_ready_o                         out        Completion taken
+   record_built_i                      in         Output builder took a record's last word
    cnt_evt_o                           out        Counter pulses
    ==================================  =========  ==============================================
 
@@ -252,22 +253,46 @@ Real-time and settled closes together
 A real-time close always passes a settled walk. The settled walk is cut
 into the segments that the output builder will make of its frame, using the
 segment size of the output builder chapter with the MTU taken at the walk's
-first job. Before the first job of each segment, the walk pauses while a
-real-time close is waiting or while rt_slack_ns_i is below the pause
-threshold. The threshold is 5,600 ns, which is the builder's settled guard
-of 4,800 ns plus 800 ns (384 cycles) for the settled jobs still ahead of
-that job in the output path. At a slot period P below 7,467 ns it is 3P/4
+first job. Before the first job of each segment the walk pauses while a
+real-time close is waiting, while rt_slack_ns_i is below the pause
+threshold, or while any job issued before it, of either kind, is not yet
+built. A job counts as built once the output builder has taken the last word
+of its record, sent or dropped, which the builder reports on
+record_built_i. The threshold is the builder's settled guard for the segment
+size (70 ns a record) plus 800 ns (384 cycles) for the passage of the
+segment's first job through the output path, so 870 ns for one record and
+5,630 ns for 69. Where 3P/4 is lower, for a slot period P, it is 3P/4
 instead (P/2 + P/4, rounded down), so that settled segments still find a
-start in every period. A real-time walk
-runs while the settled walk is paused, and the settled walk continues after
-it. The first job of a real-time close therefore follows at most the
-settled segment that was already issued, and that segment started early
-enough to be built before the deadline, as long as P is at least
-9,600 ns. The slack is not heeded while the
-timer wheel offers a settled close that must wait for the settled walk in
-hand, because the real-time close queued behind it can be taken only once
-that walk ends. Closes queue up like this only after a forward step of the
-PHC or a stall of the output path.
+start in every period. A real-time walk runs while the settled walk is
+paused, and the settled walk continues after it.
+
+A settled segment is therefore issued into an empty output path, and the
+first job of a real-time close follows at most that one segment. The
+segment's first word reaches the builder one passage of the path after its
+first job, unless the transmit path holds the builder back, which it does
+only while both halves of its segment buffer hold segments still to be
+sealed. If the builder takes that word within 800 ns, the segment starts
+with at least the guard left and is built before the deadline, so it adds
+nothing to the lead latency. If the transmit path holds the builder back for
+longer, the builder's guard holds the segment until the deadline, and the
+lead then follows the build and the sealing of that single segment. This is
+the bound under any egress load. The segment buffer frees a half as soon as
+its older segment is sealed, and real-time copies wait there for the port
+only until the deadline, when every copy that has not started is dropped.
+
+The settled walk advances one segment per passage through the output path,
+and only while the real-time frame ahead of it is built and the slack is
+above the threshold. Each passage takes the path latency, the segment's
+build at 16 to 34 cycles a record, and any wait for the segment buffer. The
+settled frame of a slot keeps pace when its segments fit in that part of the
+period. The slack is not heeded while the timer wheel offers a settled close
+that must wait for the settled walk in hand, because the real-time close
+queued behind it can be taken only once that walk ends. The walk then issues
+segments one passage after another until it ends, still into an empty path,
+so the settled stream never stops and the bound on the lead above still
+holds. Closes queue up like this only after a forward step of the PHC, a
+stall of the output path, or an egress load at which the settled frames do
+not fit in the periods.
 
 A write to the MTU register between a settled walk's first job and the
 builder's first word of the same frame can put a pause inside a segment.
@@ -463,7 +488,9 @@ on both sides.
 The aligner testbench drives the real timer wheel for its closes, a PHC that
 advances 2.083 ns a cycle, and a model of the record store that counts every
 record's holders and completes every job after a random delay, one in ten
-of them not clean. A gate holds closes back while a burst of arrivals is
+of them not clean. A model of the output builder reports each job built, in
+job order, 8 to 20 cycles after it is taken, and holds job_ready_i low while
+32 jobs wait. A gate holds closes back while a burst of arrivals is
 decided, and the bursts start only once every walk has issued its jobs, so
 the model's prediction of each outcome is exact. The model predicts the
 jobs of a close when its walk starts, which the close counter marks. The
@@ -488,7 +515,7 @@ runs are listed below.
    4 and 512 streams                   The same at the ends of NUM_STREAMS
    240 per second                      The same with a period that is not whole ns
    10 per second, 64 streams           The same with the longest period
-   64 streams, settled close 5,700 ns  The same with three records per segment, so
+   64 streams, settled close 1,500 ns  The same with three records per segment, so
    before a real-time deadline         real-time frames pass settled frames mid-walk
                                        (at least one such pass is required)
    Random start state                  Flops of the aligner, then of its table, random

@@ -42,6 +42,7 @@ module bpdc_aligner
     input  logic                               anc_valid_i,
     output logic                               anc_ready_o,
     input  bpdc_anchor_upd_t                   anc_i,
+    input  logic                               record_built_i,
     output logic             [     NumCnt-1:0] cnt_evt_o
 );
 
@@ -50,12 +51,14 @@ module bpdc_aligner
   localparam int unsigned RefDepth = 8;
   localparam int unsigned JobDepth = 4;
 
-  // The builder's settled guard of 4,800 ns plus 384 cycles for the settled
+  // The builder's settled guard of 70 ns a record plus 384 cycles for the
   // jobs still ahead of a segment's first job in the output path. A short
   // slot period lowers it to three quarters of the period, so that settled
   // segments still find a start.
-  localparam logic [23:0] SettledPauseNs = 24'd5600;
+  localparam logic [23:0] RecordBuildNs = 24'd70;
+  localparam logic [23:0] PathNs = 24'd800;
   localparam int unsigned SegOverhead = 40 + 8 + ThdrBytes + SegHdrBytes + TagBytes;
+  localparam int unsigned LimitMtu = SegOverhead + (MaxSegRecords + 1) * RecordBytes;
   localparam int unsigned KindRt = 0;
   localparam int unsigned KindSt = 1;
 
@@ -360,6 +363,7 @@ module bpdc_aligner
   logic                 settled_pause_q;
   logic                 settled_blocked;
   logic [      NsW-1:0] pause_period_q;
+  logic [         23:0] segment_pause_q;
   logic [         23:0] pause_ns_q;
 
   assign settled_blocked = close_valid_i && close_i.settled && close_busy_q[KindSt];
@@ -369,15 +373,21 @@ module bpdc_aligner
       settled_segment_q <= RecCountW'(1);
       settled_pause_q   <= 1'b0;
     end else begin
-      settled_segment_q <= (mtu_q < MtuW'(SegOverhead + RecordBytes)) ? RecCountW'(1)
-                         : RecCountW'((mtu_q - MtuW'(SegOverhead)) >> 7);
+      if (mtu_q < MtuW'(SegOverhead + RecordBytes)) begin
+        settled_segment_q <= RecCountW'(1);
+      end else if (mtu_q >= MtuW'(LimitMtu)) begin
+        settled_segment_q <= RecCountW'(MaxSegRecords);
+      end else begin
+        settled_segment_q <= RecCountW'((mtu_q - MtuW'(SegOverhead)) >> 7);
+      end
       settled_pause_q <= close_busy_q[KindRt] || ((rt_slack_q < pause_ns_q) && !settled_blocked);
     end
   end
 
   always_ff @(posedge clk_i) begin
     pause_period_q <= (cfg_slot_q.period_ns >> 1) + (cfg_slot_q.period_ns >> 2);
-    pause_ns_q <= (pause_period_q < NsW'(SettledPauseNs)) ? 24'(pause_period_q) : SettledPauseNs;
+    segment_pause_q <= 24'(settled_segment_q) * RecordBuildNs + PathNs;
+    pause_ns_q <= (pause_period_q < NsW'(segment_pause_q)) ? 24'(pause_period_q) : segment_pause_q;
   end
 
   typedef struct packed {
@@ -470,6 +480,7 @@ module bpdc_aligner
       .walk_number_i     (walk_number_q),
       .walk_slot_i       (close_slot),
       .settled_pause_i   (settled_pause_q),
+      .record_built_i    (record_built_i),
       .settled_segment_i (settled_segment_q),
       .jobs_idle_i       ({jobs_out_q[KindSt] == '0, jobs_out_q[KindRt] == '0}),
       .ref_space_i       (ref_space),

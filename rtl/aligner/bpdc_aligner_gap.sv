@@ -21,7 +21,10 @@ module bpdc_aligner_gap
     input  logic [RingSlots-1:0][15:0] tags_i,
     input  logic [RecCountW-1:0]       segment_i,
     input  logic                       take_job_i,
+    input  logic                       take_rt_job_i,
+    input  logic                       record_built_i,
     output logic                       segment_cut_o,
+    output logic                       segment_built_o,
 
     // Search of a step in the table's second stage
     input  logic [RingSlots-1:0] presence_i,
@@ -56,6 +59,25 @@ module bpdc_aligner_gap
     end else if (take_job_i) begin
       segment_count_q <= (segment_count_q + RecCountW'(1) == segment_size_q) ? '0
                        : segment_count_q + RecCountW'(1);
+    end
+  end
+
+  // Jobs of both kinds issued and not yet built. The builder reports every
+  // record whose last word it takes, sent or dropped, and each job becomes
+  // exactly one record, so the count is zero once every issued job is built
+  // whatever size the builder cut its segments to.
+  localparam int unsigned UnbuiltW = StreamW + 1;
+
+  logic [UnbuiltW-1:0] unbuilt_q;
+
+  assign segment_built_o = (unbuilt_q == '0);
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      unbuilt_q <= '0;
+    end else begin
+      unbuilt_q <= unbuilt_q + UnbuiltW'(take_job_i) + UnbuiltW'(take_rt_job_i)
+                 - UnbuiltW'(record_built_i);
     end
   end
 
@@ -114,5 +136,9 @@ module bpdc_aligner_gap
 
   `BPDC_ASSERT_KNOWN(a_cut_known, segment_cut_o, clk_i, rst_n_i)
   `BPDC_ASSERT(a_count_below_size, segment_count_q < segment_size_q, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_built_issued, !record_built_i || unbuilt_q != '0, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_unbuilt_wrap, !(take_job_i || take_rt_job_i) || unbuilt_q != '1, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_one_take, !(take_job_i && take_rt_job_i), clk_i, rst_n_i)
+  `BPDC_ASSERT(a_cut_built, !(take_job_i && segment_cut_o) || segment_built_o, clk_i, rst_n_i)
 
 endmodule

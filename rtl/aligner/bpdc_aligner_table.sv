@@ -37,6 +37,7 @@ module bpdc_aligner_table
     input  logic             [            1:0][15:0] walk_number_i,
     input  bpdc_slot_t       [            1:0]       walk_slot_i,
     input  logic                                     settled_pause_i,
+    input  logic                                     record_built_i,
     input  logic             [  RecCountW-1:0]       settled_segment_i,
     input  logic             [            1:0]       jobs_idle_i,
     input  logic                                     ref_space_i,
@@ -174,8 +175,9 @@ module bpdc_aligner_table
   // ===========================================================================
 
   // At each cut of its frame the settled walk waits while a real-time close
-  // is near or in hand
+  // is near or in hand, and until every job issued before is built
   logic               segment_cut;
+  logic               segment_built;
   logic               settled_pause;
   logic               settled_take_job;
   logic [SearchW-1:0] search_window;
@@ -206,7 +208,7 @@ module bpdc_aligner_table
   assign step_rt_ok = (wctl[WalkRt] == WCTL_WALK) && step_valid[WalkRt]
       && ((wctl[WalkSt] != WCTL_WALK) || segment_cut);
   assign step_st_ok = (wctl[WalkSt] == WCTL_WALK) && step_valid[WalkSt]
-      && (!segment_cut || !settled_pause);
+      && (!segment_cut || (!settled_pause && segment_built));
   assign step_kind = !step_rt_ok;
 
   // Only walk steps wait for job room. Arrivals and completions issue ref
@@ -369,7 +371,10 @@ module bpdc_aligner_table
       .tags_i          (tags),
       .segment_i       (settled_segment_i),
       .take_job_i      (settled_take_job),
+      .take_rt_job_i   (step_ready[WalkRt] && step_job[WalkRt]),
+      .record_built_i  (record_built_i),
       .segment_cut_o   (segment_cut),
+      .segment_built_o (segment_built),
       .presence_i      (presence),
       .pos_i           (t1_q.pos),
       .anchor_valid_i  (anchors.settled.valid),

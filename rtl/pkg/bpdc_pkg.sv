@@ -31,7 +31,6 @@ package bpdc_pkg;
   localparam int unsigned ThdrWords = 4;
   localparam int unsigned SegHdrBytes = 16;
   localparam int unsigned TagBytes = 16;
-  localparam int unsigned MtuMax = 9000;
   localparam int unsigned MtuW = 14;
   localparam int unsigned HostLenW = 14;
   localparam int unsigned MaxSegRecords = 69;

@@ -118,6 +118,7 @@ module bpdc_align_path
   logic             anc_valid;
   logic             anc_ready;
   bpdc_anchor_upd_t anc;
+  logic             record_built;
 
   bpdc_aligner #(
       .NUM_STREAMS(NUM_STREAMS),
@@ -148,6 +149,7 @@ module bpdc_align_path
       .anc_valid_i     (anc_valid),
       .anc_ready_o     (anc_ready),
       .anc_i           (anc),
+      .record_built_i  (record_built),
       .cnt_evt_o       (cnt_aligner)
   );
 
@@ -182,20 +184,21 @@ module bpdc_align_path
   // ===========================================================================
 
   bpdc_out_builder u_out_builder (
-      .clk_i        (clk_i),
-      .rst_n_i      (rst_out_builder_n_i),
-      .cfg_out_i    (cfg_out_i),
-      .cfg_slot_i   (cfg_slot_i),
-      .rt_deadline_i(rt_deadline_i),
-      .rt_slack_ns_i(rt_slack_ns_i),
-      .sub_valid_i  (sub_valid),
-      .sub_ready_o  (sub_ready),
-      .sub_i        (sub_word),
-      .seg_valid_o  (seg_valid_o),
-      .seg_ready_i  (seg_ready_i),
-      .seg_beat_o   (seg_beat_o),
-      .seg_meta_o   (seg_meta_o),
-      .cnt_evt_o    (cnt_out_builder)
+      .clk_i         (clk_i),
+      .rst_n_i       (rst_out_builder_n_i),
+      .cfg_out_i     (cfg_out_i),
+      .cfg_slot_i    (cfg_slot_i),
+      .rt_deadline_i (rt_deadline_i),
+      .rt_slack_ns_i (rt_slack_ns_i),
+      .sub_valid_i   (sub_valid),
+      .sub_ready_o   (sub_ready),
+      .sub_i         (sub_word),
+      .seg_valid_o   (seg_valid_o),
+      .seg_ready_i   (seg_ready_i),
+      .seg_beat_o    (seg_beat_o),
+      .seg_meta_o    (seg_meta_o),
+      .record_built_o(record_built),
+      .cnt_evt_o     (cnt_out_builder)
   );
 
 endmodule

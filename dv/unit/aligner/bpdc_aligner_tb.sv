@@ -22,7 +22,8 @@ module bpdc_aligner_tb;
   localparam longint unsigned Period = BaseLen / Rate;
   localparam longint unsigned Guard = 64'd600;
   localparam int unsigned Enabled = NumStreams * 3 / 4;
-  localparam int unsigned SegmentRecords = (Mtu < 240) ? 1 : (Mtu - 112) / 128;
+  localparam int unsigned SegmentRecords = (Mtu < 240) ? 1 :
+      ((Mtu - 112) / 128 > MaxSegRecords) ? MaxSegRecords : (Mtu - 112) / 128;
   localparam int unsigned PauseNs = 5600;
 
   int unsigned passed;
@@ -74,6 +75,7 @@ module bpdc_aligner_tb;
   logic                              anc_valid;
   logic                              anc_ready;
   bpdc_anchor_upd_t                  anc;
+  logic                              record_built;
   logic             [    NumCnt-1:0] cnt_evt;
   logic                              rt_deadline;
   logic             [          23:0] rt_slack;
@@ -152,6 +154,7 @@ module bpdc_aligner_tb;
       .anc_valid_i     (anc_valid),
       .anc_ready_o     (anc_ready),
       .anc_i           (anc),
+      .record_built_i  (record_built),
       .cnt_evt_o       (cnt_evt)
   );
 
@@ -372,6 +375,8 @@ module bpdc_aligner_tb;
 
   want_job_t       want_jobs     [2]                [$];
   done_t           dones         [$];
+  // Cycles in which the builder model ends the record of each job, in order
+  int unsigned     builds        [$];
   bpdc_close_t     closes_in     [2]                [$];
   longint unsigned job_slot      [2];
   int unsigned     st_frame_jobs;
@@ -393,6 +398,7 @@ module bpdc_aligner_tb;
       want_job_t   w;
       done_t       d;
       int unsigned k;
+      int unsigned build_due;
       k = job.settled;
       jobs_seen++;
       // A real-time frame may pass a settled one only where a segment ends
@@ -500,6 +506,9 @@ module bpdc_aligner_tb;
         check(refs[job.next_index] > 0, $sformatf(
               "job for stream %0d names freed later end %0d", job.stream, job.next_index));
       end
+      build_due = cycle + $urandom_range(8, 20);
+      if (builds.size() != 0 && builds[$] >= build_due) build_due = builds[$] + 1;
+      builds.push_back(build_due);
       d.due     = cycle + $urandom_range(2, 40);
       d.settled = job.settled;
       d.slot    = job_slot[k];
@@ -526,6 +535,14 @@ module bpdc_aligner_tb;
   end
 
   always @(negedge clk) begin
+    record_built = 1'b0;
+    if (builds.size() != 0 && cycle >= builds[0]) begin
+      record_built = 1'b1;
+      void'(builds.pop_front());
+    end
+  end
+
+  always @(negedge clk) begin
     anc_valid = 1'b0;
     anc       = '0;
     if (dones.size() != 0 && cycle >= dones[0].due) begin
@@ -536,7 +553,8 @@ module bpdc_aligner_tb;
       anc.index   = RecordW'(dones[0].index);
       anc.clean   = dones[0].clean;
     end
-    job_ready = ($urandom_range(0, 3) != 0);
+    // The output path holds a few dozen jobs at most
+    job_ready = ($urandom_range(0, 3) != 0) && (builds.size() < 32);
     ref_ready = ($urandom_range(0, 7) != 0);
   end
 
@@ -822,12 +840,17 @@ module bpdc_aligner_tb;
   endtask
 
   task automatic place_one(input int unsigned s);
-    tb_time_t at;
+    tb_time_t        at;
+    longint unsigned n;
     @(negedge clk);
     gate = 1'b0;
     wait_walks();
     at = phc_now();
-    send(s, slot_time(slot_of(at.ns) + 1).ns, 1'b0);
+    // slot_of() rounds to the nearest slot, so the next slot time may be up
+    // to one and a half periods ahead, past the future limit
+    n  = slot_of(at.ns);
+    if (slot_time(n).ns <= at.ns) n++;
+    send(s, slot_time(n).ns, 1'b0);
     while (awaiting_count != 0) @(posedge clk);
     @(negedge clk);
     gate = 1'b1;
@@ -880,6 +903,7 @@ module bpdc_aligner_tb;
     arr_valid        = 1'b1;
     arr              = '0;
     dones.delete();
+    builds.delete();
     want_jobs[0].delete();
     want_jobs[1].delete();
     closes_in[0].delete();
@@ -1072,7 +1096,9 @@ module bpdc_aligner_tb;
     start_alignment(deadline);
     @(negedge clk);
     gate = 1'b1;
-    while (st_closes < closes + 3) @(posedge clk);
+    // The first real-time close comes about three periods after its settled
+    // close, so the gate stays open until it has been taken
+    while (st_closes < closes + 3 || rt_skips == skips) @(posedge clk);
     @(negedge clk);
     gate = 1'b0;
     wait_walks();
@@ -1227,6 +1253,7 @@ module bpdc_aligner_tb;
     arr              = '0;
     anc_valid        = 1'b0;
     anc              = '0;
+    record_built     = 1'b0;
     job_ready        = 1'b1;
     ref_ready        = 1'b1;
     stream_en        = '0;
