@@ -245,7 +245,7 @@ given below.
 
 A segment holds as many records as fit in an IP packet of the configured MTU,
 counting a 40-byte IP header, so that one segmentation serves IPv4 and IPv6
-destinations. The first real-time segment of a slot, the lead segment, holds
+destinations, but never more than 69 and never fewer than one. The first real-time segment of a slot, the lead segment, holds
 at most the configured lead size (4 records by default). The lead segment is
 sent to the primary destination and then to the backup, before any other
 segment of the slot.

@@ -516,6 +516,12 @@ status is the result of the default set on this release.
                          waiting for its settled close: nothing emitted after,
                          enable refused until drained, then an older epoch
                          accepted and no data until its first record
+   lead_settled_load     Both streams to both centers at MTU 240, ten stations     passes
+                         in 10 us slots, egress about 85 % of the port: each
+                         lead within 480 cycles, every settled frame received
+   seg_limit_jumbo       MTUs of 9,216 and 16,000 with 100 of 128 streams: no      passes
+                         data packet over 69 records, every record received in
+                         both streams
    ====================  ========================================================  ===============
 
 Every top-level test also checks the transmit transport's retransmit
@@ -551,6 +557,8 @@ this release at seed 1, the long recovery run on commit 77b41f8.
    50, 100 and 200 per second, core cycles         470 (backup)
    Lead latency with the backup not acking, core   226 to 228 and 466 to 467       ``top-dest_stops_acking``
    cycles, MTU 1500
+   Lead latency with both streams at MTU 240 and   178 to 180 (primary), 270 to    ``top-lead_settled_load``
+   85 % of the port in use, core cycles            273 (backup)
    ==============================================  ==============================  ======================
 
 The tests below are also in the default set, and ``slot_map_full`` runs

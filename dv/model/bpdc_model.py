@@ -36,6 +36,7 @@ CODE_NODATA = 4
 THDR_BYTES = 32
 SEG_HDR_BYTES = 16
 RECORD_BYTES = 128
+MAX_SEGMENT_RECORDS = 69
 TAG_BYTES = 16
 IP_HDR_ALLOWANCE = 40
 UDP_BYTES = 8
@@ -709,7 +710,7 @@ class Model:
         header = TransportHeader.unpack(packet)
         body = packet[THDR_BYTES:]
         if header.ptype == PTYPE_DATA:
-            shape = 1 <= header.count <= 69 and header.length == RECORD_BYTES * header.count
+            shape = 1 <= header.count <= MAX_SEGMENT_RECORDS and header.length == RECORD_BYTES * header.count
         else:
             shape = header.ptype in (PTYPE_ACK, PTYPE_NAK) and header.count <= 4 and \
                 header.length == 0
@@ -1026,7 +1027,7 @@ class Model:
 
     def records_per_segment(self):
         room = self.mtu - IP_HDR_ALLOWANCE - UDP_BYTES - THDR_BYTES - SEG_HDR_BYTES - TAG_BYTES
-        return max(1, room // RECORD_BYTES)
+        return max(1, min(MAX_SEGMENT_RECORDS, room // RECORD_BYTES))
 
     def segments(self, records):
         """Split one frame into (first_stream, records, last) segments."""

@@ -30,7 +30,8 @@ TOP_CASES := bringup align_hold ingress_ip checksums mac_errors clear_refused na
 TOP_SETTLED_CASES := settled_frames recovery ecc_poison nak_replay lost_acks dest_stops_acking \
                      ring_full table_full abandon_giveup epoch_renewal reset_core_settled \
                      reset_mac_settled close_coincide watchdog_loss window_horizon \
-                     ack_epoch settled_no_key stream_drain_settled
+                     ack_epoch settled_no_key stream_drain_settled lead_settled_load \
+                     seg_limit_jumbo
 
 TOP_RATE_CASES := line_rate_settled
 
@@ -71,6 +72,9 @@ top-gcm_jumbo: TOP_PARAMS = -GNUM_STREAMS=128 -GWINDOW=64 -GNUM_RECORDS=1024 -GN
 TOP_PARAMS_STREAMS128 := -GNUM_STREAMS=128 -GWINDOW=64 -GNUM_RECORDS=1024 -GNUM_PHASORS=12 \
                          -GRETX_BYTES=65536 -GTX_ENTRIES=128
 top-records_full: TOP_PARAMS = $(TOP_PARAMS_STREAMS128)
+
+# Segments at the 69-record limit with 100 streams enabled
+top-seg_limit_jumbo: TOP_PARAMS = $(TOP_PARAMS_STREAMS128)
 
 # The line-rate test runs over the full stream count
 top-line_rate: TOP_PARAMS = -GNUM_STREAMS=512 -GWINDOW=64 -GNUM_RECORDS=16384 -GNUM_PHASORS=12 \

@@ -196,6 +196,12 @@ check(model.apb_write(bm.Reg.KEY_STATUS, 0) == 1, "KEY_STATUS is read only")
 
 model.mtu = 9000
 check(model.records_per_segment() == 69, "69 records per 9000-byte segment")
+for mtu in (9071, 9072, 9216, 16000, 16383):
+    model.mtu = mtu
+    check(model.records_per_segment() == 69, f"69 records per {mtu}-byte segment")
+for mtu in (0, 239):
+    model.mtu = mtu
+    check(model.records_per_segment() == 1, f"one record per {mtu}-byte segment")
 model.mtu = 1500
 check(model.records_per_segment() == 10, "10 records per 1500-byte segment")
 model.lead_records = 4

@@ -1293,3 +1293,82 @@ def test_stream_drain_settled(env):
                           "sb_nodata", "sb_interp", "sb_extrap", "al_rt_close", "al_st_close"])
     for index in range(2):
         bench.check_sender(index)
+
+
+def test_lead_settled_load(env):
+    """Real-time and settled streams to both destinations at an MTU of 240
+    bytes, one record per segment, with ten stations sending a record every
+    10 us slot. The egress then takes about 85 % of the port. The lead of
+    each destination starts within 480 core cycles of its deadline in every
+    slot, and every settled frame reaches both centers whole."""
+    bench = SettledBench(env, streams=10, rate=100, deadline_ns=23_000, horizon_ns=47_000,
+                         future_ns=10_000, offnom_ns=2_000)
+    bench.network()
+    bench.set_phc()
+    env.write(Reg.MTU, 240)
+    bench.slots()
+    bench.timers()
+    bench.destinations()
+    bench.enable_streams()
+    env.write(Reg.EPOCH, 0x10)
+    bench.control()
+    env.notes.append(f"{bench.stream_count} streams, {bench.model.records_per_segment()} "
+                     f"record per segment")
+    first = bench.first_slot() + 1
+    slots = range(first, first + 8)
+    for slot in slots:
+        bench.send_slot(slot)
+    bench.settle(slots[-1])
+    latency = bench.lead_latency(slots)
+    for dest, values in sorted(latency.items()):
+        env.notes.append(f"dest {dest} lead latency {min(values)} to {max(values)} core cycles")
+    env.expect_eq({dest: len(values) for dest, values in latency.items()},
+                  {0: len(slots), 1: len(slots)}, "lead latency of both leads in every slot")
+    frames = bench.compare_settled()
+    for index in range(2):
+        env.expect_eq(sorted(set(slots) - set(frames[index])), [],
+                      f"dest {index} settled frames of every slot")
+    bench.check_settled_wire()
+
+
+def test_seg_limit_jumbo(env):
+    """MTUs of 9,216 and 16,000 bytes with 100 streams, the primary's
+    real-time and settled streams on and one slot of a record from every
+    stream at each MTU. No segment carries more than 69 records, and every
+    record reaches the primary in both streams as the model cuts them."""
+    bench = SettledBench(env, streams=100, rate=10, deadline_ns=40_000, horizon_ns=150_000,
+                         future_ns=20_000, offnom_ns=5_000, dests=(True, False))
+    bench.network()
+    bench.set_phc()
+    bench.slots()
+    bench.timers()
+    bench.destinations()
+    bench.enable_streams()
+    env.write(Reg.EPOCH, 0x10)
+    bench.control()
+    first = bench.first_slot() + 1
+    for number, mtu in enumerate((9216, 16000)):
+        slot = first + 2 * number
+        bench.quiet_point()
+        env.write(Reg.MTU, mtu)
+        env.notes.append(f"MTU {mtu}: {bench.model.records_per_segment()} records per segment")
+        bench.send_slot(slot)
+        bench.settle(slot)
+    bench.compare()
+    frames = bench.compare_settled(dests=(0,))
+    env.expect_eq(sorted(s for s in frames[0] if s in (first, first + 2)), [first, first + 2],
+                  "settled frames of both slots")
+    counts = []
+    for decoded, _ in bench.decoded():
+        payload = bytes.fromhex(decoded["udp.payload"].replace(":", ""))
+        if len(payload) < bm.THDR_BYTES:
+            continue
+        header = bm.TransportHeader.unpack(payload)
+        if header.ptype == bm.PTYPE_DATA and decoded["eth.dst"].lower() == \
+                bm.mac_text(bench.centers[0].mac):
+            counts.append(header.count)
+    env.check(counts and 1 <= min(counts) and max(counts) <= 69,
+              f"records per data packet {min(counts, default=0)} to {max(counts, default=0)}, "
+              f"limit 69")
+    env.notes.append(f"{len(counts)} data packets of {min(counts, default=0)} to "
+                     f"{max(counts, default=0)} records")
