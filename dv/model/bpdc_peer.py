@@ -254,6 +254,11 @@ class Station:
         self.resent = []
         self.resend_on_nak = True
         self.wire_hook = None
+        self.ctl_synced = False
+        self.ctl_epoch = 0
+        self.ctl_seq = 0
+        self.ctl_replayed = []
+        self.ctl_stale = []
         env.attach(self)
 
     def record(self, sec, ns, seed=0, phasors=None):
@@ -314,10 +319,34 @@ class Station:
             channel.offer(self, packet)
         return packet
 
+    def control_accept(self, cycle, header, payload):
+        """Replay rule for an ack or NAK from the block: epoch first, then
+        the control sequence within the epoch. A rejected packet is kept
+        with its cycle. A packet that no key opens changes nothing."""
+        if self.keys.open(payload) is None:
+            return False
+        if not self.ctl_synced or bm.seq_newer(header.epoch, self.ctl_epoch):
+            self.ctl_synced = True
+            self.ctl_epoch = header.epoch
+            self.ctl_seq = header.seq
+            return True
+        if header.epoch != self.ctl_epoch:
+            self.ctl_stale.append((cycle, header))
+            return False
+        if not bm.seq_newer(header.seq, self.ctl_seq):
+            self.ctl_replayed.append((cycle, header))
+            return False
+        self.ctl_seq = header.seq
+        return True
+
     def on_packet(self, cycle, header, payload):
         """Ack and NAK from the block. A NAK is answered at once by resending
         what it lists, and a tail NAK also resends everything after ack high
-        that was sent, as the sender rules say."""
+        that was sent, as the sender rules say. A replayed or stale control
+        packet is discarded."""
+        if header.ptype in (bm.PTYPE_ACK, bm.PTYPE_NAK) and \
+                not self.control_accept(cycle, header, payload):
+            return
         if header.ptype == bm.PTYPE_ACK:
             self.acks.append((cycle, header))
             return

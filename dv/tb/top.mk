@@ -56,6 +56,10 @@ TOP_CASES += reset_spacing reset_held_last
 # NAK order at the port, aligner restart with the ring full, held resends
 TOP_CASES += nak_order align_sweep held_resends
 
+# Control sequence order of acks and NAKs at the test sizes and at the
+# sizes of the minimum build
+TOP_CASES += ctl_order ctl_order_min
+
 # The 50-slot outage at 512 streams runs for about half an hour
 TOP_LONG_CASES := slot_map_full outage_512
 
@@ -127,6 +131,10 @@ top-recovery: TOP_PARAMS = -GNUM_STREAMS=32 -GWINDOW=64 -GNUM_RECORDS=1024 -GNUM
 # 1,550 slots or more of 20 us at 32 streams run past the default watchdog
 top-recovery_long: TOP_EXTRA = +max_cycles=40000000
 top-recovery_long: TOP_PARAMS = -GNUM_STREAMS=32 -GWINDOW=64 -GNUM_RECORDS=1024 -GNUM_PHASORS=12 \
+                                -GRETX_BYTES=65536 -GTX_ENTRIES=128
+
+# The sizes of the minimum build
+top-ctl_order_min: TOP_PARAMS = -GNUM_STREAMS=16 -GWINDOW=16 -GNUM_RECORDS=1024 -GNUM_PHASORS=4 \
                                 -GRETX_BYTES=65536 -GTX_ENTRIES=128
 
 # The receive window against the horizon needs the smallest window

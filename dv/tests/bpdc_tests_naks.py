@@ -296,3 +296,131 @@ def test_nak_order(env):
     bench.check_counters(["rxt_accept", "rxt_duplicate", "al_late", "al_records"])
     env.notes.append(f"{len(departures)} NAKs of {len(due)} due on the wire, worst {worst} cycles "
                      f"after expiry against the worst-case bound of {bound}")
+
+
+# =============================================================================
+# Control sequence order
+# =============================================================================
+
+ORDER_TIMERS = {"TICK_DIV": TICK, "ACK_DELAY": 20, "NAK_DELAY": 20, "ARRIVAL_ALLOW": 400}
+ORDER_MTU = 9000
+ORDER_ROUNDS = 4
+
+# Slot packets go out 200 ns after the slot time, so their acks are gone
+# when the duplicates start 2.5 us ahead of a deadline that meets a settled
+# close. The ack and NAK timers of each stream then fall due from 0.5 us
+# before the deadline on, while the lead hold and the data packets of both
+# closes keep control headers from the sealer.
+ORDER_SEND_LEAD_NS = 200
+ORDER_DUP_LEAD_NS = 2_500
+ORDER_DUP_STEP_NS = 100
+ORDER_GAP_STEP_CYCLES = 28
+
+
+def control_runs(bench, frames):
+    """Acks and NAKs sent to each station, in the order they left, as
+    (cycle, kind, epoch, control sequence)."""
+    runs = {station.stream: [] for station in bench.stations}
+    for cycle, _, kind, info in frames:
+        if kind in ("ack", "nak"):
+            stream, header = info
+            runs.setdefault(stream, []).append((cycle, kind, header.epoch, header.seq))
+    return runs
+
+
+def acks_behind_naks(runs):
+    """Acks that left after a NAK of their stream with a higher control
+    sequence."""
+    behind = []
+    for stream, run in runs.items():
+        for k, (cycle, kind, _, seq) in enumerate(run):
+            if kind == "ack" and any(other == "nak" and bm.seq_newer(later, seq)
+                                     for _, other, _, later in run[:k]):
+                behind.append((stream, seq, cycle))
+    return behind
+
+
+def ctl_order_run(env):
+    """Every three 10 us slots, each station sends a packet, loses the next,
+    sends a duplicate of the first and, 0 to 420 cycles later, the packet
+    after the lost one. The duplicate arms the ack timer and the gap the NAK
+    timer, so an ack and a NAK of every stream fall due together across a
+    deadline that meets a settled close. At the port, the block's acks and
+    NAKs to each station carry control sequences 0, 1, 2 and on with no gap
+    and the block epoch, and no station rejects one as replayed or stale."""
+    bench = NakBench(env, streams=16, rate=100, deadline_ns=8_000, horizon_ns=38_000,
+                     future_ns=20_000)
+    bench.timer_values.update(ORDER_TIMERS)
+    epoch = 0x10
+    bench.bring_up(epoch=epoch)
+    env.write(bm.Reg.MTU, ORDER_MTU)
+    mapping = bench.mapping()
+    first = bench.first_slot() + 1
+    for slot in range(first, first + 3):
+        bench.send_slot(slot)
+
+    # One round of three slots
+    for round_index in range(ORDER_ROUNDS):
+        slot = first + 3 + 3 * round_index
+        bench.send_slot(slot, lead_ns=ORDER_SEND_LEAD_NS)
+        dup_ns = mapping.slot_time(slot) + bench.deadline_ns - ORDER_DUP_LEAD_NS
+        plan = []
+        for index, station in enumerate(bench.stations):
+            kept = station.next_seq - 1
+            station.packet([bench.slot_record(station, slot + 1)])
+            after = bench.slot_record(station, slot + 2)
+            start = bench.phc.cycle_of(dup_ns + index * ORDER_DUP_STEP_NS)
+            plan.append((start, 0, index, station.sent[kept]))
+            plan.append((start + ORDER_GAP_STEP_CYCLES * index, 1, index, after))
+        for cycle, step, index, item in sorted(plan, key=lambda entry: entry[:3]):
+            station = bench.stations[index]
+            bench.advance_to(cycle)
+            if step == 0:
+                station.transmit(item)
+            else:
+                bench.send_record(station, item)
+    last = first + 3 * ORDER_ROUNDS + 3
+    for slot in range(last, last + 3):
+        bench.send_slot(slot)
+    bench.settle(last + 2)
+
+    runs = control_runs(bench, port_frames(bench, 0))
+    naks = sum(1 for run in runs.values() for _, kind, _, _ in run if kind == "nak")
+    acks = sum(1 for run in runs.values() for _, kind, _, _ in run if kind == "ack")
+    env.check(naks >= ORDER_ROUNDS * len(bench.stations),
+              f"{naks} NAKs to the stations, one per stream and round at least")
+    gaps = []
+    for stream, run in sorted(runs.items()):
+        seqs = [seq for _, _, _, seq in run]
+        if seqs != list(range(len(seqs))):
+            gaps.append((stream, seqs[:12]))
+        env.expect_eq(sorted({run_epoch for _, _, run_epoch, _ in run}), [epoch] if run else [],
+                      f"control epochs to station {stream}")
+    env.expect_eq(gaps[:4], [], "stations (stream, control sequences in departure order) whose "
+                                "acks and NAKs do not run 0, 1, 2 and on")
+    behind = acks_behind_naks(runs)
+    env.expect_eq(behind[:4], [], "acks (stream, control sequence, cycle) that left behind a NAK "
+                                  "with a higher control sequence")
+    for station in bench.stations:
+        env.expect_eq([(cycle, header.ptype, header.seq) for cycle, header in
+                       station.ctl_replayed[:4]], [],
+                      f"control packets that station {station.stream} rejected as replayed")
+        env.expect_eq(len(station.ctl_stale), 0,
+                      f"control packets that station {station.stream} rejected as stale")
+    resent = sum(len(station.resent) for station in bench.stations)
+    env.check(resent > 0, f"stations resent {resent} packets on NAK")
+    bench.compare()
+    bench.compare_settled()
+    bench.check_counters(["rxt_accept", "rxt_duplicate"])
+    env.notes.append(f"{acks} acks and {naks} NAKs to the stations, {len(behind)} acks behind a "
+                     f"NAK with a higher control sequence")
+
+
+def test_ctl_order(env):
+    """Control sequence order at the default test sizes."""
+    ctl_order_run(env)
+
+
+def test_ctl_order_min(env):
+    """Control sequence order at the sizes of the minimum build."""
+    ctl_order_run(env)

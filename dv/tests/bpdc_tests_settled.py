@@ -62,6 +62,9 @@ class LinkedStation(bp.Station):
         return True
 
     def on_packet(self, cycle, header, payload):
+        if header.ptype in (bm.PTYPE_ACK, bm.PTYPE_NAK) and \
+                not self.control_accept(cycle, header, payload):
+            return
         if header.ptype == bm.PTYPE_ACK:
             self.acks.append((cycle, header))
             return
