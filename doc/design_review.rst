@@ -103,8 +103,8 @@ the design carries and the test or run that covers it.
    * - DR-19
      - medium
      - Control packets and segments share one sealer, and one control packet is staged at a time, so 512 NAKs leave one per data frame
-     - Control packets wait in queues of their own, NAKs first, and are sealed ahead of the next data packet, so they leave back to back at each frame boundary
-     - test-tx_path (NAKs sealed ahead of acks, control frames back to back after a maximum frame and between data packets at the sealer), top-recovery, top-nak_order
+     - Control packets wait in queues of their own, in the order handed over, and are sealed ahead of the next data packet, so they leave back to back at each frame boundary
+     - test-tx_path (acks and NAKs sealed in the order handed over, control frames back to back after a maximum frame and between data packets at the sealer), top-recovery, top-nak_order, top-ctl_order
    * - DR-20
      - medium
      - The NAK bound stopped at the control port and left out the transmit path, the PTP and host share and the lead window

@@ -99,6 +99,11 @@ disabled and enabled again, and restarts only when software writes a new
 block epoch. Restarting it on enable would seal a second ack under a nonce
 that was already used with the same key.
 
+The block sends the acks and NAKs of a stream in the order of their control
+sequences, with none skipped, because a station would reject a packet that
+arrived after one with a higher sequence. A packet that the crypto unit
+could not seal is the one exception, and leaves a gap.
+
 Acks, NAKs and give-up
 ----------------------
 

@@ -775,6 +775,17 @@ reason.
                     leaves ahead of it, no data frame but a lead starts
                     between the NAK's sealing and its departure, resent
                     records in the settled stream as the model predicts
+   ctl_order        Four rounds of three 10 µs slots at MTU 9,000, ack and    passes
+                    NAK delays of 20 ticks: each of 16 stations sends a
+                    packet, loses the next, sends the first again and, 0
+                    to 420 cycles later, the one after the lost one, so an
+                    ack and a NAK of every stream fall due together across
+                    a deadline that meets a settled close. The acks and
+                    NAKs to each station carry the block epoch and control
+                    sequences 0, 1, 2 and on in departure order, no station
+                    rejects one as replayed or stale, and the frames are as
+                    the model predicts
+   ctl_order_min    ctl_order at the sizes of the minimum build               passes
    align_sweep      Three rounds: records of one lap in 29 of the 32 ring     passes
                     positions of 16 streams, aligner stopped, an enable 30
                     to 40 cycles later refused with PSLVERR and nothing
@@ -796,7 +807,10 @@ At seed 1 on the shared machine ``reset_spacing``, ``nak_order``,
 simulator, and ``vl-reset_spacing`` took 120 s under Verilator on an earlier
 RTL. ``reset_held_last`` took 4 s. On the RTL of this release all 24 NAKs
 of ``nak_order`` reached the wire, the longest 716 core cycles after its
-expiry (``make top-nak_order``).
+expiry (``make top-nak_order``). ``ctl_order`` and ``ctl_order_min`` each
+sent 288 acks and 87 NAKs to the stations, and no ack left behind a NAK of
+its stream with a higher control sequence (``make top-ctl_order
+top-ctl_order_min``).
 
 The bound used by ``nak_order`` is the worst case of a NAK's wait in that
 test, in which no frame is longer than the largest segment. It adds the

@@ -303,8 +303,10 @@ preamble and gap.
          lead copy (9,038 bytes)
    C     An IPv6 control frame of 134 bytes                         51.5
    K     Control frames up to and with the NAK: NUM_STREAMS − 1     NUM_STREAMS + 65
-         NAKs queued ahead, one build in flight, the 64 packets of
-         the transmit path's control queues and the NAK itself
+         NAKs queued ahead, one build in flight, up to 64 acks
+         and NAKs that the transmit path's control queues hold
+         when the NAK is queued and that leave before it, and the
+         NAK itself
    S     Share frames among them: 2 + 2 × ⌊(K − 1) / 14⌋, because   see below
          a PTP and a host frame may each start after 15 other
          frames, and both may be due at once

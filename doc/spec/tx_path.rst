@@ -333,8 +333,12 @@ Control packets
 
 Control packets wait in queues of their own, which hold up to 64 packets
 from the handshake on ``ctl_valid_i`` until their frame starts. While 64 are
-held, or while 8 acks wait for the sealer and ``ctl_pkt_i`` holds an ack,
-``ctl_ready_o`` is low. The steps are listed below.
+held, ``ctl_ready_o`` is low. Acks and NAKs share every queue, so they are
+sealed and sent in the order they were handed over. The receive transport
+gives each packet of a stream the next control sequence as it builds it, so
+the acks and NAKs to each station leave in increasing control sequence with
+none skipped, apart from a packet that the crypto unit could not seal. The
+steps are listed below.
 
 .. list-table:: Control packet queues
    :header-rows: 1
@@ -343,17 +347,13 @@ held, or while 8 acks wait for the sealer and ``ctl_pkt_i`` holds an ack,
    * - Queue
      - Entries
      - Use
-   * - NAKs to seal
+   * - To seal
      - 64
-     - NAKs in the order handed over
-   * - Acks to seal
-     - 8
-     - Acks in the order handed over
+     - Acks and NAKs in the order handed over
    * - Offer
      - 1
-     - The packet offered to the sealer. It is loaded from the NAK queue
-       whenever that queue holds a packet, else from the ack queue, and it
-       stays until the sealer takes it.
+     - The packet offered to the sealer, loaded from the head of the queue
+       above. It stays until the sealer takes it.
    * - At the sealer
      - 16
      - Packets taken by the sealer, waiting for their tags. A tag can wait
@@ -385,9 +385,7 @@ wire).
 
 No control header is offered to the sealer while the lead hold is set, so a
 lead segment never waits behind control headers there. No control frame may
-start in that time anyway. A NAK handed over after an ack that is already
-offered to the sealer leaves after that ack, and before every other ack
-still waiting.
+start in that time anyway.
 
 Scheduler
 ~~~~~~~~~

@@ -39,12 +39,10 @@ module bpdc_tx_ctlbuf
   // port takes 31 IPv4 control frames, so some 40 sealed packets keep them
   // back to back. 64 is the next power of two, which keeps a RAM queue's
   // addresses in range before its first reset. Every packet counts against
-  // the 64 until it leaves, so no queue overflows. Acks wait in a queue of 8.
+  // the 64 until it leaves, so no queue overflows.
   localparam int unsigned CtlDepth = 64;
-  localparam int unsigned AckDepth = 8;
   localparam int unsigned FlightDepth = 16;
   localparam int unsigned CountW = $clog2(CtlDepth + 1);
-  localparam int unsigned AckCountW = $clog2(AckDepth + 1);
   localparam int unsigned FlightW = $clog2(FlightDepth + 1);
 
   typedef struct packed {
@@ -53,36 +51,34 @@ module bpdc_tx_ctlbuf
     logic [127:0]  tag;
   } sealed_t;
 
-  logic                          alive_q;
-  logic                          take_in;
-  logic                          in_nak;
-  logic          [   CountW-1:0] wait_nak_count;
-  logic          [AckCountW-1:0] wait_ack_count;
-  logic                          wait_nak_empty;
-  logic                          wait_ack_empty;
-  bpdc_ctl_pkt_t                 wait_nak_head;
-  bpdc_ctl_pkt_t                 wait_ack_head;
-  logic                          stage_valid_q;
-  bpdc_ctl_pkt_t                 stage_q;
-  logic                          stage_load;
-  logic                          stage_nak;
-  logic                          seal_taken;
-  logic          [  FlightW-1:0] flight_count;
-  logic                          flight_full;
-  logic                          flight_empty;
-  bpdc_ctl_pkt_t                 flight_head;
-  logic                          tag_taken;
-  logic                          feed_busy_q;
-  logic                          fin_valid_q;
-  logic          [   CountW-1:0] sealed_count;
-  logic          [         31:0] held;
+  logic                        alive_q;
+  logic                        take_in;
+  logic          [ CountW-1:0] wait_count;
+  logic                        wait_empty;
+  bpdc_ctl_pkt_t               wait_head;
+  logic                        stage_valid_q;
+  bpdc_ctl_pkt_t               stage_q;
+  logic                        stage_free;
+  logic                        stage_bypass;
+  logic                        stage_pop;
+  logic                        stage_load;
+  logic                        seal_taken;
+  logic          [FlightW-1:0] flight_count;
+  logic                        flight_full;
+  logic                        flight_empty;
+  bpdc_ctl_pkt_t               flight_head;
+  logic                        tag_taken;
+  logic                        feed_busy_q;
+  logic                        fin_valid_q;
+  logic          [ CountW-1:0] sealed_count;
+  logic          [       31:0] held;
 
   // Packets held from intake until they leave, counted in a register of its
   // own rather than summed from the queues, so the ready does not wait for
   // the sum
-  logic          [   CountW-1:0] held_q;
+  logic          [ CountW-1:0] held_q;
 
-  assign held = 32'(wait_nak_count) + 32'(wait_ack_count) + 32'(stage_valid_q)
+  assign held = 32'(wait_count) + 32'(stage_valid_q)
               + 32'(flight_count) + 32'(feed_busy_q) + 32'(fin_valid_q) + 32'(sealed_count);
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
@@ -102,53 +98,39 @@ module bpdc_tx_ctlbuf
   end
 
   // ===========================================================================
-  // Packets waiting for the sealer, NAKs and acks apart
+  // Packets waiting for the sealer, in the order handed over
   // ===========================================================================
 
-  assign ctl_ready_o = alive_q && (held_q < CountW'(CtlDepth)) && (in_nak || wait_ack_count < AckCountW'(AckDepth));
+  // The receive transport numbers each stream's acks and NAKs as it builds
+  // them, so one queue keeps them in control sequence order to the wire.
+  assign ctl_ready_o = alive_q && (held_q < CountW'(CtlDepth));
   assign take_in = ctl_valid_i && ctl_ready_o;
-  assign in_nak = (ctl_pkt_i.hdr.ptype == PTYPE_NAK);
 
   bpdc_fifo_sync #(
       .WIDTH($bits(bpdc_ctl_pkt_t)),
       .DEPTH(CtlDepth)
-  ) u_wait_nak (
+  ) u_wait (
       .clk_i  (clk_i),
       .rst_n_i(rst_n_i),
-      .push_i (take_in && in_nak),
+      .push_i (take_in && !stage_bypass),
       .wdata_i(ctl_pkt_i),
       /* verilator lint_off PINCONNECTEMPTY */
       .full_o (),
       /* verilator lint_on PINCONNECTEMPTY */
-      .pop_i  (stage_load && stage_nak),
-      .rdata_o(wait_nak_head),
-      .empty_o(wait_nak_empty),
-      .count_o(wait_nak_count)
+      .pop_i  (stage_pop),
+      .rdata_o(wait_head),
+      .empty_o(wait_empty),
+      .count_o(wait_count)
   );
 
-  bpdc_fifo_sync #(
-      .WIDTH($bits(bpdc_ctl_pkt_t)),
-      .DEPTH(AckDepth)
-  ) u_wait_ack (
-      .clk_i  (clk_i),
-      .rst_n_i(rst_n_i),
-      .push_i (take_in && !in_nak),
-      .wdata_i(ctl_pkt_i),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .full_o (),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .pop_i  (stage_load && !stage_nak),
-      .rdata_o(wait_ack_head),
-      .empty_o(wait_ack_empty),
-      .count_o(wait_ack_count)
-  );
-
-  // The stage is loaded NAK first. The choice follows the counts, which rise
-  // before a RAM queue's head can be read, so an ack never passes a NAK that
-  // is already queued.
-  assign stage_nak = (wait_nak_count != '0);
-  assign stage_load = (!stage_valid_q || seal_taken)
-                    && (stage_nak ? !wait_nak_empty : !wait_ack_empty);
+  // A packet goes straight to a free stage while nothing waits, because a
+  // RAM queue's head shows two cycles after the push. The count, not the
+  // empty flag, decides, so no packet passes one still on its way to the
+  // head.
+  assign stage_free   = !stage_valid_q || seal_taken;
+  assign stage_bypass = take_in && stage_free && (wait_count == '0);
+  assign stage_pop    = stage_free && !wait_empty;
+  assign stage_load   = stage_bypass || stage_pop;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -162,7 +144,7 @@ module bpdc_tx_ctlbuf
 
   always_ff @(posedge clk_i) begin
     if (stage_load) begin
-      stage_q <= stage_nak ? wait_nak_head : wait_ack_head;
+      stage_q <= stage_bypass ? ctl_pkt_i : wait_head;
     end
   end
 
@@ -343,8 +325,12 @@ module bpdc_tx_ctlbuf
   `BPDC_ASSERT(a_held, held == 32'(held_q) && held <= CtlDepth, clk_i, rst_n_i)
   `BPDC_ASSERT_NO_OVERFLOW(a_sealed, sealed_push, sealed_full, clk_i, rst_n_i)
   `BPDC_ASSERT(a_tag_expected, !tag_valid_i || !flight_empty, clk_i, rst_n_i)
-  `BPDC_ASSERT(a_nak_first, !(stage_load && !stage_nak) || wait_nak_count == '0, clk_i, rst_n_i)
-  `BPDC_COVER(c_nak_passes_ack, stage_load && stage_nak && wait_ack_count != '0, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_one_load, !(stage_bypass && stage_pop), clk_i, rst_n_i)
+  `BPDC_COVER(c_stage_bypass, stage_bypass && seal_taken, clk_i, rst_n_i)
+  `BPDC_COVER(
+      c_nak_behind_ack,
+      seal_taken && stage_pop && stage_q.hdr.ptype == PTYPE_ACK && wait_head.hdr.ptype == PTYPE_NAK,
+      clk_i, rst_n_i)
   `BPDC_ASSERT(a_parts_together, part_valid[0] == part_valid[1], clk_i, rst_n_i)
   `BPDC_ASSERT(a_fin_ready, !part_valid[0] || fin_valid_q, clk_i, rst_n_i)
 

@@ -1168,9 +1168,9 @@ module bpdc_tx_path_tb;
     end
 
     // -------------------------------------------------------------------------
-    // Sealed control packets: NAKs ahead of acks that were sealed earlier
+    // Control packets in the order handed over, acks ahead of later NAKs
     // -------------------------------------------------------------------------
-    phase = "naks sealed ahead of acks handed over earlier";
+    phase = "acks and naks sealed in the order handed over";
     begin
       automatic int keys[$];
       automatic int pos[int];
@@ -1187,13 +1187,14 @@ module bpdc_tx_path_tb;
       end
       idle_core(100);
       ctl_seal_allow = 1'b1;
-      take_frames(5, "naks first", ids);
+      take_frames(5, "handover order", ids);
       foreach (ids[i]) pos[ids[i].key] = i;
       check(pos.size() == 5, "all five sent");
       if (pos.size() == 5) begin
-        check(pos[keys[0]] == 0, "offered ack first");
-        check(pos[keys[3]] == 1 && pos[keys[4]] == 2, "NAKs next, in the order handed over");
-        check(pos[keys[1]] == 3 && pos[keys[2]] == 4, "waiting acks after the NAKs");
+        foreach (keys[i]) begin
+          check(pos[keys[i]] == i, $sformatf("%s handed over as packet %0d left as frame %0d",
+                                             i < 3 ? "ack" : "NAK", i, pos[keys[i]]));
+        end
       end
     end
 
