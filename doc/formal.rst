@@ -558,8 +558,9 @@ and adds the crossing to the MAC port as the fixed term X. It fails when a
 NAK has waited longer than W with one lead window for each real-time
 deadline in its wait, at least one (``a_nak_wire_bound``), and when NAK
 frames start in another order than their handshakes on the control port
-(``a_nak_wire_order``). A NAK dropped at its tag, because its key phase
-holds no key, leaves the check. It does not count the cycles in which a NAK
+(``a_nak_wire_order``). It also fails when any ack or NAK frame starts out
+of the order of the handshakes (``a_ctl_wire_order``). A packet dropped at
+its tag, because its key phase holds no key, leaves the checks. It does not count the cycles in which a NAK
 waits in the request queue while the receive pipeline takes other work,
 the cycles in which the MAC port is held (sampled on the core clock) and
 those in which the MAC side is in reset. At the end of a run it prints the

@@ -226,6 +226,12 @@ module bpdc_nak_wire_sva
     longint             deadlines;
   } nak_t;
 
+  typedef struct {
+    logic [15:0] stream;
+    logic [31:0] seq;
+    bpdc_ptype_e ptype;
+  } ctl_t;
+
   longint now_q;
   longint deadlines_q;
   logic   stalled;
@@ -238,6 +244,7 @@ module bpdc_nak_wire_sva
   logic   building_v_q;
   logic   sending_q;
   nak_t   tx_queue  [$];
+  ctl_t   ctl_queue [$];
   longint worst;
   longint worst_limit;
   longint max_wait;
@@ -281,6 +288,7 @@ module bpdc_nak_wire_sva
       end
       rx_queue.delete();
       tx_queue.delete();
+      ctl_queue.delete();
     end else begin
       now_q       <= now_q + (stalled ? 0 : 1);
       deadlines_q <= deadlines_q + (deadline_i ? 1 : 0);
@@ -312,6 +320,24 @@ module bpdc_nak_wire_sva
         tx_queue.push_back('{stream: building_q.stream, seq: ctl_pkt_i.hdr.seq,
                              start: building_q.start, deadlines: building_q.deadlines});
         handed++;
+      end
+
+      // Every ack and NAK from its handshake to its frame's start
+      if (ctl_fire_i) begin
+        ctl_queue.push_back('{stream: ctl_pkt_i.hdr.stream, seq: ctl_pkt_i.hdr.seq,
+                              ptype: ctl_pkt_i.hdr.ptype});
+      end
+      if (drop_i) begin
+        foreach (ctl_queue[i]) begin
+          if (ctl_queue[i].stream == drop_hdr_i.stream && ctl_queue[i].seq == drop_hdr_i.seq
+              && ctl_queue[i].ptype == drop_hdr_i.ptype) begin
+            ctl_queue.delete(i);
+            break;
+          end
+        end
+      end
+      if (start_i && ctl_queue.size() != 0) begin
+        void'(ctl_queue.pop_front());
       end
 
       // A NAK dropped at its tag, or its frame started
@@ -351,6 +377,17 @@ module bpdc_nak_wire_sva
                    || (tx_queue[0].stream == StreamW'(start_pkt_i.hdr.stream)
                        && tx_queue[0].seq == start_pkt_i.hdr.seq))
   else $error("%m: a_nak_wire_order");
+
+  // Acks and NAKs start in the order of their handshakes, so each station
+  // sees its control sequences rise
+  a_ctl_wire_order :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+                   !start_i || ctl_queue.size() == 0
+                   || (ctl_queue[0].stream == start_pkt_i.hdr.stream
+                       && ctl_queue[0].seq == start_pkt_i.hdr.seq
+                       && ctl_queue[0].ptype == start_pkt_i.hdr.ptype))
+  else $error("%m: a_ctl_wire_order, stream %0d sequence %0d started, stream %0d sequence %0d due",
+              start_pkt_i.hdr.stream, start_pkt_i.hdr.seq, ctl_queue[0].stream, ctl_queue[0].seq);
 
   final begin
     $display("%m: %0d NAKs followed to the wire, %0d started, longest wait %0d counted cycles, bound %0d",
