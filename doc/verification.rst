@@ -758,53 +758,67 @@ reason.
 
 .. table:: Port rule tests
 
-   ===============  ========================================================  ===============
-   Test             Checked                                                   Status
-   ===============  ========================================================  ===============
-   reset_spacing    Trains of two and of three core resets of 3, 12 or 40     passes
-                    cycles, 1, 4, 8, 13, 40 and 50 cycles apart, started
-                    at a chosen beat of an open host, PTP, real-time or
-                    settled frame, with ready always high, random, or held
-                    low from the first reset: every frame whole or ended by
-                    one abort beat within 200 cycles of the last reset or
-                    stall, no frame started during the resets, a probe
-                    frame alone and whole after the block is configured
-                    again, and CNT_TX_ABORT read then against the report
-                    rule
-   reset_held_last  Two core resets of 3, 12 or 40 cycles, 2 cycles apart,    passes
-                    while the MAC holds the last beat of a PTP frame that
-                    was presented before them: the frame ends whole after
-                    the resets with no abort beat, and CNT_TX_ABORT reads 0
-   nak_order        NAK timers of 12 streams, then the arrival watchdogs of   passes
-                    12 streams, expire from 1.5 µs before to 6 µs after a
-                    real-time deadline that meets a settled close: every NAK
-                    due reaches the wire within the bound below after its
-                    expiry, no ack whose timer expired after a NAK was due
-                    leaves ahead of it, no data frame but a lead starts
-                    between the NAK's sealing and its departure, resent
-                    records in the settled stream as the model predicts
-   align_sweep      Three rounds: records of one lap in 29 of the 32 ring     passes
-                    positions of 16 streams, aligner stopped, an enable 30
-                    to 40 cycles later refused with PSLVERR and nothing
-                    changed while STATUS.ALIGN_SWEEP shows the sweep, a new
-                    slot shape, an enable after the sweep, and the records
-                    of the whole first lap sent at once: every record
-                    placed, the first slots measured, counters as the model
-   held_resends     The backup's settled stream only at MTU 9000, its center  passes
-                    not acking and losing a quarter of its frames, three
-                    320 µs MAC stalls from beat 100 of a resend while 16
-                    closes append: every frame whole or ended by one abort
-                    beat, every resend equal to its first send, a cut entry
-                    never sent again, CNT_TT_READ_CUT above zero and at
-                    least the cut frames seen, no grant skipped
-   ===============  ========================================================  ===============
+   ===================  ========================================================  ===============
+   Test                 Checked                                                   Status
+   ===================  ========================================================  ===============
+   reset_spacing        Trains of two and of three core resets of 3, 12 or 40     passes
+                        cycles, 1, 4, 8, 13, 40 and 50 cycles apart, started
+                        at a chosen beat of an open host, PTP, real-time or
+                        settled frame, with ready always high, random, or held
+                        low from the first reset: every frame whole or ended by
+                        one abort beat within 200 cycles of the last reset or
+                        stall, no frame started during the resets, a probe
+                        frame alone and whole after the block is configured
+                        again, and CNT_TX_ABORT read then against the report
+                        rule
+   reset_held_last      Two core resets of 3, 12 or 40 cycles, 2 cycles apart,    passes
+                        while the MAC holds the last beat of a PTP frame that
+                        was presented before them: the frame ends whole after
+                        the resets with no abort beat, and CNT_TX_ABORT reads 0
+   nak_order            NAK timers of 12 streams, then the arrival watchdogs of   passes
+                        12 streams, expire from 1.5 µs before to 6 µs after a
+                        real-time deadline that meets a settled close: every NAK
+                        due reaches the wire within the bound below after its
+                        expiry, no ack whose timer expired after a NAK was due
+                        leaves ahead of it, no data frame but a lead starts
+                        between the NAK's sealing and its departure, resent
+                        records in the settled stream as the model predicts
+   ctl_seq_order        Six rounds of three 10 µs slots at MTU 9,000, ack and     passes
+                        NAK delays of 20 ticks: each of 16 stations sends a
+                        packet, loses the next, sends the first again and, 0
+                        to 420 cycles later, the one after the lost one, so an
+                        ack and a NAK of every stream fall due together across
+                        a deadline that meets a settled close. The acks and
+                        NAKs to each station carry the block epoch and control
+                        sequences 0, 1, 2 and on in departure order, no station
+                        rejects one as replayed or stale, and the frames are as
+                        the model predicts
+   ctl_seq_order_min    ctl_seq_order at the sizes of the minimum build           passes
+   align_sweep          Three rounds: records of one lap in 29 of the 32 ring     passes
+                        positions of 16 streams, aligner stopped, an enable 30
+                        to 40 cycles later refused with PSLVERR and nothing
+                        changed while STATUS.ALIGN_SWEEP shows the sweep, a new
+                        slot shape, an enable after the sweep, and the records
+                        of the whole first lap sent at once: every record
+                        placed, the first slots measured, counters as the model
+   held_resends         The backup's settled stream only at MTU 9000, its center  passes
+                        not acking and losing a quarter of its frames, three
+                        320 µs MAC stalls from beat 100 of a resend while 16
+                        closes append: every frame whole or ended by one abort
+                        beat, every resend equal to its first send, a cut entry
+                        never sent again, CNT_TT_READ_CUT above zero and at
+                        least the cut frames seen, no grant skipped
+   ===================  ========================================================  ===============
 
 At seed 1 on the shared machine ``reset_spacing``, ``nak_order``,
 ``align_sweep`` and ``held_resends`` took 39 s, 20 s, 17 s and 43 s in the
 simulator, and ``vl-reset_spacing`` took 120 s under Verilator on an earlier
 RTL. ``reset_held_last`` took 4 s. On the RTL of this release all 24 NAKs
 of ``nak_order`` reached the wire, the longest 716 core cycles after its
-expiry (``make top-nak_order``).
+expiry (``make top-nak_order``). ``ctl_seq_order`` and ``ctl_seq_order_min`` each
+sent 288 acks and 87 NAKs to the stations, and no ack left behind a NAK of
+its stream with a higher control sequence (``make top-ctl_seq_order
+top-ctl_seq_order_min``).
 
 The bound used by ``nak_order`` is the worst case of a NAK's wait in that
 test, in which no frame is longer than the largest segment. It adds the
