@@ -57,6 +57,13 @@ is held until close_ready_i. After a close is taken, its tracker needs 12
 cycles to compute its next slot, so a backlog drains at about one close of
 each kind every 13 cycles while the aligner keeps up.
 
+Close times, the PHC and the slots of a restart search are compared on all
+48 bits of their seconds, modulo 2^48. A time less than 2^47 seconds ahead
+of another is the later one, so the carry of the seconds into bit 32 and
+their wrap from 2^48 - 1 to 0 are like any other second. Each compare takes
+two pipeline stages. The first compares the low 32 bits and subtracts the
+upper 16 bits with and without a borrow, and the second picks the sign.
+
 When both kinds are due, the close with the earlier close time goes first,
 and on equal times the real-time close goes first. With a consumer that
 takes closes at once, the settled close of such a tie follows two cycles
@@ -64,7 +71,8 @@ after the real-time close.
 
 rt_deadline_o pulses in the cycle in which a real-time close is first
 offered. rt_slack_ns_o is the real-time close time minus the PHC of three
-cycles earlier, rounded down to whole ns and saturated at 2^24 - 1. It reads
+cycles earlier, rounded down to whole ns and saturated at 2^24 - 1, with the
+seconds subtracted modulo 2^48 as above. It reads
 zero while the next real-time close is due, offered or being computed, and
 all ones while alignment is off.
 
@@ -96,7 +104,8 @@ time again. No slot closes twice. The restart search samples the PHC two
 cycles after the PHC first reached the jump time, so a step back in between
 can make the search find a slot before the tracker's next slot. The tracker
 then keeps its next slot, and a new search starts if the jump time is still
-passed.
+passed. A forward step of 2^47 seconds or more acts as a backward step,
+because seconds are compared modulo 2^48.
 
 Transport timers
 ~~~~~~~~~~~~~~~~
@@ -207,6 +216,11 @@ below.
    align_en low, then high                      No close while off, start slot on enable
    Reset in mid-operation                       No close, arm or expiry in reset, arms taken
                                                 after the clear, start after enable
+   Seconds 2^32 - 1, 0xEC93_FFFF_FFFF and       Slot of every close and its exact timing,
+   2^48 - 1 from 60 us before their end, 14     rt_slack_ns_o zero for at most 24 cycles
+   slots at 10 us (L = 200,000 ns, R = 20)      while the model's slack exceeds 64 ns
+   Forward step of 100 slots across the carry   The first close of each kind is the 32nd
+   at 2^32 and across the wrap at 2^48          last due slot
    Random start state                           Flops of the wheel, then of the trackers
    ===========================================  =============================================
 

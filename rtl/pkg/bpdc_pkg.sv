@@ -72,6 +72,15 @@ package bpdc_pkg;
     logic [NsW-1:0]  ns;
   } bpdc_tstamp_t;
 
+  // Order of two seconds values modulo 2^48, taken in two stages. The first
+  // registers these flags of a - b, the second reads its sign from them.
+  typedef struct packed {
+    logic equal;
+    logic borrow;
+    logic high_neg;
+    logic high_dec_neg;
+  } bpdc_sec_order_t;
+
   // PHC commands from the register file
   typedef enum logic [1:0] {
     PHC_CMD_NONE = 2'd0,
@@ -707,6 +716,40 @@ package bpdc_pkg;
     logic [31:0] diff;
     diff = a - b;
     return (diff != 32'd0) && !diff[31];
+  endfunction
+
+  // First stage of a seconds compare: the low words borrow, and the high
+  // words are subtracted with and without that borrow
+  function automatic bpdc_sec_order_t bpdc_sec_order(input logic [SecW-1:0] a,
+                                                     input logic [SecW-1:0] b);
+    bpdc_sec_order_t order;
+    logic [SecW-33:0] high_diff;
+    logic [SecW-33:0] high_dec;
+    high_diff          = a[SecW-1:32] - b[SecW-1:32];
+    high_dec           = a[SecW-1:32] - b[SecW-1:32] - 1'b1;
+    order.equal        = a == b;
+    order.borrow       = a[31:0] < b[31:0];
+    order.high_neg     = high_diff[SecW-33];
+    order.high_dec_neg = high_dec[SecW-33];
+    return order;
+  endfunction
+
+  // Second stage: a is before b, at most 2^47 - 1 seconds apart. The sign
+  // needs no equality flag.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic bpdc_sec_before(input bpdc_sec_order_t order);
+    /* verilator lint_on UNUSEDSIGNAL */
+    return order.borrow ? order.high_dec_neg : order.high_neg;
+  endfunction
+
+  function automatic logic bpdc_sec_after(input bpdc_sec_order_t order);
+    return !order.equal && !bpdc_sec_before(order);
+  endfunction
+
+  // Slot a is later than slot b, with serial-number seconds on 32 bits
+  function automatic logic bpdc_slot_later(input logic [31:0] a_sec, input logic [NsW-1:0] a_ns,
+                                           input logic [31:0] b_sec, input logic [NsW-1:0] b_ns);
+    return bpdc_seq_newer(a_sec, b_sec) || (a_sec == b_sec && a_ns > b_ns);
   endfunction
 
   // Ones' complement add for checksums

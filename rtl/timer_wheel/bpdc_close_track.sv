@@ -30,6 +30,7 @@ module bpdc_close_track
     output logic                           due_o,
     output logic                           jump_o,
     output bpdc_slot_t                     slot_o,
+    output logic           [     SecW-1:0] slot_sec_o,
     output bpdc_phc_t                      close_time_o
 );
 
@@ -139,6 +140,7 @@ module bpdc_close_track
   end
 
   assign slot_o.sec   = sec_q[31:0];
+  assign slot_sec_o   = sec_q;
   assign slot_o.ns    = slot_ns_q;
   assign slot_o.index = 16'(slot_q);
 
@@ -205,22 +207,18 @@ module bpdc_close_track
   // Comparators on the PHC
   // ===========================================================================
 
+  // Seconds compare modulo 2^48, so a carry out of the low word or the
+  // wrap of the PHC seconds is like any other second
   typedef struct packed {
-    logic high_gt;
-    logic high_eq;
-    logic low_gt;
-    logic low_eq;
-    logic ns_gt;
-    logic ns_eq;
-    logic frac_ge;
+    bpdc_sec_order_t sec;
+    logic            ns_gt;
+    logic            ns_eq;
+    logic            frac_ge;
   } part_cmp_t;
 
   function automatic part_cmp_t compare_parts(input bpdc_phc_t now, input bpdc_phc_t limit);
     part_cmp_t c;
-    c.high_gt = now.sec[SecW-1:32] > limit.sec[SecW-1:32];
-    c.high_eq = now.sec[SecW-1:32] == limit.sec[SecW-1:32];
-    c.low_gt  = now.sec[31:0] > limit.sec[31:0];
-    c.low_eq  = now.sec[31:0] == limit.sec[31:0];
+    c.sec     = bpdc_sec_order(now.sec, limit.sec);
     c.ns_gt   = now.ns > limit.ns;
     c.ns_eq   = now.ns == limit.ns;
     c.frac_ge = now.frac >= limit.frac;
@@ -228,7 +226,7 @@ module bpdc_close_track
   endfunction
 
   function automatic logic at_or_past(input part_cmp_t c);
-    return c.high_gt || (c.high_eq && (c.low_gt || (c.low_eq && (c.ns_gt || (c.ns_eq && c.frac_ge)))));
+    return bpdc_sec_after(c.sec) || (c.sec.equal && (c.ns_gt || (c.ns_eq && c.frac_ge)));
   endfunction
 
   part_cmp_t close_cmp_q;

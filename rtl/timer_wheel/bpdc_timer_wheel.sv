@@ -120,8 +120,6 @@ module bpdc_timer_wheel
   logic       [      NsW-1:0] found_base_ns_q;
   logic       [NsW+FracW-1:0] found_offset_q;
   logic       [          7:0] found_j_q;
-  logic                       found_sec_gt_q;
-  logic                       found_sec_eq_q;
   logic                       found_ns_gt_q;
   logic                       found_ns_eq_q;
   logic                       found_frac_gt_q;
@@ -131,11 +129,13 @@ module bpdc_timer_wheel
   logic                       rt_due;
   logic                       rt_jump;
   bpdc_slot_t                 rt_slot;
+  logic       [     SecW-1:0] rt_sec;
   bpdc_phc_t                  rt_time;
   logic                       st_ready;
   logic                       st_due;
   logic                       st_jump;
   bpdc_slot_t                 st_slot;
+  logic       [     SecW-1:0] st_sec;
   bpdc_phc_t                  st_time;
   logic                       rt_load;
   logic                       st_load;
@@ -237,37 +237,39 @@ module bpdc_timer_wheel
   // A ring jump never moves a tracker back to a slot before its next one.
   // The PHC can step back between the jump flag and the search sample, and
   // the slot found then may already have closed.
-  logic [   31:0] jump_sec;
-  logic [NsW-1:0] jump_ns;
-  logic           found_trk_sec_lt_q;
-  logic           found_trk_sec_eq_q;
-  logic           found_trk_ns_lt_q;
-  logic           found_behind;
+  bpdc_sec_order_t            found_order_q;
+  logic            [SecW-1:0] jump_sec;
+  logic            [ NsW-1:0] jump_ns;
+  bpdc_sec_order_t            found_trk_order_q;
+  logic                       found_trk_ns_lt_q;
+  logic                       found_behind;
+  logic                       found_after;
+  logic                       found_before;
 
-  assign jump_sec = (search_q == SEARCH_ST_JUMP) ? st_slot.sec : rt_slot.sec;
+  assign jump_sec = (search_q == SEARCH_ST_JUMP) ? st_sec : rt_sec;
   assign jump_ns  = (search_q == SEARCH_ST_JUMP) ? st_slot.ns : rt_slot.ns;
 
   always_ff @(posedge clk_i) begin
     if (map_valid) begin
-      found_trk_sec_lt_q <= map_sec[31:0] < jump_sec;
-      found_trk_sec_eq_q <= map_sec[31:0] == jump_sec;
-      found_trk_ns_lt_q  <= map_ns < jump_ns;
-      found_sec_q        <= map_sec;
-      found_base_ns_q    <= map_base_ns;
-      found_offset_q     <= map_offset;
-      found_j_q          <= map_j;
-      found_sec_gt_q     <= map_sec > search_time_q.sec;
-      found_sec_eq_q     <= map_sec == search_time_q.sec;
-      found_ns_gt_q      <= map_ns > search_time_q.ns;
-      found_ns_eq_q      <= map_ns == search_time_q.ns;
-      found_frac_gt_q    <= map_frac > search_time_q.frac;
+      found_trk_order_q <= bpdc_sec_order(map_sec, jump_sec);
+      found_trk_ns_lt_q <= map_ns < jump_ns;
+      found_sec_q       <= map_sec;
+      found_base_ns_q   <= map_base_ns;
+      found_offset_q    <= map_offset;
+      found_j_q         <= map_j;
+      found_order_q     <= bpdc_sec_order(map_sec, search_time_q.sec);
+      found_ns_gt_q     <= map_ns > search_time_q.ns;
+      found_ns_eq_q     <= map_ns == search_time_q.ns;
+      found_frac_gt_q   <= map_frac > search_time_q.frac;
     end
   end
 
-  assign found_skip = !(found_sec_gt_q || (found_sec_eq_q
+  assign found_after = bpdc_sec_after(found_order_q);
+  assign found_before = bpdc_sec_before(found_trk_order_q);
+  assign found_skip = !(found_after || (found_order_q.equal
                       && (found_ns_gt_q || (found_ns_eq_q && found_frac_gt_q))));
   assign found_behind = (search_q != SEARCH_START)
-                      && (found_trk_sec_lt_q || (found_trk_sec_eq_q && found_trk_ns_lt_q));
+                      && (found_before || (found_trk_order_q.equal && found_trk_ns_lt_q));
 
   logic load_pulse_q;
   logic load_skip_q;
@@ -309,6 +311,7 @@ module bpdc_timer_wheel
       .due_o         (rt_due),
       .jump_o        (rt_jump),
       .slot_o        (rt_slot),
+      .slot_sec_o    (rt_sec),
       .close_time_o  (rt_time)
   );
 
@@ -330,6 +333,7 @@ module bpdc_timer_wheel
       .due_o         (st_due),
       .jump_o        (st_jump),
       .slot_o        (st_slot),
+      .slot_sec_o    (st_sec),
       .close_time_o  (st_time)
   );
 
@@ -339,25 +343,21 @@ module bpdc_timer_wheel
 
   // Both close times hold still while their trackers are ready, so a
   // two-stage compare is settled before either due flag can be seen
-  logic high_lt_q;
-  logic high_eq_q;
-  logic low_lt_q;
-  logic low_eq_q;
-  logic ns_lt_q;
-  logic ns_eq_q;
-  logic frac_le_q;
-  logic rt_first_q;
+  bpdc_sec_order_t close_order_q;
+  logic            rt_sec_before;
+  logic            ns_lt_q;
+  logic            ns_eq_q;
+  logic            frac_le_q;
+  logic            rt_first_q;
+
+  assign rt_sec_before = bpdc_sec_before(close_order_q);
 
   always_ff @(posedge clk_i) begin
-    high_lt_q <= rt_time.sec[SecW-1:32] < st_time.sec[SecW-1:32];
-    high_eq_q <= rt_time.sec[SecW-1:32] == st_time.sec[SecW-1:32];
-    low_lt_q <= rt_time.sec[31:0] < st_time.sec[31:0];
-    low_eq_q <= rt_time.sec[31:0] == st_time.sec[31:0];
+    close_order_q <= bpdc_sec_order(rt_time.sec, st_time.sec);
     ns_lt_q <= rt_time.ns < st_time.ns;
     ns_eq_q <= rt_time.ns == st_time.ns;
     frac_le_q <= rt_time.frac <= st_time.frac;
-    rt_first_q <= high_lt_q || (high_eq_q && (low_lt_q || (low_eq_q
-                  && (ns_lt_q || (ns_eq_q && frac_le_q)))));
+    rt_first_q <= rt_sec_before || (close_order_q.equal && (ns_lt_q || (ns_eq_q && frac_le_q)));
   end
 
   logic rt_wants;
@@ -425,34 +425,44 @@ module bpdc_timer_wheel
 
   localparam logic [23:0] SlackMax = '1;
 
-  logic               slack_valid;
-  logic               slack_valid_q;
-  logic               slack_enabled_q;
-  logic               slack_high_gt_q;
-  logic               slack_high_eq_q;
-  logic signed [32:0] slack_sec_q;
-  logic signed [31:0] slack_ns_q;
-  logic               slack_borrow_q;
-  logic               slack_valid_s2_q;
-  logic               slack_enabled_s2_q;
-  logic               slack_far_q;
-  logic               slack_past_q;
-  logic signed [32:0] slack_total_q;
+  logic                   slack_valid;
+  logic                   slack_valid_q;
+  logic                   slack_enabled_q;
+  bpdc_sec_order_t        slack_order_q;
+  logic                   slack_high_eq_q;
+  logic                   slack_high_one_q;
+  logic            [31:0] slack_low_q;
+  logic signed     [31:0] slack_ns_q;
+  logic                   slack_borrow_q;
+  logic                   slack_high_zero;
+  logic                   slack_one_sec;
+  logic                   slack_valid_s2_q;
+  logic                   slack_enabled_s2_q;
+  logic                   slack_far_q;
+  logic                   slack_past_q;
+  logic signed     [32:0] slack_total_q;
 
   // While the tracker steps or its close waits, the next deadline may be due
   // already, so the slack reads zero
   assign slack_valid = rt_ready && !(close_pending_q && !close_settled_q) && !rt_due;
 
+  // The seconds difference is taken on all 48 bits modulo 2^48 in two
+  // stages. The first subtracts the low words and flags the high words,
+  // the second finds whether the difference is negative, 0, 1 or more.
+  assign slack_high_zero = slack_order_q.borrow ? slack_high_one_q : slack_high_eq_q;
+  assign slack_one_sec = slack_high_zero && slack_low_q == 32'd1;
+
   always_ff @(posedge clk_i) begin
-    slack_high_gt_q <= rt_time.sec[SecW-1:32] > phc_i.sec[SecW-1:32];
+    slack_order_q <= bpdc_sec_order(rt_time.sec, phc_i.sec);
     slack_high_eq_q <= rt_time.sec[SecW-1:32] == phc_i.sec[SecW-1:32];
-    slack_sec_q <= signed'({1'b0, rt_time.sec[31:0]}) - signed'({1'b0, phc_i.sec[31:0]});
+    slack_high_one_q <= rt_time.sec[SecW-1:32] - phc_i.sec[SecW-1:32] == (SecW - 32)'(1);
+    slack_low_q <= rt_time.sec[31:0] - phc_i.sec[31:0];
     slack_ns_q <= signed'(32'(rt_time.ns)) - signed'(32'(phc_i.ns));
     slack_borrow_q <= rt_time.frac < phc_i.frac;
-    slack_far_q <= slack_high_gt_q || (slack_high_eq_q && slack_sec_q > 33'sd1);
-    slack_past_q <= !slack_high_gt_q && (!slack_high_eq_q || slack_sec_q < 33'sd0);
+    slack_far_q <= !bpdc_sec_before(slack_order_q) && !slack_order_q.equal && !slack_one_sec;
+    slack_past_q <= bpdc_sec_before(slack_order_q);
     slack_total_q   <= 33'(slack_ns_q) - 33'(slack_borrow_q)
-                     + ((slack_sec_q == 33'sd1) ? 33'sd1_000_000_000 : 33'sd0);
+                     + (slack_one_sec ? 33'sd1_000_000_000 : 33'sd0);
   end
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
@@ -532,14 +542,10 @@ module bpdc_timer_wheel
   `BPDC_ASSERT(a_close_hold, !($past(close_valid_o && enabled && !close_ready_i)
                && enabled) || (close_valid_o && $stable(close_o)), clk_i, rst_n_i)
   `BPDC_ASSERT(a_one_issue, !(issue_rt && issue_st), clk_i, rst_n_i)
-  `BPDC_ASSERT(
-      a_rt_order,
-      !issue_rt || !issued_q[0] || {rt_slot.sec, rt_slot.ns} > {last_slot_q[0].sec, last_slot_q[0].ns},
-      clk_i, rst_n_i)
-  `BPDC_ASSERT(
-      a_st_order,
-      !issue_st || !issued_q[1] || {st_slot.sec, st_slot.ns} > {last_slot_q[1].sec, last_slot_q[1].ns},
-      clk_i, rst_n_i)
+  `BPDC_ASSERT(a_rt_order, !issue_rt || !issued_q[0] || bpdc_slot_later(
+               rt_slot.sec, rt_slot.ns, last_slot_q[0].sec, last_slot_q[0].ns), clk_i, rst_n_i)
+  `BPDC_ASSERT(a_st_order, !issue_st || !issued_q[1] || bpdc_slot_later(
+               st_slot.sec, st_slot.ns, last_slot_q[1].sec, last_slot_q[1].ns), clk_i, rst_n_i)
   `BPDC_ASSERT(a_deadline_is_rt, !rt_deadline_o || (close_valid_o && !close_o.settled), clk_i,
                rst_n_i)
   `BPDC_COVER(c_tie, rt_wants && st_wants, clk_i, rst_n_i)

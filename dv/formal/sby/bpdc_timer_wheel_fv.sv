@@ -215,21 +215,15 @@ module bpdc_timer_wheel_fv
   end
 
   typedef struct packed {
-    logic high_gt;
-    logic high_eq;
-    logic low_gt;
-    logic low_eq;
-    logic ns_gt;
-    logic ns_eq;
-    logic frac_ge;
+    bpdc_sec_order_t sec;
+    logic            ns_gt;
+    logic            ns_eq;
+    logic            frac_ge;
   } part_cmp_t;
 
   function automatic part_cmp_t compare_parts(input bpdc_phc_t now, input bpdc_phc_t limit);
     part_cmp_t c;
-    c.high_gt = now.sec[SecW-1:32] > limit.sec[SecW-1:32];
-    c.high_eq = now.sec[SecW-1:32] == limit.sec[SecW-1:32];
-    c.low_gt  = now.sec[31:0] > limit.sec[31:0];
-    c.low_eq  = now.sec[31:0] == limit.sec[31:0];
+    c.sec     = bpdc_sec_order(now.sec, limit.sec);
     c.ns_gt   = now.ns > limit.ns;
     c.ns_eq   = now.ns == limit.ns;
     c.frac_ge = now.frac >= limit.frac;
@@ -396,8 +390,7 @@ module bpdc_timer_wheel_fv
     found_held = !(u_dut.req_state_q inside {3'd3, 3'd4} || u_dut.load_pulse_q) || found_ok;
     load_ok    = !u_dut.load_pulse_q || u_dut.req_state_q == 3'd4;
     guard_ok   = !(u_dut.req_state_q == 3'd3 && u_dut.search_q != 2'd0)
-                 || (u_dut.found_trk_sec_lt_q == (u_dut.found_sec_q[31:0] < trk_sec[search_kind][31:0])
-                     && u_dut.found_trk_sec_eq_q == (u_dut.found_sec_q[31:0] == trk_sec[search_kind][31:0])
+                 || (u_dut.found_trk_order_q == bpdc_sec_order(u_dut.found_sec_q, trk_sec[search_kind])
                      && u_dut.found_trk_ns_lt_q == (found_ns < {1'b0, trk_slot_ns[search_kind]}));
     forward_ok = !(u_dut.load_pulse_q && u_dut.search_q != 2'd0)
                  || {u_dut.found_sec_q, found_ns[NsW-1:0]} >= trk_pos[search_kind];

@@ -18,13 +18,13 @@ module bpdc_timer_wheel_sva
     input bpdc_slot_t  st_slot
 );
 
-  logic [1:0]               seen_q;
-  logic [1:0][SecW+NsW-1:0] last_q;
-  logic                     taken;
-  logic [SecW+NsW-1:0]      slot_time;
+  // Slot seconds are compared as serial numbers, because the slot carries
+  // only the low 32 bits of the PHC seconds
+  logic       [1:0] seen_q;
+  bpdc_slot_t [1:0] last_q;
+  logic             taken;
 
-  assign taken     = close_valid_o && close_ready_i;
-  assign slot_time = {SecW'(close_o.slot.sec), close_o.slot.ns};
+  assign taken = close_valid_o && close_ready_i;
 
   // The trackers restart when alignment is switched off, and so does the order
   always_ff @(posedge clk_i or negedge rst_n_i) begin
@@ -34,13 +34,15 @@ module bpdc_timer_wheel_sva
       seen_q <= '0;
     end else if (taken) begin
       seen_q[close_o.settled] <= 1'b1;
-      last_q[close_o.settled] <= slot_time;
+      last_q[close_o.settled] <= close_o.slot;
     end
   end
 
   a_close_order :
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
-                   !(taken && seen_q[close_o.settled]) || slot_time > last_q[close_o.settled])
+                   !(taken && seen_q[close_o.settled]) || bpdc_slot_later(
+                   close_o.slot.sec, close_o.slot.ns, last_q[close_o.settled].sec,
+                   last_q[close_o.settled].ns))
   else $error("%m: a_close_order");
 
   // ===========================================================================
@@ -49,25 +51,29 @@ module bpdc_timer_wheel_sva
 
   // An offered close is the slot its tracker holds, and a ready tracker
   // holds a slot after the last one its kind closed
-  logic [1:0]               ready;
-  logic [1:0][SecW+NsW-1:0] held;
+  logic       [1:0] ready;
+  bpdc_slot_t [1:0] held;
 
   assign ready = {st_ready, rt_ready};
-  assign held  = {{SecW'(st_slot.sec), st_slot.ns}, {SecW'(rt_slot.sec), rt_slot.ns}};
+  assign held  = {st_slot, rt_slot};
 
   a_offered_held :
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
-                   !close_valid_o || (ready[close_o.settled] && held[close_o.settled] == slot_time))
+                   !close_valid_o || (ready[close_o.settled]
+                   && held[close_o.settled].sec == close_o.slot.sec
+                   && held[close_o.settled].ns == close_o.slot.ns))
   else $error("%m: a_offered_held");
 
   a_rt_ahead :
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
-                   !(align_en_i && seen_q[0] && rt_ready) || held[0] > last_q[0])
+                   !(align_en_i && seen_q[0] && rt_ready) || bpdc_slot_later(
+                   held[0].sec, held[0].ns, last_q[0].sec, last_q[0].ns))
   else $error("%m: a_rt_ahead");
 
   a_st_ahead :
   assert property (@(posedge clk_i) disable iff (!rst_n_i)
-                   !(align_en_i && seen_q[1] && st_ready) || held[1] > last_q[1])
+                   !(align_en_i && seen_q[1] && st_ready) || bpdc_slot_later(
+                   held[1].sec, held[1].ns, last_q[1].sec, last_q[1].ns))
   else $error("%m: a_st_ahead");
 
 endmodule

@@ -82,7 +82,8 @@ module bpdc_timer_wheel_tb;
   // PHC model
   // ===========================================================================
 
-  // Time as whole ns since the PHC epoch and a 32-bit fraction
+  // Time as whole ns since sec_base seconds and a 32-bit fraction. The
+  // offset lets runs near the end of the 48-bit seconds fit 64-bit ns.
   typedef struct {
     longint unsigned ns;
     longint unsigned frac;
@@ -97,10 +98,11 @@ module bpdc_timer_wheel_tb;
   int unsigned     cycle;
   longint unsigned inc_frac;
   bit              phc_run;
+  longint unsigned sec_base;
 
   function automatic bpdc_phc_t to_phc(input tb_time_t t);
     bpdc_phc_t p;
-    p.sec  = SecW'(t.ns / Billion);
+    p.sec  = SecW'(sec_base + t.ns / Billion);
     p.ns   = NsW'(t.ns % Billion);
     p.frac = FracW'(t.frac);
     return p;
@@ -204,7 +206,7 @@ module bpdc_timer_wheel_tb;
   function automatic bit slot_matches(input bpdc_slot_t s, input longint unsigned n);
     tb_time_t t;
     t = slot_time(n);
-    return s.sec == 32'(t.ns / Billion) && s.ns == NsW'(t.ns % Billion)
+    return s.sec == 32'(sec_base + t.ns / Billion) && s.ns == NsW'(t.ns % Billion)
         && s.index == 16'((n % per_second) % rate);
   endfunction
 
@@ -276,9 +278,14 @@ module bpdc_timer_wheel_tb;
     was_valid = close_valid && !close_ready;
   end
 
-  // Slack against the model while no real-time close is pending
+  // Slack against the model while no real-time close is pending. While
+  // zero_watch is set, slack that reads zero well before the deadline is
+  // timed as well, since the check above skips zero.
   int unsigned slack_checks;
   bit          slack_pause;
+  bit          zero_watch;
+  int unsigned zero_run;
+  int unsigned zero_run_max;
 
   always @(posedge clk) begin
     if (rst_n && cfg_glb.align_en && started[0] && !close_valid && !slack_pause && cycle > 8) begin
@@ -289,6 +296,12 @@ module bpdc_timer_wheel_tb;
       sample = history[cycle-3];
       want   = longint'(t.ns) - longint'(sample.ns) - ((t.frac < sample.frac) ? 1 : 0);
       if (want > 64'sd16_777_215) want = 64'sd16_777_215;
+      if (zero_watch && rt_slack == 0 && want > 64) begin
+        zero_run++;
+        if (zero_run > zero_run_max) zero_run_max = zero_run;
+      end else begin
+        zero_run = 0;
+      end
       if (rt_slack != 0 && want > 8) begin
         slack_checks++;
         check(longint'(rt_slack) <= want && longint'(rt_slack) + 8 >= want, $sformatf(
@@ -359,6 +372,70 @@ module bpdc_timer_wheel_tb;
         ));
   endtask
 
+  // Closes across a carry out of the low seconds. The PHC starts just below
+  // second last_sec + 1, where last_sec ends in 32 or 48 ones, at a period
+  // of 10 us with both offsets over two periods. With jump set, the PHC
+  // steps past the ring and across the carry instead.
+  task automatic scenario_carry(input longint unsigned last_sec, input bit jump);
+    int unsigned start_rt;
+    int unsigned start_st;
+    enable(1'b0);
+    started = '{0, 0};
+    run_cycles(2);
+    @(negedge clk);
+    set_slots(64'd200_000, 64'd20, 64'd23_000, 64'd56_000);
+    sec_base = last_sec;
+    now.ns   = jump ? 64'd999_700_000 : 64'd999_940_000;
+    run_cycles(80);
+    exact_timing    = 1'b1;
+    last_close_time = '{0, 0};
+    zero_run        = 0;
+    zero_run_max    = 0;
+    zero_watch      = 1'b1;
+    enable(1'b1);
+    run_cycles(1);
+    expect_start();
+    start_rt = closes[0];
+    start_st = closes[1];
+    if (jump) begin
+      tb_time_t after;
+      tb_time_t soon;
+      run_cycles(24_000);
+      soon    = history[cycle];
+      soon.ns = soon.ns + 100;
+      while (!time_ge(
+          close_time(next_slot[0], 1'b0), soon
+      ) || !time_ge(
+          close_time(next_slot[1], 1'b1), soon
+      )) begin
+        run_cycles(1);
+        soon    = history[cycle];
+        soon.ns = soon.ns + 100;
+      end
+      exact_timing = 1'b0;
+      phc_step(64'sd1_000_000);
+      run_cycles(1);
+      after          = history[cycle];
+      jump_first[0]  = last_due(after, 1'b0) - 31;
+      jump_first[1]  = last_due(after, 1'b1) - 31;
+      expect_jump[0] = 1'b1;
+      expect_jump[1] = 1'b1;
+      run_cycles(4000);
+      check(!expect_jump[0] && !expect_jump[1], $sformatf(
+            "no close after a ring jump across second %0d", last_sec));
+      run_cycles(24_000);
+    end else begin
+      run_cycles(14 * 10_000 / 2);
+      check(closes[0] - start_rt >= 13 && closes[1] - start_st >= 10, $sformatf(
+            "%0d rt and %0d settled closes in 14 slots across second %0d",
+            closes[0] - start_rt, closes[1] - start_st, last_sec));
+    end
+    zero_watch = 1'b0;
+    check(zero_run_max <= 24, $sformatf(
+          "slack read zero for %0d cycles ahead of a deadline near second %0d",
+          zero_run_max, last_sec));
+  endtask
+
   initial begin
     repeat (WatchdogCycles) @(posedge clk);
     $display("watchdog expired");
@@ -375,6 +452,10 @@ module bpdc_timer_wheel_tb;
     jump_orders      = 0;
     behind_searches  = 0;
     slack_pause      = 1'b0;
+    zero_watch       = 1'b0;
+    zero_run         = 0;
+    zero_run_max     = 0;
+    sec_base         = 0;
     jump_or_keep     = 1'b0;
     closes           = '{0, 0};
     started          = '{0, 0};
@@ -588,6 +669,13 @@ module bpdc_timer_wheel_tb;
 
     // Enable again later: the first slot whose deadline is in the future
     scenario_steady(64'd1_000_000, 64'd25, 64'd10_000, 64'd90_000, 8);
+
+    // Seconds that carry into bit 32, and the wrap of the 48-bit seconds
+    scenario_carry(64'h0000_FFFF_FFFF, 1'b0);
+    scenario_carry(64'hEC93_FFFF_FFFF, 1'b0);
+    scenario_carry(64'hFFFF_FFFF_FFFF, 1'b0);
+    scenario_carry(64'h0000_FFFF_FFFF, 1'b1);
+    scenario_carry(64'hFFFF_FFFF_FFFF, 1'b1);
     enable(1'b0);
 
     check(slack_checks > 1000, $sformatf("only %0d slack checks", slack_checks));
