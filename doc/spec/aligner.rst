@@ -83,11 +83,16 @@ restoring division after any change of L, R or recip. This takes about 40
 cycles, and alignment does not start until it is done.
 
 A record carries the low 32 bits of its seconds. The aligner extends them
-with the upper 16 bits of the PHC to the value nearest the PHC. A record
-further than offnom_ns from its slot time is still placed in that slot and
-is flagged off-nominal. The distance is compared with the fraction of the
-slot time, so a record exactly offnom_ns before a slot time with a nonzero
-fraction is off-nominal.
+with the upper 16 bits of the PHC to the value nearest the PHC, and a record
+exactly 2^31 seconds from the PHC is taken as behind it. The slot seconds of
+a close are extended the same way. The future test takes the distance to the
+PHC modulo 2^32, which equals that of the extended seconds. The horizon test
+subtracts the PHC on all 48 bits modulo 2^48, in two stages as in the timer
+wheel. The carry of the seconds into bit 32 and their wrap at 2^48 are
+therefore like any other second. A record further than offnom_ns from its
+slot time is still placed in that slot and is flagged off-nominal. The
+distance is compared with the fraction of the slot time, so a record exactly
+offnom_ns before a slot time with a nonzero fraction is off-nominal.
 
 The ring
 ~~~~~~~~
@@ -482,7 +487,10 @@ runs are listed below.
                                        enable while the slot mappers derive with a
                                        real-time deadline in the cycle after the
                                        start sample, a horizon below the deadline,
-                                       a core reset in
+                                       a start just before the PHC seconds carry
+                                       into bit 32, with records of the last slot
+                                       before the carry sent after it while its
+                                       horizon is ahead, a core reset in
                                        mid-traffic with an arrival in the first cycle
                                        after it, wind-down to zero holds
    4 and 512 streams                   The same at the ends of NUM_STREAMS

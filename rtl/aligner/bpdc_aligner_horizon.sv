@@ -44,29 +44,23 @@ module bpdc_aligner_horizon
   // Differences
   // ===========================================================================
 
-  // Past when PHC - S >= horizon, with S the slot time
-  logic               p1_valid_q;
-  tag_t               p1_tag_q;
-  logic        [15:0] p1_number_q;
-  logic               p1_offnom_q;
-  logic               p1_high_gt_q;
-  logic               p1_high_lt_q;
-  logic signed [32:0] p1_dsec_q;
-  logic signed [31:0] p1_dns_q;
-  logic               p1_frac_ge_q;
-  logic               p1_start_after_q;
-
-  logic               start_sec_gt;
-  logic               start_sec_eq;
-  logic               start_ns_gt;
-  logic               start_ns_eq;
-  logic               start_frac_gt;
-
-  assign start_sec_gt  = in_sec_i > start_time_i.sec;
-  assign start_sec_eq  = in_sec_i == start_time_i.sec;
-  assign start_ns_gt   = in_ns_i > start_time_i.ns;
-  assign start_ns_eq   = in_ns_i == start_time_i.ns;
-  assign start_frac_gt = in_frac_i > start_time_i.frac;
+  // Past when PHC - S >= horizon, with S the slot time. Seconds are
+  // subtracted modulo 2^48, the low and high words in this stage and the
+  // borrow between them in the next.
+  logic                   p1_valid_q;
+  tag_t                   p1_tag_q;
+  logic            [15:0] p1_number_q;
+  logic                   p1_offnom_q;
+  bpdc_sec_order_t        p1_order_q;
+  logic                   p1_high_eq_q;
+  logic                   p1_high_one_q;
+  logic            [31:0] p1_low_q;
+  logic signed     [31:0] p1_dns_q;
+  logic                   p1_frac_ge_q;
+  bpdc_sec_order_t        p1_start_order_q;
+  logic                   p1_start_ns_gt_q;
+  logic                   p1_start_ns_eq_q;
+  logic                   p1_start_frac_gt_q;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -80,13 +74,16 @@ module bpdc_aligner_horizon
     p1_tag_q <= in_tag_i;
     p1_number_q <= in_number_i;
     p1_offnom_q <= in_offnom_i;
-    p1_high_gt_q <= phc_i.sec[SecW-1:32] > in_sec_i[SecW-1:32];
-    p1_high_lt_q <= phc_i.sec[SecW-1:32] < in_sec_i[SecW-1:32];
-    p1_dsec_q <= signed'({1'b0, phc_i.sec[31:0]}) - signed'({1'b0, in_sec_i[31:0]});
+    p1_order_q <= bpdc_sec_order(phc_i.sec, in_sec_i);
+    p1_high_eq_q <= phc_i.sec[SecW-1:32] == in_sec_i[SecW-1:32];
+    p1_high_one_q <= phc_i.sec[SecW-1:32] - in_sec_i[SecW-1:32] == (SecW - 32)'(1);
+    p1_low_q <= phc_i.sec[31:0] - in_sec_i[31:0];
     p1_dns_q <= signed'(32'(phc_i.ns)) - signed'(32'(in_ns_i));
     p1_frac_ge_q <= phc_i.frac >= in_frac_i;
-    p1_start_after_q <= start_sec_gt || (start_sec_eq && (start_ns_gt
-                        || (start_ns_eq && start_frac_gt)));
+    p1_start_order_q <= bpdc_sec_order(in_sec_i, start_time_i.sec);
+    p1_start_ns_gt_q <= in_ns_i > start_time_i.ns;
+    p1_start_ns_eq_q <= in_ns_i == start_time_i.ns;
+    p1_start_frac_gt_q <= in_frac_i > start_time_i.frac;
   end
 
   // ===========================================================================
@@ -102,6 +99,18 @@ module bpdc_aligner_horizon
   logic signed [33:0] p2_gap_q;
   logic               p2_frac_ge_q;
   logic               p2_start_after_q;
+  logic               p1_high_zero;
+  logic               p1_one_sec;
+  logic               p1_behind;
+  logic               p1_start_later;
+  logic               p1_start_after;
+
+  assign p1_high_zero = p1_order_q.borrow ? p1_high_one_q : p1_high_eq_q;
+  assign p1_one_sec = p1_high_zero && p1_low_q == 32'd1;
+  assign p1_behind = bpdc_sec_before(p1_order_q);
+  assign p1_start_later = bpdc_sec_after(p1_start_order_q);
+  assign p1_start_after = p1_start_later || (p1_start_order_q.equal
+                          && (p1_start_ns_gt_q || (p1_start_ns_eq_q && p1_start_frac_gt_q)));
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -115,11 +124,11 @@ module bpdc_aligner_horizon
     p2_tag_q         <= p1_tag_q;
     p2_number_q      <= p1_number_q;
     p2_offnom_q      <= p1_offnom_q;
-    p2_far_q         <= p1_high_gt_q || (!p1_high_lt_q && p1_dsec_q > 33'sd1);
-    p2_behind_q      <= p1_high_lt_q || p1_dsec_q < 33'sd0;
-    p2_gap_q         <= 34'(p1_dns_q) + ((p1_dsec_q == 33'sd1) ? 34'sd1_000_000_000 : 34'sd0);
+    p2_far_q         <= !p1_behind && !p1_order_q.equal && !p1_one_sec;
+    p2_behind_q      <= p1_behind;
+    p2_gap_q         <= 34'(p1_dns_q) + (p1_one_sec ? 34'sd1_000_000_000 : 34'sd0);
     p2_frac_ge_q     <= p1_frac_ge_q;
-    p2_start_after_q <= p1_start_after_q;
+    p2_start_after_q <= p1_start_after;
   end
 
   // ===========================================================================

@@ -544,9 +544,14 @@ module bpdc_aligner_tb;
   // Close model
   // ===========================================================================
 
+  // The close's 32-bit seconds, extended to the value nearest the PHC
   function automatic longint unsigned close_number(input bpdc_slot_t s);
+    longint unsigned now_sec;
     longint unsigned t;
-    t = longint'(phc.sec[SecW-1:32]) << 32 | longint'(s.sec);
+    now_sec = longint'(phc.sec);
+    t       = (now_sec & ~64'hFFFF_FFFF) | longint'(s.sec);
+    if (t > now_sec + 64'h8000_0000) t = t - 64'h1_0000_0000;
+    else if (t + 64'h8000_0000 < now_sec) t = t + 64'h1_0000_0000;
     return slot_of(t * Billion + longint'(s.ns));
   endfunction
 
@@ -1198,6 +1203,44 @@ module bpdc_aligner_tb;
     check(want_cnt[CNT_AL_RECORDS] == seen_cnt[CNT_AL_RECORDS], "first lap records not placed");
   endtask
 
+  // Alignment across the carry of the PHC seconds into bit 32. Records of
+  // the last slot before the carry, sent once the PHC has passed it, are
+  // still inside the horizon.
+  task automatic second_carry();
+    longint unsigned carry;
+    longint unsigned m;
+    int unsigned     placed;
+
+    stop_and_sweep();
+    carry = 64'h1_0000_0000 * Billion;
+    phc_step(longint'(carry) - 4 * longint'(Period) - longint'(phc_now().ns));
+    run_cycles(100);
+    start_alignment();
+    @(negedge clk);
+    gate = 1'b1;
+    while (phc_now().ns + 3 * Period < carry) traffic(1, 70);
+
+    m = slot_of(carry) - 1;
+    if (slot_time(m).ns + Horizon > carry + 4 * Guard) begin
+      while (phc_now().ns < carry + Guard) @(posedge clk);
+      @(negedge clk);
+      gate = 1'b0;
+      wait_walks();
+      placed = want_cnt[CNT_AL_RECORDS];
+      for (int s = 0; s < NumStreams; s++) begin
+        if (phc_now().ns + Guard > slot_time(m).ns + Horizon) break;
+        if (stream_en[s] && !entries.exists(entry_key(s, m))) send(s, slot_time(m).ns, 1'b0);
+      end
+      while (awaiting_count != 0) @(posedge clk);
+      check(want_cnt[CNT_AL_RECORDS] > placed,
+            "no record of the slot before the seconds carry was placed after it");
+      run_cycles(4);
+      @(negedge clk);
+      gate = 1'b1;
+    end
+    traffic(10, 70);
+  endtask
+
   // ===========================================================================
   // Scenario
   // ===========================================================================
@@ -1333,6 +1376,9 @@ module bpdc_aligner_tb;
     // Horizon below the deadline: no real-time frame
     settled_first();
     traffic(10, 60);
+
+    // PHC seconds carrying into bit 32
+    second_carry();
 
     // Reset in mid-traffic, then start again
     fork
