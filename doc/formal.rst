@@ -50,8 +50,9 @@ free in every cycle unless the table below limits or ties it.
        100, align_en set from reset). The PHC fraction is zero. The PHC
        holds one value for the first 56 cycles, which covers the start
        search, and then takes any value in a window of 2^17 ns that spans
-       the start of second 2. Each cycle may therefore step it forward or
-       backward by up to eight ring spans. The transport timers are idle.
+       the end of second 2^48 - 1, where the seconds carry into bit 32 and
+       wrap to 0. Each cycle may therefore step it forward or backward by
+       up to eight ring spans. The transport timers are idle.
    * - Transmit transport
      - Destination 0 alone is enabled, with its settled stream. Its frames
        are one word long and committed two cycles after the grant, and none
@@ -160,7 +161,7 @@ its own target.
      - 4 streams
      - 110 cycles
      - Pass
-     - 282 s
+     - 83 s
      - ``formal-timer_wheel-bmc``
    * - The same, given that every answer of the slot mapper is a
        well-formed slot (``a_close_order``)
@@ -168,7 +169,7 @@ its own target.
      - 4 streams
      - Full (induction, depth 2)
      - Pass
-     - 15 s
+     - 5 s
      - ``formal-timer_wheel-prove``
    * - A record leaves the free list only when no holder has it, so its
        reference count starts from its own allocation (``a_exclusive``)
@@ -357,14 +358,16 @@ search has sampled it.
 The start search finds slot index 5 of its base period, so the depth of 110
 covers the closes of indices 5 and 6 of each kind with their handshakes,
 the tracker's step to index 7, PHC steps in both directions in every cycle
-after the start, and the order of the two kinds. It does not cover the wrap of the slot index at
-the end of a base period, the carry into the next second, a ring jump or
-any other configuration or start value.
+after the start, the PHC's own wrap of the seconds and the order of the two
+kinds. It does not cover the wrap of the slot index at the end of a base
+period, a tracker's carry into the next second, a ring jump or any other
+configuration or start value.
 
 The close order is also proved for every depth by a k-induction of depth 2
 (``formal-timer_wheel-prove``), which takes the slot mapper's answers as
-given. Every answer is taken to be a well-formed slot of the configuration
-in second 2 or earlier. Its index is below the rate, its offset is the
+given. Seconds in this paragraph and the list below are counted from
+2^48 - 2, so second 2 is second 0 after the wrap. Every answer is taken to
+be a well-formed slot of the configuration in second 2 or earlier. Its index is below the rate, its offset is the
 index times the period, its base lies inside the second, and its slot time
 is the base plus the offset. The mapper's own testbench compares every
 output with an integer model, so this contract is checked in simulation
@@ -373,7 +376,7 @@ and is not proved. The invariants proved with it are listed below.
 * A running tracker holds a well-formed slot in second 3 or earlier. Its
   step registers hold the next index and base, and its slot time, close
   time and PHC compare agree with its slot. A due tracker's close time
-  lies in second 2 or earlier, so the slot seconds never wrap.
+  lies in second 2 or earlier.
 * A tracker holds a slot after the last slot its kind closed, or that same
   slot while it steps away from it.
 * An offered close is the slot that its tracker holds, and that tracker is
@@ -446,7 +449,7 @@ proof would then be empty. The cover runs are listed below.
      - 14 s
      - Pass, both covers reached at cycle 14
    * - ``formal-timer_wheel-cover``
-     - 365 s
+     - 132 s
      - Pass. A second real-time close after a backward and after a forward
        PHC step is reached at cycle 101, and the same for a settled close at
        cycle 103. The run takes the slot mapper's contract as given, so the

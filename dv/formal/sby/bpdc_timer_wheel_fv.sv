@@ -46,15 +46,29 @@ module bpdc_timer_wheel_fv
     cfg_tmr.tick_div     = 16'd1;
   end
 
-  // The PHC is free in a window of 2^17 ns that spans the start of second 2,
-  // so every cycle may step it forward or backward by up to eight ring
-  // spans, and the trackers carry into the next second
+  // The PHC is free in a window of 2^17 ns that spans the end of the last
+  // second before the 48-bit seconds wrap, so every cycle may step it
+  // forward or backward by up to eight ring spans, and the trackers carry
+  // into bit 32 and wrap. Seconds below are counted from SecBase, one
+  // second before the window.
   localparam int unsigned WindowStartNs = NsPerSec - (1 << 16);
+  localparam logic [SecW-1:0] WindowSec = '1;
+  localparam logic [SecW-1:0] SecBase = WindowSec - SecW'(1);
+
+  function automatic logic [SecW-1:0] rel_sec(input logic [SecW-1:0] sec);
+    return sec - SecBase;
+  endfunction
+
+  function automatic logic [SecW-1:0] rel_slot_sec(input logic [31:0] sec);
+    logic [31:0] diff;
+    diff = sec - SecBase[31:0];
+    return SecW'(diff);
+  endfunction
 
   logic [NsW:0] window_ns;
 
   assign window_ns = (NsW + 1)'(WindowStartNs) + (NsW + 1)'(phc_offset_i);
-  assign phc.sec   = (window_ns >= (NsW + 1)'(NsPerSec)) ? SecW'(2) : SecW'(1);
+  assign phc.sec   = (window_ns >= (NsW + 1)'(NsPerSec)) ? WindowSec + SecW'(1) : WindowSec;
   assign phc.ns    = (window_ns >= (NsW + 1)'(NsPerSec)) ? NsW'(window_ns - (NsW + 1)'(NsPerSec))
                                                          : window_ns[NsW-1:0];
   assign phc.frac  = '0;
@@ -158,7 +172,7 @@ module bpdc_timer_wheel_fv
 
   assign taken     = close_valid && close_ready_i;
   assign kind      = close.settled;
-  assign slot_time = {SecW'(close.slot.sec), close.slot.ns};
+  assign slot_time = {rel_slot_sec(close.slot.sec), close.slot.ns};
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -198,9 +212,10 @@ module bpdc_timer_wheel_fv
   // ===========================================================================
 
   // The induction takes the slot mapper's answer as given. Every answer is a
-  // well-formed slot of the configuration in second 2 or earlier, and its
-  // slot time is its base plus its index times the period. The trackers'
-  // stepping, the restart guard and the close handshake are proved with it.
+  // well-formed slot of the configuration no later than the second after the
+  // window's, and its slot time is its base plus its index times the period.
+  // The trackers' stepping, the restart guard and the close handshake are
+  // proved with it.
   localparam int unsigned OffsetRt = DeadlineNs;
   localparam int unsigned OffsetSt = HorizonNs;
 
@@ -210,7 +225,7 @@ module bpdc_timer_wheel_fv
       assume (u_dut.map_offset == {NsW'(32'(u_dut.map_j) * PeriodNs), FracW'(0)});
       assume (u_dut.map_base_ns < NsW'(NsPerSec));
       assume (u_dut.map_ns == u_dut.map_base_ns + NsW'(32'(u_dut.map_j) * PeriodNs));
-      assume (u_dut.map_sec <= SecW'(2));
+      assume (rel_sec(u_dut.map_sec) <= SecW'(2));
     end
   end
 
@@ -324,7 +339,7 @@ module bpdc_timer_wheel_fv
     for (int k = 0; k < 2; k++) begin
       logic [NsW:0]  sum;
       bpdc_phc_t     norm;
-      trk_pos[k] = {trk_sec[k], NsW'(trk_base[k] + trk_offset[k])};
+      trk_pos[k] = {rel_sec(trk_sec[k]), NsW'(trk_base[k] + trk_offset[k])};
       sum        = {1'b0, trk_slot_ns[k]} + {1'b0, trk_offset_ns[k]};
       norm.frac  = '0;
       if (sum < (NsW + 1)'(NsPerSec)) begin
@@ -340,8 +355,8 @@ module bpdc_timer_wheel_fv
                     && trk_offset[k] == NsW'(32'(trk_slot[k]) * PeriodNs)
                     && trk_offset_frac[k] == '0
                     && trk_base[k] < NsW'(NsPerSec)
-                    && trk_sec[k] <= SecW'(3);
-        if (trk_state[k] inside {TrkStepFrac, TrkStepNs} && trk_sec[k] > SecW'(2)) begin
+                    && rel_sec(trk_sec[k]) <= SecW'(3);
+        if (trk_state[k] inside {TrkStepFrac, TrkStepNs} && rel_sec(trk_sec[k]) > SecW'(2)) begin
           trk_ok[k] = 1'b0;
         end
         if (trk_state[k] == TrkStepNs
@@ -362,7 +377,7 @@ module bpdc_timer_wheel_fv
         if (trk_state[k] >= TrkJumpNs && trk_cmp[k] != compare_parts(phc_q, trk_close[k])) begin
           trk_ok[k] = 1'b0;
         end
-        if (trk_state[k] == TrkReady && trk_due[k] && trk_close[k].sec > SecW'(2)) begin
+        if (trk_state[k] == TrkReady && trk_due[k] && rel_sec(trk_close[k].sec) > SecW'(2)) begin
           trk_ok[k] = 1'b0;
         end
       end
@@ -375,7 +390,7 @@ module bpdc_timer_wheel_fv
     found_ok = u_dut.found_j_q < 8'(Rate)
                && u_dut.found_offset_q == {NsW'(32'(u_dut.found_j_q) * PeriodNs), FracW'(0)}
                && u_dut.found_base_ns_q < NsW'(NsPerSec)
-               && u_dut.found_sec_q <= SecW'(2);
+               && rel_sec(u_dut.found_sec_q) <= SecW'(2);
 
     search_ok = 1'b1;
     if (u_dut.req_state_q != 3'd0 || u_dut.load_pulse_q) begin
@@ -393,7 +408,7 @@ module bpdc_timer_wheel_fv
                  || (u_dut.found_trk_order_q == bpdc_sec_order(u_dut.found_sec_q, trk_sec[search_kind])
                      && u_dut.found_trk_ns_lt_q == (found_ns < {1'b0, trk_slot_ns[search_kind]}));
     forward_ok = !(u_dut.load_pulse_q && u_dut.search_q != 2'd0)
-                 || {u_dut.found_sec_q, found_ns[NsW-1:0]} >= trk_pos[search_kind];
+                 || {rel_sec(u_dut.found_sec_q), found_ns[NsW-1:0]} >= trk_pos[search_kind];
 
     // One query at a time, from the back step through the mapper
     unique case (u_dut.req_state_q)
@@ -409,7 +424,7 @@ module bpdc_timer_wheel_fv
                      && u_dut.close_o.settled == u_dut.close_settled_q
                      && u_dut.close_o.slot.sec == trk_sec[u_dut.close_settled_q][31:0]
                      && u_dut.close_o.slot.ns == trk_slot_ns[u_dut.close_settled_q]
-                     && trk_sec[u_dut.close_settled_q] <= SecW'(2));
+                     && rel_sec(trk_sec[u_dut.close_settled_q]) <= SecW'(2));
 
     enable_ok = (seen_q == '0 && trk_state[0] == TrkIdle && trk_state[1] == TrkIdle
                  && !u_dut.close_pending_q)
