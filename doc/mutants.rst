@@ -46,12 +46,12 @@ The table lists every drawn mutant and its last result.
    19, "ctrl", "rtl/ctrl/bpdc_ctrl_host_rx.sv:131", "for (int b = 0; b < KeepW; b++) begin", "for (int b = 0; b <= KeepW; b++) begin", "test-ctrl", "equivalent: eqy proof eqy-host_rx_19 (dv/formal/eqy/bpdc_ctrl_host_rx.eqy): the extra pass writes past beat_data and reads past keep, which changes no bit"
    20, "time", "rtl/time/bpdc_time_phc.sv:232", "carry_up_q <= 1'b0;", "carry_up_q <= 1'b1;", "test-time", "killed"
    21, "rx_parser", "rtl/rx_parser/bpdc_rx_csum.sv:110", "udp_acc_a_q <= (pair_first_q ? '0 : udp_acc_a_q) + AccW'(udp_pair_a_q);", "udp_acc_a_q <= (pair_first_q ? '0 : udp_acc_a_q) - AccW'(udp_pair_a_q);", "test-rx_parser", "killed"
-   22, "aligner", "rtl/aligner/bpdc_aligner_horizon.sv:83", "p1_high_gt_q <= phc_i.sec[SecW-1:32] > in_sec_i[SecW-1:32];", "p1_high_gt_q <= phc_i.sec[SecW-1:32] >= in_sec_i[SecW-1:32];", "test-aligner", "killed"
+   22, "aligner", "rtl/aligner/bpdc_aligner_horizon.sv:83", "p1_high_gt_q <= phc_i.sec[SecW-1:32] > in_sec_i[SecW-1:32];", "p1_high_gt_q <= phc_i.sec[SecW-1:32] >= in_sec_i[SecW-1:32];", "test-aligner", "line gone"
    23, "tx_path", "rtl/tx_path/bpdc_tx_mac_side.sv:238", "frame_end_q <= 1'b0;", "frame_end_q <= 1'b1;", "test-tx_path", "equivalent: sequential proof mutant-equiv-23 (dv/formal/eqy/bpdc_mutant_23.sby), k-induction from one reset on a miter of the original and the mutated copy. The flag's reset value shows only while the end beat register holds zero, where no stamp is valid, and is overwritten at the next edge"
    24, "ctrl", "rtl/ctrl/bpdc_ctrl_host_rx.sv:138", "ptp: in_beat_q.sop ? (in_beat_q.hclass == HCLASS_PTP) : ptp_q,", "ptp: in_beat_q.sop ? (in_beat_q.hclass != HCLASS_PTP) : ptp_q,", "test-ctrl", "killed"
    25, "rx_transport", "rtl/rx_transport/bpdc_rxt_rules.sv:64", "assign behind_in  = behind_i < 32'(WINDOW);", "assign behind_in  = behind_i <= 32'(WINDOW);", "test-rx_transport", "killed"
    26, "rx_parser", "rtl/rx_parser/bpdc_rx_header.sv:378", "&& ((payload_len[2:0] != '0) \|\| (payload_len < 16'(MinTransportPayload))));", "\|\| ((payload_len[2:0] != '0) \|\| (payload_len < 16'(MinTransportPayload))));", "test-rx_parser", "killed"
-   27, "timer_wheel", "rtl/timer_wheel/bpdc_timer_wheel.sv:251", "assign found_skip = !(found_sec_gt_q \|\| (found_sec_eq_q", "assign found_skip = (found_sec_gt_q \|\| (found_sec_eq_q", "test-timer_wheel", "killed"
+   27, "timer_wheel", "rtl/timer_wheel/bpdc_timer_wheel.sv:251", "assign found_skip = !(found_sec_gt_q \|\| (found_sec_eq_q", "assign found_skip = (found_sec_gt_q \|\| (found_sec_eq_q", "test-timer_wheel", "line gone"
    28, "record_store", "rtl/record_store/bpdc_record_store_read.sv:380", "double_lo_q  <= read_row && double_lo;", "double_lo_q  <= read_row \|\| double_lo;", "test-record_store", "killed"
    29, "rx_transport", "rtl/rx_transport/bpdc_rx_transport.sv:449", "verdict_o.accept <= (s4_class_q == CLS_ACCEPT) && s4_granted;", "verdict_o.accept <= (s4_class_q == CLS_ACCEPT) \|\| s4_granted;", "test-rx_transport", "killed"
    30, "rx_transport", "rtl/rx_transport/bpdc_rx_transport.sv:177", "init_addr_q <= init_addr_q + AddrW'(1);", "init_addr_q <= init_addr_q - AddrW'(1);", "test-rx_transport", "killed"
