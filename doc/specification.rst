@@ -56,7 +56,10 @@ Receiver rules
 The receiver keeps, for each stream, a synchronized bit, the sender's epoch,
 the highest sequence accepted and a bitmap of the last W sequences. The
 synchronized bit is cleared by reset and when the stream is enabled. Each
-authentic data packet is handled by the first rule that applies.
+authentic data packet is handled by the first rule that applies. An epoch
+that is neither the stream's own nor newer is older, so a packet whose
+epoch is exactly 2^31 away from the stream's is rejected and counted as
+stale.
 
 .. table:: Receiver rules for data packets
 
@@ -67,7 +70,7 @@ authentic data packet is handled by the first rule that applies.
                                                    packet, mark nothing missing, accept
    Newer epoch                                     Reset the window to this packet, drop
                                                    pending NAK state, accept
-   Older epoch                                     Reject, count as stale
+   Any other epoch (older)                         Reject, count as stale
    Sequence above the highest                      Shift the bitmap, accept, sequences
                                                    skipped over become missing
    Sequence within the window, bit clear           Set the bit, accept

@@ -47,7 +47,9 @@ and accepts no request until it has finished (NUM_STREAMS cycles).
 Receive rules
 ~~~~~~~~~~~~~
 
-Sequences and epochs compare by serial-number arithmetic on 32 bits. A data
+Sequences and epochs compare by serial-number arithmetic on 32 bits. An
+epoch that is neither the stream's own nor newer is older, and this includes
+an epoch exactly 2^31 away, which serial arithmetic leaves unordered. A data
 packet is handled by the first rule of the table below that applies. Only an
 accepting rule changes state, apart from the ack timer noted below.
 
@@ -62,7 +64,7 @@ accepting rule changes state, apart from the ack timer noted below.
                                              nak_floor is this sequence, accept
    Newer epoch                               As for an unsynchronized stream, and clear  CNT_RXT_ACCEPT
                                              nak_count and tail_pend
-   Older epoch                               Reject                                      CNT_RXT_STALE
+   Any other epoch (older)                   Reject                                      CNT_RXT_STALE
    Sequence newer than high                  Shift the bitmap by the distance, set bit   CNT_RXT_ACCEPT
                                              0, accept
    Within the window, bit clear              Set the bit, clear nak_count, accept        CNT_RXT_ACCEPT
@@ -188,8 +190,8 @@ in each stage.
    1      State from the RAM, or from the write of the previous cycle if it
           was to the same stream, sample ``stream_en_i``
    2      Serial distances: sign of the epoch difference and equality of the
-          low 31 epoch bits, seq - high, high - seq, high - nak_floor,
-          control sequence base, sample ``cfg_epoch_i``
+          epochs, seq - high, high - seq, high - nak_floor, control
+          sequence base, sample ``cfg_epoch_i``
    3      Epoch order from that sign and equality, apply the rules, compute
           the next state and shifted bitmap
    4      Reservation, state write, verdict, counters, timer arms, request

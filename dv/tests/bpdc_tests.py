@@ -1453,6 +1453,31 @@ def test_replay(env):
     bench.check_counters(["rxt_duplicate", "rxt_too_old", "al_duplicate"])
 
 
+def test_epoch_half(env):
+    """A packet of an epoch exactly 2^31 from the stream's, with a sequence
+    1,000 ahead, as a sender that restarted twice makes of a stored packet,
+    is stale and changes nothing. The station's own packets that follow are
+    accepted."""
+    bench = Bench(env)
+    bench.bring_up()
+    first = bench.first_slot() + 1
+    mapping = bench.mapping()
+    for slot in range(first, first + 2):
+        bench.send_slot(slot)
+    station = bench.stations[5]
+    own_epoch, own_seq = station.epoch, station.next_seq
+    station.epoch = (own_epoch + (1 << 31)) & 0xFFFFFFFF
+    station.next_seq = (own_seq + 1_000) & 0xFFFFFFFF
+    bench.advance_ns(mapping.slot_time(first + 2) + 500)
+    bench.send_record(station, bench.slot_record(station, first + 2))
+    station.epoch, station.next_seq = own_epoch, own_seq
+    for slot in range(first + 2, first + 4):
+        bench.send_slot(slot)
+    bench.end_slot(first + 4)
+    bench.compare()
+    bench.check_counters(["rxt_stale", "rxt_accept", "rxt_too_old"])
+
+
 def test_latency(env):
     """Deadline to the first beat of each destination's lead segment, with
     acks to the stations falling due at the deadline and a host frame

@@ -390,9 +390,10 @@ module bpdc_rx_transport
   // Stage 2: serial distances
   // ===========================================================================
 
-  // The epoch compare keeps only the sign of the difference and an equality
-  // of the low 31 bits, both free of the zero test after the carry chain.
-  // Equal low bits mean a difference of 0 or 2^31, which neither side wins.
+  // The epoch compare keeps the sign of the difference and a separate
+  // equality, so no zero test follows the carry chain. An epoch 2^31 away
+  // has the sign set and counts as older, as every epoch that is neither
+  // the same nor newer does.
   assign epoch_diff  = s2_op_q.pkt.hdr.epoch - s2_state_q.epoch;
   assign s3_ep_newer = !s3_ep_same_q && !s3_ep_sign_q;
   assign s3_ep_older = !s3_ep_same_q && s3_ep_sign_q;
@@ -402,7 +403,7 @@ module bpdc_rx_transport
     s3_state_q <= s2_state_q;
     s3_en_q <= s2_en_q;
     s3_ep_sign_q <= epoch_diff[31];
-    s3_ep_same_q <= s2_op_q.pkt.hdr.epoch[30:0] == s2_state_q.epoch[30:0];
+    s3_ep_same_q <= s2_op_q.pkt.hdr.epoch == s2_state_q.epoch;
     s3_ahead_q <= s2_op_q.pkt.hdr.seq - s2_state_q.high;
     s3_behind_q <= s2_state_q.high - s2_op_q.pkt.hdr.seq;
     s3_span_q <= s2_state_q.high - s2_state_q.nak_floor;

@@ -318,6 +318,28 @@ module bpdc_rx_transport_probe_tb
     send(s, 32'h0000_0000, 32'h0000_0003, CNT_RXT_DUPLICATE, "duplicate in the new epoch");
   endtask
 
+  // A replay of an epoch 2^31 away, after the sender restarted twice
+  task automatic case_epoch_replay();
+    int unsigned s;
+    logic [31:0] epoch;
+    logic [31:0] high;
+    s     = 0;
+    epoch = 32'h1234_5678;
+    high  = 32'h0000_0203;
+    apply_reset();
+    wait_sweep();
+    stream_en[s] = 1'b1;
+    for (int i = 3; i >= 0; i--) begin
+      send(s, epoch, high - 32'(i), CNT_RXT_ACCEPT, "packet of the current epoch");
+    end
+    send(s, epoch + 32'h8000_0000, high + 32'd1000, CNT_RXT_STALE, "epoch 2^31 ahead is stale");
+    send(s, epoch, high, CNT_RXT_DUPLICATE, "highest sequence unchanged");
+    send(s, epoch, high + 32'd1, CNT_RXT_ACCEPT, "next packet of the current epoch");
+    send(s, epoch + 32'h7FFF_FFFF, 32'h0000_0010, CNT_RXT_ACCEPT, "epoch 2^31 - 1 ahead is newer");
+    send(s, epoch - 32'h1, 32'h0000_0011, CNT_RXT_STALE, "epoch 2^31 behind is stale");
+    send(s, epoch + 32'h7FFF_FFFF, 32'h0000_0011, CNT_RXT_ACCEPT, "next packet of the newer epoch");
+  endtask
+
   // Largest packet, a refused reservation and the same packet again
   task automatic case_max_records();
     int unsigned s;
@@ -383,6 +405,7 @@ module bpdc_rx_transport_probe_tb
     case_enable_while_arms_stall();
     case_packet_meets_enable();
     case_wrap();
+    case_epoch_replay();
     case_max_records();
 
     $display("%0d passed, %0d failed", passed, failed);

@@ -127,7 +127,7 @@ module bpdc_rx_transport_tb
     end else if (!model[s].sync || newer(pkt.hdr.epoch, model[s].epoch)) begin
       accept = 1'b1;
       fresh  = 1'b1;
-    end else if (newer(model[s].epoch, pkt.hdr.epoch)) begin
+    end else if (pkt.hdr.epoch != model[s].epoch) begin
       outcome = CNT_RXT_STALE;
     end else if (newer(seq, model[s].high)) begin
       accept = 1'b1;
@@ -549,6 +549,20 @@ module bpdc_rx_transport_tb
     expect_pattern("replay", '{1, 1, 0, 0, 1, 0});
   endtask
 
+  // Epochs exactly 2^31 away and one short of it, from either side
+  task automatic case_epoch_half();
+    send(12, 32'h0000_0030, 800);
+    send(12, 32'h0000_0030, 801);
+    send(12, 32'h8000_0030, 1801);
+    send(12, 32'h0000_0030, 801);
+    send(12, 32'h0000_0030, 802);
+    send(12, 32'h8000_002F, 900);
+    send(12, 32'h0000_0030, 803);
+    send(12, 32'h0000_002F, 950);
+    send(12, 32'h8000_002F, 901);
+    expect_pattern("epoch 2^31 away", '{1, 1, 0, 0, 1, 1, 0, 0, 1});
+  endtask
+
   task automatic case_high_start();
     send(4, 32'h9000_0000, 32'h8000_0100);
     send(4, 32'h9000_0000, 32'h8000_0101);
@@ -878,6 +892,7 @@ module bpdc_rx_transport_tb
     case_wrap();
     case_epoch_change();
     case_replay();
+    case_epoch_half();
     case_high_start();
     case_distance();
     case_no_records();
