@@ -145,7 +145,8 @@ reset values give a 1 µs tick at 480 MHz.
    0x00C8   NAK_DELAY      RW      0x0000_07D0   [23:0] first NAK delay in ticks (2000)
    0x00CC   NAK_BACKOFF    RW      0x0000_3E80   [23:0] largest NAK delay (16000)
    0x00D0   GIVEUP         RW      0x0000_0008   [7:0] NAKs or resends before give-up
-   0x00D4   ARRIVAL_ALLOW  RW      0x0000_1388   [23:0] arrival watchdog allowance (5000)
+   0x00D4   ARRIVAL_ALLOW  RW      0x0000_1388   [23:0] allowance added to one slot period
+                                                 for the arrival watchdog (5000)
    0x00D8   RETX_TIMEOUT   RW      0x0000_4E20   [23:0] retransmit timeout (20000)
    0x00DC   SEND_WINDOW    RW      0x0000_0040   [15:0] send window in sequences (64)
    0x00E0   MTU            RW      0x0000_05DC   [13:0] largest segment in bytes (1500)

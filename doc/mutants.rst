@@ -26,7 +26,7 @@ The table lists every drawn mutant and its last result.
    :widths: 4, 10, 24, 28, 28, 12, 10
 
    1, "record_store", "rtl/record_store/bpdc_record_store_write.sv:189", "if (rec_wr_valid_i && !wr_odd) begin", "if (rec_wr_valid_i \|\| !wr_odd) begin", "test-record_store", "killed"
-   2, "rx_transport", "rtl/rx_transport/bpdc_rxt_rules.sv:127", "state_o.tail_pend = 1'b0;", "state_o.tail_pend = 1'b1;", "test-rx_transport", "killed"
+   2, "rx_transport", "rtl/rx_transport/bpdc_rxt_rules.sv:128", "state_o.tail_pend = 1'b0;", "state_o.tail_pend = 1'b1;", "test-rx_transport", "killed"
    3, "timer_wheel", "rtl/timer_wheel/bpdc_timer_wheel.sv:364", "st_loading_q <= enabled && (st_load \|\| (st_loading_q && !st_ready));", "st_loading_q <= enabled && (st_load && (st_loading_q && !st_ready));", "test-timer_wheel", "killed"
    4, "rx_parser", "rtl/rx_parser/bpdc_rx_mac_side.sv:49", "assign push_marker = !rx_tvalid_i && !in_frame_q && (drop_cnt_q != '0) && !peer_rst_i;", "assign push_marker = !rx_tvalid_i \|\| !in_frame_q && (drop_cnt_q != '0) && !peer_rst_i;", "test-rx_parser", "line gone"
    5, "aligner", "rtl/aligner/bpdc_slot_map.sv:119", "end else if (derive_step_q == 6'(DivSteps)) begin", "end else if (derive_step_q != 6'(DivSteps)) begin", "test-aligner", "waived: the slot mapper reports ready 8 cycles sooner after a slot register change, and the start-up time is specified only as about 35 cycles. Every mapped value is unchanged, because the per-second product settles before a query reaches the stage that reads it"

@@ -113,9 +113,13 @@ ranges is sent, and the timer is armed again with a delay that doubles up to
 the configured maximum. A new gap restores the initial delay. After the
 give-up count of NAKs without progress, the stream's missing sequences are
 abandoned and never asked for again. Each accepted packet also arms an
-arrival watchdog of one slot period plus an allowance. Its expiry sends a NAK
-with the tail flag, which asks for everything after the highest sequence, so
-a lost last packet is found at any report rate.
+arrival watchdog of one slot period plus an allowance, so it does not expire
+while a stream keeps to its period. Its expiry sends a NAK with the tail
+flag, which asks for everything after the highest sequence, so a lost last
+packet is found at any report rate. The period is counted in whole timer
+ticks, rounded up, and follows a register write after a short conversion.
+The sum saturates at the longest timer delay (Receive transport, section
+Timers and control requests).
 
 Sealing rules
 =============

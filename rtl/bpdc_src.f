@@ -104,6 +104,7 @@ rtl/ctrl/bpdc_ctrl_cfg.sv
 rtl/ctrl/bpdc_ctrl_events.sv
 rtl/ctrl/bpdc_ctrl_host_rx.sv
 rtl/ctrl/bpdc_ctrl_host_tx.sv
+rtl/ctrl/bpdc_ctrl_slot_ticks.sv
 rtl/ctrl/bpdc_ctrl_stream.sv
 rtl/ctrl/bpdc_ctrl_time.sv
 rtl/top/bpdc_align_path.sv

@@ -57,6 +57,19 @@ so the span used by the stream enables is always the one the aligner runs
 with. A stream enable while ALIGN_EN is 0 checks only the drained flag,
 because the full rule is checked when the aligner is enabled.
 
+Slot period in ticks
+~~~~~~~~~~~~~~~~~~~~
+
+The receive transport arms its arrival watchdogs for one slot period plus
+ARRIVAL_ALLOW, so the unit gives it the slot period in timer ticks
+(``slot_ticks_o``). The rule and its timing are given in the receive
+transport chapter, section Timers and control requests. The division is done
+without a divider by a shift-subtract sequence of 34 steps. It starts
+whenever SLOT_PERIOD, TICK_DIV or the zero test of SLOT_FRAC differs from
+the values it last took, and ``slot_ticks_o`` is loaded only when it ends,
+so it always belongs to one set of register values. Its register resets to
+the value of the reset registers.
+
 Host receive queue
 ~~~~~~~~~~~~~~~~~~
 

@@ -110,9 +110,9 @@ events below arm timers or queue requests.
    =================================================  ===========================================
    Event                                              Effect
    =================================================  ===========================================
-   Accept                                             Arm TMR_ARRIVAL for ``arrival_allow``, and
-                                                      TMR_ACK for ``ack_delay`` if ack_armed is
-                                                      clear
+   Accept                                             Arm TMR_ARRIVAL for one slot period plus
+                                                      ``arrival_allow`` (below), and TMR_ACK
+                                                      for ``ack_delay`` if ack_armed is clear
    Duplicate or too old in the current epoch          Arm TMR_ACK if ack_armed is clear
    Accept with a distance above 1 (a new gap)         Set nak_wait to ``nak_delay``, clear
                                                       nak_count, arm TMR_NAK for ``nak_delay`` if
@@ -126,6 +126,25 @@ events below arm timers or queue requests.
    TMR_NAK expiry otherwise                           Clear nak_armed only
    TMR_ARRIVAL expiry on a live stream                Set tail_pend, queue a NAK
    =================================================  ===========================================
+
+The arrival delay is the slot period in ticks (``slot_ticks_i``) plus
+``arrival_allow``, added in a register and saturated at 2^24 - 1 ticks, the
+longest delay of the timer wheel. The control unit computes the slot period
+in ticks from SLOT_PERIOD, SLOT_FRAC and TICK_DIV as
+
+   slot_ticks = ceil(P × 12 / (25 × T)), saturated at 2^24 - 1
+
+where P is SLOT_PERIOD, plus 1 when SLOT_FRAC is not 0, and T is TICK_DIV
+but at least 16, as the timer wheel counts it. The factor 12/25 is the
+number of 480 MHz core cycles per ns. A write to SLOT_PERIOD, SLOT_FRAC or
+TICK_DIV changes the arrival delay of the packets that reach stage 3 from
+the 39th cycle after the write completes. Until then they are armed with
+the delay of the previous values, and a write in the meantime restarts the
+count. At the reset values the slot period is 20,000 ticks of 1 µs, and
+the arrival delay 25,000 ticks. The largest slot period, 100 ms at 10
+reports per second, is 3,000,000 ticks at the shortest tick of 16 cycles,
+so the sum saturates only when ``arrival_allow`` exceeds 13,777,215 at that
+tick.
 
 A stream is live when it is enabled and synchronized. A sequence is NAK-able
 when it is inside the window, not received and newer than nak_floor. Because

@@ -56,8 +56,8 @@ TOP_CASES += reset_spacing reset_held_last
 # NAK order at the port, aligner restart with the ring full, held resends
 TOP_CASES += nak_order align_sweep held_resends
 
-# Replay from an epoch 2^31 away
-TOP_CASES += epoch_half
+# Replay from an epoch 2^31 away, arrival watchdog against the slot period
+TOP_CASES += epoch_half watchdog_period
 
 # The 50-slot outage at 512 streams runs for about half an hour
 TOP_LONG_CASES := slot_map_full outage_512

@@ -4,7 +4,7 @@
 
 import bpdc_model as bm
 import bpdc_peer as bp
-from bpdc_tests import LATENCY_LIMIT
+from bpdc_tests import LATENCY_LIMIT, Bench
 from bpdc_tests_settled import SettledBench
 
 # -----------------------------------------------------------------------------
@@ -14,7 +14,7 @@ from bpdc_tests_settled import SettledBench
 TICK = 48
 ACK_DELAY = 40
 NAK_DELAY = 20
-ARRIVAL_ALLOW = 400
+ARRIVAL_ALLOW = 200
 MTU = 1500
 LEAD_RECORDS = 4
 
@@ -67,6 +67,15 @@ def nak_bound(streams, mtu=MTU):
     guard = control + LATENCY_LIMIT + 2 * lead
     return (receive_bound(streams) + largest + sealing + guard + 2 * largest +
             2 * streams * control + CROSSING_CYCLES)
+
+
+def watchdog_ticks(bench, allow, tick=TICK):
+    """Arrival watchdog in ticks: the slot period as the block holds it,
+    in ticks of at least 16 core cycles rounded up, plus the allowance."""
+    _, period_ns, period_frac = bm.derived_slot_registers(bench.rate, bench.base_ns)
+    scaled = (period_ns + (1 if period_frac else 0)) * 12
+    period = -(-scaled // (25 * max(tick, 16)))
+    return min(period + allow, (1 << 24) - 1)
 
 
 def seal_margin(streams, mtu=MTU):
@@ -173,7 +182,7 @@ def tail_naks_at(bench, slot):
     the deadline of slot."""
     mapping = bench.mapping()
     deadline = mapping.slot_time(slot) + bench.deadline_ns
-    allow_ns = ARRIVAL_ALLOW * TICK / CYCLES_PER_NS
+    allow_ns = watchdog_ticks(bench, ARRIVAL_ALLOW) * TICK / CYCLES_PER_NS
     others = [s for s in range(len(bench.stations)) if s not in TAIL_STREAMS]
     bench.send_slot(slot - 2, streams=others)
     plan = sorted(zip((deadline + offset - allow_ns for offset in offsets(len(TAIL_STREAMS))),
@@ -279,7 +288,7 @@ def test_nak_order(env):
     gap_naks_at(bench, first + 3)
     bench.send_slot(first + 5)
     tail_naks_at(bench, first + 8)
-    tail_due = {stream: bench.last_accept[stream] + ARRIVAL_ALLOW * TICK
+    tail_due = {stream: bench.last_accept[stream] + watchdog_ticks(bench, ARRIVAL_ALLOW) * TICK
                 for stream in TAIL_STREAMS}
     for slot in range(first + 9, first + 11):
         bench.send_slot(slot)
@@ -296,3 +305,48 @@ def test_nak_order(env):
     bench.check_counters(["rxt_accept", "rxt_duplicate", "al_late", "al_records"])
     env.notes.append(f"{len(departures)} NAKs of {len(due)} due on the wire, worst {worst} cycles "
                      f"after expiry against the worst-case bound of {bound}")
+
+
+def test_watchdog_period(env):
+    """One sealed stream at 100 reports per second, alignment off, sends a
+    packet every period, eight in all. Its arrival watchdog runs one period
+    plus ARRIVAL_ALLOW (100 + 64 ticks of 0.1 us), so no tail NAK comes
+    while the packets keep to the period, and exactly one comes about 164
+    ticks after the last packet."""
+    allow = 64
+    bench = Bench(env, streams=1, rate=100)
+    bench.network()
+    bench.set_phc()
+    bench.slots()
+    env.write(bm.Reg.TICK_DIV, TICK)
+    env.write(bm.Reg.ARRIVAL_ALLOW, allow)
+    bench.destinations()
+    bench.enable_streams()
+    env.write(bm.Reg.EPOCH, 0x10)
+    bench.control(align=False)
+    watchdog = watchdog_ticks(bench, allow)
+    env.expect_eq(watchdog, 164, "watchdog of one period and the allowance in ticks")
+
+    station = bench.stations[0]
+    mapping = bench.mapping()
+    first = mapping.slot_of(int(bench.now_ns())) + 2
+    sends = []
+    for slot in range(first, first + 8):
+        bench.send_slot(slot)
+        sends.append(env.bridge.cycle)
+    bench.advance_ns(mapping.slot_time(first + 8) + 2 * watchdog * TICK / CYCLES_PER_NS)
+
+    # The tick in which the timer is armed counts as the first one, and the
+    # packet takes its way through the port, the crypto unit and the
+    # receive pipeline before the arm
+    early = sends[-1] + (watchdog - 1) * TICK
+    late = sends[-1] + (watchdog + 1) * TICK + 2_000
+    tails = [cycle for cycle, header in station.naks if header.flags & bm.FLAG_TAIL]
+    env.expect_eq([cycle for cycle in tails if cycle < early], [],
+                  "tail NAKs while the station keeps to its period")
+    env.expect_eq(len(tails), 1, "tail NAKs after the last packet")
+    env.check(all(early <= cycle <= late for cycle in tails),
+              f"tail NAK at cycles {tails}, the last packet at {sends[-1]}, due from {early} "
+              f"to {late}")
+    env.notes.append(f"tail NAK {[cycle - sends[-1] for cycle in tails]} cycles after the last "
+                     f"packet, watchdog of {watchdog} ticks of {TICK} cycles")

@@ -1010,11 +1010,12 @@ def test_close_coincide(env):
 
 def test_watchdog_loss(env):
     """At 10 reports per second the next packet comes only at the horizon,
-    so a lost packet is found by the arrival watchdog alone. Its tail NAK
-    brings the record back in time for the settled stream."""
+    so a lost packet is found by the arrival watchdog alone. The watchdog
+    runs one period (1,000 ticks) plus an allowance of 50 ticks, and its
+    tail NAK brings the record back in time for the settled stream."""
     half_trip = cycles(5_000)
     bench = SettledBench(env, rate=10, deadline_ns=20_000, horizon_ns=100_000, future_ns=20_000,
-                         timers={"ARRIVAL_ALLOW": 1_050, "NAK_DELAY": 30},
+                         timers={"ARRIVAL_ALLOW": 50, "NAK_DELAY": 30},
                          station_link={"up": {"delay": half_trip}, "down": {"delay": half_trip}})
     bench.bring_up()
     first = bench.first_slot() + 1

@@ -44,16 +44,17 @@ module bpdc_ctrl_cfg
     input logic [NumDest-1:0] dest_sent_i,
 
     // Configuration
-    output logic                          align_en_o,
-    output logic            [    RingW:0] span_o,
-    output bpdc_cfg_glb_t                 cfg_glb_o,
-    output bpdc_cfg_net_t                 cfg_net_o,
-    output bpdc_cfg_slot_t                cfg_slot_o,
-    output bpdc_cfg_tmr_t                 cfg_tmr_o,
-    output bpdc_cfg_out_t                 cfg_out_o,
-    output bpdc_cfg_epoch_t               cfg_epoch_o,
-    output bpdc_cfg_dest_t  [NumDest-1:0] cfg_dest_o,
-    output logic                          epoch_wr_o,
+    output logic                              align_en_o,
+    output logic            [        RingW:0] span_o,
+    output bpdc_cfg_glb_t                     cfg_glb_o,
+    output bpdc_cfg_net_t                     cfg_net_o,
+    output bpdc_cfg_slot_t                    cfg_slot_o,
+    output bpdc_cfg_tmr_t                     cfg_tmr_o,
+    output logic            [TimerDelayW-1:0] slot_ticks_o,
+    output bpdc_cfg_out_t                     cfg_out_o,
+    output bpdc_cfg_epoch_t                   cfg_epoch_o,
+    output bpdc_cfg_dest_t  [    NumDest-1:0] cfg_dest_o,
+    output logic                              epoch_wr_o,
 
     // Error injection into the record store
     output logic [         1:0] ecc_mode_o,
@@ -352,6 +353,22 @@ module bpdc_ctrl_cfg
   assign span_err_o     = (32'(span_count_q) >= RingSlots) || (32'(span_count_q) >= WINDOW)
                        || (streams_on_i > StreamLimit[span_count_q]) || (slot_q.period_ns == '0)
                        || horizon_short_q;
+
+  // ===========================================================================
+  // Slot period in ticks
+  // ===========================================================================
+
+  bpdc_ctrl_slot_ticks #(
+      .PERIOD_RESET  (PeriodReset),
+      .TICK_DIV_RESET(TickDivReset)
+  ) u_slot_ticks (
+      .clk_i        (clk_i),
+      .rst_n_i      (rst_n_i),
+      .period_ns_i  (slot_q.period_ns),
+      .period_frac_i(slot_q.period_frac),
+      .tick_div_i   (tmr_q.tick_div),
+      .slot_ticks_o (slot_ticks_o)
+  );
 
   // ===========================================================================
   // Register writes

@@ -14,6 +14,7 @@ module bpdc_rx_transport
     input  logic                               clk_i,
     input  logic                               rst_n_i,
     input  bpdc_cfg_tmr_t                      cfg_tmr_i,
+    input  logic             [TimerDelayW-1:0] slot_ticks_i,
     input  bpdc_cfg_epoch_t                    cfg_epoch_i,
     input  logic             [NUM_STREAMS-1:0] stream_en_i,
     input  logic             [NUM_STREAMS-1:0] stream_tx_phase_i,
@@ -144,6 +145,8 @@ module bpdc_rx_transport
   logic          [           31:0]                s3_ctl_seq_q;
   logic          [           31:0]                s3_epoch_now_q;
   logic                                           s3_epoch_ok_q;
+  logic          [  TimerDelayW:0]                watch_sum;
+  logic          [TimerDelayW-1:0]                watch_delay_q;
 
   state_t                                         s3_next;
   class_e                                         s3_class;
@@ -417,34 +420,42 @@ module bpdc_rx_transport
   // Stage 3: receive rules
   // ===========================================================================
 
+  // Arrival watchdog of one slot period plus the allowance
+  assign watch_sum = {1'b0, slot_ticks_i} + {1'b0, cfg_tmr_i.arrival_allow};
+
+  always_ff @(posedge clk_i) begin
+    watch_delay_q <= watch_sum[TimerDelayW] ? '1 : watch_sum[TimerDelayW-1:0];
+  end
+
   bpdc_rxt_rules #(
       .WINDOW(WINDOW)
   ) u_rules (
-      .cfg_tmr_i  (cfg_tmr_i),
-      .op_kind_i  (s3_op_q.kind),
-      .op_tmr_i   (s3_op_q.tmr),
-      .stream_i   (s3_op_q.stream),
-      .pkt_i      (s3_op_q.pkt),
-      .state_i    (s3_state_q),
-      .en_i       (s3_en_q),
-      .ep_newer_i (s3_ep_newer),
-      .ep_older_i (s3_ep_older),
-      .ahead_i    (s3_ahead_q),
-      .behind_i   (s3_behind_q),
-      .span_i     (s3_span_q),
-      .ctl_seq_i  (s3_ctl_seq_q),
-      .epoch_now_i(s3_epoch_now_q),
-      .epoch_ok_i (s3_epoch_ok_q),
-      .state_o    (s3_next),
-      .class_o    (s3_class),
-      .arm_valid_o(s3_arms.valid),
-      .arm_delay_o(s3_arms.delay),
-      .we_o       (s3_we),
-      .req_o      (s3_req),
-      .req_nak_o  (s3_req_nak),
-      .send_o     (s3_send),
-      .vec_o      (s3_vec),
-      .hdr_o      (s3_hdr)
+      .cfg_tmr_i    (cfg_tmr_i),
+      .watch_delay_i(watch_delay_q),
+      .op_kind_i    (s3_op_q.kind),
+      .op_tmr_i     (s3_op_q.tmr),
+      .stream_i     (s3_op_q.stream),
+      .pkt_i        (s3_op_q.pkt),
+      .state_i      (s3_state_q),
+      .en_i         (s3_en_q),
+      .ep_newer_i   (s3_ep_newer),
+      .ep_older_i   (s3_ep_older),
+      .ahead_i      (s3_ahead_q),
+      .behind_i     (s3_behind_q),
+      .span_i       (s3_span_q),
+      .ctl_seq_i    (s3_ctl_seq_q),
+      .epoch_now_i  (s3_epoch_now_q),
+      .epoch_ok_i   (s3_epoch_ok_q),
+      .state_o      (s3_next),
+      .class_o      (s3_class),
+      .arm_valid_o  (s3_arms.valid),
+      .arm_delay_o  (s3_arms.delay),
+      .we_o         (s3_we),
+      .req_o        (s3_req),
+      .req_nak_o    (s3_req_nak),
+      .send_o       (s3_send),
+      .vec_o        (s3_vec),
+      .hdr_o        (s3_hdr)
   );
 
   always_ff @(posedge clk_i) begin

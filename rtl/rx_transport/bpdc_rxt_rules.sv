@@ -10,34 +10,35 @@ module bpdc_rxt_rules
 #(
     parameter int unsigned WINDOW = 64
 ) (
-    // Tick, retransmit and send-window settings belong to other units
+    // Tick, allowance, retransmit and send-window settings are not read here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  bpdc_cfg_tmr_t                                  cfg_tmr_i,
+    input  bpdc_cfg_tmr_t                                      cfg_tmr_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  bpdc_rxt_op_e                                   op_kind_i,
-    input  bpdc_tmr_kind_e                                 op_tmr_i,
-    input  logic            [StreamW-1:0]                  stream_i,
-    input  bpdc_rx_pkt_t                                   pkt_i,
-    input  bpdc_rxt_state_t                                state_i,
-    input  logic                                           en_i,
-    input  logic                                           ep_newer_i,
-    input  logic                                           ep_older_i,
-    input  logic            [       31:0]                  ahead_i,
-    input  logic            [       31:0]                  behind_i,
-    input  logic            [       31:0]                  span_i,
-    input  logic            [       31:0]                  ctl_seq_i,
-    input  logic            [       31:0]                  epoch_now_i,
-    input  logic                                           epoch_ok_i,
-    output bpdc_rxt_state_t                                state_o,
-    output bpdc_rxt_class_e                                class_o,
-    output logic            [ NumArm-1:0]                  arm_valid_o,
-    output logic            [ NumArm-1:0][TimerDelayW-1:0] arm_delay_o,
-    output logic                                           we_o,
-    output logic                                           req_o,
-    output logic                                           req_nak_o,
-    output logic                                           send_o,
-    output logic            [ WINDOW-1:0]                  vec_o,
-    output bpdc_thdr_t                                     hdr_o
+    input  logic            [TimerDelayW-1:0]                  watch_delay_i,
+    input  bpdc_rxt_op_e                                       op_kind_i,
+    input  bpdc_tmr_kind_e                                     op_tmr_i,
+    input  logic            [    StreamW-1:0]                  stream_i,
+    input  bpdc_rx_pkt_t                                       pkt_i,
+    input  bpdc_rxt_state_t                                    state_i,
+    input  logic                                               en_i,
+    input  logic                                               ep_newer_i,
+    input  logic                                               ep_older_i,
+    input  logic            [           31:0]                  ahead_i,
+    input  logic            [           31:0]                  behind_i,
+    input  logic            [           31:0]                  span_i,
+    input  logic            [           31:0]                  ctl_seq_i,
+    input  logic            [           31:0]                  epoch_now_i,
+    input  logic                                               epoch_ok_i,
+    output bpdc_rxt_state_t                                    state_o,
+    output bpdc_rxt_class_e                                    class_o,
+    output logic            [     NumArm-1:0]                  arm_valid_o,
+    output logic            [     NumArm-1:0][TimerDelayW-1:0] arm_delay_o,
+    output logic                                               we_o,
+    output logic                                               req_o,
+    output logic                                               req_nak_o,
+    output logic                                               send_o,
+    output logic            [     WINDOW-1:0]                  vec_o,
+    output bpdc_thdr_t                                         hdr_o
 );
 
   localparam int unsigned IdxW = $clog2(WINDOW);
@@ -97,7 +98,7 @@ module bpdc_rxt_rules
 
     arm_delay_o[ArmAck]   = cfg_tmr_i.ack_delay;
     arm_delay_o[ArmNak]   = cfg_tmr_i.nak_delay;
-    arm_delay_o[ArmWatch] = cfg_tmr_i.arrival_allow;
+    arm_delay_o[ArmWatch] = watch_delay_i;
 
     hdr_o                 = '0;
     hdr_o.version         = ThdrVersion;

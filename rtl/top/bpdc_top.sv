@@ -120,31 +120,32 @@ module bpdc_top
   // Configuration and events
   // ===========================================================================
 
-  bpdc_cfg_glb_t                  cfg_glb;
-  bpdc_cfg_net_t                  cfg_net;
-  bpdc_cfg_slot_t                 cfg_slot;
-  bpdc_cfg_tmr_t                  cfg_tmr;
-  bpdc_cfg_out_t                  cfg_out;
-  bpdc_cfg_epoch_t                cfg_epoch;
-  bpdc_cfg_pps_t                  cfg_pps;
-  bpdc_cfg_dest_t  [ NumDest-1:0] cfg_dest;
-  logic                           epoch_wr;
-  logic            [         1:0] ecc_mode;
-  logic            [WordIdxW-1:0] ecc_word;
-  logic                           ecc_done;
+  bpdc_cfg_glb_t                     cfg_glb;
+  bpdc_cfg_net_t                     cfg_net;
+  bpdc_cfg_slot_t                    cfg_slot;
+  bpdc_cfg_tmr_t                     cfg_tmr;
+  logic            [TimerDelayW-1:0] slot_ticks;
+  bpdc_cfg_out_t                     cfg_out;
+  bpdc_cfg_epoch_t                   cfg_epoch;
+  bpdc_cfg_pps_t                     cfg_pps;
+  bpdc_cfg_dest_t  [    NumDest-1:0] cfg_dest;
+  logic                              epoch_wr;
+  logic            [            1:0] ecc_mode;
+  logic            [   WordIdxW-1:0] ecc_word;
+  logic                              ecc_done;
 
-  logic            [  NumCnt-1:0] cnt_rx_parser;
-  logic            [  NumCnt-1:0] cnt_crypto;
-  logic            [  NumCnt-1:0] cnt_rx_transport;
-  logic            [  NumCnt-1:0] cnt_align_path;
-  logic            [  NumCnt-1:0] cnt_tx_transport;
-  logic            [  NumCnt-1:0] cnt_tx_path;
-  logic            [  NumCnt-1:0] cnt_evt;
+  logic            [     NumCnt-1:0] cnt_rx_parser;
+  logic            [     NumCnt-1:0] cnt_crypto;
+  logic            [     NumCnt-1:0] cnt_rx_transport;
+  logic            [     NumCnt-1:0] cnt_align_path;
+  logic            [     NumCnt-1:0] cnt_tx_transport;
+  logic            [     NumCnt-1:0] cnt_tx_path;
+  logic            [     NumCnt-1:0] cnt_evt;
 
-  logic            [  NumIrq-1:0] irq_align_path;
-  logic            [  NumIrq-1:0] irq_tx_transport;
-  logic            [  NumIrq-1:0] irq_tx_path;
-  logic            [  NumIrq-1:0] irq_evt;
+  logic            [     NumIrq-1:0] irq_align_path;
+  logic            [     NumIrq-1:0] irq_tx_transport;
+  logic            [     NumIrq-1:0] irq_tx_path;
+  logic            [     NumIrq-1:0] irq_evt;
 
   // Every unit drives only its own counter and interrupt bits
   assign cnt_evt = cnt_rx_parser | cnt_crypto | cnt_rx_transport | cnt_align_path
@@ -374,6 +375,7 @@ module bpdc_top
       .clk_i               (clk_core_i),
       .rst_n_i             (rst_unit_n[RstRxTransport]),
       .cfg_tmr_i           (cfg_tmr),
+      .slot_ticks_i        (slot_ticks),
       .cfg_epoch_i         (cfg_epoch),
       .stream_en_i         (stream_en),
       .stream_tx_phase_i   (stream_tx_phase),
@@ -632,6 +634,7 @@ module bpdc_top
       .cfg_net_o           (cfg_net),
       .cfg_slot_o          (cfg_slot),
       .cfg_tmr_o           (cfg_tmr),
+      .slot_ticks_o        (slot_ticks),
       .cfg_out_o           (cfg_out),
       .cfg_epoch_o         (cfg_epoch),
       .cfg_pps_o           (cfg_pps),

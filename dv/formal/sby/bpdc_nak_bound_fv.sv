@@ -64,9 +64,11 @@ module bpdc_nak_bound_fv
 
   logic [NUM_STREAMS-1:0] stream_tx_phase;
   logic                   clear_en;
+  logic [TimerDelayW-1:0] slot_ticks;
 
   assign stream_tx_phase = '0;
   assign clear_en        = 1'b1;
+  assign slot_ticks      = TimerDelayW'(1);
 
 `include "bpdc_rx_transport_inst.svh"
 

@@ -11,6 +11,7 @@ module bpdc_rx_transport_fv
     input logic                               clk_i,
     input logic                               rst_n_i,
     input bpdc_cfg_tmr_t                      cfg_tmr_i,
+    input logic             [TimerDelayW-1:0] slot_ticks_i,
     input bpdc_cfg_epoch_t                    cfg_epoch_i,
     input logic             [NUM_STREAMS-1:0] stream_en_i,
     input logic             [NUM_STREAMS-1:0] stream_tx_phase_i,
@@ -40,11 +41,13 @@ module bpdc_rx_transport_fv
   // The flags of built control packets steer nothing that is proved here,
   // so they stay free inputs.
   bpdc_cfg_tmr_t                     cfg_tmr;
+  logic            [TimerDelayW-1:0] slot_ticks;
   bpdc_cfg_epoch_t                   cfg_epoch;
   logic            [NUM_STREAMS-1:0] stream_tx_phase;
   logic                              clear_en;
 
   assign cfg_tmr         = cfg_tmr_i;
+  assign slot_ticks      = slot_ticks_i;
   assign cfg_epoch       = cfg_epoch_i;
   assign stream_tx_phase = stream_tx_phase_i;
   assign clear_en        = clear_en_i;

@@ -2,8 +2,8 @@
 // bpdc_rx_transport_inst.svh : receive transport under proof, shared instance
 // =============================================================================
 
-// The including wrapper drives cfg_tmr, cfg_epoch, stream_tx_phase and
-// clear_en, and has the parameters NUM_STREAMS and WINDOW and the inputs
+// The including wrapper drives cfg_tmr, slot_ticks, cfg_epoch,
+// stream_tx_phase and clear_en, and has the parameters NUM_STREAMS and WINDOW and the inputs
 // below as its own ports.
 
   logic                  rxd_ready;
@@ -25,6 +25,7 @@
       .clk_i               (clk_i),
       .rst_n_i             (rst_n_i),
       .cfg_tmr_i           (cfg_tmr),
+      .slot_ticks_i        (slot_ticks),
       .cfg_epoch_i         (cfg_epoch),
       .stream_en_i         (stream_en_i),
       .stream_tx_phase_i   (stream_tx_phase),

@@ -42,6 +42,7 @@ module bpdc_ctrl_tb
   bpdc_cfg_net_t                        cfg_net;
   bpdc_cfg_slot_t                       cfg_slot;
   bpdc_cfg_tmr_t                        cfg_tmr;
+  logic               [TimerDelayW-1:0] slot_ticks;
   bpdc_cfg_out_t                        cfg_out;
   bpdc_cfg_epoch_t                      cfg_epoch;
   bpdc_cfg_pps_t                        cfg_pps;
@@ -99,6 +100,7 @@ module bpdc_ctrl_tb
       .cfg_net_o           (cfg_net),
       .cfg_slot_o          (cfg_slot),
       .cfg_tmr_o           (cfg_tmr),
+      .slot_ticks_o        (slot_ticks),
       .cfg_out_o           (cfg_out),
       .cfg_epoch_o         (cfg_epoch),
       .cfg_pps_o           (cfg_pps),
@@ -1630,6 +1632,64 @@ module bpdc_ctrl_tb
     write_shape(32'd20_000_000, 32'd20_000_000, 32'd100_000_000, 32'd20_000_000, what);
   endtask
 
+  // Slot period in ticks, rounded up, with the wheel's shortest tick of 16
+  // cycles and 12 core cycles in 25 ns
+  localparam int unsigned SlotTicksLatency = 38;
+
+  function automatic longint unsigned period_ticks(input longint unsigned period,
+                                                   input bit frac, input longint unsigned tick);
+    longint unsigned cycles_x25;
+    longint unsigned ticks;
+    cycles_x25 = (period + frac) * 12;
+    tick       = (tick < 16) ? 16 : tick;
+    ticks      = (cycles_x25 + 25 * tick - 1) / (25 * tick);
+    return (ticks > 2 ** TimerDelayW - 1) ? 2 ** TimerDelayW - 1 : ticks;
+  endfunction
+
+  // The output keeps its old value until the stated latency after the last
+  // write, then holds the new one
+  task automatic expect_slot_ticks(input longint unsigned old, input longint unsigned want,
+                                   input string what);
+    int unsigned seen = 0;
+    bit          held = 1'b1;
+    for (int unsigned i = 1; i <= SlotTicksLatency; i++) begin
+      @(posedge clk);
+      #1;
+      if (i < SlotTicksLatency && 64'(slot_ticks) != old) held = 1'b0;
+    end
+    check(held, $sformatf("%s: old period held until the conversion ends", what));
+    check_eq(64'(slot_ticks), 64'(want), $sformatf("%s: period in ticks", what));
+  endtask
+
+  task automatic case_slot_ticks();
+    longint unsigned periods[6] = '{10_000, 1_000, 100_000_000, 559_240_466, 559_240_501,
+                                    2 ** 30 - 1};
+    bit              fracs  [6] = '{0, 1, 0, 0, 0, 1};
+    int unsigned     ticks  [6] = '{48, 16, 16, 16, 16, 5};
+    longint unsigned old;
+    longint unsigned want;
+    check_eq(64'(slot_ticks), period_ticks(20_000_000, 0, 480), "period in ticks after reset");
+    old = slot_ticks;
+    foreach (periods[i]) begin
+      wr(RegSlotFrac, fracs[i] ? 32'h8000_0000 : 32'h0, 1'b0, "period in ticks");
+      wr(RegTickDiv, ticks[i], 1'b0, "period in ticks");
+      wr(RegSlotPeriod, 32'(periods[i]), 1'b0, "period in ticks");
+      want = period_ticks(periods[i], fracs[i], ticks[i]);
+      expect_slot_ticks(old, want, $sformatf("period %0d ns, tick %0d", periods[i], ticks[i]));
+      old = want;
+    end
+
+    // A write in mid-conversion restarts it
+    wr(RegSlotPeriod, 32'd2_000_000, 1'b0, "restart");
+    repeat (10) @(negedge clk);
+    wr(RegTickDiv, 32'd480, 1'b0, "restart");
+    want = period_ticks(2_000_000, 1, 480);
+    expect_slot_ticks(old, want, "rewrite in mid-conversion");
+
+    wr(RegSlotFrac, 32'h0, 1'b0, "period in ticks cleanup");
+    reset_shape("period in ticks cleanup");
+  endtask
+
   // A period of 0 must be refused even when horizon and future are 0
   task automatic case_period_zero();
     set_deadline(0);
@@ -2131,6 +2191,7 @@ module bpdc_ctrl_tb
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
 
+    case_slot_ticks();
     case_period_zero();
     case_span_edges();
     case_host_drop_merge();

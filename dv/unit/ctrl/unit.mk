@@ -10,7 +10,7 @@ CTRL_FILES := -I $(CTRL_ROOT)/rtl/common $(addprefix $(CTRL_ROOT)/,rtl/pkg/bpdc_
               rtl/common/bpdc_ram_1r1w.sv rtl/common/bpdc_fifo_sync.sv \
               rtl/ctrl/bpdc_ctrl_cfg.sv rtl/ctrl/bpdc_ctrl_stream.sv rtl/ctrl/bpdc_ctrl_time.sv \
               rtl/ctrl/bpdc_ctrl_events.sv rtl/ctrl/bpdc_ctrl_host_rx.sv \
-              rtl/ctrl/bpdc_ctrl_host_tx.sv rtl/ctrl/bpdc_ctrl.sv dv/unit/ctrl/bpdc_ctrl_tb.sv)
+              rtl/ctrl/bpdc_ctrl_host_tx.sv rtl/ctrl/bpdc_ctrl_slot_ticks.sv rtl/ctrl/bpdc_ctrl.sv dv/unit/ctrl/bpdc_ctrl_tb.sv)
 
 # Build sizes: largest, proof, smallest window and a middle size
 CTRL_MAX   := $(CTRL_FILES)

@@ -9,6 +9,7 @@
   logic                               clk;
   logic                               rst_n;
   bpdc_cfg_tmr_t                      cfg_tmr;
+  logic             [TimerDelayW-1:0] slot_ticks;
   bpdc_cfg_epoch_t                    cfg_epoch;
   logic             [NUM_STREAMS-1:0] stream_en;
   logic                               stream_reset_valid;
@@ -39,6 +40,7 @@
       .clk_i               (clk),
       .rst_n_i             (rst_n),
       .cfg_tmr_i           (cfg_tmr),
+      .slot_ticks_i        (slot_ticks),
       .cfg_epoch_i         (cfg_epoch),
       .stream_en_i         (stream_en),
       .stream_tx_phase_i   ('0),

@@ -323,6 +323,7 @@ module bpdc_rx_transport_model_tb
     cfg_tmr.nak_backoff_max = TimerDelayW'(BackoffMax);
     cfg_tmr.giveup          = 8'(Giveup);
     cfg_tmr.arrival_allow   = TimerDelayW'(ArrivalWait);
+    slot_ticks              = '0;
     cfg_epoch.epoch_valid   = 1'b1;
     cfg_epoch.epoch         = 32'h0000_0042;
     repeat (3) @(posedge clk);

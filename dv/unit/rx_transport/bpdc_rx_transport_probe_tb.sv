@@ -397,6 +397,7 @@ module bpdc_rx_transport_probe_tb
     cfg_tmr.nak_backoff_max = 120;
     cfg_tmr.giveup          = 3;
     cfg_tmr.arrival_allow   = 300;
+    slot_ticks              = TimerDelayW'(200);
     cfg_epoch.epoch_valid   = 1'b1;
     cfg_epoch.epoch         = 32'h0000_0042;
 

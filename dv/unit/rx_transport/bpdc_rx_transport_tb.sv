@@ -20,6 +20,8 @@ module bpdc_rx_transport_tb
   localparam int unsigned BackoffMax = 120;
   localparam int unsigned Giveup = 3;
   localparam int unsigned ArrivalWait = 300;
+  localparam int unsigned SlotTicks = 500;
+  localparam int unsigned LongestDelay = 2 ** TimerDelayW - 1;
 
   `include "bpdc_rx_transport_harness.svh"
 
@@ -75,6 +77,12 @@ module bpdc_rx_transport_tb
   function automatic bit newer(input bit [31:0] a, input bit [31:0] b);
     bit [31:0] diff = a - b;
     return diff != 0 && diff < 32'h8000_0000;
+  endfunction
+
+  // One slot period plus the allowance, saturated at the longest delay
+  function automatic int unsigned watch_delay();
+    longint unsigned sum = longint'(slot_ticks) + longint'(cfg_tmr.arrival_allow);
+    return (sum > LongestDelay) ? LongestDelay : int'(sum);
   endfunction
 
   function automatic bit is_received(int unsigned s, bit [31:0] seq);
@@ -182,7 +190,7 @@ module bpdc_rx_transport_tb
       expect_arm(s, TMR_ACK, AckDelay);
     end
     if (accept) begin
-      expect_arm(s, TMR_ARRIVAL, ArrivalWait);
+      expect_arm(s, TMR_ARRIVAL, watch_delay());
     end
 
     exp_verdict.push_back('{accept: accept, stream: StreamW'(s)});
@@ -716,6 +724,24 @@ module bpdc_rx_transport_tb
     expect_pattern("stream reset", '{1, 1, 1, 0});
   endtask
 
+  // Arrival watchdog at a changed period, at the longest delay and past it
+  task automatic case_watch_delay();
+    int unsigned periods[4] = '{0, 1234, LongestDelay - ArrivalWait, LongestDelay - 1};
+    current = "watchdog delay";
+    foreach (periods[i]) begin
+      quiesce();
+      @(negedge clk);
+      slot_ticks = TimerDelayW'(periods[i]);
+      send(13, 32'h0000_0003, 32'(40 + i));
+      quiesce();
+    end
+    drain_timers();
+    @(negedge clk);
+    slot_ticks = TimerDelayW'(SlotTicks);
+    model_accepts.delete();
+    current = "";
+  endtask
+
   // Core reset in mid-traffic, then a packet in the first cycle after it
   task automatic case_reset_mid_traffic();
     for (int i = 0; i < 40; i++) send(i % 4, 12, 600 + i, i % 3);
@@ -881,6 +907,7 @@ module bpdc_rx_transport_tb
     cfg_tmr.nak_backoff_max = BackoffMax;
     cfg_tmr.giveup          = Giveup;
     cfg_tmr.arrival_allow   = ArrivalWait;
+    slot_ticks              = TimerDelayW'(SlotTicks);
     cfg_epoch.epoch_valid   = 1'b1;
     cfg_epoch.epoch         = 32'h0000_0042;
     for (int s = 0; s < NUM_STREAMS; s++) model[s] = '{default: '0};
@@ -901,6 +928,7 @@ module bpdc_rx_transport_tb
     case_lost_ack();
     case_giveup();
     case_stream_reset();
+    case_watch_delay();
     case_reset_mid_traffic();
 
     // New block epoch restarts the own control sequence
