@@ -378,6 +378,13 @@ of each failure.
    Sequence wrap         seq_wrap                 Wrap through 0 with reordering                  passes
    Epoch change          epoch_change             Newer epoch mid-window, older epoch stale       passes
    Replay                replay                   Replay inside and below the window              passes
+   Epoch 2^31 away       epoch_half               A packet of the stream's epoch plus 2^31 and    passes
+                                                  1,000 sequences ahead is stale, the station's
+                                                  next packets are accepted
+   Arrival watchdog      watchdog_period          One sealed stream at 100 per second, no         passes
+                                                  alignment, eight packets: no tail NAK while
+                                                  they keep to the period, one 164 ticks after
+                                                  the last
    Latency               latency                  Deadline to each lead at the port, both         passes
                                                   destinations, acks and a host frame waiting
    Wire guard            wire_guard_short         PTP and host frames of 60 to 1,500 bytes        passes
@@ -581,9 +588,10 @@ copy of a record takes about 113 ns of port time, so the two copies fill
 about 116 µs of every slot and the acks to the stations about 47 µs more.
 Four copies and the acks would need about 278 µs, more than the slot, and the
 specification then drops the real-time copies that have not started at the
-next deadline, so the backup stays disabled. The arrival watchdog spans two
-periods and the retransmit timeout three, so that neither end resends a
-packet that is only waiting at the port.
+next deadline, so the backup stays disabled. The arrival watchdog's
+allowance spans two periods, on top of the period itself, and the
+retransmit timeout three periods, so that neither end resends a packet
+that is only waiting at the port.
 
 .. table:: Line-rate tests
 
