@@ -56,7 +56,10 @@ Receiver rules
 The receiver keeps, for each stream, a synchronized bit, the sender's epoch,
 the highest sequence accepted and a bitmap of the last W sequences. The
 synchronized bit is cleared by reset and when the stream is enabled. Each
-authentic data packet is handled by the first rule that applies.
+authentic data packet is handled by the first rule that applies. An epoch
+that is neither the stream's own nor newer is older, so a packet whose
+epoch is exactly 2^31 away from the stream's is rejected and counted as
+stale.
 
 .. table:: Receiver rules for data packets
 
@@ -67,7 +70,7 @@ authentic data packet is handled by the first rule that applies.
                                                    packet, mark nothing missing, accept
    Newer epoch                                     Reset the window to this packet, drop
                                                    pending NAK state, accept
-   Older epoch                                     Reject, count as stale
+   Any other epoch (older)                         Reject, count as stale
    Sequence above the highest                      Shift the bitmap, accept, sequences
                                                    skipped over become missing
    Sequence within the window, bit clear           Set the bit, accept
@@ -115,9 +118,13 @@ ranges is sent, and the timer is armed again with a delay that doubles up to
 the configured maximum. A new gap restores the initial delay. After the
 give-up count of NAKs without progress, the stream's missing sequences are
 abandoned and never asked for again. Each accepted packet also arms an
-arrival watchdog of one slot period plus an allowance. Its expiry sends a NAK
-with the tail flag, which asks for everything after the highest sequence, so
-a lost last packet is found at any report rate.
+arrival watchdog of one slot period plus an allowance, so it does not expire
+while a stream keeps to its period. Its expiry sends a NAK with the tail
+flag, which asks for everything after the highest sequence, so a lost last
+packet is found at any report rate. The period is counted in whole timer
+ticks, rounded up, and follows a register write after a short conversion.
+The sum saturates at the longest timer delay (Receive transport, section
+Timers and control requests).
 
 Sealing rules
 =============

@@ -20,6 +20,8 @@ module bpdc_rx_transport_tb
   localparam int unsigned BackoffMax = 120;
   localparam int unsigned Giveup = 3;
   localparam int unsigned ArrivalWait = 300;
+  localparam int unsigned SlotTicks = 500;
+  localparam int unsigned LongestDelay = 2 ** TimerDelayW - 1;
 
   `include "bpdc_rx_transport_harness.svh"
 
@@ -77,6 +79,12 @@ module bpdc_rx_transport_tb
     return diff != 0 && diff < 32'h8000_0000;
   endfunction
 
+  // One slot period plus the allowance, saturated at the longest delay
+  function automatic int unsigned watch_delay();
+    longint unsigned sum = longint'(slot_ticks) + longint'(cfg_tmr.arrival_allow);
+    return (sum > LongestDelay) ? LongestDelay : int'(sum);
+  endfunction
+
   function automatic bit is_received(int unsigned s, bit [31:0] seq);
     return received[s].exists(seq);
   endfunction
@@ -127,7 +135,7 @@ module bpdc_rx_transport_tb
     end else if (!model[s].sync || newer(pkt.hdr.epoch, model[s].epoch)) begin
       accept = 1'b1;
       fresh  = 1'b1;
-    end else if (newer(model[s].epoch, pkt.hdr.epoch)) begin
+    end else if (pkt.hdr.epoch != model[s].epoch) begin
       outcome = CNT_RXT_STALE;
     end else if (newer(seq, model[s].high)) begin
       accept = 1'b1;
@@ -182,7 +190,7 @@ module bpdc_rx_transport_tb
       expect_arm(s, TMR_ACK, AckDelay);
     end
     if (accept) begin
-      expect_arm(s, TMR_ARRIVAL, ArrivalWait);
+      expect_arm(s, TMR_ARRIVAL, watch_delay());
     end
 
     exp_verdict.push_back('{accept: accept, stream: StreamW'(s)});
@@ -549,6 +557,20 @@ module bpdc_rx_transport_tb
     expect_pattern("replay", '{1, 1, 0, 0, 1, 0});
   endtask
 
+  // Epochs exactly 2^31 away and one short of it, from either side
+  task automatic case_epoch_half();
+    send(12, 32'h0000_0030, 800);
+    send(12, 32'h0000_0030, 801);
+    send(12, 32'h8000_0030, 1801);
+    send(12, 32'h0000_0030, 801);
+    send(12, 32'h0000_0030, 802);
+    send(12, 32'h8000_002F, 900);
+    send(12, 32'h0000_0030, 803);
+    send(12, 32'h0000_002F, 950);
+    send(12, 32'h8000_002F, 901);
+    expect_pattern("epoch 2^31 away", '{1, 1, 0, 0, 1, 1, 0, 0, 1});
+  endtask
+
   task automatic case_high_start();
     send(4, 32'h9000_0000, 32'h8000_0100);
     send(4, 32'h9000_0000, 32'h8000_0101);
@@ -700,6 +722,24 @@ module bpdc_rx_transport_tb
     send(11, 2, 5);
     send(11, 2, 5);
     expect_pattern("stream reset", '{1, 1, 1, 0});
+  endtask
+
+  // Arrival watchdog at a changed period, at the longest delay and past it
+  task automatic case_watch_delay();
+    int unsigned periods[4] = '{0, 1234, LongestDelay - ArrivalWait, LongestDelay - 1};
+    current = "watchdog delay";
+    foreach (periods[i]) begin
+      quiesce();
+      @(negedge clk);
+      slot_ticks = TimerDelayW'(periods[i]);
+      send(13, 32'h0000_0003, 32'(40 + i));
+      quiesce();
+    end
+    drain_timers();
+    @(negedge clk);
+    slot_ticks = TimerDelayW'(SlotTicks);
+    model_accepts.delete();
+    current = "";
   endtask
 
   // Core reset in mid-traffic, then a packet in the first cycle after it
@@ -867,6 +907,7 @@ module bpdc_rx_transport_tb
     cfg_tmr.nak_backoff_max = BackoffMax;
     cfg_tmr.giveup          = Giveup;
     cfg_tmr.arrival_allow   = ArrivalWait;
+    slot_ticks              = TimerDelayW'(SlotTicks);
     cfg_epoch.epoch_valid   = 1'b1;
     cfg_epoch.epoch         = 32'h0000_0042;
     for (int s = 0; s < NUM_STREAMS; s++) model[s] = '{default: '0};
@@ -878,6 +919,7 @@ module bpdc_rx_transport_tb
     case_wrap();
     case_epoch_change();
     case_replay();
+    case_epoch_half();
     case_high_start();
     case_distance();
     case_no_records();
@@ -886,6 +928,7 @@ module bpdc_rx_transport_tb
     case_lost_ack();
     case_giveup();
     case_stream_reset();
+    case_watch_delay();
     case_reset_mid_traffic();
 
     // New block epoch restarts the own control sequence
