@@ -22,7 +22,7 @@ TOP_CASES := bringup align_hold ingress_ip checksums mac_errors clear_refused na
              align_restart \
              phc_frac phc_adjust pps_out pps_capture egress_fifo \
              subst_extrap subst_extrap_long_gap subst_hold_toggle subst_poison \
-             subst_latency subst_settled_interp \
+             subst_latency subst_poison_lead subst_settled_interp \
              gcm_tamper gcm_replay gcm_replay_nak gcm_rekey_rx gcm_rekey_tx gcm_reset_packet \
              gcm_tx_no_key gcm_key_busy gcm_large gcm_jumbo gcm_rate_rekey \
              gcm_ack_no_key gcm_phase_regs gcm_cut_mac

@@ -223,6 +223,79 @@ def test_subst_latency(env):
     report_error(env, bench)
 
 
+def test_subst_poison_lead(env):
+    """Lead latency at both destinations when none to all four lead records
+    of a slot read back poisoned and are extrapolated from their anchors.
+    Six streams in 10 us slots with a deadline of 23 us, so that two later
+    slots are open at each deadline. The records are sent between the
+    deadlines, and acks and the arrival watchdog are set out of reach, so
+    nothing else is near the port at a deadline."""
+    bench = bt.Bench(env, streams=6, rate=100, deadline_ns=23_000)
+    bench.network()
+    bench.set_phc()
+    env.write(Reg.ACK_DELAY, 0xFFFFFF)
+    env.write(Reg.ARRIVAL_ALLOW, 0xFFFFFF)
+    bench.slots()
+    bench.destinations()
+    bench.enable_streams()
+    env.write(Reg.EPOCH, 0x10)
+    bench.control()
+    first = bench.first_slot() + 1
+    lead = bench.model.lead_records
+    mapping = bench.mapping()
+    streams = list(range(len(bench.stations)))
+    send_slot(bench, first, lead_ns=5_500)
+
+    # Slot first + 1 + k poisons k mod 5 lead records, in turn from different
+    # streams. Each injection is used up before the next one is written.
+    slots = range(first + 1, first + 16)
+    poisoned = {}
+    for number, slot in enumerate(slots):
+        count = number % (lead + 1)
+        chosen = [(number + k) % lead for k in range(count)]
+        poisoned[slot] = chosen
+        bench.advance_ns(mapping.slot_time(slot) + 5_500)
+        for stream in chosen:
+            ecc_inject(env, ECC_TWO_BITS, (3 + stream) % 16)
+            send_slot(bench, slot, [stream], lead_ns=5_500)
+            for _ in range(64):
+                if env.read(Reg.ECC_INJECT)[0] & 0x3 == 0:
+                    break
+            else:
+                env.check(False, f"slot {slot} stream {stream}: ECC_INJECT taken")
+        send_slot(bench, slot, [s for s in streams if s not in chosen], lead_ns=5_500)
+
+    # The counters are read 5 us after a deadline, when the settled walk
+    # paused ahead of that deadline has caught up with the model's closes
+    bench.end_slot(slots[-1], extra_ns=6_000)
+
+    for slot in slots:
+        codes = codes_of(bench, slot)
+        leads = [codes.get(stream) for stream in range(lead)]
+        want = [bm.CODE_EXTRAP if stream in poisoned[slot] else bm.CODE_NONE
+                for stream in range(lead)]
+        env.expect_eq(leads, want, f"model: slot {slot} lead records")
+    latency = []
+    bench.compare(latency=latency)
+    worst = {}
+    for dest, slot, cycles in latency:
+        if slot not in slots:
+            continue
+        count = len(poisoned[slot])
+        env.log(f"lead latency dest {dest} slot {slot}, {count} poisoned: {cycles} core cycles")
+        env.check(0 <= cycles <= bt.LATENCY_LIMIT,
+                  f"dest {dest} slot {slot} with {count} poisoned lead records: lead latency "
+                  f"{cycles} cycles")
+        worst[dest, count] = max(worst.get((dest, count), 0), cycles)
+    for (dest, count), cycles in sorted(worst.items()):
+        env.notes.append(f"dest {dest} lead latency at most {cycles} core cycles with {count} "
+                         f"poisoned lead records")
+    env.expect_eq(len([1 for _, s, _ in latency if s in slots]), 2 * len(slots),
+                  "latency measured for every slot and destination")
+    report_error(env, bench)
+    bench.check_counters(["rs_poison", "sb_extrap", "sb_nodata"])
+
+
 # =============================================================================
 # Settled stream
 # =============================================================================
