@@ -40,6 +40,8 @@ TAG_BYTES = 16
 IP_HDR_ALLOWANCE = 40
 UDP_BYTES = 8
 RING_SLOTS = 32
+# Real-time jobs at the start of each close whose anchors are kept
+LEAD_CACHE = 4
 
 # STATUS bit of the aligner release sweep
 STATUS_ALIGN_SWEEP = 1 << 5
@@ -471,6 +473,7 @@ class Model:
         self.irq_enable = 0
         self.ecc_inject = 0
         self.sweeping = False
+        self.lead_cache = {}
         self.reset_alignment()
 
     def reset_alignment(self):
@@ -915,6 +918,18 @@ class Model:
                       sec=slot_sec, ns=slot_ns, freq=anchor.freq, rocof=anchor.rocof,
                       phasors=phasors)
 
+    def lead_anchor(self, position, stream, present):
+        """Whether the real-time job at this position finds its anchor in the
+        lead cache, which then replaces a poisoned record without a read.
+        The stream's entries at other positions are dropped first."""
+        for other, (cached_stream, _) in list(self.lead_cache.items()):
+            if cached_stream == stream and other != position:
+                del self.lead_cache[other]
+        if present is None or present[2] or stream not in self.anchors:
+            return False
+        entry = self.lead_cache.get(position)
+        return entry is not None and entry[0] == stream and entry[1] is self.anchors[stream]
+
     def close_rt(self, slot):
         """Real-time close: one record per enabled stream in stream order.
         A missing or poisoned record is extrapolated or held from the
@@ -923,9 +938,12 @@ class Model:
         slot_sec, slot_ns = mapping.slot_ns(slot)
         entry = self.slots.get(slot, {"records": {}})
         out = []
-        for stream in self.enabled_streams():
+        for position, stream in enumerate(self.enabled_streams()):
             present = entry["records"].get(stream)
+            cached = self.lead_anchor(position, stream, present)
             clean = present is not None and not present[2] and self.read_clean(present[0])
+            if clean and position < LEAD_CACHE:
+                self.lead_cache[position] = (stream, present[0])
             if clean:
                 record, offnom, _ = present
                 result = Record(station=record.station, status=record.status,
@@ -934,7 +952,7 @@ class Model:
                                 ns=record.ns, freq=record.freq, rocof=record.rocof,
                                 phasors=list(record.phasors))
                 self.anchors[stream] = record
-            elif stream in self.anchors and self.read_clean(self.anchors[stream]):
+            elif stream in self.anchors and (cached or self.read_clean(self.anchors[stream])):
                 anchor = self.anchors[stream]
                 code, phasors = sm.extrapolated(anchor, slot_sec, slot_ns, self.hold_mode,
                                                 self.num_phasors)

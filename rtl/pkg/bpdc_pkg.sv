@@ -27,6 +27,9 @@ package bpdc_pkg;
   localparam int unsigned RecordBytes = 128;
   localparam int unsigned RecordWords = 16;
   localparam int unsigned WordIdxW = 4;
+  // Real-time anchors kept for the first jobs of each close
+  localparam int unsigned LeadCache = 4;
+  localparam int unsigned LeadPosW = 2;
   localparam int unsigned ThdrBytes = 32;
   localparam int unsigned ThdrWords = 4;
   localparam int unsigned SegHdrBytes = 16;
@@ -326,13 +329,18 @@ package bpdc_pkg;
     RSRC_NEXT   = 2'd3
   } bpdc_rsrc_e;
 
-  // Record words read for a job
+  // Record words read for a job. A real-time job among the first
+  // LeadCache of its close has lead set and its position in lead_pos.
+  // anchor_cached marks a job whose anchor the substitution datapath holds.
   typedef struct packed {
     logic [DataW-1:0]    data;
     logic [WordIdxW-1:0] word;
     bpdc_rsrc_e          src;
     logic                poison;
     logic                job_last;
+    logic                lead;
+    logic [LeadPosW-1:0] lead_pos;
+    logic                anchor_cached;
     bpdc_job_t           job;
   } bpdc_rec_rd_t;
 

@@ -53,12 +53,24 @@ module bpdc_record_store_read
   end
 
   typedef struct packed {
+    logic                lead;
+    logic [LeadPosW-1:0] pos;
+    logic                hit;
+  } lead_t;
+
+  typedef struct packed {
+    logic [StreamW-1:0] stream;
+    logic [RecordW-1:0] index;
+  } lead_tag_t;
+
+  typedef struct packed {
     logic [DataW-1:0] data_hi;
     logic [DataW-1:0] data_lo;
     logic [2:0]       row;
     bpdc_rsrc_e       src;
     logic             poison;
     logic             job_last;
+    lead_t            lead;
     bpdc_job_t        job;
   } row_entry_t;
 
@@ -66,6 +78,7 @@ module bpdc_record_store_read
     logic [2:0] row;
     bpdc_rsrc_e src;
     logic       check;
+    lead_t      lead;
     bpdc_job_t  job;
   } flight_t;
 
@@ -75,10 +88,13 @@ module bpdc_record_store_read
 
   logic      next_valid_q;
   bpdc_job_t next_job_q;
+  lead_t     next_lead_q;
+  lead_t     take_lead;
   logic      start_job;
   logic      redo;
   logic      redo_q;
   bpdc_job_t redo_job_q;
+  lead_t     redo_lead_q;
   logic      requeue;
   logic      hold_queue;
   logic      check_in_flight;
@@ -98,6 +114,63 @@ module bpdc_record_store_read
   end
 
   // ===========================================================================
+  // Lead anchors
+  // ===========================================================================
+
+  // Tags of the anchors that the substitution datapath keeps for the first
+  // LeadCache real-time jobs of a close. An index is reused only after its
+  // stream's anchor has moved, which takes a clean read of that stream, so a
+  // tag is dropped when its stream is read at another position.
+  localparam logic [LeadPosW:0] LeadLimit = (LeadPosW + 1)'(LeadCache);
+
+  logic      [   LeadPosW:0] rt_jobs_q;
+  logic      [   LeadPosW:0] take_pos;
+  logic                      take_rt;
+  logic                      tag_set;
+  logic      [ LeadPosW-1:0] tag_set_pos;
+  lead_tag_t                 tag_set_value;
+  logic      [LeadCache-1:0] tag_valid_q;
+  lead_tag_t                 tag_q         [LeadCache];
+
+  assign take_rt  = job_valid_i && job_ready_o && !job_i.settled;
+  assign take_pos = job_i.first ? '0 : rt_jobs_q;
+
+  always_comb begin
+    take_lead.lead = (take_pos < LeadLimit);
+    take_lead.pos = LeadPosW'(take_pos);
+    take_lead.hit  = take_lead.lead && job_i.present && job_i.anchor_valid
+                  && tag_valid_q[take_lead.pos]
+                  && (tag_q[take_lead.pos].stream == job_i.stream)
+                  && (tag_q[take_lead.pos].index == job_i.anchor);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      rt_jobs_q   <= '0;
+      tag_valid_q <= '0;
+    end else begin
+      if (take_rt) begin
+        rt_jobs_q <= (take_pos < LeadLimit) ? take_pos + 1'b1 : take_pos;
+        for (int unsigned m = 0; m < LeadCache; m++) begin
+          if (tag_q[m].stream == job_i.stream
+              && !(take_lead.lead && take_lead.pos == LeadPosW'(m))) begin
+            tag_valid_q[m] <= 1'b0;
+          end
+        end
+      end
+      if (tag_set) begin
+        tag_valid_q[tag_set_pos] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (tag_set) begin
+      tag_q[tag_set_pos] <= tag_set_value;
+    end
+  end
+
+  // ===========================================================================
   // Read sequencer
   // ===========================================================================
 
@@ -105,6 +178,7 @@ module bpdc_record_store_read
   logic       [            2:0] row_q;
   bpdc_rsrc_e                   src_q;
   bpdc_job_t                    job_q;
+  lead_t                        lead_q;
 
   logic                         cur_active;
   logic       [            2:0] cur_row;
@@ -118,6 +192,7 @@ module bpdc_record_store_read
   logic       [            2:0] issue_row;
   bpdc_rsrc_e                   issue_src;
   bpdc_job_t                    issue_job;
+  lead_t                        issue_lead;
   logic       [       IdxW-1:0] row_index;
   bpdc_rsrc_e                   next_src;
   logic                         follow;
@@ -149,6 +224,7 @@ module bpdc_record_store_read
   assign issue_row  = cur_active ? cur_row : 3'd0;
   assign issue_src  = cur_active ? cur_src : next_src;
   assign issue_job  = cur_active ? cur_job : next_job_q;
+  assign issue_lead = cur_active ? (redo_q ? redo_lead_q : lead_q) : next_lead_q;
 
   // A settled anchor is followed by the later end in the same job
   assign follow     = (issue_src == RSRC_ANCHOR) && issue_job.next_valid;
@@ -171,14 +247,18 @@ module bpdc_record_store_read
 
   always_ff @(posedge clk_i) begin
     if (job_valid_i && job_ready_o) begin
-      next_job_q <= job_i;
+      next_job_q  <= job_i;
+      next_lead_q <= take_rt ? take_lead : '0;
     end else if (requeue) begin
-      next_job_q <= job_q;
+      next_job_q  <= job_q;
+      next_lead_q <= lead_q;
     end
     if (redo_q) begin
-      job_q <= redo_job_q;
+      job_q  <= redo_job_q;
+      lead_q <= redo_lead_q;
     end else if (start_job) begin
-      job_q <= next_job_q;
+      job_q  <= next_job_q;
+      lead_q <= next_lead_q;
     end
   end
 
@@ -205,7 +285,8 @@ module bpdc_record_store_read
     issue_flight.row = issue_row;
     issue_flight.src = issue_src;
     issue_flight.check = (issue_row == LastRow) && (issue_src == RSRC_RECORD)
-        && issue_job.anchor_valid;
+        && issue_job.anchor_valid && !issue_lead.hit;
+    issue_flight.lead = issue_lead;
     issue_flight.job = issue_job;
   end
 
@@ -296,7 +377,8 @@ module bpdc_record_store_read
 
   always_ff @(posedge clk_i) begin
     if (decode_valid && decode.check) begin
-      redo_job_q <= decode.job;
+      redo_job_q  <= decode.job;
+      redo_lead_q <= decode.lead;
     end
   end
 
@@ -308,8 +390,16 @@ module bpdc_record_store_read
     entry_in.poison = (decode.row == LastRow) && record_poison;
     entry_in.job_last = (decode.row == LastRow) && !(decode.check && record_poison)
         && !(decode.src == RSRC_ANCHOR && decode.job.next_valid);
+    entry_in.lead = decode.lead;
     entry_in.job = decode.job;
   end
+
+  // A lead record that reads clean becomes its stream's anchor
+  assign tag_set = read_row && (decode.row == LastRow) && (decode.src == RSRC_RECORD)
+                && decode.lead.lead && !record_poison;
+  assign tag_set_pos = decode.lead.pos;
+  assign tag_set_value.stream = decode.job.stream;
+  assign tag_set_value.index = decode.job.index;
 
   // Poison collects over the rows of one record as they are decoded
   always_ff @(posedge clk_i or negedge rst_n_i) begin
@@ -357,12 +447,15 @@ module bpdc_record_store_read
   end
 
   always_comb begin
-    rd_o.data     = half_q ? entry_out.data_hi : entry_out.data_lo;
-    rd_o.word     = {entry_out.row, half_q};
-    rd_o.src      = entry_out.src;
-    rd_o.poison   = half_q && entry_out.poison;
-    rd_o.job_last = half_q && entry_out.job_last;
-    rd_o.job      = entry_out.job;
+    rd_o.data          = half_q ? entry_out.data_hi : entry_out.data_lo;
+    rd_o.word          = {entry_out.row, half_q};
+    rd_o.src           = entry_out.src;
+    rd_o.poison        = half_q && entry_out.poison;
+    rd_o.job_last      = half_q && entry_out.job_last;
+    rd_o.lead          = entry_out.lead.lead;
+    rd_o.lead_pos      = entry_out.lead.pos;
+    rd_o.anchor_cached = entry_out.lead.hit;
+    rd_o.job           = entry_out.job;
   end
 
   // ===========================================================================
@@ -430,5 +523,7 @@ module bpdc_record_store_read
   `BPDC_COVER(c_back_to_back, decode_valid && decode.check && !redo && active_q, clk_i, rst_n_i)
   `BPDC_COVER(c_later_end, issue && issue_src == RSRC_NEXT && issue_row == LastRow, clk_i, rst_n_i)
   `BPDC_COVER(c_redo_later_end, redo && decode.job.next_valid, clk_i, rst_n_i)
+  `BPDC_COVER(c_lead_hit_poisoned,
+              read_row && decode.row == LastRow && decode.lead.hit && record_poison, clk_i, rst_n_i)
 
 endmodule

@@ -15,11 +15,15 @@ module bpdc_subst_issue
 
     // Record words taken into the job buffer slot_i
     input logic         take_i,
-    // Only the word, source, data and slot and gap fields are read
+    // Only the word, source, data, lead, slot and gap fields are read
     /* verilator lint_off UNUSEDSIGNAL */
     input bpdc_rec_rd_t rd_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic         slot_i,
+
+    // Time and frequency words of the lead anchor named by rd_i.lead_pos
+    input logic [DataW-1:0] cached_time_i,
+    input logic [     31:0] cached_freq_i,
 
     // Span checks of the extrapolation angle and of R
     output logic theta_span_o,
@@ -103,8 +107,9 @@ module bpdc_subst_issue
   // Requests
   // ===========================================================================
 
-  // An anchor asks for its extrapolation angle at word 2. A later end asks
-  // for R at word 2 and for w x R in the next cycle.
+  // An anchor asks for its extrapolation angle at word 2, and so does a
+  // record whose anchor is in the lead cache. A later end asks for R at
+  // word 2 and for w x R in the next cycle.
   bpdc_rec_time_t            anchor_time_q;
   bpdc_rec_time_t            next_time_q;
   logic signed    [    31:0] anchor_freq_q;
@@ -122,6 +127,7 @@ module bpdc_subst_issue
   bpdc_rec_time_t            issue_late;
   bpdc_rec_time_t            slot_time;
   logic signed    [    31:0] freq_in;
+  logic                      cached;
   logic                      span_valid;
   // The span result names its kind, its slot being the current one
   /* verilator lint_off UNUSEDSIGNAL */
@@ -131,10 +137,11 @@ module bpdc_subst_issue
   angle_tag_t                angle_tag;
   logic           [    31:0] angle;
 
-  assign freq_in       = rd_i.data[63:32];
+  assign cached        = rd_i.anchor_cached && (rd_i.src == RSRC_RECORD);
+  assign freq_in       = cached ? cached_freq_i : rd_i.data[63:32];
   assign slot_time.sec = rd_i.job.slot.sec;
   assign slot_time.ns  = 32'(rd_i.job.slot.ns);
-  assign issue_theta   = take_i && (rd_i.word == FreqWord) && (rd_i.src == RSRC_ANCHOR);
+  assign issue_theta   = take_i && (rd_i.word == FreqWord) && ((rd_i.src == RSRC_ANCHOR) || cached);
   assign issue_rot     = take_i && (rd_i.word == FreqWord) && (rd_i.src == RSRC_NEXT);
   assign issue         = issue_theta || issue_rot || weighted_pending_q;
 
@@ -199,6 +206,8 @@ module bpdc_subst_issue
     if (take_i && rd_i.word == WordIdxW'(RecWordTime)) begin
       if (rd_i.src == RSRC_NEXT) begin
         next_time_q <= rd_i.data;
+      end else if (cached) begin
+        anchor_time_q <= cached_time_i;
       end else begin
         anchor_time_q <= rd_i.data;
       end

@@ -110,6 +110,18 @@ module bpdc_record_store_tb
   int                          seen_at             [          $];
   bpdc_rec_rd_t                seen_rd             [          $];
 
+  // Lead anchor tags as the store keeps them
+  typedef struct packed {
+    logic                lead;
+    logic [LeadPosW-1:0] pos;
+    logic                hit;
+  } lead_t;
+
+  int                 lead_jobs;
+  bit                 lead_valid [LeadCache];
+  logic [StreamW-1:0] lead_stream[LeadCache];
+  logic [RecordW-1:0] lead_index [LeadCache];
+
   // Cycle number of the current rising edge
   function automatic int now();
     return int'(($realtime - 1.0) / 2.0);
@@ -345,33 +357,68 @@ module bpdc_record_store_tb
     return j;
   endfunction
 
+  function automatic void lead_clear();
+    lead_jobs = 0;
+    for (int m = 0; m < LeadCache; m++) lead_valid[m] = 1'b0;
+  endfunction
+
+  // Position of a job among the real-time jobs of its close, whether its
+  // anchor is tagged there, and the tag changes of the job
+  function automatic lead_t lead_note(input bpdc_job_t j, input logic record_bad);
+    lead_t l;
+    int    pos;
+    l = '0;
+    if (j.settled) return l;
+    pos = j.first ? 0 : lead_jobs;
+    lead_jobs = (pos < LeadCache) ? pos + 1 : pos;
+    l.lead = (pos < LeadCache);
+    l.pos = LeadPosW'(pos);
+    l.hit = l.lead && j.present && j.anchor_valid && lead_valid[pos]
+         && lead_stream[pos] == j.stream && lead_index[pos] == j.anchor;
+    for (int m = 0; m < LeadCache; m++) begin
+      if (lead_stream[m] == j.stream && !(l.lead && m == pos)) lead_valid[m] = 1'b0;
+    end
+    if (l.lead && j.present && !record_bad) begin
+      lead_valid[pos]  = 1'b1;
+      lead_stream[pos] = j.stream;
+      lead_index[pos]  = j.index;
+    end
+    return l;
+  endfunction
+
   // Expected words of one record of a job
-  task automatic expect_record(input bpdc_job_t j, input bpdc_rsrc_e src, input int index,
-                               input logic poison, input logic job_last);
+  task automatic expect_record(input bpdc_job_t j, input lead_t l, input bpdc_rsrc_e src,
+                               input int index, input logic poison, input logic job_last);
     bpdc_rec_rd_t w;
     for (int i = 0; i < RecordWords; i++) begin
-      w.data     = (src == RSRC_NONE) ? '0 : model_data[index][i];
-      w.word     = WordIdxW'(i);
-      w.src      = src;
-      w.poison   = (i == RecordWords - 1) && poison;
-      w.job_last = (i == RecordWords - 1) && job_last;
-      w.job      = j;
+      w.data          = (src == RSRC_NONE) ? '0 : model_data[index][i];
+      w.word          = WordIdxW'(i);
+      w.src           = src;
+      w.poison        = (i == RecordWords - 1) && poison;
+      w.job_last      = (i == RecordWords - 1) && job_last;
+      w.lead          = l.lead;
+      w.lead_pos      = l.pos;
+      w.anchor_cached = l.hit;
+      w.job           = j;
       expect_rd.push_back(w);
     end
   endtask
 
   // Issue a job; the bad flags tell the expected reads which records are
-  // poisoned. The read order is record, then anchor and later end.
+  // poisoned. The read order is record, then anchor and later end. A
+  // poisoned record whose anchor is tagged in the lead cache ends its job.
   task automatic issue_job(input bpdc_job_t j, input logic record_bad, input logic anchor_bad,
                            input logic next_bad = 1'b0);
-    if (j.present && !(record_bad && j.anchor_valid)) begin
-      expect_record(j, RSRC_RECORD, j.index, record_bad, 1'b1);
+    lead_t l;
+    l = lead_note(j, record_bad);
+    if (j.present && !(record_bad && j.anchor_valid && !l.hit)) begin
+      expect_record(j, l, RSRC_RECORD, j.index, record_bad, 1'b1);
     end else if (j.anchor_valid) begin
-      if (j.present) expect_record(j, RSRC_RECORD, j.index, 1'b1, 1'b0);
-      expect_record(j, RSRC_ANCHOR, j.anchor, anchor_bad, !j.next_valid);
-      if (j.next_valid) expect_record(j, RSRC_NEXT, j.next_index, next_bad, 1'b1);
+      if (j.present) expect_record(j, l, RSRC_RECORD, j.index, 1'b1, 1'b0);
+      expect_record(j, l, RSRC_ANCHOR, j.anchor, anchor_bad, !j.next_valid);
+      if (j.next_valid) expect_record(j, l, RSRC_NEXT, j.next_index, next_bad, 1'b1);
     end else begin
-      expect_record(j, RSRC_NONE, 0, 1'b0, 1'b1);
+      expect_record(j, l, RSRC_NONE, 0, 1'b0, 1'b1);
     end
     job_valid = 1'b1;
     job       = j;
@@ -489,6 +536,7 @@ module bpdc_record_store_tb
   task automatic probe_start();
     @(negedge clk);
     rst_n = 1'b0;
+    lead_clear();
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     repeat (NUM_RECORDS + 4) @(negedge clk);
@@ -658,6 +706,7 @@ module bpdc_record_store_tb
       @(negedge clk);
       job_valid = 1'b1;
       job       = (k == 0) ? first_job : (k == 1) ? second_job : third_job;
+      void'(lead_note(job, k == 0));
       @(posedge clk);
       while (!job_ready) @(posedge clk);
     end
@@ -789,6 +838,7 @@ module bpdc_record_store_tb
     @(negedge clk);
     job_valid = 1'b1;
     job       = read_job;
+    void'(lead_note(read_job, 1'b0));
     @(posedge clk);
     while (!job_ready) @(posedge clk);
     @(negedge clk);
@@ -832,6 +882,7 @@ module bpdc_record_store_tb
     bpdc_job_t j;
 
     rst_n = 1'b0;
+    lead_clear();
     free_run = 1'b0;
     inject_events = 0;
     passed = 0;
@@ -1040,6 +1091,53 @@ module bpdc_record_store_tb
     finish_case("double_bit_anchor_reread");
 
     // -------------------------------------------------------------------------
+    // Lead anchors: a clean lead record read again as the anchor of a
+    // poisoned record at the same position is not read, and the tag is
+    // dropped once the stream is read at another position
+    // -------------------------------------------------------------------------
+
+    start_poison = poison_events;
+    index = live_record();
+    do other = live_record(); while (other == index);
+    begin
+      bpdc_job_t lead_job;
+      lead_job         = make_job(1'b1, other, 1'b0, 0);
+      lead_job.settled = 1'b0;
+      lead_job.first   = 1'b1;
+      lead_job.stream  = 9'd21;
+      issue_job(lead_job, 1'b0, 1'b0);
+      wait_reads_done();
+      dut.u_record_ram.flip_bit(ram_row(index, 14), ram_bit(14, 1));
+      dut.u_record_ram.flip_bit(ram_row(index, 14), ram_bit(14, 50));
+      model_data[index][14] ^= 64'h0004_0000_0000_0002;
+      lead_job.index        = RecordW'(index);
+      lead_job.anchor_valid = 1'b1;
+      lead_job.anchor       = RecordW'(other);
+      check(lead_valid[0] && lead_stream[0] == 9'd21 && lead_index[0] == RecordW'(other),
+            "lead anchor tagged after a clean read at position 0");
+      issue_job(lead_job, 1'b1, 1'b0);
+      wait_reads_done();
+      // The same stream at position 1 drops the tag of position 0
+      lead_job.index = RecordW'(other);
+      lead_job.first = 1'b0;
+      lead_job.anchor_valid = 1'b0;
+      issue_job(lead_job, 1'b0, 1'b0);
+      check(!lead_valid[0], "lead tag dropped at a read of its stream at position 1");
+      lead_job.index = RecordW'(index);
+      lead_job.first = 1'b1;
+      lead_job.anchor_valid = 1'b1;
+      issue_job(lead_job, 1'b1, 1'b0);
+      wait_reads_done();
+    end
+    if (poison_events - start_poison != 2) begin
+      error($sformatf("%0d poisoned words counted, want 2", poison_events - start_poison));
+    end
+    dut.u_record_ram.flip_bit(ram_row(index, 14), ram_bit(14, 1));
+    dut.u_record_ram.flip_bit(ram_row(index, 14), ram_bit(14, 50));
+    model_data[index][14] ^= 64'h0004_0000_0000_0002;
+    finish_case("lead_anchor_cached");
+
+    // -------------------------------------------------------------------------
     // Settled jobs with a later end, clean, with output backpressure
     // -------------------------------------------------------------------------
 
@@ -1246,7 +1344,8 @@ module bpdc_record_store_tb
       end
     join_any
     disable fork;
-    rst_n        = 1'b0;
+    rst_n = 1'b0;
+    lead_clear();
     rec_wr_valid = 1'b0;
     job_valid    = 1'b0;
     ref_valid    = 1'b0;

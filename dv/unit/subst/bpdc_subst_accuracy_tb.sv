@@ -167,6 +167,7 @@ module bpdc_subst_accuracy_tb
           if ($sscanf(line, "%s %d %d %d %d %h", tag, src, word, poison, last, data) != 6) begin
             $fatal(1, "malformed rd line: %s", line);
           end
+          read          = '0;
           read.data     = data;
           read.word     = WordIdxW'(word);
           read.src      = bpdc_rsrc_e'(src);

@@ -768,6 +768,47 @@ module bpdc_subst_tb;
     endcase
   endtask
 
+  // A clean lead record at position pos, then a poisoned record at the same
+  // position whose anchor is that record, sent without the anchor's words
+  task automatic run_lead_cached(input int pos, input int gap_pct);
+    bpdc_job_t   first_job;
+    bpdc_job_t   poisoned_job;
+    shape_t      s;
+    record_t     anchor;
+    record_t     rec;
+    bpdc_subst_e code;
+    longint      unused;
+
+    s                         = random_shape();
+    s.hold                    = 1'b0;
+    first_job                 = random_job(1'b1, 1'b0);
+    first_job.settled         = 1'b0;
+    poisoned_job              = first_job;
+    poisoned_job.index        = first_job.index + 1'b1;
+    poisoned_job.anchor_valid = 1'b1;
+    poisoned_job.anchor       = first_job.index;
+    make_record(anchor, poisoned_job, s.dt, s.freq_a, s.count, s.style_a);
+    make_record(rec, poisoned_job, 64'd5_000, s.freq_a, s.count, s.style_a);
+    code = span_ok({poisoned_job.slot.sec, 32'(poisoned_job.slot.ns)}, anchor[1], unused)
+         ? SUBST_EXTRAP : SUBST_HELD;
+
+    expect_output(first_job, SUBST_NONE, anchor, anchor, s);
+    expect_completion(first_job, 1'b1);
+    expect_output(poisoned_job, code, anchor, anchor, s);
+    expect_completion(poisoned_job, 1'b0);
+    code_expected[code_slot(code)]++;
+
+    rd.lead          = 1'b1;
+    rd.lead_pos      = LeadPosW'(pos);
+    rd.anchor_cached = 1'b0;
+    send_record(first_job, RSRC_RECORD, anchor, 1'b0, 1'b1, gap_pct, 1'b1, 1'b0);
+    rd.anchor_cached = 1'b1;
+    send_record(poisoned_job, RSRC_RECORD, rec, 1'b1, 1'b1, gap_pct, 1'b1, 1'b0);
+    rd.lead          = 1'b0;
+    rd.lead_pos      = '0;
+    rd.anchor_cached = 1'b0;
+  endtask
+
   task automatic run_job(input kind_e kind, input int gap_pct);
     bpdc_job_t j;
     j = random_job(1'b0, 1'b0);
@@ -1033,6 +1074,17 @@ module bpdc_subst_tb;
     wait_drained();
     check_latency("back_to_back", 1'b0);
     finish_case("back_to_back");
+
+    // A poisoned lead record replaced from the lead cache, with the same
+    // latency from its own last word
+    latencies.delete();
+    latency_kinds.delete();
+    job_ends.delete();
+    for (int n = 0; n < 16; n++) run_lead_cached(n % LeadCache, (n < 8) ? 0 : 30);
+    wait_drained();
+    check_codes();
+    check_latency("lead_cached", 1'b0);
+    finish_case("lead_cached");
 
     // Real-time jobs right behind settled ones wait and keep job order
     for (int n = 0; n < 30; n++) begin
