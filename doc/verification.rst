@@ -685,6 +685,10 @@ exactly. Each prints the worst phasor error it saw.
                           the poison interrupt
    subst_latency          Lead latency of both destinations with every lead       passes
                           record extrapolated, limit 480 core cycles
+   subst_poison_lead      Lead latency of both destinations with none to four     passes
+                          lead records poisoned through ECC_INJECT in six
+                          streams of 10 µs slots, limit 480 core cycles, and
+                          every substitute against the model
    subst_settled_interp   Settled frames over gaps of one to nine slots at a      passes
                           200 µs horizon: interpolated up to eight, extrapolated
                           past the gap limit, a late record with the late bit,
@@ -1284,6 +1288,8 @@ The substitution figures below name the target that measured them.
    slots
    Lead latency with every lead record             226 to 228 and 466   ``top-subst_latency``
    extrapolated, primary and backup (sealed)       to 467 core cycles
+   Lead latency with none to four lead records     226 to 229 and 466   ``top-subst_poison_lead``
+   poisoned, primary and backup (sealed)           to 468 core cycles
    ==============================================  ===================  ===========================
 
 At seed 1 the default set passes except the tests listed in

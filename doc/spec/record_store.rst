@@ -129,7 +129,8 @@ per record. Each source is read only if the job names it.
 The later end is named only by settled jobs, and only together with an
 anchor (``job.next_valid`` implies ``job.anchor_valid``). A real-time job
 therefore reads at most the record and the anchor. A present record that
-reads back poisoned without an anchor ends its job.
+reads back poisoned without an anchor ends its job, and so does one whose
+anchor is in the lead cache (section Lead anchors).
 
 Every word carries its word index, its source and the job. Word 15 of each
 record carries poison when any word of that record was uncorrectable, and
@@ -148,6 +149,34 @@ read again after them. Two read slots are lost in that case, so the
 anchor's word 0 is taken 5 cycles after word 15 of the poisoned record. A
 clean record loses no slot. While such a check is pending and the next job
 has started, job_ready_o is deasserted for up to 4 cycles.
+
+Lead anchors
+~~~~~~~~~~~~
+
+The substitution datapath keeps a copy of the record that each of the first
+LeadCache (4) real-time jobs of a close last read clean, which is then the
+stream's real-time anchor. The store keeps a tag {stream, record index} for
+each of these positions and reads no anchor for a job whose anchor the
+datapath holds. The rules are listed below.
+
+* The position of a real-time job is 0 for the job with ``job.first`` and
+  counts up by one for each later real-time job. Settled jobs are not
+  counted. Positions 0 to 3 are lead positions.
+* When a real-time job is taken, the tags of its stream at the other
+  positions are invalidated.
+* When the RECORD of a job at a lead position reads clean, the tag of that
+  position is set to the job's stream and ``job.index``.
+* A real-time job at a lead position with a present record and an anchor
+  hits when the tag of its position is valid and equals its stream and
+  ``job.anchor``. Its RECORD is read as usual, and if it reads poisoned,
+  word 15 carries job_last and no anchor is read.
+
+The words of a job carry ``lead``, ``lead_pos`` and ``anchor_cached``
+(the hit). An anchor's index is reused only after the stream's anchor has
+moved to a newer record, which needs a clean real-time read of the stream.
+That read either sets the tag again or invalidates it, so a valid tag cannot
+name a reused index. An anchor taken from the cache is not read, so it
+adds no CNT_RS_CORRECTED pulse. A reset invalidates the tags.
 
 Error injection
 ~~~~~~~~~~~~~~~
@@ -212,6 +241,10 @@ state. Its cases are listed below.
                                  replaced by its anchor and later end in its job, a
                                  poisoned anchor or later end, back-to-back jobs after
                                  a poisoned record with two lost read slots
+   Lead anchors                  Lead positions and tags modelled for every job, a
+                                 poisoned record at position 0 whose anchor was read
+                                 clean there ending its job without the anchor, and
+                                 the tag invalidated by its stream at position 1
    ECC_INJECT                    MODE 1 and 2 on words 0, 15 and one between, MODE
                                  taken once and returned to 0, a request made during a
                                  record applied to the next one, MODE 3 never taken

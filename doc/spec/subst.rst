@@ -59,6 +59,7 @@ below are the ones the store produces.
    ================================================  ===============================
    Present record, read clean                        RECORD
    Present record, poisoned, no anchor               RECORD
+   Present record, poisoned, anchor in lead cache    RECORD
    Present record, poisoned, anchor                  RECORD, ANCHOR
    Present record, poisoned, anchor, later end       RECORD, ANCHOR, NEXT
    Missing record, anchor                            ANCHOR
@@ -66,7 +67,8 @@ below are the ones the store produces.
    Missing record, no anchor                         NONE
    ================================================  ===============================
 
-Only settled jobs have a later end (``job.next_valid``). The unit also
+Only settled jobs have a later end (``job.next_valid``). The lead cache is
+described in section Lead anchors. The unit also
 accepts a NEXT record after NONE or after a poisoned RECORD with no anchor,
 and the job then gets the no-data code. Records that follow a clean RECORD
 in the same job are taken and ignored, and the job is sent as measured. The sources must keep the order
@@ -78,6 +80,7 @@ Substitution codes
 
 The code is chosen at the job's last word by the first rule of the table
 below that applies. A record reads clean when its word 15 carries no poison.
+An anchor taken from the lead cache counts as an ANCHOR that read clean.
 
 .. table:: Choice of the code
 
@@ -240,7 +243,8 @@ cycle.
 A one-record job whose words come one per cycle therefore offers word 0 of
 its output 50 cycles (real-time) or 85 cycles (settled) after its first word.
 A job whose record is poisoned adds its anchor's 16 words and the store's
-lost slots, and a settled job with a later end adds 16 words.
+lost slots, unless the anchor is in the lead cache, and a settled job with a
+later end adds 16 words.
 
 A real-time job that follows a settled job is emitted no earlier than 36
 cycles after the settled job's last word entered the pipeline, which keeps
@@ -256,23 +260,55 @@ records can run slightly slower (64 words in 68 cycles), which the settled
 build guard covers because settled jobs with substitutes take 32 cycles of
 reads each.
 
+Lead anchors
+~~~~~~~~~~~~
+
+The unit keeps a copy of the real-time anchor of each of the first
+LeadCache (4) real-time jobs of a close, so that a poisoned lead record is
+replaced without a read of its anchor. The record store marks every word of
+such a job with ``lead`` and its position ``lead_pos`` (0 to 3), counted
+from the job with ``job.first``. The copies are made as below.
+
+* When a RECORD of a lead job reads clean, its time and frequency words are
+  kept for its position at the job's last word, and its 16 words are
+  written into a 64-word cache as the job is emitted.
+* When the store sets ``anchor_cached`` on a job, the job's anchor is the
+  record kept for its position. The extrapolation angle is then requested
+  at the record's word 2 from the kept words, as it would be at an anchor's
+  word 2.
+* If that record reads poisoned, its word 15 ends the job, and the job's
+  words are emitted from the cache instead of the job buffer.
+
+The store decides ``anchor_cached`` from tags of its own (record store
+chapter, section Lead anchors). An assertion checks that the copy for the
+position is valid and was made from the record that the job names as its
+anchor.
+
 Lead latency
 ~~~~~~~~~~~~
 
 The real-time pipeline sets the part of the lead latency that this unit
-owns. Before extrapolation was built, output word 0 left 4 cycles after the
-job's last word, and the lead reached the MAC port 154 to 157 cycles after
-the deadline (primary) and 394 to 397 cycles (backup). The pipeline adds 31
-cycles. With it the lead reaches the port after 186 to 188 cycles (primary)
-and 426 to 428 cycles (backup), measured by ``make top-latency`` with
-clear-text packets. The AES-GCM seal adds about 35 to 40 cycles, so the
-backup's lead is expected at 461 to 468 cycles. This leaves 12 cycles of the
-budget of 480.
-Because every job of a real-time close has the same latency, the figure is
-the same when every lead record is extrapolated. The lead size stays at 4
-records. If the figure measured with the seal passes 480 cycles, the lever
-is the default lead size of 3 records, which brings the backup's lead about
-70 cycles earlier.
+owns. Every job of a real-time close has the same latency from its last
+word, and a poisoned lead record whose anchor is in the lead cache ends its
+job at its own word 15, so the lead leaves at the same time whether its
+records are measured, extrapolated or poisoned. The lead latencies measured
+with the seal are given below (limit 480 core cycles).
+
+.. table:: Lead latency with substitutes
+
+   ========================================  ========================  ==============================
+   Lead records                              Primary, backup (cycles)  Test
+   ========================================  ========================  ==============================
+   Every record extrapolated (missing)       226 to 228, 466 to 467    ``make top-subst_latency``
+   None to four records poisoned             226 to 229, 466 to 468    ``make top-subst_poison_lead``
+   (ECC_INJECT MODE 2), six streams, 10 µs
+   slots
+   ========================================  ========================  ==============================
+
+A poisoned lead record whose anchor is not in the cache, which happens only
+in the first close after the stream's anchor was taken at another position
+or after a reset, still reads its anchor. Each such record delays the lead
+by about 20 cycles.
 
 Completions
 ~~~~~~~~~~~
@@ -318,7 +354,7 @@ Verification
 The unit testbench drives rd_i directly and checks every output word against
 a model written in the testbench from the rules above. It checks the codes,
 the word rewrites, the latency of each job kind, the completions and the
-counters. Substituted phasors are compared with a float64 model within
+counters, and poisoned lead records replaced from the lead cache. Substituted phasors are compared with a float64 model within
 2,048 LSB. The runs cover the edges listed below with random phasors,
 hold mode toggled between jobs, poison on each source, backpressure on sub_o
 and anc_o, and a random register state at reset.
