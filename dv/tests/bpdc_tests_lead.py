@@ -5,7 +5,7 @@
 import bpdc_model as bm
 import bpdc_tests as bt
 from bpdc_model import Reg
-from bpdc_tests_settled import SettledBench
+from bpdc_tests_settled import SettledBench, cycles
 from bpdc_tests_subst import ECC_TWO_BITS, codes_of, frequency_of, report_error
 
 # 100 reports per second at a 1 ms base, so slots of 10 us. The deadline
@@ -162,6 +162,13 @@ def test_lead_egress_load(env):
         got = [slot for slot in slots if len(frames[index].get(slot, {})) == len(bench.stations)]
         env.expect_eq(got, list(slots), f"dest {index} settled frames of every slot complete")
         bench.check_sender(index)
+
+    # Stop the closes and let the egress drain before reading the counts.
+    # DEST_TX_COUNT takes a frame once its last beat is in the FIFO, while
+    # the port is still sending it, and every close sends substitutes.
+    bench.quiet_point()
+    bench.control(align=False)
+    bench.advance_to(env.bridge.cycle + cycles(20_000))
     bench.check_tx_counts()
 
     # Port load over the slots with both kinds of close
