@@ -1301,10 +1301,11 @@ module bpdc_subst_tb;
     // Settled segments wait for real-time slack
     // -------------------------------------------------------------------------
 
-    // A 1 ms period, so the builder's guard is its full 4,800 ns
+    // A 1 ms period, so the guard is 70 ns for each of the ten records of a
+    // 1,500-byte segment
     cfg_out.mtu        = MtuW'(1500);
     cfg_slot.period_ns = NsW'(1_000_000);
-    rt_slack_ns        = 24'd1000;
+    rt_slack_ns        = 24'd690;
     beats_before       = seg_beats;
     // The guard compares the slack of the cycle before
     repeat (4) @(negedge clk);
