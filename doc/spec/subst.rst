@@ -300,7 +300,7 @@ with the seal are given below (limit 480 core cycles).
    Lead records                              Primary, backup (cycles)  Test
    ========================================  ========================  ==============================
    Every record extrapolated (missing)       226 to 228, 466 to 467    ``make top-subst_latency``
-   None to four records poisoned             226 to 229, 466 to 468    ``make top-subst_poison_lead``
+   None to four records poisoned             226 to 229, 466 to 468    ``make top-lead_poison``
    (ECC_INJECT MODE 2), six streams, 10 µs
    slots
    ========================================  ========================  ==============================

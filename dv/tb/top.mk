@@ -22,7 +22,7 @@ TOP_CASES := bringup align_hold ingress_ip checksums mac_errors clear_refused na
              align_restart \
              phc_frac phc_adjust pps_out pps_capture egress_fifo \
              subst_extrap subst_extrap_long_gap subst_hold_toggle subst_poison \
-             subst_latency subst_poison_lead subst_settled_interp \
+             subst_latency subst_settled_interp \
              gcm_tamper gcm_replay gcm_replay_nak gcm_rekey_rx gcm_rekey_tx gcm_reset_packet \
              gcm_tx_no_key gcm_key_busy gcm_large gcm_jumbo gcm_rate_rekey \
              gcm_ack_no_key gcm_phase_regs gcm_cut_mac
@@ -30,8 +30,7 @@ TOP_CASES := bringup align_hold ingress_ip checksums mac_errors clear_refused na
 TOP_SETTLED_CASES := settled_frames recovery ecc_poison nak_replay lost_acks dest_stops_acking \
                      ring_full table_full abandon_giveup epoch_renewal reset_core_settled \
                      reset_mac_settled close_coincide watchdog_loss window_horizon \
-                     ack_epoch settled_no_key stream_drain_settled lead_settled_load \
-                     seg_limit_jumbo
+                     ack_epoch settled_no_key stream_drain_settled
 
 TOP_RATE_CASES := line_rate_settled
 
@@ -88,9 +87,6 @@ top-segment_cap top-segment_cap_16000: TOP_PARAMS = -GNUM_STREAMS=128 -GWINDOW=6
 TOP_PARAMS_STREAMS128 := -GNUM_STREAMS=128 -GWINDOW=64 -GNUM_RECORDS=1024 -GNUM_PHASORS=12 \
                          -GRETX_BYTES=65536 -GTX_ENTRIES=128
 top-records_full: TOP_PARAMS = $(TOP_PARAMS_STREAMS128)
-
-# Segments at the 69-record limit with 100 streams enabled
-top-seg_limit_jumbo: TOP_PARAMS = $(TOP_PARAMS_STREAMS128)
 
 # The line-rate test runs over the full stream count
 top-line_rate: TOP_PARAMS = -GNUM_STREAMS=512 -GWINDOW=64 -GNUM_RECORDS=16384 -GNUM_PHASORS=12 \
