@@ -378,13 +378,6 @@ of each failure.
    Sequence wrap         seq_wrap                 Wrap through 0 with reordering                  passes
    Epoch change          epoch_change             Newer epoch mid-window, older epoch stale       passes
    Replay                replay                   Replay inside and below the window              passes
-   Epoch 2^31 away       epoch_half               A packet of the stream's epoch plus 2^31 and    passes
-                                                  1,000 sequences ahead is stale, the station's
-                                                  next packets are accepted
-   Arrival watchdog      watchdog_period          One sealed stream at 100 per second, no         passes
-                                                  alignment, eight packets: no tail NAK while
-                                                  they keep to the period, one 164 ticks after
-                                                  the last
    Latency               latency                  Deadline to each lead at the port, both         passes
                                                   destinations, acks and a host frame waiting
    Wire guard            wire_guard_short         PTP and host frames of 60 to 1,500 bytes        passes
@@ -523,12 +516,6 @@ status is the result of the default set on this release.
                          waiting for its settled close: nothing emitted after,
                          enable refused until drained, then an older epoch
                          accepted and no data until its first record
-   lead_settled_load     Both streams to both centers at MTU 240, ten stations     passes
-                         in 10 us slots, egress about 85 % of the port: each
-                         lead within 480 cycles, every settled frame received
-   seg_limit_jumbo       MTUs of 9,216 and 16,000 with 100 of 128 streams: no      passes
-                         data packet over 69 records, every record received in
-                         both streams
    ====================  ========================================================  ===============
 
 Every top-level test also checks the transmit transport's retransmit
@@ -564,7 +551,7 @@ this release at seed 1, the long recovery run on commit 77b41f8.
    50, 100 and 200 per second, core cycles         470 (backup)
    Lead latency with the backup not acking, core   226 to 228 and 466 to 467       ``top-dest_stops_acking``
    cycles, MTU 1500
-   Lead latency with both streams at MTU 240 and   178 to 180 (primary), 270 to    ``top-lead_settled_load``
+   Lead latency with both streams at MTU 240 and   178 to 180 (primary), 270 to    ``top-lead_egress_load``
    85 % of the port in use, core cycles            273 (backup)
    ==============================================  ==============================  ======================
 
@@ -701,10 +688,6 @@ exactly. Each prints the worst phasor error it saw.
                           the poison interrupt
    subst_latency          Lead latency of both destinations with every lead       passes
                           record extrapolated, limit 480 core cycles
-   subst_poison_lead      Lead latency of both destinations with none to four     passes
-                          lead records poisoned through ECC_INJECT in six
-                          streams of 10 µs slots, limit 480 core cycles, and
-                          every substitute against the model
    subst_settled_interp   Settled frames over gaps of one to nine slots at a      passes
                           200 µs horizon: interpolated up to eight, extrapolated
                           past the gap limit, a late record with the late bit,
@@ -898,6 +881,53 @@ whole after two resets of 12 cycles with its last beat shown 5 cycles after
 the first reset asserted. On an earlier commit of the same RTL, with the
 earlier rule and check, the Verilator run had failed 33 trains of the count
 and that PTP train.
+
+Limit and load tests
+--------------------
+
+The tests below are in the default set, in ``dv/tests/bpdc_tests_limits.py``
+and ``dv/tests/bpdc_tests_lead.py``. They hold register values and times at
+the edges of the rules of the block interface, and every frame is compared
+with the model.
+
+.. table:: Limit and load tests
+
+   =====================  ========================================================  ==========
+   Test                   Checked                                                   Status
+   =====================  ========================================================  ==========
+   watchdog_period        One sealed stream, TICK_DIV 48, a 10 µs period,           passes
+                          ARRIVAL_ALLOW 64 ticks, alignment off, eight packets
+                          one period apart: no tail NAK while they keep to the
+                          period, exactly one 164 ticks (within 2 ticks) after
+                          the last, naming the stream, its epoch and its last
+                          sequence
+   watchdog_period_reset  The same at the reset TICK_DIV and ARRIVAL_ALLOW with a   passes
+                          100 µs period: one tail NAK 5,100 ticks after the last
+                          packet
+   sec_wrap               PHC set 60 µs before the end of second 0xEC93_FFFF_FFFF,  passes
+                          five streams, 10 µs slots, real-time frames of two
+                          segments, 14 slots across the crossing: every
+                          real-time and settled frame as the model predicts,
+                          CNT_OB_RT_DROP 0
+   sec_wrap_low           The same across the end of second 0x0000_FFFF_FFFF        passes
+   segment_cap            MTU 9,216 with 100 of 128 streams, the primary's          passes
+                          real-time and settled streams, two slots: no data
+                          packet over 69 records, frames as the model predicts
+   segment_cap_16000      The same at MTU 16,000                                    passes
+   epoch_half             A sealed packet of the stream's epoch plus 2^31 and       passes
+                          1,000 sequences ahead: CNT_RXT_STALE up by one, no
+                          accept and no ack for it, the station's next packet
+                          accepted in order
+   lead_poison            Six streams, 10 µs slots, both destinations, none to      passes
+                          four lead records poisoned through ECC_INJECT MODE 2
+                          in each of ten slots: both leads within 480 cycles,
+                          substitutes, codes and counters as the model predicts
+   lead_egress_load       Ten stations at MTU 240, both streams to both centers,    passes
+                          egress about 85 % of the port: both leads within 480
+                          cycles in every slot, every real-time and settled
+                          frame as the model predicts, DEST_TX_COUNT read after
+                          the closes stop
+   =====================  ========================================================  ==========
 
 Unit testbenches
 ----------------
@@ -1318,7 +1348,7 @@ The substitution figures below name the target that measured them.
    slots
    Lead latency with every lead record             226 to 228 and 466   ``top-subst_latency``
    extrapolated, primary and backup (sealed)       to 467 core cycles
-   Lead latency with none to four lead records     226 to 229 and 466   ``top-subst_poison_lead``
+   Lead latency with none to four lead records     226 to 229 and 466   ``top-lead_poison``
    poisoned, primary and backup (sealed)           to 468 core cycles
    ==============================================  ===================  ===========================
 
