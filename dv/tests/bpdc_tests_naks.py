@@ -307,4 +307,166 @@ def test_nak_order(env):
                      f"after expiry against the worst-case bound of {bound}")
 
 
-# ======================================================================
+# =============================================================================
+# Control sequence order
+# =============================================================================
+
+# Acks and NAKs after 20 ticks of 48 cycles, 100 reports per second at a
+# 1 ms base, and real-time and settled closes on every slot boundary
+CTL_TICK = 48
+CTL_DELAY = 20
+CTL_MTU = 9000
+CTL_ROUNDS = 6
+CTL_SPACING = 100
+CTL_PAIR_GAP = 420
+
+# NAK bound to the wire W of the receive transport chapter, by stream count
+NAK_WIRE_BOUND = {4: 78_793, 16: 92_012, 64: 144_890, 512: 571_207}
+
+
+class ControlOrderBench(SettledBench):
+    """Settled bench at MTU 9,000 that keeps the NAK due from every gap an
+    accepted packet opens. Each round's gap is filled by the resend long
+    before the next one opens, so the NAK timer is idle again and the new
+    gap arms it for the NAK delay."""
+
+    def __init__(self, env):
+        super().__init__(env, streams=16, rate=100, deadline_ns=20_000, horizon_ns=40_000,
+                         future_ns=10_000, timers={"TICK_DIV": CTL_TICK, "ACK_DELAY": CTL_DELAY,
+                                                   "NAK_DELAY": CTL_DELAY})
+        self.high = {}
+        self.naks_due = []
+
+    def bring_up(self, epoch=0x10, **station_args):
+        self.network()
+        self.set_phc()
+        self.slots()
+        self.timers()
+        self.destinations()
+        self.enable_streams(**station_args)
+        self.env.write(bm.Reg.MTU, CTL_MTU)
+        self.env.write(bm.Reg.EPOCH, epoch)
+        self.control()
+
+    def on_port(self, peer, packet, cycle, verdict):
+        if verdict != "accept" or not isinstance(peer, bp.Station):
+            return
+        seq = bm.TransportHeader.unpack(packet).seq
+        high = self.high.get(peer.stream)
+        if high is None or bm.seq_newer(seq, high):
+            if high is not None and (seq - high) & 0xFFFFFFFF > 1:
+                gap = [(high + k) & 0xFFFFFFFF for k in range(1, (seq - high) & 0xFFFFFFFF)]
+                due = cycle + CTL_DELAY * CTL_TICK
+                self.naks_due.append((peer.stream, due, due + CTL_TICK, gap))
+            self.high[peer.stream] = seq
+
+
+def control_at_port(bench):
+    """Acks and NAKs to each station in the order they left the port, as
+    (cycle, type, header)."""
+    sent = {}
+    for cycle, frame, abort in bench.bridge.tx:
+        kind, info = ("abort", None) if abort else classify(bench, frame)
+        if kind in ("ack", "nak"):
+            stream, header = info
+            sent.setdefault(stream, []).append((cycle, kind, header))
+    return sent
+
+
+def control_order(env, rounds=CTL_ROUNDS):
+    """Every three slots each station sends a packet, loses the next, sends
+    the first again, which arms the ack timer as a duplicate, and 0 to 420
+    cycles later the packet after the lost one, which arms the NAK timer.
+    The duplicates are queued station by station 100 cycles apart, so that
+    the acks fall due from 400 cycles before the closes of a slot boundary
+    to 1,100 cycles after it, or later where frames wait for the receive
+    wire. An ack and a NAK of one stream thus fall due together while the
+    sealer is busy with the real-time and settled segments. The acks and NAKs to each station must
+    leave in increasing control sequence from 0 with none skipped, the
+    stations find no replay, and every NAK leaves within the NAK bound to
+    the wire."""
+    bench = ControlOrderBench(env)
+    bench.bring_up()
+    streams = bench.model.num_streams
+    mapping = bench.mapping()
+    first = bench.first_slot() + 1
+    lost = 0
+    for number in range(rounds):
+        slot = first + 3 * number
+        bench.send_slot(slot)
+        sent = {station.stream: (station.next_seq - 1) & 0xFFFFFFFF for station in bench.stations}
+        for station in bench.stations:
+            station.packet([bench.slot_record(station, slot + 1)])
+            lost += 1
+
+        # Duplicate and next packet of each station around the closes
+        close = bench.phc.cycle_of(mapping.slot_time(slot + 2))
+        plan = []
+        for position, station in enumerate(bench.stations):
+            duplicate = close - CTL_DELAY * CTL_TICK + (position - 4) * CTL_SPACING
+            plan.append((duplicate, 0, station))
+            plan.append((duplicate + env.rng.randint(0, CTL_PAIR_GAP), 1, station))
+        for cycle, kind, station in sorted(plan, key=lambda item: item[:2]):
+            bench.advance_to(cycle)
+            if kind == 0:
+                station.transmit(station.sent[sent[station.stream]])
+            else:
+                bench.send_record(station, bench.slot_record(station, slot + 2))
+    bench.settle(first + 3 * rounds - 1)
+
+    # Control sequences at the port
+    port = control_at_port(bench)
+    behind = 0
+    for station in bench.stations:
+        packets = port.get(station.stream, [])
+        seqs = [header.seq for _, _, header in packets]
+        kinds = [kind for _, kind, _ in packets]
+        env.check(kinds.count("ack") >= rounds and kinds.count("nak") >= rounds,
+                  f"stream {station.stream}: {kinds.count('ack')} acks and "
+                  f"{kinds.count('nak')} NAKs at the port, at least {rounds} of each")
+        out_of_order = [(kind, header.seq, seqs[k - 1]) for k, (_, kind, header)
+                        in enumerate(packets) if k and header.seq < max(seqs[:k])]
+        behind += len(out_of_order)
+        env.expect_eq(seqs, list(range(len(seqs))),
+                      f"stream {station.stream}: control sequences at the port "
+                      f"(first left behind a higher one: {out_of_order[:3]})")
+        env.expect_eq({header.epoch for _, _, header in packets}, {bench.model.epoch},
+                      f"stream {station.stream}: control epoch")
+        env.expect_eq(station.control_rx.replays[:3], [],
+                      f"stream {station.stream}: control packets the station finds replayed "
+                      f"(cycle, type, sequence, last accepted)")
+
+    # NAK bound to the wire
+    bound = NAK_WIRE_BOUND.get(streams)
+    env.check(bound is not None, f"NAK bound to the wire given for {streams} streams")
+    env.expect_eq(len(bench.naks_due), rounds * len(bench.stations), "model: NAKs due")
+    worst = 0
+    for stream, low, high, gap in bench.naks_due:
+        where = f"NAK of stream {stream} due by cycle {high} for {gap}"
+        left = [cycle for cycle, kind, header in port.get(stream, [])
+                if kind == "nak" and cycle >= low and set(gap) <= set(header.sequences())]
+        if not env.check(left, f"{where} reached the wire"):
+            continue
+        worst = max(worst, left[0] - high)
+        env.check(bound is not None and left[0] - high <= bound,
+                  f"{where} left {left[0] - high} cycles after its expiry (bound {bound})")
+
+    resent = sum(len(station.resent) for station in bench.stations)
+    env.check(resent >= lost, f"stations resent {resent} packets for {lost} lost")
+    bench.compare()
+    bench.compare_settled()
+    for index in range(2):
+        bench.check_sender(index)
+    bench.check_counters(["rxt_accept", "rxt_duplicate", "al_records"])
+    env.notes.append(f"{rounds} rounds: {behind} acks and NAKs left behind a higher control "
+                     f"sequence, worst NAK {worst} cycles after expiry (bound {bound})")
+
+
+def test_ctl_seq_order(env):
+    """Control sequence order at the port with acks and NAKs due together."""
+    control_order(env)
+
+
+def test_ctl_seq_order_min(env):
+    """The same at the minimum build."""
+    control_order(env)
