@@ -474,7 +474,10 @@ the head beat has been valid with that length for three cycles. A frame shorter 
 to that length. A host frame longer than 9,018 bytes, which HTX_SEND accepts,
 is held back for its whole length as well. Lead copies are not guarded. A
 drop of the slack by more than 8 ns from one cycle to the next (a new
-deadline or a clock step) holds every start for three cycles.
+deadline or a clock step) holds every start in the three cycles after the
+one that shows it. A start in the cycle of the drop is decided on the slack
+before it, as a start in the cycle before would be. ``B`` covers only the
+countdown of the slack, which moves by 2.6 bytes a cycle.
 
 Deadline drops
 ~~~~~~~~~~~~~~

@@ -151,7 +151,9 @@ module bpdc_tx_sched
 
   // The guard's verdicts are three cycles old, which the margin covers while
   // the slack counts down. A sudden drop (a new deadline, a clock step) holds
-  // every start until the verdicts have caught up.
+  // every start from the next cycle until the verdicts have caught up. The
+  // drop is registered first, so that no path runs from the slack port to a
+  // start.
   logic [23:0] slack_floor_q;
   logic [ 1:0] settle_q;
   logic        slack_drop;
@@ -270,8 +272,7 @@ module bpdc_tx_sched
     end
   end
 
-  assign can_start = alive_q && framer_idle_i && !mac_rst_i && !rt_deadline_i && !slack_drop
-                   && (settle_q == 2'd0);
+  assign can_start = alive_q && framer_idle_i && !mac_rst_i && !rt_deadline_i && (settle_q == 2'd0);
 
   // Each settled class alternates between the destinations, so a
   // destination with a long backlog never holds the other back
