@@ -43,6 +43,7 @@ module bpdc_record_store_read
 
   localparam int unsigned RowFifoDepth = 4;
   localparam int unsigned RowFifoCntW = $clog2(RowFifoDepth + 1);
+  localparam int unsigned BehindCntW = $clog2(RowFifoDepth);
   // The RAM data is registered once more before the decoders
   localparam int unsigned FlightLen = READ_LATENCY + 1;
   localparam int unsigned FlightCntW = $clog2(FlightLen + 1);
@@ -414,48 +415,100 @@ module bpdc_record_store_read
   // Row buffer and word output
   // ===========================================================================
 
-  logic       fifo_empty;
-  logic       fifo_full;
-  logic       fifo_pop;
-  logic       half_q;
-  row_entry_t entry_out;
+  // The row at the head of the buffer is held apart from the FIFO behind
+  // it, and the word on rd_o.data is a register of its own, so that no
+  // select runs from the half flag or the FIFO's read mux to the port. A
+  // row decoded while the buffer is empty goes straight to the head, so a
+  // row is offered in the cycle after its decode, as from a plain FIFO.
+  typedef struct packed {
+    logic [DataW-1:0] data_hi;
+    logic [2:0]       row;
+    bpdc_rsrc_e       src;
+    logic             poison;
+    logic             job_last;
+    lead_t            lead;
+    bpdc_job_t        job;
+  } head_t;
+
+  logic                        fifo_empty;
+  logic                        fifo_full;
+  logic                        fifo_push;
+  logic                        fifo_pop;
+  logic       [BehindCntW-1:0] fifo_rows;
+  row_entry_t                  fifo_out;
+  logic                        head_valid_q;
+  head_t                       head_q;
+  logic       [     DataW-1:0] word_q;
+  logic                        half_q;
+  logic                        take;
+  logic                        head_free;
+  logic                        head_load;
+  row_entry_t                  head_in;
+
+  assign take       = head_valid_q && rd_ready_i;
+  assign head_free  = !head_valid_q || (take && half_q);
+  assign head_load  = head_free && (!fifo_empty || decode_valid);
+  assign head_in    = fifo_empty ? entry_in : fifo_out;
+  assign fifo_pop   = head_free && !fifo_empty;
+  assign fifo_push  = decode_valid && !(head_free && fifo_empty);
+  assign fifo_count = RowFifoCntW'(fifo_rows) + RowFifoCntW'(head_valid_q);
 
   bpdc_fifo_sync #(
       .WIDTH($bits(row_entry_t)),
-      .DEPTH(RowFifoDepth)
+      .DEPTH(RowFifoDepth - 1)
   ) u_row_fifo (
       .clk_i  (clk_i),
       .rst_n_i(rst_n_i),
-      .push_i (decode_valid),
+      .push_i (fifo_push),
       .wdata_i(entry_in),
       .full_o (fifo_full),
       .pop_i  (fifo_pop),
-      .rdata_o(entry_out),
+      .rdata_o(fifo_out),
       .empty_o(fifo_empty),
-      .count_o(fifo_count)
+      .count_o(fifo_rows)
   );
-
-  assign rd_valid_o = !fifo_empty;
-  assign fifo_pop   = rd_valid_o && rd_ready_i && half_q;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      half_q <= 1'b0;
-    end else if (rd_valid_o && rd_ready_i) begin
-      half_q <= !half_q;
+      head_valid_q <= 1'b0;
+      half_q       <= 1'b0;
+    end else begin
+      if (head_free) begin
+        head_valid_q <= head_load;
+      end
+      if (take) begin
+        half_q <= !half_q;
+      end
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    if (head_load) begin
+      head_q.data_hi  <= head_in.data_hi;
+      head_q.row      <= head_in.row;
+      head_q.src      <= head_in.src;
+      head_q.poison   <= head_in.poison;
+      head_q.job_last <= head_in.job_last;
+      head_q.lead     <= head_in.lead;
+      head_q.job      <= head_in.job;
+      word_q          <= head_in.data_lo;
+    end else if (take && !half_q) begin
+      word_q <= head_q.data_hi;
+    end
+  end
+
+  assign rd_valid_o = head_valid_q;
+
   always_comb begin
-    rd_o.data          = half_q ? entry_out.data_hi : entry_out.data_lo;
-    rd_o.word          = {entry_out.row, half_q};
-    rd_o.src           = entry_out.src;
-    rd_o.poison        = half_q && entry_out.poison;
-    rd_o.job_last      = half_q && entry_out.job_last;
-    rd_o.lead          = entry_out.lead.lead;
-    rd_o.lead_pos      = entry_out.lead.pos;
-    rd_o.anchor_cached = entry_out.lead.hit;
-    rd_o.job           = entry_out.job;
+    rd_o.data          = word_q;
+    rd_o.word          = {head_q.row, half_q};
+    rd_o.src           = head_q.src;
+    rd_o.poison        = half_q && head_q.poison;
+    rd_o.job_last      = half_q && head_q.job_last;
+    rd_o.lead          = head_q.lead.lead;
+    rd_o.lead_pos      = head_q.lead.pos;
+    rd_o.anchor_cached = head_q.lead.hit;
+    rd_o.job           = head_q.job;
   end
 
   // ===========================================================================
@@ -497,7 +550,7 @@ module bpdc_record_store_read
   // ===========================================================================
 
   `BPDC_ASSERT_HANDSHAKE(a_rd_hs, rd_valid_o, rd_ready_i, rd_o, clk_i, rst_n_i)
-  `BPDC_ASSERT_NO_OVERFLOW(a_row_fifo, decode_valid, fifo_full, clk_i, rst_n_i)
+  `BPDC_ASSERT_NO_OVERFLOW(a_row_fifo, fifo_push, fifo_full, clk_i, rst_n_i)
   `BPDC_ASSERT(a_issue_on_slot, !issue || slot_i, clk_i, rst_n_i)
   `BPDC_ASSERT(a_requeue_room, !requeue || !next_valid_q, clk_i, rst_n_i)
   `BPDC_ASSERT(a_job_index_range,
