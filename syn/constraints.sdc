@@ -58,14 +58,6 @@ if {$is_top || !$want_port_clocks} {
   }
 }
 
-# Every crossing between the two domains goes through bpdc_sync or
-# bpdc_fifo_async, so no path between the clocks is timed.
-if {[llength $mac_clock_port] > 0} {
-  set_clock_groups -asynchronous \
-    -group [get_clocks -quiet [list clk_core $core_port_clock]] \
-    -group [get_clocks -quiet [list clk_mac $mac_port_clock]]
-}
-
 # -----------------------------------------------------------------------------
 # Port delays
 # -----------------------------------------------------------------------------
@@ -87,8 +79,11 @@ set mac_port_names {
 }
 
 # Ports are sorted by their name without the bit index, so the same code
-# works where a query returns whole buses and where it returns bits.
+# works where a query returns whole buses and where it returns bits. The
+# reset ports get delays of their own below.
 set clock_names {clk_core_i clk_i clk_mac_i}
+set core_reset_names {rst_core_n_i rst_n_i}
+set mac_reset_names  {rst_mac_n_i}
 set core_inputs  {}
 set core_outputs {}
 set mac_inputs   {}
@@ -97,7 +92,7 @@ set mac_outputs  {}
 foreach port [all_inputs] {
   set name [get_full_name $port]
   regsub {\[.*$} $name {} base
-  if {[lsearch -exact $clock_names $base] >= 0} {
+  if {[lsearch -exact [concat $clock_names $core_reset_names $mac_reset_names] $base] >= 0} {
     continue
   } elseif {[lsearch -exact $mac_port_names $base] >= 0} {
     lappend mac_inputs $port
@@ -185,15 +180,37 @@ if {[llength $resv_rxt_inputs] > 0} {
 }
 
 # -----------------------------------------------------------------------------
-# Asynchronous inputs
+# Resets
 # -----------------------------------------------------------------------------
 
-# Resets assert asynchronously and are released through bpdc_rst_sync in
-# their own domain, and a unit's rst_n_i already comes from that synchronizer.
-# Recovery paths from the synchronizer flops stay timed.
-set reset_ports [get_ports -quiet {rst_core_n_i rst_mac_n_i rst_n_i}]
-if {[llength $reset_ports] > 0} {
-  set_false_path -from $reset_ports
+# In the top, the core reset port of a unit is driven by the unit's release
+# register (bpdc_rst_stage), which the placer puts among the unit's loads,
+# and the MAC reset port by the MAC reset synchronizer, which serves three
+# units. A unit alone therefore times its reset ports as inputs of their own
+# clock, so that recovery and removal are checked. The core budget is the
+# clock-to-output delay of the release register, and the MAC budget that of
+# the other MAC inputs. Both minimums lie below the register's delay at BC.
+set core_reset_max  150
+set core_reset_min   30
+set mac_reset_max  1300
+set mac_reset_min    30
+
+set core_reset_ports [get_ports -quiet $core_reset_names]
+set mac_reset_ports  [get_ports -quiet $mac_reset_names]
+
+if {[llength $core_reset_ports] > 0} {
+  set_input_delay -clock $core_port_clock -max $core_reset_max $core_reset_ports
+  set_input_delay -clock $core_port_clock -min $core_reset_min $core_reset_ports
+}
+if {[llength $mac_clock_port] > 0 && [llength $mac_reset_ports] > 0} {
+  set_input_delay -clock $mac_port_clock -max $mac_reset_max $mac_reset_ports
+  set_input_delay -clock $mac_port_clock -min $mac_reset_min $mac_reset_ports
+}
+
+# The reset pins of the top assert asynchronously and are released through
+# bpdc_rst_sync in their own domain
+if {$is_top} {
+  set_false_path -from [concat $core_reset_ports $mac_reset_ports]
 }
 
 # The PPS input has no relation to either clock and is sampled by bpdc_sync
@@ -211,16 +228,48 @@ if {[llength $pps_port] > 0} {
 # array spread across the die. In the first cycle after the release the D
 # input of each such register is low. The enables and the read flag load
 # en_i, which bpdc_ram_sp asserts is low in that cycle, and the group read
-# flags load the read flag, which is still held in reset. A register whose release
-# arrives late therefore keeps its reset value. Hold stays on the launch
-# edge.
+# flags load the read flag, which is still held in reset. A register whose
+# release arrives late therefore keeps its reset value. Hold stays on the
+# launch edge. A unit alone takes the release from its core reset port.
 set group_release_ends [get_pins -quiet {
   *.u_macro.g_group*.g_in_stage.en_q*/RESETN
   *.u_macro.g_group*.g_mux_stage.any_read_q*/RESETN
   *.u_macro.g_track_in.read_q*/RESETN
 }]
-set unit_release_regs [get_cells -quiet {*.u_rst_stage.stage_q*}]
-if {[llength $group_release_ends] > 0 && [llength $unit_release_regs] > 0} {
-  set_multicycle_path -setup 2 -from $unit_release_regs -to $group_release_ends
-  set_multicycle_path -hold 1 -from $unit_release_regs -to $group_release_ends
+if {$is_top} {
+  set release_starts [get_cells -quiet {*.u_rst_stage.stage_q*}]
+} else {
+  set release_starts $core_reset_ports
+}
+if {[llength $group_release_ends] > 0 && [llength $release_starts] > 0} {
+  set_multicycle_path -setup 2 -from $release_starts -to $group_release_ends
+  set_multicycle_path -hold 1 -from $release_starts -to $group_release_ends
+}
+
+# -----------------------------------------------------------------------------
+# Clock crossings
+# -----------------------------------------------------------------------------
+
+# Every path between the two clocks passes bpdc_sync or bpdc_fifo_async.
+# Each is limited to one period of its destination clock, without clock
+# latency, which keeps the margin of one destination edge that the reset
+# handshake of the FIFO relies on. Hold has no meaning between unrelated
+# edges and is not checked there.
+if {[llength $mac_clock_port] > 0} {
+  set core_clocks [get_clocks -quiet [list clk_core $core_port_clock]]
+  set mac_clocks  [get_clocks -quiet [list clk_mac $mac_port_clock]]
+
+  set_max_delay -ignore_clock_latency $mac_period  -from $core_clocks -to $mac_clocks
+  set_max_delay -ignore_clock_latency $core_period -from $mac_clocks  -to $core_clocks
+  set_false_path -hold -from $core_clocks -to $mac_clocks
+  set_false_path -hold -from $mac_clocks  -to $core_clocks
+
+  # A core-side Gray pointer can step in every core cycle, so its bits must
+  # reach the MAC side within one core period of each other or a sample may
+  # mix two steps. Pointers in both directions get the core period.
+  set gray_starts [get_cells -quiet {*.wr_gray_q* *.rd_gray_q*}]
+  set gray_ends   [get_cells -quiet {*.u_wr_ptr_to_rd.stage_q* *.u_rd_ptr_to_wr.stage_q*}]
+  if {[llength $gray_starts] > 0 && [llength $gray_ends] > 0} {
+    set_max_delay -ignore_clock_latency $core_period -from $gray_starts -to $gray_ends
+  }
 }

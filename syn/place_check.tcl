@@ -95,25 +95,34 @@ foreach end $ends {
   report_checks -to $end -format full >> $reports/place_units.rpt
 }
 
-# Recovery ends of the unit release registers. The input and read stages
-# of the one-port arrays, which the constraints give two cycles, are listed
-# apart from every other end.
-set release_regs [get_cells -quiet {*.u_rst_stage.stage_q*}]
+# Recovery ends of the unit release registers, or of the core reset port of
+# a unit alone. The input and read stages of the one-port arrays, which the
+# constraints give two cycles, are listed apart from every other end.
+set release_starts [get_cells -quiet {*.u_rst_stage.stage_q*}]
+if {[llength $release_starts] == 0} {
+  set release_starts [get_ports -quiet {rst_n_i rst_core_n_i}]
+}
 set group_release_ends [get_pins -quiet {
   *.u_macro.g_group*.g_in_stage.en_q*/RESETN
   *.u_macro.g_group*.g_mux_stage.any_read_q*/RESETN
   *.u_macro.g_track_in.read_q*/RESETN
 }]
 set channel [open $reports/place_release.rpt w]
-puts $channel "release registers [llength $release_regs], relaxed array stage resets [llength $group_release_ends]"
+puts $channel "release starts [llength $release_starts], relaxed array stage resets [llength $group_release_ends]"
 close $channel
-if {[llength $release_regs] > 0 && [llength $group_release_ends] > 0} {
-  report_checks -path_delay max -from $release_regs -to $group_release_ends \
+if {[llength $release_starts] > 0 && [llength $group_release_ends] > 0} {
+  report_checks -path_delay max -from $release_starts -to $group_release_ends \
     -format full >> $reports/place_release.rpt
-  report_checks -path_delay max -from $release_regs -to $group_release_ends \
+  report_checks -path_delay max -from $release_starts -to $group_release_ends \
     -group_path_count 40 -format end >> $reports/place_release.rpt
 }
-if {[llength $release_regs] > 0} {
-  report_checks -path_delay max -from $release_regs -group_path_count 40 \
+if {[llength $release_starts] > 0} {
+  report_checks -path_delay max -from $release_starts -group_path_count 40 \
     -format end >> $reports/place_release.rpt
 }
+
+# Worst recovery, removal and clock crossing paths
+source [file join [file dirname [info script]] timing_checks.tcl]
+set channel [open $reports/place_async.rpt w]
+write_async_checks $channel {WC {}}
+close $channel

@@ -18,6 +18,18 @@ foreach corner $::env(CORNERS) {
 }
 
 # -----------------------------------------------------------------------------
+# Recovery, removal and clock crossings
+# -----------------------------------------------------------------------------
+
+source [file join [file dirname [info script]] .. timing_checks.tcl]
+
+set corner_scenes {}
+foreach corner $::env(CORNERS) {
+  lappend corner_scenes $corner $corner
+}
+write_async_checks $channel $corner_scenes
+
+# -----------------------------------------------------------------------------
 # Port clocks
 # -----------------------------------------------------------------------------
 
