@@ -18,4 +18,21 @@ awk -v name="$(basename "$dir")" '
   END {
     if (seen) printf "%s: placed worst slack %.2f ps, path %s -> %s\n", name, worst, ws, we
     else { printf "%s: no slack in the placed timing report\n", name; exit 1 }
-  }' "$dir/place_timing.rpt"
+  }' "$dir/place_timing.rpt" || exit 1
+
+# Recovery, removal and crossing lines of the placement check. A check with
+# no timed path, or a report without them, fails the target.
+async=$dir/place_async.rpt
+if [ ! -s "$async" ]; then
+  echo "$(basename "$dir"): no recovery and crossing report" >&2
+  exit 1
+fi
+sed 's/^/  /' "$async"
+if grep -vx 'crossing none' "$async" | grep -q ' none$'; then
+  echo "$(basename "$dir"): a recovery, removal or crossing check found no timed path" >&2
+  exit 1
+fi
+for check in recovery removal; do
+  grep -q "^$check " "$async" || { echo "$(basename "$dir"): no $check line" >&2; exit 1; }
+done
+grep -q '^crossing ' "$async" || { echo "$(basename "$dir"): no crossing line" >&2; exit 1; }

@@ -12,6 +12,14 @@ estimate=$(sed -n 's/.*\[FLOW-040\].* \(met\|missed\) \(with\|by\) \([-0-9.]*\) 
 path=$(sed -n 's/.*\[FLOW-046\] the latest path runs from \([^ ]*\) to \([^;]*\);.*/\1 -> \2/p' "$log" | tail -n 1)
 sta=$(sed -n 's/^worst slack \([-0-9.]*\)/\1/p' "$dir/slack.rpt" | head -n 1)
 
+# gatesyn only warns of an SDC line that it cannot run (SDC-002), so such a
+# line fails the target here
+if grep -q 'SDC-002' "$log"; then
+  grep 'SDC-002' "$log" | head -n 5 >&2
+  echo "$(basename "$dir"): a constraint was not applied" >&2
+  exit 1
+fi
+
 # A figure that cannot be read fails the target
 if [ -z "$cells" ] || [ -z "$estimate" ] || [ -z "$sta" ]; then
   echo "$(basename "$dir"): cells, estimate or slack not found in the synthesis reports" >&2
