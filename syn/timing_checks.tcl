@@ -34,8 +34,9 @@ proc write_async_checks {channel corners} {
   }
 
   # Paths between the clocks in each direction, and the Gray pointers
-  # among them, against their delay limits
-  if {[llength $mac_clocks] == 0} {
+  # among them, against their delay limits. A design with a MAC clock port
+  # but no MAC clock prints none for each kind.
+  if {[llength [get_ports -quiet clk_mac_i]] == 0} {
     puts $channel "crossing none"
     return
   }
