@@ -481,6 +481,64 @@ LR-27.
      - The sweep runs when ALIGN_EN is cleared, one ring entry per cycle, and keeps the anchors. STATUS.ALIGN_SWEEP shows it, and an enable while it is set completes with PSLVERR, so the first lap after a restart finds an empty ring
      - test-aligner (stop with records in every ring position, every count back to its anchors' holds, first lap placed), test-ctrl (enable refused during the sweep and at its last cycle), top-align_restart, top-stale_close, top-align_sweep
 
+Defects of the release
+======================
+
+The cases below were found in the release by driving its ports with legal
+input, or by working a case through the specification after the mends. The
+last five rows come from a review of the mended specification by a reviewer
+who had only the requirements and the specification.
+
+.. list-table:: Defects of the release and findings on their mends
+   :header-rows: 1
+   :widths: 6 8 30 30 26
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - RD-1
+     - high
+     - The arrival watchdog was armed for ARRIVAL_ALLOW alone, so a station that kept to a 10 µs period drew a tail NAK 64 ticks after every packet, and every live stream did at the reset values
+     - The control unit converts the slot period into ticks, rounded up, and the receive transport arms the watchdog for that period plus ARRIVAL_ALLOW, saturated at the timer's longest delay
+     - test-rx_transport, test-ctrl (conversions and their latency), top-watchdog_period, top-watchdog_period_reset
+   * - RD-2
+     - high
+     - Where the close's seconds carried into bit 32 the real-time slack read zero for about 7 µs, the second segment of a real-time frame was dropped to both destinations, and the close order assertions fired
+     - Slack, close order, the ring jump search and the aligner's horizon test take seconds modulo 2^48, with serial compares over two stages
+     - test-timer_wheel (crossings of 2^32 and 2^48 seconds), test-aligner, formal-timer_wheel-prove and -bmc (PHC window across the wrap), top-sec_wrap, top-sec_wrap_low
+   * - RD-3
+     - medium
+     - One to four poisoned lead records each cost an anchor read of about 20 cycles, and the backup's lead reached 510 to 512 cycles
+     - The substitution unit keeps the anchors of the four lead jobs of a close, and the record store tags their positions, so a poisoned lead record is replaced without an anchor read
+     - test-subst, test-record_store (cached anchor, dropped tag), top-lead_poison
+   * - RD-4
+     - high
+     - At an MTU of 9,072 bytes or more the builder and the aligner cut segments of more than 69 records, which overran the segment buffer and the ring's largest frame
+     - Both take at most 69 records a segment at any MTU
+     - test-out_builder (MTUs 9,071 to 16,383), top-segment_cap, top-segment_cap_16000
+   * - RD-5
+     - high
+     - A NAK was sealed ahead of an ack built before it, so its station took the later ack for a replay and dropped it
+     - One control queue, sealed in the order the receive transport hands packets over, which is control sequence order. The NAK bound to the wire keeps its value
+     - test-tx_path (acks then NAKs in hand-over order), top-ctl_seq_order, top-ctl_seq_order_min, a_ctl_wire_order in every top-level run, formal-nak_bound-prove
+   * - RD-6
+     - high
+     - At 85 % egress load the settled walk issued a whole frame of jobs, a settled segment was held by the builder's guard until the deadline, and the real-time lead followed about 1,000 cycles late
+     - A settled segment is issued only into an empty output path, with a guard of 70 ns a record and a pause threshold 800 ns above it
+     - test-aligner, test-out_builder, top-lead_egress_load
+   * - RD-7
+     - high
+     - A sealed packet of an epoch exactly 2^31 from the stream's was judged against the current window and accepted
+     - The epoch compare takes all 32 bits, and an epoch that is neither the stream's nor newer is stale
+     - test-rx_transport (epochs 2^31 and 2^31 - 1 away), top-epoch_half
+   * - RD-8
+     - medium
+     - The layout of a unit alone timed no reset recovery or removal, and no path between the two clocks had a delay bound
+     - Each unit's reset port takes minimum and maximum delays on its own clock, the array exception starts at that port, and every crossing path is bounded by one destination period (a Gray pointer by one core period)
+     - make pnr (recovery, removal and crossing reports of every unit at WC and BC)
+
 Model counterexamples
 =====================
 
@@ -559,6 +617,6 @@ runs that CI does not make.
    ``topend-streams512-slot_map_all``)
    ``synth-place``, ``synth-place-unit-ctrl``,         LR-20, RR-6, RR-7, RR-8
    ``synth-place-unit-tx_transport``
-   ``pnr-unit-NAME``                                   RR-17, RR-23
+   ``pnr-unit-NAME``                                   RR-17, RR-23, RD-8
    ``pnr-gate``                                        RR-18
    ==================================================  ==========================================
