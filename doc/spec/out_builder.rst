@@ -146,6 +146,13 @@ segment of that frame is taken from sub_i at full rate and discarded. A frame
 counts as being built from its first record to its last, and a pulse between
 frames drops nothing.
 
+A slack of zero (rt_slack_ns_i of the cycle before) cuts the frame in the
+same way, because the deadline is then due and the transmit path drops the
+frame's copies from that point (transmit path chapter, Deadline drops). The
+cut holds to the frame's last record even if the slack rises again without a
+pulse, as it does when alignment stops or the PHC steps back, so the copies
+that leave stay a prefix of the frame.
+
 Counters
 ~~~~~~~~
 
@@ -174,5 +181,6 @@ inside frame and segment edges, a real-time frame between two segments of a
 settled frame, a settled frame whose MTU changes after its first segment,
 the settled guard 1 ns below and at its value for segments of 10 and 69
 records and at half a short slot period, the guard lifted at a slack of
-zero, random gaps and backpressure, and a reset inside a segment. It also
-counts the record_built_o pulses against the records taken.
+zero, a slack of zero for three cycles inside a real-time frame, random gaps
+and backpressure, and a reset inside a segment. It also counts the
+record_built_o pulses against the records taken.

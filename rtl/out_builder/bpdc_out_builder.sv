@@ -91,6 +91,7 @@ module bpdc_out_builder
   logic       [           15:0] seg_index;
   logic                         rt_open_q;
   logic                         late_q;
+  logic                         rt_due_q;
   logic                         drop_q;
   logic                         late;
   logic                         dropping;
@@ -122,16 +123,21 @@ module bpdc_out_builder
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       guard_hold_q <= 1'b1;
+      rt_due_q     <= 1'b0;
     end else begin
       guard_hold_q <= (rt_slack_ns_i != '0) && (rt_slack_ns_i < guard_ns_q);
+      rt_due_q     <= (rt_slack_ns_i == '0);
     end
   end
 
   assign settled_wait = segment_start && sub_i.job.settled && guard_hold_q;
 
   // A real-time frame still open at the next real-time deadline finishes
-  // the segment in progress and discards the rest of its records.
-  assign late = late_q || (rt_deadline_i && rt_open_q);
+  // the segment in progress and discards the rest of its records. A slack
+  // of zero counts as that deadline, because the transmit path drops the
+  // frame's copies from then on, and the slack can rise again without a
+  // deadline pulse when alignment stops or the PHC steps back.
+  assign late = late_q || ((rt_deadline_i || rt_due_q) && rt_open_q);
   assign dropping = segment_start ? late : drop_q;
 
   assign sub_ready_o = (dropping || !out_full) && !settled_wait;
@@ -204,7 +210,7 @@ module bpdc_out_builder
         if (rt_frame_start) begin
           rt_open_q <= 1'b1;
         end
-        if (rt_deadline_i && rt_open_q) begin
+        if ((rt_deadline_i || rt_due_q) && rt_open_q) begin
           late_q <= 1'b1;
         end
       end

@@ -95,10 +95,12 @@ module bpdc_out_builder_tb;
   int          count_built = 0;
   int          model_taken = 0;
   int          guard_errors = 0;
+  int          drops_before = 0;
   int          edge_mtu          [2] = '{1500, 9000};
 
   bit          rt_open = 1'b0;
   bit          rt_late = 1'b0;
+  bit          rt_due = 1'b0;
   bit          seg_open = 1'b0;
   bit          seg_drop;
   bit          seg_lead;
@@ -134,6 +136,7 @@ module bpdc_out_builder_tb;
     if (!rst_n) begin
       rt_open  = 1'b0;
       rt_late  = 1'b0;
+      rt_due   = 1'b0;
       seg_open = 1'b0;
       seg_beats.delete();
     end else begin
@@ -142,8 +145,10 @@ module bpdc_out_builder_tb;
       if (record_built) count_built++;
       if (sub_valid && sub_ready && sub_word.word == WordIdxW'(RecordWords - 1)) model_taken++;
 
-      // A deadline pulse counts before a word taken in the same cycle
-      if (rt_deadline && rt_open) rt_late = 1'b1;
+      // A deadline pulse, or a slack of zero in the cycle before, counts
+      // before a word taken in the same cycle
+      if ((rt_deadline || rt_due) && rt_open) rt_late = 1'b1;
+      rt_due = (rt_slack_ns == 0);
 
       if (sub_valid && sub_ready) begin
         seg_expect_t e;
@@ -469,6 +474,22 @@ module bpdc_out_builder_tb;
     wait_drained();
     rt_slack_ns = 24'hFF_FFFF;
     check_counts("settled_guard_due");
+
+    // A slack of zero inside a real-time frame cuts it as a deadline does,
+    // also when the slack rises again without a pulse
+    drops_before = model_dropped;
+    fork
+      send_frame(30, 1'b0, 48, 0);
+      begin
+        repeat (100) @(negedge clk);
+        rt_slack_ns = 24'd0;
+        repeat (3) @(negedge clk);
+        rt_slack_ns = 24'hFF_FFFF;
+      end
+    join
+    wait_drained();
+    if (model_dropped == drops_before) error("a slack of zero inside a frame dropped nothing");
+    check_counts("slack_zero_in_frame");
 
     // Settled guard at its edge for segments of 10 and of 69 records
     foreach (edge_mtu[k]) begin
