@@ -186,6 +186,7 @@ that state. The table below gives the fields of the packet on
    peer             The learned peer address
    ===============  ==============================================================
 
+A NAK build clears nak_pend and tail_pend, whether it sends a NAK or not.
 A build on a stream that is not live, or a NAK build with nothing NAK-able
 and no tail flag, clears the request and sends nothing. A NAK queued before
 a newer epoch therefore sends only the gaps of the new epoch, if any, and
