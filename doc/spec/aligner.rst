@@ -40,6 +40,8 @@ The unit's ports are listed below. Every port runs on the core clock.
    close_valid_i, close_i              in         Slot close from the timer wheel (bpdc_close_t)
    rt_slack_ns_i                       in         ns to the next real-time close
    cfg_out_i                           in         MTU, for the settled walk's segments
+   seg_idle_i                          in         Transmit path holds no segment to seal
+   cut_valid_o, cut_records_o          out        Size of a settled segment, with its first job
    close_ready_o                       out        Close taken
    job_valid_o, job_o                  out        Output job (bpdc_job_t)
    job_ready_i                         in         Job taken
@@ -257,53 +259,85 @@ Real-time and settled closes together
 
 A real-time close always passes a settled walk. The settled walk is cut
 into the segments that the output builder will make of its frame, using the
-segment size of the output builder chapter with the MTU taken at the walk's
-first job. Before the first job of each segment the walk pauses while a
-real-time close is waiting, while rt_slack_ns_i is below the pause
-threshold, or while any job issued before it, of either kind, is not yet
-built. A job counts as built once the output builder has taken the last word
+segment size of the output builder chapter. The size is taken from the MTU
+register when the settled close is mapped and is held until its walk ends.
+With the first job of each segment the aligner pulses cut_valid_o with that
+size on cut_records_o, and the builder cuts the frame with it. A write to
+the MTU register during a settled walk therefore changes nothing in that
+walk's frame, and it takes effect from the next settled close.
+
+Before the first job of each segment the walk pauses while a real-time close
+is waiting, while rt_slack_ns_i is below the pause threshold, while any job
+issued before it, of either kind, is not yet built, or while seg_idle_i is
+low. A job counts as built once the output builder has taken the last word
 of its record, sent or dropped, which the builder reports on
-record_built_i. The threshold is the builder's settled guard for the segment
-size (70 ns a record) plus 800 ns (384 cycles) for the passage of the
-segment's first job through the output path, so 870 ns for one record and
-5,630 ns for 69. Where 3P/4 is lower, for a slot period P, it is 3P/4
-instead (P/2 + P/4, rounded down), so that settled segments still find a
-start in every period. A real-time walk runs while the settled walk is
-paused, and the settled walk continues after it.
+record_built_i. seg_idle_i is high while the transmit path's segment buffer
+holds no segment, so every segment taken has been sealed for every
+destination or dropped. The threshold is the builder's settled guard for
+the segment size (110 ns a record plus 1,000 ns) plus 800 ns (384 cycles)
+for the passage of the segment's first job through the output path. It is
+1,910 ns for one record, 2,900 ns for ten and 9,390 ns for 69. Where 3P/4
+is lower, for a slot period P, it is 3P/4 instead (P/2 + P/4, rounded down),
+so that settled segments still find a start in every period. A real-time
+walk runs while the settled walk is paused, and the settled walk continues
+after it.
 
-A settled segment is therefore issued into an empty output path, and the
-first job of a real-time close follows at most that one segment. The
-segment's first word reaches the builder one passage of the path after its
-first job, unless the transmit path holds the builder back, which it does
-only while both halves of its segment buffer hold segments still to be
-sealed. If the builder takes that word within 800 ns, the segment starts
-with at least the guard left and is built before the deadline, so it adds
-nothing to the lead latency. If the transmit path holds the builder back for
-longer, the builder's guard holds the segment until the deadline, and the
-lead then follows the build and the sealing of that single segment. This is
-the bound under any egress load. The segment buffer frees a half as soon as
-its older segment is sealed, and real-time copies wait there for the port
-only until the deadline, when every copy that has not started is dropped.
+Lead bound
+~~~~~~~~~~
 
-The settled walk advances one segment per passage through the output path,
-and only while the real-time frame ahead of it is built and the slack is
-above the threshold. Each passage takes the path latency, the segment's
-build at 16 to 34 cycles a record, and any wait for the segment buffer. The
-settled frame of a slot keeps pace when its segments fit in that part of the
-period. The slack is not heeded while the timer wheel offers a settled close
-that must wait for the settled walk in hand, because the real-time close
-queued behind it can be taken only once that walk ends. The walk then issues
-segments one passage after another until it ends, still into an empty path,
-so the settled stream never stops and the bound on the lead above still
-holds. Closes queue up like this only after a forward step of the PHC, a
-stall of the output path, or an egress load at which the settled frames do
-not fit in the periods.
+A settled segment is therefore issued into an empty output path and an
+empty segment buffer, and no other segment can enter the transmit path
+ahead of it. Its first word reaches the builder one passage of the path
+after its first job, and the builder never waits for the transmit path, so
+the guard passes with at least the guard left (8,590 ns at 69 records). The
+build then takes at most 70 ns a record, and the first copy is sealed seven
+words behind it. The second copy follows in 16 cycles a record (33.3 ns) at
+the sealing service's rate of one word a cycle. The guard allows 40 ns a
+record for it, and the rest covers the control headers that the sealer may
+take between data packets at the port's rate of control frames. The fixed
+1,000 ns cover a full queue of 64 control headers (448 cycles) and the
+header words and grants of both copies. The guard always allows for two
+copies, whichever destinations are enabled. The last word of the last
+settled copy is thus in the sealing service before the deadline. The lead's
+first word reaches the transmit path about 120 cycles after the deadline,
+by which time the sealer has returned that copy's tag, and it finds the
+segment buffer and the sealer free. Settled copies need no slot of the
+sealed buffer, so the egress load does not lengthen any of these steps, and
+the lead latency is that of an idle path at any load (transmit path
+chapter, section Latency).
 
-A write to the MTU register between a settled walk's first job and the
-builder's first word of the same frame can put a pause inside a segment.
-The frame stays correct, because the builder finishes the open settled
-segment before it takes the real-time records, but the lead of the next
-real-time frame is then late by the rest of that segment.
+The bound needs the threshold at its full value, so it holds for slot
+periods of at least 4/3 of the threshold (12,520 ns for segments of 69
+records), which every period of a 10^9 ns base meets. With a shorter period
+a settled segment can still be sealed after the deadline, and the lead
+waits for at most that one segment. The bound also does not hold while the
+slack is not heeded, as described below.
+
+Settled progress
+~~~~~~~~~~~~~~~~
+
+The settled walk issues its segments one after another. Each takes the
+passage of its first job (at most 384 cycles), its build (16 to 34 cycles a
+record) and the second copy (16 cycles a record and about 40 cycles), so a
+segment of 69 records takes at most about 3,850 cycles (8.0 us) from one
+first job to the next, and one of ten about 950 cycles. The walk advances
+only while the real-time frame ahead of it has been built and has left the
+segment buffer, and while the slack is above the threshold. Real-time
+segments leave the segment buffer as their copies are sealed, at the rate
+at which the port frees the sealed buffer, and at the latest at the next
+deadline. The settled frame of a slot keeps pace when its segments fit in
+the part of the period between the last real-time copy of the slot leaving
+the segment buffer and the threshold before the next deadline.
+
+The slack is not heeded while the timer wheel offers a settled close that
+must wait for the settled walk in hand, because the real-time close queued
+behind it can be taken only once that walk ends. The walk then issues
+segments one passage after another until it ends, still into an empty path
+and an empty segment buffer, so the settled stream never stops. A lead can
+then wait for the settled segments issued after its deadline. Closes queue
+up like this only after a forward step of the PHC, a stall of the output
+path, or an egress load at which the settled frames do not fit in the
+periods.
 
 Closes after a clock step
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -495,7 +529,8 @@ advances 2.083 ns a cycle, and a model of the record store that counts every
 record's holders and completes every job after a random delay, one in ten
 of them not clean. A model of the output builder reports each job built, in
 job order, 8 to 20 cycles after it is taken, and holds job_ready_i low while
-32 jobs wait. A gate holds closes back while a burst of arrivals is
+32 jobs wait. A model of the transmit path holds seg_idle_i low from each
+record built until 8 to 40 cycles later. A gate holds closes back while a burst of arrivals is
 decided, and the bursts start only once every walk has issued its jobs, so
 the model's prediction of each outcome is exact. The model predicts the
 jobs of a close when its walk starts, which the close counter marks. The
@@ -540,7 +575,8 @@ same cycles, that the first slot after an enable while the mappers derive
 is walked with a job for every enabled stream, that every real-time close is skipped while
 the horizon is below the deadline,
 that a real-time frame starts inside a settled frame
-only after a whole number of settled segments, that no operation or job
+only after a whole number of settled segments, that each settled segment's
+size is sent once, before its first job and only after seg_idle_i was high, that no operation or job
 names a free record and no count goes negative, that every record is free
 at the end, that some settled job had a later end, and every counter
 total.

@@ -30,7 +30,15 @@ description (``seg_meta_i``) is valid from the first word and must hold the
 same value up to the last. A segment of either kind is written into the next
 half of the segment buffer (2 × 9,216 bytes), so the builder can fill one
 half while the other is sealed. ``seg_ready_o`` is low only while both halves
-hold segments that are still to be sealed.
+hold segments that are still to be sealed. ``seg_idle_o`` is high while both
+halves are free and no copy is being sealed, that is while every segment
+taken has been sealed for every destination or dropped. The aligner issues
+a settled segment only while it is high (aligner chapter, lead bound), so a
+settled segment never waits behind another segment here. Its copies are
+sealed one after the other at up to one word a cycle and need no slot of
+the sealed buffer, so the last of them enters the sealing service before
+the next real-time deadline, and the lead finds both halves free and the
+sealer idle.
 
 A real-time segment is sealed once for each destination *d* that has
 ``enable`` and ``rt_en`` set at its first word, and a settled segment once
@@ -724,6 +732,9 @@ The ports are listed below. Ports in the MAC clock domain are marked.
    * - ``seg_valid_i``, ``seg_ready_o``, ``seg_beat_i``, ``seg_meta_i``
      - in, out, in, in
      - Segments from the output builder
+   * - ``seg_idle_o``
+     - out
+     - No segment is held to be sealed
    * - ``seq_req_valid_o``, ``seq_req_o``, ``seq_gnt_i``, ``seq_rsp_i``,
        ``seq_skip_i``
      - out, out, in, in, in

@@ -43,6 +43,9 @@ module bpdc_aligner
     output logic                               anc_ready_o,
     input  bpdc_anchor_upd_t                   anc_i,
     input  logic                               record_built_i,
+    input  logic                               seg_idle_i,
+    output logic                               cut_valid_o,
+    output logic             [  RecCountW-1:0] cut_records_o,
     output logic             [     NumCnt-1:0] cnt_evt_o
 );
 
@@ -51,11 +54,12 @@ module bpdc_aligner
   localparam int unsigned RefDepth = 8;
   localparam int unsigned JobDepth = 4;
 
-  // The builder's settled guard of 70 ns a record plus 384 cycles for the
-  // jobs still ahead of a segment's first job in the output path. A short
-  // slot period lowers it to three quarters of the period, so that settled
-  // segments still find a start.
-  localparam logic [23:0] RecordBuildNs = 24'd70;
+  // The builder's settled guard of 110 ns a record and 1,000 ns, plus 384
+  // cycles for the passage of a segment's first job through the output
+  // path. A short slot period lowers it to three quarters of the period, so
+  // that settled segments still find a start.
+  localparam logic [23:0] RecordGuardNs = 24'd110;
+  localparam logic [23:0] SealFixedNs = 24'd1000;
   localparam logic [23:0] PathNs = 24'd800;
   localparam int unsigned SegOverhead = 40 + 8 + ThdrBytes + SegHdrBytes + TagBytes;
   localparam int unsigned LimitMtu = SegOverhead + (MaxSegRecords + 1) * RecordBytes;
@@ -75,12 +79,21 @@ module bpdc_aligner
   bpdc_cfg_slot_t            cfg_slot_q;
   logic           [MtuW-1:0] mtu_q;
   logic           [    23:0] rt_slack_q;
+  logic                      seg_idle_q;
 
   always_ff @(posedge clk_i) begin
     phc_q      <= phc_i;
     cfg_slot_q <= cfg_slot_i;
     mtu_q      <= cfg_out_i.mtu;
     rt_slack_q <= rt_slack_ns_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      seg_idle_q <= 1'b0;
+    end else begin
+      seg_idle_q <= seg_idle_i;
+    end
   end
 
   // ===========================================================================
@@ -355,11 +368,14 @@ module bpdc_aligner
     end
   end
 
-  // Settled segment size and pause, one cycle ahead of the table. The slack
-  // is not heeded while a settled close waits at the wheel's output for the
-  // settled walk in hand, because the real-time close queued behind it can
-  // only come once that walk ends.
+  // Settled segment size and pause, one cycle ahead of the table. The size
+  // is held from the mapping of a settled close to the end of its walk, so
+  // the walk's cuts, its pause threshold and the sizes sent to the builder
+  // all come from one MTU. The slack is not heeded while a settled close
+  // waits at the wheel's output for the settled walk in hand, because the
+  // real-time close queued behind it can only come once that walk ends.
   logic [RecCountW-1:0] settled_segment_q;
+  logic                 settled_hold;
   logic                 settled_pause_q;
   logic                 settled_blocked;
   logic [      NsW-1:0] pause_period_q;
@@ -367,26 +383,31 @@ module bpdc_aligner
   logic [         23:0] pause_ns_q;
 
   assign settled_blocked = close_valid_i && close_i.settled && close_busy_q[KindSt];
+  assign settled_hold = walk_pending_q[KindSt] || !walk_ready[KindSt];
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       settled_segment_q <= RecCountW'(1);
       settled_pause_q   <= 1'b0;
     end else begin
-      if (mtu_q < MtuW'(SegOverhead + RecordBytes)) begin
-        settled_segment_q <= RecCountW'(1);
-      end else if (mtu_q >= MtuW'(LimitMtu)) begin
-        settled_segment_q <= RecCountW'(MaxSegRecords);
-      end else begin
-        settled_segment_q <= RecCountW'((mtu_q - MtuW'(SegOverhead)) >> 7);
+      if (!settled_hold) begin
+        if (mtu_q < MtuW'(SegOverhead + RecordBytes)) begin
+          settled_segment_q <= RecCountW'(1);
+        end else if (mtu_q >= MtuW'(LimitMtu)) begin
+          settled_segment_q <= RecCountW'(MaxSegRecords);
+        end else begin
+          settled_segment_q <= RecCountW'((mtu_q - MtuW'(SegOverhead)) >> 7);
+        end
       end
       settled_pause_q <= close_busy_q[KindRt] || ((rt_slack_q < pause_ns_q) && !settled_blocked);
     end
   end
 
+  assign cut_records_o = settled_segment_q;
+
   always_ff @(posedge clk_i) begin
     pause_period_q <= (cfg_slot_q.period_ns >> 1) + (cfg_slot_q.period_ns >> 2);
-    segment_pause_q <= 24'(settled_segment_q) * RecordBuildNs + PathNs;
+    segment_pause_q <= 24'(settled_segment_q) * RecordGuardNs + SealFixedNs + PathNs;
     pause_ns_q <= (pause_period_q < NsW'(segment_pause_q)) ? 24'(pause_period_q) : segment_pause_q;
   end
 
@@ -482,6 +503,8 @@ module bpdc_aligner
       .settled_pause_i   (settled_pause_q),
       .record_built_i    (record_built_i),
       .settled_segment_i (settled_segment_q),
+      .seg_idle_i        (seg_idle_q),
+      .settled_cut_o     (cut_valid_o),
       .jobs_idle_i       ({jobs_out_q[KindSt] == '0, jobs_out_q[KindRt] == '0}),
       .ref_space_i       (ref_space),
       .ref_push_o        (ref_push),

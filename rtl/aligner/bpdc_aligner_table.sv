@@ -39,6 +39,8 @@ module bpdc_aligner_table
     input  logic                                     settled_pause_i,
     input  logic                                     record_built_i,
     input  logic             [  RecCountW-1:0]       settled_segment_i,
+    input  logic                                     seg_idle_i,
+    output logic                                     settled_cut_o,
     input  logic             [            1:0]       jobs_idle_i,
     input  logic                                     ref_space_i,
     output logic                                     ref_push_o,
@@ -175,7 +177,8 @@ module bpdc_aligner_table
   // ===========================================================================
 
   // At each cut of its frame the settled walk waits while a real-time close
-  // is near or in hand, and until every job issued before is built
+  // is near or in hand, until every job issued before is built and until
+  // the transmit path has sealed every segment for every destination
   logic               segment_cut;
   logic               segment_built;
   logic               settled_pause;
@@ -208,7 +211,7 @@ module bpdc_aligner_table
   assign step_rt_ok = (wctl[WalkRt] == WCTL_WALK) && step_valid[WalkRt]
       && ((wctl[WalkSt] != WCTL_WALK) || segment_cut);
   assign step_st_ok = (wctl[WalkSt] == WCTL_WALK) && step_valid[WalkSt]
-      && (!segment_cut || (!settled_pause && segment_built));
+      && (!segment_cut || (!settled_pause && segment_built && seg_idle_i));
   assign step_kind = !step_rt_ok;
 
   // Only walk steps wait for job room. Arrivals and completions issue ref
@@ -224,6 +227,7 @@ module bpdc_aligner_table
   assign step_ready[WalkSt] = take_step && step_kind;
   assign arr_ready_o = take_arrival;
   assign settled_take_job = step_ready[WalkSt] && step_job[WalkSt];
+  assign settled_cut_o = settled_take_job && segment_cut;
 
   assign arr_pos = arr_number_i[RingW-1:0];
 

@@ -20,6 +20,10 @@ module bpdc_out_builder
     input logic                  rt_deadline_i,
     input logic           [23:0] rt_slack_ns_i,
 
+    // Record count of each settled segment, in job order
+    input logic                 cut_valid_i,
+    input logic [RecCountW-1:0] cut_records_i,
+
     // Output records
     input  logic           sub_valid_i,
     output logic           sub_ready_o,
@@ -46,11 +50,17 @@ module bpdc_out_builder
   localparam int unsigned FrameCountW = StreamW + 1;
   localparam logic [WordIdxW-1:0] LastWord = WordIdxW'(RecordWords - 1);
 
-  // A settled record takes at most 33.4 cycles to build when it is
-  // interpolated, which is 70 ns at 480 MHz. A slot period below twice the
-  // guard lowers it to half the period, or no settled segment would ever
-  // start.
-  localparam logic [23:0] RecordBuildNs = 24'd70;
+  // A settled segment must be built and sealed for both destinations before
+  // the next real-time deadline. A record takes up to 70 ns to build when
+  // it is interpolated and 40 ns to seal for the second destination, with
+  // the control headers that the sealer may take between packets. The fixed
+  // part covers a full queue of 64 control headers. A slot period below
+  // twice the guard lowers it to half the period, or no settled segment
+  // would ever start.
+  localparam logic [23:0] RecordGuardNs = 24'd110;
+  localparam logic [23:0] SealFixedNs = 24'd1000;
+  localparam int unsigned CutDepth = 2;
+  localparam int unsigned GuardSteps = 4;
 
   typedef struct packed {
     bpdc_seg_beat_t beat;
@@ -68,7 +78,7 @@ module bpdc_out_builder
   // Records left and segment index of the open real-time and settled frame
   logic       [FrameCountW-1:0] frame_left_q   [2];
   logic       [           15:0] frame_index_q  [2];
-  logic       [  RecCountW-1:0] settled_cap_q;
+  logic                         open_settled_q;
   logic                         kind;
   logic       [            7:0] rate_q;
   logic       [           15:0] seg_index_q;
@@ -100,25 +110,79 @@ module bpdc_out_builder
   assign record_start  = (sub_i.word == '0);
   assign segment_start = record_start && !open_q;
 
-  // A settled segment may start only if its build ends before the next
-  // real-time deadline.
+  // ===========================================================================
+  // Settled segment sizes
+  // ===========================================================================
+
+  // The aligner cuts its settled walk with the MTU of the walk's close and
+  // sends each segment's size ahead of its first job. It issues a settled
+  // segment only once every earlier job is built, so one entry is the most
+  // that waits here.
+  logic                 cut_empty;
+  logic                 cut_full;
+  logic                 cut_pop;
+  logic [RecCountW-1:0] cut_head;
+  // Occupancy is read through empty_o and full_o
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [          1:0] cut_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  bpdc_fifo_sync #(
+      .WIDTH(RecCountW),
+      .DEPTH(CutDepth)
+  ) u_cut_fifo (
+      .clk_i  (clk_i),
+      .rst_n_i(rst_n_i),
+      .push_i (cut_valid_i),
+      .wdata_i(cut_records_i),
+      .full_o (cut_full),
+      .pop_i  (cut_pop),
+      .rdata_o(cut_head),
+      .empty_o(cut_empty),
+      .count_o(cut_count)
+  );
+
+  assign cut_pop = sub_take && segment_start && sub_i.job.settled;
+
+  // ===========================================================================
+  // Settled guard
+  // ===========================================================================
+
+  // The guard is formed from the head size in a register pipeline, so a
+  // settled segment also waits until the pipeline holds the current head.
   logic [      NsW-1:0] half_period_q;
-  logic [RecCountW-1:0] fit_q;
+  logic [RecCountW-1:0] head_records_q;
   logic [         23:0] build_ns_q;
   logic [         23:0] guard_ns_q;
   logic                 guard_hold_q;
+  logic [          2:0] head_age_q;
+  logic                 head_change;
+  logic                 guard_ready;
+
+  always_ff @(posedge clk_i) begin
+    half_period_q  <= cfg_slot_i.period_ns >> 1;
+    head_records_q <= cut_head;
+    build_ns_q     <= 24'(head_records_q) * RecordGuardNs + SealFixedNs;
+    guard_ns_q     <= (half_period_q < NsW'(build_ns_q)) ? 24'(half_period_q) : build_ns_q;
+  end
+
+  assign head_change = cut_pop || (cut_empty && cut_valid_i);
+  assign guard_ready = !cut_empty && (head_age_q == 3'(GuardSteps));
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      head_age_q <= '0;
+    end else if (head_change) begin
+      head_age_q <= '0;
+    end else if (head_age_q != 3'(GuardSteps)) begin
+      head_age_q <= head_age_q + 3'd1;
+    end
+  end
 
   // The compare is registered to keep it off the word handshake, so the
   // guard acts on the slack of the cycle before. A slack of zero means the
   // real-time close is due already, and its jobs can only be queued behind
   // this segment, so the guard is lifted.
-  always_ff @(posedge clk_i) begin
-    half_period_q <= cfg_slot_i.period_ns >> 1;
-    fit_q         <= mtu_fit;
-    build_ns_q    <= 24'(fit_q) * RecordBuildNs;
-    guard_ns_q    <= (half_period_q < NsW'(build_ns_q)) ? 24'(half_period_q) : build_ns_q;
-  end
-
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       guard_hold_q <= 1'b1;
@@ -127,7 +191,7 @@ module bpdc_out_builder
     end
   end
 
-  assign settled_wait = segment_start && sub_i.job.settled && guard_hold_q;
+  assign settled_wait = segment_start && sub_i.job.settled && (guard_hold_q || !guard_ready);
 
   // A real-time frame still open at the next real-time deadline finishes
   // the segment in progress and discards the rest of its records.
@@ -149,12 +213,11 @@ module bpdc_out_builder
     end
   end
   assign lead_limit = (cfg_out_i.lead_records == '0) ? RecCountW'(1) : cfg_out_i.lead_records;
-  // A settled frame keeps the size taken at its first word, where the
-  // aligner also cuts its walk
+  // A real-time segment takes the MTU at its first word
   assign kind = sub_i.job.settled;
   always_comb begin
     if (sub_i.job.settled) begin
-      seg_cap = sub_i.job.first ? mtu_fit : settled_cap_q;
+      seg_cap = (cut_head == '0) ? RecCountW'(1) : cut_head;
     end else begin
       seg_cap = (sub_i.job.first && lead_limit < mtu_fit) ? lead_limit : mtu_fit;
     end
@@ -170,12 +233,14 @@ module bpdc_out_builder
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      open_q <= 1'b0;
+      open_q         <= 1'b0;
+      open_settled_q <= 1'b0;
     end else if (sub_take) begin
       if (segment_end) begin
         open_q <= 1'b0;
       end else if (segment_start) begin
-        open_q <= 1'b1;
+        open_q         <= 1'b1;
+        open_settled_q <= sub_i.job.settled;
       end
     end
   end
@@ -230,9 +295,6 @@ module bpdc_out_builder
     if (sub_take && segment_start) begin
       frame_left_q[kind]  <= frame_left - FrameCountW'(seg_records);
       frame_index_q[kind] <= seg_index;
-      if (sub_i.job.settled && sub_i.job.first) begin
-        settled_cap_q <= mtu_fit;
-      end
     end
   end
 
@@ -322,6 +384,15 @@ module bpdc_out_builder
                          rst_n_i)
   `BPDC_ASSERT_HANDSHAKE(a_sub_hs, sub_valid_i, sub_ready_o, sub_i, clk_i, rst_n_i)
   `BPDC_ASSERT_NO_OVERFLOW(a_out_room, push, out_full, clk_i, rst_n_i)
+  `BPDC_ASSERT_NO_OVERFLOW(a_cut_room, cut_valid_i, cut_full, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_cut_known, !cut_valid_i || !$isunknown(cut_records_i), clk_i, rst_n_i)
+  `BPDC_ASSERT(a_cut_size,
+               !cut_valid_i || (cut_records_i != '0 && 32'(cut_records_i) <= MaxSegRecords), clk_i,
+               rst_n_i)
+  `BPDC_ASSERT(a_settled_cut, !cut_pop || !cut_empty, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_kinds_apart,
+               !(sub_take && record_start && open_q) || sub_i.job.settled == open_settled_q, clk_i,
+               rst_n_i)
   `BPDC_ASSERT(a_drop_real_time, !(sub_take && dropping) || !sub_i.job.settled, clk_i, rst_n_i)
   `BPDC_ASSERT(a_frame_starts_segment, !(sub_take && record_start && sub_i.job.first) || !open_q,
                clk_i, rst_n_i)
@@ -336,6 +407,7 @@ module bpdc_out_builder
   `BPDC_ASSERT(a_sub_known, !sub_valid_i || !$isunknown(sub_i), clk_i, rst_n_i)
   `BPDC_ASSERT_KNOWN(a_seg_valid_known, seg_valid_o, clk_i, rst_n_i)
   `BPDC_COVER(c_settled_wait, sub_valid_i && settled_wait, clk_i, rst_n_i)
+  `BPDC_COVER(c_cut_not_mtu, cut_pop && cut_head != mtu_fit, clk_i, rst_n_i)
   `BPDC_COVER(c_late_drop, sub_take && dropping && segment_start, clk_i, rst_n_i)
   `BPDC_COVER(c_lead_cut, sub_take && segment_end && lead_q && !sub_i.job.last, clk_i, rst_n_i)
 

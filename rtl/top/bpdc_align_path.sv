@@ -47,6 +47,7 @@ module bpdc_align_path
     input  logic           seg_ready_i,
     output bpdc_seg_beat_t seg_beat_o,
     output bpdc_seg_meta_t seg_meta_o,
+    input  logic           seg_idle_i,
 
     // Error injection and events
     input  logic [         1:0] ecc_mode_i,
@@ -115,10 +116,12 @@ module bpdc_align_path
   // Aligner
   // ===========================================================================
 
-  logic             anc_valid;
-  logic             anc_ready;
-  bpdc_anchor_upd_t anc;
-  logic             record_built;
+  logic                             anc_valid;
+  logic                             anc_ready;
+  bpdc_anchor_upd_t                 anc;
+  logic                             record_built;
+  logic                             cut_valid;
+  logic             [RecCountW-1:0] cut_records;
 
   bpdc_aligner #(
       .NUM_STREAMS(NUM_STREAMS),
@@ -150,6 +153,9 @@ module bpdc_align_path
       .anc_ready_o     (anc_ready),
       .anc_i           (anc),
       .record_built_i  (record_built),
+      .seg_idle_i      (seg_idle_i),
+      .cut_valid_o     (cut_valid),
+      .cut_records_o   (cut_records),
       .cnt_evt_o       (cnt_aligner)
   );
 
@@ -190,6 +196,8 @@ module bpdc_align_path
       .cfg_slot_i    (cfg_slot_i),
       .rt_deadline_i (rt_deadline_i),
       .rt_slack_ns_i (rt_slack_ns_i),
+      .cut_valid_i   (cut_valid),
+      .cut_records_i (cut_records),
       .sub_valid_i   (sub_valid),
       .sub_ready_o   (sub_ready),
       .sub_i         (sub_word),

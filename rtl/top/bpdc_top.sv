@@ -410,6 +410,7 @@ module bpdc_top
   logic           seg_ready;
   bpdc_seg_beat_t seg_beat;
   bpdc_seg_meta_t seg_meta;
+  logic           seg_idle;
 
   bpdc_align_path #(
       .NUM_STREAMS(NUM_STREAMS),
@@ -443,6 +444,7 @@ module bpdc_top
       .seg_ready_i         (seg_ready),
       .seg_beat_o          (seg_beat),
       .seg_meta_o          (seg_meta),
+      .seg_idle_i          (seg_idle),
       .ecc_mode_i          (ecc_mode),
       .ecc_word_i          (ecc_word),
       .ecc_inject_done_o   (ecc_done),
@@ -549,6 +551,7 @@ module bpdc_top
       .seg_ready_o      (seg_ready),
       .seg_beat_i       (seg_beat),
       .seg_meta_i       (seg_meta),
+      .seg_idle_o       (seg_idle),
       .seq_req_valid_o  (seq_req_valid),
       .seq_req_o        (seq_req),
       .seq_gnt_i        (seq_gnt),

@@ -30,6 +30,7 @@ module bpdc_tx_path
     output logic           seg_ready_o,
     input  bpdc_seg_beat_t seg_beat_i,
     input  bpdc_seg_meta_t seg_meta_i,
+    output logic           seg_idle_o,
 
     // Sequence allocation
     output logic          seq_req_valid_o,
@@ -176,7 +177,8 @@ module bpdc_tx_path
       .alloc_last_copy_o(alloc_last_copy),
       .alloc_stale_o    (alloc_stale),
       .alloc_settled_o  (alloc_settled),
-      .drop_o           (seg_drop)
+      .drop_o           (seg_drop),
+      .idle_o           (seg_idle_o)
   );
 
   // ===========================================================================

@@ -51,7 +51,10 @@ module bpdc_tx_segbuf
     output logic             alloc_settled_o,
 
     // Destination copies dropped at a deadline
-    output logic [2:0] drop_o
+    output logic [2:0] drop_o,
+
+    // Every segment taken is sealed for every destination or dropped
+    output logic idle_o
 );
 
   localparam int unsigned NumHalves = 2;
@@ -302,6 +305,7 @@ module bpdc_tx_segbuf
   end
 
   assign drop_o = {1'b0, drop_write} + drop_deadline + {1'b0, drop_seal};
+  assign idle_o = (state_q == {HALF_FREE, HALF_FREE}) && !sealing;
 
   // ===========================================================================
   // Segment RAM

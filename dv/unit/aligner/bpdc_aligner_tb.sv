@@ -76,6 +76,9 @@ module bpdc_aligner_tb;
   logic                              anc_ready;
   bpdc_anchor_upd_t                  anc;
   logic                              record_built;
+  logic                              seg_idle;
+  logic                              cut_valid;
+  logic             [ RecCountW-1:0] cut_records;
   logic             [    NumCnt-1:0] cnt_evt;
   logic                              rt_deadline;
   logic             [          23:0] rt_slack;
@@ -155,6 +158,9 @@ module bpdc_aligner_tb;
       .anc_ready_o     (anc_ready),
       .anc_i           (anc),
       .record_built_i  (record_built),
+      .seg_idle_i      (seg_idle),
+      .cut_valid_o     (cut_valid),
+      .cut_records_o   (cut_records),
       .cnt_evt_o       (cnt_evt)
   );
 
@@ -412,6 +418,11 @@ module bpdc_aligner_tb;
       end
       if (job.settled) begin
         if (job.first) st_frame_jobs = 0;
+        if (st_frame_jobs % SegmentRecords == 0) begin
+          check(cuts_ahead != 0, $sformatf(
+                "settled job %0d of a frame with no segment size sent", st_frame_jobs));
+          if (cuts_ahead != 0) cuts_ahead--;
+        end
         st_frame_jobs++;
         st_frame_size = 32'(job.frame_records);
       end
@@ -540,6 +551,29 @@ module bpdc_aligner_tb;
       record_built = 1'b1;
       void'(builds.pop_front());
     end
+  end
+
+  // The transmit path seals each segment for 8 to 40 cycles after its last
+  // record is built, a spread that draws nothing from the seed. A settled
+  // segment's size leaves with its first job, and only after the path was
+  // seen idle.
+  int unsigned seal_due;
+  int unsigned cuts_ahead;
+  logic        seg_idle_seen;
+
+  always @(negedge clk) begin
+    if (record_built) seal_due = cycle + 8 + (cycle * 7) % 33;
+    seg_idle = (cycle >= seal_due);
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && cut_valid) begin
+      cuts_ahead++;
+      check(seg_idle_seen, "settled segment issued while the transmit path was sealing");
+      check(32'(cut_records) == SegmentRecords, $sformatf(
+            "segment size %0d sent, want %0d", cut_records, SegmentRecords));
+    end
+    seg_idle_seen <= seg_idle;
   end
 
   always @(negedge clk) begin
@@ -909,6 +943,7 @@ module bpdc_aligner_tb;
     arr              = '0;
     dones.delete();
     builds.delete();
+    cuts_ahead = 0;
     want_jobs[0].delete();
     want_jobs[1].delete();
     closes_in[0].delete();
@@ -1137,6 +1172,9 @@ module bpdc_aligner_tb;
     int unsigned     held_positions;
     int unsigned     count;
     int unsigned     sweep_cycles;
+    int unsigned     stop_cycles;
+    int unsigned     sweep_bound;
+    bit              held_streams [int unsigned];
     int unsigned     pool;
     int unsigned     bad;
     longint unsigned n;
@@ -1177,6 +1215,8 @@ module bpdc_aligner_tb;
     end
     check(held_positions == 32, $sformatf("records held in %0d ring positions", held_positions));
     count = entries.size();
+    held_streams.delete();
+    foreach (entries[k]) held_streams[k & 1023] = 1'b1;
 
     // Every job completes, so the model's anchors are final. The closes
     // held back keep the wheel busy, so wait_quiet cannot be used.
@@ -1191,19 +1231,27 @@ module bpdc_aligner_tb;
     @(posedge clk);
     #0;
     check(sweep === 1'b1, "sweep flag not raised in the cycle of the stop");
+    // The sweep proper is timed from the start of its walk, after the walks
+    // in hand, which may still pause for the slack and the transmit path
     sweep_cycles = 0;
-    while (sweep === 1'b1 && sweep_cycles < 200_000) begin
+    stop_cycles  = 0;
+    while (sweep === 1'b1 && stop_cycles < 200_000) begin
       @(posedge clk);
-      sweep_cycles++;
+      stop_cycles++;
+      if (sweep_cycles != 0 || u_dut.u_table.sweep_walk === 1'b1) sweep_cycles++;
       // Records during the sweep are drained
-      if (sweep_cycles == 100) send(NumStreams - 1, phc_now().ns, 1'b0);
+      if (stop_cycles == 100) send(NumStreams - 1, phc_now().ns, 1'b0);
     end
     check(sweep === 1'b0, "sweep never ended");
     while (awaiting_count != 0) @(posedge clk);
     run_cycles(20);
-    $display("sweep of %0d records took %0d cycles", count, sweep_cycles);
-    check(sweep_cycles >= count && sweep_cycles <= 3 * count + 64 * 32, $sformatf(
-          "sweep of %0d records took %0d cycles", count, sweep_cycles));
+    // One cycle for each stream with entries in each position, one for each
+    // 64-stream group and about 14 for each position
+    sweep_bound = 32 * (held_streams.size() + (NumStreams + 63) / 64 + 16);
+    $display("sweep of %0d records of %0d streams took %0d cycles, %0d from the stop", count,
+             held_streams.size(), sweep_cycles, stop_cycles);
+    check(sweep_cycles >= count && sweep_cycles <= sweep_bound, $sformatf(
+          "sweep of %0d records took %0d cycles, bound %0d", count, sweep_cycles, sweep_bound));
     entries.delete();
 
     // Every reference of the ring is back once, the anchors keep theirs
@@ -1297,6 +1345,8 @@ module bpdc_aligner_tb;
     anc_valid        = 1'b0;
     anc              = '0;
     record_built     = 1'b0;
+    seal_due         = 0;
+    cuts_ahead       = 0;
     job_ready        = 1'b1;
     ref_ready        = 1'b1;
     stream_en        = '0;

@@ -9,7 +9,8 @@ module bpdc_out_builder_tb;
 
   localparam int unsigned MaxCycles = 200_000;
   localparam int unsigned SegOverhead = 112;
-  localparam int unsigned RecordBuildNs = 70;
+  localparam int unsigned RecordGuardNs = 110;
+  localparam int unsigned SealFixedNs = 1000;
 
   // ===========================================================================
   // Clock, reset and the builder
@@ -19,19 +20,21 @@ module bpdc_out_builder_tb;
   logic rst_n;
   always #1 clk = !clk;
 
-  bpdc_cfg_out_t               cfg_out = '{mtu: MtuW'(1500), lead_records: RecCountW'(4)};
-  bpdc_cfg_slot_t              cfg_slot = '{rate: 8'd50, period_ns: NsW'(20_000), default: '0};
-  logic                        rt_deadline = 1'b0;
-  logic           [      23:0] rt_slack_ns = 24'hFF_FFFF;
-  logic                        sub_valid = 1'b0;
-  logic                        sub_ready;
-  bpdc_sub_word_t              sub_word = '0;
-  logic                        seg_valid;
-  logic                        seg_ready = 1'b1;
-  bpdc_seg_beat_t              seg_beat;
-  bpdc_seg_meta_t              seg_meta;
-  logic           [NumCnt-1:0] ob_cnt;
-  logic                        record_built;
+  bpdc_cfg_out_t                  cfg_out = '{mtu: MtuW'(1500), lead_records: RecCountW'(4)};
+  bpdc_cfg_slot_t                 cfg_slot = '{rate: 8'd50, period_ns: NsW'(20_000), default: '0};
+  logic                           rt_deadline = 1'b0;
+  logic           [         23:0] rt_slack_ns = 24'hFF_FFFF;
+  logic                           cut_valid = 1'b0;
+  logic           [RecCountW-1:0] cut_records = '0;
+  logic                           sub_valid = 1'b0;
+  logic                           sub_ready;
+  bpdc_sub_word_t                 sub_word = '0;
+  logic                           seg_valid;
+  logic                           seg_ready = 1'b1;
+  bpdc_seg_beat_t                 seg_beat;
+  bpdc_seg_meta_t                 seg_meta;
+  logic           [   NumCnt-1:0] ob_cnt;
+  logic                           record_built;
 
   bpdc_out_builder u_builder (
       .clk_i         (clk),
@@ -40,6 +43,8 @@ module bpdc_out_builder_tb;
       .cfg_slot_i    (cfg_slot),
       .rt_deadline_i (rt_deadline),
       .rt_slack_ns_i (rt_slack_ns),
+      .cut_valid_i   (cut_valid),
+      .cut_records_i (cut_records),
       .sub_valid_i   (sub_valid),
       .sub_ready_o   (sub_ready),
       .sub_i         (sub_word),
@@ -106,9 +111,10 @@ module bpdc_out_builder_tb;
   int          seg_cap;
   int          seg_index;
   int          seg_first_stream;
-  // Segment index of the open frame of each kind, and the settled size
+  // Segment index of the open frame of each kind, and the settled sizes
+  // sent ahead of each settled segment
   int          frame_index       [2];
-  int          settled_cap;
+  int          cut_sizes         [$];
   seg_expect_t seg_beats         [$];
 
   function automatic int fit_records();
@@ -118,10 +124,12 @@ module bpdc_out_builder_tb;
     return (int'(cfg_out.mtu) < int'(SegOverhead) + 128) ? 1 : fit;
   endfunction
 
-  function automatic int guard_ns();
+  function automatic int guard_ns(input int records);
     int half;
+    int full;
     half = int'(cfg_slot.period_ns) / 2;
-    return (half < RecordBuildNs * fit_records()) ? half : RecordBuildNs * fit_records();
+    full = RecordGuardNs * records + SealFixedNs;
+    return (half < full) ? half : full;
   endfunction
 
   function automatic int lead_limit();
@@ -136,6 +144,7 @@ module bpdc_out_builder_tb;
       rt_late  = 1'b0;
       seg_open = 1'b0;
       seg_beats.delete();
+      cut_sizes.delete();
     end else begin
       if (ob_cnt[CNT_OB_SEGMENTS]) count_sent++;
       if (ob_cnt[CNT_OB_RT_DROP]) count_dropped++;
@@ -162,9 +171,18 @@ module bpdc_out_builder_tb;
           seg_index                = job.first ? 0 : frame_index[job.settled] + 1;
           frame_index[job.settled] = seg_index;
           seg_first_stream         = int'(job.stream);
-          if (job.settled && job.first) settled_cap = fit_records();
-          seg_cap = job.settled ? settled_cap : seg_lead ? lead_limit() : fit_records();
-          if (job.settled && rt_slack_ns != 0 && int'(rt_slack_ns) < guard_ns()) guard_errors++;
+          if (job.settled) begin
+            if (cut_sizes.size() == 0) begin
+              error("settled segment started with no size sent");
+              seg_cap = fit_records();
+            end else begin
+              seg_cap = cut_sizes.pop_front();
+            end
+          end else begin
+            seg_cap = seg_lead ? lead_limit() : fit_records();
+          end
+          if (job.settled && rt_slack_ns != 0 && int'(rt_slack_ns) < guard_ns(seg_cap))
+            guard_errors++;
         end else if (sub_word.word == '0) begin
           seg_records++;
         end
@@ -235,7 +253,29 @@ module bpdc_out_builder_tb;
   int pulse_record[$];
   int pulse_word[$];
 
+  // The aligner's part: a settled frame is cut with the MTU at its first
+  // record, and each segment's size is sent before its first word
+  int feed_size = 1;
+  int mtu_after_cut = -1;
+
   always @(negedge clk) seg_ready = ($urandom_range(99) < ready_pct);
+
+  task automatic send_cut(input int r);
+    if (r == 0) feed_size = fit_records();
+    if (r % feed_size != 0) return;
+    @(negedge clk);
+    sub_valid   = 1'b0;
+    rt_deadline = 1'b0;
+    cut_valid   = 1'b1;
+    cut_records = RecCountW'(feed_size);
+    cut_sizes.push_back(feed_size);
+    @(negedge clk);
+    cut_valid = 1'b0;
+    if (mtu_after_cut >= 0) begin
+      cfg_out.mtu   = MtuW'(mtu_after_cut);
+      mtu_after_cut = -1;
+    end
+  endtask
 
   task automatic send_frame(input int records, input bit settled, input int slot_index,
                             input int first_stream);
@@ -256,6 +296,7 @@ module bpdc_out_builder_tb;
       job.stream = StreamW'(first_stream + r);
       job.first  = (r == 0);
       job.last   = (r == records - 1);
+      if (settled) send_cut(r);
       for (int w = 0; w < RecordWords; w++) begin
         @(negedge clk);
         while (gap_pct != 0 && $urandom_range(
@@ -434,7 +475,7 @@ module bpdc_out_builder_tb;
     wait_drained();
     check_counts("settled_frame_passed");
 
-    // A settled frame keeps the segment size of its first word
+    // A settled frame keeps the segment size of its first record
     cfg_out.mtu = MtuW'(1500);
     send_part(35, 1'b1, 44, 0, 0, 10);
     cfg_out.mtu = MtuW'(9000);
@@ -443,6 +484,19 @@ module bpdc_out_builder_tb;
     cfg_out.mtu = MtuW'(1500);
     wait_drained();
     check_counts("settled_size_held");
+
+    // An MTU write between a segment's size and its first word, both ways,
+    // with a real-time frame at the new MTU after each
+    cfg_out.mtu   = MtuW'(9000);
+    mtu_after_cut = 1500;
+    send_frame(80, 1'b1, 48, 0);
+    send_frame(25, 1'b0, 49, 0);
+    mtu_after_cut = 9000;
+    send_frame(80, 1'b1, 50, 0);
+    send_frame(80, 1'b0, 51, 0);
+    cfg_out.mtu = MtuW'(1500);
+    wait_drained();
+    check_counts("settled_size_before_mtu");
 
     // Short slot period: the guard is half the period
     cfg_out.mtu = MtuW'(9000);
@@ -474,14 +528,14 @@ module bpdc_out_builder_tb;
     foreach (edge_mtu[k]) begin
       cfg_out.mtu = MtuW'(edge_mtu[k]);
       repeat (4) @(negedge clk);
-      rt_slack_ns = 24'(guard_ns() - 1);
+      rt_slack_ns = 24'(guard_ns(fit_records()) - 1);
       fork
         send_frame(12, 1'b1, 17, 0);
         begin
           repeat (60) @(negedge clk);
           if (seg_valid || expect_seg.size() != 0)
-            error($sformatf("settled segment started at %0d ns", guard_ns() - 1));
-          rt_slack_ns = 24'(guard_ns());
+            error($sformatf("settled segment started at %0d ns", guard_ns(fit_records()) - 1));
+          rt_slack_ns = 24'(guard_ns(fit_records()));
         end
       join
       wait_drained();

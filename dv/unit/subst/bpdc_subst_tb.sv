@@ -58,6 +58,8 @@ module bpdc_subst_tb;
   bpdc_cfg_slot_t              cfg_slot = '0;
   logic                        rt_deadline = 1'b0;
   logic           [      23:0] rt_slack_ns = 24'hFF_FFFF;
+  logic                        cut_valid = 1'b0;
+  logic        [RecCountW-1:0] cut_records = '0;
   logic                        ob_valid = 1'b0;
   logic                        ob_ready;
   bpdc_sub_word_t              ob_word = '0;
@@ -74,6 +76,8 @@ module bpdc_subst_tb;
       .cfg_slot_i   (cfg_slot),
       .rt_deadline_i(rt_deadline),
       .rt_slack_ns_i(rt_slack_ns),
+      .cut_valid_i  (cut_valid),
+      .cut_records_i(cut_records),
       .sub_valid_i  (ob_valid),
       .sub_ready_o  (ob_ready),
       .sub_i        (ob_word),
@@ -906,6 +910,15 @@ module bpdc_subst_tb;
         first_stream = seg_base_stream + r;
         seg_first    = r;
         seg_dropped  = late;
+
+        // The aligner sends each settled segment's size ahead of its jobs
+        if (settled) begin
+          @(negedge clk);
+          cut_valid   = 1'b1;
+          cut_records = RecCountW'(fit);
+          @(negedge clk);
+          cut_valid = 1'b0;
+        end
       end
 
       for (int i = 0; i < RecordWords; i++) begin
@@ -1301,8 +1314,8 @@ module bpdc_subst_tb;
     // Settled segments wait for real-time slack
     // -------------------------------------------------------------------------
 
-    // A 1 ms period, so the guard is 70 ns for each of the ten records of a
-    // 1,500-byte segment
+    // A 1 ms period, so the guard is the full 2,100 ns of a 1,500-byte
+    // segment of ten records
     cfg_out.mtu        = MtuW'(1500);
     cfg_slot.period_ns = NsW'(1_000_000);
     rt_slack_ns        = 24'd690;
