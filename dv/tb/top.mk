@@ -64,6 +64,9 @@ TOP_CASES += watchdog_period watchdog_period_reset sec_wrap sec_wrap_low segment
 # Leads with poisoned lead records and under egress load
 TOP_CASES += lead_poison lead_egress_load
 
+# Leads behind 69-record settled segments, and MTU writes inside settled walks
+TOP_CASES += lead_settled_copies mtu_mid_walk
+
 # Control sequence order of acks and NAKs due together, also at the minimum build
 TOP_CASES += ctl_seq_order ctl_seq_order_min
 
@@ -76,6 +79,9 @@ top-gcm_rate_rekey: TOP_PARAMS = -GNUM_STREAMS=512 -GWINDOW=64 -GNUM_RECORDS=163
 # Segments of 69 records need more streams than the default build
 top-gcm_jumbo: TOP_PARAMS = -GNUM_STREAMS=128 -GWINDOW=64 -GNUM_RECORDS=1024 -GNUM_PHASORS=12 \
                             -GRETX_BYTES=65536 -GTX_ENTRIES=128
+
+# Segments of 69 records need more streams than the default build
+top-lead_settled_copies top-mtu_mid_walk: TOP_PARAMS = $(TOP_PARAMS_STREAMS128)
 
 # Segments capped at 69 records need 100 streams at a large MTU
 top-segment_cap top-segment_cap_16000: TOP_PARAMS = -GNUM_STREAMS=128 -GWINDOW=64 \

@@ -179,3 +179,108 @@ def test_lead_egress_load(env):
     share = busy / float(bench.phc.at(end) - bench.phc.at(start))
     env.notes.append(f"egress {100 * share:.0f} % of the port over slots {first + 5} to "
                      f"{slots[-1] - 1} after their deadlines")
+
+
+# =============================================================================
+# Settled segments of 69 records near a deadline
+# =============================================================================
+
+# Slots of 50 us at 20 reports per second on a 1 ms base. The settled close
+# of slot k falls 5.8 us before the deadline of slot k + 2, so each settled
+# walk starts with that much slack, above the pause threshold that a 69-record
+# segment would have with one copy and below the one it has with two.
+WIDE_RATE = 20
+WIDE_DEADLINE_NS = 20_000
+WIDE_SLACK_NS = 5_800
+WIDE_HORIZON_NS = WIDE_DEADLINE_NS + 2 * 50_000 - WIDE_SLACK_NS
+WIDE_STREAMS = 72
+
+
+def wide_bench(env, mtu, **kwargs):
+    """72 streams, both destinations with real-time and settled streams,
+    arrival watchdogs out of reach."""
+    bench = SettledBench(env, streams=WIDE_STREAMS, rate=WIDE_RATE,
+                         deadline_ns=WIDE_DEADLINE_NS, horizon_ns=WIDE_HORIZON_NS,
+                         future_ns=20_000, offnom_ns=5_000,
+                         timers={"ARRIVAL_ALLOW": 0xFFFFFF}, **kwargs)
+    bench.network()
+    bench.set_phc()
+    bench.slots()
+    bench.timers()
+    bench.destinations()
+    bench.enable_streams()
+    env.write(Reg.MTU, mtu)
+    env.write(Reg.EPOCH, 0x10)
+    bench.control()
+    return bench
+
+
+def check_settled_frames(env, bench, slots):
+    """Every settled frame of the slots complete at both centers and equal
+    to the model, and each sender's state sound."""
+    frames = bench.compare_settled()
+    for index in range(2):
+        got = [slot for slot in slots
+               if sum(len(seen[2]) for seen in frames[index].get(slot, {}).values())
+               == len(bench.stations)]
+        env.expect_eq(got, list(slots), f"dest {index} settled frames of every slot complete")
+        bench.check_sender(index)
+
+
+def test_lead_settled_copies(env):
+    """72 streams at MTU 9,000, so a settled frame is a segment of 69
+    records and one of 3, sealed once for each destination. Every station
+    sends in the even slots only, so the settled frames of the odd slots
+    are interpolated, at 32 read cycles a record. Each settled walk starts
+    5.8 us before a real-time deadline. Both leads start within the latency
+    limit in every slot, and every real-time and settled frame matches the
+    model."""
+    bench = wide_bench(env, 9000)
+    env.expect_eq(bench.model.records_per_segment(), 69, "model: 69 records a segment")
+    first = bench.first_slot() + 1
+    slots = range(first, first + 8)
+    for slot in slots:
+        if (slot - first) % 2 == 0:
+            bench.send_slot(slot)
+    bench.settle(slots[-2])
+
+    interpolated = [slot for slot in slots[:-2] if (slot - first) % 2 == 1]
+    for slot in interpolated:
+        codes = {record.code for record in bench.model.settled_out.get(slot, [])}
+        env.expect_eq(codes, {bm.CODE_INTERP}, f"model: slot {slot} settled frame interpolated")
+    latency = []
+    bench.compare(latency=latency)
+    check_leads(env, latency, slots, "69-record settled segments near the deadline")
+    check_settled_frames(env, bench, slots[:-2])
+
+
+def test_mtu_mid_walk(env):
+    """72 streams. The MTU is written from 9,000 to 1,500 bytes just after a
+    settled close, while the walk's first job passes the output path, and
+    later from 1,500 back to 9,000 in the same way. Each settled frame keeps
+    the segments of the MTU at its close, the real-time frames after a
+    write take the new MTU, nothing hangs, and both leads start within the
+    latency limit in every slot."""
+    bench = wide_bench(env, 9000)
+    mapping = bench.mapping()
+    first = bench.first_slot() + 1
+    slots = range(first, first + 10)
+    writes = {first + 1: 1500, first + 5: 9000}
+    for slot in slots:
+        bench.send_slot(slot)
+        if slot - 2 in writes:
+            close = bench.phc.cycle_of(mapping.slot_time(slot - 2) + WIDE_HORIZON_NS)
+            bench.advance_to(close + 100)
+            env.write(Reg.MTU, writes[slot - 2])
+            env.log(f"MTU {writes[slot - 2]} written {env.bridge.cycle - close} cycles after "
+                    f"the settled close of slot {slot - 2}")
+    bench.settle(slots[-2])
+
+    sizes = {len(chunk) for slot in bench.settled_expected
+             for packets in bench.settled_expected[slot]["packets"].values()
+             for _, _, chunk, _ in packets}
+    env.check({69, 10} <= sizes, f"model: settled segments of 69 and of 10 records ({sizes})")
+    latency = []
+    bench.compare(latency=latency)
+    check_leads(env, latency, slots, "MTU written inside settled walks")
+    check_settled_frames(env, bench, slots[:-2])
