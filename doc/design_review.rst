@@ -456,6 +456,16 @@ there, each fixed in the design or listed in the known issues.
      - A unit laid out alone had its port delays taken from an ideal clock edge while its registers sat behind its own clock tree, so the transmit path missed hold from its input ports at both corners
      - In the layout, the ports of a unit alone are timed against virtual clocks whose source latency follows the unit's own clock arrival from clock tree synthesis on. Synthesis, the placement check and the top keep the ports on the real clocks
      - make pnr-unit-tx_path and the other eleven units of make pnr
+   * - RR-24
+     - high
+     - A settled segment of 69 interpolated records issued 5.6 µs before a deadline was built in time, but its second destination's copy was sealed after the deadline, so the leads started about 860 and 1,100 cycles after it. With measured records the sealer fell behind the builder across segments by a whole copy each
+     - A settled segment is issued only while the segment buffer holds no segment to seal, and the pause threshold and guard allow 110 ns a record and 1,000 ns for the build and both copies
+     - test-aligner (transmit path model), top-lead_settled_copies
+   * - RR-25
+     - high
+     - An MTU write between a settled walk's first job and the builder's first word made the builder cut the frame at another size than the aligner, so a real-time lead reached an open settled segment and the output hung
+     - The aligner takes the MTU at the settled close and sends each settled segment's size to the builder with its first job, and the builder's cut and guard use it
+     - test-out_builder (MTU write after a segment's size), top-mtu_mid_walk
 
 Review of the restart, storage and control-queue changes
 ========================================================
