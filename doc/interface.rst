@@ -250,6 +250,11 @@ at most the configured lead size (4 records by default). The lead segment is
 sent to the primary destination and then to the backup, before any other
 segment of the slot.
 
+A write to MTU or LEAD_RECORDS during a real-time frame takes effect at the
+next segment of that frame. A settled frame is cut with the MTU that held
+when its settled close was taken, about 35 core cycles after the close
+time, so a later write takes effect from the next settled close.
+
 Frames on the wire
 ------------------
 

@@ -260,7 +260,8 @@ Real-time and settled closes together
 A real-time close always passes a settled walk. The settled walk is cut
 into the segments that the output builder will make of its frame, using the
 segment size of the output builder chapter. The size is taken from the MTU
-register when the settled close is mapped and is held until its walk ends.
+register when the settled close is mapped, about 35 cycles after its close
+cycle, and is held until its walk ends.
 With the first job of each segment the aligner pulses cut_valid_o with that
 size on cut_records_o, and the builder cuts the frame with it. A write to
 the MTU register during a settled walk therefore changes nothing in that
