@@ -53,15 +53,10 @@ module bpdc_record_store_read
   end
 
   typedef struct packed {
-    logic                lead;
-    logic [LeadPosW-1:0] pos;
-    logic                hit;
+    logic                  lead;
+    logic [LeadEntryW-1:0] entry;
+    logic                  hit;
   } lead_t;
-
-  typedef struct packed {
-    logic [StreamW-1:0] stream;
-    logic [RecordW-1:0] index;
-  } lead_tag_t;
 
   typedef struct packed {
     logic [DataW-1:0] data_hi;
@@ -100,6 +95,8 @@ module bpdc_record_store_read
   logic      check_in_flight;
   flight_t   decode;
   logic      decode_valid;
+  logic      read_row;
+  logic      record_poison;
 
   assign job_ready_o = enable_i && !next_valid_q && !hold_queue;
 
@@ -118,55 +115,212 @@ module bpdc_record_store_read
   // ===========================================================================
 
   // Tags of the anchors that the substitution datapath keeps for the first
-  // LeadCache real-time jobs of a close. An index is reused only after its
-  // stream's anchor has moved, which takes a clean read of that stream, so a
-  // tag is dropped when its stream is read at another position.
+  // LeadCache real-time jobs of a close. A lead job uses the entry that its
+  // stream owns, at whatever position. A stream without one takes an entry
+  // that no earlier lead job of the close has claimed, the one whose stream
+  // comes last in the close after its own, so an entry that a later lead
+  // job of the close still needs is kept.
   localparam logic [LeadPosW:0] LeadLimit = (LeadPosW + 1)'(LeadCache);
+  localparam int unsigned PendW = 2;
 
-  logic      [   LeadPosW:0] rt_jobs_q;
-  logic      [   LeadPosW:0] take_pos;
-  logic                      take_rt;
-  logic                      tag_set;
-  logic      [ LeadPosW-1:0] tag_set_pos;
-  lead_tag_t                 tag_set_value;
-  logic      [LeadCache-1:0] tag_valid_q;
-  lead_tag_t                 tag_q         [LeadCache];
+  logic [   LeadPosW:0] rt_jobs_q;
+  logic [   LeadPosW:0] take_pos;
+  logic                 take_rt;
+  logic                 take_in_lead;
+  logic [LeadCache-1:0] own_q;
+  logic [LeadCache-1:0] own_d;
+  logic [LeadCache-1:0] valid_q;
+  logic [LeadCache-1:0] valid_d;
+  logic [LeadCache-1:0] claimed_q;
+  logic [LeadCache-1:0] claimed_d;
+  logic [  StreamW-1:0] tag_stream_q      [LeadCache];
+  logic [  RecordW-1:0] tag_index_q       [LeadCache];
+  logic [    PendW-1:0] pending_q         [LeadCache];
+  logic [LeadCache-1:0] claimed_now;
+  logic [LeadCache-1:0] match;
+  logic [LeadCache-1:0] match_hit;
+  logic [LeadCache-1:0] below;
+  logic [LeadCache-1:0] candidate;
+  logic [LeadCache-1:0] victim;
+  logic [LeadCache-1:0] take_one_hot;
+  logic [LeadCache-1:0] pend_up;
+  logic [LeadCache-1:0] pend_down;
+  logic [LeadCache-1:0] tag_set;
+  logic [LeadCache-1:0] tag_clear;
+  logic                 owned;
+  logic                 decode_record_end;
+  logic [LeadCache-1:0] fill_q;
+  logic                 fill_clean_q;
+  logic [  StreamW-1:0] fill_stream_q;
+  logic [  RecordW-1:0] fill_index_q;
+  logic                 greater           [LeadCache] [LeadCache];
+  logic [LeadCache-1:0] pend_full;
+  logic [LeadCache-1:0] pend_empty;
+  logic                 stream_twice;
+  logic                 victim_needed;
 
-  assign take_rt  = job_valid_i && job_ready_o && !job_i.settled;
-  assign take_pos = job_i.first ? '0 : rt_jobs_q;
+  assign take_rt      = job_valid_i && job_ready_o && !job_i.settled;
+  assign take_pos     = job_i.first ? '0 : rt_jobs_q;
+  assign take_in_lead = (take_pos < LeadLimit);
+  assign claimed_now  = job_i.first ? '0 : claimed_q;
 
+  // Order of the tagged streams, from flops only
   always_comb begin
-    take_lead.lead = (take_pos < LeadLimit);
-    take_lead.pos = LeadPosW'(take_pos);
-    take_lead.hit  = take_lead.lead && job_i.present && job_i.anchor_valid
-                  && tag_valid_q[take_lead.pos]
-                  && (tag_q[take_lead.pos].stream == job_i.stream)
-                  && (tag_q[take_lead.pos].index == job_i.anchor);
+    for (int unsigned e = 0; e < LeadCache; e++) begin
+      for (int unsigned f = 0; f < LeadCache; f++) begin
+        greater[e][f] = (tag_stream_q[e] > tag_stream_q[f]);
+      end
+    end
   end
 
-  always_ff @(posedge clk_i or negedge rst_n_i) begin
-    if (!rst_n_i) begin
-      rt_jobs_q   <= '0;
-      tag_valid_q <= '0;
-    end else begin
-      if (take_rt) begin
-        rt_jobs_q <= (take_pos < LeadLimit) ? take_pos + 1'b1 : take_pos;
-        for (int unsigned m = 0; m < LeadCache; m++) begin
-          if (tag_q[m].stream == job_i.stream
-              && !(take_lead.lead && take_lead.pos == LeadPosW'(m))) begin
-            tag_valid_q[m] <= 1'b0;
+  // Entry of the stream, and its hit
+  always_comb begin
+    for (int unsigned e = 0; e < LeadCache; e++) begin
+      match[e] = own_q[e] && (tag_stream_q[e] == job_i.stream);
+      match_hit[e] = match[e] && valid_q[e] && (pending_q[e] == '0)
+                  && (tag_index_q[e] == job_i.anchor);
+      below[e] = (tag_stream_q[e] < job_i.stream);
+      candidate[e] = !claimed_now[e];
+    end
+  end
+
+  // Victim: a free entry first, then the owned stream that the close
+  // reaches last after the job's own. A stream below the job's own has no
+  // job left in this close. Ties go to the lower entry.
+  always_comb begin
+    for (int unsigned e = 0; e < LeadCache; e++) begin
+      victim[e] = candidate[e];
+      for (int unsigned f = 0; f < LeadCache; f++) begin
+        if (f != e && candidate[f]) begin
+          if (own_q[e] != own_q[f]) begin
+            victim[e] = victim[e] && !own_q[e];
+          end else if (own_q[e] && below[e] != below[f]) begin
+            victim[e] = victim[e] && below[e];
+          end else if (own_q[e] && tag_stream_q[e] != tag_stream_q[f]) begin
+            victim[e] = victim[e] && greater[e][f];
+          end else begin
+            victim[e] = victim[e] && (e < f);
           end
         end
       end
-      if (tag_set) begin
-        tag_valid_q[tag_set_pos] <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    owned = |match;
+    take_one_hot = owned ? match : victim;
+    take_lead.lead = take_in_lead && (owned || job_i.present);
+    take_lead.entry = '0;
+    for (int unsigned e = 0; e < LeadCache; e++) begin
+      if (take_lead.lead && take_one_hot[e]) begin
+        take_lead.entry = LeadEntryW'(e);
+      end
+    end
+    take_lead.hit = take_in_lead && job_i.present && job_i.anchor_valid && |match_hit;
+  end
+
+  // A lead record that reads clean fills its entry. The entry's tag is set
+  // only if the entry still belongs to the job's stream. The check is
+  // registered once before it reaches the tags, to keep the decoders out of
+  // the tag path, and the entry stays pending until then.
+  assign decode_record_end = read_row && (decode.row == LastRow) && (decode.src == RSRC_RECORD)
+                          && decode.lead.lead;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      fill_q <= '0;
+    end else begin
+      for (int unsigned e = 0; e < LeadCache; e++) begin
+        fill_q[e] <= decode_record_end && (decode.lead.entry == LeadEntryW'(e));
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (tag_set) begin
-      tag_q[tag_set_pos] <= tag_set_value;
+    fill_clean_q  <= !record_poison;
+    fill_stream_q <= decode.job.stream;
+    fill_index_q  <= decode.job.index;
+  end
+
+  always_comb begin
+    for (int unsigned e = 0; e < LeadCache; e++) begin
+      pend_up[e]   = take_rt && take_lead.lead && job_i.present && take_one_hot[e];
+      pend_down[e] = fill_q[e];
+      tag_set[e]   = fill_q[e] && fill_clean_q && own_q[e] && (tag_stream_q[e] == fill_stream_q);
+      tag_clear[e] = fill_q[e] && fill_clean_q && !tag_set[e];
+    end
+  end
+
+  // A take is later in job order than a decode in the same cycle, so its
+  // change of an entry wins
+  always_comb begin
+    own_d     = own_q;
+    valid_d   = (valid_q | tag_set) & ~tag_clear;
+    claimed_d = claimed_q;
+    if (take_rt) begin
+      claimed_d = claimed_now;
+      if (take_lead.lead) begin
+        claimed_d = claimed_d | take_one_hot;
+      end
+      if (take_lead.lead && !owned) begin
+        own_d   = own_d | take_one_hot;
+        valid_d = valid_d & ~take_one_hot;
+      end
+
+      // A stream read outside the lead moves its anchor away
+      if (!take_in_lead) begin
+        own_d   = own_d & ~match;
+        valid_d = valid_d & ~match;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      rt_jobs_q <= '0;
+      own_q     <= '0;
+      valid_q   <= '0;
+      claimed_q <= '0;
+      for (int unsigned e = 0; e < LeadCache; e++) begin
+        pending_q[e] <= '0;
+      end
+    end else begin
+      own_q     <= own_d;
+      valid_q   <= valid_d;
+      claimed_q <= claimed_d;
+      for (int unsigned e = 0; e < LeadCache; e++) begin
+        pending_q[e] <= pending_q[e] + PendW'(pend_up[e]) - PendW'(pend_down[e]);
+      end
+      if (take_rt) begin
+        rt_jobs_q <= take_in_lead ? take_pos + 1'b1 : take_pos;
+      end
+    end
+  end
+
+  // Checked state
+  assign victim_needed = take_rt && take_in_lead && !owned && job_i.present;
+
+  always_comb begin
+    stream_twice = 1'b0;
+    for (int unsigned e = 0; e < LeadCache; e++) begin
+      pend_full[e]  = (pending_q[e] == '1);
+      pend_empty[e] = (pending_q[e] == '0);
+      for (int unsigned f = e + 1; f < LeadCache; f++) begin
+        stream_twice = stream_twice || (own_q[e] && own_q[f] && tag_stream_q[e] == tag_stream_q[f]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned e = 0; e < LeadCache; e++) begin
+      if (tag_set[e]) begin
+        tag_index_q[e] <= fill_index_q;
+      end
+    end
+    for (int unsigned e = 0; e < LeadCache; e++) begin
+      if (take_rt && take_lead.lead && !owned && take_one_hot[e]) begin
+        tag_stream_q[e] <= job_i.stream;
+      end
     end
   end
 
@@ -330,10 +484,8 @@ module bpdc_record_store_read
   logic                     single_hi;
   logic                     double_lo;
   logic                     double_hi;
-  logic                     read_row;
   logic                     row_double;
   logic                     poison_q;
-  logic                     record_poison;
   row_entry_t               entry_in;
 
   logic       [2*CodeW-1:0] ram_rdata_q;
@@ -394,13 +546,6 @@ module bpdc_record_store_read
     entry_in.job = decode.job;
   end
 
-  // A lead record that reads clean becomes its stream's anchor
-  assign tag_set = read_row && (decode.row == LastRow) && (decode.src == RSRC_RECORD)
-                && decode.lead.lead && !record_poison;
-  assign tag_set_pos = decode.lead.pos;
-  assign tag_set_value.stream = decode.job.stream;
-  assign tag_set_value.index = decode.job.index;
-
   // Poison collects over the rows of one record as they are decoded
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -453,7 +598,7 @@ module bpdc_record_store_read
     rd_o.poison        = half_q && entry_out.poison;
     rd_o.job_last      = half_q && entry_out.job_last;
     rd_o.lead          = entry_out.lead.lead;
-    rd_o.lead_pos      = entry_out.lead.pos;
+    rd_o.lead_entry    = entry_out.lead.entry;
     rd_o.anchor_cached = entry_out.lead.hit;
     rd_o.job           = entry_out.job;
   end
@@ -523,6 +668,13 @@ module bpdc_record_store_read
   `BPDC_COVER(c_back_to_back, decode_valid && decode.check && !redo && active_q, clk_i, rst_n_i)
   `BPDC_COVER(c_later_end, issue && issue_src == RSRC_NEXT && issue_row == LastRow, clk_i, rst_n_i)
   `BPDC_COVER(c_redo_later_end, redo && decode.job.next_valid, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_lead_pending_room, (pend_up & pend_full & ~pend_down) == '0, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_lead_pending_taken, (pend_down & pend_empty & ~pend_up) == '0, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_lead_victim, !victim_needed || $onehot(victim), clk_i, rst_n_i)
+  `BPDC_ASSERT(a_lead_stream_once, !stream_twice, clk_i, rst_n_i)
+  `BPDC_COVER(c_lead_hit_moved,
+              take_rt && take_lead.hit && take_lead.entry != LeadEntryW'(take_pos), clk_i, rst_n_i)
+  `BPDC_COVER(c_lead_victim_owned, victim_needed && (victim & own_q) != '0, clk_i, rst_n_i)
   `BPDC_COVER(c_lead_hit_poisoned,
               read_row && decode.row == LastRow && decode.lead.hit && record_poison, clk_i, rst_n_i)
 

@@ -60,12 +60,12 @@ module bpdc_subst
   end
 
   typedef struct packed {
-    logic                slot;
-    bpdc_subst_e         code;
-    logic                lead;
-    logic [LeadPosW-1:0] lead_pos;
-    logic                cached;
-    bpdc_job_t           job;
+    logic                  slot;
+    bpdc_subst_e           code;
+    logic                  lead;
+    logic [LeadEntryW-1:0] lead_entry;
+    logic                  cached;
+    bpdc_job_t             job;
   } desc_t;
 
   // ===========================================================================
@@ -135,7 +135,7 @@ module bpdc_subst
     desc_in.slot = slot_in_q;
     desc_in.code = code;
     desc_in.lead = rd_i.lead && (rd_i.src == RSRC_RECORD);
-    desc_in.lead_pos = rd_i.lead_pos;
+    desc_in.lead_entry = rd_i.lead_entry;
     desc_in.cached = rd_i.anchor_cached && !record_ok;
     desc_in.job = rd_i.job;
 
@@ -340,11 +340,12 @@ module bpdc_subst
   // Lead anchors
   // ===========================================================================
 
-  // A clean record of a lead job is copied here as it is emitted, and its
-  // time and frequency words as they are taken, so that a poisoned record
-  // of the next close's job at that position is replaced without a read of
-  // its anchor. The record store marks such jobs with anchor_cached.
-  localparam int unsigned CacheAddrW = LeadPosW + WordIdxW;
+  // A clean record of a lead job is copied into the job's entry as it is
+  // emitted, and its time and frequency words as they are taken, so that a
+  // poisoned record of a later job of the stream is replaced without a read
+  // of its anchor. The record store chooses the entries and marks such jobs
+  // with anchor_cached.
+  localparam int unsigned CacheAddrW = LeadEntryW + WordIdxW;
 
   logic                  cache_we_q;
   logic [CacheAddrW-1:0] cache_waddr_q;
@@ -355,6 +356,7 @@ module bpdc_subst
   logic [          31:0] cache_freq_q  [LeadCache];
   logic [ LeadCache-1:0] cache_valid_q;
   logic [   RecordW-1:0] cache_index_q [LeadCache];
+  logic [   StreamW-1:0] cache_stream_q[LeadCache];
   logic                  cache_commit;
 
   bpdc_ram_1r1w #(
@@ -366,7 +368,7 @@ module bpdc_subst
       .waddr_i(cache_waddr_q),
       .wdata_i(buf_a_rdata),
       .re_i   (buf_re),
-      .raddr_i({desc.lead_pos, emit_word_q}),
+      .raddr_i({desc.lead_entry, emit_word_q}),
       .rdata_o(cache_rdata)
   );
 
@@ -379,7 +381,7 @@ module bpdc_subst
   end
 
   always_ff @(posedge clk_i) begin
-    cache_waddr_q <= {desc.lead_pos, emit_word_q};
+    cache_waddr_q <= {desc.lead_entry, emit_word_q};
     if (rd_take && rd_i.src == RSRC_RECORD && rd_i.word == WordIdxW'(RecWordTime)) begin
       lead_time_q <= rd_i.data;
     end
@@ -394,15 +396,16 @@ module bpdc_subst
     if (!rst_n_i) begin
       cache_valid_q <= '0;
     end else if (cache_commit) begin
-      cache_valid_q[rd_i.lead_pos] <= 1'b1;
+      cache_valid_q[rd_i.lead_entry] <= 1'b1;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (cache_commit) begin
-      cache_time_q[rd_i.lead_pos]  <= lead_time_q;
-      cache_freq_q[rd_i.lead_pos]  <= lead_freq_q;
-      cache_index_q[rd_i.lead_pos] <= rd_i.job.index;
+      cache_time_q[rd_i.lead_entry]   <= lead_time_q;
+      cache_freq_q[rd_i.lead_entry]   <= lead_freq_q;
+      cache_index_q[rd_i.lead_entry]  <= rd_i.job.index;
+      cache_stream_q[rd_i.lead_entry] <= rd_i.job.stream;
     end
   end
 
@@ -419,8 +422,8 @@ module bpdc_subst
       .rst_n_i       (rst_n_i),
       .take_i        (rd_take),
       .rd_i          (rd_i),
-      .cached_time_i (cache_time_q[rd_i.lead_pos]),
-      .cached_freq_i (cache_freq_q[rd_i.lead_pos]),
+      .cached_time_i (cache_time_q[rd_i.lead_entry]),
+      .cached_freq_i (cache_freq_q[rd_i.lead_entry]),
       .slot_i        (slot_in_q),
       .theta_span_o  (theta_span),
       .rot_span_o    (rot_span),
@@ -604,7 +607,7 @@ module bpdc_subst
                clk_i, rst_n_i)
   `BPDC_ASSERT(
       a_cached_anchor_kept,
-      !(rd_take && rd_i.anchor_cached) || (cache_valid_q[rd_i.lead_pos] && cache_index_q[rd_i.lead_pos] == rd_i.job.anchor),
+      !(rd_take && rd_i.anchor_cached) || (cache_valid_q[rd_i.lead_entry] && cache_index_q[rd_i.lead_entry] == rd_i.job.anchor && cache_stream_q[rd_i.lead_entry] == rd_i.job.stream),
       clk_i, rst_n_i)
   `BPDC_ASSERT(a_cached_record_only, !(rd_take && rd_i.anchor_cached) || rd_i.src == RSRC_RECORD,
                clk_i, rst_n_i)

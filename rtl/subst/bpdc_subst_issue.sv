@@ -21,7 +21,7 @@ module bpdc_subst_issue
     /* verilator lint_on UNUSEDSIGNAL */
     input logic         slot_i,
 
-    // Time and frequency words of the lead anchor named by rd_i.lead_pos
+    // Time and frequency words of the lead entry named by rd_i.lead_entry
     input logic [DataW-1:0] cached_time_i,
     input logic [     31:0] cached_freq_i,
 

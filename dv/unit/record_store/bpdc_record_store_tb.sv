@@ -110,17 +110,25 @@ module bpdc_record_store_tb
   int                          seen_at             [          $];
   bpdc_rec_rd_t                seen_rd             [          $];
 
-  // Lead anchor tags as the store keeps them
+  // Lead cache entries as the store keeps them
   typedef struct packed {
-    logic                lead;
-    logic [LeadPosW-1:0] pos;
-    logic                hit;
+    logic                  lead;
+    logic [LeadEntryW-1:0] entry;
+    logic                  hit;
   } lead_t;
 
   int                 lead_jobs;
-  bit                 lead_valid [LeadCache];
-  logic [StreamW-1:0] lead_stream[LeadCache];
-  logic [RecordW-1:0] lead_index [LeadCache];
+  lead_t              last_lead;
+  // Entry that the job issued last fills, still unread unless the reads
+  // were waited for
+  int                 lead_filling = -1;
+  bit                 lead_own    [LeadCache];
+  bit                 lead_valid  [LeadCache];
+  bit                 lead_claimed[LeadCache];
+  logic [StreamW-1:0] lead_stream [LeadCache];
+  logic [RecordW-1:0] lead_index  [LeadCache];
+  // Streams of the last jobs, which random jobs do not repeat
+  int                 recent_stream[2] = '{-1, -1};
 
   // Cycle number of the current rising edge
   function automatic int now();
@@ -211,16 +219,22 @@ module bpdc_record_store_tb
         want = expect_rd.pop_front();
         if (rd !== want) begin
           error($sformatf(
-                "read word %0d src %0d poison %0d last %0d data %h, want %0d %0d %0d %0d %h",
+                "read word %0d src %0d poison %0d last %0d lead %0d %0d %0d data %h, want %0d %0d %0d %0d %0d %0d %0d %h",
                 rd.word,
                 rd.src,
                 rd.poison,
                 rd.job_last,
+                rd.lead,
+                rd.lead_entry,
+                rd.anchor_cached,
                 rd.data,
                 want.word,
                 want.src,
                 want.poison,
                 want.job_last,
+                want.lead,
+                want.lead_entry,
+                want.anchor_cached,
                 want.data
                 ));
         end
@@ -337,7 +351,11 @@ module bpdc_record_store_tb
     j.slot.sec     = $urandom;
     j.slot.ns      = NsW'($urandom);
     j.slot.index   = 16'($urandom);
-    j.stream       = StreamW'($urandom);
+    // The store may still be reading the stream's last job, which would
+    // make a hit depend on timing
+    do j.stream = StreamW'($urandom); while (int'(j.stream) inside {recent_stream[0], recent_stream[1]});
+    recent_stream[1] = recent_stream[0];
+    recent_stream[0] = int'(j.stream);
     j.present      = present;
     j.index        = RecordW'(index);
     j.late         = 1'($urandom);
@@ -359,30 +377,83 @@ module bpdc_record_store_tb
 
   function automatic void lead_clear();
     lead_jobs = 0;
-    for (int m = 0; m < LeadCache; m++) lead_valid[m] = 1'b0;
+    lead_filling = -1;
+    for (int m = 0; m < LeadCache; m++) begin
+      lead_own[m]     = 1'b0;
+      lead_valid[m]   = 1'b0;
+      lead_claimed[m] = 1'b0;
+    end
   endfunction
 
-  // Position of a job among the real-time jobs of its close, whether its
-  // anchor is tagged there, and the tag changes of the job
+  // A free entry first, then the owned stream that the close reaches last
+  // after the given one, counting on from the top stream to stream 0
+  function automatic int lead_victim(input logic [StreamW-1:0] stream);
+    int best;
+    int best_key;
+    int key;
+    best = -1;
+    best_key = -1;
+    for (int m = 0; m < LeadCache; m++) begin
+      if (!lead_claimed[m] && !lead_own[m]) return m;
+    end
+    for (int m = 0; m < LeadCache; m++) begin
+      key = (int'(lead_stream[m]) - int'(stream) + (1 << StreamW)) % (1 << StreamW);
+      if (!lead_claimed[m] && key > best_key) begin
+        best = m;
+        best_key = key;
+      end
+    end
+    return best;
+  endfunction
+
+  // Position of a job among the real-time jobs of its close, the entry of
+  // its stream, whether that entry holds its anchor, and the entry changes
+  // of the job once its record is read
   function automatic lead_t lead_note(input bpdc_job_t j, input logic record_bad);
     lead_t l;
     int    pos;
+    int    own;
+    int    filling;
     l = '0;
+    last_lead = l;
+    filling = lead_filling;
+    lead_filling = -1;
     if (j.settled) return l;
     pos = j.first ? 0 : lead_jobs;
     lead_jobs = (pos < LeadCache) ? pos + 1 : pos;
-    l.lead = (pos < LeadCache);
-    l.pos = LeadPosW'(pos);
-    l.hit = l.lead && j.present && j.anchor_valid && lead_valid[pos]
-         && lead_stream[pos] == j.stream && lead_index[pos] == j.anchor;
+    if (j.first) begin
+      for (int m = 0; m < LeadCache; m++) lead_claimed[m] = 1'b0;
+    end
+    own = -1;
     for (int m = 0; m < LeadCache; m++) begin
-      if (lead_stream[m] == j.stream && !(l.lead && m == pos)) lead_valid[m] = 1'b0;
+      if (lead_own[m] && lead_stream[m] == j.stream) own = m;
     end
-    if (l.lead && j.present && !record_bad) begin
-      lead_valid[pos]  = 1'b1;
-      lead_stream[pos] = j.stream;
-      lead_index[pos]  = j.index;
+    if (pos >= LeadCache) begin
+      if (own >= 0) begin
+        lead_own[own]   = 1'b0;
+        lead_valid[own] = 1'b0;
+      end
+      return l;
     end
+    // A hit waits until the entry's last fill has been read
+    l.hit = (own >= 0) && j.present && j.anchor_valid && lead_valid[own]
+         && lead_index[own] == j.anchor && own != filling;
+    if (own < 0 && j.present) begin
+      own = lead_victim(j.stream);
+      lead_own[own]    = 1'b1;
+      lead_valid[own]  = 1'b0;
+      lead_stream[own] = j.stream;
+    end
+    if (own < 0) return l;
+    l.lead = 1'b1;
+    l.entry = LeadEntryW'(own);
+    lead_claimed[own] = 1'b1;
+    if (j.present && !record_bad) begin
+      lead_valid[own] = 1'b1;
+      lead_index[own] = j.index;
+    end
+    if (j.present) lead_filling = own;
+    last_lead = l;
     return l;
   endfunction
 
@@ -397,7 +468,7 @@ module bpdc_record_store_tb
       w.poison        = (i == RecordWords - 1) && poison;
       w.job_last      = (i == RecordWords - 1) && job_last;
       w.lead          = l.lead;
-      w.lead_pos      = l.pos;
+      w.lead_entry    = l.entry;
       w.anchor_cached = l.hit;
       w.job           = j;
       expect_rd.push_back(w);
@@ -428,6 +499,26 @@ module bpdc_record_store_tb
     job_valid = 1'b0;
   endtask
 
+  // Two data bits of word 9 of a record inverted, so its reads are
+  // poisoned, or restored by a second call
+  task automatic poison_record(input int index);
+    dut.u_record_ram.flip_bit(ram_row(index, 9), ram_bit(9, 5));
+    dut.u_record_ram.flip_bit(ram_row(index, 9), ram_bit(9, 33));
+    model_data[index][9] ^= 64'h0000_0002_0000_0020;
+  endtask
+
+  // A real-time job of a given stream with a present record
+  task automatic issue_lead_job(input logic [StreamW-1:0] stream, input logic first,
+                                input logic present, input int index, input logic anchor_valid,
+                                input int anchor, input logic record_bad);
+    bpdc_job_t j;
+    j         = make_job(present, index, anchor_valid, anchor);
+    j.settled = 1'b0;
+    j.first   = first;
+    j.stream  = stream;
+    issue_job(j, record_bad, 1'b0);
+  endtask
+
   task automatic wait_reads_done();
     int guard;
     guard = 0;
@@ -437,6 +528,7 @@ module bpdc_record_store_tb
     end
     if (guard >= 20000) error("outputs did not drain");
     repeat (8) @(negedge clk);
+    lead_filling = -1;
   endtask
 
   // Row and bit of a data bit of a word in the record array
@@ -1092,8 +1184,7 @@ module bpdc_record_store_tb
 
     // -------------------------------------------------------------------------
     // Lead anchors: a clean lead record read again as the anchor of a
-    // poisoned record at the same position is not read, and the tag is
-    // dropped once the stream is read at another position
+    // poisoned record is not read, at the same position and at another
     // -------------------------------------------------------------------------
 
     start_poison = poison_events;
@@ -1101,41 +1192,129 @@ module bpdc_record_store_tb
     do other = live_record(); while (other == index);
     begin
       bpdc_job_t lead_job;
+      int        entry;
       lead_job         = make_job(1'b1, other, 1'b0, 0);
       lead_job.settled = 1'b0;
       lead_job.first   = 1'b1;
       lead_job.stream  = 9'd21;
       issue_job(lead_job, 1'b0, 1'b0);
       wait_reads_done();
-      dut.u_record_ram.flip_bit(ram_row(index, 14), ram_bit(14, 1));
-      dut.u_record_ram.flip_bit(ram_row(index, 14), ram_bit(14, 50));
-      model_data[index][14] ^= 64'h0004_0000_0000_0002;
+      entry = int'(last_lead.entry);
+      check(lead_valid[entry] && lead_stream[entry] == 9'd21 && lead_index[entry] == RecordW'(other),
+            "lead anchor kept after a clean read at position 0");
+      poison_record(index);
       lead_job.index        = RecordW'(index);
       lead_job.anchor_valid = 1'b1;
       lead_job.anchor       = RecordW'(other);
-      check(lead_valid[0] && lead_stream[0] == 9'd21 && lead_index[0] == RecordW'(other),
-            "lead anchor tagged after a clean read at position 0");
       issue_job(lead_job, 1'b1, 1'b0);
+      check(last_lead.hit, "lead anchor used at position 0");
       wait_reads_done();
-      // The same stream at position 1 drops the tag of position 0
+      // The same stream at position 1 keeps its entry
       lead_job.index = RecordW'(other);
       lead_job.first = 1'b0;
       lead_job.anchor_valid = 1'b0;
       issue_job(lead_job, 1'b0, 1'b0);
-      check(!lead_valid[0], "lead tag dropped at a read of its stream at position 1");
+      check(last_lead.lead && int'(last_lead.entry) == entry, "stream keeps its entry at position 1");
+      wait_reads_done();
       lead_job.index = RecordW'(index);
       lead_job.first = 1'b1;
       lead_job.anchor_valid = 1'b1;
       issue_job(lead_job, 1'b1, 1'b0);
+      check(last_lead.hit, "lead anchor used after a read at position 1");
       wait_reads_done();
     end
     if (poison_events - start_poison != 2) begin
       error($sformatf("%0d poisoned words counted, want 2", poison_events - start_poison));
     end
-    dut.u_record_ram.flip_bit(ram_row(index, 14), ram_bit(14, 1));
-    dut.u_record_ram.flip_bit(ram_row(index, 14), ram_bit(14, 50));
-    model_data[index][14] ^= 64'h0004_0000_0000_0002;
+    poison_record(index);
     finish_case("lead_anchor_cached");
+
+    // -------------------------------------------------------------------------
+    // Lead anchors across closes: streams that move to other lead positions
+    // keep their entries, a stream that joins the lead below them takes the
+    // entry of the stream that leaves it, and a stream that returns to the
+    // lead after a read outside it has no entry and reads its anchor
+    // -------------------------------------------------------------------------
+
+    start_poison = poison_events;
+    begin
+      int                 records   [6];
+      int                 entry_of  [5];
+      logic [StreamW-1:0] streams   [5];
+      int                 bad;
+
+      streams = '{9'd5, 9'd10, 9'd20, 9'd30, 9'd40};
+
+      // One poisoned record for every poisoned job, clean anchors apart
+      for (int n = 0; n < 6; n++) begin
+        bit seen;
+        do begin
+          records[n] = live_record();
+          seen = 1'b0;
+          for (int m = 0; m < n; m++) seen |= (records[m] == records[n]);
+        end while (seen);
+      end
+      bad = records[5];
+      poison_record(bad);
+
+      // Close A: streams 10 to 40 at positions 0 to 3, clean
+      for (int n = 1; n < 5; n++) begin
+        issue_lead_job(streams[n], n == 1, 1'b1, records[n], 1'b0, 0, 1'b0);
+        entry_of[n] = int'(last_lead.entry);
+      end
+      check(entry_of[1] != entry_of[2] && entry_of[1] != entry_of[3] && entry_of[1] != entry_of[4]
+            && entry_of[2] != entry_of[3] && entry_of[2] != entry_of[4]
+            && entry_of[3] != entry_of[4], "four lead streams in four entries");
+
+      // Close B: stream 5 joins at position 0 and takes the entry of stream
+      // 40, the others move down one position and find their anchors
+      issue_lead_job(streams[0], 1'b1, 1'b1, records[0], 1'b0, 0, 1'b0);
+      entry_of[0] = int'(last_lead.entry);
+      check(entry_of[0] == entry_of[4], "joining stream takes the entry of the stream leaving");
+      for (int n = 1; n < 4; n++) begin
+        issue_lead_job(streams[n], 1'b0, 1'b1, bad, 1'b1, records[n], 1'b1);
+        check(last_lead.hit && int'(last_lead.entry) == entry_of[n],
+              $sformatf("stream %0d at position %0d uses its entry", streams[n], n));
+      end
+      issue_lead_job(streams[4], 1'b0, 1'b1, records[4], 1'b1, records[4], 1'b0);
+      check(!last_lead.lead, "stream 40 outside the lead");
+
+      // Close C: all four lead records poisoned, all four anchors kept
+      for (int n = 0; n < 4; n++) begin
+        issue_lead_job(streams[n], n == 0, 1'b1, bad, 1'b1, records[n], 1'b1);
+        check(last_lead.hit && int'(last_lead.entry) == entry_of[n],
+              $sformatf("stream %0d at position %0d uses its entry", streams[n], n));
+      end
+      issue_lead_job(streams[4], 1'b0, 1'b1, records[4], 1'b1, records[4], 1'b0);
+
+      // Close D: stream 10 has left, so stream 40 returns at position 3
+      // without an entry, reads its anchor and takes the entry of stream 10
+      issue_lead_job(streams[0], 1'b1, 1'b1, bad, 1'b1, records[0], 1'b1);
+      check(last_lead.hit, "stream 5 uses its entry in close D");
+      for (int n = 2; n < 5; n++) begin
+        issue_lead_job(streams[n], 1'b0, 1'b1, bad, 1'b1, records[n], 1'b1);
+      end
+      check(!last_lead.hit && int'(last_lead.entry) == entry_of[1],
+            "stream 40 reads its anchor and takes the entry of stream 10");
+      wait_reads_done();
+
+      // Closes of one stream back to back: a job taken while the record
+      // that refills its entry is still read does not use the entry
+      issue_lead_job(9'd77, 1'b1, 1'b1, records[0], 1'b0, 0, 1'b0);
+      wait_reads_done();
+      issue_lead_job(9'd77, 1'b1, 1'b1, records[1], 1'b1, records[0], 1'b0);
+      issue_lead_job(9'd77, 1'b1, 1'b1, bad, 1'b1, records[0], 1'b1);
+      check(!last_lead.hit, "entry not used while its refill is read");
+      wait_reads_done();
+      issue_lead_job(9'd77, 1'b1, 1'b1, bad, 1'b1, records[1], 1'b1);
+      check(last_lead.hit, "entry used once its refill is read");
+      wait_reads_done();
+      poison_record(bad);
+    end
+    if (poison_events - start_poison != 13) begin
+      error($sformatf("%0d poisoned words counted, want 13", poison_events - start_poison));
+    end
+    finish_case("lead_anchor_moved");
 
     // -------------------------------------------------------------------------
     // Settled jobs with a later end, clean, with output backpressure

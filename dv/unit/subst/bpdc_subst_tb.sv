@@ -768,9 +768,9 @@ module bpdc_subst_tb;
     endcase
   endtask
 
-  // A clean lead record at position pos, then a poisoned record at the same
-  // position whose anchor is that record, sent without the anchor's words
-  task automatic run_lead_cached(input int pos, input int gap_pct);
+  // A clean lead record in an entry, then a poisoned record whose anchor is
+  // that record, sent without the anchor's words
+  task automatic run_lead_cached(input int entry, input int gap_pct);
     bpdc_job_t   first_job;
     bpdc_job_t   poisoned_job;
     shape_t      s;
@@ -799,14 +799,110 @@ module bpdc_subst_tb;
     code_expected[code_slot(code)]++;
 
     rd.lead          = 1'b1;
-    rd.lead_pos      = LeadPosW'(pos);
+    rd.lead_entry    = LeadEntryW'(entry);
     rd.anchor_cached = 1'b0;
     send_record(first_job, RSRC_RECORD, anchor, 1'b0, 1'b1, gap_pct, 1'b1, 1'b0);
     rd.anchor_cached = 1'b1;
     send_record(poisoned_job, RSRC_RECORD, rec, 1'b1, 1'b1, gap_pct, 1'b1, 1'b0);
     rd.lead          = 1'b0;
-    rd.lead_pos      = '0;
+    rd.lead_entry    = '0;
     rd.anchor_cached = 1'b0;
+  endtask
+
+  // One lead job with its entry and the store's hit
+  task automatic send_lead(input bpdc_job_t j, input record_t rec, input logic poison,
+                           input int entry, input logic cached, input int gap_pct);
+    rd.lead          = 1'b1;
+    rd.lead_entry    = LeadEntryW'(entry);
+    rd.anchor_cached = cached;
+    send_record(j, RSRC_RECORD, rec, poison, 1'b1, gap_pct, 1'b1, 1'b0);
+    rd.lead          = 1'b0;
+    rd.lead_entry    = '0;
+    rd.anchor_cached = 1'b0;
+  endtask
+
+  // Four streams fill the four entries in a random order. In the next
+  // close a new stream comes first and refills the entry of one of them,
+  // and the poisoned records of the other three follow at other positions
+  // and are replaced from their own entries. In the close after that, the
+  // new stream's poisoned record is replaced from the entry it refilled.
+  task automatic run_lead_moved(input int gap_pct);
+    bpdc_job_t   kept_job    [LeadCache + 1];
+    bpdc_job_t   poisoned_job[LeadCache + 1];
+    shape_t      s           [LeadCache + 1];
+    record_t     anchor      [LeadCache + 1];
+    record_t     rec;
+    bpdc_subst_e code;
+    int          entry_of    [LeadCache + 1];
+    int          entries     [LeadCache];
+    int          order       [LeadCache];
+    int          leaving;
+    longint      unused;
+
+    for (int n = 0; n < LeadCache; n++) begin
+      entries[n] = n;
+      order[n]   = n;
+    end
+    entries.shuffle();
+    order.shuffle();
+    for (int n = 0; n < LeadCache; n++) entry_of[n] = entries[n];
+    leaving = $urandom_range(LeadCache - 1);
+    entry_of[LeadCache] = entry_of[leaving];
+
+    // Stream n, its clean record and a later poisoned one of the same slot
+    for (int n = 0; n <= LeadCache; n++) begin
+      s[n]                         = random_shape();
+      s[n].hold                    = 1'b0;
+      kept_job[n]                  = random_job(1'b1, 1'b0);
+      kept_job[n].settled          = 1'b0;
+      kept_job[n].stream           = StreamW'(10 * n + 3);
+      kept_job[n].first            = 1'b0;
+      poisoned_job[n]              = kept_job[n];
+      poisoned_job[n].index        = kept_job[n].index + 1'b1;
+      poisoned_job[n].anchor_valid = 1'b1;
+      poisoned_job[n].anchor       = kept_job[n].index;
+      make_record(anchor[n], poisoned_job[n], s[n].dt, s[n].freq_a, s[n].count, s[n].style_a);
+    end
+
+    // First close: the four streams fill their entries
+    for (int n = 0; n < LeadCache; n++) begin
+      kept_job[n].first = (n == 0);
+      expect_output(kept_job[n], SUBST_NONE, anchor[n], anchor[n], s[n]);
+      expect_completion(kept_job[n], 1'b1);
+      send_lead(kept_job[n], anchor[n], 1'b0, entry_of[n], 1'b0, gap_pct);
+    end
+
+    // Second close: the new stream refills the entry of the leaving one,
+    // then the others in a shuffled order from their own entries
+    kept_job[LeadCache].first = 1'b1;
+    expect_output(kept_job[LeadCache], SUBST_NONE, anchor[LeadCache], anchor[LeadCache],
+                  s[LeadCache]);
+    expect_completion(kept_job[LeadCache], 1'b1);
+    send_lead(kept_job[LeadCache], anchor[LeadCache], 1'b0, entry_of[LeadCache], 1'b0, gap_pct);
+    for (int k = 0; k < LeadCache; k++) begin
+      int n;
+      n = order[k];
+      if (n == leaving) continue;
+      make_record(rec, poisoned_job[n], 64'd5_000, s[n].freq_a, s[n].count, s[n].style_a);
+      code = span_ok({poisoned_job[n].slot.sec, 32'(poisoned_job[n].slot.ns)}, anchor[n][1], unused)
+           ? SUBST_EXTRAP : SUBST_HELD;
+      expect_output(poisoned_job[n], code, anchor[n], anchor[n], s[n]);
+      expect_completion(poisoned_job[n], 1'b0);
+      code_expected[code_slot(code)]++;
+      send_lead(poisoned_job[n], rec, 1'b1, entry_of[n], 1'b1, gap_pct);
+    end
+
+    // Third close: the new stream's poisoned record from the entry it refilled
+    make_record(rec, poisoned_job[LeadCache], 64'd5_000, s[LeadCache].freq_a, s[LeadCache].count,
+                s[LeadCache].style_a);
+    code = span_ok({poisoned_job[LeadCache].slot.sec, 32'(poisoned_job[LeadCache].slot.ns)},
+                   anchor[LeadCache][1], unused) ? SUBST_EXTRAP : SUBST_HELD;
+    poisoned_job[LeadCache].first = 1'b1;
+    expect_output(poisoned_job[LeadCache], code, anchor[LeadCache], anchor[LeadCache],
+                  s[LeadCache]);
+    expect_completion(poisoned_job[LeadCache], 1'b0);
+    code_expected[code_slot(code)]++;
+    send_lead(poisoned_job[LeadCache], rec, 1'b1, entry_of[LeadCache], 1'b1, gap_pct);
   endtask
 
   task automatic run_job(input kind_e kind, input int gap_pct);
@@ -1085,6 +1181,17 @@ module bpdc_subst_tb;
     check_codes();
     check_latency("lead_cached", 1'b0);
     finish_case("lead_cached");
+
+    // Lead streams that move to other positions between closes, with one
+    // entry refilled by a stream that joins the lead
+    latencies.delete();
+    latency_kinds.delete();
+    job_ends.delete();
+    for (int n = 0; n < 8; n++) run_lead_moved((n < 4) ? 0 : 30);
+    wait_drained();
+    check_codes();
+    check_latency("lead_moved", 1'b0);
+    finish_case("lead_moved");
 
     // Real-time jobs right behind settled ones wait and keep job order
     for (int n = 0; n < 30; n++) begin
