@@ -921,17 +921,34 @@ class Model:
                       sec=slot_sec, ns=slot_ns, freq=anchor.freq, rocof=anchor.rocof,
                       phasors=phasors)
 
-    def lead_anchor(self, position, stream, present):
-        """Whether the real-time job at this position finds its anchor in the
-        lead cache, which then replaces a poisoned record without a read.
-        The stream's entries at other positions are dropped first."""
-        for other, (cached_stream, _) in list(self.lead_cache.items()):
-            if cached_stream == stream and other != position:
-                del self.lead_cache[other]
-        if present is None or present[2] or stream not in self.anchors:
-            return False
-        entry = self.lead_cache.get(position)
-        return entry is not None and entry[0] == stream and entry[1] is self.anchors[stream]
+    def lead_entry(self, position, stream, present, claimed):
+        """Entry of the lead cache that the real-time job at this position
+        uses, and whether it holds the job's anchor, which then replaces a
+        poisoned record without a read. A stream read outside the lead
+        loses its entry. Entries are [stream, record], the record None
+        until a clean read fills it."""
+        entries = self.lead_cache
+        own = next((e for e, entry in entries.items() if entry[0] == stream), None)
+        if position >= LEAD_CACHE:
+            if own is not None:
+                del entries[own]
+            return None, False
+        job_present = present is not None and not present[2]
+        if own is None and job_present:
+            free = [e for e in range(LEAD_CACHE) if e not in entries and e not in claimed]
+            if free:
+                own = free[0]
+            else:
+                # The stream that the close reaches last after this one
+                own = max((e for e in entries if e not in claimed),
+                          key=lambda e: (entries[e][0] - stream) % (1 << 16))
+            entries[own] = [stream, None]
+        if own is None:
+            return None, False
+        claimed.add(own)
+        hit = (job_present and stream in self.anchors
+               and entries[own][1] is self.anchors[stream])
+        return own, hit
 
     def close_rt(self, slot):
         """Real-time close: one record per enabled stream in stream order.
@@ -941,12 +958,13 @@ class Model:
         slot_sec, slot_ns = mapping.slot_ns(slot)
         entry = self.slots.get(slot, {"records": {}})
         out = []
+        claimed = set()
         for position, stream in enumerate(self.enabled_streams()):
             present = entry["records"].get(stream)
-            cached = self.lead_anchor(position, stream, present)
+            lead, cached = self.lead_entry(position, stream, present, claimed)
             clean = present is not None and not present[2] and self.read_clean(present[0])
-            if clean and position < LEAD_CACHE:
-                self.lead_cache[position] = (stream, present[0])
+            if clean and lead is not None:
+                self.lead_cache[lead][1] = present[0]
             if clean:
                 record, offnom, _ = present
                 result = Record(station=record.station, status=record.status,

@@ -61,8 +61,8 @@ TOP_CASES += nak_order align_sweep held_resends
 TOP_CASES += watchdog_period watchdog_period_reset sec_wrap sec_wrap_low segment_cap \
              segment_cap_16000 epoch_half
 
-# Leads with poisoned lead records and under egress load
-TOP_CASES += lead_poison lead_egress_load
+# Leads with poisoned lead records, under egress load and with lead positions shifted
+TOP_CASES += lead_poison lead_egress_load lead_shift
 
 # Control sequence order of acks and NAKs due together, also at the minimum build
 TOP_CASES += ctl_seq_order ctl_seq_order_min

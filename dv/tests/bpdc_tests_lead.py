@@ -1,12 +1,12 @@
 # =============================================================================
-# bpdc_tests_lead.py : lead latency with poisoned records and egress load
+# bpdc_tests_lead.py : lead latency with poisoned records, moved leads and load
 # =============================================================================
 
 import bpdc_model as bm
 import bpdc_tests as bt
 from bpdc_model import Reg
 from bpdc_tests_settled import SettledBench, cycles
-from bpdc_tests_subst import ECC_TWO_BITS, codes_of, frequency_of, report_error
+from bpdc_tests_subst import ECC_ONE_BIT, ECC_TWO_BITS, codes_of, frequency_of, report_error
 
 # 100 reports per second at a 1 ms base, so slots of 10 us. The deadline
 # falls 3 us into the second period after the slot time and the horizon 7 us
@@ -44,10 +44,10 @@ def check_leads(env, latency, slots, what):
                   "latency measured for every slot and destination")
 
 
-def poisoned_record(env, bench, station, slot, word):
-    """One record written with a two-bit error in word, sent alone, and
-    the injection seen taken before anything else is written."""
-    env.write(Reg.ECC_INJECT, (word << 16) | ECC_TWO_BITS)
+def injected_record(env, bench, station, slot, word, mode=ECC_TWO_BITS):
+    """One record written with a one-bit or two-bit error in word, sent
+    alone, and the injection seen taken before anything else is written."""
+    env.write(Reg.ECC_INJECT, (word << 16) | mode)
     record = bench.slot_record(station, slot)
     record.freq = frequency_of(station.stream)
     bench.send_record(station, record)
@@ -97,7 +97,7 @@ def test_lead_poison(env):
         bench.advance_ns(mapping.slot_time(slot) + 5_000)
         for index in poisoned[slot]:
             word = env.rng.randrange(16)
-            taken = poisoned_record(env, bench, bench.stations[index], slot, word)
+            taken = injected_record(env, bench, bench.stations[index], slot, word)
             env.check(taken, f"slot {slot} stream {index}: injection into word {word} taken")
         for station in bench.stations:
             if station.stream not in poisoned[slot]:
@@ -179,3 +179,92 @@ def test_lead_egress_load(env):
     share = busy / float(bench.phc.at(end) - bench.phc.at(start))
     env.notes.append(f"egress {100 * share:.0f} % of the port over slots {first + 5} to "
                      f"{slots[-1] - 1} after their deadlines")
+
+
+def test_lead_shift(env):
+    """Streams 1 to 4 hold the four lead positions for two slots. Stream 0
+    is then enabled and sends the record of the slot still open, so at the
+    next close streams 1 to 3 move up one lead position, stream 4 leaves
+    the lead and stream 0 takes an entry of the lead cache. The lead
+    records of streams 1 to 3 are poisoned in that close and all four in
+    the two closes after it, and both leads start within the latency limit
+    in every one of them. Stream 0 is then disabled, so stream 4 returns to
+    the lead with its anchor read outside it, and its record poisoned there
+    gives the latency of a lead record whose anchor is not cached. Every
+    anchor carries a one-bit error, so each anchor read counts a corrected
+    word, and the count shows which anchors came from the cache."""
+    bench = bt.Bench(env, streams=5, rate=RATE, deadline_ns=DEADLINE_NS,
+                     horizon_ns=HORIZON_NS, future_ns=FUTURE_NS)
+    bench.network()
+    bench.set_phc()
+    env.write(Reg.ACK_DELAY, 0xFFFFFF)
+    env.write(Reg.ARRIVAL_ALLOW, 0xFFFFFF)
+    bench.slots()
+    bench.destinations()
+    bench.enable_streams(count=4, first=1)
+    env.write(Reg.EPOCH, 0x10)
+    bench.control()
+    mapping = bench.mapping()
+    first = bench.first_slot() + 1
+    shift = first + 2
+    miss = first + 5
+    one, two = ECC_ONE_BIT, ECC_TWO_BITS
+    errors = {first: {},
+              first + 1: {1: one, 2: one, 3: one, 4: one},
+              shift: {0: one, 1: two, 2: two, 3: two},
+              shift + 1: {0: two, 1: two, 2: two, 3: two},
+              shift + 2: {0: two, 1: two, 2: two, 3: two, 4: one},
+              miss: {4: two}}
+    by_stream = {station.stream: station for station in bench.stations}
+
+    def send(slot, streams):
+        """Records with errors first, each alone, then the rest."""
+        for stream in streams:
+            if stream in errors[slot]:
+                word = env.rng.randrange(16)
+                taken = injected_record(env, bench, by_stream[stream], slot, word,
+                                        errors[slot][stream])
+                env.check(taken, f"slot {slot} stream {stream}: injection into word {word} taken")
+        for stream in streams:
+            if stream not in errors[slot]:
+                record = bench.slot_record(by_stream[stream], slot)
+                record.freq = frequency_of(stream)
+                bench.send_record(by_stream[stream], record)
+
+    for slot in range(first, miss + 1):
+        # Stream 0 joins after the close of slot shift - 1, in time to send
+        # its record of slot shift
+        if slot == shift + 1:
+            bench.advance_ns(mapping.slot_time(slot) + 4_000)
+            bench.enable_streams(count=1, first=0)
+            by_stream[0] = bench.stations[-1]
+            send(shift, [0])
+        bench.advance_ns(mapping.slot_time(slot) + 5_000)
+        send(slot, [0, 1, 2, 3, 4] if shift < slot < miss else [1, 2, 3, 4])
+
+    # Stream 0 leaves after the close of slot miss - 1
+    bench.advance_ns(mapping.slot_time(miss + 1) + 4_000)
+    env.write(Reg.STREAM_SEL, 0)
+    env.write(Reg.STREAM_CTRL, 0)
+    bench.end_slot(miss)
+
+    # Flags the model gives, then every record against it
+    for slot in range(first, miss + 1):
+        codes = codes_of(bench, slot)
+        members = [0, 1, 2, 3, 4] if shift <= slot < miss else [1, 2, 3, 4]
+        want = {s: bm.CODE_EXTRAP if errors[slot].get(s) == two else bm.CODE_NONE
+                for s in members}
+        env.expect_eq(codes, want, f"model: slot {slot} codes with errors {errors[slot]}")
+    latency = []
+    bench.compare(latency=latency)
+    check_leads(env, latency, range(first, miss), "lead positions shifted")
+    for dest, slot, cycles in latency:
+        if slot == miss:
+            env.log(f"dest {dest} with stream 4's anchor not cached: lead latency {cycles}")
+            env.notes.append(f"dest {dest} lead latency {cycles} core cycles, one poisoned "
+                             f"lead record at position 3 with no cached anchor")
+    report_error(env, bench)
+    env.log(f"corrected words {bench.counter('rs_corrected')}, "
+            f"model {bench.model.counters[bm.COUNTER_INDEX['rs_corrected']]}")
+    bench.check_counters(["rs_corrected", "rs_poison", "sb_extrap", "sb_nodata", "al_records",
+                          "rxt_accept"])
