@@ -456,6 +456,11 @@ there, each fixed in the design or listed in the known issues.
      - A unit laid out alone had its port delays taken from an ideal clock edge while its registers sat behind its own clock tree, so the transmit path missed hold from its input ports at both corners
      - In the layout, the ports of a unit alone are timed against virtual clocks whose source latency follows the unit's own clock arrival from clock tree synthesis on. Synthesis, the placement check and the top keep the ports on the real clocks
      - make pnr-unit-tx_path and the other eleven units of make pnr
+   * - RR-24
+     - low
+     - The lead cache was tagged by position, so when a stream enabled below the lead moved the lead streams one position down, their poisoned lead records found no anchor at their new positions and read it. The backup's lead left at 491 to 493 cycles with three such records
+     - Each lead stream owns one of the four entries at any position. A stream without one takes a free entry, else the one whose stream the close reaches last after its own, and a job does not use an entry while an earlier read may refill it
+     - top-lead_shift, test-record_store (lead anchors across closes), test-subst (lead streams moved)
 
 Review of the restart, storage and control-queue changes
 ========================================================

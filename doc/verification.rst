@@ -922,6 +922,14 @@ with the model.
                           four lead records poisoned through ECC_INJECT MODE 2
                           in each of ten slots: both leads within 480 cycles,
                           substitutes, codes and counters as the model predicts
+   lead_shift             Streams 1 to 4 in the lead, then stream 0 enabled so      passes
+                          they move one position down, three and then four lead
+                          records poisoned in the next three closes, every
+                          anchor with a one-bit error: both leads within 480
+                          cycles, substitutes, codes and counters (corrected
+                          words included) as the model predicts. Stream 0
+                          disabled, stream 4 back in the lead with its record
+                          poisoned and no cached anchor
    lead_egress_load       Ten stations at MTU 240, both streams to both centers,    passes
                           egress about 85 % of the port: both leads within 480
                           cycles in every slot, every real-time and settled
@@ -1350,6 +1358,10 @@ The substitution figures below name the target that measured them.
    extrapolated, primary and backup (sealed)       to 467 core cycles
    Lead latency with none to four lead records     226 to 229 and 466   ``top-lead_poison``
    poisoned, primary and backup (sealed)           to 468 core cycles
+   The same with the lead streams moved one        226 to 229 and 466   ``top-lead_shift``
+   position down by a stream enabled below them    to 468 core cycles
+   One poisoned lead record at position 3 with     230 and 469 core     ``top-lead_shift``
+   no cached anchor, primary and backup            cycles
    ==============================================  ===================  ===========================
 
 At seed 1 the default set passes except the tests listed in

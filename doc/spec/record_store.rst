@@ -153,30 +153,67 @@ has started, job_ready_o is deasserted for up to 4 cycles.
 Lead anchors
 ~~~~~~~~~~~~
 
-The substitution datapath keeps a copy of the record that each of the first
-LeadCache (4) real-time jobs of a close last read clean, which is then the
-stream's real-time anchor. The store keeps a tag {stream, record index} for
-each of these positions and reads no anchor for a job whose anchor the
-datapath holds. The rules are listed below.
+The substitution datapath keeps the real-time anchors of the first
+LeadCache (4) real-time jobs of a close in four entries, so that a poisoned
+lead record is replaced without a read of its anchor. The store keeps a tag
+for each entry, chooses the entry of each such job and reads no anchor for
+a job whose anchor the entry holds. The position of a real-time job is 0
+for the job with ``job.first`` and counts up by one for each later
+real-time job. Settled jobs are not counted. Positions 0 to 3 are lead
+positions. Each tag holds the fields below.
 
-* The position of a real-time job is 0 for the job with ``job.first`` and
-  counts up by one for each later real-time job. Settled jobs are not
-  counted. Positions 0 to 3 are lead positions.
-* When a real-time job is taken, the tags of its stream at the other
-  positions are invalidated.
-* When the RECORD of a job at a lead position reads clean, the tag of that
-  position is set to the job's stream and ``job.index``.
-* A real-time job at a lead position with a present record and an anchor
-  hits when the tag of its position is valid and equals its stream and
+.. table:: Lead cache tag
+
+   =========  ===============================================================
+   Field      Meaning
+   =========  ===============================================================
+   stream     Stream that owns the entry
+   index      Record that the entry holds
+   owned      The entry belongs to the stream
+   valid      The entry holds the record named by index
+   claimed    A lead job of the current close has used the entry
+   pending    Lead jobs taken for the entry whose record is not yet checked
+   =========  ===============================================================
+
+The tags follow the rules below, in job order. A job with ``job.first``
+clears every claim before its own rule applies.
+
+* A job at a lead position uses the entry that its stream owns, whatever
+  position the stream had in earlier closes, and claims it.
+* A job at a lead position with a present record whose stream owns no
+  entry takes an unclaimed entry, owns and claims it, and clears its valid
+  flag. A free entry is taken first, the lowest one. Otherwise the owned
+  entry is taken whose stream comes last after the job's own in the cyclic
+  order of streams, which is the highest stream below the job's own, or
+  the highest stream if none is below.
+* A real-time job outside the lead positions frees the entry of its
+  stream, because a clean read there moves the anchor to a record that is
+  not kept.
+* When the record of a lead job reads clean, its entry takes the job's
+  ``job.index`` and is set valid if the entry still belongs to the job's
+  stream, and is set invalid otherwise. A poisoned record changes no tag.
+* A job at a lead position with a present record and an anchor hits when
+  its stream's entry is valid, has no pending job and holds
   ``job.anchor``. Its RECORD is read as usual, and if it reads poisoned,
   word 15 carries job_last and no anchor is read.
 
-The words of a job carry ``lead``, ``lead_pos`` and ``anchor_cached``
-(the hit). An anchor's index is reused only after the stream's anchor has
-moved to a newer record, which needs a clean real-time read of the stream.
-That read either sets the tag again or invalidates it, so a valid tag cannot
-name a reused index. An anchor taken from the cache is not read, so it
-adds no CNT_RS_CORRECTED pulse. A reset invalidates the tags.
+The real-time jobs of a close come in stream order, so a stream below the
+job's own that still has an unclaimed entry has no job left in the close.
+A joining stream therefore takes the entry of a later lead job of the same
+close only when a lead stream above it left the close at the same time.
+
+The words of a job carry ``lead`` (the job has an entry), ``lead_entry``
+and ``anchor_cached`` (the hit). The datapath fills an entry exactly when a
+lead job's record reads clean, in job order, so a valid tag with no pending
+job names the record that the entry holds. A job taken while an earlier
+job of its entry is still read does not hit, because that read may refill
+the entry (two closes of one stream back to back). An anchor's index is
+reused only after the stream's anchor has moved to a newer record, which
+needs a clean real-time read of the stream. That read refills the stream's
+entry or frees it, so a valid tag cannot name a reused index. The anchors
+of a disabled stream are released, so its entry is not used again before a
+clean read of the stream refills it. An anchor taken from the cache is not
+read, so it adds no CNT_RS_CORRECTED pulse. A reset frees every entry.
 
 Error injection
 ~~~~~~~~~~~~~~~
@@ -241,10 +278,14 @@ state. Its cases are listed below.
                                  replaced by its anchor and later end in its job, a
                                  poisoned anchor or later end, back-to-back jobs after
                                  a poisoned record with two lost read slots
-   Lead anchors                  Lead positions and tags modelled for every job, a
-                                 poisoned record at position 0 whose anchor was read
-                                 clean there ending its job without the anchor, and
-                                 the tag invalidated by its stream at position 1
+   Lead anchors                  Entries and tags modelled for every job, a poisoned
+                                 record whose anchor was read clean at position 0 or
+                                 1 ending its job without the anchor, four lead
+                                 streams moved one position down by a joining stream
+                                 that takes the entry of the stream leaving the lead,
+                                 a stream returning to the lead after a read outside
+                                 it reading its anchor, and a job taken while its
+                                 entry is refilled reading its anchor
    ECC_INJECT                    MODE 1 and 2 on words 0, 15 and one between, MODE
                                  taken once and returned to 0, a request made during a
                                  record applied to the next one, MODE 3 never taken

@@ -263,26 +263,25 @@ reads each.
 Lead anchors
 ~~~~~~~~~~~~
 
-The unit keeps a copy of the real-time anchor of each of the first
-LeadCache (4) real-time jobs of a close, so that a poisoned lead record is
-replaced without a read of its anchor. The record store marks every word of
-such a job with ``lead`` and its position ``lead_pos`` (0 to 3), counted
-from the job with ``job.first``. The copies are made as below.
+The unit keeps the real-time anchors of the first LeadCache (4) real-time
+jobs of a close in four entries, so that a poisoned lead record is replaced
+without a read of its anchor. The record store chooses the entry of each
+such job and marks its words with ``lead`` and the entry in ``lead_entry``
+(record store chapter, section Lead anchors). The copies are made as below.
 
-* When a RECORD of a lead job reads clean, its time and frequency words are
-  kept for its position at the job's last word, and its 16 words are
-  written into a 64-word cache as the job is emitted.
+* When a RECORD of a job with ``lead`` reads clean, its time and frequency
+  words are kept for its entry at the job's last word, and its 16 words
+  are written into the entry (64 words for the four) as the job is
+  emitted.
 * When the store sets ``anchor_cached`` on a job, the job's anchor is the
-  record kept for its position. The extrapolation angle is then requested
-  at the record's word 2 from the kept words, as it would be at an anchor's
+  record kept in its entry. The extrapolation angle is then requested at
+  the record's word 2 from the kept words, as it would be at an anchor's
   word 2.
 * If that record reads poisoned, its word 15 ends the job, and the job's
-  words are emitted from the cache instead of the job buffer.
+  words are emitted from the entry instead of the job buffer.
 
-The store decides ``anchor_cached`` from tags of its own (record store
-chapter, section Lead anchors). An assertion checks that the copy for the
-position is valid and was made from the record that the job names as its
-anchor.
+An assertion checks that the entry is valid and was made from the record
+and the stream that the job names as its anchor.
 
 Lead latency
 ~~~~~~~~~~~~
@@ -303,12 +302,23 @@ with the seal are given below (limit 480 core cycles).
    None to four records poisoned             226 to 229, 466 to 468    ``make top-lead_poison``
    (ECC_INJECT MODE 2), six streams, 10 µs
    slots
+   None to four records poisoned, the lead   226 to 229, 466 to 468    ``make top-lead_shift``
+   streams moved one position down by a
+   stream enabled below them
    ========================================  ========================  ==============================
 
-A poisoned lead record whose anchor is not in the cache, which happens only
-in the first close after the stream's anchor was taken at another position
-or after a reset, still reads its anchor. Each such record delays the lead
-by about 20 cycles.
+A poisoned lead record still reads its anchor when its stream has no
+cached anchor. That happens in the first close after the stream's anchor
+was read outside the lead positions, and in a close in which the stream's
+entry was taken by a stream joining the lead while a lead stream above the
+joining one left. A stream outside the lead reaches position p only when at
+least 4 - p streams below it have left, so such a record normally falls at
+the end of the lead. A job taken while the store still reads the stream's
+job of the previous close, which happens only when closes of one stream
+queue back to back, reads its anchor too. The anchor read adds 16 words and
+two lost read slots to the reads of the close (about 20 cycles). At
+position 3 the reads run ahead of the seal, and one such record there gave
+leads of 230 and 469 cycles (``make top-lead_shift``).
 
 Completions
 ~~~~~~~~~~~
@@ -354,7 +364,9 @@ Verification
 The unit testbench drives rd_i directly and checks every output word against
 a model written in the testbench from the rules above. It checks the codes,
 the word rewrites, the latency of each job kind, the completions and the
-counters, and poisoned lead records replaced from the lead cache. Substituted phasors are compared with a float64 model within
+counters, and poisoned lead records replaced from the lead cache, also after
+the lead streams have moved to other positions and one entry has been refilled
+by a stream that joined the lead. Substituted phasors are compared with a float64 model within
 2,048 LSB. The runs cover the edges listed below with random phasors,
 hold mode toggled between jobs, poison on each source, backpressure on sub_o
 and anc_o, and a random register state at reset.
