@@ -466,6 +466,11 @@ there, each fixed in the design or listed in the known issues.
      - An MTU write between a settled walk's first job and the builder's first word made the builder cut the frame at another size than the aligner, so a real-time lead reached an open settled segment and the output hung
      - The aligner takes the MTU at the settled close and sends each settled segment's size to the builder with its first job, and the builder's cut and guard use it
      - test-out_builder (MTU write after a segment's size), top-mtu_mid_walk
+   * - RR-26
+     - low
+     - The lead cache was tagged by position, so when a stream enabled below the lead moved the lead streams one position down, their poisoned lead records found no anchor at their new positions and read it. The backup's lead left at 491 to 493 cycles with three such records
+     - Each lead stream owns one of the four entries at any position. A stream without one takes a free entry, else the one whose stream the close reaches last after its own, and a job does not use an entry while an earlier read may refill it
+     - top-lead_shift, test-record_store (lead anchors across closes), test-subst (lead streams moved)
 
 Review of the restart, storage and control-queue changes
 ========================================================

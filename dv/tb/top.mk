@@ -61,8 +61,8 @@ TOP_CASES += nak_order align_sweep held_resends
 TOP_CASES += watchdog_period watchdog_period_reset sec_wrap sec_wrap_low segment_cap \
              segment_cap_16000 epoch_half
 
-# Leads with poisoned lead records and under egress load
-TOP_CASES += lead_poison lead_egress_load
+# Leads with poisoned lead records, under egress load and with lead positions shifted
+TOP_CASES += lead_poison lead_egress_load lead_shift
 
 # Leads behind 69-record settled segments, and MTU writes inside settled walks
 TOP_CASES += lead_settled_copies mtu_mid_walk
