@@ -456,21 +456,6 @@ there, each fixed in the design or listed in the known issues.
      - A unit laid out alone had its port delays taken from an ideal clock edge while its registers sat behind its own clock tree, so the transmit path missed hold from its input ports at both corners
      - In the layout, the ports of a unit alone are timed against virtual clocks whose source latency follows the unit's own clock arrival from clock tree synthesis on. Synthesis, the placement check and the top keep the ports on the real clocks
      - make pnr-unit-tx_path and the other eleven units of make pnr
-   * - RR-24
-     - high
-     - A settled segment of 69 interpolated records issued 5.6 µs before a deadline was built in time, but its second destination's copy was sealed after the deadline, so the leads started about 860 and 1,100 cycles after it. With measured records the sealer fell behind the builder across segments by a whole copy each
-     - A settled segment is issued only while the segment buffer holds no segment to seal, and the pause threshold and guard allow 110 ns a record and 1,000 ns for the build and both copies
-     - test-aligner (transmit path model), top-lead_settled_copies
-   * - RR-25
-     - high
-     - An MTU write between a settled walk's first job and the builder's first word made the builder cut the frame at another size than the aligner, so a real-time lead reached an open settled segment and the output hung
-     - The aligner takes the MTU at the settled close and sends each settled segment's size to the builder with its first job, and the builder's cut and guard use it
-     - test-out_builder (MTU write after a segment's size), top-mtu_mid_walk
-   * - RR-26
-     - low
-     - The lead cache was tagged by position, so when a stream enabled below the lead moved the lead streams one position down, their poisoned lead records found no anchor at their new positions and read it. The backup's lead left at 491 to 493 cycles with three such records
-     - Each lead stream owns one of the four entries at any position. A stream without one takes a free entry, else the one whose stream the close reaches last after its own, and a job does not use an entry while an earlier read may refill it
-     - top-lead_shift, test-record_store (lead anchors across closes), test-subst (lead streams moved)
 
 Review of the restart, storage and control-queue changes
 ========================================================
@@ -500,9 +485,9 @@ Defects of the release
 ======================
 
 The cases below were found in the release by driving its ports with legal
-input, or by working a case through the specification after the mends. The
-last five rows come from a review of the mended specification by a reviewer
-who had only the requirements and the specification.
+input (RD-1 to RD-8), by a review of the mended specification by a reviewer
+who had only the requirements and the specification (RD-9 to RD-13), and by
+a top-level test after the mends (RD-14).
 
 .. list-table:: Defects of the release and findings on their mends
    :header-rows: 1
@@ -553,6 +538,36 @@ who had only the requirements and the specification.
      - The layout of a unit alone timed no reset recovery or removal, and no path between the two clocks had a delay bound
      - Each unit's reset port takes minimum and maximum delays on its own clock, the array exception starts at that port, and every crossing path is bounded by one destination period (a Gray pointer by one core period)
      - make pnr (recovery, removal and crossing reports of every unit at WC and BC)
+   * - RD-9
+     - high
+     - A settled segment of 69 interpolated records issued 5.6 µs before a deadline was built in time, but its second destination's copy was sealed after the deadline, so the leads started about 860 and 1,100 cycles after it. With measured records the sealer fell behind the builder across segments by a whole copy each
+     - A settled segment is issued only while the segment buffer holds no segment to seal, and the pause threshold and guard allow 110 ns a record and 1,000 ns for the build and both copies
+     - test-aligner (transmit path model), top-lead_settled_copies
+   * - RD-10
+     - high
+     - An MTU write between a settled walk's first job and the builder's first word made the builder cut the frame at another size than the aligner, so a real-time lead reached an open settled segment and the output hung
+     - The aligner takes the MTU at the settled close and sends each settled segment's size to the builder with its first job, and the builder's cut and guard use it
+     - test-out_builder (MTU write after a segment's size), top-mtu_mid_walk
+   * - RD-11
+     - low
+     - The lead cache was tagged by position, so when a stream enabled below the lead moved the lead streams one position down, their poisoned lead records found no anchor at their new positions and read it. The backup's lead left at 491 to 493 cycles with three such records
+     - Each lead stream owns one of the four entries at any position. A stream without one takes a free entry, else the one whose stream the close reaches last after its own, and a job does not use an entry while an earlier read may refill it
+     - top-lead_shift, test-record_store (lead anchors across closes), test-subst (lead streams moved)
+   * - RD-12
+     - low
+     - After a PHC forward step of 31 slots at a 1 ms period, a due real-time close waits in the timer wheel behind a settled close that the aligner takes only when the walk in hand ends, so the lead is hundreds of µs late
+     - None. The backlog of a forward step is paced by the output path, which the known issues state
+     - None
+   * - RD-13
+     - low
+     - No rule of the receive transport chapter cleared tail_pend, so read literally every later NAK of a stream would carry the tail flag
+     - The chapter states that a NAK build clears nak_pend and tail_pend, as the design does
+     - test-rx_transport, top-watchdog_period (one tail NAK only)
+   * - RD-14
+     - medium
+     - With real-time slots shorter than the port can carry, the slack reached zero and rose again without a deadline pulse, and the builder sent later segments of a frame whose middle segments the transmit path had dropped
+     - A slack of zero cuts the real-time frame in the builder as a deadline pulse does
+     - test-out_builder (slack of zero inside a frame), top-cover_tx_rt_overrun
 
 Model counterexamples
 =====================
