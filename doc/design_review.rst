@@ -526,7 +526,7 @@ a top-level test after the mends (RD-14).
    * - RD-6
      - high
      - At 85 % egress load the settled walk issued a whole frame of jobs, a settled segment was held by the builder's guard until the deadline, and the real-time lead followed about 1,000 cycles late
-     - A settled segment is issued only into an empty output path, with a guard of 70 ns a record and a pause threshold 800 ns above it
+     - A settled segment is issued only when every earlier job is built, and the builder holds a settled segment whose build would not end before the next deadline
      - test-aligner, test-out_builder, top-lead_egress_load
    * - RD-7
      - high
