@@ -1449,8 +1449,9 @@ module bpdc_subst_tb;
       end
     join
     wait_drained();
-    // A real-time frame never waits
-    rt_slack_ns = 24'd0;
+    // A real-time frame never waits for the guard. A slack of zero would
+    // cut it as late, so the slack stays just above.
+    rt_slack_ns = 24'd1;
     send_frame(12, 1'b0, 0, 0);
     wait_drained();
     rt_slack_ns = 24'hFF_FFFF;
