@@ -450,7 +450,10 @@ Draining
 A stream whose enable is cleared while it holds entries or anchors drains.
 Its new records are dropped, and it gets no jobs. A real-time close releases
 the real-time hold of its on-time entry, and a settled close releases the
-settled hold and the presence bit. The first close that visits it while no
+settled hold and the presence bit. A close releases these holds when its walk
+reaches the stream, so a settled release can come microseconds after the
+close, because the walk's first segment waits for the real-time frame ahead
+of it to be built and sealed. The first close that visits it while no
 job of the other close kind is out releases both of its anchors. A job of
 the other kind that was issued before the stream was disabled can still
 name one of them, so a close that visits the stream while such jobs are out

@@ -483,6 +483,7 @@ class Model:
         self.settled_anchors = {}
         self.settled_out = {}
         self.draining = set()
+        self.drain_walks = {}
         self.stop_alignment()
 
     def stop_alignment(self):
@@ -641,6 +642,7 @@ class Model:
             stream.enabled = True
             stream.synced = False
             stream.bitmap = set()
+            self.drain_walks.pop(index, None)
         elif not enable and stream.enabled:
             stream.enabled = False
             if self.stream_holds_records(index):
@@ -654,8 +656,17 @@ class Model:
     def drained(self, index):
         return not self.streams[index].enabled and index not in self.draining
 
+    def drain_walk(self, index):
+        """The close that released the last hold of a drained stream, as
+        (kind, slot), or None. The block releases a hold when the close's walk
+        reaches the stream, and a settled walk starts each segment only once
+        the jobs before it are built and sealed, so DRAINED can rise
+        microseconds after the close."""
+        return self.drain_walks.get(index) if self.drained(index) else None
+
     def stream_state(self, index):
-        """Readback of STREAM_CTRL: ENABLE and DRAINED."""
+        """Readback of STREAM_CTRL: ENABLE and DRAINED, once the walks of
+        the closes taken have passed the stream."""
         stream = self.streams[index]
         return int(stream.enabled) | (int(self.drained(index)) << 1) | (stream.tx_phase << 2)
 
@@ -986,7 +997,7 @@ class Model:
             out.append(result)
         self.closed_rt.add(slot)
         self.count("al_rt_close")
-        self.release_draining()
+        self.release_draining(("rt", slot))
         return out
 
     def close_settled(self, slot):
@@ -1001,7 +1012,7 @@ class Model:
         self.slots.pop(slot, None)
         self.closed_rt.discard(slot)
         self.count("al_st_close")
-        self.release_draining()
+        self.release_draining(("st", slot))
         return records
 
     def settled_records(self, slot):
@@ -1052,12 +1063,13 @@ class Model:
             return None, 0
         return self.slots[min(later)]["records"][stream][0], min(later) - anchor_slot
 
-    def release_draining(self):
+    def release_draining(self, close):
         for index in list(self.draining):
             self.anchors.pop(index, None)
             self.settled_anchors.pop(index, None)
             if not self.stream_holds_records(index):
                 self.draining.discard(index)
+                self.drain_walks[index] = close
 
     # -------------------------------------------------------------------------
     # Output builder

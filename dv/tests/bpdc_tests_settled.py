@@ -279,6 +279,17 @@ class SettledBench(Bench):
     def received_frames(self, index):
         return self.centers[index].settled.frames(self.slot_from_header)
 
+    def await_settled_end(self, slot, limit_ns):
+        """Run until the last segment of slot's settled frame has reached a
+        center, at most to limit_ns. That segment carries the walk's last
+        job, so the settled walk of slot has then ended."""
+        while not any(segment.last for index in range(len(self.centers))
+                      for _, segment, _ in self.received_frames(index).get(slot, {}).values()):
+            if self.now_ns() >= limit_ns:
+                return False
+            self.advance_ns(min(self.now_ns() + 500, limit_ns))
+        return True
+
     def settled_done(self, margin_ns=50_000):
         """Settled slots whose frames have had time to reach both centers."""
         delay = max(center.settled.down.delay for center in self.centers)
@@ -1224,11 +1235,18 @@ def test_stream_drain_settled(env):
                   "refused enable changed nothing")
     env.expect_eq(env.read(Reg.STREAMS_ON)[0], len(others), "STREAMS_ON while draining")
 
-    # Stream 4 keeps sending while it drains
+    # Stream 4 keeps sending while it drains. Its last hold goes in the
+    # settled walk of its last record, which can end well after the close,
+    # so the read that the model expects drained waits for that walk.
     drained_at = None
     slot = disable_rt + 1
     while drained_at is None and slot < disable_rt + 3 * behind:
         bench.send_slot(slot)
+        walk = bench.model.drain_walk(4)
+        if walk is not None:
+            env.expect_eq(walk, ("st", first + 4), "model: stream 4 drains in a settled walk")
+            env.check(bench.await_settled_end(walk[1], bench.model.next_close()[2]),
+                      f"settled walk of slot {walk[1]} ended before the next close")
         env.write(Reg.STREAM_SEL, 4)
         state = env.read(Reg.STREAM_CTRL)[0]
         env.expect_eq(state, bench.model.stream_state(4), f"stream 4 state at slot {slot}")
