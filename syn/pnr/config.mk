@@ -80,6 +80,13 @@ export HOLD_SLACK_MARGIN  ?= 20
 ifeq ($(DESIGN_NAME),bpdc_tx_path)
 export CORE_UTILIZATION = 24
 endif
+
+# The transmit path's hold repair at a 20 ps margin left -46 ps at WC on an
+# input port and -7 ps at BC inside a pointer synchronizer after routing,
+# so its repair keeps 40 ps in hand.
+ifeq ($(DESIGN_NAME),bpdc_tx_path)
+export HOLD_SLACK_MARGIN = 40
+endif
 ifeq ($(DESIGN_NAME),bpdc_ctrl)
 export CORE_UTILIZATION = 30
 endif
