@@ -21,6 +21,9 @@ module bpdc_aligner_store
     input logic                 rd_i,
     input logic [StreamIdW-1:0] rd_stream_i,
     input logic [    RingW-1:0] rd_pos_i,
+    // Flags of rd_stream_i, looked up before the caller's choice of op
+    input logic                 rd_has_entries_i,
+    input logic                 rd_has_anchor_i,
 
     // Writes of the op in T1, whose read words come back below
     input  logic     [StreamIdW-1:0] wr_stream_i,
@@ -124,7 +127,7 @@ module bpdc_aligner_store
   end
 
   // Occupancy of the stream read
-  // The flags are looked up with the read, so the word and its flag come from
+  // The flags are taken with the read, so the word and its flag come from
   // the same cycle. A write of the same stream in that cycle is forwarded.
   logic rd_has_entries_q;
   logic rd_has_anchor_q;
@@ -134,8 +137,8 @@ module bpdc_aligner_store
       rd_has_entries_q <= 1'b0;
       rd_has_anchor_q  <= 1'b0;
     end else if (rd_i) begin
-      rd_has_entries_q <= has_entries_o[rd_stream_i];
-      rd_has_anchor_q  <= has_anchor_o[rd_stream_i];
+      rd_has_entries_q <= rd_has_entries_i;
+      rd_has_anchor_q  <= rd_has_anchor_i;
     end
   end
 
@@ -189,6 +192,10 @@ module bpdc_aligner_store
   // Checks
   // ===========================================================================
 
+  `BPDC_ASSERT(
+      a_rd_flags,
+      !rd_i || (rd_has_entries_i == has_entries_o[rd_stream_i] && rd_has_anchor_i == has_anchor_o[rd_stream_i]),
+      clk_i, rst_n_i)
   `BPDC_ASSERT(a_no_entry_without_presence, !entry_we_i || presence_we_i, clk_i, rst_n_i)
   `BPDC_ASSERT(
       a_presence_one_bit,

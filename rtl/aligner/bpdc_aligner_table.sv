@@ -283,6 +283,33 @@ module bpdc_aligner_table
     end
   end
 
+  // The occupancy flags of each candidate stream are looked up before the
+  // choice of op, so the choice selects a flag rather than a stream to look up
+  logic [1:0] step_has_entries;
+  logic [1:0] step_has_anchor;
+  logic       t0_has_entries;
+  logic       t0_has_anchor;
+
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      step_has_entries[k] = has_entries_o[step_stream[k]];
+      step_has_anchor[k]  = has_anchor_o[step_stream[k]];
+    end
+    if (take_next) begin
+      t0_has_entries = has_entries_o[next_q.stream];
+      t0_has_anchor  = has_anchor_o[next_q.stream];
+    end else if (take_done) begin
+      t0_has_entries = has_entries_o[StreamIdW'(anc_i.stream)];
+      t0_has_anchor  = has_anchor_o[StreamIdW'(anc_i.stream)];
+    end else if (take_step) begin
+      t0_has_entries = step_has_entries[step_kind];
+      t0_has_anchor  = step_has_anchor[step_kind];
+    end else begin
+      t0_has_entries = has_entries_o[arr_stream_i];
+      t0_has_anchor  = has_anchor_o[arr_stream_i];
+    end
+  end
+
   logic t0_valid;
 
   assign t0_valid = take_next || take_done || take_step || take_arrival;
@@ -322,6 +349,8 @@ module bpdc_aligner_table
       .rd_i            (t0_valid),
       .rd_stream_i     (t0.stream),
       .rd_pos_i        (t0.pos),
+      .rd_has_entries_i(t0_has_entries),
+      .rd_has_anchor_i (t0_has_anchor),
       .wr_stream_i     (t1_q.stream),
       .wr_pos_i        (t1_q.pos),
       .presence_we_i   (presence_we),
