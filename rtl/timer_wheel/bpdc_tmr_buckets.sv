@@ -86,18 +86,21 @@ module bpdc_tmr_buckets
 
   logic [     15:0] divider_q;
   logic [TickW-1:0] now_q;
+  logic [TickW-1:0] now_next_q;
   logic [TickW-1:0] scan_tick_q;
   logic             scan_due;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      divider_q <= '0;
-      now_q     <= '0;
+      divider_q  <= '0;
+      now_q      <= '0;
+      now_next_q <= TickW'(1);
     end else if (state_q == SEQ_SWEEP) begin
       divider_q <= '0;
     end else if (divider_q + 16'd1 >= tick_length) begin
-      divider_q <= '0;
-      now_q     <= now_q + TickW'(1);
+      divider_q  <= '0;
+      now_q      <= now_next_q;
+      now_next_q <= now_next_q + TickW'(1);
     end else begin
       divider_q <= divider_q + 16'd1;
     end
@@ -105,7 +108,7 @@ module bpdc_tmr_buckets
 
   // The scan may fall behind the tick while a bucket is long, and it then
   // catches up bucket by bucket
-  assign scan_due = (scan_tick_q != now_q + TickW'(1));
+  assign scan_due = (scan_tick_q != now_next_q);
 
   // ===========================================================================
   // RAMs
@@ -206,6 +209,7 @@ module bpdc_tmr_buckets
   logic                            exp_room;
   logic          [     EntryW-1:0] scan_entry;
   logic          [TimerDelayW-1:0] arm_delay;
+  logic          [TimerDelayW-1:0] arm_delay_q;
   bpdc_tmr_arm_t                   arm_word;
 
   // A re-armed entry that the scan was about to visit is stepped over
@@ -256,6 +260,7 @@ module bpdc_tmr_buckets
       arm_entry_q  <= '0;
       arm_cancel_q <= 1'b0;
       arm_expiry_q <= '0;
+      arm_delay_q  <= '0;
     end else begin
       unique case (state_q)
         SEQ_SWEEP: begin
@@ -270,7 +275,8 @@ module bpdc_tmr_buckets
             pick_tx_q    <= take_rx;
             arm_entry_q  <= {arm_word.kind, StreamIdW'(arm_word.id)};
             arm_cancel_q <= arm_word.cancel;
-            arm_expiry_q <= now_q + TickW'(arm_delay);
+            arm_expiry_q <= now_q;
+            arm_delay_q  <= arm_delay;
             state_q      <= SEQ_ARM_READ;
           end else if (state_q == SEQ_SCAN_READ) begin
             state_q <= SEQ_SCAN_CHECK;
@@ -279,7 +285,12 @@ module bpdc_tmr_buckets
           end
         end
 
-        SEQ_ARM_READ: state_q <= SEQ_ARM_UNLINK;
+        // The expiry holds the tick of the arm until the delay is added
+        // here, before the bucket read of SEQ_ARM_HEAD
+        SEQ_ARM_READ: begin
+          arm_expiry_q <= arm_expiry_q + TickW'(arm_delay_q);
+          state_q      <= SEQ_ARM_UNLINK;
+        end
         SEQ_ARM_UNLINK: begin
           cursor_q <= cursor_after_arm;
           if (arm_cancel_q) begin
@@ -490,6 +501,7 @@ module bpdc_tmr_buckets
   `BPDC_ASSERT_NO_OVERFLOW(a_tx_exp_fifo, exp_push_tx, tx_exp_full, clk_i, rst_n_i)
   `BPDC_ASSERT(a_arm_id_range, !(take_rx || take_tx) || 32'(arm_word.id) < NUM_STREAMS, clk_i,
                rst_n_i)
+  `BPDC_ASSERT(a_now_next, now_next_q == now_q + TickW'(1), clk_i, rst_n_i)
   `BPDC_ASSERT(a_one_arm, !(take_rx && take_tx), clk_i, rst_n_i)
   `BPDC_ASSERT(a_scan_not_behind, now_q + TickW'(1) - scan_tick_q <= TickW'(BUCKETS), clk_i,
                rst_n_i)
