@@ -809,10 +809,11 @@ At seed 1 on the shared machine ``reset_spacing``, ``nak_order``,
 ``align_sweep`` and ``held_resends`` took 39 s, 20 s, 17 s and 43 s in the
 simulator, and ``vl-reset_spacing`` took 120 s under Verilator on an earlier
 RTL. ``reset_held_last`` took 4 s. On the RTL of this release all 24 NAKs
-of ``nak_order`` reached the wire, the longest 716 core cycles after its
+of ``nak_order`` reached the wire, the longest 639 core cycles after its
 expiry (``make top-nak_order``). ``ctl_seq_order`` and ``ctl_seq_order_min`` each
-sent 288 acks and 87 NAKs to the stations, and no ack left behind a NAK of
-its stream with a higher control sequence (``make top-ctl_seq_order
+sent 113 NAKs over six rounds, and no ack or NAK left behind one of its
+stream with a higher control sequence. The worst NAK reached the wire 915
+cycles after its expiry (``make top-ctl_seq_order
 top-ctl_seq_order_min``).
 
 The bound used by ``nak_order`` is the worst case of a NAK's wait in that
