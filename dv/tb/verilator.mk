@@ -22,7 +22,7 @@ VL_FLAGS := --binary --timing --assert --coverage-line --coverage-user -Wno-fata
 
 # One build at the sizes of the default set, a second at WINDOW 16 for the
 # tests that need the smallest window, and a third at 128 streams for the
-# test that fills the record store
+# tests that fill the record store or need segments of 69 records
 VL_BINARY            := $(VL_BUILD)/Vbpdc_tb
 VL_BINARY_WINDOW16   := $(VL_BUILD)/window16/Vbpdc_tb
 VL_PARAMS_WINDOW16   := -GNUM_STREAMS=16 -GWINDOW=16 -GNUM_RECORDS=1024 -GNUM_PHASORS=12 \
@@ -30,7 +30,7 @@ VL_PARAMS_WINDOW16   := -GNUM_STREAMS=16 -GWINDOW=16 -GNUM_RECORDS=1024 -GNUM_PH
 VL_BINARY_STREAMS128 := $(VL_BUILD)/streams128/Vbpdc_tb
 
 VL_CASES_WINDOW16    := window_horizon
-VL_CASES_STREAMS128  := records_full
+VL_CASES_STREAMS128  := records_full segment_cap segment_cap_16000 lead_settled_copies mtu_mid_walk
 
 VL_ALL_CASES         := $(TOP_CASES)
 VL_CASES             := $(filter-out $(VL_CASES_WINDOW16) $(VL_CASES_STREAMS128),$(VL_ALL_CASES))
