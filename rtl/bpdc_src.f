@@ -76,6 +76,7 @@ rtl/subst/bpdc_subst_front.sv
 rtl/subst/bpdc_subst_back.sv
 rtl/subst/bpdc_subst_angle.sv
 rtl/subst/bpdc_subst_issue.sv
+rtl/subst/bpdc_subst_copy.sv
 rtl/subst/bpdc_subst_out.sv
 rtl/subst/bpdc_subst.sv
 rtl/subst/bpdc_subst_fill.sv

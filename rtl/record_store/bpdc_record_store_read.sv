@@ -54,19 +54,12 @@ module bpdc_record_store_read
   end
 
   typedef struct packed {
-    logic                  lead;
-    logic [LeadEntryW-1:0] entry;
-    logic                  hit;
-  } lead_t;
-
-  typedef struct packed {
     logic [DataW-1:0] data_hi;
     logic [DataW-1:0] data_lo;
     logic [2:0]       row;
     bpdc_rsrc_e       src;
     logic             poison;
     logic             job_last;
-    lead_t            lead;
     bpdc_job_t        job;
   } row_entry_t;
 
@@ -74,7 +67,6 @@ module bpdc_record_store_read
     logic [2:0] row;
     bpdc_rsrc_e src;
     logic       check;
-    lead_t      lead;
     bpdc_job_t  job;
   } flight_t;
 
@@ -84,20 +76,15 @@ module bpdc_record_store_read
 
   logic      next_valid_q;
   bpdc_job_t next_job_q;
-  lead_t     next_lead_q;
-  lead_t     take_lead;
   logic      start_job;
   logic      redo;
   logic      redo_q;
   bpdc_job_t redo_job_q;
-  lead_t     redo_lead_q;
   logic      requeue;
   logic      hold_queue;
   logic      check_in_flight;
   flight_t   decode;
   logic      decode_valid;
-  logic      read_row;
-  logic      record_poison;
 
   assign job_ready_o = enable_i && !next_valid_q && !hold_queue;
 
@@ -112,220 +99,6 @@ module bpdc_record_store_read
   end
 
   // ===========================================================================
-  // Lead anchors
-  // ===========================================================================
-
-  // Tags of the anchors that the substitution datapath keeps for the first
-  // LeadCache real-time jobs of a close. A lead job uses the entry that its
-  // stream owns, at whatever position. A stream without one takes an entry
-  // that no earlier lead job of the close has claimed, the one whose stream
-  // comes last in the close after its own, so an entry that a later lead
-  // job of the close still needs is kept.
-  localparam logic [LeadPosW:0] LeadLimit = (LeadPosW + 1)'(LeadCache);
-  localparam int unsigned PendW = 2;
-
-  logic [   LeadPosW:0] rt_jobs_q;
-  logic [   LeadPosW:0] take_pos;
-  logic                 take_rt;
-  logic                 take_in_lead;
-  logic [LeadCache-1:0] own_q;
-  logic [LeadCache-1:0] own_d;
-  logic [LeadCache-1:0] valid_q;
-  logic [LeadCache-1:0] valid_d;
-  logic [LeadCache-1:0] claimed_q;
-  logic [LeadCache-1:0] claimed_d;
-  logic [  StreamW-1:0] tag_stream_q      [LeadCache];
-  logic [  RecordW-1:0] tag_index_q       [LeadCache];
-  logic [    PendW-1:0] pending_q         [LeadCache];
-  logic [LeadCache-1:0] claimed_now;
-  logic [LeadCache-1:0] match;
-  logic [LeadCache-1:0] match_hit;
-  logic [LeadCache-1:0] below;
-  logic [LeadCache-1:0] candidate;
-  logic [LeadCache-1:0] victim;
-  logic [LeadCache-1:0] take_one_hot;
-  logic [LeadCache-1:0] pend_up;
-  logic [LeadCache-1:0] pend_down;
-  logic [LeadCache-1:0] tag_set;
-  logic [LeadCache-1:0] tag_clear;
-  logic                 owned;
-  logic                 decode_record_end;
-  logic [LeadCache-1:0] fill_q;
-  logic                 fill_clean_q;
-  logic [  StreamW-1:0] fill_stream_q;
-  logic [  RecordW-1:0] fill_index_q;
-  logic                 greater           [LeadCache] [LeadCache];
-  logic [LeadCache-1:0] pend_full;
-  logic [LeadCache-1:0] pend_empty;
-  logic                 stream_twice;
-  logic                 victim_needed;
-
-  assign take_rt      = job_valid_i && job_ready_o && !job_i.settled;
-  assign take_pos     = job_i.first ? '0 : rt_jobs_q;
-  assign take_in_lead = (take_pos < LeadLimit);
-  assign claimed_now  = job_i.first ? '0 : claimed_q;
-
-  // Order of the tagged streams, from flops only
-  always_comb begin
-    for (int unsigned e = 0; e < LeadCache; e++) begin
-      for (int unsigned f = 0; f < LeadCache; f++) begin
-        greater[e][f] = (tag_stream_q[e] > tag_stream_q[f]);
-      end
-    end
-  end
-
-  // Entry of the stream, and its hit
-  always_comb begin
-    for (int unsigned e = 0; e < LeadCache; e++) begin
-      match[e] = own_q[e] && (tag_stream_q[e] == job_i.stream);
-      match_hit[e] = match[e] && valid_q[e] && (pending_q[e] == '0)
-                  && (tag_index_q[e] == job_i.anchor);
-      below[e] = (tag_stream_q[e] < job_i.stream);
-      candidate[e] = !claimed_now[e];
-    end
-  end
-
-  // Victim: a free entry first, then the owned stream that the close
-  // reaches last after the job's own. A stream below the job's own has no
-  // job left in this close. Ties go to the lower entry.
-  always_comb begin
-    for (int unsigned e = 0; e < LeadCache; e++) begin
-      victim[e] = candidate[e];
-      for (int unsigned f = 0; f < LeadCache; f++) begin
-        if (f != e && candidate[f]) begin
-          if (own_q[e] != own_q[f]) begin
-            victim[e] = victim[e] && !own_q[e];
-          end else if (own_q[e] && below[e] != below[f]) begin
-            victim[e] = victim[e] && below[e];
-          end else if (own_q[e] && tag_stream_q[e] != tag_stream_q[f]) begin
-            victim[e] = victim[e] && greater[e][f];
-          end else begin
-            victim[e] = victim[e] && (e < f);
-          end
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    owned = |match;
-    take_one_hot = owned ? match : victim;
-    take_lead.lead = take_in_lead && (owned || job_i.present);
-    take_lead.entry = '0;
-    for (int unsigned e = 0; e < LeadCache; e++) begin
-      if (take_lead.lead && take_one_hot[e]) begin
-        take_lead.entry = LeadEntryW'(e);
-      end
-    end
-    take_lead.hit = take_in_lead && job_i.present && job_i.anchor_valid && |match_hit;
-  end
-
-  // A lead record that reads clean fills its entry. The entry's tag is set
-  // only if the entry still belongs to the job's stream. The check is
-  // registered once before it reaches the tags, to keep the decoders out of
-  // the tag path, and the entry stays pending until then.
-  assign decode_record_end = read_row && (decode.row == LastRow) && (decode.src == RSRC_RECORD)
-                          && decode.lead.lead;
-
-  always_ff @(posedge clk_i or negedge rst_n_i) begin
-    if (!rst_n_i) begin
-      fill_q <= '0;
-    end else begin
-      for (int unsigned e = 0; e < LeadCache; e++) begin
-        fill_q[e] <= decode_record_end && (decode.lead.entry == LeadEntryW'(e));
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    fill_clean_q  <= !record_poison;
-    fill_stream_q <= decode.job.stream;
-    fill_index_q  <= decode.job.index;
-  end
-
-  always_comb begin
-    for (int unsigned e = 0; e < LeadCache; e++) begin
-      pend_up[e]   = take_rt && take_lead.lead && job_i.present && take_one_hot[e];
-      pend_down[e] = fill_q[e];
-      tag_set[e]   = fill_q[e] && fill_clean_q && own_q[e] && (tag_stream_q[e] == fill_stream_q);
-      tag_clear[e] = fill_q[e] && fill_clean_q && !tag_set[e];
-    end
-  end
-
-  // A take is later in job order than a decode in the same cycle, so its
-  // change of an entry wins
-  always_comb begin
-    own_d     = own_q;
-    valid_d   = (valid_q | tag_set) & ~tag_clear;
-    claimed_d = claimed_q;
-    if (take_rt) begin
-      claimed_d = claimed_now;
-      if (take_lead.lead) begin
-        claimed_d = claimed_d | take_one_hot;
-      end
-      if (take_lead.lead && !owned) begin
-        own_d   = own_d | take_one_hot;
-        valid_d = valid_d & ~take_one_hot;
-      end
-
-      // A stream read outside the lead moves its anchor away
-      if (!take_in_lead) begin
-        own_d   = own_d & ~match;
-        valid_d = valid_d & ~match;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_n_i) begin
-    if (!rst_n_i) begin
-      rt_jobs_q <= '0;
-      own_q     <= '0;
-      valid_q   <= '0;
-      claimed_q <= '0;
-      for (int unsigned e = 0; e < LeadCache; e++) begin
-        pending_q[e] <= '0;
-      end
-    end else begin
-      own_q     <= own_d;
-      valid_q   <= valid_d;
-      claimed_q <= claimed_d;
-      for (int unsigned e = 0; e < LeadCache; e++) begin
-        pending_q[e] <= pending_q[e] + PendW'(pend_up[e]) - PendW'(pend_down[e]);
-      end
-      if (take_rt) begin
-        rt_jobs_q <= take_in_lead ? take_pos + 1'b1 : take_pos;
-      end
-    end
-  end
-
-  // Checked state
-  assign victim_needed = take_rt && take_in_lead && !owned && job_i.present;
-
-  always_comb begin
-    stream_twice = 1'b0;
-    for (int unsigned e = 0; e < LeadCache; e++) begin
-      pend_full[e]  = (pending_q[e] == '1);
-      pend_empty[e] = (pending_q[e] == '0);
-      for (int unsigned f = e + 1; f < LeadCache; f++) begin
-        stream_twice = stream_twice || (own_q[e] && own_q[f] && tag_stream_q[e] == tag_stream_q[f]);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned e = 0; e < LeadCache; e++) begin
-      if (tag_set[e]) begin
-        tag_index_q[e] <= fill_index_q;
-      end
-    end
-    for (int unsigned e = 0; e < LeadCache; e++) begin
-      if (take_rt && take_lead.lead && !owned && take_one_hot[e]) begin
-        tag_stream_q[e] <= job_i.stream;
-      end
-    end
-  end
-
-  // ===========================================================================
   // Read sequencer
   // ===========================================================================
 
@@ -333,7 +106,6 @@ module bpdc_record_store_read
   logic       [            2:0] row_q;
   bpdc_rsrc_e                   src_q;
   bpdc_job_t                    job_q;
-  lead_t                        lead_q;
 
   logic                         cur_active;
   logic       [            2:0] cur_row;
@@ -347,7 +119,6 @@ module bpdc_record_store_read
   logic       [            2:0] issue_row;
   bpdc_rsrc_e                   issue_src;
   bpdc_job_t                    issue_job;
-  lead_t                        issue_lead;
   logic       [       IdxW-1:0] row_index;
   bpdc_rsrc_e                   next_src;
   logic                         follow;
@@ -365,10 +136,12 @@ module bpdc_record_store_read
   end
 
   // The next job starts as soon as the last row of a record is issued, before
-  // that record is checked. A poisoned record with an anchor then squashes
-  // the reads issued after it, sends the started job back to the queue and
-  // reads the anchor in the next read slot. The decision is registered
-  // (redo_q) to keep the decoders out of the sequencer's path.
+  // that record is checked. A poisoned settled record with an anchor then
+  // squashes the reads issued after it, sends the started job back to the
+  // queue and reads the anchor in the next read slot. The decision is
+  // registered (redo_q) to keep the decoders out of the sequencer's path. A
+  // poisoned real-time record ends its job, because the substitution
+  // datapath keeps a copy of every real-time anchor.
   assign cur_active = redo_q || active_q;
   assign cur_row    = redo_q ? 3'd0 : row_q;
   assign cur_src    = redo_q ? RSRC_ANCHOR : src_q;
@@ -379,7 +152,6 @@ module bpdc_record_store_read
   assign issue_row  = cur_active ? cur_row : 3'd0;
   assign issue_src  = cur_active ? cur_src : next_src;
   assign issue_job  = cur_active ? cur_job : next_job_q;
-  assign issue_lead = cur_active ? (redo_q ? redo_lead_q : lead_q) : next_lead_q;
 
   // A settled anchor is followed by the later end in the same job
   assign follow     = (issue_src == RSRC_ANCHOR) && issue_job.next_valid;
@@ -402,18 +174,14 @@ module bpdc_record_store_read
 
   always_ff @(posedge clk_i) begin
     if (job_valid_i && job_ready_o) begin
-      next_job_q  <= job_i;
-      next_lead_q <= take_rt ? take_lead : '0;
+      next_job_q <= job_i;
     end else if (requeue) begin
-      next_job_q  <= job_q;
-      next_lead_q <= lead_q;
+      next_job_q <= job_q;
     end
     if (redo_q) begin
-      job_q  <= redo_job_q;
-      lead_q <= redo_lead_q;
+      job_q <= redo_job_q;
     end else if (start_job) begin
-      job_q  <= next_job_q;
-      lead_q <= next_lead_q;
+      job_q <= next_job_q;
     end
   end
 
@@ -440,8 +208,7 @@ module bpdc_record_store_read
     issue_flight.row = issue_row;
     issue_flight.src = issue_src;
     issue_flight.check = (issue_row == LastRow) && (issue_src == RSRC_RECORD)
-        && issue_job.anchor_valid && !issue_lead.hit;
-    issue_flight.lead = issue_lead;
+        && issue_job.anchor_valid && issue_job.settled;
     issue_flight.job = issue_job;
   end
 
@@ -485,7 +252,9 @@ module bpdc_record_store_read
   logic                     single_hi;
   logic                     double_lo;
   logic                     double_hi;
+  logic                     read_row;
   logic                     row_double;
+  logic                     record_poison;
   logic                     poison_q;
   row_entry_t               entry_in;
 
@@ -530,8 +299,7 @@ module bpdc_record_store_read
 
   always_ff @(posedge clk_i) begin
     if (decode_valid && decode.check) begin
-      redo_job_q  <= decode.job;
-      redo_lead_q <= decode.lead;
+      redo_job_q <= decode.job;
     end
   end
 
@@ -543,7 +311,6 @@ module bpdc_record_store_read
     entry_in.poison = (decode.row == LastRow) && record_poison;
     entry_in.job_last = (decode.row == LastRow) && !(decode.check && record_poison)
         && !(decode.src == RSRC_ANCHOR && decode.job.next_valid);
-    entry_in.lead = decode.lead;
     entry_in.job = decode.job;
   end
 
@@ -571,7 +338,6 @@ module bpdc_record_store_read
     bpdc_rsrc_e       src;
     logic             poison;
     logic             job_last;
-    lead_t            lead;
     bpdc_job_t        job;
   } head_t;
 
@@ -634,7 +400,6 @@ module bpdc_record_store_read
       head_q.src      <= head_in.src;
       head_q.poison   <= head_in.poison;
       head_q.job_last <= head_in.job_last;
-      head_q.lead     <= head_in.lead;
       head_q.job      <= head_in.job;
       word_q          <= head_in.data_lo;
     end else if (take && !half_q) begin
@@ -645,15 +410,12 @@ module bpdc_record_store_read
   assign rd_valid_o = head_valid_q;
 
   always_comb begin
-    rd_o.data          = word_q;
-    rd_o.word          = {head_q.row, half_q};
-    rd_o.src           = head_q.src;
-    rd_o.poison        = half_q && head_q.poison;
-    rd_o.job_last      = half_q && head_q.job_last;
-    rd_o.lead          = head_q.lead.lead;
-    rd_o.lead_entry    = head_q.lead.entry;
-    rd_o.anchor_cached = head_q.lead.hit;
-    rd_o.job           = head_q.job;
+    rd_o.data     = word_q;
+    rd_o.word     = {head_q.row, half_q};
+    rd_o.src      = head_q.src;
+    rd_o.poison   = half_q && head_q.poison;
+    rd_o.job_last = half_q && head_q.job_last;
+    rd_o.job      = head_q.job;
   end
 
   // ===========================================================================
@@ -721,14 +483,9 @@ module bpdc_record_store_read
   `BPDC_COVER(c_back_to_back, decode_valid && decode.check && !redo && active_q, clk_i, rst_n_i)
   `BPDC_COVER(c_later_end, issue && issue_src == RSRC_NEXT && issue_row == LastRow, clk_i, rst_n_i)
   `BPDC_COVER(c_redo_later_end, redo && decode.job.next_valid, clk_i, rst_n_i)
-  `BPDC_ASSERT(a_lead_pending_room, (pend_up & pend_full & ~pend_down) == '0, clk_i, rst_n_i)
-  `BPDC_ASSERT(a_lead_pending_taken, (pend_down & pend_empty & ~pend_up) == '0, clk_i, rst_n_i)
-  `BPDC_ASSERT(a_lead_victim, !victim_needed || $onehot(victim), clk_i, rst_n_i)
-  `BPDC_ASSERT(a_lead_stream_once, !stream_twice, clk_i, rst_n_i)
-  `BPDC_COVER(c_lead_hit_moved,
-              take_rt && take_lead.hit && take_lead.entry != LeadEntryW'(take_pos), clk_i, rst_n_i)
-  `BPDC_COVER(c_lead_victim_owned, victim_needed && (victim & own_q) != '0, clk_i, rst_n_i)
-  `BPDC_COVER(c_lead_hit_poisoned,
-              read_row && decode.row == LastRow && decode.lead.hit && record_poison, clk_i, rst_n_i)
+  `BPDC_COVER(
+      c_rt_poison_alone,
+      read_row && decode.row == LastRow && decode.src == RSRC_RECORD && !decode.job.settled && decode.job.anchor_valid && record_poison,
+      clk_i, rst_n_i)
 
 endmodule

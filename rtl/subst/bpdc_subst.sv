@@ -7,6 +7,7 @@
 module bpdc_subst
   import bpdc_pkg::*;
 #(
+    parameter int unsigned NUM_STREAMS = 512,
     parameter int unsigned NUM_PHASORS = 12
 ) (
     input logic          clk_i,
@@ -60,12 +61,10 @@ module bpdc_subst
   end
 
   typedef struct packed {
-    logic                  slot;
-    bpdc_subst_e           code;
-    logic                  lead;
-    logic [LeadEntryW-1:0] lead_entry;
-    logic                  cached;
-    bpdc_job_t             job;
+    logic        slot;
+    bpdc_subst_e code;
+    logic        from_copy;
+    bpdc_job_t   job;
   } desc_t;
 
   // ===========================================================================
@@ -101,6 +100,8 @@ module bpdc_subst
   logic                   theta_span;
   logic                   rot_span;
   logic                   span_ok;
+  logic                   copy_used;
+  logic                   copy_ok;
 
   assign rd_ready_o = !busy_q[slot_in_q] && (!rd_i.job_last || (!anc_full && !job_full));
   assign rd_take = rd_valid_i && rd_ready_o;
@@ -108,10 +109,12 @@ module bpdc_subst
   assign hold_job = first_q ? cfg_glb_i.hold_mode : hold_q;
 
   // The code is decided at the job's last word, whose poison bit ends the
-  // last record of the job. An anchor from the lead cache read clean.
+  // last record of the job. A real-time job that ends at its record takes
+  // its anchor from the stream's copy.
+  assign copy_used = (rd_i.src == RSRC_RECORD) && !rd_i.job.settled && rd_i.job.anchor_valid;
   assign record_ok = ((rd_i.src == RSRC_RECORD) && !rd_i.poison) || record_clean_q;
   assign anchor_ok = (rd_i.src == RSRC_ANCHOR) ? !rd_i.poison
-                   : (anchor_clean_q || rd_i.anchor_cached);
+                   : (anchor_clean_q || (copy_used && copy_ok));
   assign next_ok = (rd_i.src == RSRC_NEXT) && !rd_i.poison;
   assign gap_ok    = rd_i.job.next_valid && (rd_i.job.gap_len >= GapW'(2))
                   && (rd_i.job.gap_len <= GapW'(MaxGap)) && (rd_i.job.gap_pos != '0)
@@ -134,9 +137,7 @@ module bpdc_subst
   always_comb begin
     desc_in.slot = slot_in_q;
     desc_in.code = code;
-    desc_in.lead = rd_i.lead && (rd_i.src == RSRC_RECORD);
-    desc_in.lead_entry = rd_i.lead_entry;
-    desc_in.cached = rd_i.anchor_cached && !record_ok;
+    desc_in.from_copy = copy_used && !record_ok;
     desc_in.job = rd_i.job;
 
     anc_in.settled = rd_i.job.settled;
@@ -337,77 +338,35 @@ module bpdc_subst
   end
 
   // ===========================================================================
-  // Lead anchors
+  // Real-time anchors
   // ===========================================================================
 
-  // A clean record of a lead job is copied into the job's entry as it is
-  // emitted, and its time and frequency words as they are taken, so that a
-  // poisoned record of a later job of the stream is replaced without a read
-  // of its anchor. The record store chooses the entries and marks such jobs
-  // with anchor_cached.
-  localparam int unsigned CacheAddrW = LeadEntryW + WordIdxW;
+  logic                       copy_angle;
+  bpdc_rec_time_t             copy_time;
+  logic signed    [     31:0] copy_freq;
+  bpdc_rec_time_t             copy_slot;
+  logic           [DataW-1:0] copy_data;
 
-  logic                  cache_we_q;
-  logic [CacheAddrW-1:0] cache_waddr_q;
-  logic [     DataW-1:0] cache_rdata;
-  logic [     DataW-1:0] lead_time_q;
-  logic [          31:0] lead_freq_q;
-  logic [     DataW-1:0] cache_time_q  [LeadCache];
-  logic [          31:0] cache_freq_q  [LeadCache];
-  logic [ LeadCache-1:0] cache_valid_q;
-  logic [   RecordW-1:0] cache_index_q [LeadCache];
-  logic [   StreamW-1:0] cache_stream_q[LeadCache];
-  logic                  cache_commit;
-
-  bpdc_ram_1r1w #(
-      .DEPTH(LeadCache * RecordWords),
-      .WIDTH(DataW)
-  ) u_lead_cache (
-      .clk_i  (clk_i),
-      .we_i   (cache_we_q),
-      .waddr_i(cache_waddr_q),
-      .wdata_i(buf_a_rdata),
-      .re_i   (buf_re),
-      .raddr_i({desc.lead_entry, emit_word_q}),
-      .rdata_o(cache_rdata)
+  bpdc_subst_copy #(
+      .NUM_STREAMS(NUM_STREAMS)
+  ) u_copy (
+      .clk_i        (clk_i),
+      .rst_n_i      (rst_n_i),
+      .take_i       (rd_take),
+      .first_i      (first_q),
+      .slot_i       (slot_in_q),
+      .rd_i         (rd_i),
+      .clean_i      (record_ok),
+      .angle_valid_o(copy_angle),
+      .anchor_time_o(copy_time),
+      .anchor_freq_o(copy_freq),
+      .slot_time_o  (copy_slot),
+      .copy_ok_o    (copy_ok),
+      .emit_i       (buf_re),
+      .emit_slot_i  (desc.slot),
+      .emit_word_i  (emit_word_q),
+      .anchor_o     (copy_data)
   );
-
-  always_ff @(posedge clk_i or negedge rst_n_i) begin
-    if (!rst_n_i) begin
-      cache_we_q <= 1'b0;
-    end else begin
-      cache_we_q <= emit && desc.lead && (desc.code == SUBST_NONE);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    cache_waddr_q <= {desc.lead_entry, emit_word_q};
-    if (rd_take && rd_i.src == RSRC_RECORD && rd_i.word == WordIdxW'(RecWordTime)) begin
-      lead_time_q <= rd_i.data;
-    end
-    if (rd_take && rd_i.src == RSRC_RECORD && rd_i.word == WordIdxW'(RecWordFreq)) begin
-      lead_freq_q <= rd_i.data[63:32];
-    end
-  end
-
-  assign cache_commit = job_end && desc_in.lead && (code == SUBST_NONE);
-
-  always_ff @(posedge clk_i or negedge rst_n_i) begin
-    if (!rst_n_i) begin
-      cache_valid_q <= '0;
-    end else if (cache_commit) begin
-      cache_valid_q[rd_i.lead_entry] <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (cache_commit) begin
-      cache_time_q[rd_i.lead_entry]   <= lead_time_q;
-      cache_freq_q[rd_i.lead_entry]   <= lead_freq_q;
-      cache_index_q[rd_i.lead_entry]  <= rd_i.job.index;
-      cache_stream_q[rd_i.lead_entry] <= rd_i.job.stream;
-    end
-  end
 
   // ===========================================================================
   // Angle products
@@ -422,9 +381,11 @@ module bpdc_subst
       .rst_n_i       (rst_n_i),
       .take_i        (rd_take),
       .rd_i          (rd_i),
-      .cached_time_i (cache_time_q[rd_i.lead_entry]),
-      .cached_freq_i (cache_freq_q[rd_i.lead_entry]),
       .slot_i        (slot_in_q),
+      .copy_valid_i  (copy_angle),
+      .copy_time_i   (copy_time),
+      .copy_freq_i   (copy_freq),
+      .copy_slot_i   (copy_slot),
       .theta_span_o  (theta_span),
       .rot_span_o    (rot_span),
       .span_ok_o     (span_ok),
@@ -440,7 +401,7 @@ module bpdc_subst
   // ===========================================================================
 
   logic                       emit_valid_q;
-  logic                       emit_cached_q;
+  logic                       emit_copy_q;
   logic        [   DataW-1:0] emit_data_a;
   bpdc_subst_e                emit_code_q;
   logic        [WordIdxW-1:0] emit_index_q;
@@ -464,15 +425,15 @@ module bpdc_subst
 
   always_ff @(posedge clk_i) begin
     if (emit) begin
-      emit_cached_q <= desc.cached;
-      emit_code_q <= desc.code;
+      emit_copy_q  <= desc.from_copy;
+      emit_code_q  <= desc.code;
       emit_index_q <= emit_word_q;
-      emit_job_q <= desc.job;
+      emit_job_q   <= desc.job;
       emit_theta_q <= theta;
     end
   end
 
-  assign emit_data_a = emit_cached_q ? cache_rdata : buf_a_rdata;
+  assign emit_data_a = emit_copy_q ? copy_data : buf_a_rdata;
 
   bpdc_subst_fill #(
       .NUM_PHASORS(NUM_PHASORS)
@@ -605,13 +566,7 @@ module bpdc_subst
   `BPDC_ASSERT_KNOWN(a_valid_known, {sub_valid_o, anc_valid_o, rd_ready_o}, clk_i, rst_n_i)
   `BPDC_ASSERT(a_no_reread, !(job_end && rd_i.src == RSRC_ANCHOR && last_src_q == RSRC_RECORD),
                clk_i, rst_n_i)
-  `BPDC_ASSERT(
-      a_cached_anchor_kept,
-      !(rd_take && rd_i.anchor_cached) || (cache_valid_q[rd_i.lead_entry] && cache_index_q[rd_i.lead_entry] == rd_i.job.anchor && cache_stream_q[rd_i.lead_entry] == rd_i.job.stream),
-      clk_i, rst_n_i)
-  `BPDC_ASSERT(a_cached_record_only, !(rd_take && rd_i.anchor_cached) || rd_i.src == RSRC_RECORD,
-               clk_i, rst_n_i)
-  `BPDC_COVER(c_cached_anchor_used, job_end && desc_in.cached, clk_i, rst_n_i)
+  `BPDC_COVER(c_copy_used, job_end && desc_in.from_copy && code != SUBST_NODATA, clk_i, rst_n_i)
   `BPDC_COVER(c_interp, job_end && code == SUBST_INTERP, clk_i, rst_n_i)
   `BPDC_COVER(c_both_busy, busy_q == 2'b11, clk_i, rst_n_i)
   `BPDC_COVER(c_drain_wait, !job_empty && !desc.job.settled && drain_q != '0, clk_i, rst_n_i)

@@ -15,15 +15,18 @@ module bpdc_subst_issue
 
     // Record words taken into the job buffer slot_i
     input logic         take_i,
-    // Only the word, source, data, lead, slot and gap fields are read
+    // Only the word, source, data, slot and gap fields are read
     /* verilator lint_off UNUSEDSIGNAL */
     input bpdc_rec_rd_t rd_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic         slot_i,
 
-    // Time and frequency words of the lead entry named by rd_i.lead_entry
-    input logic [DataW-1:0] cached_time_i,
-    input logic [     31:0] cached_freq_i,
+    // Anchor copy of the job being taken: its time and frequency, and the
+    // job's slot time
+    input logic                  copy_valid_i,
+    input bpdc_rec_time_t        copy_time_i,
+    input logic signed    [31:0] copy_freq_i,
+    input bpdc_rec_time_t        copy_slot_i,
 
     // Span checks of the extrapolation angle and of R
     output logic theta_span_o,
@@ -107,9 +110,9 @@ module bpdc_subst_issue
   // Requests
   // ===========================================================================
 
-  // An anchor asks for its extrapolation angle at word 2, and so does a
-  // record whose anchor is in the lead cache. A later end asks for R at
-  // word 2 and for w x R in the next cycle.
+  // An anchor asks for its extrapolation angle at word 2, and the anchor
+  // copy of a real-time record as soon as its first row is decoded. A later
+  // end asks for R at word 2 and for w x R in the next cycle.
   bpdc_rec_time_t            anchor_time_q;
   bpdc_rec_time_t            next_time_q;
   logic signed    [    31:0] anchor_freq_q;
@@ -117,6 +120,7 @@ module bpdc_subst_issue
   logic                      weighted_pending_q;
   logic           [GapW-1:0] gap_len_q;
   logic           [GapW-1:0] gap_pos_q;
+  logic                      anchor_theta;
   logic                      issue_theta;
   logic                      issue_rot;
   logic                      issue;
@@ -127,7 +131,7 @@ module bpdc_subst_issue
   bpdc_rec_time_t            issue_late;
   bpdc_rec_time_t            slot_time;
   logic signed    [    31:0] freq_in;
-  logic                      cached;
+  bpdc_rec_time_t            early;
   logic                      span_valid;
   // The span result names its kind, its slot being the current one
   /* verilator lint_off UNUSEDSIGNAL */
@@ -137,11 +141,12 @@ module bpdc_subst_issue
   angle_tag_t                angle_tag;
   logic           [    31:0] angle;
 
-  assign cached        = rd_i.anchor_cached && (rd_i.src == RSRC_RECORD);
-  assign freq_in       = cached ? cached_freq_i : rd_i.data[63:32];
+  assign anchor_theta  = take_i && (rd_i.word == FreqWord) && (rd_i.src == RSRC_ANCHOR);
+  assign freq_in       = copy_valid_i ? copy_freq_i : rd_i.data[63:32];
+  assign early         = copy_valid_i ? copy_time_i : anchor_time_q;
   assign slot_time.sec = rd_i.job.slot.sec;
   assign slot_time.ns  = 32'(rd_i.job.slot.ns);
-  assign issue_theta   = take_i && (rd_i.word == FreqWord) && ((rd_i.src == RSRC_ANCHOR) || cached);
+  assign issue_theta   = copy_valid_i || anchor_theta;
   assign issue_rot     = take_i && (rd_i.word == FreqWord) && (rd_i.src == RSRC_NEXT);
   assign issue         = issue_theta || issue_rot || weighted_pending_q;
 
@@ -154,7 +159,7 @@ module bpdc_subst_issue
       issue_kind   = AngleTheta;
       issue_freq_a = freq_in;
       issue_freq_b = '0;
-      issue_late   = slot_time;
+      issue_late   = copy_valid_i ? copy_slot_i : slot_time;
     end else if (issue_rot) begin
       issue_kind   = AngleRot;
       issue_freq_b = freq_in;
@@ -172,7 +177,7 @@ module bpdc_subst_issue
       .freq_a_i     (issue_freq_a),
       .freq_b_i     (issue_freq_b),
       .late_i       (issue_late),
-      .early_i      (anchor_time_q),
+      .early_i      (early),
       .turns_i      (turns_of(issue_kind, gap_len_q, gap_pos_q)),
       .tag_i        (issue_tag),
       .span_valid_o (span_valid),
@@ -206,9 +211,7 @@ module bpdc_subst_issue
     if (take_i && rd_i.word == WordIdxW'(RecWordTime)) begin
       if (rd_i.src == RSRC_NEXT) begin
         next_time_q <= rd_i.data;
-      end else if (cached) begin
-        anchor_time_q <= cached_time_i;
-      end else begin
+      end else if (rd_i.src == RSRC_ANCHOR) begin
         anchor_time_q <= rd_i.data;
       end
     end
@@ -262,5 +265,7 @@ module bpdc_subst_issue
   end
 
   `BPDC_ASSERT(a_angles_ready, !first_phasor_i || angles_due_q[read_slot_i] == '0, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_one_issue, !copy_valid_i || !(anchor_theta || issue_rot || weighted_pending_q),
+               clk_i, rst_n_i)
 
 endmodule

@@ -168,6 +168,7 @@ module bpdc_align_path
   bpdc_sub_word_t sub_word;
 
   bpdc_subst #(
+      .NUM_STREAMS(NUM_STREAMS),
       .NUM_PHASORS(NUM_PHASORS)
   ) u_subst (
       .clk_i      (clk_i),
