@@ -17,7 +17,9 @@
   bpdc_anchor_upd_t              anc;
   logic             [NumCnt-1:0] cnt_evt;
 
+  // The anchor copies at the proof size of four streams
   bpdc_subst #(
+      .NUM_STREAMS(4),
       .NUM_PHASORS(NUM_PHASORS)
   ) u_dut (
       .clk_i      (clk_i),

@@ -110,26 +110,6 @@ module bpdc_record_store_tb
   int                          seen_at             [          $];
   bpdc_rec_rd_t                seen_rd             [          $];
 
-  // Lead cache entries as the store keeps them
-  typedef struct packed {
-    logic                  lead;
-    logic [LeadEntryW-1:0] entry;
-    logic                  hit;
-  } lead_t;
-
-  int                 lead_jobs;
-  lead_t              last_lead;
-  // Entry that the job issued last fills, still unread unless the reads
-  // were waited for
-  int                 lead_filling = -1;
-  bit                 lead_own    [LeadCache];
-  bit                 lead_valid  [LeadCache];
-  bit                 lead_claimed[LeadCache];
-  logic [StreamW-1:0] lead_stream [LeadCache];
-  logic [RecordW-1:0] lead_index  [LeadCache];
-  // Streams of the last jobs, which random jobs do not repeat
-  int                 recent_stream[2] = '{-1, -1};
-
   // Cycle number of the current rising edge
   function automatic int now();
     return int'(($realtime - 1.0) / 2.0);
@@ -219,22 +199,16 @@ module bpdc_record_store_tb
         want = expect_rd.pop_front();
         if (rd !== want) begin
           error($sformatf(
-                "read word %0d src %0d poison %0d last %0d lead %0d %0d %0d data %h, want %0d %0d %0d %0d %0d %0d %0d %h",
+                "read word %0d src %0d poison %0d last %0d data %h, want %0d %0d %0d %0d %h",
                 rd.word,
                 rd.src,
                 rd.poison,
                 rd.job_last,
-                rd.lead,
-                rd.lead_entry,
-                rd.anchor_cached,
                 rd.data,
                 want.word,
                 want.src,
                 want.poison,
                 want.job_last,
-                want.lead,
-                want.lead_entry,
-                want.anchor_cached,
                 want.data
                 ));
         end
@@ -351,11 +325,7 @@ module bpdc_record_store_tb
     j.slot.sec     = $urandom;
     j.slot.ns      = NsW'($urandom);
     j.slot.index   = 16'($urandom);
-    // The store may still be reading the stream's last job, which would
-    // make a hit depend on timing
-    do j.stream = StreamW'($urandom); while (int'(j.stream) inside {recent_stream[0], recent_stream[1]});
-    recent_stream[1] = recent_stream[0];
-    recent_stream[0] = int'(j.stream);
+    j.stream       = StreamW'($urandom);
     j.present      = present;
     j.index        = RecordW'(index);
     j.late         = 1'($urandom);
@@ -375,121 +345,35 @@ module bpdc_record_store_tb
     return j;
   endfunction
 
-  function automatic void lead_clear();
-    lead_jobs = 0;
-    lead_filling = -1;
-    for (int m = 0; m < LeadCache; m++) begin
-      lead_own[m]     = 1'b0;
-      lead_valid[m]   = 1'b0;
-      lead_claimed[m] = 1'b0;
-    end
-  endfunction
-
-  // A free entry first, then the owned stream that the close reaches last
-  // after the given one, counting on from the top stream to stream 0
-  function automatic int lead_victim(input logic [StreamW-1:0] stream);
-    int best;
-    int best_key;
-    int key;
-    best = -1;
-    best_key = -1;
-    for (int m = 0; m < LeadCache; m++) begin
-      if (!lead_claimed[m] && !lead_own[m]) return m;
-    end
-    for (int m = 0; m < LeadCache; m++) begin
-      key = (int'(lead_stream[m]) - int'(stream) + (1 << StreamW)) % (1 << StreamW);
-      if (!lead_claimed[m] && key > best_key) begin
-        best = m;
-        best_key = key;
-      end
-    end
-    return best;
-  endfunction
-
-  // Position of a job among the real-time jobs of its close, the entry of
-  // its stream, whether that entry holds its anchor, and the entry changes
-  // of the job once its record is read
-  function automatic lead_t lead_note(input bpdc_job_t j, input logic record_bad);
-    lead_t l;
-    int    pos;
-    int    own;
-    int    filling;
-    l = '0;
-    last_lead = l;
-    filling = lead_filling;
-    lead_filling = -1;
-    if (j.settled) return l;
-    pos = j.first ? 0 : lead_jobs;
-    lead_jobs = (pos < LeadCache) ? pos + 1 : pos;
-    if (j.first) begin
-      for (int m = 0; m < LeadCache; m++) lead_claimed[m] = 1'b0;
-    end
-    own = -1;
-    for (int m = 0; m < LeadCache; m++) begin
-      if (lead_own[m] && lead_stream[m] == j.stream) own = m;
-    end
-    if (pos >= LeadCache) begin
-      if (own >= 0) begin
-        lead_own[own]   = 1'b0;
-        lead_valid[own] = 1'b0;
-      end
-      return l;
-    end
-    // A hit waits until the entry's last fill has been read
-    l.hit = (own >= 0) && j.present && j.anchor_valid && lead_valid[own]
-         && lead_index[own] == j.anchor && own != filling;
-    if (own < 0 && j.present) begin
-      own = lead_victim(j.stream);
-      lead_own[own]    = 1'b1;
-      lead_valid[own]  = 1'b0;
-      lead_stream[own] = j.stream;
-    end
-    if (own < 0) return l;
-    l.lead = 1'b1;
-    l.entry = LeadEntryW'(own);
-    lead_claimed[own] = 1'b1;
-    if (j.present && !record_bad) begin
-      lead_valid[own] = 1'b1;
-      lead_index[own] = j.index;
-    end
-    if (j.present) lead_filling = own;
-    last_lead = l;
-    return l;
-  endfunction
-
   // Expected words of one record of a job
-  task automatic expect_record(input bpdc_job_t j, input lead_t l, input bpdc_rsrc_e src,
-                               input int index, input logic poison, input logic job_last);
+  task automatic expect_record(input bpdc_job_t j, input bpdc_rsrc_e src, input int index,
+                               input logic poison, input logic job_last);
     bpdc_rec_rd_t w;
     for (int i = 0; i < RecordWords; i++) begin
-      w.data          = (src == RSRC_NONE) ? '0 : model_data[index][i];
-      w.word          = WordIdxW'(i);
-      w.src           = src;
-      w.poison        = (i == RecordWords - 1) && poison;
-      w.job_last      = (i == RecordWords - 1) && job_last;
-      w.lead          = l.lead;
-      w.lead_entry    = l.entry;
-      w.anchor_cached = l.hit;
-      w.job           = j;
+      w.data     = (src == RSRC_NONE) ? '0 : model_data[index][i];
+      w.word     = WordIdxW'(i);
+      w.src      = src;
+      w.poison   = (i == RecordWords - 1) && poison;
+      w.job_last = (i == RecordWords - 1) && job_last;
+      w.job      = j;
       expect_rd.push_back(w);
     end
   endtask
 
   // Issue a job; the bad flags tell the expected reads which records are
   // poisoned. The read order is record, then anchor and later end. A
-  // poisoned record whose anchor is tagged in the lead cache ends its job.
+  // poisoned real-time record ends its job, because the substitution
+  // datapath holds a copy of the anchor.
   task automatic issue_job(input bpdc_job_t j, input logic record_bad, input logic anchor_bad,
                            input logic next_bad = 1'b0);
-    lead_t l;
-    l = lead_note(j, record_bad);
-    if (j.present && !(record_bad && j.anchor_valid && !l.hit)) begin
-      expect_record(j, l, RSRC_RECORD, j.index, record_bad, 1'b1);
+    if (j.present && !(record_bad && j.anchor_valid && j.settled)) begin
+      expect_record(j, RSRC_RECORD, j.index, record_bad, 1'b1);
     end else if (j.anchor_valid) begin
-      if (j.present) expect_record(j, l, RSRC_RECORD, j.index, 1'b1, 1'b0);
-      expect_record(j, l, RSRC_ANCHOR, j.anchor, anchor_bad, !j.next_valid);
-      if (j.next_valid) expect_record(j, l, RSRC_NEXT, j.next_index, next_bad, 1'b1);
+      if (j.present) expect_record(j, RSRC_RECORD, j.index, 1'b1, 1'b0);
+      expect_record(j, RSRC_ANCHOR, j.anchor, anchor_bad, !j.next_valid);
+      if (j.next_valid) expect_record(j, RSRC_NEXT, j.next_index, next_bad, 1'b1);
     end else begin
-      expect_record(j, l, RSRC_NONE, 0, 1'b0, 1'b1);
+      expect_record(j, RSRC_NONE, 0, 1'b0, 1'b1);
     end
     job_valid = 1'b1;
     job       = j;
@@ -507,18 +391,6 @@ module bpdc_record_store_tb
     model_data[index][9] ^= 64'h0000_0002_0000_0020;
   endtask
 
-  // A real-time job of a given stream with a present record
-  task automatic issue_lead_job(input logic [StreamW-1:0] stream, input logic first,
-                                input logic present, input int index, input logic anchor_valid,
-                                input int anchor, input logic record_bad);
-    bpdc_job_t j;
-    j         = make_job(present, index, anchor_valid, anchor);
-    j.settled = 1'b0;
-    j.first   = first;
-    j.stream  = stream;
-    issue_job(j, record_bad, 1'b0);
-  endtask
-
   task automatic wait_reads_done();
     int guard;
     guard = 0;
@@ -528,7 +400,6 @@ module bpdc_record_store_tb
     end
     if (guard >= 20000) error("outputs did not drain");
     repeat (8) @(negedge clk);
-    lead_filling = -1;
   endtask
 
   // Row and bit of a data bit of a word in the record array
@@ -628,7 +499,6 @@ module bpdc_record_store_tb
   task automatic probe_start();
     @(negedge clk);
     rst_n = 1'b0;
-    lead_clear();
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     repeat (NUM_RECORDS + 4) @(negedge clk);
@@ -749,9 +619,10 @@ module bpdc_record_store_tb
           ));
   endtask
 
-  // A poisoned record with an anchor, then a clean record with an anchor,
-  // then a job with no source, back to back: the anchor follows in the same
-  // job after two lost read slots, and none is lost at the clean decision
+  // A poisoned settled record with an anchor, then a clean record with an
+  // anchor, then a job with no source, back to back: the anchor follows in
+  // the same job after two lost read slots, and none is lost at the clean
+  // decision
   task automatic case_poison_anchor_back_to_back();
     int        index_of   [NUM_RECORDS];
     bpdc_job_t first_job;
@@ -781,12 +652,14 @@ module bpdc_record_store_tb
     first_job.anchor_valid  = 1'b1;
     first_job.anchor        = RecordW'(anchor);
     first_job.stream        = 9'd3;
+    first_job.settled       = 1'b1;
     second_job              = '0;
     second_job.present      = 1'b1;
     second_job.index        = RecordW'(q);
     second_job.anchor_valid = 1'b1;
     second_job.anchor       = RecordW'(anchor);
     second_job.stream       = 9'd5;
+    second_job.settled      = 1'b1;
     third_job               = '0;
     third_job.stream        = 9'd6;
 
@@ -798,7 +671,6 @@ module bpdc_record_store_tb
       @(negedge clk);
       job_valid = 1'b1;
       job       = (k == 0) ? first_job : (k == 1) ? second_job : third_job;
-      void'(lead_note(job, k == 0));
       @(posedge clk);
       while (!job_ready) @(posedge clk);
     end
@@ -852,6 +724,71 @@ module bpdc_record_store_tb
         irq_events - start_irqs,
         corrected_events - start_corrected
         ));
+  endtask
+
+  // The same jobs in a real-time close: the poisoned record ends its job and
+  // the next job follows without a lost read slot
+  task automatic case_rt_poison_back_to_back();
+    int        index_of[NUM_RECORDS];
+    bpdc_job_t jobs    [3];
+    int        p;
+    int        anchor;
+    int        q;
+    bit        gapless;
+    bit        flags_ok;
+    probe_start();
+    probe_fill(index_of);
+    p      = index_of[3];
+    anchor = index_of[4];
+    q      = index_of[5];
+    dut.u_record_ram.flip_bit(8 * p + 7, 8'd5);
+    dut.u_record_ram.flip_bit(8 * p + 7, 8'd40);
+
+    jobs[0]              = '0;
+    jobs[0].present      = 1'b1;
+    jobs[0].index        = RecordW'(p);
+    jobs[0].anchor_valid = 1'b1;
+    jobs[0].anchor       = RecordW'(anchor);
+    jobs[0].stream       = 9'd3;
+    jobs[0].first        = 1'b1;
+    jobs[1]              = jobs[0];
+    jobs[1].index        = RecordW'(q);
+    jobs[1].stream       = 9'd5;
+    jobs[1].first        = 1'b0;
+    jobs[2]              = '0;
+    jobs[2].stream       = 9'd6;
+
+    begin
+      seen_rd.delete();
+      seen_at.delete();
+    end
+    for (int k = 0; k < 3; k++) begin
+      @(negedge clk);
+      job_valid = 1'b1;
+      job       = jobs[k];
+      @(posedge clk);
+      while (!job_ready) @(posedge clk);
+    end
+    @(negedge clk);
+    job_valid = 1'b0;
+    repeat (80) @(negedge clk);
+
+    check(seen_rd.size() == 48, $sformatf("jobs of 16 words each (got %0d)", seen_rd.size()));
+    if (seen_rd.size() == 48) begin
+      gapless  = 1'b1;
+      flags_ok = 1'b1;
+      for (int i = 1; i < 48; i++) begin
+        if (seen_at[i] != seen_at[i-1] + 1) gapless = 1'b0;
+      end
+      for (int i = 0; i < 48; i++) begin
+        if (seen_rd[i].src != ((i >= 32) ? RSRC_NONE : RSRC_RECORD)) flags_ok = 1'b0;
+        if (seen_rd[i].job_last != (i % 16 == 15)) flags_ok = 1'b0;
+        if (seen_rd[i].poison != (i == 15)) flags_ok = 1'b0;
+      end
+      check(gapless, "no read slot lost after the poisoned real-time record");
+      check(flags_ok, "the poisoned real-time record ends its job");
+    end
+    check(poison_events - start_poisoned == 1, "one poisoned word counted");
   endtask
 
   // Two seen_arr can wait. The third record's last word and the first word
@@ -930,7 +867,6 @@ module bpdc_record_store_tb
     @(negedge clk);
     job_valid = 1'b1;
     job       = read_job;
-    void'(lead_note(read_job, 1'b0));
     @(posedge clk);
     while (!job_ready) @(posedge clk);
     @(negedge clk);
@@ -974,7 +910,6 @@ module bpdc_record_store_tb
     bpdc_job_t j;
 
     rst_n = 1'b0;
-    lead_clear();
     free_run = 1'b0;
     inject_events = 0;
     passed = 0;
@@ -1162,19 +1097,24 @@ module bpdc_record_store_tb
     dut.u_record_ram.flip_bit(ram_row(index, 3), ram_bit(3, 40));
     // An uncorrectable word is delivered as stored
     model_data[index][3] ^= 64'h0000_0100_0000_0004;
-    issue_job(make_job(1'b1, index, 1'b1, other), 1'b1, 1'b0);
+    j         = make_job(1'b1, index, 1'b1, other);
+    j.settled = 1'b1;
+    issue_job(j, 1'b1, 1'b0);
     // The next job must follow the anchor, not overtake it
     issue_job(make_job(1'b1, other, 1'b0, 0), 1'b0, 1'b0);
+    // A real-time record ends its job without the anchor
+    j.settled = 1'b0;
+    issue_job(j, 1'b1, 1'b0);
     // Without an anchor the poisoned record ends the job
     issue_job(make_job(1'b1, index, 1'b0, 0), 1'b1, 1'b0);
     // A poisoned anchor read for a missing record
     issue_job(make_job(1'b0, 0, 1'b1, index), 1'b0, 1'b1);
     wait_reads_done();
-    if (poison_events - start_poison != 3) begin
-      error($sformatf("%0d poisoned words counted, want 3", poison_events - start_poison));
+    if (poison_events - start_poison != 4) begin
+      error($sformatf("%0d poisoned words counted, want 4", poison_events - start_poison));
     end
-    if (irq_events - start_irq != 3) begin
-      error($sformatf("%0d poison interrupts, want 3", irq_events - start_irq));
+    if (irq_events - start_irq != 4) begin
+      error($sformatf("%0d poison interrupts, want 4", irq_events - start_irq));
     end
     // Repair the word so later reads are clean
     dut.u_record_ram.flip_bit(ram_row(index, 3), ram_bit(3, 2));
@@ -1183,70 +1123,19 @@ module bpdc_record_store_tb
     finish_case("double_bit_anchor_reread");
 
     // -------------------------------------------------------------------------
-    // Lead anchors: a clean lead record read again as the anchor of a
-    // poisoned record is not read, at the same position and at another
+    // Real-time records poisoned at every position of a close end their jobs
+    // without the anchor, whichever streams hold the lead
     // -------------------------------------------------------------------------
 
     start_poison = poison_events;
-    index = live_record();
-    do other = live_record(); while (other == index);
+    start_corr   = corrected_events;
     begin
-      bpdc_job_t lead_job;
-      int        entry;
-      lead_job         = make_job(1'b1, other, 1'b0, 0);
-      lead_job.settled = 1'b0;
-      lead_job.first   = 1'b1;
-      lead_job.stream  = 9'd21;
-      issue_job(lead_job, 1'b0, 1'b0);
-      wait_reads_done();
-      entry = int'(last_lead.entry);
-      check(lead_valid[entry] && lead_stream[entry] == 9'd21 && lead_index[entry] == RecordW'(other),
-            "lead anchor kept after a clean read at position 0");
-      poison_record(index);
-      lead_job.index        = RecordW'(index);
-      lead_job.anchor_valid = 1'b1;
-      lead_job.anchor       = RecordW'(other);
-      issue_job(lead_job, 1'b1, 1'b0);
-      check(last_lead.hit, "lead anchor used at position 0");
-      wait_reads_done();
-      // The same stream at position 1 keeps its entry
-      lead_job.index = RecordW'(other);
-      lead_job.first = 1'b0;
-      lead_job.anchor_valid = 1'b0;
-      issue_job(lead_job, 1'b0, 1'b0);
-      check(last_lead.lead && int'(last_lead.entry) == entry, "stream keeps its entry at position 1");
-      wait_reads_done();
-      lead_job.index = RecordW'(index);
-      lead_job.first = 1'b1;
-      lead_job.anchor_valid = 1'b1;
-      issue_job(lead_job, 1'b1, 1'b0);
-      check(last_lead.hit, "lead anchor used after a read at position 1");
-      wait_reads_done();
-    end
-    if (poison_events - start_poison != 2) begin
-      error($sformatf("%0d poisoned words counted, want 2", poison_events - start_poison));
-    end
-    poison_record(index);
-    finish_case("lead_anchor_cached");
+      int records[8];
+      int bad;
+      int read_poisoned;
 
-    // -------------------------------------------------------------------------
-    // Lead anchors across closes: streams that move to other lead positions
-    // keep their entries, a stream that joins the lead below them takes the
-    // entry of the stream that leaves it, and a stream that returns to the
-    // lead after a read outside it has no entry and reads its anchor
-    // -------------------------------------------------------------------------
-
-    start_poison = poison_events;
-    begin
-      int                 records   [6];
-      int                 entry_of  [5];
-      logic [StreamW-1:0] streams   [5];
-      int                 bad;
-
-      streams = '{9'd5, 9'd10, 9'd20, 9'd30, 9'd40};
-
-      // One poisoned record for every poisoned job, clean anchors apart
-      for (int n = 0; n < 6; n++) begin
+      // Clean anchors apart from the one poisoned record
+      for (int n = 0; n < 8; n++) begin
         bit seen;
         do begin
           records[n] = live_record();
@@ -1254,67 +1143,68 @@ module bpdc_record_store_tb
           for (int m = 0; m < n; m++) seen |= (records[m] == records[n]);
         end while (seen);
       end
-      bad = records[5];
+      bad = records[7];
       poison_record(bad);
-
-      // Close A: streams 10 to 40 at positions 0 to 3, clean
-      for (int n = 1; n < 5; n++) begin
-        issue_lead_job(streams[n], n == 1, 1'b1, records[n], 1'b0, 0, 1'b0);
-        entry_of[n] = int'(last_lead.entry);
+      // A corrected word in every anchor would count if an anchor were read
+      for (int n = 0; n < 7; n++) begin
+        dut.u_record_ram.flip_bit(ram_row(records[n], 4), ram_bit(4, 3));
       end
-      check(entry_of[1] != entry_of[2] && entry_of[1] != entry_of[3] && entry_of[1] != entry_of[4]
-            && entry_of[2] != entry_of[3] && entry_of[2] != entry_of[4]
-            && entry_of[3] != entry_of[4], "four lead streams in four entries");
+      read_poisoned = 0;
 
-      // Close B: stream 5 joins at position 0 and takes the entry of stream
-      // 40, the others move down one position and find their anchors
-      issue_lead_job(streams[0], 1'b1, 1'b1, records[0], 1'b0, 0, 1'b0);
-      entry_of[0] = int'(last_lead.entry);
-      check(entry_of[0] == entry_of[4], "joining stream takes the entry of the stream leaving");
-      for (int n = 1; n < 4; n++) begin
-        issue_lead_job(streams[n], 1'b0, 1'b1, bad, 1'b1, records[n], 1'b1);
-        check(last_lead.hit && int'(last_lead.entry) == entry_of[n],
-              $sformatf("stream %0d at position %0d uses its entry", streams[n], n));
+      rd_ready_pct = 70;
+      // Close A: streams 10 to 15 clean. Close B: streams 10 to 13 have left
+      // and streams 14 and 15 lead with poisoned records, then a stream that
+      // joins below them. Close C: every stream poisoned, back to back.
+      for (int n = 0; n < 6; n++) begin
+        j          = make_job(1'b1, records[n], 1'b0, 0);
+        j.settled  = 1'b0;
+        j.first    = (n == 0);
+        j.stream   = StreamW'(10 + n);
+        issue_job(j, 1'b0, 1'b0);
       end
-      issue_lead_job(streams[4], 1'b0, 1'b1, records[4], 1'b1, records[4], 1'b0);
-      check(!last_lead.lead, "stream 40 outside the lead");
-
-      // Close C: all four lead records poisoned, all four anchors kept
+      for (int n = 4; n < 7; n++) begin
+        j              = make_job(1'b1, bad, 1'b1, records[n]);
+        j.settled      = 1'b0;
+        j.first        = (n == 4);
+        j.stream       = StreamW'((n == 6) ? 3 : 10 + n);
+        if (n == 6) j.index = RecordW'(records[6]);
+        issue_job(j, n != 6, 1'b0);
+        read_poisoned += (n != 6);
+      end
+      for (int n = 0; n < 7; n++) begin
+        j              = make_job(1'b1, bad, 1'b1, records[n]);
+        j.settled      = 1'b0;
+        j.first        = (n == 0);
+        j.stream       = StreamW'(10 + n);
+        issue_job(j, 1'b1, 1'b0);
+        read_poisoned++;
+      end
+      // The same stream in closes queued back to back
       for (int n = 0; n < 4; n++) begin
-        issue_lead_job(streams[n], n == 0, 1'b1, bad, 1'b1, records[n], 1'b1);
-        check(last_lead.hit && int'(last_lead.entry) == entry_of[n],
-              $sformatf("stream %0d at position %0d uses its entry", streams[n], n));
+        j          = make_job(1'b1, (n % 2 == 0) ? bad : records[0], 1'b1, records[0]);
+        j.settled  = 1'b0;
+        j.first    = 1'b1;
+        j.stream   = StreamW'(77);
+        issue_job(j, n % 2 == 0, 1'b0);
+        read_poisoned += (n % 2 == 0);
       end
-      issue_lead_job(streams[4], 1'b0, 1'b1, records[4], 1'b1, records[4], 1'b0);
-
-      // Close D: stream 10 has left, so stream 40 returns at position 3
-      // without an entry, reads its anchor and takes the entry of stream 10
-      issue_lead_job(streams[0], 1'b1, 1'b1, bad, 1'b1, records[0], 1'b1);
-      check(last_lead.hit, "stream 5 uses its entry in close D");
-      for (int n = 2; n < 5; n++) begin
-        issue_lead_job(streams[n], 1'b0, 1'b1, bad, 1'b1, records[n], 1'b1);
+      wait_reads_done();
+      rd_ready_pct = 100;
+      if (poison_events - start_poison != read_poisoned) begin
+        error($sformatf(
+              "%0d poisoned words counted, want %0d", poison_events - start_poison, read_poisoned));
       end
-      check(!last_lead.hit && int'(last_lead.entry) == entry_of[1],
-            "stream 40 reads its anchor and takes the entry of stream 10");
-      wait_reads_done();
-
-      // Closes of one stream back to back: a job taken while the record
-      // that refills its entry is still read does not use the entry
-      issue_lead_job(9'd77, 1'b1, 1'b1, records[0], 1'b0, 0, 1'b0);
-      wait_reads_done();
-      issue_lead_job(9'd77, 1'b1, 1'b1, records[1], 1'b1, records[0], 1'b0);
-      issue_lead_job(9'd77, 1'b1, 1'b1, bad, 1'b1, records[0], 1'b1);
-      check(!last_lead.hit, "entry not used while its refill is read");
-      wait_reads_done();
-      issue_lead_job(9'd77, 1'b1, 1'b1, bad, 1'b1, records[1], 1'b1);
-      check(last_lead.hit, "entry used once its refill is read");
-      wait_reads_done();
+      // Six records of close A, the joining stream's and two back to back
+      if (corrected_events - start_corr != 9) begin
+        error($sformatf(
+              "%0d corrected words counted, want 9 from the clean records", corrected_events - start_corr));
+      end
       poison_record(bad);
+      for (int n = 0; n < 7; n++) begin
+        dut.u_record_ram.flip_bit(ram_row(records[n], 4), ram_bit(4, 3));
+      end
     end
-    if (poison_events - start_poison != 13) begin
-      error($sformatf("%0d poisoned words counted, want 13", poison_events - start_poison));
-    end
-    finish_case("lead_anchor_moved");
+    finish_case("rt_poison_alone");
 
     // -------------------------------------------------------------------------
     // Settled jobs with a later end, clean, with output backpressure
@@ -1524,7 +1414,6 @@ module bpdc_record_store_tb
     join_any
     disable fork;
     rst_n = 1'b0;
-    lead_clear();
     rec_wr_valid = 1'b0;
     job_valid    = 1'b0;
     ref_valid    = 1'b0;
@@ -1576,6 +1465,8 @@ module bpdc_record_store_tb
     finish_case("count_chain_order");
     case_poison_anchor_back_to_back();
     finish_case("poison_anchor_back_to_back");
+    case_rt_poison_back_to_back();
+    finish_case("rt_poison_back_to_back");
     case_arrival_backpressure();
     finish_case("arrival_backpressure");
     case_idle_bus_inside_record();

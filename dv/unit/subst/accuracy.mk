@@ -12,6 +12,10 @@ ACCURACY_FILES := -I $(ACCURACY_ROOT)/rtl/common $(ACCURACY_ROOT)/rtl/pkg/bpdc_p
                   $(wildcard $(ACCURACY_ROOT)/rtl/subst/*.sv) \
                   $(ACCURACY_ROOT)/rtl/common/bpdc_mul_pipe.sv \
                   $(ACCURACY_ROOT)/rtl/common/bpdc_ram_1r1w.sv \
+                  $(ACCURACY_ROOT)/rtl/common/bpdc_ram_sp.sv \
+                  $(ACCURACY_ROOT)/rtl/common/bpdc_ram_read_stage.sv \
+                  $(ACCURACY_ROOT)/rtl/common/bpdc_secded_enc.sv \
+                  $(ACCURACY_ROOT)/rtl/common/bpdc_secded_dec.sv \
                   $(ACCURACY_ROOT)/rtl/common/bpdc_fifo_sync.sv \
                   $(ACCURACY_ROOT)/dv/unit/subst/bpdc_subst_accuracy_tb.sv
 

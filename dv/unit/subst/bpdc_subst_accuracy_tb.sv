@@ -76,6 +76,10 @@ module bpdc_subst_accuracy_tb
     kind_e       kind[RecordWords];
     bpdc_subst_e code;
     logic        clean;
+    // Words of the stream's anchor copy, written before the job
+    logic        preload;
+    logic        preload_poison;
+    logic [63:0] copy[RecordWords];
   } case_t;
 
   case_t        cases      [$];
@@ -201,6 +205,82 @@ module bpdc_subst_accuracy_tb
       endcase
     end
     $fclose(fd);
+  endtask
+
+  // The store reads only the record of a real-time job with a present record
+  // and an anchor, and the unit takes the anchor from the stream's copy. The
+  // anchor words of such a case become the copy, written into the copy RAM
+  // before the job, and a poisoned record ends the job.
+  task automatic copy_anchors();
+    bpdc_rec_rd_t kept[$];
+    int           first;
+    for (int i = 0; i < cases.size(); i++) begin
+      first = kept.size();
+      cases[i].preload = !cases[i].job.settled && cases[i].job.present
+                      && cases[i].job.anchor_valid;
+      cases[i].preload_poison = 1'b0;
+      for (int r = 0; r < cases[i].reads; r++) begin
+        bpdc_rec_rd_t read;
+        read = reads[cases[i].first_read+r];
+        if (cases[i].preload && read.src == RSRC_RECORD) begin
+          cases[i].copy[read.word] = read.data;
+        end
+      end
+      for (int r = 0; r < cases[i].reads; r++) begin
+        bpdc_rec_rd_t read;
+        read = reads[cases[i].first_read+r];
+        if (cases[i].preload && read.src == RSRC_ANCHOR) begin
+          cases[i].copy[read.word] = read.data;
+          if (read.poison) cases[i].preload_poison = 1'b1;
+        end
+      end
+      for (int r = 0; r < cases[i].reads; r++) begin
+        bpdc_rec_rd_t read;
+        read = reads[cases[i].first_read+r];
+        if (cases[i].preload && read.src == RSRC_RECORD && read.word == WordIdxW'(RecordWords - 1)
+            && read.poison) begin
+          read.job_last = 1'b1;
+          kept.push_back(read);
+          break;
+        end
+        kept.push_back(read);
+      end
+      cases[i].first_read = first;
+      cases[i].reads      = kept.size() - first;
+    end
+    reads = kept;
+  endtask
+
+  // Hsiao code of each word of a copy row, from the unit's own encoder
+  logic [DataW-1:0] encode_data[4];
+  logic [CodeW-1:0] encode_code[4];
+
+  for (genvar lane = 0; lane < 4; lane++) begin : g_encode
+    bpdc_secded_enc u_enc (
+        .data_i(encode_data[lane]),
+        .code_o(encode_code[lane])
+    );
+  end
+
+  // The copy of a case's stream, with the job's anchor as the tag in word
+  // 15. A poisoned anchor gets two inverted bits in word 5.
+  task automatic write_copy(input case_t job_case);
+    logic [4*CodeW-1:0] row;
+    int                 stream;
+    stream = int'(job_case.job.stream);
+    // A clean real-time record of the last job may still be written
+    while (u_subst.u_copy.write_busy_q) @(negedge clk);
+    @(negedge clk);
+    for (int r = 0; r < 4; r++) begin
+      for (int lane = 0; lane < 4; lane++) begin
+        encode_data[lane] = (4 * r + lane == RecordWords - 1) ? DataW'(job_case.job.anchor)
+                          : job_case.copy[4*r+lane];
+      end
+      #0.01;
+      for (int lane = 0; lane < 4; lane++) row[lane*CodeW+:CodeW] = encode_code[lane];
+      if (r == 1 && job_case.preload_poison) row[CodeW+:2] ^= 2'b11;
+      u_subst.u_copy.u_copy_ram.mem_q[4*stream+r] = row;
+    end
   endtask
 
   // ===========================================================================
@@ -398,6 +478,7 @@ module bpdc_subst_accuracy_tb
   task automatic drive_case(input int index);
     case_t job_case;
     job_case = cases[index];
+    if (job_case.preload) write_copy(job_case);
     for (int r = 0; r < job_case.reads; r++) begin
       while (chance(
           rd_gap_pct
@@ -457,6 +538,7 @@ module bpdc_subst_accuracy_tb
     path  = "subst_accuracy.txt";
     void'($value$plusargs("cases=%s", path));
     load(path);
+    copy_anchors();
     max_cycles = 100 * reads.size() + 100_000;
     void'($value$plusargs("max_cycles=%d", max_cycles));
     void'($value$plusargs("reset_job=%d", reset_job));

@@ -4,8 +4,11 @@
 
 `timescale 1ns / 1ps
 
-module bpdc_subst_tb;
+module bpdc_subst_tb
   import bpdc_pkg::*;
+#(
+    parameter int unsigned NUM_STREAMS = 16
+);
 
   localparam int unsigned MaxCycles = 600_000;
   localparam int unsigned SegOverhead = 112;
@@ -37,6 +40,7 @@ module bpdc_subst_tb;
   logic             [NumCnt-1:0] sb_cnt;
 
   bpdc_subst #(
+      .NUM_STREAMS(NUM_STREAMS),
       .NUM_PHASORS(12)
   ) u_subst (
       .clk_i      (clk),
@@ -319,6 +323,12 @@ module bpdc_subst_tb;
 
   typedef logic [DataW-1:0] record_t[RecordWords];
 
+  // What the unit's copy of each stream must hold: the last clean real-time
+  // record of the stream since reset, which is the stream's real-time anchor
+  bit                 copy_valid [NUM_STREAMS];
+  logic [RecordW-1:0] copy_index [NUM_STREAMS];
+  record_t            copy_record[NUM_STREAMS];
+
   typedef enum int {
     KIND_PRESENT,
     KIND_POISON_ANCHOR,
@@ -556,7 +566,7 @@ module bpdc_subst_tb;
     j.slot.sec     = $urandom_range(32'hffff_fff0, 16);
     j.slot.ns      = NsW'($urandom_range(999_999_999));
     j.slot.index   = 16'($urandom);
-    j.stream       = StreamW'($urandom);
+    j.stream       = StreamW'($urandom_range(NUM_STREAMS - 1));
     j.present      = present;
     j.index        = RecordW'($urandom);
     j.late         = 1'($urandom);
@@ -695,6 +705,7 @@ module bpdc_subst_tb;
     bpdc_subst_e code;
     bpdc_subst_e from_anchor;
     logic        gap_kind;
+    logic        seed;
     logic        dt_ok;
     logic        gap_ok;
     longint      unused;
@@ -704,7 +715,9 @@ module bpdc_subst_tb;
                                   KIND_POISON_NO_ANCHOR, KIND_POISON_GAP, KIND_PRESENT_ENDS};
     j.anchor_valid = !(kind inside {KIND_POISON_NO_ANCHOR, KIND_MISSING_NONE, KIND_NONE_NEXT});
     if (kind == KIND_PRESENT) j.anchor_valid = 1'($urandom);
-    if (gap_kind) j.settled = 1'b1;
+    // The store reads more than the record of a real-time job only when it
+    // is missing
+    if (gap_kind || kind == KIND_PRESENT_ENDS) j.settled = 1'b1;
     j.next_valid = gap_kind;
     j.gap_len    = gap_kind ? GapW'(s.gap_len) : '0;
     j.gap_pos    = gap_kind ? GapW'(s.gap_pos) : '0;
@@ -712,6 +725,21 @@ module bpdc_subst_tb;
     make_record(rec, j, 64'd5_000, s.freq_a, s.count, s.style_a);
     make_record(anchor, j, s.dt, s.freq_a, s.count, s.style_a);
     make_record(next, j, s.dt - s.span, s.freq_b, s.count, s.style_b);
+
+    // A real-time job with a present record and an anchor names its stream's
+    // copy. A poisoned record is replaced from the copy that is there, or
+    // from a new one written by a clean record just before.
+    seed = 1'b0;
+    if (!j.settled && j.present && j.anchor_valid) begin
+      if (kind == KIND_PRESENT) begin
+        j.anchor_valid = copy_valid[j.stream];
+      end else if (copy_valid[j.stream] && kind == KIND_POISON_ANCHOR && chance(50)) begin
+        anchor = copy_record[j.stream];
+      end else begin
+        seed = 1'b1;
+      end
+      j.anchor = seed ? RecordW'($urandom) : copy_index[j.stream];
+    end
 
     dt_ok       = span_ok({j.slot.sec, 32'(j.slot.ns)}, anchor[1], unused);
     gap_ok      = (s.gap_len >= 2) && (s.gap_len <= MaxGap) && (s.gap_pos >= 1)
@@ -725,19 +753,30 @@ module bpdc_subst_tb;
       default:                               code = SUBST_NODATA;
     endcase
 
+    if (seed) begin
+      send_seed(j, anchor, gap_pct);
+      if (kind == KIND_POISON_ANCHOR_BAD) begin
+        repeat (12) @(negedge clk);
+        spoil_copy(j.stream, $urandom_range(RecordWords - 1), 2);
+        copy_valid[j.stream] = 1'b0;
+      end
+    end
     if (code == SUBST_NONE) expect_output(j, code, rec, next, s);
     else if (code == SUBST_NODATA) expect_output(j, code, rec, next, s);
     else expect_output(j, code, anchor, next, s);
     expect_completion(j, code == SUBST_NONE);
     if (code != SUBST_NONE) code_expected[code_slot(code)]++;
+    if (code == SUBST_NONE && !j.settled) copy_note(j, rec);
 
     unique case (kind)
       KIND_PRESENT: begin
         send_record(j, RSRC_RECORD, rec, 1'b0, 1'b1, gap_pct, 1'b1, s.hold);
       end
       KIND_POISON_ANCHOR, KIND_POISON_ANCHOR_BAD: begin
-        send_record(j, RSRC_RECORD, rec, 1'b1, 1'b0, gap_pct, 1'b1, s.hold);
-        send_record(j, RSRC_ANCHOR, anchor, kind == KIND_POISON_ANCHOR_BAD, 1'b1, gap_pct);
+        send_record(j, RSRC_RECORD, rec, 1'b1, !j.settled, gap_pct, 1'b1, s.hold);
+        if (j.settled) begin
+          send_record(j, RSRC_ANCHOR, anchor, kind == KIND_POISON_ANCHOR_BAD, 1'b1, gap_pct);
+        end
       end
       KIND_POISON_NO_ANCHOR: begin
         send_record(j, RSRC_RECORD, rec, 1'b1, 1'b1, gap_pct, 1'b1, s.hold);
@@ -772,142 +811,107 @@ module bpdc_subst_tb;
     endcase
   endtask
 
-  // A clean lead record in an entry, then a poisoned record whose anchor is
-  // that record, sent without the anchor's words
-  task automatic run_lead_cached(input int entry, input int gap_pct);
-    bpdc_job_t   first_job;
-    bpdc_job_t   poisoned_job;
-    shape_t      s;
+  // A clean real-time record of the job's stream, sent as a job of its own
+  // just before, so that the unit's copy holds rec under the job's anchor
+  task automatic send_seed(input bpdc_job_t j, input record_t rec, input int gap_pct);
+    bpdc_job_t seed;
+    shape_t    s;
+    s                 = random_shape();
+    seed              = j;
+    seed.present      = 1'b1;
+    seed.index        = j.anchor;
+    seed.anchor_valid = copy_valid[j.stream];
+    seed.anchor       = copy_index[j.stream];
+    seed.first        = 1'b1;
+    expect_output(seed, SUBST_NONE, rec, rec, s);
+    expect_completion(seed, 1'b1);
+    copy_note(seed, rec);
+    send_record(seed, RSRC_RECORD, rec, 1'b0, 1'b1, gap_pct, 1'b1, 1'b0);
+  endtask
+
+  function automatic void copy_note(input bpdc_job_t j, input record_t rec);
+    copy_valid[j.stream]  = 1'b1;
+    copy_index[j.stream]  = j.index;
+    copy_record[j.stream] = rec;
+  endfunction
+
+  function automatic void copies_clear();
+    for (int n = 0; n < NUM_STREAMS; n++) begin
+      copy_valid[n] = 1'b0;
+      copy_index[n] = '0;
+    end
+  endfunction
+
+  // One or two bits of one word of a stream's copy inverted, in its data or
+  // check bits. Word 15 of the copy holds the tag.
+  task automatic spoil_copy(input int stream, input int word, input int bits);
+    int first;
+    int second;
+    first  = $urandom_range(CodeW - 1);
+    second = (first + 1 + $urandom_range(CodeW - 2)) % CodeW;
+    u_subst.u_copy.u_copy_ram.flip_bit(stream * 4 + word / 4, (word % 4) * CodeW + first);
+    if (bits > 1) begin
+      u_subst.u_copy.u_copy_ram.flip_bit(stream * 4 + word / 4, (word % 4) * CodeW + second);
+    end
+  endtask
+
+  // One real-time job of a close with a present record, clean or poisoned,
+  // whose anchor is its stream's copy. A poisoned record without a copy, or
+  // whose copy was spoiled, gets the no-data code.
+  task automatic run_rt(input int stream, input logic first, input logic poison,
+                        input bpdc_slot_t slot, input int gap_pct, input logic spoiled = 1'b0);
+    bpdc_job_t   j;
+    record_t     rec;
     record_t     anchor;
-    record_t     rec;
+    shape_t      s;
     bpdc_subst_e code;
     longint      unused;
-
-    s                         = random_shape();
-    s.hold                    = 1'b0;
-    first_job                 = random_job(1'b1, 1'b0);
-    first_job.settled         = 1'b0;
-    poisoned_job              = first_job;
-    poisoned_job.index        = first_job.index + 1'b1;
-    poisoned_job.anchor_valid = 1'b1;
-    poisoned_job.anchor       = first_job.index;
-    make_record(anchor, poisoned_job, s.dt, s.freq_a, s.count, s.style_a);
-    make_record(rec, poisoned_job, 64'd5_000, s.freq_a, s.count, s.style_a);
-    code = span_ok({poisoned_job.slot.sec, 32'(poisoned_job.slot.ns)}, anchor[1], unused)
-         ? SUBST_EXTRAP : SUBST_HELD;
-
-    expect_output(first_job, SUBST_NONE, anchor, anchor, s);
-    expect_completion(first_job, 1'b1);
-    expect_output(poisoned_job, code, anchor, anchor, s);
-    expect_completion(poisoned_job, 1'b0);
-    code_expected[code_slot(code)]++;
-
-    rd.lead          = 1'b1;
-    rd.lead_entry    = LeadEntryW'(entry);
-    rd.anchor_cached = 1'b0;
-    send_record(first_job, RSRC_RECORD, anchor, 1'b0, 1'b1, gap_pct, 1'b1, 1'b0);
-    rd.anchor_cached = 1'b1;
-    send_record(poisoned_job, RSRC_RECORD, rec, 1'b1, 1'b1, gap_pct, 1'b1, 1'b0);
-    rd.lead          = 1'b0;
-    rd.lead_entry    = '0;
-    rd.anchor_cached = 1'b0;
-  endtask
-
-  // One lead job with its entry and the store's hit
-  task automatic send_lead(input bpdc_job_t j, input record_t rec, input logic poison,
-                           input int entry, input logic cached, input int gap_pct);
-    rd.lead          = 1'b1;
-    rd.lead_entry    = LeadEntryW'(entry);
-    rd.anchor_cached = cached;
+    s              = random_shape();
+    j              = random_job(1'b1, 1'b0);
+    j.settled      = 1'b0;
+    j.stream       = StreamW'(stream);
+    j.first        = first;
+    j.slot         = slot;
+    j.anchor_valid = copy_valid[stream];
+    j.anchor       = copy_index[stream];
+    make_record(rec, j, 64'd1_500, s.freq_a, s.count, s.style_a);
+    if (!poison) begin
+      code = SUBST_NONE;
+      expect_output(j, code, rec, rec, s);
+      copy_note(j, rec);
+    end else if (j.anchor_valid && !spoiled) begin
+      anchor = copy_record[stream];
+      code   = span_ok({slot.sec, 32'(slot.ns)}, anchor[1], unused) ? SUBST_EXTRAP : SUBST_HELD;
+      expect_output(j, code, anchor, anchor, s);
+    end else begin
+      code = SUBST_NODATA;
+      expect_output(j, code, rec, rec, s);
+    end
+    expect_completion(j, !poison);
+    if (code != SUBST_NONE) code_expected[code_slot(code)]++;
     send_record(j, RSRC_RECORD, rec, poison, 1'b1, gap_pct, 1'b1, 1'b0);
-    rd.lead          = 1'b0;
-    rd.lead_entry    = '0;
-    rd.anchor_cached = 1'b0;
+    // Later jobs of the stream wait for a clean record, as after a restart
+    if (spoiled) copy_valid[stream] = 1'b0;
   endtask
 
-  // Four streams fill the four entries in a random order. In the next
-  // close a new stream comes first and refills the entry of one of them,
-  // and the poisoned records of the other three follow at other positions
-  // and are replaced from their own entries. In the close after that, the
-  // new stream's poisoned record is replaced from the entry it refilled.
-  task automatic run_lead_moved(input int gap_pct);
-    bpdc_job_t   kept_job    [LeadCache + 1];
-    bpdc_job_t   poisoned_job[LeadCache + 1];
-    shape_t      s           [LeadCache + 1];
-    record_t     anchor      [LeadCache + 1];
-    record_t     rec;
-    bpdc_subst_e code;
-    int          entry_of    [LeadCache + 1];
-    int          entries     [LeadCache];
-    int          order       [LeadCache];
-    int          leaving;
-    longint      unused;
+  // Slot of close n of a run, 10 us apart
+  function automatic bpdc_slot_t close_slot(input bpdc_slot_t base, input int n);
+    bpdc_slot_t slot;
+    longint     t;
+    t          = longint'(base.ns) + 64'd10_000 * longint'(n);
+    slot.sec   = base.sec + 32'(t / 64'd1_000_000_000);
+    slot.ns    = NsW'(t % 64'd1_000_000_000);
+    slot.index = base.index + 16'(n);
+    return slot;
+  endfunction
 
-    for (int n = 0; n < LeadCache; n++) begin
-      entries[n] = n;
-      order[n]   = n;
-    end
-    entries.shuffle();
-    order.shuffle();
-    for (int n = 0; n < LeadCache; n++) entry_of[n] = entries[n];
-    leaving = $urandom_range(LeadCache - 1);
-    entry_of[LeadCache] = entry_of[leaving];
-
-    // Stream n, its clean record and a later poisoned one of the same slot
-    for (int n = 0; n <= LeadCache; n++) begin
-      s[n]                         = random_shape();
-      s[n].hold                    = 1'b0;
-      kept_job[n]                  = random_job(1'b1, 1'b0);
-      kept_job[n].settled          = 1'b0;
-      kept_job[n].stream           = StreamW'(10 * n + 3);
-      kept_job[n].first            = 1'b0;
-      poisoned_job[n]              = kept_job[n];
-      poisoned_job[n].index        = kept_job[n].index + 1'b1;
-      poisoned_job[n].anchor_valid = 1'b1;
-      poisoned_job[n].anchor       = kept_job[n].index;
-      make_record(anchor[n], poisoned_job[n], s[n].dt, s[n].freq_a, s[n].count, s[n].style_a);
-    end
-
-    // First close: the four streams fill their entries
-    for (int n = 0; n < LeadCache; n++) begin
-      kept_job[n].first = (n == 0);
-      expect_output(kept_job[n], SUBST_NONE, anchor[n], anchor[n], s[n]);
-      expect_completion(kept_job[n], 1'b1);
-      send_lead(kept_job[n], anchor[n], 1'b0, entry_of[n], 1'b0, gap_pct);
-    end
-
-    // Second close: the new stream refills the entry of the leaving one,
-    // then the others in a shuffled order from their own entries
-    kept_job[LeadCache].first = 1'b1;
-    expect_output(kept_job[LeadCache], SUBST_NONE, anchor[LeadCache], anchor[LeadCache],
-                  s[LeadCache]);
-    expect_completion(kept_job[LeadCache], 1'b1);
-    send_lead(kept_job[LeadCache], anchor[LeadCache], 1'b0, entry_of[LeadCache], 1'b0, gap_pct);
-    for (int k = 0; k < LeadCache; k++) begin
-      int n;
-      n = order[k];
-      if (n == leaving) continue;
-      make_record(rec, poisoned_job[n], 64'd5_000, s[n].freq_a, s[n].count, s[n].style_a);
-      code = span_ok({poisoned_job[n].slot.sec, 32'(poisoned_job[n].slot.ns)}, anchor[n][1], unused)
-           ? SUBST_EXTRAP : SUBST_HELD;
-      expect_output(poisoned_job[n], code, anchor[n], anchor[n], s[n]);
-      expect_completion(poisoned_job[n], 1'b0);
-      code_expected[code_slot(code)]++;
-      send_lead(poisoned_job[n], rec, 1'b1, entry_of[n], 1'b1, gap_pct);
-    end
-
-    // Third close: the new stream's poisoned record from the entry it refilled
-    make_record(rec, poisoned_job[LeadCache], 64'd5_000, s[LeadCache].freq_a, s[LeadCache].count,
-                s[LeadCache].style_a);
-    code = span_ok({poisoned_job[LeadCache].slot.sec, 32'(poisoned_job[LeadCache].slot.ns)},
-                   anchor[LeadCache][1], unused) ? SUBST_EXTRAP : SUBST_HELD;
-    poisoned_job[LeadCache].first = 1'b1;
-    expect_output(poisoned_job[LeadCache], code, anchor[LeadCache], anchor[LeadCache],
-                  s[LeadCache]);
-    expect_completion(poisoned_job[LeadCache], 1'b0);
-    code_expected[code_slot(code)]++;
-    send_lead(poisoned_job[LeadCache], rec, 1'b1, entry_of[LeadCache], 1'b1, gap_pct);
-  endtask
+  function automatic bpdc_slot_t random_slot();
+    bpdc_slot_t slot;
+    slot.sec   = $urandom_range(32'hffff_fff0, 16);
+    slot.ns    = NsW'($urandom_range(999_999_999));
+    slot.index = 16'($urandom);
+    return slot;
+  endfunction
 
   task automatic run_job(input kind_e kind, input int gap_pct);
     bpdc_job_t j;
@@ -1112,6 +1116,7 @@ module bpdc_subst_tb;
     shape_t      shape;
 
     rst_n = 1'b0;
+    copies_clear();
     passed = 0;
     failed = 0;
     case_errors = 0;
@@ -1141,7 +1146,7 @@ module bpdc_subst_tb;
       job          = random_job(1'b0, 1'b0);
       job.late     = 1'b1;
       job.offnom   = 1'b1;
-      job.stream   = StreamW'(511);
+      job.stream   = StreamW'(NUM_STREAMS - 1);
       job.slot.sec = 32'hFFFF_FFFF;
       job.slot.ns  = NsW'(999_999_999);
       shape        = random_shape();
@@ -1184,27 +1189,86 @@ module bpdc_subst_tb;
     check_latency("back_to_back", 1'b0);
     finish_case("back_to_back");
 
-    // A poisoned lead record replaced from the lead cache, with the same
-    // latency from its own last word
-    latencies.delete();
-    latency_kinds.delete();
-    job_ends.delete();
-    for (int n = 0; n < 16; n++) run_lead_cached(n % LeadCache, (n < 8) ? 0 : 30);
-    wait_drained();
-    check_codes();
-    check_latency("lead_cached", 1'b0);
-    finish_case("lead_cached");
+    // -------------------------------------------------------------------------
+    // Anchor copies
+    // -------------------------------------------------------------------------
 
-    // Lead streams that move to other positions between closes, with one
-    // entry refilled by a stream that joins the lead
-    latencies.delete();
-    latency_kinds.delete();
-    job_ends.delete();
-    for (int n = 0; n < 8; n++) run_lead_moved((n < 4) ? 0 : 30);
-    wait_drained();
+    // Poisoned records at every position of a close, replaced from their
+    // streams' copies with the latency of a clean record. Streams 0 to 3
+    // leave after close 0, so streams 4 to 7 join the lead in close 1 and
+    // stream 8, read at position 4 there, leads close 2. Stream 12 has no
+    // copy.
+    for (int pass = 0; pass < 2; pass++) begin
+      bpdc_slot_t base;
+      int         gap;
+      base = random_slot();
+      gap  = (pass == 0) ? 0 : 30;
+      latencies.delete();
+      latency_kinds.delete();
+      job_ends.delete();
+      for (int n = 0; n < 10; n++) run_rt(n, n == 0, 1'b0, close_slot(base, 0), gap);
+      for (int n = 4; n < 10; n++) run_rt(n, n == 4, n != 8, close_slot(base, 1), gap);
+      run_rt(4, 1'b1, 1'b1, close_slot(base, 2), gap);
+      run_rt(8, 1'b0, 1'b1, close_slot(base, 2), gap);
+      run_rt(9, 1'b0, 1'b1, close_slot(base, 2), gap);
+      run_rt(12, 1'b0, 1'b1, close_slot(base, 2), gap);
+      for (int n = 0; n < 10; n++) run_rt(n, n == 0, 1'b1, close_slot(base, 3), gap);
+      wait_drained();
+      check_latency("copy_positions", 1'b0);
+    end
     check_codes();
-    check_latency("lead_moved", 1'b0);
-    finish_case("lead_moved");
+    finish_case("copy_positions");
+
+    // Jobs of one stream back to back, each poisoned record right behind the
+    // clean record that wrote its copy. The second pass starts a cycle
+    // later, so the last words meet the other turn of the copy RAM.
+    for (int pass = 0; pass < 2; pass++) begin
+      bpdc_slot_t base;
+      logic       pattern[8];
+      base    = random_slot();
+      pattern = '{1'b0, 1'b1, 1'b0, 1'b1, 1'b0, 1'b0, 1'b1, 1'b1};
+      latencies.delete();
+      latency_kinds.delete();
+      job_ends.delete();
+      repeat (pass) @(negedge clk);
+      for (int n = 0; n < 8; n++) run_rt(5, 1'b1, pattern[n], close_slot(base, n), 0);
+      wait_drained();
+      check_latency("copy_back_to_back", 1'b0);
+    end
+    check_codes();
+    finish_case("copy_back_to_back");
+
+    // One corrected bit in a word of the copy is taken as clean. Two in one
+    // word give the outcome of a poisoned anchor, on every word of the copy
+    // including the tag.
+    begin
+      bpdc_slot_t base;
+      base = random_slot();
+      for (int w = 0; w < RecordWords; w++) begin
+        run_rt(7, 1'b1, 1'b0, close_slot(base, 3 * w), 0);
+        repeat (12) @(negedge clk);
+        spoil_copy(7, w, 1);
+        run_rt(7, 1'b1, 1'b1, close_slot(base, 3 * w + 1), 0);
+        run_rt(7, 1'b1, 1'b0, close_slot(base, 3 * w + 2), 0);
+        repeat (12) @(negedge clk);
+        spoil_copy(7, w, 2);
+        run_rt(7, 1'b1, 1'b1, close_slot(base, 3 * w + 2), 0, 1'b1);
+      end
+      wait_drained();
+
+      // A copy tagged with another record is not used either. The aligner's
+      // rules never leave one, so the check of the tag is held off here.
+      run_rt(7, 1'b1, 1'b0, close_slot(base, 50), 0);
+      do run_rt(9, 1'b0, 1'b0, close_slot(base, 50), 0); while (copy_index[9] == copy_index[7]);
+      repeat (12) @(negedge clk);
+      u_subst.u_copy.u_copy_ram.mem_q[7*4+3] = u_subst.u_copy.u_copy_ram.mem_q[9*4+3];
+      $assertoff(0, u_subst.u_copy.a_copy_tag);
+      run_rt(7, 1'b1, 1'b1, close_slot(base, 51), 0, 1'b1);
+      wait_drained();
+      $asserton(0, u_subst.u_copy.a_copy_tag);
+    end
+    check_codes();
+    finish_case("copy_uncorrectable");
 
     // Real-time jobs right behind settled ones wait and keep job order
     for (int n = 0; n < 30; n++) begin
@@ -1501,6 +1565,7 @@ module bpdc_subst_tb;
     rst_n    = 1'b0;
     rd_valid = 1'b0;
     ob_valid = 1'b0;
+    copies_clear();
     repeat (3) @(negedge clk);
     expect_sub.delete();
     expect_anc.delete();
@@ -1525,6 +1590,7 @@ module bpdc_subst_tb;
     disable fork;
     rst_n    = 1'b0;
     rd_valid = 1'b0;
+    copies_clear();
     expect_sub.delete();
     expect_anc.delete();
     job_ends.delete();
@@ -1540,6 +1606,42 @@ module bpdc_subst_tb;
     run_job(KIND_PRESENT, 0);
     wait_drained();
     finish_case("reset_inside_job");
+
+    // Reset while a copy is written and while one is read. The copy of a
+    // stream is used again once a clean record after the reset has written
+    // it.
+    begin
+      bpdc_slot_t base;
+      base = random_slot();
+      run_rt(3, 1'b1, 1'b0, close_slot(base, 0), 0);
+      repeat (3) @(negedge clk);
+      rst_n    = 1'b0;
+      copies_clear();
+      @(negedge clk);
+      rst_n = 1'b1;
+      expect_sub.delete();
+      expect_anc.delete();
+      job_ends.delete();
+      run_rt(3, 1'b1, 1'b1, close_slot(base, 1), 0);
+      run_rt(3, 1'b1, 1'b0, close_slot(base, 2), 0);
+      fork
+        run_rt(3, 1'b1, 1'b1, close_slot(base, 3), 0);
+        repeat (6) @(negedge clk);
+      join_any
+      disable fork;
+      rst_n    = 1'b0;
+      rd_valid = 1'b0;
+      copies_clear();
+      @(negedge clk);
+      rst_n = 1'b1;
+      expect_sub.delete();
+      expect_anc.delete();
+      job_ends.delete();
+      run_rt(3, 1'b1, 1'b0, close_slot(base, 4), 0);
+      run_rt(3, 1'b1, 1'b1, close_slot(base, 5), 0);
+      wait_drained();
+    end
+    finish_case("copy_reset");
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "substitution test failed");
