@@ -361,6 +361,7 @@ synth`` and ``make synth SYNTH_FILELIST=rtl/bpdc_layout.f``.
    Slot table entries      aligner             fakeregfile_128x64       32       4
    Presence bitmaps        aligner             fakeregfile_128x64        2   flops
    Anchors                 aligner             fakeregfile_128x64        4   flops
+   Anchor copies           substitution        fakeram7_2048x39          8       2
    Host receive data       control             fakeregfile_128x64       16      16
    Host transmit data      control             fakeregfile_128x64       16      16
    Segment buffer          transmit path       fakeregfile_128x64       18      18
@@ -371,14 +372,17 @@ synth`` and ``make synth SYNTH_FILELIST=rtl/bpdc_layout.f``.
    Retransmit rings        transmit transport  fakeram7_256x256     2 x 64   2 x 8
    Descriptor tables       transmit transport  fakeregfile_128x64    2 x 4   flops
    Walk bases              transmit transport  fakeregfile_128x64    2 x 2   flops
-   Total                                                               655     166
+   Total                                                               663     168
    ======================  ==================  ==================  =======  ======
 
 The timer entries are the info, next and previous link RAMs of the timer
 wheel (8, 4 and 4 tiles at the default). At the layout sizes the stream
-state is built from fakeregfile_64x64 tiles. The retransmit rings hold
-256-bit ring words, so appends gather four words into one write and reads
-fetch ring words ahead of the transmit path. The three transmit path queues
+state is built from fakeregfile_64x64 tiles and the anchor copies from
+fakeram7_256x256 tiles. The anchor copies were counted in the synthesis of
+the substitution datapath alone, by ``make synth-unit-subst`` and by the
+same run at NUM_STREAMS = 64. The retransmit rings hold 256-bit ring words,
+so appends gather four words into one write and reads fetch ring words
+ahead of the transmit path. The three transmit path queues
 are those of the control packets (Transmit path, section Control packets).
 
 The reason for each RAM's kind is given in the table below.
@@ -390,6 +394,9 @@ The reason for each RAM's kind is given in the table below.
    ==========================  =====  ============================================================
    Record array                1RW    The two sides take alternate cycles on a 144-bit row, which
                                       moves one 64-bit word per cycle for each
+   Anchor copies               1RW    Reads and writes take alternate cycles on a 288-bit row of
+                                      four words, and a real-time job of 16 cycles needs at most
+                                      four of each
    Key slots                   1RW    Read once per packet start in each direction and written by
                                       a commit in a cycle without a lookup
    Hold buffer                 1RW    Rows of four 64-bit words, so the receive side writes and

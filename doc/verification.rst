@@ -979,7 +979,8 @@ and writes the totals of its runs to its log. Every unit testbench of
                                                             reports per second and with the settled pause,
                                                             and random states of the aligner and its slot
                                                             table
-   test-subst             bpdc_subst_tb                     Two seeds, random states of the substitution
+   test-subst             bpdc_subst_tb                     Two seeds, the second with the anchor copies of
+                                                            512 streams, random states of the substitution
                                                             unit and the output builder
    test-subst-accuracy    bpdc_subst_accuracy_tb            Section Substitution accuracy
    test-out_builder       bpdc_out_builder_tb               A fixed seed and a random register state
@@ -1029,6 +1030,14 @@ random jobs, real-time and settled in turn, one in ten in hold mode.
                              records read after a clean record, a later end
                              with fewer phasors
    ========================  ==================================================
+
+A real-time job with a present record and an anchor takes its anchor from
+the unit's copy of it. Before such a job the testbench writes the case's
+anchor words, or its record's when the case reads no anchor, into the copy
+RAM with their SECDED code and the anchor's index as the tag, with two
+inverted bits in one word when the case's anchor is poisoned. It drops the
+anchor's words from the job when the record is poisoned, as the record store
+does.
 
 The testbench drives rd_i with gaps and changes the backpressure on sub_o
 and anc_o every 1,024 cycles. Hold mode is changed after each job's first

@@ -116,21 +116,23 @@ per record. Each source is read only if the job names it.
 
 .. table:: Read order
 
-   ======================  ===========================================  ===========
-   Job                     Sources in order                             Words
-   ======================  ===========================================  ===========
-   present                 RSRC_RECORD ``job.index``                    16
-   present, record         RSRC_RECORD, RSRC_ANCHOR ``job.anchor``,     32 or 48
-   poisoned, anchor_valid  RSRC_NEXT ``job.next_index`` if next_valid
-   missing, anchor_valid   RSRC_ANCHOR, RSRC_NEXT if next_valid         16 or 32
-   missing, no anchor      RSRC_NONE, 16 zero words without a RAM read  16
-   ======================  ===========================================  ===========
+   =========================  ===========================================  ===========
+   Job                        Sources in order                             Words
+   =========================  ===========================================  ===========
+   present                    RSRC_RECORD ``job.index``                    16
+   settled, present, record   RSRC_RECORD, RSRC_ANCHOR ``job.anchor``,     32 or 48
+   poisoned, anchor_valid     RSRC_NEXT ``job.next_index`` if next_valid
+   missing, anchor_valid      RSRC_ANCHOR, RSRC_NEXT if next_valid         16 or 32
+   missing, no anchor         RSRC_NONE, 16 zero words without a RAM read  16
+   =========================  ===========================================  ===========
 
 The later end is named only by settled jobs, and only together with an
 anchor (``job.next_valid`` implies ``job.anchor_valid``). A real-time job
-therefore reads at most the record and the anchor. A present record that
-reads back poisoned without an anchor ends its job, and so does one whose
-anchor is in the lead cache (section Lead anchors).
+therefore reads exactly one record or the 16 zero words. A present record of
+a real-time job (``job.settled`` = 0) ends its job whether it reads clean or
+poisoned, because the substitution datapath keeps a copy of every stream's
+real-time anchor (substitution datapath chapter, section Anchor copies). A
+present record that reads back poisoned without an anchor ends its job too.
 
 Every word carries its word index, its source and the job. Word 15 of each
 record carries poison when any word of that record was uncorrectable, and
@@ -142,78 +144,14 @@ idle and rd_ready_i is high, the first word of a job is taken 7 or 8 cycles
 after the job, depending on the phase of the read slots.
 
 The reader starts the next job as soon as the last row of a present record
-is issued, before the record is checked. When the record turns out
-poisoned and the job has an anchor, the rows already read for the next job
+is issued, before the record is checked. When the record of a settled job
+with an anchor turns out poisoned, the rows already read for the next job
 are discarded, the anchor and the later end are read, and the next job is
 read again after them. Two read slots are lost in that case, so the
 anchor's word 0 is taken 5 cycles after word 15 of the poisoned record. A
-clean record loses no slot. While such a check is pending and the next job
-has started, job_ready_o is deasserted for up to 4 cycles.
-
-Lead anchors
-~~~~~~~~~~~~
-
-The substitution datapath keeps the real-time anchors of the first
-LeadCache (4) real-time jobs of a close in four entries, so that a poisoned
-lead record is replaced without a read of its anchor. The store keeps a tag
-for each entry, chooses the entry of each such job and reads no anchor for
-a job whose anchor the entry holds. The position of a real-time job is 0
-for the job with ``job.first`` and counts up by one for each later
-real-time job. Settled jobs are not counted. Positions 0 to 3 are lead
-positions. Each tag holds the fields below.
-
-.. table:: Lead cache tag
-
-   =========  ===============================================================
-   Field      Meaning
-   =========  ===============================================================
-   stream     Stream that owns the entry
-   index      Record that the entry holds
-   owned      The entry belongs to the stream
-   valid      The entry holds the record named by index
-   claimed    A lead job of the current close has used the entry
-   pending    Lead jobs taken for the entry whose record is not yet checked
-   =========  ===============================================================
-
-The tags follow the rules below, in job order. A job with ``job.first``
-clears every claim before its own rule applies.
-
-* A job at a lead position uses the entry that its stream owns, whatever
-  position the stream had in earlier closes, and claims it.
-* A job at a lead position with a present record whose stream owns no
-  entry takes an unclaimed entry, owns and claims it, and clears its valid
-  flag. A free entry is taken first, the lowest one. Otherwise the owned
-  entry is taken whose stream comes last after the job's own in the cyclic
-  order of streams, which is the highest stream below the job's own, or
-  the highest stream if none is below.
-* A real-time job outside the lead positions frees the entry of its
-  stream, because a clean read there moves the anchor to a record that is
-  not kept.
-* When the record of a lead job reads clean, its entry takes the job's
-  ``job.index`` and is set valid if the entry still belongs to the job's
-  stream, and is set invalid otherwise. A poisoned record changes no tag.
-* A job at a lead position with a present record and an anchor hits when
-  its stream's entry is valid, has no pending job and holds
-  ``job.anchor``. Its RECORD is read as usual, and if it reads poisoned,
-  word 15 carries job_last and no anchor is read.
-
-The real-time jobs of a close come in stream order, so a stream below the
-job's own that still has an unclaimed entry has no job left in the close.
-A joining stream therefore takes the entry of a later lead job of the same
-close only when a lead stream above it left the close at the same time.
-
-The words of a job carry ``lead`` (the job has an entry), ``lead_entry``
-and ``anchor_cached`` (the hit). The datapath fills an entry exactly when a
-lead job's record reads clean, in job order, so a valid tag with no pending
-job names the record that the entry holds. A job taken while an earlier
-job of its entry is still read does not hit, because that read may refill
-the entry (two closes of one stream back to back). An anchor's index is
-reused only after the stream's anchor has moved to a newer record, which
-needs a clean real-time read of the stream. That read refills the stream's
-entry or frees it, so a valid tag cannot name a reused index. The anchors
-of a disabled stream are released, so its entry is not used again before a
-clean read of the stream refills it. An anchor taken from the cache is not
-read, so it adds no CNT_RS_CORRECTED pulse. A reset frees every entry.
+clean record and every record of a real-time job lose no slot. While the
+check of a settled record is pending and the next job has started,
+job_ready_o is deasserted for up to 4 cycles.
 
 Error injection
 ~~~~~~~~~~~~~~~
@@ -274,18 +212,18 @@ state. Its cases are listed below.
    Counts                        Back-to-back updates of one record, release at zero
                                  exactly two cycles after the update, reuse in release
                                  order, counts chained up to 7 and back
-   Errors                        Single-bit errors corrected, a poisoned record
-                                 replaced by its anchor and later end in its job, a
-                                 poisoned anchor or later end, back-to-back jobs after
-                                 a poisoned record with two lost read slots
-   Lead anchors                  Entries and tags modelled for every job, a poisoned
-                                 record whose anchor was read clean at position 0 or
-                                 1 ending its job without the anchor, four lead
-                                 streams moved one position down by a joining stream
-                                 that takes the entry of the stream leaving the lead,
-                                 a stream returning to the lead after a read outside
-                                 it reading its anchor, and a job taken while its
-                                 entry is refilled reading its anchor
+   Errors                        Single-bit errors corrected, a poisoned settled
+                                 record replaced by its anchor and later end in its
+                                 job, a poisoned anchor or later end, back-to-back
+                                 jobs after a poisoned settled record with two lost
+                                 read slots
+   Real-time poison              Poisoned real-time records ending their jobs at
+                                 every position of a close, of streams that join
+                                 the lead and of one stream in closes back to back,
+                                 with a corrected word in every anchor that would
+                                 count if an anchor were read, and the next job
+                                 following a poisoned real-time record with no lost
+                                 read slot
    ECC_INJECT                    MODE 1 and 2 on words 0, 15 and one between, MODE
                                  taken once and returned to 0, a request made during a
                                  record applied to the next one, MODE 3 never taken

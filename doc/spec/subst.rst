@@ -20,13 +20,22 @@ substituted. The time from a job's last word to its output therefore depends
 only on the kind of the job (real-time or settled), never on which records
 were missing, and records leave in job order.
 
+A real-time substitute is made from the stream's real-time anchor. The unit
+keeps a copy of that anchor for every stream, so that a real-time record that
+reads back poisoned is replaced without a read of its anchor (section Anchor
+copies).
+
 The unit runs on the core clock and is reset with it. A reset empties the
-buffers and the pipeline and drops any job in flight.
+buffers and the pipeline and drops any job in flight. It leaves the anchor
+copies as they are, and no job uses one before a clean record written after
+the reset has replaced it, because the aligner's anchors are reset with the
+unit.
 
 Ports
 ~~~~~
 
-The unit's ports are listed below.
+The parameters are NUM_STREAMS (the number of anchor copies) and
+NUM_PHASORS. The unit's ports are listed below.
 
 .. table:: Substitution datapath ports
 
@@ -54,33 +63,36 @@ below are the ones the store produces.
 
 .. table:: Records of a job
 
-   ================================================  ===============================
-   Job                                               Records on rd_i
-   ================================================  ===============================
-   Present record, read clean                        RECORD
-   Present record, poisoned, no anchor               RECORD
-   Present record, poisoned, anchor in lead cache    RECORD
-   Present record, poisoned, anchor                  RECORD, ANCHOR
-   Present record, poisoned, anchor, later end       RECORD, ANCHOR, NEXT
-   Missing record, anchor                            ANCHOR
-   Missing record, anchor, later end                 ANCHOR, NEXT
-   Missing record, no anchor                         NONE
-   ================================================  ===============================
+   ======================================================  ====================
+   Job                                                     Records on rd_i
+   ======================================================  ====================
+   Present record, read clean                              RECORD
+   Present record, poisoned, no anchor                     RECORD
+   Real-time, present record, poisoned, anchor             RECORD
+   Settled, present record, poisoned, anchor               RECORD, ANCHOR
+   Settled, present record, poisoned, anchor, later end    RECORD, ANCHOR, NEXT
+   Missing record, anchor                                  ANCHOR
+   Missing record, anchor, later end                       ANCHOR, NEXT
+   Missing record, no anchor                               NONE
+   ======================================================  ====================
 
-Only settled jobs have a later end (``job.next_valid``). The lead cache is
-described in section Lead anchors. The unit also
-accepts a NEXT record after NONE or after a poisoned RECORD with no anchor,
-and the job then gets the no-data code. Records that follow a clean RECORD
-in the same job are taken and ignored, and the job is sent as measured. The sources must keep the order
-RECORD, ANCHOR or NONE, NEXT. An assertion checks the order and that
-job_last is set only on word 15.
+Only settled jobs have a later end (``job.next_valid``). A real-time job
+that ends at its RECORD and has ``job.anchor_valid`` set takes its anchor
+from the stream's copy (section Anchor copies). The unit also accepts a NEXT
+record after NONE or after a poisoned RECORD with no anchor, and the job
+then gets the no-data code. Records that follow a clean RECORD in the same
+job are taken and ignored, and the job is sent as measured. The sources
+must keep the order RECORD, ANCHOR or NONE, NEXT. An assertion checks the
+order and that job_last is set only on word 15.
 
 Substitution codes
 ~~~~~~~~~~~~~~~~~~
 
 The code is chosen at the job's last word by the first rule of the table
 below that applies. A record reads clean when its word 15 carries no poison.
-An anchor taken from the lead cache counts as an ANCHOR that read clean.
+The anchor copy of a real-time job counts as an ANCHOR that read clean when
+all of its words were read with no uncorrectable error and its tag equals
+``job.anchor``. Any other copy counts as a poisoned ANCHOR.
 
 .. table:: Choice of the code
 
@@ -148,9 +160,10 @@ Implementation
 
 Three angle products are formed per job in a pipelined multiplier, from the
 record's time and frequency words while the rest of the record is still
-arriving: theta from the anchor, R and w x R from the later end. Each product
-is taken exactly as an integer (df x dt, at most 63 bits), multiplied by a
-44-bit constant and reduced to one turn by keeping the fraction. The
+arriving: theta from the anchor or its copy, R and w x R from the later end.
+Each product is taken exactly as an integer (df x dt, at most 63 bits),
+multiplied by a 44-bit constant and reduced to one turn by keeping the
+fraction. The
 constant is 10^-15, 10^-15 / 2 and j / (2n) x 10^-15 turns per µHz ns,
 scaled by 2^93. The per-phasor part w x Delta is split into w x R and
 w x wrap(aB - aA - R), so a large R never costs precision.
@@ -189,7 +202,7 @@ The error budget below covers the worst case.
    Total                                       733
    ==========================================  ======
 
-The worst error measured is 576 LSB in ``make test-subst`` and 508 LSB in
+The worst error measured is 576 LSB in ``make test-subst`` and 563 LSB in
 ``make test-subst-accuracy``.
 
 Output words
@@ -242,9 +255,10 @@ cycle.
 
 A one-record job whose words come one per cycle therefore offers word 0 of
 its output 50 cycles (real-time) or 85 cycles (settled) after its first word.
-A job whose record is poisoned adds its anchor's 16 words and the store's
-lost slots, unless the anchor is in the lead cache, and a settled job with a
-later end adds 16 words.
+A real-time job whose record is poisoned is a one-record job like a clean
+one. A settled job whose record is poisoned adds its anchor's 16 words and
+the store's two lost read slots, and a settled job with a later end adds 16
+words.
 
 A real-time job that follows a settled job is emitted no earlier than 36
 cycles after the settled job's last word entered the pipeline, which keeps
@@ -260,38 +274,70 @@ records can run slightly slower (64 words in 68 cycles), which the settled
 build guard covers because settled jobs with substitutes take 32 cycles of
 reads each.
 
-Lead anchors
-~~~~~~~~~~~~
+Anchor copies
+~~~~~~~~~~~~~
 
-The unit keeps the real-time anchors of the first LeadCache (4) real-time
-jobs of a close in four entries, so that a poisoned lead record is replaced
-without a read of its anchor. The record store chooses the entry of each
-such job and marks its words with ``lead`` and the entry in ``lead_entry``
-(record store chapter, section Lead anchors). The copies are made as below.
+The unit keeps a copy of the real-time anchor of each of the NUM_STREAMS
+streams in a one-port RAM of four rows per stream. A row holds four words of
+the record, each with 8 SECDED check bits (Hsiao 72,64), so a row is 288 bits
+wide and the RAM is NUM_STREAMS x 4 rows. Word 15 of a substitute is always
+zero, so the copy holds the record index in place of the record's word 15,
+as the tag of the copy. Reads and writes of the RAM take alternate cycles.
+A copy is read and written as below.
 
-* When a RECORD of a job with ``lead`` reads clean, its time and frequency
-  words are kept for its entry at the job's last word, and its 16 words
-  are written into the entry (64 words for the four) as the job is
-  emitted.
-* When the store sets ``anchor_cached`` on a job, the job's anchor is the
-  record kept in its entry. The extrapolation angle is then requested at
-  the record's word 2 from the kept words, as it would be at an anchor's
-  word 2.
-* If that record reads poisoned, its word 15 ends the job, and the job's
-  words are emitted from the entry instead of the job buffer.
+* Every real-time job whose RECORD reads clean writes its words 0 to 14 and
+  its ``job.index`` into the copy of ``job.stream``, one row on each write
+  cycle from the job's last word on. The words are encoded as they are taken
+  and wait in a stage of their job buffer until the record is known to be
+  clean.
+* Every real-time job with a present record and ``job.anchor_valid`` reads
+  its stream's copy, one row on each read cycle from its first word on, in
+  case its record reads poisoned. The words are decoded into an anchor buffer
+  of the job buffer. The row holding the time and frequency words is read
+  first, and the extrapolation angle is requested 4 or 5 cycles after the
+  record's first word is taken. The last row, with the tag, is checked 10 or
+  11 cycles after the first word, before the record's word 15 can arrive.
+* If the record reads poisoned, its word 15 ends the job, the code is chosen
+  as for a poisoned record with an ANCHOR, and the job's words are emitted
+  from the anchor buffer.
 
-An assertion checks that the entry is valid and was made from the record
-and the stream that the job names as its anchor.
+The first row of a write is loaded in the cycle of the job's last word when
+its turn allows, and the next job's reads start one cycle after its first
+word at the earliest. Each row of a copy is therefore read after the job
+before has written it, so a record that reads poisoned directly after a
+clean record of its stream finds that record in the copy. A copy with an uncorrectable word or a tag other than
+``job.anchor`` gives the job the outcome of a poisoned anchor, the no-data
+code. Single-bit errors are corrected. Reads of the copy are made for every
+real-time job with an anchor, whether or not its record is poisoned, so their
+SECDED events pulse no counter. A copy that the job uses is counted by its
+code, and one that is not usable gives CNT_SB_NODATA.
+
+The aligner moves a stream's real-time anchor only on the completion of a
+clean real-time read of the stream, and that read has written the stream's
+copy (aligner chapter, sections Anchors and reference counts, and
+Draining). A completion that arrives after its stream was disabled leaves
+the anchor where it was, but the stream then gets no job until both of its
+anchors have been released, and a stream is enabled again only once it has
+none. A stop and restart keeps the anchors, and the copies with them. The
+copy of a stream therefore always holds ``job.anchor`` for every real-time
+job of the stream with ``job.anchor_valid``. An assertion in every
+simulation checks the tag of every copy read whose tag word is not
+uncorrectable.
+
+At NUM_STREAMS = 512 the RAM holds 589,824 bits in eight fakeram7_2048x39
+tiles (specification, section Storage). The stage and the anchor buffer
+hold two records each, in flops.
 
 Lead latency
 ~~~~~~~~~~~~
 
 The real-time pipeline sets the part of the lead latency that this unit
 owns. Every job of a real-time close has the same latency from its last
-word, and a poisoned lead record whose anchor is in the lead cache ends its
-job at its own word 15, so the lead leaves at the same time whether its
-records are measured, extrapolated or poisoned. The lead latencies measured
-with the seal are given below (limit 480 core cycles).
+word, and a poisoned real-time record ends its job at its own word 15
+whatever position it holds in the close, so the lead leaves at the same time
+whether its records are measured, extrapolated or poisoned. No case remains
+in which a poisoned real-time record reads its anchor. The lead latencies
+measured with the seal are given below (limit 480 core cycles).
 
 .. table:: Lead latency with substitutes
 
@@ -307,18 +353,8 @@ with the seal are given below (limit 480 core cycles).
    stream enabled below them
    ========================================  ========================  ==============================
 
-A poisoned lead record still reads its anchor when its stream has no
-cached anchor. That happens in the first close after the stream's anchor
-was read outside the lead positions, and in a close in which the stream's
-entry was taken by a stream joining the lead while a lead stream above the
-joining one left. A stream outside the lead reaches position p only when at
-least 4 - p streams below it have left, so such a record normally falls at
-the end of the lead. A job taken while the store still reads the stream's
-job of the previous close, which happens only when closes of one stream
-queue back to back, reads its anchor too. The anchor read adds 16 words and
-two lost read slots to the reads of the close (about 20 cycles). At
-position 3 the reads run ahead of the seal, and one such record there gave
-leads of 230 and 469 cycles (``make top-lead_shift``).
+The last close of ``make top-lead_shift``, in which stream 0 drains and the
+record at position 3 is poisoned, gives leads of 230 and 469 cycles.
 
 Completions
 ~~~~~~~~~~~
@@ -343,7 +379,8 @@ Counters
 ~~~~~~~~
 
 CNT_SB_HELD, CNT_SB_EXTRAP, CNT_SB_INTERP and CNT_SB_NODATA pulse once per
-job with that code, in the cycle after the job's last word is taken.
+job with that code, in the cycle after the job's last word is taken. The
+unit has no counter of its own for SECDED errors in the anchor copies.
 Real-time and settled jobs count alike, so a record missing at both closes
 counts twice.
 
@@ -351,9 +388,11 @@ Shared resources
 ~~~~~~~~~~~~~~~~
 
 The angle multiplier takes one product per cycle. An anchor issues one
-product at its word 2 and a later end two, at its word 2 and the next cycle,
-so two records never issue in the same cycle. A job buffer is refilled only
-after its previous job's last word has entered the pipeline. The per-job
+product at its word 2 and a later end two, at its word 2 and the next cycle.
+The anchor copy of a real-time record issues one while the record is taken,
+when no other record of the job can issue, so two requests never meet. A
+job buffer is refilled only after its previous job's last word has entered
+the pipeline. The per-job
 angles are taken from the buffer as each word enters the pipeline (real-time)
 or when the first phasor word enters (settled), so a refill never changes a
 job already in flight.
@@ -364,12 +403,18 @@ Verification
 The unit testbench drives rd_i directly and checks every output word against
 a model written in the testbench from the rules above. It checks the codes,
 the word rewrites, the latency of each job kind, the completions and the
-counters, and poisoned lead records replaced from the lead cache, also after
-the lead streams have moved to other positions and one entry has been refilled
-by a stream that joined the lead. Substituted phasors are compared with a float64 model within
-2,048 LSB. The runs cover the edges listed below with random phasors,
-hold mode toggled between jobs, poison on each source, backpressure on sub_o
-and anc_o, and a random register state at reset.
+counters. Its model keeps the last clean real-time record of each stream,
+and the testbench names it as the anchor of every real-time job, as the
+aligner does. It checks poisoned real-time records replaced from their
+copies at every position of a close, for streams that join the lead and
+for one read outside the lead, the same stream in closes back to back in
+both phases of the copy RAM, a corrected and an uncorrectable bit in every
+word of a copy, a copy with another record's tag, and resets while a copy
+is written and read. Substituted phasors are compared with a float64 model
+within 2,048 LSB. It runs at 16 streams and at 512. The runs cover the
+edges listed below with random phasors, hold mode toggled between jobs,
+poison on each source, backpressure on sub_o and anc_o, and a random
+register state at reset.
 
 .. table:: Arithmetic edges in the unit testbench
 
