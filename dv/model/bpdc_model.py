@@ -42,8 +42,6 @@ UDP_BYTES = 8
 RING_SLOTS = 32
 MAX_PACKET_RECORDS = 69
 CORE_MHZ = 480
-# Real-time jobs at the start of each close whose anchors are kept
-LEAD_CACHE = 4
 
 # STATUS bit of the aligner release sweep
 STATUS_ALIGN_SWEEP = 1 << 5
@@ -475,7 +473,6 @@ class Model:
         self.irq_enable = 0
         self.ecc_inject = 0
         self.sweeping = False
-        self.lead_cache = {}
         self.reset_alignment()
 
     def reset_alignment(self):
@@ -932,50 +929,20 @@ class Model:
                       sec=slot_sec, ns=slot_ns, freq=anchor.freq, rocof=anchor.rocof,
                       phasors=phasors)
 
-    def lead_entry(self, position, stream, present, claimed):
-        """Entry of the lead cache that the real-time job at this position
-        uses, and whether it holds the job's anchor, which then replaces a
-        poisoned record without a read. A stream read outside the lead
-        loses its entry. Entries are [stream, record], the record None
-        until a clean read fills it."""
-        entries = self.lead_cache
-        own = next((e for e, entry in entries.items() if entry[0] == stream), None)
-        if position >= LEAD_CACHE:
-            if own is not None:
-                del entries[own]
-            return None, False
-        job_present = present is not None and not present[2]
-        if own is None and job_present:
-            free = [e for e in range(LEAD_CACHE) if e not in entries and e not in claimed]
-            if free:
-                own = free[0]
-            else:
-                # The stream that the close reaches last after this one
-                own = max((e for e in entries if e not in claimed),
-                          key=lambda e: (entries[e][0] - stream) % (1 << 16))
-            entries[own] = [stream, None]
-        if own is None:
-            return None, False
-        claimed.add(own)
-        hit = (job_present and stream in self.anchors
-               and entries[own][1] is self.anchors[stream])
-        return own, hit
-
     def close_rt(self, slot):
         """Real-time close: one record per enabled stream in stream order.
-        A missing or poisoned record is extrapolated or held from the
-        real-time anchor."""
+        A missing record is extrapolated or held from the real-time anchor,
+        which is read again. A poisoned record is replaced from the copy of
+        the anchor that the substitution datapath kept at the anchor's own
+        clean read, so the anchor is not read and counts no ECC event."""
         mapping = self.slot_map()
         slot_sec, slot_ns = mapping.slot_ns(slot)
         entry = self.slots.get(slot, {"records": {}})
         out = []
-        claimed = set()
-        for position, stream in enumerate(self.enabled_streams()):
+        for stream in self.enabled_streams():
             present = entry["records"].get(stream)
-            lead, cached = self.lead_entry(position, stream, present, claimed)
-            clean = present is not None and not present[2] and self.read_clean(present[0])
-            if clean and lead is not None:
-                self.lead_cache[lead][1] = present[0]
+            job_present = present is not None and not present[2]
+            clean = job_present and self.read_clean(present[0])
             if clean:
                 record, offnom, _ = present
                 result = Record(station=record.station, status=record.status,
@@ -984,7 +951,7 @@ class Model:
                                 ns=record.ns, freq=record.freq, rocof=record.rocof,
                                 phasors=list(record.phasors))
                 self.anchors[stream] = record
-            elif stream in self.anchors and (cached or self.read_clean(self.anchors[stream])):
+            elif stream in self.anchors and (job_present or self.read_clean(self.anchors[stream])):
                 anchor = self.anchors[stream]
                 code, phasors = sm.extrapolated(anchor, slot_sec, slot_ns, self.hold_mode,
                                                 self.num_phasors)
