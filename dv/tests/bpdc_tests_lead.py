@@ -222,7 +222,7 @@ def check_settled_frames(env, bench, slots):
     for index in range(2):
         got = [slot for slot in slots
                if sum(len(seen[2]) for seen in frames[index].get(slot, {}).values())
-               == len(bench.stations)]
+               == len(bench.settled_expected.get(slot, {}).get("records", [None]))]
         env.expect_eq(got, list(slots), f"dest {index} settled frames of every slot complete")
         bench.check_sender(index)
 
@@ -294,10 +294,10 @@ def test_lead_shift(env):
     records of streams 1 to 3 are poisoned in that close and all four in
     the two closes after it, and both leads start within the latency limit
     in every one of them. Stream 0 is then disabled, so stream 4 returns to
-    the lead with its anchor read outside it, and its record poisoned there
-    gives the latency of a lead record whose anchor is not cached. Every
-    anchor carries a one-bit error, so each anchor read counts a corrected
-    word, and the count shows which anchors came from the cache."""
+    the lead at position 3 with its anchor read outside it, and its record
+    is poisoned there. Every anchor carries a one-bit error, so each anchor
+    read counts a corrected word, and the count shows that no poisoned
+    record read its anchor."""
     bench = bt.Bench(env, streams=5, rate=RATE, deadline_ns=DEADLINE_NS,
                      horizon_ns=HORIZON_NS, future_ns=FUTURE_NS)
     bench.network()
@@ -365,11 +365,431 @@ def test_lead_shift(env):
     check_leads(env, latency, range(first, miss), "lead positions shifted")
     for dest, slot, cycles in latency:
         if slot == miss:
-            env.log(f"dest {dest} with stream 4's anchor not cached: lead latency {cycles}")
+            env.log(f"dest {dest} with stream 4 back in the lead: lead latency {cycles}")
             env.notes.append(f"dest {dest} lead latency {cycles} core cycles, one poisoned "
-                             f"lead record at position 3 with no cached anchor")
+                             f"lead record at position 3 after a read outside the lead")
     report_error(env, bench)
     env.log(f"corrected words {bench.counter('rs_corrected')}, "
             f"model {bench.model.counters[bm.COUNTER_INDEX['rs_corrected']]}")
     bench.check_counters(["rs_corrected", "rs_poison", "sb_extrap", "sb_nodata", "al_records",
                           "rxt_accept"])
+
+
+# =============================================================================
+# Poisoned records of streams joining the lead
+# =============================================================================
+
+# 20 reports per second on a 200 us base, so slots of 10 us again. The
+# poisoned records of a round go out at the times listed.
+JOIN_RATE = 20
+JOIN_BASE_NS = 200_000
+JOIN_STREAMS = 16
+SEND_NS = 1_000
+POISON_NS = (2_000, 3_500, 5_000, 6_500)
+POISON_COUNTS = (1, 2, 4)
+
+# A record reaches the store about 250 ns after the port takes the last beat
+# of its frame, so a clean frame that would end later than QUIET_NS before
+# an injection is held back until the poisoned record is in.
+FRAME_HEADERS = 42
+RECORD_FRAME_NS = (FRAME_HEADERS + bm.THDR_BYTES + bm.RECORD_BYTES + bm.TAG_BYTES +
+                   WIRE_OVERHEAD) * NS_PER_BYTE
+QUIET_NS = 500
+
+# Lead of a close with poisoned records against the same close clean
+SAME_LEAD_CYCLES = 3
+
+
+def port_idle(env, bench):
+    """Every queued frame has left the MAC model and every record that
+    reached the port is in the store."""
+    placed = env.read(Reg.CNT_BASE + 4 * bm.COUNTER_INDEX["al_records"])[0]
+    return (len(env.bridge.rx_ends) == env.bridge.rx_frames
+            and placed == bench.model.counters[bm.COUNTER_INDEX["al_records"]])
+
+
+def wait_port_idle(env, bench, what):
+    """An injection only once nothing else can reach the store before its
+    record."""
+    for _ in range(INJECT_POLLS):
+        if port_idle(env, bench):
+            return True
+        env.wait(INJECT_POLL_CYCLES)
+    return env.check(False, f"{what}: port idle before the injection")
+
+
+def latency_of(latency):
+    return {(dest, slot): cycles for dest, slot, cycles in latency}
+
+
+def compare_leads(env, latency, slot, reference, what):
+    """Both leads of slot no later than those of the reference close by
+    more than SAME_LEAD_CYCLES."""
+    leads = latency_of(latency)
+    for dest in range(2):
+        got = leads.get((dest, slot))
+        want = leads.get((dest, reference))
+        if not env.check(got is not None and want is not None,
+                         f"dest {dest} leads of slots {slot} and {reference} measured"):
+            continue
+        env.log(f"dest {dest} {what}: lead {got} cycles, clean close {want}")
+        env.notes.append(f"dest {dest} lead latency {got} core cycles {what}, "
+                         f"{want} with clean records")
+        env.check(got - want <= SAME_LEAD_CYCLES,
+                  f"dest {dest} slot {slot} lead {got} cycles, {got - want} after the same "
+                  f"close with clean records in slot {reference} (at most {SAME_LEAD_CYCLES})")
+
+
+def test_lead_join_poison(env):
+    """Sixteen streams in 10 us slots, both destinations with real-time
+    and settled streams. In three rounds of three slots n to n + 2, the
+    next four streams send one, two and then four poisoned records in
+    slot n + 2, each alone after an ECC_INJECT write of MODE 2, at 2, 3.5,
+    5 and 6.5 us into the slot. The clean records go out from 1 us in the
+    gaps between them. Then 2 us before the real-time close of n + 2, after
+    the real-time close of n + 1 and the settled close between them, the
+    four lowest enabled streams are disabled. The poisoned records thus
+    lead their close from streams whose anchors were read outside the
+    lead. Both leads start within the latency limit in every slot, and
+    every real-time and settled frame and every counter matches the
+    model."""
+    bench = SettledBench(env, streams=JOIN_STREAMS, rate=JOIN_RATE, base_ns=JOIN_BASE_NS,
+                         deadline_ns=DEADLINE_NS, horizon_ns=HORIZON_NS, future_ns=FUTURE_NS)
+    bench.bring_up()
+    if not env.expect_eq(len(bench.stations), JOIN_STREAMS, "streams of the build"):
+        return
+    mapping = bench.mapping()
+    first = bench.first_slot() + 1
+    rounds = [first + 2 + 3 * index for index in range(len(POISON_COUNTS))]
+    last = rounds[-1] + 5
+    poisoned = {n + 2: [4 * (index + 1) + k for k in range(count)]
+                for index, (n, count) in enumerate(zip(rounds, POISON_COUNTS))}
+    disables = {n + 4: (n, range(4 * index, 4 * index + 4)) for index, n in enumerate(rounds)}
+    enabled = set(range(JOIN_STREAMS))
+    disabled_at = {}
+
+    for slot in range(first, last + 1):
+        start = mapping.slot_time(slot)
+
+        # Lowest four streams off 2 us before the real-time close of n + 2
+        if slot in disables:
+            n, streams = disables[slot]
+            when = mapping.slot_time(n + 2) + DEADLINE_NS - 2_000
+            bench.advance_ns(when)
+            for stream in streams:
+                env.write(Reg.STREAM_SEL, stream)
+                env.write(Reg.STREAM_CTRL, 0)
+                enabled.discard(stream)
+            disabled_at[n] = env.bridge.cycle
+
+        stations = [bench.stations[stream] for stream in sorted(enabled)]
+        if slot not in poisoned:
+            bench.send_slot(slot, streams=sorted(enabled), lead_ns=SEND_NS)
+            continue
+
+        # Clean records in the gaps, each poisoned one alone at its time
+        bench.advance_ns(start + SEND_NS)
+        clean = [s for s in stations if s.stream not in poisoned[slot]]
+        wire_free = bench.now_ns()
+        for stream, offset in zip(poisoned[slot], POISON_NS):
+            while clean:
+                end = max(wire_free, bench.now_ns()) + RECORD_FRAME_NS
+                if end > start + offset - QUIET_NS:
+                    break
+                station = clean.pop(0)
+                bench.send_record(station, bench.slot_record(station, slot))
+                wire_free = end
+            bench.advance_ns(start + offset)
+            wait_port_idle(env, bench, f"slot {slot} stream {stream}")
+            env.log(f"slot {slot} stream {stream} poisoned "
+                    f"{float(bench.now_ns() - start) / 1000:.2f} us into the slot")
+            word = env.rng.randrange(16)
+            taken = injected_record(env, bench, bench.stations[stream], slot, word)
+            env.check(taken, f"slot {slot} stream {stream}: injection into word {word} taken")
+        for station in clean:
+            bench.send_record(station, bench.slot_record(station, slot))
+    bench.settle(last - 2)
+
+    # Codes the model gives: extrapolated for the poisoned records only
+    for slot in range(first, last + 1):
+        codes = codes_of(bench, slot)
+        want = {stream: bm.CODE_EXTRAP if stream in poisoned.get(slot, []) else bm.CODE_NONE
+                for stream in codes}
+        env.expect_eq(codes, want, f"model: slot {slot} codes")
+        if slot in poisoned:
+            env.expect_eq(sorted(codes)[:4], [poisoned[slot][0] + k for k in range(4)],
+                          f"model: slot {slot} led by the streams that joined the lead")
+
+    # Where the settled frame of the close before each disable ended
+    for n, cycle in sorted(disabled_at.items()):
+        ends = [entry[0] for center in bench.centers
+                for entry in center.settled.segments.values()
+                if entry[2].last and bench.slot_from_header(entry[2]) == n - 1]
+        if env.check(ends, f"settled frame of slot {n - 1} received"):
+            offset = (min(ends) - cycle) / bm.CORE_MHZ * 1000
+            env.notes.append(f"settled frame of slot {n - 1} ended {offset:+.0f} ns from the "
+                             f"disable in slot {n + 4}")
+
+    latency = []
+    bench.compare(latency=latency)
+    leads = latency_of(latency)
+    for slot in sorted(poisoned):
+        for dest in range(2):
+            cycles = leads.get((dest, slot))
+            env.notes.append(f"dest {dest} lead latency {cycles} core cycles with "
+                             f"{len(poisoned[slot])} poisoned records of streams joining the "
+                             f"lead (slot {slot})")
+    others = [entry for entry in latency if entry[1] not in poisoned]
+    for dest in range(2):
+        values = [c for d, s, c in others if d == dest]
+        if values:
+            env.notes.append(f"dest {dest} lead latency {min(values)} to {max(values)} core "
+                             f"cycles in the other slots")
+    check_leads(env, latency, range(first, last + 1), "every slot")
+    check_settled_frames(env, bench, range(first, last - 1))
+    report_error(env, bench)
+    bench.quiet_point()
+    bench.check_counters(["rs_corrected", "rs_poison", "sb_extrap", "sb_interp", "sb_held",
+                          "sb_nodata", "al_records", "rxt_accept"])
+
+
+# =============================================================================
+# Lead streams moved by enables and disables
+# =============================================================================
+
+# Streams move just after the real-time close of the slot two before, and
+# every record of a slot is sent 5 us into it
+MOVE_NS = 4_000
+RECORD_NS = 5_000
+
+
+def moves_bench(env, streams):
+    """Real-time streams of 10 us slots to both destinations, acks and
+    arrival watchdogs out of reach, the streams listed enabled."""
+    bench = bt.Bench(env, streams=JOIN_STREAMS, rate=RATE, deadline_ns=DEADLINE_NS,
+                     horizon_ns=HORIZON_NS, future_ns=FUTURE_NS)
+    bench.network()
+    bench.set_phc()
+    env.write(Reg.ACK_DELAY, 0xFFFFFF)
+    env.write(Reg.ARRIVAL_ALLOW, 0xFFFFFF)
+    bench.slots()
+    bench.destinations()
+    bench.enable_streams(count=len(streams), first=streams[0])
+    env.write(Reg.EPOCH, 0x10)
+    bench.control()
+    return bench
+
+
+def send_records(env, bench, stations, slot, streams, errors):
+    """Records with errors first, each alone, then the rest."""
+    for stream in streams:
+        if stream in errors:
+            wait_port_idle(env, bench, f"slot {slot} stream {stream}")
+            word = env.rng.randrange(16)
+            taken = injected_record(env, bench, stations[stream], slot, word, errors[stream])
+            env.check(taken, f"slot {slot} stream {stream}: injection into word {word} taken")
+    for stream in streams:
+        if stream not in errors:
+            record = bench.slot_record(stations[stream], slot)
+            record.freq = frequency_of(stream)
+            bench.send_record(stations[stream], record)
+
+
+def run_moves(env, bench, slots, moves, errors):
+    """moves maps a slot to the streams enabled and disabled just after
+    the real-time close before its own, and errors a slot to the ECC_INJECT
+    MODE of each stream's record. A stream enabled for the close of slot
+    sends its record of that slot once enabled, and a stream disabled for
+    it sends none. Returns the streams of each close."""
+    mapping = bench.mapping()
+    stations = {station.stream: station for station in bench.stations}
+    current = set(stations)
+    members = {}
+    for slot in slots:
+        if slot - 1 in moves:
+            enable, disable = moves[slot - 1]
+            bench.advance_ns(mapping.slot_time(slot) + MOVE_NS)
+            for stream in disable:
+                env.write(Reg.STREAM_SEL, stream)
+                env.write(Reg.STREAM_CTRL, 0)
+            for stream in enable:
+                bench.enable_streams(count=1, first=stream)
+                stations[stream] = bench.stations[-1]
+            current = (current - set(disable)) | set(enable)
+            send_records(env, bench, stations, slot - 1, enable, errors.get(slot - 1, {}))
+        enable, disable = moves.get(slot, ((), ()))
+        senders = sorted(current - set(disable))
+        members[slot] = sorted(set(senders) | set(enable))
+        bench.advance_ns(mapping.slot_time(slot) + RECORD_NS)
+        send_records(env, bench, stations, slot, senders, errors.get(slot, {}))
+    bench.end_slot(slots[-1])
+    return members
+
+
+def check_moves(env, bench, slots, members, errors):
+    """Codes the model gives, every record against it, and every lead
+    within the limit. Returns the leads."""
+    for slot in slots:
+        want = {stream: bm.CODE_EXTRAP if errors.get(slot, {}).get(stream) == ECC_TWO_BITS
+                else bm.CODE_NONE for stream in members[slot]}
+        env.expect_eq(codes_of(bench, slot), want, f"model: slot {slot} codes")
+    latency = []
+    bench.compare(latency=latency)
+    check_leads(env, latency, slots, "streams moved")
+    return latency
+
+
+def check_moved_counters(env, bench):
+    """Corrected words count the anchors read from the store."""
+    report_error(env, bench)
+    env.log(f"corrected words {bench.counter('rs_corrected')}, "
+            f"model {bench.model.counters[bm.COUNTER_INDEX['rs_corrected']]}")
+    bench.check_counters(["rs_corrected", "rs_poison", "sb_extrap", "sb_nodata", "al_records",
+                          "rxt_accept"])
+
+
+def test_lead_poison_outside(env):
+    """Streams 12 to 15 lead. A stream enabled below them moves stream 15
+    to position 4, where its record is read clean, and is disabled for the
+    next close, so stream 15 returns to position 3 with the anchor read
+    outside the lead. Four streams enabled below move all four out and back
+    in the same way. Each move is made once with clean records and once
+    with the returning records poisoned. Every anchor carries a one-bit
+    error, so an anchor read counts a corrected word. Both leads start
+    within the latency limit in every slot and no later than in the same
+    close with clean records, and every record and counter matches the
+    model."""
+    bench = moves_bench(env, [12, 13, 14, 15])
+    first = bench.first_slot() + 1
+    one, two = ECC_ONE_BIT, ECC_TWO_BITS
+    out_one = first + 2
+    one_poisoned = out_one + 3
+    out_four = one_poisoned + 3
+    four_poisoned = out_four + 3
+    slots = range(first, four_poisoned + 4)
+    moves = {}
+    errors = {}
+    for close, joiners, poison in ((out_one, [11], False), (one_poisoned, [10], True),
+                                   (out_four, [6, 7, 8, 9], False),
+                                   (four_poisoned, [2, 3, 4, 5], True)):
+        returning = [15] if len(joiners) == 1 else [12, 13, 14, 15]
+        moves[close] = (joiners, [])
+        moves[close + 1] = ([], joiners)
+        errors[close] = {stream: one for stream in returning}
+        if poison:
+            errors[close + 1] = {stream: two for stream in returning}
+    members = run_moves(env, bench, slots, moves, errors)
+
+    for close in (out_one, one_poisoned, out_four, four_poisoned):
+        returning = sorted(errors[close])
+        env.expect_eq([members[close].index(s) for s in returning],
+                      list(range(4, 4 + len(returning))),
+                      f"model: slot {close} reads streams {returning} outside the lead")
+        env.expect_eq([members[close + 1].index(s) for s in returning],
+                      list(range(4 - len(returning), 4)),
+                      f"model: slot {close + 1} has streams {returning} back in the lead")
+    latency = check_moves(env, bench, slots, members, errors)
+    compare_leads(env, latency, one_poisoned + 1, out_one + 1,
+                  "with stream 15 poisoned at position 3 after a read outside the lead")
+    compare_leads(env, latency, four_poisoned + 1, out_four + 1,
+                  "with four lead records poisoned after reads outside the lead")
+    check_moved_counters(env, bench)
+
+
+def test_lead_poison_takeover(env):
+    """Streams 5 to 8 lead and 9 to 12 follow. A stream is enabled below
+    the lead while the three lowest lead streams are disabled, so the
+    joining stream takes the lead cache entry of the highest lead stream,
+    which then leads at position 1 from an entry that a disabled stream
+    left. The move is made once with clean records and once more, from
+    the new lead, with the record at position 1 poisoned. Streams 13 and 14
+    are enabled between the two, so both moved closes hold six streams.
+    The anchor at position 1 carries a one-bit error, so its read counts a
+    corrected word. Both leads start within the latency limit in every
+    slot and no later than in the same close with clean records, and every
+    record and counter matches the model."""
+    bench = moves_bench(env, list(range(5, 13)))
+    first = bench.first_slot() + 1
+    one, two = ECC_ONE_BIT, ECC_TWO_BITS
+    clean = first + 3
+    victim = clean + 4
+    slots = range(first, victim + 3)
+    moves = {clean: ([4], [5, 6, 7]), clean + 2: ([13, 14], []), victim: ([3], [4, 8, 9])}
+    taken = {clean: 8, victim: 10}
+    errors = {clean - 1: {8: one}, victim - 1: {10: one}, victim: {10: two}}
+    members = run_moves(env, bench, slots, moves, errors)
+
+    for close, stream in taken.items():
+        joiner, leavers = moves[close]
+        env.expect_eq(max(members[close - 1][:4]), stream,
+                      f"model: stream {stream} the highest lead stream before slot {close}")
+        env.expect_eq(members[close][:2], [joiner[0], stream],
+                      f"model: slot {close} led by stream {joiner[0]} and stream {stream}, "
+                      f"streams {leavers} out")
+        env.expect_eq(len(members[close]), 6, f"model: slot {close} of six streams")
+    latency = check_moves(env, bench, slots, members, errors)
+    compare_leads(env, latency, victim, clean,
+                  "with position 1 poisoned after its entry was taken")
+    check_moved_counters(env, bench)
+
+
+# =============================================================================
+# Real-time closes of one stream back to back
+# =============================================================================
+
+# A forward PHC step from 2 us after the slot time lands 3.5 us after the
+# next one, past the real-time closes of the two slots before.
+STEP_FROM_NS = 2_000
+STEP_NS = 11_500
+
+
+def test_lead_poison_back_to_back(env):
+    """One stream. Its records of slots k and k + 1 are placed, and a
+    forward PHC step just before the real-time close of k makes the closes
+    of k and k + 1 due at once, so the two jobs of the stream follow each
+    other. The record of k carries a one-bit error and is the anchor of
+    k + 1, so an anchor read counts a corrected word. The step is made once
+    with the record of k + 1 clean and once with it poisoned. Both leads of
+    every close start within the latency limit, those of the two closes of
+    a step counted from the step, and the leads of the second close are no
+    later with the poisoned record than with the clean one. Every record
+    and counter matches the model."""
+    bench = moves_bench(env, [0])
+    mapping = bench.mapping()
+    stations = {0: bench.stations[0]}
+    first = bench.first_slot() + 1
+    one, two = ECC_ONE_BIT, ECC_TWO_BITS
+    clean = first + 2
+    poisoned = clean + 6
+    slots = range(first, poisoned + 5)
+    errors = {clean: {0: one}, poisoned: {0: one}, poisoned + 1: {0: two}}
+    landed = {}
+
+    for slot in slots:
+        bench.advance_ns(mapping.slot_time(slot) + RECORD_NS)
+        send_records(env, bench, stations, slot, [0], errors.get(slot, {}))
+
+        # Step over the real-time closes of the two slots before
+        if slot - 1 in (clean, poisoned):
+            bench.advance_ns(mapping.slot_time(slot + 1) + STEP_FROM_NS)
+            env.write(Reg.PHC_SEC_HI, 0)
+            env.write(Reg.PHC_SEC_LO, 0)
+            env.write(Reg.PHC_NS, STEP_NS)
+            env.write(Reg.PHC_CMD, bt.PHC_ADD)
+            landed[slot - 1] = env.bridge.cycle_of_last_access + 8
+            bench.phc.step(landed[slot - 1], STEP_NS)
+    bench.end_slot(slots[-1])
+
+    for slot in slots:
+        want = {0: bm.CODE_EXTRAP if errors.get(slot, {}).get(0) == two else bm.CODE_NONE}
+        env.expect_eq(codes_of(bench, slot), want, f"model: slot {slot} codes")
+    for k, cycle in landed.items():
+        for slot in (k, k + 1):
+            env.expect_eq(bench.expected.get(slot, {}).get("deadline_cycle"), cycle,
+                          f"model: slot {slot} closed at the step")
+    latency = []
+    bench.compare(latency=latency)
+    check_leads(env, latency, slots, "the closes of a step counted from the step")
+    compare_leads(env, latency, poisoned + 1, clean + 1,
+                  "from the step, second of two closes back to back, poisoned")
+    check_moved_counters(env, bench)
