@@ -893,50 +893,77 @@ with the model.
 
 .. table:: Limit and load tests
 
-   =====================  ========================================================  ==========
-   Test                   Checked                                                   Status
-   =====================  ========================================================  ==========
-   watchdog_period        One sealed stream, TICK_DIV 48, a 10 µs period,           passes
-                          ARRIVAL_ALLOW 64 ticks, alignment off, eight packets
-                          one period apart: no tail NAK while they keep to the
-                          period, exactly one 164 ticks (within 2 ticks) after
-                          the last, naming the stream, its epoch and its last
-                          sequence
-   watchdog_period_reset  The same at the reset TICK_DIV and ARRIVAL_ALLOW with a   passes
-                          100 µs period: one tail NAK 5,100 ticks after the last
-                          packet
-   sec_wrap               PHC set 60 µs before the end of second 0xEC93_FFFF_FFFF,  passes
-                          five streams, 10 µs slots, real-time frames of two
-                          segments, 14 slots across the crossing: every
-                          real-time and settled frame as the model predicts,
-                          CNT_OB_RT_DROP 0
-   sec_wrap_low           The same across the end of second 0x0000_FFFF_FFFF        passes
-   segment_cap            MTU 9,216 with 100 of 128 streams, the primary's          passes
-                          real-time and settled streams, two slots: no data
-                          packet over 69 records, frames as the model predicts
-   segment_cap_16000      The same at MTU 16,000                                    passes
-   epoch_half             A sealed packet of the stream's epoch plus 2^31 and       passes
-                          1,000 sequences ahead: CNT_RXT_STALE up by one, no
-                          accept and no ack for it, the station's next packet
-                          accepted in order
-   lead_poison            Six streams, 10 µs slots, both destinations, none to      passes
-                          four lead records poisoned through ECC_INJECT MODE 2
-                          in each of ten slots: both leads within 480 cycles,
-                          substitutes, codes and counters as the model predicts
-   lead_shift             Streams 1 to 4 in the lead, then stream 0 enabled so      passes
-                          they move one position down, three and then four lead
-                          records poisoned in the next three closes, every
-                          anchor with a one-bit error: both leads within 480
-                          cycles, substitutes, codes and counters (corrected
-                          words included) as the model predicts. Stream 0
-                          disabled, stream 4 back in the lead with its record
-                          poisoned and no cached anchor
-   lead_egress_load       Ten stations at MTU 240, both streams to both centers,    passes
-                          egress about 85 % of the port: both leads within 480
-                          cycles in every slot, every real-time and settled
-                          frame as the model predicts, DEST_TX_COUNT read after
-                          the closes stop
-   =====================  ========================================================  ==========
+   ========================  ========================================================  ==========
+   Test                      Checked                                                   Status
+   ========================  ========================================================  ==========
+   watchdog_period           One sealed stream, TICK_DIV 48, a 10 µs period,           passes
+                             ARRIVAL_ALLOW 64 ticks, alignment off, eight packets
+                             one period apart: no tail NAK while they keep to the
+                             period, exactly one 164 ticks (within 2 ticks) after
+                             the last, naming the stream, its epoch and its last
+                             sequence
+   watchdog_period_reset     The same at the reset TICK_DIV and ARRIVAL_ALLOW with a   passes
+                             100 µs period: one tail NAK 5,100 ticks after the last
+                             packet
+   sec_wrap                  PHC set 60 µs before the end of second 0xEC93_FFFF_FFFF,  passes
+                             five streams, 10 µs slots, real-time frames of two
+                             segments, 14 slots across the crossing: every
+                             real-time and settled frame as the model predicts,
+                             CNT_OB_RT_DROP 0
+   sec_wrap_low              The same across the end of second 0x0000_FFFF_FFFF        passes
+   segment_cap               MTU 9,216 with 100 of 128 streams, the primary's          passes
+                             real-time and settled streams, two slots: no data
+                             packet over 69 records, frames as the model predicts
+   segment_cap_16000         The same at MTU 16,000                                    passes
+   epoch_half                A sealed packet of the stream's epoch plus 2^31 and       passes
+                             1,000 sequences ahead: CNT_RXT_STALE up by one, no
+                             accept and no ack for it, the station's next packet
+                             accepted in order
+   lead_poison               Six streams, 10 µs slots, both destinations, none to      passes
+                             four lead records poisoned through ECC_INJECT MODE 2
+                             in each of ten slots: both leads within 480 cycles,
+                             substitutes, codes and counters as the model predicts
+   lead_shift                Streams 1 to 4 in the lead, then stream 0 enabled so      passes
+                             they move one position down, three and then four lead
+                             records poisoned in the next three closes, every
+                             anchor with a one-bit error: both leads within 480
+                             cycles, substitutes, codes and counters (corrected
+                             words included) as the model predicts. Stream 0
+                             disabled, stream 4 back in the lead with its record
+                             poisoned and no cached anchor
+   lead_egress_load          Ten stations at MTU 240, both streams to both centers,    passes
+                             egress about 85 % of the port: both leads within 480
+                             cycles in every slot, every real-time and settled
+                             frame as the model predicts, DEST_TX_COUNT read after
+                             the closes stop
+   lead_join_poison          Sixteen streams, 10 µs slots, both centers with           fails
+                             real-time and settled streams. In three rounds the four
+                             lowest streams are disabled 2 µs before a real-time
+                             close while one, two and then four of the next four
+                             send records poisoned through ECC_INJECT MODE 2, so
+                             those records lead the close from anchors read outside
+                             the lead: both leads within 480 cycles in every slot,
+                             real-time and settled frames and counters as the model
+                             predicts
+   lead_poison_outside       Stream 15, and then streams 12 to 15, moved out of the    fails
+                             lead by streams enabled below them and back in by their
+                             disable, once with clean and once with poisoned records
+                             on the return, every anchor with a one-bit error: both
+                             leads within 480 cycles and at most 3 cycles after the
+                             same close with clean records, every record and counter
+                             (corrected words included) as the model predicts
+   lead_poison_takeover      A stream enabled below the lead while the three lowest    fails
+                             lead streams are disabled, so that it takes the lead
+                             cache entry of the highest lead stream, which leads at
+                             position 1, once with clean records and once with that
+                             stream's record poisoned: the same checks
+   lead_poison_back_to_back  One stream, a forward PHC step that makes the real-time   passes
+                             closes of two slots due at once, the record of the
+                             second clean and then poisoned: both leads within 480
+                             cycles of the step, the poisoned close at most 3 cycles
+                             after the clean one, corrected words as the model
+                             predicts
+   ========================  ========================================================  ==========
 
 Unit testbenches
 ----------------
