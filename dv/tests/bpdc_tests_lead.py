@@ -789,7 +789,7 @@ def test_lead_poison_back_to_back(env):
                           f"model: slot {slot} closed at the step")
     latency = []
     bench.compare(latency=latency)
-    check_leads(env, latency, slots, "the closes of a step counted from the step")
+    check_leads(env, latency, slots, "every close, those of a step counted from the step")
     compare_leads(env, latency, poisoned + 1, clean + 1,
                   "from the step, second of two closes back to back, poisoned")
     check_moved_counters(env, bench)
