@@ -75,6 +75,39 @@ package bpdc_time_pkg;
   } wave_sec_t;
 
   // ===========================================================================
+  // Split adder
+  // ===========================================================================
+
+  // The upper half is added with and without a carry, and the carry of the
+  // lower half picks one, so no carry runs through more than half the word.
+  // Synthesis sizes the carry chain of a whole sum to its own estimate, which
+  // leaves no room for the wires of placement.
+  localparam int unsigned SplitW = 32;
+  localparam int unsigned SplitLoW = SplitW / 2;
+  localparam int unsigned SplitHiW = SplitW - SplitLoW;
+
+  function automatic logic [SplitW:0] add_split_carry(
+      input logic [SplitW-1:0] a, input logic [SplitW-1:0] b, input logic carry_in);
+    logic [SplitLoW:0] low;
+    logic [SplitHiW:0] high;
+    logic [SplitHiW:0] high_carry;
+    low        = {1'b0, a[SplitLoW-1:0]} + {1'b0, b[SplitLoW-1:0]} + (SplitLoW + 1)'(carry_in);
+    high       = {1'b0, a[SplitW-1:SplitLoW]} + {1'b0, b[SplitW-1:SplitLoW]};
+    high_carry = {1'b0, a[SplitW-1:SplitLoW]} + {1'b0, b[SplitW-1:SplitLoW]} + (SplitHiW + 1)'(1);
+    return {low[SplitLoW] ? high_carry : high, low[SplitLoW-1:0]};
+  endfunction
+
+  function automatic logic [SplitW-1:0] add_split(input logic [SplitW-1:0] a,
+                                                  input logic [SplitW-1:0] b, input logic carry_in);
+    // The carry out is dropped
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [SplitW:0] total;
+    /* verilator lint_on UNUSEDSIGNAL */
+    total = add_split_carry(a, b, carry_in);
+    return total[SplitW-1:0];
+  endfunction
+
+  // ===========================================================================
   // Shadow counter
   // ===========================================================================
 

@@ -50,15 +50,15 @@ module bpdc_time_snap
       comp_q     <= '0;
     end else begin
       inc_q      <= inc_i;
-      part_a_q   <= inc_x - (inc_x >> 2);
-      part_b_q   <= (inc_x >> 6) + (inc_x >> 9);
-      part_c_q   <= (inc_x >> 11) - (inc_x >> 14);
-      part_ab_q  <= part_a_q + part_b_q;
+      part_a_q   <= add_split(inc_x, ~(inc_x >> 2), 1'b1);
+      part_b_q   <= add_split(inc_x >> 6, inc_x >> 9, 1'b0);
+      part_c_q   <= add_split(inc_x >> 11, ~(inc_x >> 14), 1'b1);
+      part_ab_q  <= add_split(part_a_q, part_b_q, 1'b0);
       part_c_d_q <= part_c_q;
-      mac_inc_q  <= part_ab_q + part_c_d_q;
+      mac_inc_q  <= add_split(part_ab_q, part_c_d_q, 1'b0);
 
       // The snapshot is taken 1.5 core cycles after the request on average
-      comp_q     <= (inc_x >> 2) + (inc_x >> 3);
+      comp_q     <= add_split(inc_x >> 2, inc_x >> 3, 1'b0);
     end
   end
 
