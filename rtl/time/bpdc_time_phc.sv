@@ -265,8 +265,8 @@ module bpdc_time_phc
       if (wave_sec_q.valid && wave_sec_q.set) begin
         {sec_lo_carry_q, sec_lo_q} <= {1'b0, wave_sec_q.sec[SecLoW-1:0]};
       end else begin
-        {sec_lo_carry_q, sec_lo_q} <= {1'b0, sec_lo_q} + {1'b0, wave_sec_q.sec[SecLoW-1:0]}
-            + (SecLoW + 1)'(carry_up_q);
+        {sec_lo_carry_q, sec_lo_q} <=
+            add_split_carry(sec_lo_q, wave_sec_q.sec[SecLoW-1:0], carry_up_q);
       end
       sec_hi_op_q <= wave_sec_q.sec[SecW-1:SecLoW];
       hi_valid_q  <= wave_sec_q.valid;
