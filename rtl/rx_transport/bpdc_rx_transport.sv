@@ -397,7 +397,7 @@ module bpdc_rx_transport
   // equality, so no zero test follows the carry chain. An epoch 2^31 away
   // has the sign set and counts as older, as every epoch that is neither
   // the same nor newer does.
-  assign epoch_diff  = s2_op_q.pkt.hdr.epoch - s2_state_q.epoch;
+  assign epoch_diff  = serial_diff(s2_op_q.pkt.hdr.epoch, s2_state_q.epoch);
   assign s3_ep_newer = !s3_ep_same_q && !s3_ep_sign_q;
   assign s3_ep_older = !s3_ep_same_q && s3_ep_sign_q;
 
@@ -407,9 +407,9 @@ module bpdc_rx_transport
     s3_en_q <= s2_en_q;
     s3_ep_sign_q <= epoch_diff[31];
     s3_ep_same_q <= s2_op_q.pkt.hdr.epoch == s2_state_q.epoch;
-    s3_ahead_q <= s2_op_q.pkt.hdr.seq - s2_state_q.high;
-    s3_behind_q <= s2_state_q.high - s2_op_q.pkt.hdr.seq;
-    s3_span_q <= s2_state_q.high - s2_state_q.nak_floor;
+    s3_ahead_q <= serial_diff(s2_op_q.pkt.hdr.seq, s2_state_q.high);
+    s3_behind_q <= serial_diff(s2_state_q.high, s2_op_q.pkt.hdr.seq);
+    s3_span_q <= serial_diff(s2_state_q.high, s2_state_q.nak_floor);
     s3_epoch_now_q <= cfg_epoch_i.epoch;
     s3_epoch_ok_q <= cfg_epoch_i.epoch_valid;
     s3_ctl_seq_q   <= (s2_state_q.ctl_valid && s2_state_q.ctl_epoch == cfg_epoch_i.epoch) ?
