@@ -7,7 +7,8 @@
 module bpdc_slot_map
   import bpdc_pkg::*;
 #(
-    parameter int unsigned TAG_W = 1
+    parameter int unsigned TAG_W   = 1,
+    parameter int unsigned DIGIT_W = 16
 ) (
     input  logic                           clk_i,
     // The assertions' disable iff reads the reset as data
@@ -130,7 +131,8 @@ module bpdc_slot_map
 
   bpdc_mul_pipe #(
       .A_W(32),
-      .B_W(9)
+      .B_W(9),
+      .DIGIT_W(DIGIT_W)
   ) u_mul_scale (
       .clk_i(clk_i),
       .a_i  (cfg_slot_i.recip),
@@ -140,7 +142,8 @@ module bpdc_slot_map
 
   bpdc_mul_pipe #(
       .A_W(QuotW),
-      .B_W(8)
+      .B_W(8),
+      .DIGIT_W(DIGIT_W)
   ) u_mul_sps (
       .clk_i(clk_i),
       .a_i  (per_second_q),
@@ -212,7 +215,8 @@ module bpdc_slot_map
 
   bpdc_mul_pipe #(
       .A_W(NsW),
-      .B_W(32)
+      .B_W(32),
+      .DIGIT_W(DIGIT_W)
   ) u_mul_recip (
       .clk_i(clk_i),
       .a_i  (in_ns_q),
@@ -222,7 +226,8 @@ module bpdc_slot_map
 
   bpdc_mul_pipe #(
       .A_W(NsW),
-      .B_W(ScaleW)
+      .B_W(ScaleW),
+      .DIGIT_W(DIGIT_W)
   ) u_mul_scaled (
       .clk_i(clk_i),
       .a_i  (in_ns_q),
@@ -232,7 +237,8 @@ module bpdc_slot_map
 
   bpdc_mul_pipe #(
       .A_W(NsW),
-      .B_W(9)
+      .B_W(9),
+      .DIGIT_W(DIGIT_W)
   ) u_mul_twice (
       .clk_i(clk_i),
       .a_i  (in_ns_q),
@@ -289,7 +295,8 @@ module bpdc_slot_map
 
   bpdc_mul_pipe #(
       .A_W(QuotW),
-      .B_W(NsW)
+      .B_W(NsW),
+      .DIGIT_W(DIGIT_W)
   ) u_mul_base_back (
       .clk_i(clk_i),
       .a_i  (base_est),
@@ -299,7 +306,8 @@ module bpdc_slot_map
 
   bpdc_mul_pipe #(
       .A_W(CountW),
-      .B_W(NsW)
+      .B_W(NsW),
+      .DIGIT_W(DIGIT_W)
   ) u_mul_count_back (
       .clk_i(clk_i),
       .a_i  (count_est),
@@ -369,7 +377,8 @@ module bpdc_slot_map
 
   bpdc_mul_pipe #(
       .A_W(QuotW),
-      .B_W(8)
+      .B_W(8),
+      .DIGIT_W(DIGIT_W)
   ) u_mul_base_slots (
       .clk_i(clk_i),
       .a_i  (base_index_q),
@@ -447,7 +456,8 @@ module bpdc_slot_map
 
   bpdc_mul_pipe #(
       .A_W(QuotW),
-      .B_W(NsW)
+      .B_W(NsW),
+      .DIGIT_W(DIGIT_W)
   ) u_mul_base_start (
       .clk_i(clk_i),
       .a_i  (base_index_s7_q),
@@ -457,7 +467,8 @@ module bpdc_slot_map
 
   bpdc_mul_pipe #(
       .A_W(8),
-      .B_W(PeriodW)
+      .B_W(PeriodW),
+      .DIGIT_W(DIGIT_W)
   ) u_mul_offset (
       .clk_i(clk_i),
       .a_i  (slot_s7_q),
@@ -467,7 +478,8 @@ module bpdc_slot_map
 
   bpdc_mul_pipe #(
       .A_W(16),
-      .B_W(16)
+      .B_W(16),
+      .DIGIT_W(DIGIT_W)
   ) u_mul_number (
       .clk_i(clk_i),
       .a_i  (sec_s7_q[15:0]),

@@ -209,8 +209,12 @@ module bpdc_timer_wheel
     end
   end
 
+  // Eight-bit digits keep the first product stage of each multiplier short.
+  // With 16-bit digits the fan-out of the input register and one digit
+  // product take the whole cycle once placed at the top.
   bpdc_slot_map #(
-      .TAG_W(2)
+      .TAG_W  (2),
+      .DIGIT_W(8)
   ) u_map (
       .clk_i        (clk_i),
       .rst_n_i      (rst_n_i),
