@@ -35,18 +35,20 @@ package bpdc_rxt_pkg;
   // Serial distances
   // ===========================================================================
 
-  // The upper half is subtracted with and without the borrow, and the borrow
-  // of the lower half picks one, so no carry runs through more than 16 bits.
-  // Synthesis sizes the carry chain of a whole difference to its own
-  // estimate, which leaves no room for the wires of placement.
+  // The difference is a + ~b + 1. The upper half is added with and without
+  // the carry, and the carry of the lower half picks one, so no carry runs
+  // through more than 16 bits. Synthesis sizes the carry chain of a whole
+  // difference to its own estimate, which leaves no room for the wires of
+  // placement. The halves are written as sums of the inverted word, because
+  // synthesis joins a - b and a - b - 1 into one carry chain again.
   function automatic logic [31:0] serial_diff(input logic [31:0] a, input logic [31:0] b);
     logic [16:0] low;
     logic [15:0] high;
-    logic [15:0] high_borrow;
-    low         = {1'b0, a[15:0]} + {1'b0, ~b[15:0]} + 17'd1;
-    high        = a[31:16] - b[31:16];
-    high_borrow = a[31:16] - b[31:16] - 16'd1;
-    return {low[16] ? high : high_borrow, low[15:0]};
+    logic [15:0] high_carry;
+    low        = {1'b0, a[15:0]} + {1'b0, ~b[15:0]} + 17'd1;
+    high       = a[31:16] + ~b[31:16];
+    high_carry = a[31:16] + ~b[31:16] + 16'd1;
+    return {low[16] ? high_carry : high, low[15:0]};
   endfunction
 
   // ===========================================================================
