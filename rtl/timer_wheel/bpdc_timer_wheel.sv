@@ -103,6 +103,7 @@ module bpdc_timer_wheel
   bpdc_phc_t                  back_time;
   bpdc_phc_t                  search_time_q;
   logic       [      NsW-1:0] back_offset;
+  logic       [      NsW-1:0] back_offset_q;
   logic                       map_valid;
   logic       [     SecW-1:0] map_sec;
   logic       [      NsW-1:0] map_ns;
@@ -146,6 +147,13 @@ module bpdc_timer_wheel
 
   assign back_offset = (search_q == SEARCH_ST_JUMP) ? cfg_slot_q.horizon_ns
                                                     : cfg_slot_q.deadline_ns;
+
+  // The back step reads its offset two cycles after the search starts, so
+  // the choice by search_q is registered to keep it off the step's adder.
+  // The slot registers cannot change while the wheel is enabled.
+  always_ff @(posedge clk_i) begin
+    back_offset_q <= back_offset;
+  end
 
   logic    req_go;
   search_e req_kind;
@@ -197,7 +205,7 @@ module bpdc_timer_wheel
       .cfg_slot_i (cfg_slot_q),
       .start_i    (back_start),
       .phc_i      (phc_i),
-      .offset_ns_i(back_offset),
+      .offset_ns_i(back_offset_q),
       .ring_back_i(req_kind != SEARCH_START),
       .done_o     (back_done),
       .time_o     (back_time)
@@ -546,6 +554,8 @@ module bpdc_timer_wheel
   `BPDC_ASSERT(a_close_hold, !($past(close_valid_o && enabled && !close_ready_i)
                && enabled) || (close_valid_o && $stable(close_o)), clk_i, rst_n_i)
   `BPDC_ASSERT(a_one_issue, !(issue_rt && issue_st), clk_i, rst_n_i)
+  `BPDC_ASSERT(a_back_offset, $past(back_start, 2) && enabled |-> back_offset_q == back_offset,
+               clk_i, rst_n_i)
   `BPDC_ASSERT(a_rt_order, !issue_rt || !issued_q[0] || bpdc_slot_later(
                rt_slot.sec, rt_slot.ns, last_slot_q[0].sec, last_slot_q[0].ns), clk_i, rst_n_i)
   `BPDC_ASSERT(a_st_order, !issue_st || !issued_q[1] || bpdc_slot_later(
