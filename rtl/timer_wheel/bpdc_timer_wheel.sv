@@ -458,18 +458,35 @@ module bpdc_timer_wheel
   // already, so the slack reads zero
   assign slack_valid = rt_ready && !(close_pending_q && !close_settled_q) && !rt_due;
 
+  // The difference is a + ~b + 1. The upper half is added with and without
+  // the carry, and the carry of the lower half picks one, so no carry runs
+  // through more than 16 bits. The PHC arrives late from the time unit, and
+  // synthesis sizes the carry chain of a whole difference to its own
+  // estimate, which leaves no room for the wires of placement. The halves are
+  // written as sums of the inverted word, because synthesis joins a - b and
+  // a - b - 1 into one carry chain again.
+  function automatic logic [31:0] diff_split(input logic [31:0] a, input logic [31:0] b);
+    logic [16:0] low;
+    logic [15:0] high;
+    logic [15:0] high_carry;
+    low        = {1'b0, a[15:0]} + {1'b0, ~b[15:0]} + 17'd1;
+    high       = a[31:16] + ~b[31:16];
+    high_carry = a[31:16] + ~b[31:16] + 16'd1;
+    return {low[16] ? high_carry : high, low[15:0]};
+  endfunction
+
   // The seconds difference is taken on all 48 bits modulo 2^48 in two
   // stages. The first subtracts the low words and flags the high words,
   // the second finds whether the difference is negative, 0, 1 or more.
   assign slack_high_zero = slack_order_q.borrow ? slack_high_one_q : slack_high_eq_q;
-  assign slack_one_sec = slack_high_zero && slack_low_q == 32'd1;
+  assign slack_one_sec   = slack_high_zero && slack_low_q == 32'd1;
 
   always_ff @(posedge clk_i) begin
     slack_order_q <= bpdc_sec_order(rt_time.sec, phc_i.sec);
     slack_high_eq_q <= rt_time.sec[SecW-1:32] == phc_i.sec[SecW-1:32];
     slack_high_one_q <= rt_time.sec[SecW-1:32] - phc_i.sec[SecW-1:32] == (SecW - 32)'(1);
-    slack_low_q <= rt_time.sec[31:0] - phc_i.sec[31:0];
-    slack_ns_q <= signed'(32'(rt_time.ns)) - signed'(32'(phc_i.ns));
+    slack_low_q <= diff_split(rt_time.sec[31:0], phc_i.sec[31:0]);
+    slack_ns_q <= signed'(diff_split(32'(rt_time.ns), 32'(phc_i.ns)));
     slack_borrow_q <= rt_time.frac < phc_i.frac;
     slack_far_q <= !bpdc_sec_before(slack_order_q) && !slack_order_q.equal && !slack_one_sec;
     slack_past_q <= bpdc_sec_before(slack_order_q);
