@@ -44,6 +44,7 @@ module bpdc_aligner
     input  bpdc_anchor_upd_t                   anc_i,
     input  logic                               record_built_i,
     input  logic                               seg_idle_i,
+    input  logic                               seg_sealed_i,
     output logic                               cut_valid_o,
     output logic             [  RecCountW-1:0] cut_records_o,
     output logic             [     NumCnt-1:0] cnt_evt_o
@@ -53,14 +54,32 @@ module bpdc_aligner
   localparam int unsigned ArrDepth = 64;
   localparam int unsigned RefDepth = 8;
   localparam int unsigned JobDepth = 4;
+  // One settled close for each ring position
+  localparam int unsigned CloseDepth = RingSlots;
+  // Settled segments issued and not yet sealed, as many as the builder's
+  // size queue holds
+  localparam int unsigned OwedDepth = 8;
 
-  // The builder's settled guard of 110 ns a record and 1,000 ns, plus 384
-  // cycles for the passage of a segment's first job through the output
-  // path. A short slot period lowers it to three quarters of the period, so
-  // that settled segments still find a start.
-  localparam logic [23:0] RecordGuardNs = 24'd110;
-  localparam logic [23:0] SealFixedNs = 24'd1000;
-  localparam logic [23:0] PathNs = 24'd800;
+  // Bound of the time from a settled segment's first job until its last
+  // copy is in the sealing service, in cycles: the passage of the first job,
+  // the reads of a record with an anchor and a later end, two copies, each
+  // with its grant behind the previous commit, and a full control queue.
+  // Control frames leave at most one in 36 cycles, and the control header
+  // that each one makes room for takes 8 cycles of the sealer, so every
+  // cycle of the bound is 2.084 x 36 / 28 ns of slack.
+  localparam int unsigned PassCycles = 101;
+  localparam int unsigned ReadCycles = 52;
+  localparam int unsigned CopyCycles = 106;
+  localparam int unsigned ControlCycles = 640;
+  localparam int unsigned MarginCycles = 30;
+
+  function automatic int unsigned slack_ns(input int unsigned cycles);
+    return (cycles * 2084 * 36 + 27_999) / 28_000;
+  endfunction
+
+  localparam logic [15:0] RecordNs = 16'(slack_ns(ReadCycles + 2 * RecordWords));
+  localparam logic [15:0] SegmentNs = 16'(slack_ns(2 * CopyCycles));
+  localparam logic [23:0] FixedNs = 24'(slack_ns(PassCycles + ControlCycles + MarginCycles));
   localparam int unsigned SegOverhead = 40 + 8 + ThdrBytes + SegHdrBytes + TagBytes;
   localparam int unsigned LimitMtu = SegOverhead + (MaxSegRecords + 1) * RecordBytes;
   localparam int unsigned KindRt = 0;
@@ -180,26 +199,36 @@ module bpdc_aligner
   // ===========================================================================
 
   // Each close kind has a request of its own, so a real-time close is taken
-  // while a settled walk is in hand
-  logic [                   1:0] close_busy_q;
+  // while a settled walk is in hand. A real-time close is held from its take
+  // to the start of its walk. Settled closes are mapped as they are taken
+  // and wait in a queue, so a settled close never holds the wheel's output,
+  // and the real-time close behind it, while the queue has room.
+  logic                          rt_busy_q;
   logic                          take_arrival;
   logic                          take_close;
+  logic                          take_rt_close;
+  logic                          take_st_close;
+  logic                          st_room;
+  logic [                   2:0] st_mapping_q;
   logic [                   6:0] in_flight_q;
   logic [$clog2(ArrDepth+1)-1:0] arr_count;
-  logic [                  15:0] jobs_out_q   [2];
+  logic [                  15:0] jobs_out_q    [2];
+
+  assign close_ready_o = active && (close_i.settled ? st_room : !rt_busy_q);
+  assign take_rt_close = close_valid_i && close_ready_o && !close_i.settled;
+  assign take_st_close = close_valid_i && close_ready_o && close_i.settled;
+  assign take_close = take_rt_close || take_st_close;
 
   assign take_arrival = arr_valid_i && arr_ready_o;
-  assign take_close = close_valid_i && close_ready_o;
   // While alignment is off every record is taken and dropped as draining
-  assign arr_ready_o   = live_q && (active || !enabled) && !take_close
-                       && (32'(in_flight_q) + 32'(arr_count) < ArrDepth);
-  assign close_ready_o = active && !close_busy_q[close_i.settled];
+  assign arr_ready_o  = live_q && (active || !enabled) && !take_close
+                      && (32'(in_flight_q) + 32'(arr_count) < ArrDepth);
 
   logic                  e4_valid;
   event_tag_t            e4_tag;
   logic       [SecW-1:0] e4_sec;
   logic       [ NsW-1:0] e4_ns;
-  bpdc_slot_t [     1:0] close_slot;
+  bpdc_slot_t            rt_slot;
 
   bpdc_aligner_intake #(
       .NUM_STREAMS(NUM_STREAMS)
@@ -216,7 +245,7 @@ module bpdc_aligner
       .e4_tag_o      (e4_tag),
       .e4_sec_o      (e4_sec),
       .e4_ns_o       (e4_ns),
-      .close_slot_o  (close_slot)
+      .rt_slot_o     (rt_slot)
   );
 
   // ===========================================================================
@@ -316,47 +345,122 @@ module bpdc_aligner
   // Dispatch of mapped events
   // ===========================================================================
 
-  logic             push_arrival;
-  logic             close_mapped;
-  logic [1:0]       walk_pending_q;
-  logic [1:0]       walk_valid;
-  logic [1:0]       walk_ready;
-  logic [1:0][15:0] walk_number_q;
+  logic                             push_arrival;
+  logic                             close_mapped;
+  logic                             st_mapped;
+  logic       [RecCountW-1:0]       mtu_records;
+  logic                             rt_pending_q;
+  logic       [         15:0]       rt_number_q;
+  logic       [          1:0]       walk_valid;
+  logic       [          1:0]       walk_ready;
+  logic       [          1:0]       walk_start;
+  logic       [          1:0][15:0] walk_number;
+  bpdc_slot_t [          1:0]       walk_slot;
 
   assign push_arrival = mapped_valid && (mapped_tag.kind == EV_ARRIVAL);
   assign start_result = mapped_valid && (mapped_tag.kind == EV_START);
   assign start_number = mapped_start_after ? mapped_number : mapped_number + 16'd1;
 
   assign close_mapped = mapped_valid && (mapped_tag.kind == EV_CLOSE);
+  assign st_mapped    = close_mapped && mapped_tag.settled;
+
+  // Settled closes in the mapping pipeline take their slots in order from
+  // this queue when they are mapped. The wheel offers a close of each kind
+  // at most every 13 cycles, so four cover the pipeline.
+  localparam int unsigned SlotDepth = 4;
+
+  typedef struct packed {
+    logic [15:0]          number;
+    bpdc_slot_t           slot;
+    logic [RecCountW-1:0] records;
+  } st_close_t;
+
+  bpdc_slot_t                           st_slot_head;
+  logic                                 st_slot_full;
+  // Only the head and the full flag are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                 st_slot_empty;
+  logic       [$clog2(SlotDepth+1)-1:0] st_slot_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  bpdc_fifo_sync #(
+      .WIDTH($bits(bpdc_slot_t)),
+      .DEPTH(SlotDepth)
+  ) u_slot_fifo (
+      .clk_i  (clk_i),
+      .rst_n_i(rst_n_i),
+      .push_i (take_st_close),
+      .wdata_i(close_i.slot),
+      .full_o (st_slot_full),
+      .pop_i  (st_mapped),
+      .rdata_o(st_slot_head),
+      .empty_o(st_slot_empty),
+      .count_o(st_slot_count)
+  );
+
+  // Mapped settled closes, one for each ring position. A close behind 32
+  // others would find its position taken by the real-time close of its slot
+  // plus 32, so a deeper queue would only hold lost closes.
+  st_close_t                            st_push;
+  st_close_t                            st_head;
+  logic                                 st_empty;
+  // Occupancy is read through the count
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                 st_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      [$clog2(CloseDepth+1)-1:0] st_count;
+
+  bpdc_fifo_sync #(
+      .WIDTH($bits(st_close_t)),
+      .DEPTH(CloseDepth)
+  ) u_close_fifo (
+      .clk_i  (clk_i),
+      .rst_n_i(rst_n_i),
+      .push_i (st_mapped),
+      .wdata_i(st_push),
+      .full_o (st_full),
+      .pop_i  (walk_start[KindSt]),
+      .rdata_o(st_head),
+      .empty_o(st_empty),
+      .count_o(st_count)
+  );
+
+  assign st_push = '{number: mapped_number, slot: st_slot_head, records: mtu_records};
+  assign st_room = (32'(st_count) + 32'(st_mapping_q) < CloseDepth) && !st_slot_full;
 
   // A walk starts once every job of earlier closes of its kind is complete,
-  // so the anchors that its jobs name are still held when they are read
-  for (genvar k = 0; k < 2; k++) begin : g_close
-    // Offered only to an idle walk, because a walk in hand still adds jobs
-    assign walk_valid[k] = walk_pending_q[k] && (jobs_out_q[k] == '0) && walk_ready[k];
+  // so the anchors that its jobs name are still held when they are read. A
+  // close is offered only to an idle walk, because a walk in hand still
+  // adds jobs.
+  assign walk_valid[KindRt] = rt_pending_q && (jobs_out_q[KindRt] == '0) && walk_ready[KindRt];
+  assign walk_valid[KindSt] = !st_empty && (jobs_out_q[KindSt] == '0) && walk_ready[KindSt];
+  assign walk_start = walk_valid & walk_ready;
+  assign walk_number = {st_head.number, rt_number_q};
+  assign walk_slot = {st_head.slot, rt_slot};
 
-    always_ff @(posedge clk_i or negedge rst_n_i) begin
-      if (!rst_n_i) begin
-        close_busy_q[k]   <= 1'b0;
-        walk_pending_q[k] <= 1'b0;
-      end else begin
-        if (take_close && close_i.settled == 1'(k)) begin
-          close_busy_q[k] <= 1'b1;
-        end else if (walk_valid[k] && walk_ready[k]) begin
-          close_busy_q[k] <= 1'b0;
-        end
-        if (close_mapped && mapped_tag.settled == 1'(k)) begin
-          walk_pending_q[k] <= 1'b1;
-        end else if (walk_valid[k] && walk_ready[k]) begin
-          walk_pending_q[k] <= 1'b0;
-        end
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      rt_busy_q    <= 1'b0;
+      rt_pending_q <= 1'b0;
+      st_mapping_q <= '0;
+    end else begin
+      if (take_rt_close) begin
+        rt_busy_q <= 1'b1;
+      end else if (walk_start[KindRt]) begin
+        rt_busy_q <= 1'b0;
       end
+      if (close_mapped && !mapped_tag.settled) begin
+        rt_pending_q <= 1'b1;
+      end else if (walk_start[KindRt]) begin
+        rt_pending_q <= 1'b0;
+      end
+      st_mapping_q <= st_mapping_q + 3'(take_st_close) - 3'(st_mapped);
     end
+  end
 
-    always_ff @(posedge clk_i) begin
-      if (close_mapped && mapped_tag.settled == 1'(k)) begin
-        walk_number_q[k] <= mapped_number;
-      end
+  always_ff @(posedge clk_i) begin
+    if (close_mapped && !mapped_tag.settled) begin
+      rt_number_q <= mapped_number;
     end
   end
 
@@ -368,47 +472,126 @@ module bpdc_aligner
     end
   end
 
-  // Settled segment size and pause, one cycle ahead of the table. The size
-  // is held from the mapping of a settled close to the end of its walk, so
-  // the walk's cuts, its pause threshold and the sizes sent to the builder
-  // all come from one MTU. The slack is not heeded while a settled close
-  // waits at the wheel's output for the settled walk in hand, because the
-  // real-time close queued behind it can only come once that walk ends.
+  // ===========================================================================
+  // Settled issue
+  // ===========================================================================
+
+  // A settled close takes its segment size from the MTU when it is mapped,
+  // and its walk holds that size to its end, so the walk's cuts, its bound
+  // and the sizes sent to the builder all come from one MTU
   logic [RecCountW-1:0] settled_segment_q;
-  logic                 settled_hold;
-  logic                 settled_pause_q;
-  logic                 settled_blocked;
-  logic [      NsW-1:0] pause_period_q;
-  logic [         23:0] segment_pause_q;
-  logic [         23:0] pause_ns_q;
+  logic [          1:0] size_age_q;
 
-  assign settled_blocked = close_valid_i && close_i.settled && close_busy_q[KindSt];
-  assign settled_hold = walk_pending_q[KindSt] || !walk_ready[KindSt];
+  always_comb begin
+    if (mtu_q < MtuW'(SegOverhead + RecordBytes)) begin
+      mtu_records = RecCountW'(1);
+    end else if (mtu_q >= MtuW'(LimitMtu)) begin
+      mtu_records = RecCountW'(MaxSegRecords);
+    end else begin
+      mtu_records = RecCountW'((mtu_q - MtuW'(SegOverhead)) >> 7);
+    end
+  end
 
+  // The bound below takes three cycles to follow a new size
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       settled_segment_q <= RecCountW'(1);
-      settled_pause_q   <= 1'b0;
-    end else begin
-      if (!settled_hold) begin
-        if (mtu_q < MtuW'(SegOverhead + RecordBytes)) begin
-          settled_segment_q <= RecCountW'(1);
-        end else if (mtu_q >= MtuW'(LimitMtu)) begin
-          settled_segment_q <= RecCountW'(MaxSegRecords);
-        end else begin
-          settled_segment_q <= RecCountW'((mtu_q - MtuW'(SegOverhead)) >> 7);
-        end
-      end
-      settled_pause_q <= close_busy_q[KindRt] || ((rt_slack_q < pause_ns_q) && !settled_blocked);
+      size_age_q        <= '0;
+    end else if (walk_start[KindSt]) begin
+      settled_segment_q <= st_head.records;
+      size_age_q        <= '0;
+    end else if (size_age_q != '1) begin
+      size_age_q <= size_age_q + 2'd1;
     end
   end
 
   assign cut_records_o = settled_segment_q;
 
+  // Bound of each settled segment issued and not yet sealed, in issue order.
+  // The transmit path seals segments in that order, and each cut becomes
+  // exactly one segment. The cut is registered first to keep the table's
+  // step decision off the sum.
+  logic                           cut_q;
+  logic                           sealed_q;
+  logic                           owed_empty;
+  logic                           owed_full;
+  logic [                   15:0] owed_head;
+  logic [                   15:0] segment_ns_q;
+  logic [                   23:0] owed_ns_q;
+  // Occupancy is read through empty_o and full_o
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(OwedDepth+1)-1:0] owed_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  bpdc_fifo_sync #(
+      .WIDTH(16),
+      .DEPTH(OwedDepth)
+  ) u_owed_fifo (
+      .clk_i  (clk_i),
+      .rst_n_i(rst_n_i),
+      .push_i (cut_q),
+      .wdata_i(segment_ns_q),
+      .full_o (owed_full),
+      .pop_i  (sealed_q),
+      .rdata_o(owed_head),
+      .empty_o(owed_empty),
+      .count_o(owed_count)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      cut_q     <= 1'b0;
+      sealed_q  <= 1'b0;
+      owed_ns_q <= '0;
+    end else begin
+      cut_q <= cut_valid_o;
+      sealed_q <= seg_sealed_i;
+      owed_ns_q <= owed_ns_q + (cut_q ? 24'(segment_ns_q) : 24'd0)
+                 - ((sealed_q && !owed_empty) ? 24'(owed_head) : 24'd0);
+    end
+  end
+
+  // A settled segment is issued only while the slack covers the bound of
+  // every segment owed and of this one. Where even one segment's bound
+  // exceeds three quarters of the slot period, one segment at a time starts
+  // from that slack, so settled segments still find a start in every period.
+  logic [NsW-1:0] pause_period_q;
+  logic [   23:0] cap_ns_q;
+  logic [   23:0] need_ns_q;
+  logic           settled_go;
+  logic           rt_on_settled;
+  logic           rt_held;
+  logic           rt_waits;
+  logic           cut_seen_q;
+  logic           settled_pause_q;
+
   always_ff @(posedge clk_i) begin
     pause_period_q <= (cfg_slot_q.period_ns >> 1) + (cfg_slot_q.period_ns >> 2);
-    segment_pause_q <= 24'(settled_segment_q) * RecordGuardNs + SealFixedNs + PathNs;
-    pause_ns_q <= (pause_period_q < NsW'(segment_pause_q)) ? 24'(pause_period_q) : segment_pause_q;
+    cap_ns_q       <= (pause_period_q > NsW'(24'hFF_FFFF)) ? '1 : 24'(pause_period_q);
+    segment_ns_q   <= 16'(settled_segment_q) * RecordNs + SegmentNs;
+    need_ns_q      <= FixedNs + owed_ns_q + 24'(segment_ns_q);
+  end
+
+  // A real-time close held back by the settled walk on its ring position
+  // waits for that walk to end, so the walk goes on without heeding the
+  // slack. This happens only when the settled walk lags by a whole ring.
+  assign rt_held = rt_pending_q && rt_on_settled;
+  assign rt_waits = rt_busy_q && !rt_held;
+
+  assign settled_go = !owed_full && ((rt_slack_q >= need_ns_q)
+      || (owed_empty && (rt_slack_q >= cap_ns_q)) || rt_held);
+
+  // The bound follows a cut three cycles later, so the next settled step
+  // waits that long
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      cut_seen_q      <= 1'b0;
+      settled_pause_q <= 1'b1;
+    end else begin
+      cut_seen_q <= cut_q;
+      settled_pause_q <= rt_waits || !settled_go || cut_valid_o || cut_q || cut_seen_q
+          || (size_age_q != '1);
+    end
   end
 
   typedef struct packed {
@@ -498,8 +681,8 @@ module bpdc_aligner
       .anc_i             (anc_i),
       .walk_valid_i      (walk_valid),
       .walk_ready_o      (walk_ready),
-      .walk_number_i     (walk_number_q),
-      .walk_slot_i       (close_slot),
+      .walk_number_i     (walk_number),
+      .walk_slot_i       (walk_slot),
       .settled_pause_i   (settled_pause_q),
       .record_built_i    (record_built_i),
       .settled_segment_i (settled_segment_q),
@@ -518,7 +701,8 @@ module bpdc_aligner
       .has_entries_o     (has_entries),
       .has_anchor_o      (has_anchor),
       .busy_o            (table_busy),
-      .ring_clear_o      (ring_clear)
+      .ring_clear_o      (ring_clear),
+      .rt_on_settled_o   (rt_on_settled)
   );
 
   assign stream_drained_o = ~stream_en_i & ~has_entries & ~has_anchor;
@@ -528,13 +712,14 @@ module bpdc_aligner
   // ===========================================================================
 
   // The sweep runs once the closes taken before the stop have walked. The
-  // ring is released again only when the aligner is off and holds nothing,
-  // and sweep_o rises in the first cycle that align_en reads 0, so an
-  // enable can never meet records left from before the stop.
+  // ring is released again only when the aligner is off and holds nothing, and
+  // sweep_o rises in the first cycle that align_en reads 0, so an enable
+  // can never meet records left from before the stop.
   logic released_q;
 
-  assign sweep_ok = (start_q == START_OFF) && (close_busy_q == '0) && (walk_pending_q == '0);
-  assign sweep_o  = !cfg_glb_i.align_en && !released_q;
+  assign sweep_ok = (start_q == START_OFF) && !rt_busy_q && !rt_pending_q && (st_mapping_q == '0)
+      && st_empty;
+  assign sweep_o = !cfg_glb_i.align_en && !released_q;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -643,13 +828,13 @@ module bpdc_aligner
       rt_seen_q <= 1'b0;
       st_seen_q <= 1'b0;
     end else begin
-      if (walk_valid[KindSt] && walk_ready[KindSt]) begin
+      if (walk_start[KindSt]) begin
         st_seen_q <= 1'b1;
-        st_last_q <= walk_number_q[KindSt];
+        st_last_q <= walk_number[KindSt];
       end
-      if (walk_valid[KindRt] && walk_ready[KindRt]) begin
+      if (walk_start[KindRt]) begin
         rt_seen_q <= 1'b1;
-        rt_last_q <= walk_number_q[KindRt];
+        rt_last_q <= walk_number[KindRt];
       end
     end
   end
@@ -677,15 +862,19 @@ module bpdc_aligner
                !(anc_valid_i && anc_ready_o) || jobs_out_q[anc_i.settled] != '0, clk_i, rst_n_i)
   `BPDC_ASSERT(a_start_inject_free, !(back_done && start_q == START_BACK) || !e4_valid, clk_i,
                rst_n_i)
-  `BPDC_ASSERT(a_rt_close_order,
-               !(walk_valid[KindRt] && walk_ready[KindRt] && rt_seen_q) || number_after(
-               walk_number_q[KindRt], rt_last_q), clk_i, rst_n_i)
-  `BPDC_ASSERT(a_st_close_order,
-               !(walk_valid[KindSt] && walk_ready[KindSt] && st_seen_q) || number_after(
-               walk_number_q[KindSt], st_last_q), clk_i, rst_n_i)
-  `BPDC_COVER(c_close_waits_for_jobs, walk_pending_q[KindRt] && jobs_out_q[KindRt] != '0, clk_i,
-              rst_n_i)
-  `BPDC_COVER(c_close_passes_settled, take_close && !close_i.settled && close_busy_q[KindSt],
-              clk_i, rst_n_i)
+  `BPDC_ASSERT(a_rt_close_order, !(walk_start[KindRt] && rt_seen_q) || number_after(
+               walk_number[KindRt], rt_last_q), clk_i, rst_n_i)
+  `BPDC_ASSERT(a_st_close_order, !(walk_start[KindSt] && st_seen_q) || number_after(
+               walk_number[KindSt], st_last_q), clk_i, rst_n_i)
+  `BPDC_COVER(c_close_waits_for_jobs, rt_pending_q && jobs_out_q[KindRt] != '0, clk_i, rst_n_i)
+  `BPDC_COVER(c_close_passes_settled, take_rt_close && !walk_ready[KindSt], clk_i, rst_n_i)
+  `BPDC_ASSERT_NO_OVERFLOW(a_close_fifo, st_mapped, st_full, clk_i, rst_n_i)
+  `BPDC_ASSERT_NO_OVERFLOW(a_slot_fifo, take_st_close, st_slot_full, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_slot_mapped, !st_mapped || !st_slot_empty, clk_i, rst_n_i)
+  `BPDC_ASSERT_NO_OVERFLOW(a_owed_fifo, cut_q, owed_full, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_sealed_owed, !sealed_q || !owed_empty, clk_i, rst_n_i)
+  `BPDC_COVER(c_settled_queued, st_mapped && !walk_ready[KindSt] && !st_empty, clk_i, rst_n_i)
+  `BPDC_COVER(c_settled_pipelined, cut_q && !owed_empty, clk_i, rst_n_i)
+  `BPDC_COVER(c_real_time_held, rt_held, clk_i, rst_n_i)
 
 endmodule

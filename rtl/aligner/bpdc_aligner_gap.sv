@@ -139,6 +139,5 @@ module bpdc_aligner_gap
   `BPDC_ASSERT(a_built_issued, !record_built_i || unbuilt_q != '0, clk_i, rst_n_i)
   `BPDC_ASSERT(a_unbuilt_wrap, !(take_job_i || take_rt_job_i) || unbuilt_q != '1, clk_i, rst_n_i)
   `BPDC_ASSERT(a_one_take, !(take_job_i && take_rt_job_i), clk_i, rst_n_i)
-  `BPDC_ASSERT(a_cut_built, !(take_job_i && segment_cut_o) || segment_built_o, clk_i, rst_n_i)
 
 endmodule

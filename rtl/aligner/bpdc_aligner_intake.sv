@@ -31,7 +31,7 @@ module bpdc_aligner_intake
     output event_tag_t            e4_tag_o,
     output logic       [SecW-1:0] e4_sec_o,
     output logic       [ NsW-1:0] e4_ns_o,
-    output bpdc_slot_t [     1:0] close_slot_o
+    output bpdc_slot_t            rt_slot_o
 );
 
   // ===========================================================================
@@ -44,7 +44,7 @@ module bpdc_aligner_intake
   logic       [    31:0] e1_ns_q;
   logic       [SecW-1:0] e1_phc_sec_q;
   logic       [ NsW-1:0] e1_phc_ns_q;
-  bpdc_slot_t [     1:0] close_slot_q;
+  bpdc_slot_t            rt_slot_q;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -59,11 +59,13 @@ module bpdc_aligner_intake
     e1_phc_ns_q  <= phc_i.ns;
     e1_tag_q     <= '0;
     if (take_close_i) begin
-      e1_tag_q.kind                 <= EV_CLOSE;
-      e1_tag_q.settled              <= close_i.settled;
-      e1_sec_q                      <= close_i.slot.sec;
-      e1_ns_q                       <= 32'(close_i.slot.ns);
-      close_slot_q[close_i.settled] <= close_i.slot;
+      e1_tag_q.kind    <= EV_CLOSE;
+      e1_tag_q.settled <= close_i.settled;
+      e1_sec_q         <= close_i.slot.sec;
+      e1_ns_q          <= 32'(close_i.slot.ns);
+      if (!close_i.settled) begin
+        rt_slot_q <= close_i.slot;
+      end
     end else begin
       e1_tag_q.kind   <= EV_ARRIVAL;
       e1_tag_q.stream <= StreamW'(StreamIdW'(arr_i.stream));
@@ -181,7 +183,7 @@ module bpdc_aligner_intake
   assign e4_tag_o   = e4_tag_q;
   assign e4_sec_o   = e4_sec_q;
   assign e4_ns_o    = e4_ns_q;
-  assign close_slot_o = close_slot_q;
+  assign rt_slot_o  = rt_slot_q;
 
   // ===========================================================================
   // Checks

@@ -54,7 +54,8 @@ module bpdc_aligner_table
     output logic             [NUM_STREAMS-1:0]       has_entries_o,
     output logic             [NUM_STREAMS-1:0]       has_anchor_o,
     output logic                                     busy_o,
-    output logic                                     ring_clear_o
+    output logic                                     ring_clear_o,
+    output logic                                     rt_on_settled_o
 );
 
   // ===========================================================================
@@ -169,7 +170,8 @@ module bpdc_aligner_table
       .rt_done_o         (rt_done),
       .ring_valid_o      (ring_valid),
       .sweep_walk_o      (sweep_walk),
-      .ring_clear_o      (ring_clear_o)
+      .ring_clear_o      (ring_clear_o),
+      .rt_on_settled_o   (rt_on_settled_o)
   );
 
   // ===========================================================================
@@ -177,17 +179,33 @@ module bpdc_aligner_table
   // ===========================================================================
 
   // At each cut of its frame the settled walk waits while a real-time close
-  // is near or in hand, until every job issued before is built and until
-  // the transmit path has sealed every segment for every destination
+  // is in hand, while the slack does not cover its bound, and while a
+  // real-time frame issued before it is not yet built or not yet out of the
+  // transmit path's segment buffer
   logic               segment_cut;
   logic               segment_built;
   logic               settled_pause;
   logic               settled_take_job;
+  logic               rt_take_job;
+  logic               rt_ahead_q;
   logic [SearchW-1:0] search_window;
   logic [   GapW-1:0] search_gap_pos;
   logic [  RingW-1:0] next_offset;
 
   assign settled_pause = settled_pause_i || (wctl[WalkRt] != WCTL_IDLE) || walk_valid_i[WalkRt];
+
+  // Settled segments follow each other into the output path, but never one
+  // behind a real-time frame, whose segments leave the segment buffer at the
+  // rate the port frees the sealed buffer
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      rt_ahead_q <= 1'b0;
+    end else if (rt_take_job) begin
+      rt_ahead_q <= 1'b1;
+    end else if (segment_built && seg_idle_i) begin
+      rt_ahead_q <= 1'b0;
+    end
+  end
 
   // ===========================================================================
   // T0 arbitration, decision and reads
@@ -211,7 +229,7 @@ module bpdc_aligner_table
   assign step_rt_ok = (wctl[WalkRt] == WCTL_WALK) && step_valid[WalkRt]
       && ((wctl[WalkSt] != WCTL_WALK) || segment_cut);
   assign step_st_ok = (wctl[WalkSt] == WCTL_WALK) && step_valid[WalkSt]
-      && (!segment_cut || (!settled_pause && segment_built && seg_idle_i));
+      && (!segment_cut || (!settled_pause && !rt_ahead_q));
   assign step_kind = !step_rt_ok;
 
   // Only walk steps wait for job room. Arrivals and completions issue ref
@@ -227,6 +245,7 @@ module bpdc_aligner_table
   assign step_ready[WalkSt] = take_step && step_kind;
   assign arr_ready_o = take_arrival;
   assign settled_take_job = step_ready[WalkSt] && step_job[WalkSt];
+  assign rt_take_job = step_ready[WalkRt] && step_job[WalkRt];
   assign settled_cut_o = settled_take_job && segment_cut;
 
   assign arr_pos = arr_number_i[RingW-1:0];
@@ -404,7 +423,7 @@ module bpdc_aligner_table
       .tags_i          (tags),
       .segment_i       (settled_segment_i),
       .take_job_i      (settled_take_job),
-      .take_rt_job_i   (step_ready[WalkRt] && step_job[WalkRt]),
+      .take_rt_job_i   (rt_take_job),
       .record_built_i  (record_built_i),
       .segment_cut_o   (segment_cut),
       .segment_built_o (segment_built),
@@ -649,6 +668,7 @@ module bpdc_aligner_table
   `BPDC_ASSERT(a_present_has_entry,
                !t1_valid_q || t1_q.kind != OP_STEP || !here || has_entries_o[t1_q.stream], clk_i,
                rst_n_i)
+  `BPDC_ASSERT(a_settled_after_rt, !(settled_cut_o && rt_ahead_q), clk_i, rst_n_i)
   `BPDC_COVER(
       c_settled_paused,
       wctl[WalkSt] == WCTL_WALK && step_valid[WalkSt] && segment_cut && settled_pause && step_rt_ok,

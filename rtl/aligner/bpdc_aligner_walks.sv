@@ -63,7 +63,10 @@ module bpdc_aligner_walks
     output logic [RingSlots-1:0]       rt_done_o,
     output logic                       ring_valid_o,
     output logic                       sweep_walk_o,
-    output logic                       ring_clear_o
+    output logic                       ring_clear_o,
+
+    // Idle real-time walker held back by the settled walk in hand
+    output logic rt_on_settled_o
 );
 
   // ===========================================================================
@@ -126,9 +129,8 @@ module bpdc_aligner_walks
   for (genvar k = 0; k < 2; k++) begin : g_walk
     logic sweep_walk;
 
-    assign sweep_walk      = (k == WalkRt) && sweep_q;
-    assign start_pos[k]    = sweep_walk ? sweep_pos : walk_number_q[k][RingW-1:0];
-    assign walk_ready_o[k] = (wctl_q[k] == WCTL_IDLE);
+    assign sweep_walk   = (k == WalkRt) && sweep_q;
+    assign start_pos[k] = sweep_walk ? sweep_pos : walk_number_q[k][RingW-1:0];
 
     always_comb begin
       start_mode[k] = WALK_NORMAL;
@@ -206,6 +208,19 @@ module bpdc_aligner_walks
       end
     end
   end
+
+  // A real-time walk is not taken while the settled walk in hand is on its
+  // ring position. A settled walk that lags by the ring would otherwise
+  // release the same entries and retag the position under the real-time
+  // walk. A settled walk that starts after the real-time walk has retagged
+  // its position finds it serving a later slot.
+  logic rt_on_settled;
+
+  assign rt_on_settled = (wctl_q[WalkSt] != WCTL_IDLE)
+      && (walk_number_q[WalkSt][RingW-1:0] == walk_number_i[WalkRt][RingW-1:0]);
+  assign walk_ready_o[WalkRt] = (wctl_q[WalkRt] == WCTL_IDLE) && !rt_on_settled;
+  assign walk_ready_o[WalkSt] = (wctl_q[WalkSt] == WCTL_IDLE);
+  assign rt_on_settled_o = rt_on_settled && (wctl_q[WalkRt] == WCTL_IDLE);
 
   // One idle cycle lets the last table write land before the masks are taken
   assign walk_start[WalkRt] = (wctl_q[WalkRt] == WCTL_DRAIN) && !t1_valid_i;

@@ -13,7 +13,7 @@ module bpdc_out_builder
     input logic                  rst_n_i,
     /* verilator lint_on SYNCASYNCNET */
     input bpdc_cfg_out_t         cfg_out_i,
-    // Only the report rate and the period are used
+    // Only the report rate is used
     /* verilator lint_off UNUSEDSIGNAL */
     input bpdc_cfg_slot_t        cfg_slot_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -50,17 +50,8 @@ module bpdc_out_builder
   localparam int unsigned FrameCountW = StreamW + 1;
   localparam logic [WordIdxW-1:0] LastWord = WordIdxW'(RecordWords - 1);
 
-  // A settled segment must be built and sealed for both destinations before
-  // the next real-time deadline. A record takes up to 70 ns to build when
-  // it is interpolated and 40 ns to seal for the second destination, with
-  // the control headers that the sealer may take between packets. The fixed
-  // part covers a full queue of 64 control headers. A slot period below
-  // twice the guard lowers it to half the period, or no settled segment
-  // would ever start.
-  localparam logic [23:0] RecordGuardNs = 24'd110;
-  localparam logic [23:0] SealFixedNs = 24'd1000;
-  localparam int unsigned CutDepth = 2;
-  localparam int unsigned GuardSteps = 4;
+  // The aligner issues at most eight settled segments ahead of their seal
+  localparam int unsigned CutDepth = 8;
 
   typedef struct packed {
     bpdc_seg_beat_t beat;
@@ -90,7 +81,6 @@ module bpdc_out_builder
   logic                         sub_take;
   logic                         record_start;
   logic                         segment_start;
-  logic                         settled_wait;
   logic       [  RecCountW-1:0] mtu_fit;
   logic       [  RecCountW-1:0] lead_limit;
   logic       [  RecCountW-1:0] seg_cap;
@@ -116,16 +106,14 @@ module bpdc_out_builder
   // ===========================================================================
 
   // The aligner cuts its settled walk with the MTU of the walk's close and
-  // sends each segment's size ahead of its first job. It issues a settled
-  // segment only once every earlier job is built, so one entry is the most
-  // that waits here.
-  logic                 cut_empty;
-  logic                 cut_full;
-  logic                 cut_pop;
-  logic [RecCountW-1:0] cut_head;
+  // sends each segment's size ahead of its first job
+  logic                          cut_empty;
+  logic                          cut_full;
+  logic                          cut_pop;
+  logic [         RecCountW-1:0] cut_head;
   // Occupancy is read through empty_o and full_o
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [          1:0] cut_count;
+  logic [$clog2(CutDepth+1)-1:0] cut_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   bpdc_fifo_sync #(
@@ -145,56 +133,14 @@ module bpdc_out_builder
 
   assign cut_pop = sub_take && segment_start && sub_i.job.settled;
 
-  // ===========================================================================
-  // Settled guard
-  // ===========================================================================
-
-  // The guard is formed from the head size in a register pipeline, so a
-  // settled segment also waits until the pipeline holds the current head.
-  logic [      NsW-1:0] half_period_q;
-  logic [RecCountW-1:0] head_records_q;
-  logic [         23:0] build_ns_q;
-  logic [         23:0] guard_ns_q;
-  logic                 guard_hold_q;
-  logic [          2:0] head_age_q;
-  logic                 head_change;
-  logic                 guard_ready;
-
-  always_ff @(posedge clk_i) begin
-    half_period_q  <= cfg_slot_i.period_ns >> 1;
-    head_records_q <= cut_head;
-    build_ns_q     <= 24'(head_records_q) * RecordGuardNs + SealFixedNs;
-    guard_ns_q     <= (half_period_q < NsW'(build_ns_q)) ? 24'(half_period_q) : build_ns_q;
-  end
-
-  assign head_change = cut_pop || (cut_empty && cut_valid_i);
-  assign guard_ready = !cut_empty && (head_age_q == 3'(GuardSteps));
-
+  // A slack of zero means the real-time deadline is due
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      head_age_q <= '0;
-    end else if (head_change) begin
-      head_age_q <= '0;
-    end else if (head_age_q != 3'(GuardSteps)) begin
-      head_age_q <= head_age_q + 3'd1;
-    end
-  end
-
-  // The compare is registered to keep it off the word handshake, so the
-  // guard acts on the slack of the cycle before. A slack of zero means the
-  // real-time close is due already, and its jobs can only be queued behind
-  // this segment, so the guard is lifted.
-  always_ff @(posedge clk_i or negedge rst_n_i) begin
-    if (!rst_n_i) begin
-      guard_hold_q <= 1'b1;
-      rt_due_q     <= 1'b0;
+      rt_due_q <= 1'b0;
     end else begin
-      guard_hold_q <= (rt_slack_ns_i != '0) && (rt_slack_ns_i < guard_ns_q);
-      rt_due_q     <= (rt_slack_ns_i == '0);
+      rt_due_q <= (rt_slack_ns_i == '0);
     end
   end
-
-  assign settled_wait = segment_start && sub_i.job.settled && (guard_hold_q || !guard_ready);
 
   // A real-time frame still open at the next real-time deadline finishes
   // the segment in progress and discards the rest of its records. A slack
@@ -204,7 +150,7 @@ module bpdc_out_builder
   assign late = late_q || ((rt_deadline_i || rt_due_q) && rt_open_q);
   assign dropping = segment_start ? late : drop_q;
 
-  assign sub_ready_o = (dropping || !out_full) && !settled_wait;
+  assign sub_ready_o = dropping || !out_full;
   assign sub_take = sub_valid_i && sub_ready_o;
   assign push = sub_take && !dropping;
 
@@ -412,7 +358,7 @@ module bpdc_out_builder
                rst_n_i)
   `BPDC_ASSERT(a_sub_known, !sub_valid_i || !$isunknown(sub_i), clk_i, rst_n_i)
   `BPDC_ASSERT_KNOWN(a_seg_valid_known, seg_valid_o, clk_i, rst_n_i)
-  `BPDC_COVER(c_settled_wait, sub_valid_i && settled_wait, clk_i, rst_n_i)
+  `BPDC_COVER(c_cut_queue, cut_count > 2, clk_i, rst_n_i)
   `BPDC_COVER(c_cut_not_mtu, cut_pop && cut_head != mtu_fit, clk_i, rst_n_i)
   `BPDC_COVER(c_late_drop, sub_take && dropping && segment_start, clk_i, rst_n_i)
   `BPDC_COVER(c_lead_cut, sub_take && segment_end && lead_q && !sub_i.job.last, clk_i, rst_n_i)

@@ -48,6 +48,7 @@ module bpdc_align_path
     output bpdc_seg_beat_t seg_beat_o,
     output bpdc_seg_meta_t seg_meta_o,
     input  logic           seg_idle_i,
+    input  logic           seg_sealed_i,
 
     // Error injection and events
     input  logic [         1:0] ecc_mode_i,
@@ -154,6 +155,7 @@ module bpdc_align_path
       .anc_i           (anc),
       .record_built_i  (record_built),
       .seg_idle_i      (seg_idle_i),
+      .seg_sealed_i    (seg_sealed_i),
       .cut_valid_o     (cut_valid),
       .cut_records_o   (cut_records),
       .cnt_evt_o       (cnt_aligner)

@@ -411,6 +411,7 @@ module bpdc_top
   bpdc_seg_beat_t seg_beat;
   bpdc_seg_meta_t seg_meta;
   logic           seg_idle;
+  logic           seg_sealed;
 
   bpdc_align_path #(
       .NUM_STREAMS(NUM_STREAMS),
@@ -445,6 +446,7 @@ module bpdc_top
       .seg_beat_o          (seg_beat),
       .seg_meta_o          (seg_meta),
       .seg_idle_i          (seg_idle),
+      .seg_sealed_i        (seg_sealed),
       .ecc_mode_i          (ecc_mode),
       .ecc_word_i          (ecc_word),
       .ecc_inject_done_o   (ecc_done),
@@ -552,6 +554,7 @@ module bpdc_top
       .seg_beat_i       (seg_beat),
       .seg_meta_i       (seg_meta),
       .seg_idle_o       (seg_idle),
+      .seg_sealed_o     (seg_sealed),
       .seq_req_valid_o  (seq_req_valid),
       .seq_req_o        (seq_req),
       .seq_gnt_i        (seq_gnt),

@@ -31,6 +31,7 @@ module bpdc_tx_path
     input  bpdc_seg_beat_t seg_beat_i,
     input  bpdc_seg_meta_t seg_meta_i,
     output logic           seg_idle_o,
+    output logic           seg_sealed_o,
 
     // Sequence allocation
     output logic          seq_req_valid_o,
@@ -144,6 +145,7 @@ module bpdc_tx_path
   logic             alloc_stale;
   logic             alloc_settled;
   logic [      2:0] seg_drop;
+  logic             seal_settled;
 
   bpdc_tx_segbuf #(
       .NUM_STREAMS(NUM_STREAMS)
@@ -178,7 +180,9 @@ module bpdc_tx_path
       .alloc_stale_o    (alloc_stale),
       .alloc_settled_o  (alloc_settled),
       .drop_o           (seg_drop),
-      .idle_o           (seg_idle_o)
+      .idle_o           (seg_idle_o),
+      .sealed_o         (seg_sealed_o),
+      .seal_settled_o   (seal_settled)
   );
 
   // ===========================================================================
@@ -632,6 +636,43 @@ module bpdc_tx_path
   // Checks
   // ===========================================================================
 
+  // Every settled copy is in the sealer by a deadline that the slack counted
+  // down to, so none enters from there to the lead's first word. A deadline
+  // reached by a clock step or an enable is not checked.
+  localparam int unsigned NearNs = 64;
+  localparam int unsigned WatchCycles = 1024;
+
+  logic [ 4:0] near_age_q;
+  logic        lead_watch_q;
+  logic [10:0] watch_cycles_q;
+  logic        lead_in;
+
+  assign lead_in = seg_valid_i && seg_ready_o && seg_beat_i.sop && seg_meta_i.lead;
+
+  always_ff @(posedge clk_core_i or negedge rst_core_n_i) begin
+    if (!rst_core_n_i) begin
+      near_age_q     <= '1;
+      lead_watch_q   <= 1'b0;
+      watch_cycles_q <= '0;
+    end else begin
+      if (rt_slack_ns_i != '0 && rt_slack_ns_i <= 24'(NearNs)) begin
+        near_age_q <= '0;
+      end else if (near_age_q != '1) begin
+        near_age_q <= near_age_q + 5'd1;
+      end
+      if (rt_deadline_i) begin
+        lead_watch_q   <= (near_age_q < 5'd16);
+        watch_cycles_q <= '0;
+      end else if (lead_in || 32'(watch_cycles_q) == WatchCycles - 1) begin
+        lead_watch_q <= 1'b0;
+      end else begin
+        watch_cycles_q <= watch_cycles_q + 11'd1;
+      end
+    end
+  end
+
+  `BPDC_ASSERT(a_settled_before_lead, !(lead_watch_q && seal_settled), clk_core_i, rst_core_n_i)
+  `BPDC_COVER(c_lead_watched, lead_watch_q && lead_in, clk_core_i, rst_core_n_i)
   `BPDC_ASSERT_KNOWN(a_seg_ready_known, seg_ready_o, clk_core_i, rst_core_n_i)
   `BPDC_ASSERT_KNOWN(a_ctl_ready_known, ctl_ready_o, clk_core_i, rst_core_n_i)
   `BPDC_ASSERT_KNOWN(a_htx_ready_known, htx_ready_o, clk_core_i, rst_core_n_i)

@@ -54,7 +54,13 @@ module bpdc_tx_segbuf
     output logic [2:0] drop_o,
 
     // Every segment taken is sealed for every destination or dropped
-    output logic idle_o
+    output logic idle_o,
+
+    // A settled segment is sealed for every destination or dropped
+    output logic sealed_o,
+
+    // A word of a settled copy enters the sealer, for the checks
+    output logic seal_settled_o
 );
 
   localparam int unsigned NumHalves = 2;
@@ -307,6 +313,30 @@ module bpdc_tx_segbuf
   assign drop_o = {1'b0, drop_write} + drop_deadline + {1'b0, drop_seal};
   assign idle_o = (state_q == {HALF_FREE, HALF_FREE}) && !sealing;
 
+  // A half with a settled segment is freed once its last copy is sealed,
+  // or at its last word when no destination takes it. Both halves can be
+  // freed in one cycle, so the reports wait in a count and leave one a
+  // cycle, in the order the segments arrived.
+  logic [NumHalves-1:0] settled_free;
+  logic [          1:0] sealed_owed_q;
+
+  always_comb begin
+    for (int h = 0; h < NumHalves; h++) begin
+      settled_free[h] = settled_q[h] && (state_q[h] != HALF_FREE) && (state_d[h] == HALF_FREE);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      sealed_owed_q <= '0;
+    end else begin
+      sealed_owed_q <= sealed_owed_q + 2'(settled_free[0]) + 2'(settled_free[1])
+                     - 2'(sealed_owed_q != '0);
+    end
+  end
+
+  assign sealed_o = (sealed_owed_q != '0);
+
   // ===========================================================================
   // Segment RAM
   // ===========================================================================
@@ -462,6 +492,7 @@ module bpdc_tx_segbuf
   assign rec_ready           = (seal_state_q == SEAL_PUSH) && (hdr_index_q == 3'(HdrWords))
                              && seal_in_ready_i;
   assign push_done = in_fire && seal_in_beat_o.eop;
+  assign seal_settled_o = in_fire && head_meta.settled;
 
   bpdc_tx_reader #(
       .DEPTH(RamDepth)
@@ -524,5 +555,7 @@ module bpdc_tx_segbuf
       clk_i, rst_n_i)
   `BPDC_COVER(c_direct_start, direct && grant, clk_i, rst_n_i)
   `BPDC_COVER(c_both_full, state_q == {HALF_FULL, HALF_FULL}, clk_i, rst_n_i)
+  `BPDC_COVER(c_settled_pair, state_q == {HALF_FULL, HALF_FULL} && settled_q == '1, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_sealed_owed, sealed_owed_q != '1, clk_i, rst_n_i)
 
 endmodule
