@@ -24,7 +24,11 @@ module bpdc_aligner_tb;
   localparam int unsigned Enabled = NumStreams * 3 / 4;
   localparam int unsigned SegmentRecords = (Mtu < 240) ? 1 :
       ((Mtu - 112) / 128 > MaxSegRecords) ? MaxSegRecords : (Mtu - 112) / 128;
-  localparam int unsigned PauseNs = 5600;
+  // Bound of a settled segment, as the aligner chapter gives it
+  localparam longint unsigned RecordNs = 226;
+  localparam longint unsigned SegmentNs = 569;
+  localparam longint unsigned FixedNs = 2066;
+  localparam int unsigned OwedMax = 8;
 
   int unsigned passed;
   int unsigned failed;
@@ -77,6 +81,7 @@ module bpdc_aligner_tb;
   bpdc_anchor_upd_t                  anc;
   logic                              record_built;
   logic                              seg_idle;
+  logic                              seg_sealed;
   logic                              cut_valid;
   logic             [ RecCountW-1:0] cut_records;
   logic             [    NumCnt-1:0] cnt_evt;
@@ -159,6 +164,7 @@ module bpdc_aligner_tb;
       .anc_i           (anc),
       .record_built_i  (record_built),
       .seg_idle_i      (seg_idle),
+      .seg_sealed_i    (seg_sealed),
       .cut_valid_o     (cut_valid),
       .cut_records_o   (cut_records),
       .cnt_evt_o       (cnt_evt)
@@ -383,6 +389,15 @@ module bpdc_aligner_tb;
   done_t           dones         [$];
   // Cycles in which the builder model ends the record of each job, in order
   int unsigned     builds        [$];
+  bit              build_kinds   [$];
+
+  // Settled segments in issue order, with the jobs issued and built
+  typedef struct {
+    int unsigned jobs;
+    int unsigned built;
+    bit          closed;
+  } seg_model_t;
+  seg_model_t      st_segs       [$];
   bpdc_close_t     closes_in     [2]                [$];
   longint unsigned job_slot      [2];
   int unsigned     st_frame_jobs;
@@ -520,6 +535,16 @@ module bpdc_aligner_tb;
       build_due = cycle + $urandom_range(8, 20);
       if (builds.size() != 0 && builds[$] >= build_due) build_due = builds[$] + 1;
       builds.push_back(build_due);
+      build_kinds.push_back(job.settled);
+      if (job.settled) begin
+        if ((st_frame_jobs - 1) % SegmentRecords == 0) st_segs.push_back('{0, 0, 1'b0});
+        if (st_segs.size() == 0) begin
+          check(1'b0, "settled job outside a segment");
+        end else begin
+          st_segs[$].jobs++;
+          st_segs[$].closed = job.last || (st_segs[$].jobs == SegmentRecords);
+        end
+      end
       d.due     = cycle + $urandom_range(2, 40);
       d.settled = job.settled;
       d.slot    = job_slot[k];
@@ -550,30 +575,86 @@ module bpdc_aligner_tb;
     if (builds.size() != 0 && cycle >= builds[0]) begin
       record_built = 1'b1;
       void'(builds.pop_front());
+      if (build_kinds.pop_front()) begin
+        foreach (st_segs[i]) begin
+          if (st_segs[i].built < st_segs[i].jobs) begin
+            st_segs[i].built++;
+            break;
+          end
+        end
+      end
     end
   end
 
-  // The transmit path seals each segment for 8 to 40 cycles after its last
-  // record is built, a spread that draws nothing from the seed. A settled
-  // segment's size leaves with its first job, and only after the path was
-  // seen idle.
-  int unsigned seal_due;
-  int unsigned cuts_ahead;
-  logic        seg_idle_seen;
+  // The transmit path holds a record for 8 to 40 cycles after it is built,
+  // a spread that draws nothing from the seed, and reports each settled
+  // segment as sealed that long after its last record, in order
+  int unsigned     seal_due;
+  int unsigned     cuts_ahead;
+  int unsigned     cuts_total;
+  int unsigned     owed_most;
+  int unsigned     queued_most;
+  int unsigned     held_cycles;
+  int unsigned     sealed_due   [$];
+  longint unsigned owed_ns      [$];
+  logic            rt_built_idle;
+
+  always @(posedge clk) begin
+    if (rst_n && 32'(u_dut.st_count) > queued_most) queued_most = 32'(u_dut.st_count);
+    if (rst_n && u_dut.rt_held === 1'b1) held_cycles++;
+  end
 
   always @(negedge clk) begin
     if (record_built) seal_due = cycle + 8 + (cycle * 7) % 33;
     seg_idle = (cycle >= seal_due);
+    while (st_segs.size() != 0 && st_segs[0].closed && st_segs[0].built == st_segs[0].jobs) begin
+      int unsigned due;
+      due = cycle + 8 + (cycle * 5) % 33;
+      if (sealed_due.size() != 0 && sealed_due[$] >= due) due = sealed_due[$] + 1;
+      sealed_due.push_back(due);
+      void'(st_segs.pop_front());
+    end
+    seg_sealed = 1'b0;
+    if (sealed_due.size() != 0 && cycle >= sealed_due[0]) begin
+      seg_sealed = 1'b1;
+      void'(sealed_due.pop_front());
+    end
   end
+
+  // A settled segment's size leaves with its first job, once every
+  // real-time job before it is built and the path has been seen idle after
+  // them, and only while the slack covers the bound of the segments owed and
+  // of this one
+  function automatic longint unsigned segment_ns();
+    return longint'(SegmentRecords) * RecordNs + SegmentNs;
+  endfunction
 
   always @(posedge clk) begin
     if (rst_n && cut_valid) begin
+      longint unsigned need;
       cuts_ahead++;
-      check(seg_idle_seen, "settled segment issued while the transmit path was sealing");
+      check(rt_built_idle, "settled segment issued behind a real-time frame");
       check(32'(cut_records) == SegmentRecords, $sformatf(
             "segment size %0d sent, want %0d", cut_records, SegmentRecords));
+      check(owed_ns.size() < OwedMax, $sformatf(
+            "settled segment issued with %0d owed", owed_ns.size()));
+      need = FixedNs + segment_ns();
+      foreach (owed_ns[i]) need += owed_ns[i];
+      if (owed_ns.size() == 0 && need > Period * 3 / 4) need = Period * 3 / 4;
+      // The aligner decides on the slack of two cycles before
+      if (u_dut.rt_held !== 1'b1)
+        check(longint'(dut_slack) + 8 >= need, $sformatf(
+              "settled segment issued at a slack of %0d ns, bound %0d ns", dut_slack, need));
+      owed_ns.push_back(segment_ns());
+      cuts_total++;
+      if (owed_ns.size() > owed_most) owed_most = owed_ns.size();
     end
-    seg_idle_seen <= seg_idle;
+    if (rst_n && seg_sealed) begin
+      if (owed_ns.size() == 0) check(1'b0, "segment sealed with none owed");
+      else void'(owed_ns.pop_front());
+    end
+    if (job_valid && job_ready && !job.settled) rt_built_idle <= 1'b0;
+    else if (builds.size() == 0 && seg_idle) rt_built_idle <= 1'b1;
   end
 
   always @(negedge clk) begin
@@ -943,6 +1024,10 @@ module bpdc_aligner_tb;
     arr              = '0;
     dones.delete();
     builds.delete();
+    build_kinds.delete();
+    st_segs.delete();
+    sealed_due.delete();
+    owed_ns.delete();
     cuts_ahead = 0;
     want_jobs[0].delete();
     want_jobs[1].delete();
@@ -1347,6 +1432,8 @@ module bpdc_aligner_tb;
     record_built     = 1'b0;
     seal_due         = 0;
     cuts_ahead       = 0;
+    seg_sealed       = 1'b0;
+    rt_built_idle    = 1'b1;
     job_ready        = 1'b1;
     ref_ready        = 1'b1;
     stream_en        = '0;
@@ -1493,6 +1580,10 @@ module bpdc_aligner_tb;
              seen_cnt[CNT_AL_DRAIN_DROP]);
     $display("closes rt %0d settled %0d, jobs %0d, later ends %0d, settled frames passed %0d",
              rt_closes, st_closes, jobs_seen, later_ends, passes);
+    $display("settled segments %0d, at most %0d owed at a cut, at most %0d settled closes queued",
+             cuts_total, owed_most, queued_most);
+    $display("real-time closes held by the settled walk on their position for %0d cycles",
+             held_cycles);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "failures");
     $finish;

@@ -9,8 +9,7 @@ module bpdc_out_builder_tb;
 
   localparam int unsigned MaxCycles = 200_000;
   localparam int unsigned SegOverhead = 112;
-  localparam int unsigned RecordGuardNs = 110;
-  localparam int unsigned SealFixedNs = 1000;
+  localparam int unsigned CutDepth = 8;
 
   // ===========================================================================
   // Clock, reset and the builder
@@ -99,9 +98,8 @@ module bpdc_out_builder_tb;
   int          count_dropped = 0;
   int          count_built = 0;
   int          model_taken = 0;
-  int          guard_errors = 0;
   int          drops_before = 0;
-  int          edge_mtu          [2] = '{1500, 9000};
+  int          queue_mtu         [2] = '{240, 576};
 
   bit          rt_open = 1'b0;
   bit          rt_late = 1'b0;
@@ -124,14 +122,6 @@ module bpdc_out_builder_tb;
     fit = (int'(cfg_out.mtu) - int'(SegOverhead)) / 128;
     if (fit > int'(MaxSegRecords)) fit = int'(MaxSegRecords);
     return (int'(cfg_out.mtu) < int'(SegOverhead) + 128) ? 1 : fit;
-  endfunction
-
-  function automatic int guard_ns(input int records);
-    int half;
-    int full;
-    half = int'(cfg_slot.period_ns) / 2;
-    full = RecordGuardNs * records + SealFixedNs;
-    return (half < full) ? half : full;
   endfunction
 
   function automatic int lead_limit();
@@ -186,8 +176,6 @@ module bpdc_out_builder_tb;
           end else begin
             seg_cap = seg_lead ? lead_limit() : fit_records();
           end
-          if (job.settled && rt_slack_ns != 0 && int'(rt_slack_ns) < guard_ns(seg_cap))
-            guard_errors++;
         end else if (sub_word.word == '0) begin
           seg_records++;
         end
@@ -259,13 +247,16 @@ module bpdc_out_builder_tb;
   int pulse_word[$];
 
   // The aligner's part: a settled frame is cut with the MTU at its first
-  // record, and each segment's size is sent before its first word
+  // record, and each segment's size is sent before its first word, or all
+  // of them ahead of the frame
   int feed_size = 1;
   int mtu_after_cut = -1;
+  bit cuts_sent = 1'b0;
 
   always @(negedge clk) seg_ready = ($urandom_range(99) < ready_pct);
 
   task automatic send_cut(input int r);
+    if (cuts_sent) return;
     if (r == 0) feed_size = fit_records();
     if (r % feed_size != 0) return;
     @(negedge clk);
@@ -334,6 +325,20 @@ module bpdc_out_builder_tb;
     rt_deadline = 1'b0;
   endtask
 
+  // Every segment size of a settled frame, sent before its first word
+  task automatic send_cuts_ahead(input int records);
+    feed_size = fit_records();
+    for (int r = 0; r < records; r += feed_size) begin
+      @(negedge clk);
+      cut_valid   = 1'b1;
+      cut_records = RecCountW'(feed_size);
+      cut_sizes.push_back(feed_size);
+    end
+    @(negedge clk);
+    cut_valid = 1'b0;
+    cuts_sent = 1'b1;
+  endtask
+
   task automatic pulse_between();
     @(negedge clk);
     rt_deadline = 1'b1;
@@ -362,9 +367,6 @@ module bpdc_out_builder_tb;
     end
     if (count_built != model_taken)
       error($sformatf("%0d records reported built, %0d taken", count_built, model_taken));
-    if (guard_errors != 0)
-      error($sformatf("%0d settled segments started without slack", guard_errors));
-    guard_errors = 0;
     finish_case(name);
   endtask
 
@@ -503,31 +505,14 @@ module bpdc_out_builder_tb;
     wait_drained();
     check_counts("settled_size_before_mtu");
 
-    // Short slot period: the guard is half the period
-    cfg_out.mtu = MtuW'(9000);
-    cfg_slot.period_ns = NsW'(6000);
-    repeat (4) @(negedge clk);
-    rt_slack_ns = 24'd2999;
-    fork
-      send_frame(4, 1'b1, 46, 0);
-      begin
-        repeat (60) @(negedge clk);
-        if (seg_valid || expect_seg.size() != 0) error("settled segment started at 2,999 ns");
-        rt_slack_ns = 24'd3000;
-      end
-    join
-    wait_drained();
-    cfg_slot.period_ns = NsW'(20_000);
-    cfg_out.mtu = MtuW'(1500);
-    repeat (4) @(negedge clk);
-    check_counts("settled_guard_short_period");
-
-    // A slack of zero lifts the guard
-    rt_slack_ns = 24'd0;
-    send_frame(4, 1'b1, 47, 0);
-    wait_drained();
+    // A settled segment starts at any slack, a slack of zero included
+    foreach (queue_mtu[k]) begin
+      rt_slack_ns = (k == 0) ? 24'd1 : 24'd0;
+      send_frame(4, 1'b1, 46 + k, 0);
+      wait_drained();
+    end
     rt_slack_ns = 24'hFF_FFFF;
-    check_counts("settled_guard_due");
+    check_counts("settled_any_slack");
 
     // A slack of zero inside a real-time frame cuts it as a deadline does,
     // also when the slack rises again without a pulse
@@ -545,25 +530,20 @@ module bpdc_out_builder_tb;
     if (model_dropped == drops_before) error("a slack of zero inside a frame dropped nothing");
     check_counts("slack_zero_in_frame");
 
-    // Settled guard at its edge for segments of 10 and of 69 records
-    foreach (edge_mtu[k]) begin
-      cfg_out.mtu = MtuW'(edge_mtu[k]);
+    // Eight settled segment sizes queued ahead of their first words, with
+    // segments of one and of three records, and backpressure
+    ready_pct = 30;
+    foreach (queue_mtu[k]) begin
+      cfg_out.mtu = MtuW'(queue_mtu[k]);
       repeat (4) @(negedge clk);
-      rt_slack_ns = 24'(guard_ns(fit_records()) - 1);
-      fork
-        send_frame(12, 1'b1, 17, 0);
-        begin
-          repeat (60) @(negedge clk);
-          if (seg_valid || expect_seg.size() != 0)
-            error($sformatf("settled segment started at %0d ns", guard_ns(fit_records()) - 1));
-          rt_slack_ns = 24'(guard_ns(fit_records()));
-        end
-      join
+      send_cuts_ahead(CutDepth * fit_records());
+      send_frame(CutDepth * fit_records(), 1'b1, 17 + k, 0);
+      cuts_sent = 1'b0;
       wait_drained();
-      rt_slack_ns = 24'hFF_FFFF;
     end
+    ready_pct   = 100;
     cfg_out.mtu = MtuW'(1500);
-    check_counts("settled_guard_edge");
+    check_counts("settled_sizes_queued");
 
     // Random gaps, backpressure and deadlines
     gap_pct   = 20;

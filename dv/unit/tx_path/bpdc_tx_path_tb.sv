@@ -94,6 +94,7 @@ module bpdc_tx_path_tb;
   logic                             rd_last;
   logic                             rd_ready;
   logic [NumDest-1:0]               dest_sent;
+  logic                             seg_sealed;
 
   bpdc_tx_path dut (
       .clk_core_i      (clk_core),
@@ -109,6 +110,7 @@ module bpdc_tx_path_tb;
       .seg_ready_o     (seg_ready),
       .seg_beat_i      (seg_beat),
       .seg_meta_i      (seg_meta),
+      .seg_sealed_o    (seg_sealed),
       .seq_req_valid_o (seq_req_valid),
       .seq_req_o       (seq_req),
       .seq_gnt_i       (seq_gnt),
@@ -257,6 +259,53 @@ module bpdc_tx_path_tb;
         st_seq_next[seq_req.dest] <= st_seq_next[seq_req.dest] + 1;
       end else begin
         seq_next[seq_req.dest] <= seq_next[seq_req.dest] + 1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Settled segment reports
+  // ===========================================================================
+
+  // Each settled segment is reported once, in order, and only once every
+  // copy that it takes has entered the sealer. Its copies are fixed at its
+  // first word.
+  bit granted_settled [$];
+  int st_copies       [$];
+  int st_taken = 0;
+  int st_sealed = 0;
+  int st_copies_in = 0;
+  int st_copies_owed = 0;
+  int st_report_errors = 0;
+
+  always @(posedge clk_core) begin
+    if (!rst_core_n) begin
+      granted_settled.delete();
+      st_copies.delete();
+      st_copies_in   = 0;
+      st_copies_owed = 0;
+    end else begin
+      if (seq_gnt) granted_settled.push_back(seq_req.settled);
+      if (seal_in_valid && seal_in_ready && seal_in_beat.eop && granted_settled.size() != 0) begin
+        if (granted_settled.pop_front()) st_copies_in++;
+      end
+      if (seg_valid && seg_ready && seg_beat.sop && seg_meta.settled) begin
+        int copies;
+        copies = 0;
+        for (int d = 0; d < NumDest; d++) begin
+          if (cfg_dest[d].enable && cfg_dest[d].settled_en) copies++;
+        end
+        st_copies.push_back(copies);
+        st_taken++;
+      end
+      if (seg_sealed) begin
+        st_sealed++;
+        if (st_copies.size() == 0) begin
+          st_report_errors++;
+        end else begin
+          st_copies_owed += st_copies.pop_front();
+          if (st_copies_owed > st_copies_in) st_report_errors++;
+        end
       end
     end
   end
@@ -1764,6 +1813,10 @@ module bpdc_tx_path_tb;
         dest_frames[ids[i].dest]++;
       end
       check(dest_frames[0] == 3 && dest_frames[1] == 3, "three settled frames to each destination");
+      check(st_sealed == st_taken && st_taken >= 3, $sformatf(
+            "%0d settled segments reported sealed of %0d taken", st_sealed, st_taken));
+      check(st_report_errors == 0, $sformatf(
+            "%0d settled segments reported before their copies were sealed", st_report_errors));
       for (int d = 0; d < NumDest; d++) begin
         check(stored[d].size() == 3, $sformatf("three frames stored for d%0d", d));
         check(stored[d][2].bytes == (d == 0 ? 42 : 62) + 32 + 16 + 128 * 69 + 16,
