@@ -976,7 +976,8 @@ and writes the totals of its runs to its log. Every unit testbench of
                                                             register state
    test-aligner           bpdc_slot_map_tb                  The slot mapper at three seeds, the aligner at
                           bpdc_aligner_tb                   4, 16, 64 and 512 streams, at 240 and 10
-                                                            reports per second and with the settled pause,
+                                                            reports per second and with settled segments of
+                                                            three records, each against the settled bound,
                                                             and random states of the aligner and its slot
                                                             table
    test-subst             bpdc_subst_tb                     Two seeds, random states of the substitution

@@ -41,6 +41,8 @@ The unit's ports are listed below. Every port runs on the core clock.
    rt_slack_ns_i                       in         ns to the next real-time close
    cfg_out_i                           in         MTU, for the settled walk's segments
    seg_idle_i                          in         Transmit path holds no segment to seal
+   seg_sealed_i                        in         A settled segment is sealed for every
+                                                  destination or dropped
    cut_valid_o, cut_records_o          out        Size of a settled segment, with its first job
    close_ready_o                       out        Close taken
    job_valid_o, job_o                  out        Output job (bpdc_job_t)
@@ -158,9 +160,10 @@ Closing
 ~~~~~~~
 
 Each slot is closed twice, and each close issues one job per enabled stream
-in stream index order. A close is taken from the timer wheel into a request
-register of its kind, one for real-time and one for settled closes, and is
-mapped to its slot number on the way. A walk of either kind starts only when
+in stream index order. A real-time close is taken from the timer wheel into
+a request register and is mapped to its slot number on the way. A settled
+close is mapped in the same way and then waits in a queue (section Real-time
+and settled closes together). A walk of either kind starts only when
 every job of earlier closes of the same kind has come back as a completion,
 so the anchor named in a job is still held when the record store reads it,
 and a settled job names the anchor left by the settled close before it. The
@@ -257,88 +260,190 @@ is not released before this close's completions are in.
 Real-time and settled closes together
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A real-time close always passes a settled walk. The settled walk is cut
-into the segments that the output builder will make of its frame, using the
-segment size of the output builder chapter. The size is taken from the MTU
-register when the settled close is mapped, about 35 cycles after its close
-cycle, and is held until its walk ends.
-With the first job of each segment the aligner pulses cut_valid_o with that
-size on cut_records_o, and the builder cuts the frame with it. A write to
-the MTU register during a settled walk therefore changes nothing in that
-walk's frame, and it takes effect from the next settled close.
+A real-time close always passes a settled walk. A settled close is taken
+from the wheel whenever the settled queue has room, so a settled close that
+waits for the settled walk in hand never holds the wheel's output, and the
+real-time close behind it, in normal operation. The queue holds 32 mapped
+closes, one for each ring position, and the settled walks take them in
+order. With horizon_ns at or above deadline_ns, the real-time close of slot
+k + 32 comes before the settled close of slot k + 32 and retags the ring
+position of slot k. A settled close with 32 others ahead of it has
+therefore lost its position, and the settled queue fills only when 32
+settled closes have been taken and none of their walks has started. That
+takes a settled walk in hand that has not ended 31 periods after the next
+settled close was taken, as with a stalled output path, or a forward step
+of the PHC that closes up to 32 settled slots at once while others wait.
+The next settled close then waits at the wheel, and the real-time closes
+behind it wait with it until the walk in hand ends.
 
-Before the first job of each segment the walk pauses while a real-time close
-is waiting, while rt_slack_ns_i is below the pause threshold, while any job
-issued before it, of either kind, is not yet built, or while seg_idle_i is
-low. A job counts as built once the output builder has taken the last word
-of its record, sent or dropped, which the builder reports on
-record_built_i. seg_idle_i is high while the transmit path's segment buffer
-holds no segment, so every segment taken has been sealed for every
-destination or dropped. The threshold is the builder's settled guard for
-the segment size (110 ns a record plus 1,000 ns) plus 800 ns (384 cycles)
-for the passage of the segment's first job through the output path. It is
-1,910 ns for one record, 2,900 ns for ten and 9,390 ns for 69. Where 3P/4
-is lower, for a slot period P, it is 3P/4 instead (P/2 + P/4, rounded down),
-so that settled segments still find a start in every period. A real-time
-walk runs while the settled walk is paused, and the settled walk continues
-after it.
+The settled walk is cut into the segments that the output builder will
+make of its frame, using the segment size of the output builder chapter.
+The size is taken from the MTU register when the settled close is mapped,
+about 35 cycles after its close cycle, is kept with the close in the queue
+and is held until its walk ends. With the first job of each segment the
+aligner pulses cut_valid_o with that size on cut_records_o, and the builder
+cuts the frame with it. A write to the MTU register therefore changes
+nothing in the frame of a settled close that has been mapped, even one that
+still waits in the queue, and it takes effect from the next settled close.
+
+Settled segments follow each other through the output path. The aligner
+keeps the bound of each segment issued and not yet reported on
+seg_sealed_i, which the transmit path pulses once for each settled segment
+when its last copy has entered the sealing service, in the order the
+segments were issued. Before the first job of each segment the walk pauses
+while any of the following holds:
+
+* a real-time close has been taken and its walk has not started, unless it
+  waits for this settled walk (section Closes after a clock step),
+* a real-time walk is in hand,
+* a real-time job issued before is not yet built, or seg_idle_i has not
+  been seen high since the last such job was built,
+* eight settled segments are owed,
+* rt_slack_ns_i is below the bound of the segments owed and of this one
+  (section Lead bound).
+
+A job counts as built once the output builder has taken the last word of
+its record, sent or dropped, which the builder reports on record_built_i.
+seg_idle_i is high while the transmit path's segment buffer holds no
+segment. The real-time segments ahead leave that buffer only as the port
+frees the sealed buffer, so a settled segment is never issued behind them.
+A real-time walk runs while the settled walk is paused, and the settled
+walk continues after it.
 
 Lead bound
 ~~~~~~~~~~
 
-A settled segment is therefore issued into an empty output path and an
-empty segment buffer, and no other segment can enter the transmit path
-ahead of it. Its first word reaches the builder one passage of the path
-after its first job, and the builder never waits for the transmit path, so
-the guard passes with at least the guard left (8,590 ns at 69 records). The
-build then takes at most 70 ns a record, and the first copy is sealed seven
-words behind it. The second copy follows in 16 cycles a record (33.3 ns) at
-the sealing service's rate of one word a cycle. The guard allows 40 ns a
-record for it, and the rest covers the control headers that the sealer may
-take between data packets at the port's rate of control frames. The fixed
-1,000 ns cover a full queue of 64 control headers (448 cycles) and the
-header words and grants of both copies. The guard always allows for two
-copies, whichever destinations are enabled. The last word of the last
-settled copy is thus in the sealing service before the deadline. The lead's
-first word reaches the transmit path about 120 cycles after the deadline,
-by which time the sealer has returned that copy's tag, and it finds the
-segment buffer and the sealer free. Settled copies need no slot of the
-sealed buffer, so the egress load does not lengthen any of these steps, and
-the lead latency is that of an idle path at any load (transmit path
-chapter, section Latency).
+At a real-time deadline that the slack counted down to, every settled copy
+issued before it is already in the sealing service. The lead's first word
+reaches the transmit path about 100 cycles after the deadline and finds the
+segment buffer and the sealer free, and settled copies need no slot of the
+sealed buffer, so the egress load does not lengthen the lead's path and its
+latency is that of an idle path at any load (transmit path chapter, section
+Latency).
 
-The bound needs the threshold at its full value, so it holds for slot
-periods of at least 4/3 of the threshold (12,520 ns for segments of 69
-records), which every period of a 10^9 ns base meets. With a shorter period
-a settled segment can still be sealed after the deadline, and the lead
-waits for at most that one segment. The bound also does not hold while the
-slack is not heeded, as described below.
+A settled segment is issued only while the slack covers the bound B of the
+time from its first job until the last copy of every owed segment and of
+itself is in the sealing service:
+
+   B = F + sum of (R × n + S) over the owed segments and the new one
+
+where n is the segment size of each. The terms come from the specified
+timing of the units on the path, counted in core cycles as below. Two
+copies are always counted, whichever destinations are enabled.
+
+.. table:: Terms of the settled bound
+
+   ===========================  ======================================================  ============
+   Term                         Source                                                  Cycles
+   ===========================  ======================================================  ============
+   Passage of the first job     Table and job queue 3, the record store's first word    101
+                                8 (record store chapter, section Reads), the
+                                substitution datapath's settled output 70 after the
+                                job's last word (substitution chapter, section
+                                Latency), 17 for its 16 words, the builder and the
+                                segment buffer 3
+   Reads of a record            48 words of a poisoned record with an anchor and a      52 a record
+                                later end, and two lost read slots
+   Words of both copies         16 words a copy                                         32 a record
+   Each copy                    Grant behind the commit of the destination's previous   106 a copy
+                                copy: the tag 42 after the last word (keystream at the
+                                guaranteed share, 32, and the tag, 10), the frame
+                                writer 40, the commit and the buffer's room 13. Then
+                                the sealer's intake 5 and the header words 6
+   Control headers              A full queue of 64 control headers taken before the     640
+                                copies, 10 cycles each, because the sealer holds four
+                                packets at a time and a header's tag returns about 30
+                                cycles after its last word
+   Margin                                                                               30
+   ===========================  ======================================================  ============
+
+Each control frame that leaves the port, at most one in 36 cycles, makes
+room for one more control header, which takes 8 cycles of the sealer. Every
+cycle of the other terms is therefore stretched by 36 / 28, and a cycle is
+counted as 2.084 ns, which allows the PHC to run up to 320 ppm fast. In ns
+the terms are F = 2,066 ns (passage, control headers and margin),
+R = 226 ns a record and S = 569 ns a segment, so one segment with nothing
+owed needs 2,861 ns at one record, 4,895 ns at ten and 18,229 ns at 69.
+
+The bound needs a slot period of at least 4/3 of the bound of one segment,
+24,305 ns for segments of 69 records, 6,527 ns for ten and 3,815 ns for
+one, which every period of a 10^9 ns base meets. With a shorter period a
+segment starts with nothing owed once the slack reaches 3P/4 for a slot
+period P, so settled segments still find a start in every period. Such a
+segment can still be in the output path at the deadline, and the lead then
+waits for at most that one segment. The slack is also not heeded while the
+real-time close waits for the settled walk on its own ring position (section
+Closes after a clock step).
+
+An assertion in every simulation checks that no settled copy enters the
+sealer from a deadline that the slack counted down to until the lead
+segment's first word. The leads measured under egress load are given
+below.
+
+.. table:: Leads under egress load
+
+   ===========================================  =====================  =========================
+   Load                                         Lead, cycles           Target
+   ===========================================  =====================  =========================
+   Primary alone, MTU 240, 18 stations in 10    178 to 180             ``top-lead_load_one_dest``
+   µs slots
+   The same with 20 stations                    178 to 180             ``top-lead_load_one_dest_20``
+   Both destinations, MTU 240, 11 stations      178 to 183, 270 to     ``top-lead_load_two_dest``
+                                                275
+   Primary alone, MTU 576, 24 stations          210 to 213             ``top-lead_load_mtu576``
+   Primary alone, MTU 9,000, 113 stations in    226 to 229             ``top-lead_load_jumbo``
+   40 µs slots
+   Both destinations, MTU 240, 10 stations      178 to 180, 270 to     ``top-lead_egress_load``
+                                                273
+   Both destinations, 69-record segments        226 to 229, 466 to     ``top-lead_settled_copies``
+   issued 5.8 µs before the deadline            468
+   ===========================================  =====================  =========================
 
 Settled progress
 ~~~~~~~~~~~~~~~~
 
-The settled walk issues its segments one after another. Each takes the
-passage of its first job (at most 384 cycles), its build (16 to 34 cycles a
-record) and the second copy (16 cycles a record and about 40 cycles), so a
-segment of 69 records takes at most about 3,850 cycles (8.0 us) from one
-first job to the next, and one of ten about 950 cycles. The walk advances
-only while the real-time frame ahead of it has been built and has left the
-segment buffer, and while the slack is above the threshold. Real-time
-segments leave the segment buffer as their copies are sealed, at the rate
-at which the port frees the sealed buffer, and at the latest at the next
-deadline. The settled frame of a slot keeps pace when its segments fit in
-the part of the period between the last real-time copy of the slot leaving
-the segment buffer and the threshold before the next deadline.
+Up to eight settled segments are in the output path at once, so the sealer
+takes the next settled copy as soon as the previous copy to the same
+destination has been committed. With one destination and one record a
+segment that is about one copy every 104 cycles: 21 cycles from the copy's
+first word to its last, about 38 to its tag, about 32 for the frame writer
+and 13 to the first word of the next copy. The frame takes 99 cycles on the
+port. With two destinations the copies alternate, so each waits only for
+the commit of its own destination.
 
-The slack is not heeded while the timer wheel offers a settled close that
-must wait for the settled walk in hand, because the real-time close queued
-behind it can be taken only once that walk ends. The walk then issues
-segments one passage after another until it ends, still into an empty path
-and an empty segment buffer, so the settled stream never stops. A lead can
-then wait for the settled segments issued after its deadline. Closes queue
-up like this only after a forward step of the PHC, a stall of the output
-path, or an egress load at which the settled frames do not fit in the
-periods.
+Settled segments are sealed between the time the real-time frame of the
+slot has left the segment buffer, which the port sets, and the point where
+the slack falls below the bound. The part of the period before each
+deadline in which no settled segment may start is therefore about the
+bound of one segment, 2,861 ns at one record a segment, of which 1,715 ns
+allow for a full control queue. The settled frames keep pace where their
+copies fit the rest of the period. The pace measured is given below as the
+time from each settled close to the last beat of its frame on the port.
+
+.. table:: Settled pace under egress load
+
+   ============================================  =======================  ==========================
+   Load                                          Settled frame after its  Target
+                                                 close (periods)
+   ============================================  =======================  ==========================
+   Primary alone, MTU 576, 24 stations           0.38 to 0.46             ``top-lead_load_mtu576``
+   Primary alone, MTU 9,000, 113 stations in     0.37 to 0.38             ``top-lead_load_jumbo``
+   40 µs slots
+   Both destinations, MTU 240, 11 stations       1.36 to 2.40             ``top-lead_load_two_dest``
+   Primary alone, MTU 240, 18 stations           2.34, then growing by    ``top-lead_load_one_dest``
+                                                 about 0.25 a slot
+   Primary alone, MTU 240, 20 stations           5.26, then growing by    ``top-lead_load_one_dest_20``
+                                                 about 0.45 a slot
+   ============================================  =======================  ==========================
+
+With one destination and one record a segment the settled frames do not
+keep pace at 18 stations or more. A period of 10 µs then holds the
+real-time frame's passage through the segment buffer (about 2,300 cycles at
+18 stations), the settled copies at 104 cycles each (about 1,900 cycles)
+and about 1,250 cycles in which the bound allows no settled segment, more
+than its 4,800 cycles. The settled queue then grows by a close every few
+slots, and the closes of a whole ring are lost once it is 32 deep. The
+leads are not affected.
 
 Closes after a clock step
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -349,8 +454,17 @@ holds of an entry whose real-time close never came) and sends all jobs as
 missing. A settled close in this case still looks for a later end. A close
 whose position already serves a later slot is counted and does nothing
 else. Records for a position that arrive while such a releasing close
-walks are dropped as past. CNT_AL_RT_CLOSE and CNT_AL_ST_CLOSE count the
-closes taken.
+walks are dropped as past. CNT_AL_RT_CLOSE and CNT_AL_ST_CLOSE count each
+close as its walk starts.
+
+A real-time walk is not started while the settled walk in hand is on the
+same ring position. A settled walk that lags by a whole ring, after a
+forward step or while the output path is stalled, could otherwise release
+the position's entries and retag it under the real-time walk. The settled
+walk then goes on without heeding the slack, because the real-time close
+waits for it, and the real-time walk starts when it ends. A settled close
+that starts after the real-time walk has retagged its position finds it
+serving a later slot, and its frame is lost.
 
 A real-time close finds its position serving a later slot only when the
 settled close of that slot, or of a later slot at the same position, came
@@ -452,8 +566,9 @@ Its new records are dropped, and it gets no jobs. A real-time close releases
 the real-time hold of its on-time entry, and a settled close releases the
 settled hold and the presence bit. A close releases these holds when its walk
 reaches the stream, so a settled release can come microseconds after the
-close, because the walk's first segment waits for the real-time frame ahead
-of it to be built and sealed. The first close that visits it while no
+close, because the walk waits for the settled walks queued ahead of it and
+its first segment waits for the real-time frame ahead of it to leave the
+transmit path's segment buffer. The first close that visits it while no
 job of the other close kind is out releases both of its anchors. A job of
 the other kind that was issued before the stream was disabled can still
 name one of them, so a close that visits the stream while such jobs are out
@@ -513,8 +628,8 @@ Each counter pulse of the table below lasts one cycle.
    CNT_AL_FUTURE      Record too far ahead, or bad ns field
    CNT_AL_PAST        Record past the horizon or for a closed slot
    CNT_AL_DRAIN_DROP  Record of a disabled stream, or alignment off
-   CNT_AL_RT_CLOSE    Real-time close taken
-   CNT_AL_ST_CLOSE    Settled close taken
+   CNT_AL_RT_CLOSE    Real-time close walked
+   CNT_AL_ST_CLOSE    Settled close walked
    =================  ===============================================
 
 Verification
@@ -534,7 +649,9 @@ record's holders and completes every job after a random delay, one in ten
 of them not clean. A model of the output builder reports each job built, in
 job order, 8 to 20 cycles after it is taken, and holds job_ready_i low while
 32 jobs wait. A model of the transmit path holds seg_idle_i low from each
-record built until 8 to 40 cycles later. A gate holds closes back while a burst of arrivals is
+record built until 8 to 40 cycles later, and pulses seg_sealed_i for each
+settled segment, in order, 8 to 40 cycles after its last record is built. A
+gate holds closes back while a burst of arrivals is
 decided, and the bursts start only once every walk has issued its jobs, so
 the model's prediction of each outcome is exact. The model predicts the
 jobs of a close when its walk starts, which the close counter marks. The
@@ -580,10 +697,16 @@ is walked with a job for every enabled stream, that every real-time close is ski
 the horizon is below the deadline,
 that a real-time frame starts inside a settled frame
 only after a whole number of settled segments, that each settled segment's
-size is sent once, before its first job and only after seg_idle_i was high, that no operation or job
+size is sent once, before its first job, only after the real-time jobs
+ahead were built and seg_idle_i was seen high, with fewer than eight
+segments owed and with a slack that covers the bound of section Lead bound
+(within 8 ns for the two cycles of the decision), that no operation or job
 names a free record and no count goes negative, that every record is free
 at the end, that some settled job had a later end, and every counter
-total.
+total. Each run logs the most settled segments owed at a cut (two to seven),
+the deepest settled close queue (30 or 31 after the step of 100 slots) and
+the cycles in which a real-time close waited for the settled walk on its
+ring position (69 to 10,686).
 Concurrent assertions check the handshakes, the FIFOs, the close order of
 each kind and a count of outstanding holds, which must be zero whenever the
 aligner is idle and holds nothing.

@@ -76,11 +76,11 @@ its first word, so a write during a real-time frame takes effect at the
 next segment of that frame. A settled segment takes its size from the
 aligner, which sends the size of each settled segment on cut_valid_i and
 cut_records_i with the segment's first job, from the MTU at the settled
-close (aligner chapter, real-time and settled closes together). The sizes
-wait in a FIFO of two entries, and the first word of each settled segment
-takes one. The aligner issues a settled segment only once every earlier job
-is built, so at most one size waits, and an assertion reports a size sent
-while the FIFO is full. The aligner pauses its settled walk only where the
+close (aligner chapter, section Real-time and settled closes together). The
+sizes wait in a FIFO of eight entries, and the first word of each settled
+segment takes one. The aligner has at most eight settled segments issued
+and not yet sealed, so the FIFO never overflows, and an assertion reports a
+size sent while it is full. The aligner pauses its settled walk only where the
 builder cuts the frame, so a real-time frame can start only between two
 settled segments. The builder never places records of both kinds in one
 segment, and an assertion reports a record of the other kind inside an open
@@ -123,32 +123,15 @@ and holds the same value from sop to eop. Its fields are listed below.
 A word leaves one cycle after it is taken, and two words can wait for
 seg_ready_i.
 
-Settled guard
-~~~~~~~~~~~~~
+Settled pace
+~~~~~~~~~~~~
 
-A settled segment starts only if it can be built and sealed for both
-destinations before the next real-time deadline. The first word of a
-settled segment is not taken while rt_slack_ns_i of the cycle before is
-below the guard. The guard is 110 ns for each record of the segment size
-that the aligner sent, plus 1,000 ns, so 2,100 ns at ten records and
-8,590 ns at 69. It covers the build, at up to 33.4 cycles (70 ns) for an
-interpolated record, and the sealing of the second destination's copy with
-the control headers that the sealer may take meanwhile (aligner chapter,
-lead bound). At a slot period P below twice the guard it is P/2 instead,
-rounded down, because a longer guard would hold settled segments in every
-part of the period. The guard is lifted while the slack reads zero, because
-the real-time close is then due already and its jobs can only be queued
-behind the held segment. A segment already started is never held, and
-real-time segments do not wait.
-
-The guard is formed from the size at the head of the FIFO in a pipeline of
-four registers, so the first word of a settled segment also waits until
-the size has been at the head for five cycles. The aligner issues the first
-job of a settled segment only while the slack is above its own pause
-threshold, the output path is empty and the transmit path holds no segment
-(aligner chapter), so the builder never waits for the transmit path there,
-and this guard holds a segment only when its first job took longer than
-800 ns through the output path.
+The builder takes the words of a settled segment at any slack. The aligner
+issues a settled segment only while the slack covers a bound of the time to
+build and seal it and every settled segment before it (aligner chapter,
+section Lead bound), so a settled segment that reaches the builder is always
+due to be sealed before the next real-time deadline. A hold here could only
+push it past that deadline, where the lead would wait behind it.
 
 The builder pulses record_built_o in the cycle after it takes the last word
 of any record, sent or dropped. The aligner counts these pulses against the
@@ -199,8 +182,8 @@ inside frame and segment edges, a real-time frame between two segments of a
 settled frame, a settled frame whose MTU changes after its first segment,
 MTU writes from 9,000 to 1,500 bytes and back between a settled segment's
 size and its first word, each followed by a real-time frame at the new MTU,
-the settled guard 1 ns below and at its value for segments of 10 and 69
-records and at half a short slot period, the guard lifted at a slack of
-zero, a slack of zero for three cycles inside a real-time frame, random gaps
-and backpressure, and a reset inside a segment. It also counts the
-record_built_o pulses against the records taken.
+settled segments at a slack of 1 ns and of zero, eight settled segment
+sizes sent ahead of their first words at one and three records a segment
+with backpressure, a slack of zero for three cycles inside a real-time
+frame, random gaps and backpressure, and a reset inside a segment. It also
+counts the record_built_o pulses against the records taken.

@@ -32,13 +32,23 @@ half of the segment buffer (2 × 9,216 bytes), so the builder can fill one
 half while the other is sealed. ``seg_ready_o`` is low only while both halves
 hold segments that are still to be sealed. ``seg_idle_o`` is high while both
 halves are free and no copy is being sealed, that is while every segment
-taken has been sealed for every destination or dropped. The aligner issues
-a settled segment only while it is high (aligner chapter, lead bound), so a
-settled segment never waits behind another segment here. Its copies are
-sealed one after the other at up to one word a cycle and need no slot of
-the sealed buffer, so the last of them enters the sealing service before
-the next real-time deadline, and the lead finds both halves free and the
-sealer idle.
+taken has been sealed for every destination or dropped. ``seg_sealed_o``
+pulses once for each settled segment, in the order the segments arrived,
+when its half is freed: once every copy has entered the sealing service or
+been skipped (``seq_skip_i``), or with its last word when no destination
+takes it.
+Two halves freed in one cycle give two pulses in successive cycles. The
+aligner issues a settled segment only after the real-time segments ahead
+of it have left the buffer, as seen on ``seg_idle_o``, and only while the
+slack covers a bound of the time to seal it and every settled segment that
+it has issued and not yet seen on ``seg_sealed_o`` (aligner chapter,
+section Lead bound). Settled copies are sealed at up to one word a cycle
+and need no slot of the sealed buffer, so the last of them enters the
+sealing service before the next real-time deadline, and the lead finds both
+halves free and the sealer idle. An assertion in every simulation checks
+that no word of a settled copy enters the sealing service from a deadline
+that ``rt_slack_ns_i`` counted down to until the first word of that slot's
+lead segment, or 1,024 cycles if none comes.
 
 A real-time segment is sealed once for each destination *d* that has
 ``enable`` and ``rt_en`` set at its first word, and a settled segment once
@@ -735,6 +745,9 @@ The ports are listed below. Ports in the MAC clock domain are marked.
    * - ``seg_idle_o``
      - out
      - No segment is held to be sealed
+   * - ``seg_sealed_o``
+     - out
+     - A settled segment has been sealed for every destination
    * - ``seq_req_valid_o``, ``seq_req_o``, ``seq_gnt_i``, ``seq_rsp_i``,
        ``seq_skip_i``
      - out, out, in, in, in
