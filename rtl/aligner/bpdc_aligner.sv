@@ -61,24 +61,27 @@ module bpdc_aligner
   localparam int unsigned OwedDepth = 8;
 
   // Bound of the time from a settled segment's first job until its last
-  // copy is in the sealing service, in cycles: the passage of the first job,
-  // the reads of a record with an anchor and a later end, two copies, each
-  // with its grant behind the previous commit, and a full control queue.
-  // Control frames leave at most one in 36 cycles, and the control header
-  // that each one makes room for takes 8 cycles of the sealer, so every
-  // cycle of the bound is 2.084 x 36 / 28 ns of slack.
+  // copy is in the sealing service, in cycles. The fixed part holds the
+  // passage of the first job and a full control queue. Each segment adds
+  // the reads of its records, each with an anchor and a later end, or its
+  // first copy, which follows the builder, whichever is longer, and then its
+  // second copy. A copy waits for its grant behind the previous commit.
   localparam int unsigned PassCycles = 101;
   localparam int unsigned ReadCycles = 52;
+  localparam int unsigned BehindCycles = 7;
   localparam int unsigned CopyCycles = 106;
   localparam int unsigned ControlCycles = 640;
   localparam int unsigned MarginCycles = 30;
 
+  // Control frames leave at most one in 36 cycles, and the control header
+  // that each one makes room for takes 8 cycles of the sealer, so every
+  // cycle of the bound is 2.084 x 36 / 28 ns of slack, taken as 2,744 / 1,024
+  localparam int unsigned SlackScale = 2744;
+
   function automatic int unsigned slack_ns(input int unsigned cycles);
-    return (cycles * 2084 * 36 + 27_999) / 28_000;
+    return (cycles * SlackScale + 1023) >> 10;
   endfunction
 
-  localparam logic [15:0] RecordNs = 16'(slack_ns(ReadCycles + 2 * RecordWords));
-  localparam logic [15:0] SegmentNs = 16'(slack_ns(2 * CopyCycles));
   localparam logic [23:0] FixedNs = 24'(slack_ns(PassCycles + ControlCycles + MarginCycles));
   localparam int unsigned SegOverhead = 40 + 8 + ThdrBytes + SegHdrBytes + TagBytes;
   localparam int unsigned LimitMtu = SegOverhead + (MaxSegRecords + 1) * RecordBytes;
@@ -345,17 +348,16 @@ module bpdc_aligner
   // Dispatch of mapped events
   // ===========================================================================
 
-  logic                             push_arrival;
-  logic                             close_mapped;
-  logic                             st_mapped;
-  logic       [RecCountW-1:0]       mtu_records;
-  logic                             rt_pending_q;
-  logic       [         15:0]       rt_number_q;
-  logic       [          1:0]       walk_valid;
-  logic       [          1:0]       walk_ready;
-  logic       [          1:0]       walk_start;
-  logic       [          1:0][15:0] walk_number;
-  bpdc_slot_t [          1:0]       walk_slot;
+  logic                    push_arrival;
+  logic                    close_mapped;
+  logic                    st_mapped;
+  logic                    rt_pending_q;
+  logic       [15:0]       rt_number_q;
+  logic       [ 1:0]       walk_valid;
+  logic       [ 1:0]       walk_ready;
+  logic       [ 1:0]       walk_start;
+  logic       [ 1:0][15:0] walk_number;
+  bpdc_slot_t [ 1:0]       walk_slot;
 
   assign push_arrival = mapped_valid && (mapped_tag.kind == EV_ARRIVAL);
   assign start_result = mapped_valid && (mapped_tag.kind == EV_START);
@@ -363,6 +365,40 @@ module bpdc_aligner
 
   assign close_mapped = mapped_valid && (mapped_tag.kind == EV_CLOSE);
   assign st_mapped    = close_mapped && mapped_tag.settled;
+
+  // A settled close takes its segment size, and the bound of a segment of
+  // that size, from the MTU when it is mapped. Its walk holds both to its
+  // end, so the walk's cuts, its bound and the sizes sent to the builder
+  // all come from one MTU. The bound follows the MTU four cycles late, and
+  // the size that goes with it is delayed to match.
+  logic [RecCountW-1:0] mtu_records;
+  logic [RecCountW-1:0] size_records_q;
+  logic [RecCountW-1:0] size_records_d_q[3];
+  logic [         12:0] size_read_q;
+  logic [         12:0] size_copy_q;
+  logic [         12:0] size_cycles_q;
+  logic [         15:0] size_ns_q;
+
+  always_comb begin
+    if (mtu_q < MtuW'(SegOverhead + RecordBytes)) begin
+      mtu_records = RecCountW'(1);
+    end else if (mtu_q >= MtuW'(LimitMtu)) begin
+      mtu_records = RecCountW'(MaxSegRecords);
+    end else begin
+      mtu_records = RecCountW'((mtu_q - MtuW'(SegOverhead)) >> 7);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    size_records_d_q[0] <= mtu_records;
+    size_read_q         <= 13'(size_records_d_q[0]) * 13'(ReadCycles) + 13'(BehindCycles);
+    size_copy_q         <= 13'(size_records_d_q[0]) * 13'(RecordWords) + 13'(CopyCycles);
+    size_records_d_q[1] <= size_records_d_q[0];
+    size_cycles_q       <= ((size_read_q > size_copy_q) ? size_read_q : size_copy_q) + size_copy_q;
+    size_records_d_q[2] <= size_records_d_q[1];
+    size_ns_q           <= 16'(slack_ns(32'(size_cycles_q)));
+    size_records_q      <= size_records_d_q[2];
+  end
 
   // Settled closes in the mapping pipeline take their slots in order from
   // this queue when they are mapped. The wheel offers a close of each kind
@@ -373,6 +409,7 @@ module bpdc_aligner
     logic [15:0]          number;
     bpdc_slot_t           slot;
     logic [RecCountW-1:0] records;
+    logic [15:0]          bound_ns;
   } st_close_t;
 
   bpdc_slot_t                           st_slot_head;
@@ -425,7 +462,12 @@ module bpdc_aligner
       .count_o(st_count)
   );
 
-  assign st_push = '{number: mapped_number, slot: st_slot_head, records: mtu_records};
+  assign st_push = '{
+          number: mapped_number,
+          slot: st_slot_head,
+          records: size_records_q,
+          bound_ns: size_ns_q
+      };
   assign st_room = (32'(st_count) + 32'(st_mapping_q) < CloseDepth) && !st_slot_full;
 
   // A walk starts once every job of earlier closes of its kind is complete,
@@ -476,29 +518,20 @@ module bpdc_aligner
   // Settled issue
   // ===========================================================================
 
-  // A settled close takes its segment size from the MTU when it is mapped,
-  // and its walk holds that size to its end, so the walk's cuts, its bound
-  // and the sizes sent to the builder all come from one MTU
+  // The walk holds its close's size and bound to its end. The sum of the
+  // bounds below takes three cycles to follow them.
   logic [RecCountW-1:0] settled_segment_q;
+  logic [         15:0] segment_ns_q;
   logic [          1:0] size_age_q;
 
-  always_comb begin
-    if (mtu_q < MtuW'(SegOverhead + RecordBytes)) begin
-      mtu_records = RecCountW'(1);
-    end else if (mtu_q >= MtuW'(LimitMtu)) begin
-      mtu_records = RecCountW'(MaxSegRecords);
-    end else begin
-      mtu_records = RecCountW'((mtu_q - MtuW'(SegOverhead)) >> 7);
-    end
-  end
-
-  // The bound below takes three cycles to follow a new size
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       settled_segment_q <= RecCountW'(1);
+      segment_ns_q      <= '1;
       size_age_q        <= '0;
     end else if (walk_start[KindSt]) begin
       settled_segment_q <= st_head.records;
+      segment_ns_q      <= st_head.bound_ns;
       size_age_q        <= '0;
     end else if (size_age_q != '1) begin
       size_age_q <= size_age_q + 2'd1;
@@ -516,7 +549,6 @@ module bpdc_aligner
   logic                           owed_empty;
   logic                           owed_full;
   logic [                   15:0] owed_head;
-  logic [                   15:0] segment_ns_q;
   logic [                   23:0] owed_ns_q;
   // Occupancy is read through empty_o and full_o
   /* verilator lint_off UNUSEDSIGNAL */
@@ -558,6 +590,8 @@ module bpdc_aligner
   logic [NsW-1:0] pause_period_q;
   logic [   23:0] cap_ns_q;
   logic [   23:0] need_ns_q;
+  logic           short_q;
+  logic           behind;
   logic           settled_go;
   logic           rt_on_settled;
   logic           rt_held;
@@ -568,8 +602,8 @@ module bpdc_aligner
   always_ff @(posedge clk_i) begin
     pause_period_q <= (cfg_slot_q.period_ns >> 1) + (cfg_slot_q.period_ns >> 2);
     cap_ns_q       <= (pause_period_q > NsW'(24'hFF_FFFF)) ? '1 : 24'(pause_period_q);
-    segment_ns_q   <= 16'(settled_segment_q) * RecordNs + SegmentNs;
     need_ns_q      <= FixedNs + owed_ns_q + 24'(segment_ns_q);
+    short_q        <= (FixedNs + 24'(segment_ns_q)) > cap_ns_q;
   end
 
   // A real-time close held back by the settled walk on its ring position
@@ -578,8 +612,12 @@ module bpdc_aligner
   assign rt_held = rt_pending_q && rt_on_settled;
   assign rt_waits = rt_busy_q && !rt_held;
 
+  // Where the period is too short for the bound, settled closes that queue
+  // up behind the walk in hand let it go on without heeding the slack
+  assign behind = short_q && (st_count > 1);
+
   assign settled_go = !owed_full && ((rt_slack_q >= need_ns_q)
-      || (owed_empty && (rt_slack_q >= cap_ns_q)) || rt_held);
+      || (owed_empty && (rt_slack_q >= cap_ns_q)) || rt_held || behind);
 
   // The bound follows a cut three cycles later, so the next settled step
   // waits that long

@@ -24,10 +24,8 @@ module bpdc_aligner_tb;
   localparam int unsigned Enabled = NumStreams * 3 / 4;
   localparam int unsigned SegmentRecords = (Mtu < 240) ? 1 :
       ((Mtu - 112) / 128 > MaxSegRecords) ? MaxSegRecords : (Mtu - 112) / 128;
-  // Bound of a settled segment, as the aligner chapter gives it
-  localparam longint unsigned RecordNs = 226;
-  localparam longint unsigned SegmentNs = 569;
-  localparam longint unsigned FixedNs = 2066;
+  // Bound of the settled segments, as the aligner chapter gives it
+  localparam longint unsigned FixedNs = 2067;
   localparam int unsigned OwedMax = 8;
 
   int unsigned passed;
@@ -626,7 +624,11 @@ module bpdc_aligner_tb;
   // them, and only while the slack covers the bound of the segments owed and
   // of this one
   function automatic longint unsigned segment_ns();
-    return longint'(SegmentRecords) * RecordNs + SegmentNs;
+    longint unsigned reads;
+    longint unsigned copy;
+    reads = longint'(SegmentRecords) * 52 + 7;
+    copy  = longint'(SegmentRecords) * 16 + 106;
+    return ((((reads > copy) ? reads : copy) + copy) * 2744 + 1023) / 1024;
   endfunction
 
   always @(posedge clk) begin
@@ -642,7 +644,7 @@ module bpdc_aligner_tb;
       foreach (owed_ns[i]) need += owed_ns[i];
       if (owed_ns.size() == 0 && need > Period * 3 / 4) need = Period * 3 / 4;
       // The aligner decides on the slack of two cycles before
-      if (u_dut.rt_held !== 1'b1)
+      if (u_dut.rt_held !== 1'b1 && u_dut.behind !== 1'b1)
         check(longint'(dut_slack) + 8 >= need, $sformatf(
               "settled segment issued at a slack of %0d ns, bound %0d ns", dut_slack, need));
       owed_ns.push_back(segment_ns());
