@@ -47,6 +47,7 @@ module bpdc_aligner
     input  logic                               seg_sealed_i,
     output logic                               cut_valid_o,
     output logic             [  RecCountW-1:0] cut_records_o,
+    output logic                               ctl_hold_o,
     output logic             [     NumCnt-1:0] cnt_evt_o
 );
 
@@ -83,6 +84,18 @@ module bpdc_aligner
   endfunction
 
   localparam logic [23:0] FixedNs = 24'(slack_ns(PassCycles + ControlCycles + MarginCycles));
+
+  // In the last 3,500 ns before a deadline the transmit path takes no
+  // control header into the sealer while settled segments are owed. That
+  // is the bound of one segment of up to six records, so small segments
+  // pass from the bound above to the held one without a gap. A segment
+  // issued there is bounded without the control queue, with 50 cycles for
+  // the headers already in the sealer, at 2.084 ns a cycle, and the owed
+  // bounds are scaled back by 200 / 256, above 28 / 36.
+  localparam logic [23:0] HoldNs = 24'd3500;
+  localparam int unsigned InSealerCycles = 50;
+  localparam logic [23:0] HeldFixedNs = 24'(((PassCycles + InSealerCycles + MarginCycles) * 2084
+                                             + 999) / 1000);
   localparam int unsigned SegOverhead = 40 + 8 + ThdrBytes + SegHdrBytes + TagBytes;
   localparam int unsigned LimitMtu = SegOverhead + (MaxSegRecords + 1) * RecordBytes;
   localparam int unsigned KindRt = 0;
@@ -590,6 +603,8 @@ module bpdc_aligner
   logic [NsW-1:0] pause_period_q;
   logic [   23:0] cap_ns_q;
   logic [   23:0] need_ns_q;
+  logic [   23:0] held_need_ns_q;
+  logic           ctl_hold_q;
   logic           short_q;
   logic           behind;
   logic           settled_go;
@@ -603,6 +618,7 @@ module bpdc_aligner
     pause_period_q <= (cfg_slot_q.period_ns >> 1) + (cfg_slot_q.period_ns >> 2);
     cap_ns_q       <= (pause_period_q > NsW'(24'hFF_FFFF)) ? '1 : 24'(pause_period_q);
     need_ns_q      <= FixedNs + owed_ns_q + 24'(segment_ns_q);
+    held_need_ns_q <= HeldFixedNs + 24'(((32'(owed_ns_q) + 32'(segment_ns_q)) * 200) >> 8);
     short_q        <= (FixedNs + 24'(segment_ns_q)) > cap_ns_q;
   end
 
@@ -617,7 +633,19 @@ module bpdc_aligner
   assign behind = short_q && (st_count > 1);
 
   assign settled_go = !owed_full && ((rt_slack_q >= need_ns_q)
+      || ((rt_slack_q < HoldNs) && (rt_slack_q >= held_need_ns_q))
       || (owed_empty && (rt_slack_q >= cap_ns_q)) || rt_held || behind);
+
+  // The hold starts in the cycle after a cut at the latest
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      ctl_hold_q <= 1'b0;
+    end else begin
+      ctl_hold_q <= (cut_valid_o || cut_q || !owed_empty) && (rt_slack_q < HoldNs);
+    end
+  end
+
+  assign ctl_hold_o = ctl_hold_q;
 
   // The bound follows a cut three cycles later, so the next settled step
   // waits that long

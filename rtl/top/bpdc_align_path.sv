@@ -49,6 +49,7 @@ module bpdc_align_path
     output bpdc_seg_meta_t seg_meta_o,
     input  logic           seg_idle_i,
     input  logic           seg_sealed_i,
+    output logic           ctl_hold_o,
 
     // Error injection and events
     input  logic [         1:0] ecc_mode_i,
@@ -156,6 +157,7 @@ module bpdc_align_path
       .record_built_i  (record_built),
       .seg_idle_i      (seg_idle_i),
       .seg_sealed_i    (seg_sealed_i),
+      .ctl_hold_o      (ctl_hold_o),
       .cut_valid_o     (cut_valid),
       .cut_records_o   (cut_records),
       .cnt_evt_o       (cnt_aligner)

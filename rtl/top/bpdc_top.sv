@@ -412,6 +412,7 @@ module bpdc_top
   bpdc_seg_meta_t seg_meta;
   logic           seg_idle;
   logic           seg_sealed;
+  logic           ctl_hold;
 
   bpdc_align_path #(
       .NUM_STREAMS(NUM_STREAMS),
@@ -447,6 +448,7 @@ module bpdc_top
       .seg_meta_o          (seg_meta),
       .seg_idle_i          (seg_idle),
       .seg_sealed_i        (seg_sealed),
+      .ctl_hold_o          (ctl_hold),
       .ecc_mode_i          (ecc_mode),
       .ecc_word_i          (ecc_word),
       .ecc_inject_done_o   (ecc_done),
@@ -555,6 +557,7 @@ module bpdc_top
       .seg_meta_i       (seg_meta),
       .seg_idle_o       (seg_idle),
       .seg_sealed_o     (seg_sealed),
+      .ctl_hold_i       (ctl_hold),
       .seq_req_valid_o  (seq_req_valid),
       .seq_req_o        (seq_req),
       .seq_gnt_i        (seq_gnt),

@@ -153,7 +153,8 @@ module bpdc_tx_ctlbuf
   // ===========================================================================
 
   // Sealing pauses while the lead hold is set, so a lead segment never waits
-  // behind control headers. No control frame may start then anyway.
+  // behind control headers. No control frame may start then anyway. It also
+  // pauses while the aligner holds control headers for its settled segments.
   logic offer_q;
 
   assign seal_valid_o = stage_valid_q && (offer_q || (!flight_full && !pause_i));

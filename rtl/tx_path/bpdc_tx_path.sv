@@ -32,6 +32,7 @@ module bpdc_tx_path
     input  bpdc_seg_meta_t seg_meta_i,
     output logic           seg_idle_o,
     output logic           seg_sealed_o,
+    input  logic           ctl_hold_i,
 
     // Sequence allocation
     output logic          seq_req_valid_o,
@@ -335,10 +336,12 @@ module bpdc_tx_path
   logic                  start_ctl;
   logic                  hold;
 
+  // The aligner holds control headers off the sealer near a deadline while
+  // settled segments are owed, so that those are sealed before the lead
   bpdc_tx_ctlbuf u_ctlbuf (
       .clk_i       (clk_core_i),
       .rst_n_i     (rst_core_n_i),
-      .pause_i     (hold),
+      .pause_i     (hold || ctl_hold_i),
       .ctl_valid_i (ctl_valid_i),
       .ctl_ready_o (ctl_ready_o),
       .ctl_pkt_i   (ctl_pkt_i),
