@@ -24,8 +24,11 @@ module bpdc_aligner_tb;
   localparam int unsigned Enabled = NumStreams * 3 / 4;
   localparam int unsigned SegmentRecords = (Mtu < 240) ? 1 :
       ((Mtu - 112) / 128 > MaxSegRecords) ? MaxSegRecords : (Mtu - 112) / 128;
-  // Bound of the settled segments, as the aligner chapter gives it
+  // Bound of the settled segments, as the aligner chapter gives it, with the
+  // control queue and under the control hold near a deadline
   localparam longint unsigned FixedNs = 2067;
+  localparam longint unsigned HeldFixedNs = 378;
+  localparam longint unsigned HoldNs = 3500;
   localparam int unsigned OwedMax = 8;
 
   int unsigned passed;
@@ -80,6 +83,7 @@ module bpdc_aligner_tb;
   logic                              record_built;
   logic                              seg_idle;
   logic                              seg_sealed;
+  logic                              ctl_hold;
   logic                              cut_valid;
   logic             [ RecCountW-1:0] cut_records;
   logic             [    NumCnt-1:0] cnt_evt;
@@ -163,6 +167,7 @@ module bpdc_aligner_tb;
       .record_built_i  (record_built),
       .seg_idle_i      (seg_idle),
       .seg_sealed_i    (seg_sealed),
+      .ctl_hold_o      (ctl_hold),
       .cut_valid_o     (cut_valid),
       .cut_records_o   (cut_records),
       .cnt_evt_o       (cnt_evt)
@@ -596,6 +601,9 @@ module bpdc_aligner_tb;
   int unsigned     sealed_due   [$];
   longint unsigned owed_ns      [$];
   logic            rt_built_idle;
+  logic            cut_recent;
+  longint unsigned slack_before [2];
+  int unsigned     hold_misses;
 
   always @(posedge clk) begin
     if (rst_n && 32'(u_dut.st_count) > queued_most) queued_most = 32'(u_dut.st_count);
@@ -634,14 +642,18 @@ module bpdc_aligner_tb;
   always @(posedge clk) begin
     if (rst_n && cut_valid) begin
       longint unsigned need;
+      longint unsigned held_need;
       cuts_ahead++;
       check(rt_built_idle, "settled segment issued behind a real-time frame");
       check(32'(cut_records) == SegmentRecords, $sformatf(
             "segment size %0d sent, want %0d", cut_records, SegmentRecords));
       check(owed_ns.size() < OwedMax, $sformatf(
             "settled segment issued with %0d owed", owed_ns.size()));
-      need = FixedNs + segment_ns();
+      need = segment_ns();
       foreach (owed_ns[i]) need += owed_ns[i];
+      held_need = HeldFixedNs + need * 200 / 256;
+      need += FixedNs;
+      if (dut_slack < HoldNs + 8 && need > held_need) need = held_need;
       if (owed_ns.size() == 0 && need > Period * 3 / 4) need = Period * 3 / 4;
       // The aligner decides on the slack of two cycles before
       if (u_dut.rt_held !== 1'b1 && u_dut.behind !== 1'b1)
@@ -655,6 +667,15 @@ module bpdc_aligner_tb;
       if (owed_ns.size() == 0) check(1'b0, "segment sealed with none owed");
       else void'(owed_ns.pop_front());
     end
+    // Control headers are held while segments are owed near a deadline. The
+    // aligner sees the slack two cycles late.
+    if (rst_n && owed_ns.size() != 0 && !cut_valid && !cut_recent && dut_slack != 0
+        && slack_before[1] + 16 < HoldNs && dut_slack + 16 < HoldNs && ctl_hold !== 1'b1) begin
+      hold_misses++;
+    end
+    cut_recent   <= cut_valid;
+    slack_before[1] <= slack_before[0];
+    slack_before[0] <= longint'(dut_slack);
     if (job_valid && job_ready && !job.settled) rt_built_idle <= 1'b0;
     else if (builds.size() == 0 && seg_idle) rt_built_idle <= 1'b1;
   end
@@ -1436,6 +1457,8 @@ module bpdc_aligner_tb;
     cuts_ahead       = 0;
     seg_sealed       = 1'b0;
     rt_built_idle    = 1'b1;
+    cut_recent       = 1'b0;
+    hold_misses      = 0;
     job_ready        = 1'b1;
     ref_ready        = 1'b1;
     stream_en        = '0;
@@ -1586,6 +1609,9 @@ module bpdc_aligner_tb;
              cuts_total, owed_most, queued_most);
     $display("real-time closes held by the settled walk on their position for %0d cycles",
              held_cycles);
+    check(hold_misses == 0, $sformatf(
+          "%0d cycles without the control hold while segments were owed near a deadline",
+          hold_misses));
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "failures");
     $finish;

@@ -95,6 +95,8 @@ module bpdc_tx_path_tb;
   logic                             rd_ready;
   logic [NumDest-1:0]               dest_sent;
   logic                             seg_sealed;
+  logic                             ctl_hold = 1'b0;
+  int                               held_offers = 0;
 
   bpdc_tx_path dut (
       .clk_core_i      (clk_core),
@@ -111,6 +113,7 @@ module bpdc_tx_path_tb;
       .seg_beat_i      (seg_beat),
       .seg_meta_i      (seg_meta),
       .seg_sealed_o    (seg_sealed),
+      .ctl_hold_i      (ctl_hold),
       .seq_req_valid_o (seq_req_valid),
       .seq_req_o       (seq_req),
       .seq_gnt_i       (seq_gnt),
@@ -261,6 +264,10 @@ module bpdc_tx_path_tb;
         seq_next[seq_req.dest] <= seq_next[seq_req.dest] + 1;
       end
     end
+  end
+
+  always @(posedge clk_core) begin
+    if (rst_core_n && ctl_hold && ctl_seal_valid) held_offers++;
   end
 
   // ===========================================================================
@@ -1245,6 +1252,24 @@ module bpdc_tx_path_tb;
                                              i < 3 ? "ack" : "NAK", i, pos[keys[i]]));
         end
       end
+    end
+
+    // -------------------------------------------------------------------------
+    // The aligner's control hold keeps headers off the sealer
+    // -------------------------------------------------------------------------
+    phase = "control headers held off the sealer";
+    begin
+      @(negedge clk_core);
+      ctl_hold = 1'b1;
+      for (int i = 0; i < 3; i++) send_ctl(1'(i % 2), PTYPE_ACK);
+      idle_core(200);
+      check(frames.size() == 0, "no control frame sent while its header is held");
+      @(negedge clk_core);
+      ctl_hold = 1'b0;
+      take_frames(3, "after the control hold", ids);
+      check(ids.size() == 3 && ids[0].kind == 1 && ids[2].kind == 1,
+            "held control packets sent after the hold");
+      check(held_offers == 0, $sformatf("%0d control headers offered while held", held_offers));
     end
 
     // -------------------------------------------------------------------------
