@@ -43,6 +43,8 @@ The unit's ports are listed below. Every port runs on the core clock.
    seg_idle_i                          in         Transmit path holds no segment to seal
    seg_sealed_i                        in         A settled segment is sealed for every
                                                   destination or dropped
+   ctl_hold_o                          out        Transmit path takes no control header into
+                                                  the sealer
    cut_valid_o, cut_records_o          out        Size of a settled segment, with its first job
    close_ready_o                       out        Close taken
    job_valid_o, job_o                  out        Output job (bpdc_job_t)
@@ -321,59 +323,81 @@ sealed buffer, so the egress load does not lengthen the lead's path and its
 latency is that of an idle path at any load (transmit path chapter, section
 Latency).
 
-A settled segment is issued only while the slack covers the bound B of the
-time from its first job until the last copy of every owed segment and of
-itself is in the sealing service:
+A settled segment is issued only while the slack covers a bound of the time
+from its first job until the last copy of every owed segment and of itself
+is in the sealing service:
 
-   B = F + sum of (R × n + S) over the owed segments and the new one
+   B = F + sum of c(n) over the owed segments and the new one
 
-where n is the segment size of each. The terms come from the specified
-timing of the units on the path, counted in core cycles as below. Two
-copies are always counted, whichever destinations are enabled.
+   c(n) = max(52 n + 7, 106 + 16 n) + 106 + 16 n cycles
+
+where n is the segment size of each. A segment's first copy follows the
+builder seven words behind, so a segment costs the longer of its reads and
+its first copy, and then its second copy. Two copies are always counted,
+whichever destinations are enabled. The terms come from the specified
+timing of the units on the path, in core cycles as below.
 
 .. table:: Terms of the settled bound
 
    ===========================  ======================================================  ============
    Term                         Source                                                  Cycles
    ===========================  ======================================================  ============
-   Passage of the first job     Table and job queue 3, the record store's first word    101
+   Passage of the first job     Table and job queue 3, the record store's first word    101, in F
                                 8 (record store chapter, section Reads), the
                                 substitution datapath's settled output 70 after the
                                 job's last word (substitution chapter, section
                                 Latency), 17 for its 16 words, the builder and the
                                 segment buffer 3
-   Reads of a record            48 words of a poisoned record with an anchor and a      52 a record
-                                later end, and two lost read slots
-   Words of both copies         16 words a copy                                         32 a record
-   Each copy                    Grant behind the commit of the destination's previous   106 a copy
-                                copy: the tag 42 after the last word (keystream at the
-                                guaranteed share, 32, and the tag, 10), the frame
-                                writer 40, the commit and the buffer's room 13. Then
-                                the sealer's intake 5 and the header words 6
-   Control headers              A full queue of 64 control headers taken before the     640
+   Control headers              A full queue of 64 control headers taken before the     640, in F
                                 copies, 10 cycles each, because the sealer holds four
                                 packets at a time and a header's tag returns about 30
                                 cycles after its last word
-   Margin                                                                               30
+   Margin                                                                               30, in F
+   Reads of a record            48 words of a poisoned record with an anchor and a      52 n
+                                later end, and two lost read slots
+   Each copy                    Grant behind the commit of the destination's previous   106 + 16 n
+                                copy: the tag 42 after the last word (keystream at the
+                                guaranteed share, 32, and the tag, 10), the frame
+                                writer 40, the commit and the buffer's room 13. Then
+                                the sealer's intake 5, the header words 6 and the
+                                record words
    ===========================  ======================================================  ============
 
 Each control frame that leaves the port, at most one in 36 cycles, makes
-room for one more control header, which takes 8 cycles of the sealer. Every
-cycle of the other terms is therefore stretched by 36 / 28, and a cycle is
-counted as 2.084 ns, which allows the PHC to run up to 320 ppm fast. In ns
-the terms are F = 2,066 ns (passage, control headers and margin),
-R = 226 ns a record and S = 569 ns a segment, so one segment with nothing
-owed needs 2,861 ns at one record, 4,895 ns at ten and 18,229 ns at 69.
+room for one more control header, which takes 8 cycles of the sealer.
+Every cycle of the bound is therefore stretched by 36 / 28 and counted as
+2.084 ns, which allows the PHC to run up to 320 ppm fast. The aligner uses
+2,744 / 1,024 ns a cycle, just above that product, rounded up. Then
+F = 2,067 ns, and c(n) is 654 ns at one record, 2,125 ns at ten and
+12,876 ns at 69, so one segment with nothing owed needs 2,721 ns, 4,192 ns
+and 14,943 ns.
+
+In the last 3,500 ns before a deadline, while any settled segment is owed,
+the aligner raises ctl_hold_o and the transmit path takes no control header
+into the sealer (transmit path chapter, section Control packets). A segment
+issued in that time is bounded without the control queue and its rate:
+
+   B_held = 378 ns + (200 / 256) × sum of c(n) over the owed segments and
+   the new one
+
+The fixed 378 ns are the passage, the margin and 50 cycles for the control
+headers already in the sealer when the hold starts, at 2.084 ns a cycle.
+The factor 200 / 256 lies above 28 / 36, which removes the stretch for
+control frames. The 3,500 ns are the bound of one segment of up to six
+records, so a walk of small segments passes from B to B_held without a
+gap. A control header therefore waits at most 3,500 ns before a deadline,
+and then the lead hold, while settled segments are owed.
 
 The bound needs a slot period of at least 4/3 of the bound of one segment,
-24,305 ns for segments of 69 records, 6,527 ns for ten and 3,815 ns for
+19,924 ns for segments of 69 records, 5,589 ns for ten and 3,628 ns for
 one, which every period of a 10^9 ns base meets. With a shorter period a
 segment starts with nothing owed once the slack reaches 3P/4 for a slot
-period P, so settled segments still find a start in every period. Such a
-segment can still be in the output path at the deadline, and the lead then
-waits for at most that one segment. The slack is also not heeded while the
-real-time close waits for the settled walk on its own ring position (section
-Closes after a clock step).
+period P, and the walk does not heed the slack while more than one
+settled close waits in the queue behind it, so the settled frames still
+keep up. A lead can then wait for the settled segments issued before its
+deadline. The slack is also not heeded while the real-time close waits for
+the settled walk on its own ring position (section Closes after a clock
+step).
 
 An assertion in every simulation checks that no settled copy enters the
 sealer from a deadline that the slack counted down to until the lead
@@ -382,11 +406,12 @@ below.
 
 .. table:: Leads under egress load
 
-   ===========================================  =====================  =========================
+   ===========================================  =====================  ============================
    Load                                         Lead, cycles           Target
-   ===========================================  =====================  =========================
+   ===========================================  =====================  ============================
    Primary alone, MTU 240, 18 stations in 10    178 to 180             ``top-lead_load_one_dest``
-   µs slots
+   µs slots, 12 slots
+   The same over 24 slots                       178 to 180             ``top-lead_load_long``
    The same with 20 stations                    178 to 180             ``top-lead_load_one_dest_20``
    Both destinations, MTU 240, 11 stations      178 to 183, 270 to     ``top-lead_load_two_dest``
                                                 275
@@ -397,7 +422,7 @@ below.
                                                 273
    Both destinations, 69-record segments        226 to 229, 466 to     ``top-lead_settled_copies``
    issued 5.8 µs before the deadline            468
-   ===========================================  =====================  =========================
+   ===========================================  =====================  ============================
 
 Settled progress
 ~~~~~~~~~~~~~~~~
@@ -413,37 +438,31 @@ the commit of its own destination.
 
 Settled segments are sealed between the time the real-time frame of the
 slot has left the segment buffer, which the port sets, and the point where
-the slack falls below the bound. The part of the period before each
-deadline in which no settled segment may start is therefore about the
-bound of one segment, 2,861 ns at one record a segment, of which 1,715 ns
-allow for a full control queue. The settled frames keep pace where their
-copies fit the rest of the period. The pace measured is given below as the
-time from each settled close to the last beat of its frame on the port.
+the slack no longer covers B_held. With one-record segments that point is
+about 890 ns before the deadline, and the last segment is sealed about 260
+ns after it starts. The pace measured is given below as the time from each
+settled close to the last beat of its frame on the port.
 
 .. table:: Settled pace under egress load
 
-   ============================================  =======================  ==========================
+   ============================================  =======================  ============================
    Load                                          Settled frame after its  Target
                                                  close (periods)
-   ============================================  =======================  ==========================
+   ============================================  =======================  ============================
+   Primary alone, MTU 240, 18 stations           0.44 to 0.51             ``top-lead_load_one_dest``
+   The same over 24 slots                        0.44 to 0.51             ``top-lead_load_long``
+   Primary alone, MTU 240, 20 stations           0.57 to 1.57             ``top-lead_load_one_dest_20``
+   Both destinations, MTU 240, 11 stations       0.47 to 0.57             ``top-lead_load_two_dest``
    Primary alone, MTU 576, 24 stations           0.38 to 0.46             ``top-lead_load_mtu576``
    Primary alone, MTU 9,000, 113 stations in     0.37 to 0.38             ``top-lead_load_jumbo``
    40 µs slots
-   Both destinations, MTU 240, 11 stations       1.36 to 2.40             ``top-lead_load_two_dest``
-   Primary alone, MTU 240, 18 stations           2.34, then growing by    ``top-lead_load_one_dest``
-                                                 about 0.25 a slot
-   Primary alone, MTU 240, 20 stations           5.26, then growing by    ``top-lead_load_one_dest_20``
-                                                 about 0.45 a slot
-   ============================================  =======================  ==========================
+   ============================================  =======================  ============================
 
-With one destination and one record a segment the settled frames do not
-keep pace at 18 stations or more. A period of 10 µs then holds the
-real-time frame's passage through the segment buffer (about 2,300 cycles at
-18 stations), the settled copies at 104 cycles each (about 1,900 cycles)
-and about 1,250 cycles in which the bound allows no settled segment, more
-than its 4,800 cycles. The settled queue then grows by a close every few
-slots, and the closes of a whole ring are lost once it is 32 deep. The
-leads are not affected.
+At 20 stations with one destination a period of 10 µs holds the real-time
+frame's passage through the segment buffer, about 2,500 cycles, and the
+settled copies at 104 cycles each, about 2,100 cycles, close to its 4,800
+cycles, so the settled frames keep up but trail their closes by up to 1.6
+periods.
 
 Closes after a clock step
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -700,7 +719,9 @@ only after a whole number of settled segments, that each settled segment's
 size is sent once, before its first job, only after the real-time jobs
 ahead were built and seg_idle_i was seen high, with fewer than eight
 segments owed and with a slack that covers the bound of section Lead bound
-(within 8 ns for the two cycles of the decision), that no operation or job
+(within 8 ns for the two cycles of the decision), that ctl_hold_o is high
+while segments are owed in the last 3,500 ns before a deadline, that no
+operation or job
 names a free record and no count goes negative, that every record is free
 at the end, that some settled job had a later end, and every counter
 total. Each run logs the most settled segments owed at a cut (two to seven),

@@ -403,7 +403,14 @@ wire).
 
 No control header is offered to the sealer while the lead hold is set, so a
 lead segment never waits behind control headers there. No control frame may
-start in that time anyway.
+start in that time anyway. Nor is one offered while ``ctl_hold_i`` is high,
+which the aligner raises in the last 3,500 ns before a deadline while
+settled segments that it has issued are not yet sealed (aligner chapter,
+section Lead bound), so those are sealed before the deadline without
+control headers between them. An offer already standing is still taken. A
+control header can therefore wait up to 3,500 ns before a deadline, where
+without the hold a control frame could still start until the wire guard
+closes about 270 ns before it, and then the lead hold.
 
 Scheduler
 ~~~~~~~~~
@@ -748,6 +755,9 @@ The ports are listed below. Ports in the MAC clock domain are marked.
    * - ``seg_sealed_o``
      - out
      - A settled segment has been sealed for every destination
+   * - ``ctl_hold_i``
+     - in
+     - No control header is taken into the sealer
    * - ``seq_req_valid_o``, ``seq_req_o``, ``seq_gnt_i``, ``seq_rsp_i``,
        ``seq_skip_i``
      - out, out, in, in, in
