@@ -727,7 +727,7 @@ at the end, that some settled job had a later end, and every counter
 total. Each run logs the most settled segments owed at a cut (two to seven),
 the deepest settled close queue (30 or 31 after the step of 100 slots) and
 the cycles in which a real-time close waited for the settled walk on its
-ring position (69 to 10,686).
+ring position (69 to 10,098).
 Concurrent assertions check the handshakes, the FIFOs, the close order of
 each kind and a count of outstanding holds, which must be zero whenever the
 aligner is idle and holds nothing.
