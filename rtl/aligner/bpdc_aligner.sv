@@ -44,8 +44,10 @@ module bpdc_aligner
     input  bpdc_anchor_upd_t                   anc_i,
     input  logic                               record_built_i,
     input  logic                               seg_idle_i,
+    input  logic                               seg_sealed_i,
     output logic                               cut_valid_o,
     output logic             [  RecCountW-1:0] cut_records_o,
+    output logic                               ctl_hold_o,
     output logic             [     NumCnt-1:0] cnt_evt_o
 );
 
@@ -53,14 +55,47 @@ module bpdc_aligner
   localparam int unsigned ArrDepth = 64;
   localparam int unsigned RefDepth = 8;
   localparam int unsigned JobDepth = 4;
+  // One settled close for each ring position
+  localparam int unsigned CloseDepth = RingSlots;
+  // Settled segments issued and not yet sealed, as many as the builder's
+  // size queue holds
+  localparam int unsigned OwedDepth = 8;
 
-  // The builder's settled guard of 110 ns a record and 1,000 ns, plus 384
-  // cycles for the passage of a segment's first job through the output
-  // path. A short slot period lowers it to three quarters of the period, so
-  // that settled segments still find a start.
-  localparam logic [23:0] RecordGuardNs = 24'd110;
-  localparam logic [23:0] SealFixedNs = 24'd1000;
-  localparam logic [23:0] PathNs = 24'd800;
+  // Bound of the time from a settled segment's first job until its last
+  // copy is in the sealing service, in cycles. The fixed part holds the
+  // passage of the first job and a full control queue. Each segment adds
+  // the reads of its records, each with an anchor and a later end, or its
+  // first copy, which follows the builder, whichever is longer, and then its
+  // second copy. A copy waits for its grant behind the previous commit.
+  localparam int unsigned PassCycles = 101;
+  localparam int unsigned ReadCycles = 52;
+  localparam int unsigned BehindCycles = 7;
+  localparam int unsigned CopyCycles = 106;
+  localparam int unsigned ControlCycles = 640;
+  localparam int unsigned MarginCycles = 30;
+
+  // Control frames leave at most one in 36 cycles, and the control header
+  // that each one makes room for takes 8 cycles of the sealer, so every
+  // cycle of the bound is 2.084 x 36 / 28 ns of slack, taken as 2,744 / 1,024
+  localparam int unsigned SlackScale = 2744;
+
+  function automatic int unsigned slack_ns(input int unsigned cycles);
+    return (cycles * SlackScale + 1023) >> 10;
+  endfunction
+
+  localparam logic [23:0] FixedNs = 24'(slack_ns(PassCycles + ControlCycles + MarginCycles));
+
+  // In the last 3,500 ns before a deadline the transmit path takes no
+  // control header into the sealer while settled segments are owed. That
+  // is the bound of one segment of up to six records, so small segments
+  // pass from the bound above to the held one without a gap. A segment
+  // issued there is bounded without the control queue, with 50 cycles for
+  // the headers already in the sealer, at 2.084 ns a cycle, and the owed
+  // bounds are scaled back by 200 / 256, above 28 / 36.
+  localparam logic [23:0] HoldNs = 24'd3500;
+  localparam int unsigned InSealerCycles = 50;
+  localparam logic [23:0] HeldFixedNs = 24'(((PassCycles + InSealerCycles + MarginCycles) * 2084
+                                             + 999) / 1000);
   localparam int unsigned SegOverhead = 40 + 8 + ThdrBytes + SegHdrBytes + TagBytes;
   localparam int unsigned LimitMtu = SegOverhead + (MaxSegRecords + 1) * RecordBytes;
   localparam int unsigned KindRt = 0;
@@ -180,26 +215,36 @@ module bpdc_aligner
   // ===========================================================================
 
   // Each close kind has a request of its own, so a real-time close is taken
-  // while a settled walk is in hand
-  logic [                   1:0] close_busy_q;
+  // while a settled walk is in hand. A real-time close is held from its take
+  // to the start of its walk. Settled closes are mapped as they are taken
+  // and wait in a queue, so a settled close never holds the wheel's output,
+  // and the real-time close behind it, while the queue has room.
+  logic                          rt_busy_q;
   logic                          take_arrival;
   logic                          take_close;
+  logic                          take_rt_close;
+  logic                          take_st_close;
+  logic                          st_room;
+  logic [                   2:0] st_mapping_q;
   logic [                   6:0] in_flight_q;
   logic [$clog2(ArrDepth+1)-1:0] arr_count;
-  logic [                  15:0] jobs_out_q   [2];
+  logic [                  15:0] jobs_out_q    [2];
+
+  assign close_ready_o = active && (close_i.settled ? st_room : !rt_busy_q);
+  assign take_rt_close = close_valid_i && close_ready_o && !close_i.settled;
+  assign take_st_close = close_valid_i && close_ready_o && close_i.settled;
+  assign take_close = take_rt_close || take_st_close;
 
   assign take_arrival = arr_valid_i && arr_ready_o;
-  assign take_close = close_valid_i && close_ready_o;
   // While alignment is off every record is taken and dropped as draining
-  assign arr_ready_o   = live_q && (active || !enabled) && !take_close
-                       && (32'(in_flight_q) + 32'(arr_count) < ArrDepth);
-  assign close_ready_o = active && !close_busy_q[close_i.settled];
+  assign arr_ready_o  = live_q && (active || !enabled) && !take_close
+                      && (32'(in_flight_q) + 32'(arr_count) < ArrDepth);
 
   logic                  e4_valid;
   event_tag_t            e4_tag;
   logic       [SecW-1:0] e4_sec;
   logic       [ NsW-1:0] e4_ns;
-  bpdc_slot_t [     1:0] close_slot;
+  bpdc_slot_t            rt_slot;
 
   bpdc_aligner_intake #(
       .NUM_STREAMS(NUM_STREAMS)
@@ -216,7 +261,7 @@ module bpdc_aligner
       .e4_tag_o      (e4_tag),
       .e4_sec_o      (e4_sec),
       .e4_ns_o       (e4_ns),
-      .close_slot_o  (close_slot)
+      .rt_slot_o     (rt_slot)
   );
 
   // ===========================================================================
@@ -316,47 +361,161 @@ module bpdc_aligner
   // Dispatch of mapped events
   // ===========================================================================
 
-  logic             push_arrival;
-  logic             close_mapped;
-  logic [1:0]       walk_pending_q;
-  logic [1:0]       walk_valid;
-  logic [1:0]       walk_ready;
-  logic [1:0][15:0] walk_number_q;
+  logic                    push_arrival;
+  logic                    close_mapped;
+  logic                    st_mapped;
+  logic                    rt_pending_q;
+  logic       [15:0]       rt_number_q;
+  logic       [ 1:0]       walk_valid;
+  logic       [ 1:0]       walk_ready;
+  logic       [ 1:0]       walk_start;
+  logic       [ 1:0][15:0] walk_number;
+  bpdc_slot_t [ 1:0]       walk_slot;
 
   assign push_arrival = mapped_valid && (mapped_tag.kind == EV_ARRIVAL);
   assign start_result = mapped_valid && (mapped_tag.kind == EV_START);
   assign start_number = mapped_start_after ? mapped_number : mapped_number + 16'd1;
 
   assign close_mapped = mapped_valid && (mapped_tag.kind == EV_CLOSE);
+  assign st_mapped    = close_mapped && mapped_tag.settled;
+
+  // A settled close takes its segment size, and the bound of a segment of
+  // that size, from the MTU when it is mapped. Its walk holds both to its
+  // end, so the walk's cuts, its bound and the sizes sent to the builder
+  // all come from one MTU. The bound follows the MTU four cycles late, and
+  // the size that goes with it is delayed to match.
+  logic [RecCountW-1:0] mtu_records;
+  logic [RecCountW-1:0] size_records_q;
+  logic [RecCountW-1:0] size_records_d_q[3];
+  logic [         12:0] size_read_q;
+  logic [         12:0] size_copy_q;
+  logic [         12:0] size_cycles_q;
+  logic [         15:0] size_ns_q;
+
+  always_comb begin
+    if (mtu_q < MtuW'(SegOverhead + RecordBytes)) begin
+      mtu_records = RecCountW'(1);
+    end else if (mtu_q >= MtuW'(LimitMtu)) begin
+      mtu_records = RecCountW'(MaxSegRecords);
+    end else begin
+      mtu_records = RecCountW'((mtu_q - MtuW'(SegOverhead)) >> 7);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    size_records_d_q[0] <= mtu_records;
+    size_read_q         <= 13'(size_records_d_q[0]) * 13'(ReadCycles) + 13'(BehindCycles);
+    size_copy_q         <= 13'(size_records_d_q[0]) * 13'(RecordWords) + 13'(CopyCycles);
+    size_records_d_q[1] <= size_records_d_q[0];
+    size_cycles_q       <= ((size_read_q > size_copy_q) ? size_read_q : size_copy_q) + size_copy_q;
+    size_records_d_q[2] <= size_records_d_q[1];
+    size_ns_q           <= 16'(slack_ns(32'(size_cycles_q)));
+    size_records_q      <= size_records_d_q[2];
+  end
+
+  // Settled closes in the mapping pipeline take their slots in order from
+  // this queue when they are mapped. The wheel offers a close of each kind
+  // at most every 13 cycles, so four cover the pipeline.
+  localparam int unsigned SlotDepth = 4;
+
+  typedef struct packed {
+    logic [15:0]          number;
+    bpdc_slot_t           slot;
+    logic [RecCountW-1:0] records;
+    logic [15:0]          bound_ns;
+  } st_close_t;
+
+  bpdc_slot_t                           st_slot_head;
+  logic                                 st_slot_full;
+  // Only the head and the full flag are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                 st_slot_empty;
+  logic       [$clog2(SlotDepth+1)-1:0] st_slot_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  bpdc_fifo_sync #(
+      .WIDTH($bits(bpdc_slot_t)),
+      .DEPTH(SlotDepth)
+  ) u_slot_fifo (
+      .clk_i  (clk_i),
+      .rst_n_i(rst_n_i),
+      .push_i (take_st_close),
+      .wdata_i(close_i.slot),
+      .full_o (st_slot_full),
+      .pop_i  (st_mapped),
+      .rdata_o(st_slot_head),
+      .empty_o(st_slot_empty),
+      .count_o(st_slot_count)
+  );
+
+  // Mapped settled closes, one for each ring position. A close behind 32
+  // others would find its position taken by the real-time close of its slot
+  // plus 32, so a deeper queue would only hold lost closes.
+  st_close_t                            st_push;
+  st_close_t                            st_head;
+  logic                                 st_empty;
+  // Occupancy is read through the count
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                 st_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      [$clog2(CloseDepth+1)-1:0] st_count;
+
+  bpdc_fifo_sync #(
+      .WIDTH($bits(st_close_t)),
+      .DEPTH(CloseDepth)
+  ) u_close_fifo (
+      .clk_i  (clk_i),
+      .rst_n_i(rst_n_i),
+      .push_i (st_mapped),
+      .wdata_i(st_push),
+      .full_o (st_full),
+      .pop_i  (walk_start[KindSt]),
+      .rdata_o(st_head),
+      .empty_o(st_empty),
+      .count_o(st_count)
+  );
+
+  assign st_push = '{
+          number: mapped_number,
+          slot: st_slot_head,
+          records: size_records_q,
+          bound_ns: size_ns_q
+      };
+  assign st_room = (32'(st_count) + 32'(st_mapping_q) < CloseDepth) && !st_slot_full;
 
   // A walk starts once every job of earlier closes of its kind is complete,
-  // so the anchors that its jobs name are still held when they are read
-  for (genvar k = 0; k < 2; k++) begin : g_close
-    // Offered only to an idle walk, because a walk in hand still adds jobs
-    assign walk_valid[k] = walk_pending_q[k] && (jobs_out_q[k] == '0) && walk_ready[k];
+  // so the anchors that its jobs name are still held when they are read. A
+  // close is offered only to an idle walk, because a walk in hand still
+  // adds jobs.
+  assign walk_valid[KindRt] = rt_pending_q && (jobs_out_q[KindRt] == '0) && walk_ready[KindRt];
+  assign walk_valid[KindSt] = !st_empty && (jobs_out_q[KindSt] == '0) && walk_ready[KindSt];
+  assign walk_start = walk_valid & walk_ready;
+  assign walk_number = {st_head.number, rt_number_q};
+  assign walk_slot = {st_head.slot, rt_slot};
 
-    always_ff @(posedge clk_i or negedge rst_n_i) begin
-      if (!rst_n_i) begin
-        close_busy_q[k]   <= 1'b0;
-        walk_pending_q[k] <= 1'b0;
-      end else begin
-        if (take_close && close_i.settled == 1'(k)) begin
-          close_busy_q[k] <= 1'b1;
-        end else if (walk_valid[k] && walk_ready[k]) begin
-          close_busy_q[k] <= 1'b0;
-        end
-        if (close_mapped && mapped_tag.settled == 1'(k)) begin
-          walk_pending_q[k] <= 1'b1;
-        end else if (walk_valid[k] && walk_ready[k]) begin
-          walk_pending_q[k] <= 1'b0;
-        end
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      rt_busy_q    <= 1'b0;
+      rt_pending_q <= 1'b0;
+      st_mapping_q <= '0;
+    end else begin
+      if (take_rt_close) begin
+        rt_busy_q <= 1'b1;
+      end else if (walk_start[KindRt]) begin
+        rt_busy_q <= 1'b0;
       end
+      if (close_mapped && !mapped_tag.settled) begin
+        rt_pending_q <= 1'b1;
+      end else if (walk_start[KindRt]) begin
+        rt_pending_q <= 1'b0;
+      end
+      st_mapping_q <= st_mapping_q + 3'(take_st_close) - 3'(st_mapped);
     end
+  end
 
-    always_ff @(posedge clk_i) begin
-      if (close_mapped && mapped_tag.settled == 1'(k)) begin
-        walk_number_q[k] <= mapped_number;
-      end
+  always_ff @(posedge clk_i) begin
+    if (close_mapped && !mapped_tag.settled) begin
+      rt_number_q <= mapped_number;
     end
   end
 
@@ -368,47 +527,137 @@ module bpdc_aligner
     end
   end
 
-  // Settled segment size and pause, one cycle ahead of the table. The size
-  // is held from the mapping of a settled close to the end of its walk, so
-  // the walk's cuts, its pause threshold and the sizes sent to the builder
-  // all come from one MTU. The slack is not heeded while a settled close
-  // waits at the wheel's output for the settled walk in hand, because the
-  // real-time close queued behind it can only come once that walk ends.
-  logic [RecCountW-1:0] settled_segment_q;
-  logic                 settled_hold;
-  logic                 settled_pause_q;
-  logic                 settled_blocked;
-  logic [      NsW-1:0] pause_period_q;
-  logic [         23:0] segment_pause_q;
-  logic [         23:0] pause_ns_q;
+  // ===========================================================================
+  // Settled issue
+  // ===========================================================================
 
-  assign settled_blocked = close_valid_i && close_i.settled && close_busy_q[KindSt];
-  assign settled_hold = walk_pending_q[KindSt] || !walk_ready[KindSt];
+  // The walk holds its close's size and bound to its end. The sum of the
+  // bounds below takes three cycles to follow them.
+  logic [RecCountW-1:0] settled_segment_q;
+  logic [         15:0] segment_ns_q;
+  logic [          1:0] size_age_q;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       settled_segment_q <= RecCountW'(1);
-      settled_pause_q   <= 1'b0;
-    end else begin
-      if (!settled_hold) begin
-        if (mtu_q < MtuW'(SegOverhead + RecordBytes)) begin
-          settled_segment_q <= RecCountW'(1);
-        end else if (mtu_q >= MtuW'(LimitMtu)) begin
-          settled_segment_q <= RecCountW'(MaxSegRecords);
-        end else begin
-          settled_segment_q <= RecCountW'((mtu_q - MtuW'(SegOverhead)) >> 7);
-        end
-      end
-      settled_pause_q <= close_busy_q[KindRt] || ((rt_slack_q < pause_ns_q) && !settled_blocked);
+      segment_ns_q      <= '1;
+      size_age_q        <= '0;
+    end else if (walk_start[KindSt]) begin
+      settled_segment_q <= st_head.records;
+      segment_ns_q      <= st_head.bound_ns;
+      size_age_q        <= '0;
+    end else if (size_age_q != '1) begin
+      size_age_q <= size_age_q + 2'd1;
     end
   end
 
   assign cut_records_o = settled_segment_q;
 
+  // Bound of each settled segment issued and not yet sealed, in issue order.
+  // The transmit path seals segments in that order, and each cut becomes
+  // exactly one segment. The cut is registered first to keep the table's
+  // step decision off the sum.
+  logic                           cut_q;
+  logic                           sealed_q;
+  logic                           owed_empty;
+  logic                           owed_full;
+  logic [                   15:0] owed_head;
+  logic [                   23:0] owed_ns_q;
+  // Occupancy is read through empty_o and full_o
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(OwedDepth+1)-1:0] owed_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  bpdc_fifo_sync #(
+      .WIDTH(16),
+      .DEPTH(OwedDepth)
+  ) u_owed_fifo (
+      .clk_i  (clk_i),
+      .rst_n_i(rst_n_i),
+      .push_i (cut_q),
+      .wdata_i(segment_ns_q),
+      .full_o (owed_full),
+      .pop_i  (sealed_q),
+      .rdata_o(owed_head),
+      .empty_o(owed_empty),
+      .count_o(owed_count)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      cut_q     <= 1'b0;
+      sealed_q  <= 1'b0;
+      owed_ns_q <= '0;
+    end else begin
+      cut_q <= cut_valid_o;
+      sealed_q <= seg_sealed_i;
+      owed_ns_q <= owed_ns_q + (cut_q ? 24'(segment_ns_q) : 24'd0)
+                 - ((sealed_q && !owed_empty) ? 24'(owed_head) : 24'd0);
+    end
+  end
+
+  // A settled segment is issued only while the slack covers the bound of
+  // every segment owed and of this one. Where even one segment's bound
+  // exceeds three quarters of the slot period, one segment at a time starts
+  // from that slack, so settled segments still find a start in every period.
+  logic [NsW-1:0] pause_period_q;
+  logic [   23:0] cap_ns_q;
+  logic [   23:0] need_ns_q;
+  logic [   23:0] held_need_ns_q;
+  logic           ctl_hold_q;
+  logic           short_q;
+  logic           behind;
+  logic           settled_go;
+  logic           rt_on_settled;
+  logic           rt_held;
+  logic           rt_waits;
+  logic           cut_seen_q;
+  logic           settled_pause_q;
+
   always_ff @(posedge clk_i) begin
     pause_period_q <= (cfg_slot_q.period_ns >> 1) + (cfg_slot_q.period_ns >> 2);
-    segment_pause_q <= 24'(settled_segment_q) * RecordGuardNs + SealFixedNs + PathNs;
-    pause_ns_q <= (pause_period_q < NsW'(segment_pause_q)) ? 24'(pause_period_q) : segment_pause_q;
+    cap_ns_q       <= (pause_period_q > NsW'(24'hFF_FFFF)) ? '1 : 24'(pause_period_q);
+    need_ns_q      <= FixedNs + owed_ns_q + 24'(segment_ns_q);
+    held_need_ns_q <= HeldFixedNs + 24'(((32'(owed_ns_q) + 32'(segment_ns_q)) * 200) >> 8);
+    short_q        <= (FixedNs + 24'(segment_ns_q)) > cap_ns_q;
+  end
+
+  // A real-time close held back by the settled walk on its ring position
+  // waits for that walk to end, so the walk goes on without heeding the
+  // slack. This happens only when the settled walk lags by a whole ring.
+  assign rt_held = rt_pending_q && rt_on_settled;
+  assign rt_waits = rt_busy_q && !rt_held;
+
+  // Where the period is too short for the bound, settled closes that queue
+  // up behind the walk in hand let it go on without heeding the slack
+  assign behind = short_q && (st_count > 1);
+
+  assign settled_go = !owed_full && ((rt_slack_q >= need_ns_q)
+      || ((rt_slack_q < HoldNs) && (rt_slack_q >= held_need_ns_q))
+      || (owed_empty && (rt_slack_q >= cap_ns_q)) || rt_held || behind);
+
+  // The hold starts in the cycle after a cut at the latest
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      ctl_hold_q <= 1'b0;
+    end else begin
+      ctl_hold_q <= (cut_valid_o || cut_q || !owed_empty) && (rt_slack_q < HoldNs);
+    end
+  end
+
+  assign ctl_hold_o = ctl_hold_q;
+
+  // The bound follows a cut three cycles later, so the next settled step
+  // waits that long
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      cut_seen_q      <= 1'b0;
+      settled_pause_q <= 1'b1;
+    end else begin
+      cut_seen_q <= cut_q;
+      settled_pause_q <= rt_waits || !settled_go || cut_valid_o || cut_q || cut_seen_q
+          || (size_age_q != '1);
+    end
   end
 
   typedef struct packed {
@@ -498,8 +747,8 @@ module bpdc_aligner
       .anc_i             (anc_i),
       .walk_valid_i      (walk_valid),
       .walk_ready_o      (walk_ready),
-      .walk_number_i     (walk_number_q),
-      .walk_slot_i       (close_slot),
+      .walk_number_i     (walk_number),
+      .walk_slot_i       (walk_slot),
       .settled_pause_i   (settled_pause_q),
       .record_built_i    (record_built_i),
       .settled_segment_i (settled_segment_q),
@@ -518,7 +767,8 @@ module bpdc_aligner
       .has_entries_o     (has_entries),
       .has_anchor_o      (has_anchor),
       .busy_o            (table_busy),
-      .ring_clear_o      (ring_clear)
+      .ring_clear_o      (ring_clear),
+      .rt_on_settled_o   (rt_on_settled)
   );
 
   assign stream_drained_o = ~stream_en_i & ~has_entries & ~has_anchor;
@@ -528,13 +778,14 @@ module bpdc_aligner
   // ===========================================================================
 
   // The sweep runs once the closes taken before the stop have walked. The
-  // ring is released again only when the aligner is off and holds nothing,
-  // and sweep_o rises in the first cycle that align_en reads 0, so an
-  // enable can never meet records left from before the stop.
+  // ring is released again only when the aligner is off and holds nothing, and
+  // sweep_o rises in the first cycle that align_en reads 0, so an enable
+  // can never meet records left from before the stop.
   logic released_q;
 
-  assign sweep_ok = (start_q == START_OFF) && (close_busy_q == '0) && (walk_pending_q == '0);
-  assign sweep_o  = !cfg_glb_i.align_en && !released_q;
+  assign sweep_ok = (start_q == START_OFF) && !rt_busy_q && !rt_pending_q && (st_mapping_q == '0)
+      && st_empty;
+  assign sweep_o = !cfg_glb_i.align_en && !released_q;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -643,13 +894,13 @@ module bpdc_aligner
       rt_seen_q <= 1'b0;
       st_seen_q <= 1'b0;
     end else begin
-      if (walk_valid[KindSt] && walk_ready[KindSt]) begin
+      if (walk_start[KindSt]) begin
         st_seen_q <= 1'b1;
-        st_last_q <= walk_number_q[KindSt];
+        st_last_q <= walk_number[KindSt];
       end
-      if (walk_valid[KindRt] && walk_ready[KindRt]) begin
+      if (walk_start[KindRt]) begin
         rt_seen_q <= 1'b1;
-        rt_last_q <= walk_number_q[KindRt];
+        rt_last_q <= walk_number[KindRt];
       end
     end
   end
@@ -677,15 +928,19 @@ module bpdc_aligner
                !(anc_valid_i && anc_ready_o) || jobs_out_q[anc_i.settled] != '0, clk_i, rst_n_i)
   `BPDC_ASSERT(a_start_inject_free, !(back_done && start_q == START_BACK) || !e4_valid, clk_i,
                rst_n_i)
-  `BPDC_ASSERT(a_rt_close_order,
-               !(walk_valid[KindRt] && walk_ready[KindRt] && rt_seen_q) || number_after(
-               walk_number_q[KindRt], rt_last_q), clk_i, rst_n_i)
-  `BPDC_ASSERT(a_st_close_order,
-               !(walk_valid[KindSt] && walk_ready[KindSt] && st_seen_q) || number_after(
-               walk_number_q[KindSt], st_last_q), clk_i, rst_n_i)
-  `BPDC_COVER(c_close_waits_for_jobs, walk_pending_q[KindRt] && jobs_out_q[KindRt] != '0, clk_i,
-              rst_n_i)
-  `BPDC_COVER(c_close_passes_settled, take_close && !close_i.settled && close_busy_q[KindSt],
-              clk_i, rst_n_i)
+  `BPDC_ASSERT(a_rt_close_order, !(walk_start[KindRt] && rt_seen_q) || number_after(
+               walk_number[KindRt], rt_last_q), clk_i, rst_n_i)
+  `BPDC_ASSERT(a_st_close_order, !(walk_start[KindSt] && st_seen_q) || number_after(
+               walk_number[KindSt], st_last_q), clk_i, rst_n_i)
+  `BPDC_COVER(c_close_waits_for_jobs, rt_pending_q && jobs_out_q[KindRt] != '0, clk_i, rst_n_i)
+  `BPDC_COVER(c_close_passes_settled, take_rt_close && !walk_ready[KindSt], clk_i, rst_n_i)
+  `BPDC_ASSERT_NO_OVERFLOW(a_close_fifo, st_mapped, st_full, clk_i, rst_n_i)
+  `BPDC_ASSERT_NO_OVERFLOW(a_slot_fifo, take_st_close, st_slot_full, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_slot_mapped, !st_mapped || !st_slot_empty, clk_i, rst_n_i)
+  `BPDC_ASSERT_NO_OVERFLOW(a_owed_fifo, cut_q, owed_full, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_sealed_owed, !sealed_q || !owed_empty, clk_i, rst_n_i)
+  `BPDC_COVER(c_settled_queued, st_mapped && !walk_ready[KindSt] && !st_empty, clk_i, rst_n_i)
+  `BPDC_COVER(c_settled_pipelined, cut_q && !owed_empty, clk_i, rst_n_i)
+  `BPDC_COVER(c_real_time_held, rt_held, clk_i, rst_n_i)
 
 endmodule

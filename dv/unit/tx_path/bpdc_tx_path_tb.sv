@@ -94,6 +94,9 @@ module bpdc_tx_path_tb;
   logic                             rd_last;
   logic                             rd_ready;
   logic [NumDest-1:0]               dest_sent;
+  logic                             seg_sealed;
+  logic                             ctl_hold = 1'b0;
+  int                               held_offers = 0;
 
   bpdc_tx_path dut (
       .clk_core_i      (clk_core),
@@ -109,6 +112,8 @@ module bpdc_tx_path_tb;
       .seg_ready_o     (seg_ready),
       .seg_beat_i      (seg_beat),
       .seg_meta_i      (seg_meta),
+      .seg_sealed_o    (seg_sealed),
+      .ctl_hold_i      (ctl_hold),
       .seq_req_valid_o (seq_req_valid),
       .seq_req_o       (seq_req),
       .seq_gnt_i       (seq_gnt),
@@ -257,6 +262,57 @@ module bpdc_tx_path_tb;
         st_seq_next[seq_req.dest] <= st_seq_next[seq_req.dest] + 1;
       end else begin
         seq_next[seq_req.dest] <= seq_next[seq_req.dest] + 1;
+      end
+    end
+  end
+
+  always @(posedge clk_core) begin
+    if (rst_core_n && ctl_hold && ctl_seal_valid) held_offers++;
+  end
+
+  // ===========================================================================
+  // Settled segment reports
+  // ===========================================================================
+
+  // Each settled segment is reported once, in order, and only once every
+  // copy that it takes has entered the sealer. Its copies are fixed at its
+  // first word.
+  bit granted_settled [$];
+  int st_copies       [$];
+  int st_taken = 0;
+  int st_sealed = 0;
+  int st_copies_in = 0;
+  int st_copies_owed = 0;
+  int st_report_errors = 0;
+
+  always @(posedge clk_core) begin
+    if (!rst_core_n) begin
+      granted_settled.delete();
+      st_copies.delete();
+      st_copies_in   = 0;
+      st_copies_owed = 0;
+    end else begin
+      if (seq_gnt) granted_settled.push_back(seq_req.settled);
+      if (seal_in_valid && seal_in_ready && seal_in_beat.eop && granted_settled.size() != 0) begin
+        if (granted_settled.pop_front()) st_copies_in++;
+      end
+      if (seg_valid && seg_ready && seg_beat.sop && seg_meta.settled) begin
+        int copies;
+        copies = 0;
+        for (int d = 0; d < NumDest; d++) begin
+          if (cfg_dest[d].enable && cfg_dest[d].settled_en) copies++;
+        end
+        st_copies.push_back(copies);
+        st_taken++;
+      end
+      if (seg_sealed) begin
+        st_sealed++;
+        if (st_copies.size() == 0) begin
+          st_report_errors++;
+        end else begin
+          st_copies_owed += st_copies.pop_front();
+          if (st_copies_owed > st_copies_in) st_report_errors++;
+        end
       end
     end
   end
@@ -1199,6 +1255,24 @@ module bpdc_tx_path_tb;
     end
 
     // -------------------------------------------------------------------------
+    // The aligner's control hold keeps headers off the sealer
+    // -------------------------------------------------------------------------
+    phase = "control headers held off the sealer";
+    begin
+      @(negedge clk_core);
+      ctl_hold = 1'b1;
+      for (int i = 0; i < 3; i++) send_ctl(1'(i % 2), PTYPE_ACK);
+      idle_core(200);
+      check(frames.size() == 0, "no control frame sent while its header is held");
+      @(negedge clk_core);
+      ctl_hold = 1'b0;
+      take_frames(3, "after the control hold", ids);
+      check(ids.size() == 3 && ids[0].kind == 1 && ids[2].kind == 1,
+            "held control packets sent after the hold");
+      check(held_offers == 0, $sformatf("%0d control headers offered while held", held_offers));
+    end
+
+    // -------------------------------------------------------------------------
     // Control packets back to back after a maximum frame, PTP share kept
     // -------------------------------------------------------------------------
     phase = "control packets back to back after a maximum frame";
@@ -1764,6 +1838,10 @@ module bpdc_tx_path_tb;
         dest_frames[ids[i].dest]++;
       end
       check(dest_frames[0] == 3 && dest_frames[1] == 3, "three settled frames to each destination");
+      check(st_sealed == st_taken && st_taken >= 3, $sformatf(
+            "%0d settled segments reported sealed of %0d taken", st_sealed, st_taken));
+      check(st_report_errors == 0, $sformatf(
+            "%0d settled segments reported before their copies were sealed", st_report_errors));
       for (int d = 0; d < NumDest; d++) begin
         check(stored[d].size() == 3, $sformatf("three frames stored for d%0d", d));
         check(stored[d][2].bytes == (d == 0 ? 42 : 62) + 32 + 16 + 128 * 69 + 16,
