@@ -70,6 +70,11 @@ TOP_CASES += lead_settled_copies mtu_mid_walk
 # Control sequence order of acks and NAKs due together, also at the minimum build
 TOP_CASES += ctl_seq_order ctl_seq_order_min
 
+# Leads and settled pace at 85 to 95 % of the port, one or two destinations
+TOP_LOAD_CASES := lead_load_one_dest lead_load_long lead_load_one_dest_20 \
+                  lead_load_two_dest lead_load_mtu576 lead_load_jumbo
+TOP_CASES += $(TOP_LOAD_CASES)
+
 # The 50-slot outage at 512 streams runs for about half an hour
 TOP_LONG_CASES := slot_map_full outage_512
 
@@ -93,6 +98,9 @@ top-segment_cap top-segment_cap_16000: TOP_PARAMS = -GNUM_STREAMS=128 -GWINDOW=6
 TOP_PARAMS_STREAMS128 := -GNUM_STREAMS=128 -GWINDOW=64 -GNUM_RECORDS=1024 -GNUM_PHASORS=12 \
                          -GRETX_BYTES=65536 -GTX_ENTRIES=128
 top-records_full: TOP_PARAMS = $(TOP_PARAMS_STREAMS128)
+
+# The load tests run 11 to 113 stations
+$(addprefix top-,$(TOP_LOAD_CASES)): TOP_PARAMS = $(TOP_PARAMS_STREAMS128)
 
 # The line-rate test runs over the full stream count
 top-line_rate: TOP_PARAMS = -GNUM_STREAMS=512 -GWINDOW=64 -GNUM_RECORDS=16384 -GNUM_PHASORS=12 \
