@@ -886,10 +886,10 @@ and that PTP train.
 Limit and load tests
 --------------------
 
-The tests below are in the default set, in ``dv/tests/bpdc_tests_limits.py``
-and ``dv/tests/bpdc_tests_lead.py``. They hold register values and times at
-the edges of the rules of the block interface, and every frame is compared
-with the model.
+The tests below are in the default set, in ``dv/tests/bpdc_tests_limits.py``,
+``dv/tests/bpdc_tests_lead.py`` and ``dv/tests/bpdc_tests_load.py``. They
+hold register values and times at the edges of the rules of the block
+interface, and every frame is compared with the model.
 
 .. table:: Limit and load tests
 
@@ -936,7 +936,37 @@ with the model.
                           cycles in every slot, every real-time and settled
                           frame as the model predicts, DEST_TX_COUNT read after
                           the closes stop
+   lead_load_one_dest     The primary alone with both its streams at MTU 240        fails
+                          (one record a segment), 10 µs slots of a 200 µs base,
+                          deadline 23 µs, horizon 47 µs, LEAD_RECORDS 4, 18
+                          stations each sending one sealed record a slot 1 to
+                          2.5 µs into it for 12 slots, no loss, ``tx_tready_i``
+                          always high: every lead within 480 cycles, no
+                          real-time copy dropped or cut, every frame and counter
+                          as the model predicts, and each settled frame on the
+                          wire before the settled close of the next slot plus
+                          one period
+   lead_load_long         The same over 24 slots                                    fails
+   lead_load_one_dest_20  The same with 20 stations                                 fails
+   lead_load_two_dest     The same with both destinations and 11 stations           passes
+   lead_load_mtu576       The same at MTU 576 (three records a segment) with 24     passes
+                          stations
+   lead_load_jumbo        The same at MTU 9,000 with 113 stations, so settled       passes
+                          segments of 69 and 44 records, in 40 µs slots of a
+                          1 ms base, deadline and horizon scaled with the
+                          period
    =====================  ========================================================  ==========
+
+Neither the requirements nor the specification bound the time from a settled
+close to its frame on the wire. The ``lead_load`` tests therefore take their
+own limit, the settled close of the next slot plus one period, for the last
+beat of each traffic slot's settled frame. They stop the aligner only once
+the settled walks are less than a period behind the closes, because a close
+still waiting at the stop would never be taken, and they check the leads of
+every slot closed until then. Each prints every lead, the time from each
+settled close to its frame's last beat, and the egress from the fourth
+real-time close of the run to the twelfth, counted with FCS, preamble and
+gap. The load tests run at 128 streams, also in the coverage build.
 
 Unit testbenches
 ----------------
