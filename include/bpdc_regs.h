@@ -299,6 +299,8 @@
 #define BPDC_CNT_TT_CTL_REPLAY     52u
 #define BPDC_CNT_CR_TX_NO_KEY      53u
 #define BPDC_CNT_RX_RESET_DROP     55u
+#define BPDC_CNT_SB_CORRECTED      56u
+#define BPDC_CNT_SB_POISON         57u
 #define BPDC_CNT_TT_GIVEUP         58u
 #define BPDC_CNT_TT_CTL_NO_DEST    59u
 #define BPDC_CNT_TT_BUF_FULL       60u

@@ -581,6 +581,8 @@ package bpdc_pkg;
     CNT_TT_CTL_REPLAY    = 52,
     CNT_CR_TX_NO_KEY     = 53,
     CNT_RX_RESET_DROP    = 55,
+    CNT_SB_CORRECTED     = 56,
+    CNT_SB_POISON        = 57,
     CNT_TT_GIVEUP        = 58,
     CNT_TT_CTL_NO_DEST   = 59,
     CNT_TT_BUF_FULL      = 60,

@@ -35,7 +35,8 @@ module bpdc_subst
     input  logic             anc_ready_i,
     output bpdc_anchor_upd_t anc_o,
 
-    output logic [NumCnt-1:0] cnt_evt_o
+    output logic [NumCnt-1:0] cnt_evt_o,
+    output logic [NumIrq-1:0] irq_evt_o
 );
 
   localparam int unsigned Iters = 24;
@@ -346,26 +347,31 @@ module bpdc_subst
   logic signed    [     31:0] copy_freq;
   bpdc_rec_time_t             copy_slot;
   logic           [DataW-1:0] copy_data;
+  logic                       copy_corrected;
+  logic                       copy_uncorrectable;
 
   bpdc_subst_copy #(
       .NUM_STREAMS(NUM_STREAMS)
   ) u_copy (
-      .clk_i        (clk_i),
-      .rst_n_i      (rst_n_i),
-      .take_i       (rd_take),
-      .first_i      (first_q),
-      .slot_i       (slot_in_q),
-      .rd_i         (rd_i),
-      .clean_i      (record_ok),
-      .angle_valid_o(copy_angle),
-      .anchor_time_o(copy_time),
-      .anchor_freq_o(copy_freq),
-      .slot_time_o  (copy_slot),
-      .copy_ok_o    (copy_ok),
-      .emit_i       (buf_re),
-      .emit_slot_i  (desc.slot),
-      .emit_word_i  (emit_word_q),
-      .anchor_o     (copy_data)
+      .clk_i          (clk_i),
+      .rst_n_i        (rst_n_i),
+      .take_i         (rd_take),
+      .first_i        (first_q),
+      .slot_i         (slot_in_q),
+      .rd_i           (rd_i),
+      .clean_i        (record_ok),
+      .angle_valid_o  (copy_angle),
+      .anchor_time_o  (copy_time),
+      .anchor_freq_o  (copy_freq),
+      .slot_time_o    (copy_slot),
+      .copy_ok_o      (copy_ok),
+      .used_i         (job_end && desc_in.from_copy),
+      .corrected_o    (copy_corrected),
+      .uncorrectable_o(copy_uncorrectable),
+      .emit_i         (buf_re),
+      .emit_slot_i    (desc.slot),
+      .emit_word_i    (emit_word_q),
+      .anchor_o       (copy_data)
   );
 
   // ===========================================================================
@@ -529,11 +535,16 @@ module bpdc_subst
   );
 
   always_comb begin
-    cnt_evt_o                = '0;
-    cnt_evt_o[CNT_SB_HELD]   = code_evt_q[0];
-    cnt_evt_o[CNT_SB_EXTRAP] = code_evt_q[1];
-    cnt_evt_o[CNT_SB_INTERP] = code_evt_q[2];
-    cnt_evt_o[CNT_SB_NODATA] = code_evt_q[3];
+    cnt_evt_o                   = '0;
+    cnt_evt_o[CNT_SB_HELD]      = code_evt_q[0];
+    cnt_evt_o[CNT_SB_EXTRAP]    = code_evt_q[1];
+    cnt_evt_o[CNT_SB_INTERP]    = code_evt_q[2];
+    cnt_evt_o[CNT_SB_NODATA]    = code_evt_q[3];
+    cnt_evt_o[CNT_SB_CORRECTED] = copy_corrected;
+    cnt_evt_o[CNT_SB_POISON]    = copy_uncorrectable;
+
+    irq_evt_o                   = '0;
+    irq_evt_o[IRQ_POISON]       = copy_uncorrectable;
   end
 
   // ===========================================================================
@@ -562,6 +573,12 @@ module bpdc_subst
       clk_i, rst_n_i)
   `BPDC_ASSERT(a_source_steady, !rd_take || rd_i.word == '0 || rd_i.src == last_src_q, clk_i,
                rst_n_i)
+  // A real-time job with a present record and an anchor ends at its record,
+  // clean or poisoned, because a poisoned one is replaced from the copy
+  `BPDC_ASSERT(
+      a_copy_job_ends,
+      !(rd_take && !rd_i.job.settled && rd_i.job.present && rd_i.job.anchor_valid) || (rd_i.src == RSRC_RECORD && (rd_i.word != LastWord || rd_i.job_last)),
+      clk_i, rst_n_i)
   `BPDC_ASSERT(a_rd_known, !rd_valid_i || !$isunknown(rd_i), clk_i, rst_n_i)
   `BPDC_ASSERT_KNOWN(a_valid_known, {sub_valid_o, anc_valid_o, rd_ready_o}, clk_i, rst_n_i)
   `BPDC_ASSERT(a_no_reread, !(job_end && rd_i.src == RSRC_ANCHOR && last_src_q == RSRC_RECORD),

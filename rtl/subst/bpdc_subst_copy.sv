@@ -37,6 +37,12 @@ module bpdc_subst_copy
     // word and is tagged with the job's anchor
     output logic copy_ok_o,
 
+    // The job ending now takes its words from the copy, whose SECDED events
+    // are then pulsed, one word per cycle
+    input  logic used_i,
+    output logic corrected_o,
+    output logic uncorrectable_o,
+
     // Copy words of a job buffer, one cycle after emit_i
     input  logic                emit_i,
     input  logic                emit_slot_i,
@@ -56,6 +62,7 @@ module bpdc_subst_copy
   localparam int unsigned TagLane = RecWordSpare % RowWords;
   localparam int unsigned TimeLane = RecWordTime % RowWords;
   localparam int unsigned FreqLane = RecWordFreq % RowWords;
+  localparam int unsigned EventW = $clog2(RecordWords + 1) + 1;
 
   if (NUM_STREAMS < 2 || NUM_STREAMS > MaxStreams) begin : g_bad_streams
     $error("NUM_STREAMS out of range");
@@ -261,6 +268,9 @@ module bpdc_subst_copy
   logic [               2:0][RowIdxW-1:0] pipe_row_q;
   logic [          RowW-1:0]              rdata_q;
   logic [      RowWords-1:0]              uncorrectable;
+  logic [      RowWords-1:0]              single;
+  logic [      RowWords-1:0]              row_single_q;
+  logic [      RowWords-1:0]              row_double_q;
   logic [RowWords*DataW-1:0]              decoded;
   logic [RowWords*DataW-1:0]              row_q;
   logic                                   tag_uncorrectable_q;
@@ -286,15 +296,10 @@ module bpdc_subst_copy
   end
 
   for (genvar lane = 0; lane < RowWords; lane++) begin : g_dec
-    // Corrected single-bit errors are not reported
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic single;
-    /* verilator lint_on UNUSEDSIGNAL */
-
     bpdc_secded_dec u_dec (
         .code_i  (rdata_q[lane*CodeW+:CodeW]),
         .data_o  (decoded[lane*DataW+:DataW]),
-        .single_o(single),
+        .single_o(single[lane]),
         .double_o(uncorrectable[lane])
     );
   end
@@ -302,6 +307,8 @@ module bpdc_subst_copy
   always_ff @(posedge clk_i) begin
     if (pipe_valid_q[2]) begin
       row_q               <= decoded;
+      row_single_q        <= single;
+      row_double_q        <= uncorrectable;
       tag_uncorrectable_q <= uncorrectable[TagLane];
     end
   end
@@ -347,6 +354,55 @@ module bpdc_subst_copy
   assign anchor_time_o = row_q[TimeLane*DataW+:DataW];
   assign anchor_freq_o = row_q[FreqLane*DataW+32+:32];
   assign slot_time_o   = read_time_q;
+
+  // ===========================================================================
+  // Error events
+  // ===========================================================================
+
+  // A copy is read for every real-time job with a present record and an
+  // anchor, but its errors count only when the job uses it. Its events are
+  // summed as the rows are decoded, added at the job's last word and then
+  // pulsed one per cycle. A job takes at least 16 cycles, so at most 16
+  // events ever wait.
+  logic [EventW-1:0] corrected_sum_q;
+  logic [EventW-1:0] double_sum_q;
+  logic [EventW-1:0] corrected_wait_q;
+  logic [EventW-1:0] double_wait_q;
+  logic [EventW-1:0] corrected_add;
+  logic [EventW-1:0] double_add;
+  logic [EventW-1:0] corrected_next;
+  logic [EventW-1:0] double_next;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      corrected_sum_q <= '0;
+      double_sum_q    <= '0;
+    end else if (read_start) begin
+      corrected_sum_q <= '0;
+      double_sum_q    <= '0;
+    end else if (row_valid_q) begin
+      corrected_sum_q <= corrected_sum_q + EventW'($countones(row_single_q));
+      double_sum_q    <= double_sum_q + EventW'($countones(row_double_q));
+    end
+  end
+
+  assign corrected_add  = used_i ? corrected_sum_q : '0;
+  assign double_add     = used_i ? double_sum_q : '0;
+  assign corrected_next = corrected_wait_q - EventW'(corrected_wait_q != '0) + corrected_add;
+  assign double_next    = double_wait_q - EventW'(double_wait_q != '0) + double_add;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      corrected_wait_q <= '0;
+      double_wait_q    <= '0;
+    end else begin
+      corrected_wait_q <= corrected_next;
+      double_wait_q    <= double_next;
+    end
+  end
+
+  assign corrected_o     = (corrected_wait_q != '0);
+  assign uncorrectable_o = (double_wait_q != '0);
 
   // ===========================================================================
   // Anchor buffer
@@ -406,8 +462,12 @@ module bpdc_subst_copy
       a_read_after_write,
       !(read_load && (drain_start || write_busy_q) && write_stream == read_stream && read_row >= write_row),
       clk_i, rst_n_i)
+  `BPDC_ASSERT(a_events_bounded,
+               32'(corrected_next) <= RecordWords && 32'(double_next) <= RecordWords, clk_i,
+               rst_n_i)
   `BPDC_ASSERT(a_stream_range, !(read_start || drain_start) || (32'(rd_i.job.stream) < NUM_STREAMS),
                clk_i, rst_n_i)
-  `BPDC_ASSERT_KNOWN(a_valid_known, {angle_valid_o, copy_ok_o}, clk_i, rst_n_i)
+  `BPDC_ASSERT_KNOWN(a_valid_known, {angle_valid_o, copy_ok_o, corrected_o, uncorrectable_o},
+                     clk_i, rst_n_i)
 
 endmodule

@@ -61,9 +61,12 @@ module bpdc_align_path
   logic [NumCnt-1:0] cnt_aligner;
   logic [NumCnt-1:0] cnt_subst;
   logic [NumCnt-1:0] cnt_out_builder;
+  logic [NumIrq-1:0] irq_record_store;
+  logic [NumIrq-1:0] irq_subst;
 
   // Every unit drives only its own counter bits
   assign cnt_evt_o = cnt_record_store | cnt_aligner | cnt_subst | cnt_out_builder;
+  assign irq_evt_o = irq_record_store | irq_subst;
 
   // ===========================================================================
   // Record store
@@ -109,7 +112,7 @@ module bpdc_align_path
       .ecc_word_i       (ecc_word_i),
       .ecc_inject_done_o(ecc_inject_done_o),
       .cnt_evt_o        (cnt_record_store),
-      .irq_evt_o        (irq_evt_o)
+      .irq_evt_o        (irq_record_store)
   );
 
   // ===========================================================================
@@ -183,7 +186,8 @@ module bpdc_align_path
       .anc_valid_o(anc_valid),
       .anc_ready_i(anc_ready),
       .anc_o      (anc),
-      .cnt_evt_o  (cnt_subst)
+      .cnt_evt_o  (cnt_subst),
+      .irq_evt_o  (irq_subst)
   );
 
   // ===========================================================================
