@@ -16,6 +16,7 @@
   logic                          anc_valid;
   bpdc_anchor_upd_t              anc;
   logic             [NumCnt-1:0] cnt_evt;
+  logic             [NumIrq-1:0] irq_evt;
 
   // The anchor copies at the proof size of four streams
   bpdc_subst #(
@@ -34,7 +35,8 @@
       .anc_valid_o(anc_valid),
       .anc_ready_i(anc_ready_i),
       .anc_o      (anc),
-      .cnt_evt_o  (cnt_evt)
+      .cnt_evt_o  (cnt_evt),
+      .irq_evt_o  (irq_evt)
   );
 
   // ===========================================================================

@@ -35,6 +35,7 @@ module bpdc_subst_accuracy_tb
   logic                          anc_ready = 1'b0;
   bpdc_anchor_upd_t              anc;
   logic             [NumCnt-1:0] cnt_evt;
+  logic             [NumIrq-1:0] irq_evt;
 
   bpdc_subst #(
       .NUM_PHASORS(NUM_PHASORS)
@@ -51,7 +52,8 @@ module bpdc_subst_accuracy_tb
       .anc_valid_o(anc_valid),
       .anc_ready_i(anc_ready),
       .anc_o      (anc),
-      .cnt_evt_o  (cnt_evt)
+      .cnt_evt_o  (cnt_evt),
+      .irq_evt_o  (irq_evt)
   );
 
   // ===========================================================================
@@ -210,7 +212,7 @@ module bpdc_subst_accuracy_tb
   // The store reads only the record of a real-time job with a present record
   // and an anchor, and the unit takes the anchor from the stream's copy. The
   // anchor words of such a case become the copy, written into the copy RAM
-  // before the job, and a poisoned record ends the job.
+  // before the job, and the record ends the job, clean or poisoned.
   task automatic copy_anchors();
     bpdc_rec_rd_t kept[$];
     int           first;
@@ -237,8 +239,8 @@ module bpdc_subst_accuracy_tb
       for (int r = 0; r < cases[i].reads; r++) begin
         bpdc_rec_rd_t read;
         read = reads[cases[i].first_read+r];
-        if (cases[i].preload && read.src == RSRC_RECORD && read.word == WordIdxW'(RecordWords - 1)
-            && read.poison) begin
+        if (cases[i].preload && read.src == RSRC_RECORD && read.word == WordIdxW'(RecordWords - 1))
+        begin
           read.job_last = 1'b1;
           kept.push_back(read);
           break;

@@ -38,6 +38,7 @@ module bpdc_subst_tb
   logic                          anc_ready = 1'b0;
   bpdc_anchor_upd_t              anc;
   logic             [NumCnt-1:0] sb_cnt;
+  logic             [NumIrq-1:0] sb_irq;
 
   bpdc_subst #(
       .NUM_STREAMS(NUM_STREAMS),
@@ -55,7 +56,8 @@ module bpdc_subst_tb
       .anc_valid_o(anc_valid),
       .anc_ready_i(anc_ready),
       .anc_o      (anc),
-      .cnt_evt_o  (sb_cnt)
+      .cnt_evt_o  (sb_cnt),
+      .irq_evt_o  (sb_irq)
   );
 
   bpdc_cfg_out_t               cfg_out = '0;
@@ -128,6 +130,9 @@ module bpdc_subst_tb
   int               cycle;
   int               code_events         [4];
   int               code_expected       [4];
+  // Corrected and uncorrectable words of the copies that jobs used
+  int               copy_events         [2];
+  int               copy_expected       [2];
   int               segment_events;
   int               sub_ready_pct = 100;
   int               anc_ready_pct = 100;
@@ -192,6 +197,12 @@ module bpdc_subst_tb
       if (sb_cnt[CNT_SB_EXTRAP]) code_events[1]++;
       if (sb_cnt[CNT_SB_INTERP]) code_events[2]++;
       if (sb_cnt[CNT_SB_NODATA]) code_events[3]++;
+      if (sb_cnt[CNT_SB_CORRECTED]) copy_events[0]++;
+      if (sb_cnt[CNT_SB_POISON]) copy_events[1]++;
+      if (sb_irq != (NumIrq'(sb_cnt[CNT_SB_POISON]) << IRQ_POISON)) begin
+        error($sformatf("interrupt pulses %b with CNT_SB_POISON %b", sb_irq,
+                        sb_cnt[CNT_SB_POISON]));
+      end
       if (ob_cnt[CNT_OB_SEGMENTS]) segment_events++;
       if (ob_cnt[CNT_OB_RT_DROP]) drop_events++;
       if (rd_valid && rd_ready) words_taken++;
@@ -759,6 +770,7 @@ module bpdc_subst_tb
         repeat (12) @(negedge clk);
         spoil_copy(j.stream, $urandom_range(RecordWords - 1), 2);
         copy_valid[j.stream] = 1'b0;
+        copy_expected[1]++;
       end
     end
     if (code == SUBST_NONE) expect_output(j, code, rec, next, s);
@@ -925,6 +937,10 @@ module bpdc_subst_tb
         error($sformatf("code counter %0d counted %0d, want %0d", c, code_events[c],
                         code_expected[c]));
       end
+    end
+    if (copy_events[0] != copy_expected[0] || copy_events[1] != copy_expected[1]) begin
+      error($sformatf("copy words counted %0d corrected and %0d uncorrectable, want %0d and %0d",
+                      copy_events[0], copy_events[1], copy_expected[0], copy_expected[1]));
     end
   endtask
 
@@ -1134,6 +1150,8 @@ module bpdc_subst_tb
       code_events[c]   = 0;
       code_expected[c] = 0;
     end
+    copy_events   = '{0, 0};
+    copy_expected = '{0, 0};
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
@@ -1240,7 +1258,8 @@ module bpdc_subst_tb
 
     // One corrected bit in a word of the copy is taken as clean. Two in one
     // word give the outcome of a poisoned anchor, on every word of the copy
-    // including the tag.
+    // including the tag. Each counts once for the poisoned record that uses
+    // the copy, and not for the clean record that reads it next.
     begin
       bpdc_slot_t base;
       base = random_slot();
@@ -1249,11 +1268,44 @@ module bpdc_subst_tb
         repeat (12) @(negedge clk);
         spoil_copy(7, w, 1);
         run_rt(7, 1'b1, 1'b1, close_slot(base, 3 * w + 1), 0);
+        copy_expected[0]++;
         run_rt(7, 1'b1, 1'b0, close_slot(base, 3 * w + 2), 0);
         repeat (12) @(negedge clk);
         spoil_copy(7, w, 2);
         run_rt(7, 1'b1, 1'b1, close_slot(base, 3 * w + 2), 0, 1'b1);
+        copy_expected[1]++;
       end
+      wait_drained();
+
+      // Every word of three copies in error, used back to back: sixteen
+      // corrected words twice in a row, then sixteen uncorrectable ones,
+      // so the events of one job still wait when the next job adds its own
+      run_rt(7, 1'b1, 1'b0, close_slot(base, 60), 0);
+      run_rt(9, 1'b0, 1'b0, close_slot(base, 60), 0);
+      run_rt(10, 1'b0, 1'b0, close_slot(base, 60), 0);
+      repeat (12) @(negedge clk);
+      for (int w = 0; w < RecordWords; w++) begin
+        spoil_copy(7, w, 1);
+        spoil_copy(10, w, 1);
+        spoil_copy(9, w, 2);
+      end
+      run_rt(7, 1'b1, 1'b1, close_slot(base, 61), 0);
+      run_rt(10, 1'b0, 1'b1, close_slot(base, 61), 0);
+      run_rt(9, 1'b0, 1'b1, close_slot(base, 61), 0, 1'b1);
+      copy_expected[0] += 2 * RecordWords;
+      copy_expected[1] += RecordWords;
+
+      // Single and double errors in words of one copy
+      run_rt(9, 1'b1, 1'b0, close_slot(base, 62), 0);
+      repeat (12) @(negedge clk);
+      spoil_copy(9, 0, 1);
+      spoil_copy(9, 6, 1);
+      spoil_copy(9, 15, 1);
+      spoil_copy(9, 2, 2);
+      spoil_copy(9, 11, 2);
+      run_rt(9, 1'b1, 1'b1, close_slot(base, 63), 0, 1'b1);
+      copy_expected[0] += 3;
+      copy_expected[1] += 2;
       wait_drained();
 
       // A copy tagged with another record is not used either. The aligner's
