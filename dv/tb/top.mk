@@ -67,9 +67,11 @@ TOP_CASES += lead_poison lead_egress_load lead_shift
 # Leads behind 69-record settled segments, and MTU writes inside settled walks
 TOP_CASES += lead_settled_copies mtu_mid_walk
 
-# Poisoned lead records of streams joining the lead, of a stream whose cache
-# entry was taken, and of a stream closed twice back to back
-TOP_CASES += lead_join_poison lead_poison_outside lead_poison_takeover lead_poison_back_to_back
+# Poisoned lead records of streams joining the lead, also behind an IPv6
+# primary, of a stream whose cache entry was taken, and of a stream closed
+# twice back to back
+TOP_CASES += lead_join_poison lead_join_poison_ip6 lead_poison_outside lead_poison_takeover \
+             lead_poison_back_to_back
 
 # Control sequence order of acks and NAKs due together, also at the minimum build
 TOP_CASES += ctl_seq_order ctl_seq_order_min

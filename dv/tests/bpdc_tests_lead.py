@@ -441,20 +441,32 @@ def compare_leads(env, latency, slot, reference, what):
 
 
 def test_lead_join_poison(env):
-    """Sixteen streams in 10 us slots, both destinations with real-time
-    and settled streams. In three rounds of three slots n to n + 2, the
-    next four streams send one, two and then four poisoned records in
-    slot n + 2, each alone after an ECC_INJECT write of MODE 2, at 2, 3.5,
-    5 and 6.5 us into the slot. The clean records go out from 1 us in the
-    gaps between them. Then 2 us before the real-time close of n + 2, after
-    the real-time close of n + 1 and the settled close between them, the
-    four lowest enabled streams are disabled. The poisoned records thus
-    lead their close from streams whose anchors were read outside the
-    lead. Both leads start within the latency limit in every slot, and
-    every real-time and settled frame and every counter matches the
-    model."""
+    """Sixteen streams in 10 us slots, both destinations over IPv4 with
+    real-time and settled streams. In three rounds of three slots n to
+    n + 2, the next four streams send one, two and then four poisoned
+    records in slot n + 2, each alone after an ECC_INJECT write of MODE 2,
+    at 2, 3.5, 5 and 6.5 us into the slot. The clean records go out from
+    1 us in the gaps between them. Then 2 us before the real-time close of
+    n + 2, after the real-time close of n + 1 and the settled close between
+    them, the four lowest enabled streams are disabled. The poisoned
+    records thus lead their close from streams whose anchors were read
+    outside the lead. Both leads start within the latency limit in every
+    slot, and every real-time and settled frame and every counter matches
+    the model."""
+    join_poison(env, (False, False))
+
+
+def test_lead_join_poison_ip6(env):
+    """The run of lead_join_poison with the primary over IPv6 and the
+    backup over IPv4, so the backup's lead follows the primary's longer
+    IPv6 lead on the wire."""
+    join_poison(env, (True, False))
+
+
+def join_poison(env, dest_ipv6):
     bench = SettledBench(env, streams=JOIN_STREAMS, rate=JOIN_RATE, base_ns=JOIN_BASE_NS,
-                         deadline_ns=DEADLINE_NS, horizon_ns=HORIZON_NS, future_ns=FUTURE_NS)
+                         deadline_ns=DEADLINE_NS, horizon_ns=HORIZON_NS, future_ns=FUTURE_NS,
+                         dest_ipv6=dest_ipv6)
     bench.bring_up()
     if not env.expect_eq(len(bench.stations), JOIN_STREAMS, "streams of the build"):
         return
