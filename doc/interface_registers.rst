@@ -301,8 +301,8 @@ use are listed below, and the others read 0.
    5      CNT_RX_MALFORMED      21     CNT_RXT_CTL_REPLAY    37     CNT_SB_INTERP         53     CNT_CR_TX_NO_KEY
    6      CNT_RX_OTHER          22     CNT_RXT_NO_RECORDS    38     CNT_SB_NODATA
    7      CNT_RX_HOST           23     CNT_RXT_DISABLED      39     CNT_OB_SEGMENTS       55     CNT_RX_RESET_DROP
-   8      CNT_RX_PTP            24     CNT_RS_CORRECTED      40     CNT_OB_RT_DROP
-   9      CNT_RX_HOST_DROP      25     CNT_RS_POISON         41     CNT_TX_FRAMES
+   8      CNT_RX_PTP            24     CNT_RS_CORRECTED      40     CNT_OB_RT_DROP        56     CNT_SB_CORRECTED
+   9      CNT_RX_HOST_DROP      25     CNT_RS_POISON         41     CNT_TX_FRAMES         57     CNT_SB_POISON
    10     CNT_CR_DATA           26     CNT_AL_RECORDS        42     CNT_TX_RT             58     CNT_TT_GIVEUP
    11     CNT_CR_CONTROL        27     CNT_AL_DUPLICATE      43     CNT_TX_SETTLED        59     CNT_TT_CTL_NO_DEST
    12     CNT_CR_CLEAR_REFUSED  28     CNT_AL_FUTURE         44     CNT_TX_CONTROL        60     CNT_TT_BUF_FULL
@@ -312,7 +312,11 @@ use are listed below, and the others read 0.
    =====  ====================  =====  ====================  =====  ====================  =====  ====================
 
 CNT_RX_HOST_DROP also counts every frame that the host receive queue drops
-because it does not fit. CNT_RXT_CTL_REPLAY stays 0, because control packets
+because it does not fit. CNT_RS_CORRECTED and CNT_RS_POISON count the words
+in error read from the record store, and CNT_SB_CORRECTED and CNT_SB_POISON
+those of the substitution datapath's anchor copies, counted only for a copy
+that replaced a poisoned real-time record. IRQ_POISON is set with both
+poison counters. CNT_RXT_CTL_REPLAY stays 0, because control packets
 reach the block only from the control centers, and their replays count on
 CNT_TT_CTL_REPLAY. CNT_CR_TX_NO_KEY counts every packet the block did not
 send because the key phase chosen for it holds no key. CNT_TT_GIVEUP counts

@@ -131,7 +131,8 @@ anchor (``job.next_valid`` implies ``job.anchor_valid``). A real-time job
 therefore reads exactly one record or the 16 zero words. A present record of
 a real-time job (``job.settled`` = 0) ends its job whether it reads clean or
 poisoned, because the substitution datapath keeps a copy of every stream's
-real-time anchor (substitution datapath chapter, section Anchor copies). A
+real-time anchor (substitution datapath chapter, section Anchor copies).
+That unit asserts the rule for every real-time job with an anchor. A
 present record that reads back poisoned without an anchor ends its job too.
 
 Every word carries its word index, its source and the job. Word 15 of each
@@ -187,6 +188,8 @@ counts once.
    IRQ_POISON         With every CNT_RS_POISON pulse
    =================  ========================================================
 
+The substitution datapath counts the errors of its anchor copies on
+counters of its own (substitution datapath chapter, section Counters).
 The store keeps no poison state. A poisoned record is treated as missing by
 the substitution datapath, and it is freed by its reference count like any
 other record. Its job's completion is not clean, so it never becomes an

@@ -50,6 +50,7 @@ NUM_PHASORS. The unit's ports are listed below.
    anc_valid_o, anc_o                  out        Completion of a job (bpdc_anchor_upd_t)
    anc_ready_i                         in         Completion taken
    cnt_evt_o                           out        Counter pulses
+   irq_evt_o                           out        Interrupt pulses (IRQ_POISON)
    ==================================  =========  ==============================================
 
 Word order on rd_i
@@ -77,13 +78,15 @@ below are the ones the store produces.
    ======================================================  ====================
 
 Only settled jobs have a later end (``job.next_valid``). A real-time job
-that ends at its RECORD and has ``job.anchor_valid`` set takes its anchor
-from the stream's copy (section Anchor copies). The unit also accepts a NEXT
-record after NONE or after a poisoned RECORD with no anchor, and the job
-then gets the no-data code. Records that follow a clean RECORD in the same
-job are taken and ignored, and the job is sent as measured. The sources
-must keep the order RECORD, ANCHOR or NONE, NEXT. An assertion checks the
-order and that job_last is set only on word 15.
+with a present record and ``job.anchor_valid`` must end at its RECORD,
+clean or poisoned. Its word 15 carries job_last and no ANCHOR or NEXT word
+follows, because the anchor comes from the stream's copy (section Anchor
+copies). Apart from that rule, the unit also accepts a NEXT record after
+NONE or after a poisoned RECORD with no anchor, and the job then gets the
+no-data code. Records that follow a clean RECORD in the same job are taken
+and ignored, and the job is sent as measured. The sources must keep the
+order RECORD, ANCHOR or NONE, NEXT. Assertions check the order, the rule
+for real-time jobs with an anchor and that job_last is set only on word 15.
 
 Substitution codes
 ~~~~~~~~~~~~~~~~~~
@@ -278,39 +281,54 @@ Anchor copies
 ~~~~~~~~~~~~~
 
 The unit keeps a copy of the real-time anchor of each of the NUM_STREAMS
-streams in a one-port RAM of four rows per stream. A row holds four words of
-the record, each with 8 SECDED check bits (Hsiao 72,64), so a row is 288 bits
-wide and the RAM is NUM_STREAMS x 4 rows. Word 15 of a substitute is always
-zero, so the copy holds the record index in place of the record's word 15,
-as the tag of the copy. Reads and writes of the RAM take alternate cycles.
-A copy is read and written as below.
+streams in a one-port RAM of four rows per stream. Row r holds words 4r to
+4r + 3 of the record, each with 8 SECDED check bits (Hsiao 72,64), so a row
+is 288 bits wide and the RAM is NUM_STREAMS x 4 rows. Word 15 of a
+substitute is always zero, so the copy holds the record index in place of
+the record's word 15, as the tag of the copy.
 
-* Every real-time job whose RECORD reads clean writes its words 0 to 14 and
-  its ``job.index`` into the copy of ``job.stream``, one row on each write
-  cycle from the job's last word on. The words are encoded as they are taken
-  and wait in a stage of their job buffer until the record is known to be
-  clean.
+Reads and writes of the RAM take alternate cycles. A write loads the RAM's
+input register in even cycles and a read in odd cycles, counted from the
+release of the unit's reset (cycle 0 is the first cycle with rst_n_i high).
+The RAM makes the access in the next cycle, and a row read reaches the
+anchor buffer four cycles after its load. Writes and reads both take a copy
+in row order, row 0 first, one row in each of their cycles. Copies are read
+and written as below.
+
 * Every real-time job with a present record and ``job.anchor_valid`` reads
-  its stream's copy, one row on each read cycle from its first word on, in
-  case its record reads poisoned. The words are decoded into an anchor buffer
-  of the job buffer. The row holding the time and frequency words is read
-  first, and the extrapolation angle is requested 4 or 5 cycles after the
-  record's first word is taken. The last row, with the tag, is checked 10 or
-  11 cycles after the first word, before the record's word 15 can arrive.
+  the copy of ``job.stream``, and no other job reads a copy. The read
+  starts with the job's first word, whether the record turns out clean or
+  poisoned, because its poison bit comes with its last word. The rows are
+  decoded into an anchor buffer of the job buffer. The extrapolation angle
+  is requested from row 0 (time and frequency words) 4 or 5 cycles after
+  the first word is taken, and the tag in row 3 is checked 10 or 11 cycles
+  after it, before the record's word 15 can arrive.
+* Every real-time job whose RECORD reads clean writes its words 0 to 14 and
+  ``job.index`` into the copy of ``job.stream``. The words are encoded as
+  they are taken and wait in a stage of their job buffer until the record
+  is known to be clean. Row 0 is loaded in the cycle of the job's last word
+  if that cycle is even, otherwise in the next cycle.
 * If the record reads poisoned, its word 15 ends the job, the code is chosen
   as for a poisoned record with an ANCHOR, and the job's words are emitted
   from the anchor buffer.
 
-The first row of a write is loaded in the cycle of the job's last word when
-its turn allows, and the next job's reads start one cycle after its first
-word at the earliest. Each row of a copy is therefore read after the job
-before has written it, so a record that reads poisoned directly after a
-clean record of its stream finds that record in the copy. A copy with an uncorrectable word or a tag other than
-``job.anchor`` gives the job the outcome of a poisoned anchor, the no-data
-code. Single-bit errors are corrected. Reads of the copy are made for every
-real-time job with an anchor, whether or not its record is poisoned, so their
-SECDED events pulse no counter. A copy that the job uses is counted by its
-code, and one that is not usable gives CNT_SB_NODATA.
+The next job's first word is taken one cycle after the last word of the job
+before at the earliest, and its read loads row 0 in the first odd cycle from
+then on. Row 0 of the read is thus loaded at least one cycle after row 0 of
+the previous job's write, and both advance one row every two cycles, so the
+RAM writes every row before the next job reads it. A record that reads
+poisoned directly after a clean record of its stream therefore finds that
+record in the copy. An assertion checks that no row is loaded for a read
+while a write of the same row is pending.
+
+A copy with an uncorrectable word or a tag other than ``job.anchor`` gives
+the job the outcome of a poisoned anchor, the no-data code. Single-bit
+errors in data or check bits are corrected. The SECDED events of a copy
+count only when its job uses it, that is when the record reads poisoned.
+Each word of that copy then counts once, a corrected word on
+CNT_SB_CORRECTED and an uncorrectable one on CNT_SB_POISON and IRQ_POISON
+(section Counters). A copy read for a clean record counts nothing, whatever
+it holds.
 
 The aligner moves a stream's real-time anchor only on the completion of a
 clean real-time read of the stream, and that read has written the stream's
@@ -319,10 +337,9 @@ Draining). A completion that arrives after its stream was disabled leaves
 the anchor where it was, but the stream then gets no job until both of its
 anchors have been released, and a stream is enabled again only once it has
 none. A stop and restart keeps the anchors, and the copies with them. The
-copy of a stream therefore always holds ``job.anchor`` for every real-time
-job of the stream with ``job.anchor_valid``. An assertion in every
-simulation checks the tag of every copy read whose tag word is not
-uncorrectable.
+copy of a stream therefore always holds ``job.anchor`` for every job that
+reads it. An assertion in every simulation checks the tag of every copy
+read whose tag word is not uncorrectable.
 
 At NUM_STREAMS = 512 the RAM holds 589,824 bits in eight fakeram7_2048x39
 tiles (specification, section Storage). The stage and the anchor buffer
@@ -337,24 +354,40 @@ word, and a poisoned real-time record ends its job at its own word 15
 whatever position it holds in the close, so the lead leaves at the same time
 whether its records are measured, extrapolated or poisoned. No case remains
 in which a poisoned real-time record reads its anchor. The lead latencies
-measured with the seal are given below (limit 480 core cycles).
+measured with the seal are given below with the IP version of the primary
+and of the backup (limit 480 core cycles).
 
 .. table:: Lead latency with substitutes
 
-   ========================================  ========================  ==============================
-   Lead records                              Primary, backup (cycles)  Test
-   ========================================  ========================  ==============================
-   Every record extrapolated (missing)       226 to 228, 466 to 467    ``make top-subst_latency``
-   None to four records poisoned             226 to 229, 466 to 468    ``make top-lead_poison``
+   ========================================  ============  ========================  ===================================
+   Lead records                              Destinations  Primary, backup (cycles)  Test
+   ========================================  ============  ========================  ===================================
+   Every record extrapolated (missing)       IPv4, IPv4    226 to 228, 466 to 467    ``make top-subst_latency``
+   None to four records poisoned             IPv4, IPv4    226 to 229, 466 to 468    ``make top-lead_poison``
    (ECC_INJECT MODE 2), six streams, 10 µs
    slots
-   None to four records poisoned, the lead   226 to 229, 466 to 468    ``make top-lead_shift``
+   None to four records poisoned, the lead   IPv4, IPv4    226 to 229, 466 to 468    ``make top-lead_shift``
    streams moved one position down by a
    stream enabled below them
-   ========================================  ========================  ==============================
+   One, two and four poisoned records of     IPv4, IPv4    226 to 235, 466 to 475    ``make top-lead_join_poison``
+   streams joining the lead, 16 streams
+   The same                                  IPv6, IPv4    226 to 235, 472 to 481    ``make top-lead_join_poison_ip6``
+   ========================================  ============  ========================  ===================================
 
 The last close of ``make top-lead_shift``, in which stream 0 drains and the
 record at position 3 is poisoned, gives leads of 230 and 469 cycles.
+
+``make top-lead_join_poison_ip6`` fails the limit by one cycle. Its backup's
+lead was 481 cycles in the close of four poisoned records and 480 in that of
+two, and 472 to 478 in the other closes. Two causes add up, and neither lies
+in this unit. The primary's IPv6 lead holds the port two beats longer than
+an IPv4 lead (transmit path chapter, section Latency), about 6 cycles. In
+both closes the aligner's real-time walk also visited eight disabled
+streams below the lead that still held entries or anchors, one cycle each
+(aligner chapter, section Closing), so the first job left the aligner 46
+cycles after the close instead of 38 with stream 0 in the lead. From the first job on, every
+close of the test took 57 cycles to this unit's first output word, with or
+without poisoned records.
 
 Completions
 ~~~~~~~~~~~
@@ -378,11 +411,28 @@ of a job is not taken while both places are full.
 Counters
 ~~~~~~~~
 
-CNT_SB_HELD, CNT_SB_EXTRAP, CNT_SB_INTERP and CNT_SB_NODATA pulse once per
-job with that code, in the cycle after the job's last word is taken. The
-unit has no counter of its own for SECDED errors in the anchor copies.
-Real-time and settled jobs count alike, so a record missing at both closes
-counts twice.
+The unit pulses the events below. Real-time and settled jobs count alike,
+so a record missing at both closes counts twice.
+
+.. table:: Substitution datapath events
+
+   ==================================  =============================================================
+   Event                               Pulse
+   ==================================  =============================================================
+   CNT_SB_HELD, CNT_SB_EXTRAP,         One per job with that code, in the cycle after the job's last
+   CNT_SB_INTERP, CNT_SB_NODATA        word is taken
+   CNT_SB_CORRECTED                    One per corrected word of an anchor copy that a job used
+   CNT_SB_POISON                       One per uncorrectable word of an anchor copy that a job used
+   IRQ_POISON                          With every CNT_SB_POISON pulse
+   ==================================  =============================================================
+
+The words of a used copy are counted as its rows are decoded and pulsed
+after the job's last word, one per cycle for each counter, all within 16
+cycles. A reset of the unit drops pulses that still wait. The copies do
+not pulse CNT_RS_CORRECTED and CNT_RS_POISON, because the record store can
+pulse those in the same cycle and the counter pulses of the units are ORed
+into one vector, so that two pulses of one counter in one cycle would count
+once. A job that uses its copy counts its code like any other job.
 
 Shared resources
 ~~~~~~~~~~~~~~~~
@@ -409,8 +459,10 @@ aligner does. It checks poisoned real-time records replaced from their
 copies at every position of a close, for streams that join the lead and
 for one read outside the lead, the same stream in closes back to back in
 both phases of the copy RAM, a corrected and an uncorrectable bit in every
-word of a copy, a copy with another record's tag, and resets while a copy
-is written and read. Substituted phasors are compared with a float64 model
+word of a copy, every word of three copies in error used back to back, a
+copy with another record's tag, and resets while a copy is written and
+read. It counts the copy events of every used copy against the words in
+error and checks that a clean record's read of a copy counts nothing. Substituted phasors are compared with a float64 model
 within 2,048 LSB. It runs at 16 streams and at 512. The runs cover the
 edges listed below with random phasors, hold mode toggled between jobs,
 poison on each source, backpressure on sub_o and anc_o, and a random
