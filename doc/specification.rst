@@ -338,8 +338,13 @@ array.
 
 The table below lists every RAM with its macro kind and tile count at the
 default sizes (``rtl/bpdc_default.f``) and at the layout sizes
-(``rtl/bpdc_layout.f``). The counts were read from the netlists of ``make
-synth`` and ``make synth SYNTH_FILELIST=rtl/bpdc_layout.f``.
+(``rtl/bpdc_layout.f``). The default counts come from the synthesis of the
+whole top at the default sizes (``make synth-place``, commit 33eff78), which
+holds the anchor copies. Until the layout run of the final RTL gives them,
+the layout counts come from earlier synthesis runs at the layout sizes:
+those of the anchor copies from the substitution datapath alone at
+NUM_STREAMS = 64, and the others from the whole top on commit 1dbb655,
+which had no anchor copies.
 
 .. table:: RAMs and their macros
 
@@ -375,12 +380,27 @@ synth`` and ``make synth SYNTH_FILELIST=rtl/bpdc_layout.f``.
    Total                                                               663     168
    ======================  ==================  ==================  =======  ======
 
+The whole top's synthesis at the default sizes holds the macros below, of
+which the eight fakeram7_2048x39 tiles of the substitution datapath
+(``u_subst``) are the anchor copies.
+
+.. table:: Macros of the top at the default sizes
+
+   ==================  =====
+   Macro               Tiles
+   ==================  =====
+   fakeram7_2048x39      264
+   fakeram7_256x256      147
+   fakeregfile_128x64    210
+   fakeregfile_64x64      22
+   fakeregfile_32x46      20
+   Total                 663
+   ==================  =====
+
 The timer entries are the info, next and previous link RAMs of the timer
 wheel (8, 4 and 4 tiles at the default). At the layout sizes the stream
 state is built from fakeregfile_64x64 tiles and the anchor copies from
-fakeram7_256x256 tiles. The anchor copies were counted in the synthesis of
-the substitution datapath alone, by ``make synth-unit-subst`` and by the
-same run at NUM_STREAMS = 64. The retransmit rings hold 256-bit ring words,
+fakeram7_256x256 tiles. The retransmit rings hold 256-bit ring words,
 so appends gather four words into one write and reads fetch ring words
 ahead of the transmit path. The three transmit path queues
 are those of the control packets (Transmit path, section Control packets).
