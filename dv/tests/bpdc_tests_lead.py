@@ -793,3 +793,266 @@ def test_lead_poison_back_to_back(env):
     compare_leads(env, latency, poisoned + 1, clean + 1,
                   "from the step, second of two closes back to back, poisoned")
     check_moved_counters(env, bench)
+
+
+# =============================================================================
+# Leads behind draining streams
+# =============================================================================
+
+# 40 us slots of a 1 ms base keep the egress of 64 streams at MTU 1,500 with
+# both streams to both centers below 75 % of the port, where 10 us slots
+# would need three times the port. The deadline falls 20 us into the second
+# period after the slot time, after the records of 64 stations have reached
+# the port, and the horizon 28 us into the fourth.
+DRAIN_RATE = 25
+DRAIN_BASE_NS = 1_000_000
+DRAIN_DEADLINE_NS = 100_000
+DRAIN_HORIZON_NS = 188_000
+DRAIN_FUTURE_NS = 40_000
+DRAIN_MTU = 1_500
+DRAIN_LEAD_RECORDS = 4
+
+# Stations queue their records 1 to 2 us into each slot. The streams are
+# disabled 2 us before the real-time close that follows the normal slots.
+# From then on DRAINED is read 5 us into each slot, after the settled walk
+# of the slot before, and 24 us into it, between the real-time and the
+# settled close.
+DRAIN_SEND_NS = (1_000, 2_000)
+DRAIN_BEFORE_NS = 2_000
+DRAIN_POLL_NS = (5_000, 24_000)
+DRAIN_NORMAL_SLOTS = 3
+DRAIN_AFTER_SLOTS = 2
+DRAIN_SLOT_LIMIT = 12
+DRAIN_EGRESS_NS = 30_000
+DRAIN_AWAIT_GUARD_NS = 2_000
+
+
+class DrainBench(SettledBench):
+    """Settled bench that notes the streams still draining at each
+    real-time close, which its walk visits without a job."""
+
+    def __init__(self, env, **kwargs):
+        super().__init__(env, **kwargs)
+        self.draining_at = {}
+
+    def take_close(self, close_cycle):
+        kind, slot, _ = self.model.next_close()
+        if kind == "rt":
+            self.draining_at[slot] = sorted(self.model.draining)
+        super().take_close(close_cycle)
+
+
+def drain_bench(env, streams, dest_ipv6):
+    """A station with one sealed stream on each of the first streams
+    streams, both centers with real-time and settled streams, and acks to
+    the stations and arrival watchdogs out of reach."""
+    bench = DrainBench(env, streams=streams, rate=DRAIN_RATE, base_ns=DRAIN_BASE_NS,
+                       deadline_ns=DRAIN_DEADLINE_NS, horizon_ns=DRAIN_HORIZON_NS,
+                       future_ns=DRAIN_FUTURE_NS, dest_ipv6=dest_ipv6,
+                       timers={"ACK_DELAY": 0xFFFFFF, "ARRIVAL_ALLOW": 0xFFFFFF})
+    if not env.expect_eq(bench.stream_count, streams,
+                         f"streams of the build (NUM_STREAMS {bench.model.num_streams})"):
+        return None
+    bench.network()
+    bench.set_phc()
+    bench.slots()
+    bench.timers()
+    bench.destinations()
+    bench.enable_streams()
+    env.write(Reg.MTU, DRAIN_MTU)
+    env.write(Reg.LEAD_RECORDS, DRAIN_LEAD_RECORDS)
+    env.write(Reg.EPOCH, 0x10)
+    bench.control()
+    return bench
+
+
+def send_spread(bench, slot, streams):
+    """Each listed station queues its record of slot at its own time 1 to
+    2 us into the slot, and the port takes them back to back."""
+    start = bench.mapping().slot_time(slot)
+    first, last = DRAIN_SEND_NS
+    for position, stream in enumerate(streams):
+        bench.advance_ns(start + first + (last - first) * position / max(1, len(streams) - 1))
+        station = bench.stations[stream]
+        bench.send_record(station, bench.slot_record(station, slot))
+
+
+def poll_drained(env, bench, streams, where):
+    """STREAM_CTRL of every disabled stream against the model. A stream
+    that the model drained in a settled close is read only once that
+    close's walk has ended, which the last segment of its frame shows.
+    Returns the streams that read DRAINED."""
+    walks = {bench.model.drain_walk(stream) for stream in streams} - {None}
+    limit = bench.model.next_close()[2] - DRAIN_AWAIT_GUARD_NS
+    for kind, slot in sorted(walks):
+        if kind == "st":
+            env.check(bench.await_settled_end(slot, limit),
+                      f"{where}: settled walk of slot {slot} ended before the next close")
+    wrong = []
+    drained = set()
+    for stream in streams:
+        env.write(Reg.STREAM_SEL, stream)
+        value, err = env.read(Reg.STREAM_CTRL)
+        if (value, err) != (bench.model.stream_state(stream), 0):
+            wrong.append((stream, value, err))
+        if value & 0x2:
+            drained.add(stream)
+    env.expect_eq(wrong[:4], [], f"{where}: STREAM_CTRL of the {len(streams)} disabled streams "
+                                 f"(stream, value, PSLVERR)")
+    return drained
+
+
+def disable_streams(env, bench, streams, close_slot):
+    """ENABLE 0 written to every listed stream, all before the real-time
+    close of close_slot."""
+    close = bench.mapping().slot_time(close_slot) + DRAIN_DEADLINE_NS
+    began = bench.now_ns()
+    for stream in streams:
+        env.write(Reg.STREAM_SEL, stream)
+        env.write(Reg.STREAM_CTRL, 0)
+    ended = bench.now_ns()
+    env.log(f"disables written {float(close - began) / 1000:.2f} to "
+            f"{float(close - ended) / 1000:.2f} us before the real-time close of slot "
+            f"{close_slot}")
+    env.check(ended < close, "disables written before the close")
+
+
+def egress_share(env, bench, first, last):
+    """Bytes on the wire with FCS, preamble and gap from the real-time
+    close of first to that of last, over that time."""
+    start = bench.expected[first]["deadline_cycle"]
+    end = bench.expected[last]["deadline_cycle"]
+    wire = sum(len(frame) + WIRE_OVERHEAD for cycle, frame, abort in bench.bridge.tx
+               if not abort and start <= cycle < end)
+    share = wire * NS_PER_BYTE / float(bench.phc.at(end) - bench.phc.at(start))
+    env.notes.append(f"egress {100 * share:.0f} % of the port from the real-time close of slot "
+                     f"{first} to that of slot {last}")
+
+
+def drain_run(env, streams, disabled, dest_ipv6=(False, False)):
+    """streams stations send a record every slot. After the normal slots
+    the disabled streams are switched off 2 us before a real-time close,
+    and the rest send on until every disabled stream reads DRAINED, plus
+    two slots. Every lead is checked against the limit, every real-time
+    and settled frame and the counters against the model, and DRAINED
+    against the model at every poll."""
+    bench = drain_bench(env, streams, dest_ipv6)
+    if bench is None:
+        return
+    mapping = bench.mapping()
+    first = bench.first_slot() + 1
+    while mapping.slot_time(first) + DRAIN_SEND_NS[0] <= bench.now_ns():
+        first += 1
+    close_slot = first + DRAIN_NORMAL_SLOTS
+    disable_ns = mapping.slot_time(close_slot) + DRAIN_DEADLINE_NS - DRAIN_BEFORE_NS
+    enabled = list(range(streams))
+    lead = [stream for stream in enabled if stream not in disabled][:DRAIN_LEAD_RECORDS]
+    env.log(f"{streams} streams, {len(disabled)} disabled {DRAIN_BEFORE_NS} ns before the "
+            f"real-time close of slot {close_slot}, lead streams {lead}, "
+            f"{bench.model.records_per_segment()} records a segment")
+
+    # Traffic, the disable and two DRAINED polls in every slot after it
+    drained = set()
+    drained_slot = None
+    polls = []
+    slot = first
+    while True:
+        send_spread(bench, slot, enabled)
+        start = mapping.slot_time(slot)
+        steps = [(start + offset, "poll") for offset in DRAIN_POLL_NS]
+        if start <= disable_ns < mapping.slot_time(slot + 1):
+            steps.append((disable_ns, "disable"))
+        for when, step in sorted(steps):
+            if step == "disable":
+                bench.advance_ns(when)
+                disable_streams(env, bench, disabled, close_slot)
+                enabled = [stream for stream in enabled if stream not in disabled]
+                continue
+            if when <= disable_ns:
+                continue
+            bench.advance_ns(when)
+            where = f"slot {slot} + {float(when - start) / 1000:.0f} us"
+            drained = poll_drained(env, bench, disabled, where)
+            polls.append((where, len(drained)))
+
+            # An enable before the stream has drained is refused
+            if len(polls) == 1:
+                env.write(Reg.STREAM_SEL, disabled[0])
+                env.write(Reg.STREAM_CTRL, 1)
+                env.expect_eq(env.read(Reg.STREAMS_ON)[0], streams - len(disabled),
+                              "STREAMS_ON while the disabled streams drain")
+        if drained_slot is None and len(drained) == len(disabled):
+            drained_slot = slot
+        if drained_slot is not None and slot >= drained_slot + DRAIN_AFTER_SLOTS:
+            break
+        if slot >= close_slot + DRAIN_SLOT_LIMIT:
+            break
+        slot += 1
+    last = slot
+    if not env.check(drained_slot is not None, f"every disabled stream drained by slot {last}"):
+        bench.log_counters()
+    for where, count in polls:
+        env.log(f"{where}: {count} of {len(disabled)} disabled streams read DRAINED")
+
+    # Last settled frame out, then the closes stop and the egress drains
+    limit = mapping.slot_time(last) + DRAIN_HORIZON_NS + mapping.period
+    env.check(bench.await_settled_end(last, limit),
+              f"settled frame of slot {last} on the wire within a period of its close")
+    bench.quiet_point()
+    bench.control(align=False)
+    bench.advance_to(bench.bridge.cycle + cycles(DRAIN_EGRESS_NS))
+
+    # Leads, with the streams that each close still visits ahead of its lead
+    latency = []
+    bench.compare(latency=latency)
+    slots = sorted(bench.expected)
+    check_leads(env, latency, slots, "every close")
+    leads = latency_of(latency)
+    groups = {}
+    for close in slots:
+        visited = bench.draining_at.get(close, [])
+        ahead = len([stream for stream in visited if stream < lead[-1]])
+        values = [leads.get((dest, close)) for dest in range(2)]
+        env.log(f"slot {close}: {len(visited)} streams draining, {ahead} before the last lead "
+                f"stream, leads {values[0]} and {values[1]} core cycles")
+        groups.setdefault(ahead, []).append(values)
+    for ahead, values in sorted(groups.items()):
+        for dest in range(2):
+            seen = [value[dest] for value in values if value[dest] is not None]
+            if seen:
+                env.notes.append(f"dest {dest} lead {min(seen)} to {max(seen)} core cycles in "
+                                 f"{len(seen)} closes with {ahead} draining streams before the "
+                                 f"last lead stream")
+
+    # Settled frames, senders and counters
+    egress_share(env, bench, first, close_slot)
+    check_settled_frames(env, bench, range(first, last + 1))
+    env.expect_eq(bench.counter("ob_rt_drop"), 0, "counter CNT_OB_RT_DROP")
+    bench.check_counters(["rxt_accept", "rxt_disabled", "cr_data", "al_records", "al_late",
+                          "al_past", "al_drain_drop", "al_rt_close", "al_st_close", "sb_held",
+                          "sb_extrap", "sb_interp", "sb_nodata", "ob_segments"])
+    bench.check_traffic_counters()
+    bench.check_tx_counts()
+
+
+def test_lead_drain_ahead(env):
+    """64 streams, streams 0 to 59 disabled, so 60 draining streams come
+    before the four lead streams in every real-time walk until they have
+    drained."""
+    drain_run(env, 64, list(range(60)))
+
+
+def test_lead_drain_ahead_ip6(env):
+    """lead_drain_ahead with an IPv6 primary and an IPv4 backup."""
+    drain_run(env, 64, list(range(60)), dest_ipv6=(True, False))
+
+
+def test_lead_drain_between(env):
+    """40 streams, the even streams disabled, so streams 1, 3, 5 and 7 lead
+    with draining streams before and between them."""
+    drain_run(env, 40, list(range(0, 40, 2)))
+
+
+def test_lead_drain_between_ip6(env):
+    """lead_drain_between with an IPv6 primary and an IPv4 backup."""
+    drain_run(env, 40, list(range(0, 40, 2)), dest_ipv6=(True, False))
