@@ -74,6 +74,11 @@ TOP_CASES += lead_join_poison lead_poison_outside lead_poison_takeover lead_pois
 # Control sequence order of acks and NAKs due together, also at the minimum build
 TOP_CASES += ctl_seq_order ctl_seq_order_min
 
+# Leads with draining streams before and between the lead streams
+TOP_DRAIN_CASES := lead_drain_ahead lead_drain_ahead_ip6 lead_drain_between \
+                   lead_drain_between_ip6
+TOP_CASES += $(TOP_DRAIN_CASES)
+
 # Leads and settled pace at 85 to 95 % of the port, one or two destinations
 TOP_LOAD_CASES := lead_load_one_dest lead_load_long lead_load_one_dest_20 \
                   lead_load_two_dest lead_load_mtu576 lead_load_jumbo
@@ -96,6 +101,11 @@ top-lead_settled_copies top-mtu_mid_walk: TOP_PARAMS = $(TOP_PARAMS_STREAMS128)
 top-segment_cap top-segment_cap_16000: TOP_PARAMS = -GNUM_STREAMS=128 -GWINDOW=64 \
                                                   -GNUM_RECORDS=1024 -GNUM_PHASORS=12 \
                                                   -GRETX_BYTES=65536 -GTX_ENTRIES=128
+
+# 60 draining streams before four lead streams need 64 streams
+$(addprefix top-,$(TOP_DRAIN_CASES)): TOP_PARAMS = -GNUM_STREAMS=128 -GWINDOW=64 \
+                                                 -GNUM_RECORDS=1024 -GNUM_PHASORS=12 \
+                                                 -GRETX_BYTES=65536 -GTX_ENTRIES=128
 
 # Every record held needs streams x (span + 2) to reach NUM_RECORDS, so the
 # store is filled at 128 streams
