@@ -982,6 +982,23 @@ interface, and every frame is compared with the model.
                              segments of 69 and 44 records, in 40 µs slots of a
                              1 ms base, deadline and horizon scaled with the
                              period
+   lead_drain_ahead          64 of 128 streams at MTU 1,500 and LEAD_RECORDS 4,        fails
+                             both centers with real-time and settled streams, 40 µs
+                             slots of a 1 ms base (deadline 100 µs, horizon 188
+                             µs), one sealed record a station 1 to 2 µs into each
+                             slot. After three slots streams 0 to 59 are disabled
+                             from 2 µs before a real-time close, so the next five
+                             real-time walks visit 60 draining streams before the
+                             four lead streams: every lead within 480 cycles, no
+                             real-time copy dropped, every frame and counter as the
+                             model predicts, and DRAINED of every disabled stream
+                             as the model gives it, read twice a slot until two
+                             slots after all have drained
+   lead_drain_ahead_ip6      The same with an IPv6 primary and an IPv4 backup          fails
+   lead_drain_between        The same with 40 streams and the even ones disabled,      passes
+                             so draining streams come before and between the lead
+                             streams 1, 3, 5 and 7
+   lead_drain_between_ip6    The same with an IPv6 primary and an IPv4 backup          passes
    ========================  ========================================================  ==========
 
 Neither the requirements nor the specification bound the time from a settled
