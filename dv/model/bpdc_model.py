@@ -67,6 +67,11 @@ COUNTERS = [
 ]
 COUNTER_INDEX = {name: index for index, name in enumerate(COUNTERS)}
 COUNTER_INDEX["rx_reset_drop"] = 55
+# SECDED events of the anchor copies that a poisoned real-time record uses.
+# Copies are written from corrected words and nothing injects into them, so
+# both stay at zero at the top level.
+COUNTER_INDEX["sb_corrected"] = 56
+COUNTER_INDEX["sb_poison"] = 57
 
 SUBST_COUNTERS = {CODE_HELD: "sb_held", CODE_EXTRAP: "sb_extrap", CODE_INTERP: "sb_interp",
                   CODE_NODATA: "sb_nodata"}

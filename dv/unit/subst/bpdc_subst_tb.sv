@@ -1534,44 +1534,32 @@ module bpdc_subst_tb
     finish_case("segments_backpressure");
 
     // -------------------------------------------------------------------------
-    // Settled segments wait for real-time slack
+    // Settled segments are paced by the aligner alone
     // -------------------------------------------------------------------------
 
-    // A 1 ms period, so the guard is the full 2,100 ns of a 1,500-byte
-    // segment of ten records
+    // The builder takes a settled segment whatever the slack, because a
+    // hold there could push it past the deadline that the aligner's bound
+    // counted it against
     cfg_out.mtu        = MtuW'(1500);
     cfg_slot.period_ns = NsW'(1_000_000);
-    rt_slack_ns        = 24'd690;
+    rt_slack_ns        = 24'd10;
     beats_before       = seg_beats;
-    // The guard compares the slack of the cycle before
     repeat (4) @(negedge clk);
-    fork
-      send_frame(25, 1'b1, 0, 0);
-      begin
-        repeat (200) @(negedge clk);
-        if (seg_beats != beats_before) error("settled segment started without slack");
-        rt_slack_ns = 24'd20000;
-        // The slack drops halfway through the first segment, which finishes
-        // while the second waits
-        while (seg_beats < beats_before + 5 * RecordWords) @(negedge clk);
-        rt_slack_ns = 24'd10;
-        repeat (200) @(negedge clk);
-        if (seg_beats != beats_before + 10 * RecordWords) begin
-          error($sformatf(
-                "%0d beats sent with no slack, want %0d", seg_beats - beats_before, 10 * RecordWords
-                ));
-        end
-        rt_slack_ns = 24'hFF_FFFF;
-      end
-    join
+    send_frame(25, 1'b1, 0, 0);
     wait_drained();
-    // A real-time frame never waits for the guard. A slack of zero would
-    // cut it as late, so the slack stays just above.
+    if (seg_beats != beats_before + 25 * RecordWords) begin
+      error($sformatf(
+            "%0d settled beats sent at a slack of 10 ns, want %0d", seg_beats - beats_before,
+            25 * RecordWords
+            ));
+    end
+    // A real-time frame never waits for the slack either. A slack of zero
+    // would cut it as late, so the slack stays just above.
     rt_slack_ns = 24'd1;
     send_frame(12, 1'b0, 0, 0);
     wait_drained();
     rt_slack_ns = 24'hFF_FFFF;
-    finish_case("settled_guard");
+    finish_case("settled_pace");
 
     // -------------------------------------------------------------------------
     // A real-time frame still open at the next deadline is cut short
