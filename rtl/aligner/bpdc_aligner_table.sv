@@ -110,6 +110,7 @@ module bpdc_aligner_table
   logic       [          1:0]                step_job;
   logic       [          1:0]                step_first;
   logic       [          1:0]                step_last;
+  logic       [          1:0]                jobs_left;
   logic       [          1:0][JobCountW-1:0] walk_jobs;
   logic       [RingSlots-1:0][         15:0] tags;
   logic       [RingSlots-1:0]                rt_done;
@@ -165,6 +166,7 @@ module bpdc_aligner_table
       .step_job_o        (step_job),
       .step_first_o      (step_first),
       .step_last_o       (step_last),
+      .jobs_left_o       (jobs_left),
       .walk_jobs_o       (walk_jobs),
       .tags_o            (tags),
       .rt_done_o         (rt_done),
@@ -224,12 +226,15 @@ module bpdc_aligner_table
   logic                   pos_closing;
   placement_e             arr_placement;
 
-  // A real-time walk steps only where the settled walk has cut its frame, so
-  // a real-time frame never lands inside a settled segment
+  // A real-time walk steps only where the settled walk has cut its frame or
+  // issued its last job, so a real-time frame never lands inside a settled
+  // segment. The settled walk's visits to draining streams come after its
+  // last job and open no segment, so they neither pause nor hold the
+  // real-time walk back.
   assign step_rt_ok = (wctl[WalkRt] == WCTL_WALK) && step_valid[WalkRt]
-      && ((wctl[WalkSt] != WCTL_WALK) || segment_cut);
+      && ((wctl[WalkSt] != WCTL_WALK) || segment_cut || !jobs_left[WalkSt]);
   assign step_st_ok = (wctl[WalkSt] == WCTL_WALK) && step_valid[WalkSt]
-      && (!segment_cut || (!settled_pause && !rt_ahead_q));
+      && (!segment_cut || !step_job[WalkSt] || (!settled_pause && !rt_ahead_q));
   assign step_kind = !step_rt_ok;
 
   // Only walk steps wait for job room. Arrivals and completions issue ref
@@ -520,8 +525,11 @@ module bpdc_aligner_table
           // Anchors of a draining stream, as the walk saw it at its start. A
           // job of the other kind issued before the stream was disabled may
           // still name one of them, so they stay until no such job is out.
-          // A sweep keeps every anchor for the substitutes after a restart.
-          if (!t1_q.job && jobs_idle_i[!step_settled] && step_mode != WALK_SWEEP) begin
+          // A stream enabled again since the walk started keeps the anchors
+          // that its new jobs made. A sweep keeps every anchor for the
+          // substitutes after a restart.
+          if (!t1_q.job && jobs_idle_i[!step_settled] && step_mode != WALK_SWEEP
+              && !stream_en_i[t1_q.stream]) begin
             anchors_we         = anchors.rt.valid || anchors.settled.valid;
             anchors_wdata      = '0;
             ref_valid_o[2]     = anchors.rt.valid;
@@ -655,8 +663,8 @@ module bpdc_aligner_table
   `BPDC_ASSERT(a_next_in_order, !(next_load && (next_valid_q || job_push_o)), clk_i, rst_n_i)
   `BPDC_ASSERT(
       a_rt_not_in_segment,
-      !(step_ready[WalkRt] && step_job[WalkRt]) || wctl[WalkSt] != WCTL_WALK || segment_cut, clk_i,
-      rst_n_i)
+      !(step_ready[WalkRt] && step_job[WalkRt]) || wctl[WalkSt] != WCTL_WALK || segment_cut || !jobs_left[WalkSt],
+      clk_i, rst_n_i)
   `BPDC_ASSERT(
       a_gap_limit,
       !(job_push_o && job_o.next_valid) || (job_o.anchor_valid && job_o.gap_pos != '0 && job_o.gap_pos < job_o.gap_len && 32'(job_o.gap_len) <= MaxGap),

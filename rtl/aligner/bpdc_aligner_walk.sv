@@ -24,6 +24,7 @@ module bpdc_aligner_walk #(
     output logic                   step_job_o,
     output logic                   step_first_job_o,
     output logic                   step_last_job_o,
+    output logic                   jobs_left_o,
     output logic [  JobCountW-1:0] jobs_o
 );
 
@@ -37,22 +38,24 @@ module bpdc_aligner_walk #(
   localparam int unsigned LocalW = (GroupW > 1) ? $clog2(GroupW) : 1;
   localparam int unsigned PaddedW = Groups * GroupW;
 
-  logic [PaddedW-1:0] visit_q;
+  // Streams with a job are walked first and the streams visited without one
+  // after the last job, so that draining streams never delay a job
   logic [PaddedW-1:0] job_q;
-  logic [ Groups-1:0] pending_q;
-  logic [ Groups-1:0] group_jobs_q;
-  logic [ Groups-1:0] start_any;
-  logic [ Groups-1:0] start_jobs;
-  logic [PaddedW-1:0] visit_padded;
-  logic [PaddedW-1:0] job_padded;
+  logic [PaddedW-1:0] drain_q;
+  logic [ Groups-1:0] job_groups_q;
+  logic [ Groups-1:0] drain_groups_q;
+  logic [PaddedW-1:0] start_job;
+  logic [PaddedW-1:0] start_drain;
+  logic [ Groups-1:0] start_job_groups;
+  logic [ Groups-1:0] start_drain_groups;
 
-  assign visit_padded = PaddedW'(visit_mask_i);
-  assign job_padded   = PaddedW'(job_mask_i);
+  assign start_job   = PaddedW'(visit_mask_i & job_mask_i);
+  assign start_drain = PaddedW'(visit_mask_i & ~job_mask_i);
 
   always_comb begin
     for (int g = 0; g < Groups; g++) begin
-      start_any[g]  = |visit_padded[g*GroupW+:GroupW];
-      start_jobs[g] = |(visit_padded[g*GroupW+:GroupW] & job_padded[g*GroupW+:GroupW]);
+      start_job_groups[g]   = |start_job[g*GroupW+:GroupW];
+      start_drain_groups[g] = |start_drain[g*GroupW+:GroupW];
     end
   end
 
@@ -61,10 +64,12 @@ module bpdc_aligner_walk #(
   // ===========================================================================
 
   logic [GroupIdW-1:0] group_q;
-  logic [  GroupW-1:0] cur_visit_q;
-  logic [  GroupW-1:0] cur_job_q;
+  logic [  GroupW-1:0] cur_q;
+  logic                cur_job_q;
   logic [  LocalW-1:0] local_index;
   logic                local_found;
+  logic [  Groups-1:0] next_groups;
+  logic                next_job;
   logic [GroupIdW-1:0] next_group;
   logic                next_found;
   logic [  GroupW-1:0] step_bit;
@@ -76,18 +81,21 @@ module bpdc_aligner_walk #(
     local_index = '0;
     local_found = 1'b0;
     for (int i = GroupW - 1; i >= 0; i--) begin
-      if (cur_visit_q[i]) begin
+      if (cur_q[i]) begin
         local_index = LocalW'(i);
         local_found = 1'b1;
       end
     end
   end
 
+  assign next_job    = (job_groups_q != '0);
+  assign next_groups = next_job ? job_groups_q : drain_groups_q;
+
   always_comb begin
     next_group = '0;
     next_found = 1'b0;
     for (int g = Groups - 1; g >= 0; g--) begin
-      if (pending_q[g]) begin
+      if (next_groups[g]) begin
         next_group = GroupIdW'(g);
         next_found = 1'b1;
       end
@@ -105,27 +113,30 @@ module bpdc_aligner_walk #(
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      pending_q    <= '0;
-      group_jobs_q <= '0;
-      group_q      <= '0;
-      cur_visit_q  <= '0;
-      cur_job_q    <= '0;
-      job_issued_q <= 1'b0;
+      job_groups_q   <= '0;
+      drain_groups_q <= '0;
+      group_q        <= '0;
+      cur_q          <= '0;
+      cur_job_q      <= 1'b0;
+      job_issued_q   <= 1'b0;
     end else if (start_i) begin
-      pending_q    <= start_any;
-      group_jobs_q <= start_jobs;
-      cur_visit_q  <= '0;
-      cur_job_q    <= '0;
-      job_issued_q <= 1'b0;
+      job_groups_q   <= start_job_groups;
+      drain_groups_q <= start_drain_groups;
+      cur_q          <= '0;
+      cur_job_q      <= 1'b0;
+      job_issued_q   <= 1'b0;
     end else if (load) begin
-      group_q <= next_group;
-      cur_visit_q <= visit_q[next_group*GroupW+:GroupW];
-      cur_job_q <= job_q[next_group*GroupW+:GroupW] & visit_q[next_group*GroupW+:GroupW];
-      pending_q[next_group] <= 1'b0;
-      group_jobs_q[next_group] <= 1'b0;
+      group_q   <= next_group;
+      cur_job_q <= next_job;
+      if (next_job) begin
+        cur_q                    <= job_q[next_group*GroupW+:GroupW];
+        job_groups_q[next_group] <= 1'b0;
+      end else begin
+        cur_q                      <= drain_q[next_group*GroupW+:GroupW];
+        drain_groups_q[next_group] <= 1'b0;
+      end
     end else if (step_valid_o && step_ready_i) begin
-      cur_visit_q <= cur_visit_q & ~step_bit;
-      cur_job_q   <= cur_job_q & ~step_bit;
+      cur_q <= cur_q & ~step_bit;
       if (step_job_o) begin
         job_issued_q <= 1'b1;
       end
@@ -134,8 +145,8 @@ module bpdc_aligner_walk #(
 
   always_ff @(posedge clk_i) begin
     if (start_i) begin
-      visit_q <= visit_padded;
-      job_q   <= job_padded;
+      job_q   <= start_job;
+      drain_q <= start_drain;
     end
   end
 
@@ -143,13 +154,13 @@ module bpdc_aligner_walk #(
   // Step
   // ===========================================================================
 
-  assign busy_o = local_found || (pending_q != '0);
+  assign busy_o = local_found || (job_groups_q != '0) || (drain_groups_q != '0);
+  assign jobs_left_o = (local_found && cur_job_q) || (job_groups_q != '0);
   assign step_valid_o = local_found;
   assign step_stream_o = StreamIdW'(group_q * GroupW + 32'(local_index));
-  assign step_job_o = |(cur_job_q & step_bit);
+  assign step_job_o = cur_job_q;
   assign step_first_job_o = step_job_o && !job_issued_q;
-  assign step_last_job_o  = step_job_o && ((cur_job_q & higher_bits) == '0)
-                          && ((pending_q & group_jobs_q) == '0);
+  assign step_last_job_o = step_job_o && ((cur_q & higher_bits) == '0) && (job_groups_q == '0);
 
   // ===========================================================================
   // Job count
@@ -214,7 +225,6 @@ module bpdc_aligner_walk #(
   `BPDC_ASSERT(a_stream_range, !step_valid_o || (32'(step_stream_o) < NUM_STREAMS), clk_i, rst_n_i)
   `BPDC_ASSERT(a_count_ready, !(step_valid_o && step_ready_i) || !start_i && !count_busy_q[0],
                clk_i, rst_n_i)
-  `BPDC_ASSERT(a_job_visited, !step_valid_o || !step_job_o || cur_visit_q[local_index], clk_i,
-               rst_n_i)
+  `BPDC_ASSERT(a_jobs_first, !step_valid_o || step_job_o || (job_groups_q == '0), clk_i, rst_n_i)
 
 endmodule

@@ -56,6 +56,7 @@ module bpdc_aligner_walks
     output logic [1:0]                step_job_o,
     output logic [1:0]                step_first_o,
     output logic [1:0]                step_last_o,
+    output logic [1:0]                jobs_left_o,
     output logic [1:0][JobCountW-1:0] walk_jobs_o,
 
     // Ring positions
@@ -168,6 +169,7 @@ module bpdc_aligner_walks
         .step_job_o      (step_job_o[k]),
         .step_first_job_o(step_first_o[k]),
         .step_last_job_o (step_last_o[k]),
+        .jobs_left_o     (jobs_left_o[k]),
         .jobs_o          (walk_jobs_o[k])
     );
 
