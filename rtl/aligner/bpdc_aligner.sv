@@ -636,12 +636,15 @@ module bpdc_aligner
       || ((rt_slack_q < HoldNs) && (rt_slack_q >= held_need_ns_q))
       || (owed_empty && (rt_slack_q >= cap_ns_q)) || rt_held || behind);
 
-  // The hold starts in the cycle after a cut at the latest
+  // The hold starts in the cycle after a cut at the latest. It ends when the
+  // slack reads zero, where the lead hold of the transmit path takes over,
+  // so a real-time close that waits at the wheel cannot stretch it.
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       ctl_hold_q <= 1'b0;
     end else begin
-      ctl_hold_q <= (cut_valid_o || cut_q || !owed_empty) && (rt_slack_q < HoldNs);
+      ctl_hold_q <= (cut_valid_o || cut_q || !owed_empty) && (rt_slack_q != '0)
+          && (rt_slack_q < HoldNs);
     end
   end
 
