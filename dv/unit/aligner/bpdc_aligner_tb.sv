@@ -30,6 +30,8 @@ module bpdc_aligner_tb;
   localparam longint unsigned HeldFixedNs = 378;
   localparam longint unsigned HoldNs = 3500;
   localparam int unsigned OwedMax = 8;
+  // First real-time job after its close, as the aligner chapter gives it
+  localparam int unsigned FirstJobCycles = 38;
 
   int unsigned passed;
   int unsigned failed;
@@ -604,6 +606,7 @@ module bpdc_aligner_tb;
   logic            cut_recent;
   longint unsigned slack_before [2];
   int unsigned     hold_misses;
+  int unsigned     hold_at_zero;
 
   always @(posedge clk) begin
     if (rst_n && 32'(u_dut.st_count) > queued_most) queued_most = 32'(u_dut.st_count);
@@ -667,12 +670,15 @@ module bpdc_aligner_tb;
       if (owed_ns.size() == 0) check(1'b0, "segment sealed with none owed");
       else void'(owed_ns.pop_front());
     end
-    // Control headers are held while segments are owed near a deadline. The
-    // aligner sees the slack two cycles late.
+    // Control headers are held while segments are owed near a deadline, and
+    // never once the slack reads zero. The aligner sees the slack two cycles
+    // late.
     if (rst_n && owed_ns.size() != 0 && !cut_valid && !cut_recent && dut_slack != 0
-        && slack_before[1] + 16 < HoldNs && dut_slack + 16 < HoldNs && ctl_hold !== 1'b1) begin
+        && slack_before[1] != 0 && slack_before[1] + 16 < HoldNs && dut_slack + 16 < HoldNs
+        && ctl_hold !== 1'b1) begin
       hold_misses++;
     end
+    if (rst_n && slack_before[1] == 0 && ctl_hold !== 1'b0) hold_at_zero++;
     cut_recent   <= cut_valid;
     slack_before[1] <= slack_before[0];
     slack_before[0] <= longint'(dut_slack);
@@ -1385,6 +1391,103 @@ module bpdc_aligner_tb;
     check(want_cnt[CNT_AL_RECORDS] == seen_cnt[CNT_AL_RECORDS], "first lap records not placed");
   endtask
 
+  // Hold the closes until the aligner and the models are idle, passing
+  // settled closes one at a time, then take the next real-time close alone
+  // and return the cycles from its take to its first job
+  task automatic first_job_offset(output int unsigned offset);
+    bit taken;
+    taken = 1'b0;
+    while (!taken) begin
+      @(negedge clk);
+      gate = 1'b0;
+      wait_walks();
+      while (dones.size() != 0 || anc_valid || job_valid || ref_valid
+             || u_dut.table_busy !== 1'b0)
+        @(posedge clk);
+      while (wheel_valid !== 1'b1) @(posedge clk);
+      @(negedge clk);
+      gate = 1'b1;
+      @(posedge clk);
+      while (!(close_valid && close_ready)) @(posedge clk);
+      taken = !close_evt.settled;
+      @(negedge clk);
+      gate = 1'b0;
+    end
+    offset = 0;
+    do begin
+      @(posedge clk);
+      offset++;
+    end while (!(job_valid && job.first && !job.settled) && offset < 4000);
+    wait_walks();
+    @(negedge clk);
+    gate = 1'b1;
+  endtask
+
+  // Streams below a quarter of the range drain ahead of the enabled ones,
+  // and above it every even stream drains between two odd ones. Each holds
+  // a record, or anchors from the traffic before. The walk visits them only
+  // after its last job, so every real-time close offers its first job as
+  // early as with none, FirstJobCycles after the close is taken.
+  task automatic drain_ahead();
+    logic [NumStreams-1:0] kept;
+    logic [NumStreams-1:0] lead;
+    int unsigned           budget;
+    int unsigned           ahead;
+    int unsigned           between;
+    int unsigned           first_lead;
+    int unsigned           offset;
+
+    kept = stream_en;
+    first_lead = NumStreams;
+    for (int s = NumStreams - 1; s >= 0; s--) begin
+      lead[s] = (s >= NumStreams / 4) && (s % 2 == 1);
+      if (lead[s]) first_lead = s;
+    end
+
+    // Every stream that is to drain gets a record while the pool allows
+    set_enables('1);
+    @(negedge clk);
+    gate = 1'b0;
+    wait_walks();
+    budget = (free_pool.size() > 96) ? (free_pool.size() - 96) : 0;
+    for (int s = 0; s < NumStreams && budget != 0; s++) begin
+      if (!lead[s]) begin
+        send(s, phc_now().ns, 1'b0);
+        budget--;
+      end
+    end
+    while (awaiting_count != 0) @(posedge clk);
+    @(negedge clk);
+    gate = 1'b1;
+    set_enables(lead);
+
+    ahead   = 0;
+    between = 0;
+    for (int s = 0; s < NumStreams; s++) begin
+      if (!lead[s] && has_content(s)) begin
+        if (s < first_lead) ahead++;
+        else between++;
+      end
+    end
+    $display("streams draining: %0d ahead of the first enabled stream, %0d between enabled ones",
+             ahead, between);
+    check(ahead != 0 && between != 0, $sformatf(
+          "%0d streams draining ahead and %0d between, want some of each", ahead, between));
+
+    for (int i = 0; i < 3; i++) begin
+      first_job_offset(offset);
+      $display("first real-time job %0d cycles after its close", offset);
+      check(offset == FirstJobCycles, $sformatf(
+            "first real-time job %0d cycles after its close with streams draining, want %0d",
+            offset, FirstJobCycles));
+    end
+
+    // Enable the streams again only once they have drained
+    for (int i = 0; i < 60 && (~lead & ~drained) != '0; i++) traffic(1, 70);
+    check((~lead & ~drained) == '0, $sformatf("streams not drained %h", ~lead & ~drained));
+    set_enables(kept);
+  endtask
+
   // Alignment across the carry of the PHC seconds into bit 32. Records of
   // the last slot before the carry, sent once the PHC has passed it, are
   // still inside the horizon.
@@ -1459,6 +1562,7 @@ module bpdc_aligner_tb;
     rt_built_idle    = 1'b1;
     cut_recent       = 1'b0;
     hold_misses      = 0;
+    hold_at_zero     = 0;
     job_ready        = 1'b1;
     ref_ready        = 1'b1;
     stream_en        = '0;
@@ -1524,6 +1628,10 @@ module bpdc_aligner_tb;
     check(drained[2], "stream 2 not drained after its last close");
     set_enables(stream_en | (NumStreams'(1) << 2) | (NumStreams'(1) << (NumStreams - 1)));
     traffic(20, 70);
+
+    // Many streams draining ahead of and between the enabled ones
+    drain_ahead();
+    traffic(10, 70);
 
     // Forward step of a few slots: every slot closes in order
     @(negedge clk);
@@ -1612,6 +1720,8 @@ module bpdc_aligner_tb;
     check(hold_misses == 0, $sformatf(
           "%0d cycles without the control hold while segments were owed near a deadline",
           hold_misses));
+    check(hold_at_zero == 0, $sformatf("%0d cycles of control hold at a slack of zero",
+                                       hold_at_zero));
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "failures");
     $finish;
