@@ -185,6 +185,7 @@ module bpdc_nak_wire_sva
     input logic                 start_i,
     input bpdc_ctl_pkt_t        start_pkt_i,
     input logic                 deadline_i,
+    input logic [         23:0] slack_i,
     input logic                 mac_rst_i,
     input logic                 port_stall_i
 );
@@ -203,7 +204,6 @@ module bpdc_nak_wire_sva
   localparam longint MaxFrame = 16383 + WireExtra;
   localparam longint MaxData = 9014 + WireExtra;
   localparam longint CtlFrame = 110 + WireExtra;
-  localparam longint GuardBytes = 200;
   localparam longint CtlQueue = 64;
   localparam longint Controls = NUM_STREAMS + CtlQueue + 1;
   localparam longint Shares = 2 + 2 * ((Controls - 1) / 14);
@@ -211,7 +211,16 @@ module bpdc_nak_wire_sva
   localparam longint LeadHold = 1024;
   localparam longint Crossing = 65;
 
-  localparam longint Lead = cycles_of(CtlFrame + GuardBytes) + LeadHold + cycles_of(MaxData);
+  // The aligner holds control headers off the sealer from a slack below
+  // 3,500 ns, 1,680 cycles at 480 MHz, so each deadline's window opens
+  // there. The wire guard of a control frame closes inside it. The hold
+  // starts five cycles after the PHC that it reads and the lead hold four
+  // after the close cycle, so the window up to the lead hold's end fits
+  // 1,680 + 1,024 cycles for a PHC that advances at least 2.0821 ns a cycle.
+  localparam longint HoldNs = 3500;
+  localparam longint HoldCycles = HoldNs * 48 / 100;
+
+  localparam longint Lead = HoldCycles + LeadHold + cycles_of(MaxData);
   localparam longint Base = cycles_of(MaxFrame) + SealHold + cycles_of(Controls * CtlFrame)
                           + Shares * cycles_of(MaxFrame);
 
@@ -223,7 +232,7 @@ module bpdc_nak_wire_sva
     logic [StreamW-1:0] stream;
     logic [31:0]        seq;
     longint             start;
-    longint             deadlines;
+    longint             windows;
   } nak_t;
 
   typedef struct {
@@ -233,7 +242,12 @@ module bpdc_nak_wire_sva
   } ctl_t;
 
   longint now_q;
-  longint deadlines_q;
+  longint windows_q;
+  logic   window_open_q;
+  logic   in_hold_q;
+  logic   in_hold;
+  logic   window_start;
+  longint windows_due;
   logic   stalled;
   logic   due;
   logic   rst_n;
@@ -255,8 +269,16 @@ module bpdc_nak_wire_sva
   assign due     = exp_take_i && (exp_i.kind == TMR_NAK || exp_i.kind == TMR_ARRIVAL);
   assign stalled = (req_queued_i && !build_busy_i && !build_pop_i) || mac_rst_i || port_stall_i;
 
+  // A window opens where the slack falls into the hold's range, or at a
+  // deadline whose range a PHC step passed over. A backward step that lifts
+  // the slack out of the range and lets it fall back opens another one. A
+  // NAK waits through every window open at its start or opened since.
+  assign in_hold      = (slack_i != '0) && (slack_i < 24'(HoldNs));
+  assign window_start = (in_hold && !in_hold_q) || (deadline_i && !window_open_q);
+  assign windows_due  = windows_q - (window_open_q ? 1 : 0);
+
   function automatic longint limit_of(input nak_t nak);
-    longint windows = deadlines_q - nak.deadlines;
+    longint windows = windows_q - nak.windows;
     return Base + ((windows > 1) ? windows : 1) * Lead + Crossing;
   endfunction
 
@@ -279,9 +301,11 @@ module bpdc_nak_wire_sva
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
-      now_q        <= 0;
-      deadlines_q  <= 0;
-      building_v_q <= 1'b0;
+      now_q         <= 0;
+      windows_q     <= 0;
+      window_open_q <= 1'b0;
+      in_hold_q     <= 1'b0;
+      building_v_q  <= 1'b0;
       sending_q    <= 1'b0;
       for (int i = 0; i < 4; i++) begin
         line_v_q[i] <= 1'b0;
@@ -290,12 +314,14 @@ module bpdc_nak_wire_sva
       tx_queue.delete();
       ctl_queue.delete();
     end else begin
-      now_q       <= now_q + (stalled ? 0 : 1);
-      deadlines_q <= deadlines_q + (deadline_i ? 1 : 0);
+      now_q         <= now_q + (stalled ? 0 : 1);
+      windows_q     <= windows_q + (window_start ? 1 : 0);
+      window_open_q <= !deadline_i && (window_open_q || window_start);
+      in_hold_q     <= in_hold;
 
       // Expiry in the pipeline, then its request
       line_v_q[0] <= due;
-      line_q[0]   <= '{stream: StreamW'(exp_i.id), seq: 0, start: now_q, deadlines: deadlines_q};
+      line_q[0]   <= '{stream: StreamW'(exp_i.id), seq: 0, start: now_q, windows: windows_due};
       for (int i = 1; i < 4; i++) begin
         line_v_q[i] <= line_v_q[i-1];
         line_q[i]   <= line_q[i-1];
@@ -318,7 +344,7 @@ module bpdc_nak_wire_sva
         sending_q    <= 1'b0;
         building_v_q <= 1'b0;
         tx_queue.push_back('{stream: building_q.stream, seq: ctl_pkt_i.hdr.seq,
-                             start: building_q.start, deadlines: building_q.deadlines});
+                             start: building_q.start, windows: building_q.windows});
         handed++;
       end
 
@@ -421,6 +447,7 @@ bind bpdc_top bpdc_nak_wire_sva #(
     .start_i      (u_tx_path.start_ctl),
     .start_pkt_i  (u_tx_path.ctl_pkt),
     .deadline_i   (u_tx_path.rt_deadline_i),
+    .slack_i      (u_tx_path.rt_slack_ns_i),
     .mac_rst_i    (u_tx_path.mac_rst),
     .port_stall_i (tx_tvalid_o && !tx_tready_i)
 );
