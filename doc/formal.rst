@@ -558,8 +558,9 @@ top-level test. It follows every NAK from the take of its expiry through the
 request queue, the build and the control port, then through the transmit
 path's control queues to the cycle in which the scheduler starts its frame,
 and adds the crossing to the MAC port as the fixed term X. It fails when a
-NAK has waited longer than W with one lead window for each real-time
-deadline in its wait, at least one (``a_nak_wire_bound``), and when NAK
+NAK has waited longer than W with one lead window for each window of the
+control hold or lead hold in its wait (receive transport chapter, section
+NAK bound to the wire), at least one (``a_nak_wire_bound``), and when NAK
 frames start in another order than their handshakes on the control port
 (``a_nak_wire_order``). It also fails when any ack or NAK frame starts out
 of the order of the handshakes (``a_ctl_wire_order``). A packet dropped at

@@ -374,8 +374,11 @@ and 14,943 ns.
 
 In the last 3,500 ns before a deadline, while any settled segment is owed,
 the aligner raises ctl_hold_o and the transmit path takes no control header
-into the sealer (transmit path chapter, section Control packets). A segment
-issued in that time is bounded without the control queue and its rate:
+into the sealer (transmit path chapter, section Control packets). The hold
+follows the slack two cycles late and ends once the slack reads zero, where
+the transmit path's lead hold takes over, so a real-time close that waits at
+the timer wheel does not prolong it. A segment issued in that time is
+bounded without the control queue and its rate:
 
    B_held = 378 ns + (200 / 256) × sum of c(n) over the owed segments and
    the new one
@@ -386,7 +389,9 @@ The factor 200 / 256 lies above 28 / 36, which removes the stretch for
 control frames. The 3,500 ns are the bound of one segment of up to six
 records, so a walk of small segments passes from B to B_held without a
 gap. A control header therefore waits at most 3,500 ns before a deadline,
-and then the lead hold, while settled segments are owed.
+and then the lead hold, while settled segments are owed. The NAK bound
+counts this wait in its lead window (receive transport chapter, section NAK
+bound to the wire).
 
 The bound needs a slot period of at least 4/3 of the bound of one segment,
 19,924 ns for segments of 69 records, 5,589 ns for ten and 3,628 ns for

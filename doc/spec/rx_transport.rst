@@ -320,9 +320,8 @@ preamble and gap.
    H     The sealer busy with a data packet of 1,127 words, and     1,242
          the longest tag latency that the transmit path covers
          (112 cycles)
-   L     Lead window: the wire guard for a control frame            4,624
-         (334 bytes), the lead hold (1,024 cycles) and the last
-         lead copy (9,038 bytes)
+   L     Lead window: the control hold and the lead hold (2,704     6,175
+         cycles, see below) and the last lead copy (9,038 bytes)
    C     An IPv6 control frame of 134 bytes                         51.5
    K     Control frames up to and with the NAK: NUM_STREAMS − 1     NUM_STREAMS + 65
          NAKs queued ahead, one build in flight, up to 64 acks
@@ -339,11 +338,37 @@ preamble and gap.
 Apart from the frame counted in F, which may also start while the sealer
 is busy, a NAK never waits for a data frame. Control frames have priority
 over every data frame, and the control queues refill faster than the wire
-drains them (Transmit path, section Control packets). Each
-further real-time deadline inside the wait adds one L. The values at the
-stream counts of the builds are listed below. The share term dominates,
-so the second column gives W for share frames of 1,518 bytes for
-comparison.
+drains them (Transmit path, section Control packets).
+
+The lead window of a real-time deadline starts where the transmit path may
+stop taking control headers into the sealer. The aligner raises its control
+hold while settled segments are owed and the slack, which it reads two
+cycles late, is above zero and below 3,500 ns (aligner chapter, section Lead
+bound). The slack is the close time minus the PHC of three cycles earlier,
+so the first held cycle comes five cycles after the PHC passes 3,500 ns
+before the close time. For a PHC that advances at least 2.0821 ns a cycle
+(the nominal 2.0833 ns less 590 ppm) that is at most 1,676 cycles before the
+close cycle. The deadline pulse comes three cycles after the close cycle and
+sets the lead hold from the next cycle for at most 1,024 cycles, up to 1,027
+cycles after the close cycle. Control headers are therefore kept out of the
+sealer for at most 2,704 cycles, 1,680 (3,500 ns at 480 MHz) and the lead
+hold's 1,024. The wire guard of a control frame (334 bytes) closes inside
+that time. The first header sealed after the lead hold can wait behind one
+data packet, as in H, and is sealed long before the last lead copy, which L
+counts whole, has left the wire.
+
+Each further window inside the wait adds one L. A window opens where the
+slack falls below 3,500 ns, or at the deadline pulse when a forward step of
+the PHC has passed over that range. A backward step of the PHC that lifts
+the slack above 3,500 ns and lets it fall again opens another window. The bound assumes that
+each real-time close is offered three cycles after its close cycle. While a
+real-time close waits at the timer wheel behind a settled close (aligner
+chapter, section Real-time and settled closes together), the slack reads
+zero and the wire guard lets no control frame start.
+
+The values at the stream counts of the builds are listed below. The share
+term dominates, so the second column gives W for share frames of 1,518
+bytes for comparison.
 
 .. table:: NAK bound to the wire
 
@@ -351,18 +376,19 @@ comparison.
    NUM_STREAMS  K      S   W (cycles, µs)          W with 1,518-byte
                                                    shares (cycles, µs)
    ===========  =====  ==  ======================  ======================
-   4            69     10  78,793 (164.2)          21,713 (45.2)
-   16           81     12  92,012 (191.7)          23,516 (49.0)
-   64           129    20  144,890 (301.9)         30,730 (64.0)
-   512          577    84  571,207 (1,190.0)       91,735 (191.1)
+   4            69     10  80,344 (167.4)          23,264 (48.5)
+   16           81     12  93,563 (194.9)          25,067 (52.2)
+   64           129    20  146,441 (305.1)         32,281 (67.3)
+   512          577    84  572,758 (1,193.2)       93,286 (194.3)
    ===========  =====  ==  ======================  ======================
 
 W is checked as a concurrent assertion in every top-level simulation, up to
 the start of the NAK's frame at the scheduler, which puts its first word
 into the MAC FIFO in the same cycle, with X added (Formal proofs, section
-Bind files in simulation). It is not proved. The longest waits seen were 966
-counted cycles over 512 NAKs in ``top-line_rate_settled`` and 763 counted
-cycles over 753 NAKs in ``top-recovery``.
+Bind files in simulation). It is not proved. The longest waits seen were 865
+counted cycles over 113 NAKs in ``top-ctl_seq_order`` and
+``top-ctl_seq_order_min``, 752 over 733 NAKs in ``top-recovery`` and 58 over
+122 NAKs in ``top-line_rate_settled``.
 
 Counters
 ~~~~~~~~

@@ -407,10 +407,13 @@ start in that time anyway. Nor is one offered while ``ctl_hold_i`` is high,
 which the aligner raises in the last 3,500 ns before a deadline while
 settled segments that it has issued are not yet sealed (aligner chapter,
 section Lead bound), so those are sealed before the deadline without
-control headers between them. An offer already standing is still taken. A
-control header can therefore wait up to 3,500 ns before a deadline, where
-without the hold a control frame could still start until the wire guard
-closes about 270 ns before it, and then the lead hold.
+control headers between them. The aligner lowers it once the slack reads
+zero, and the lead hold follows the deadline pulse. An offer already
+standing is still taken. A control header can therefore wait up to 3,500
+ns before a deadline, where without the hold a control frame could still
+start until the wire guard closes about 270 ns before it, and then the lead
+hold. The NAK bound to the wire counts both holds and the last lead copy
+in its lead window (receive transport chapter).
 
 Scheduler
 ~~~~~~~~~
