@@ -171,11 +171,15 @@ so the anchor named in a job is still held when the record store reads it,
 and a settled job names the anchor left by the settled close before it. The
 table pipeline is left empty for one cycle before a walk starts.
 
-The walk visits, in stream index order, the enabled streams and the
-disabled streams that still hold entries or anchors. It finds the next
-stream with a find-first over 64-stream groups, so streams that are not
-visited cost no cycles, and each visited group costs one extra cycle. The
-fields that both kinds of job share are set as below.
+The walk visits the enabled streams and the disabled streams that still
+hold entries or anchors (section Draining). It issues the jobs of the
+enabled streams first, in stream index order, and visits the draining
+streams after its last job in a second pass, also in stream index order.
+Each pass finds the next stream with a find-first over 64-stream groups, so
+streams that are not visited cost no cycles, and each group visited in a
+pass costs one extra cycle. Draining streams therefore never delay a job of
+the close, wherever they lie among the enabled ones. The fields that both
+kinds of job share are set as below.
 
 .. table:: Job fields of both kinds
 
@@ -199,7 +203,8 @@ Real-time closes
 
 A real-time job has the fields below. A late entry is left for the settled
 close, and its real-time job is sent as missing. In the normal case the
-first job is offered 38 cycles after the close is taken.
+first job is offered 38 cycles after the close is taken, however many
+streams are draining.
 
 .. table:: Real-time job fields
 
@@ -310,7 +315,10 @@ seg_idle_i is high while the transmit path's segment buffer holds no
 segment. The real-time segments ahead leave that buffer only as the port
 frees the sealed buffer, so a settled segment is never issued behind them.
 A real-time walk runs while the settled walk is paused, and the settled
-walk continues after it.
+walk continues after it. A real-time walk also runs once the settled walk
+has issued its last job, and the settled walk's visits to draining streams
+then take only the table cycles that the real-time walk leaves. They open
+no segment and do not pause.
 
 Lead bound
 ~~~~~~~~~~
@@ -589,17 +597,20 @@ A stream whose enable is cleared while it holds entries or anchors drains.
 Its new records are dropped, and it gets no jobs. A real-time close releases
 the real-time hold of its on-time entry, and a settled close releases the
 settled hold and the presence bit. A close releases these holds when its walk
-reaches the stream, so a settled release can come microseconds after the
-close, because the walk waits for the settled walks queued ahead of it and
-its first segment waits for the real-time frame ahead of it to leave the
-transmit path's segment buffer. The first close that visits it while no
-job of the other close kind is out releases both of its anchors. A job of
-the other kind that was issued before the stream was disabled can still
-name one of them, so a close that visits the stream while such jobs are out
-keeps the anchors for a later close. stream_drained_o is high when the stream is disabled,
-its bitmap is empty and it has no anchor. The register file refuses to
-enable a stream again until then. A completion that arrives for a stream
-after it was disabled releases the record and does not move the anchor.
+visits the stream, after the last job of the close, so a settled release
+can come microseconds after the close, because the walk waits for the
+settled walks queued ahead of it and its segments wait for the real-time
+frames ahead of them to leave the transmit path's segment buffer. The first
+close that visits it while no job of the other close kind is out releases
+both of its anchors. A job of the other kind that was issued before the
+stream was disabled can still name one of them, so a close that visits the
+stream while such jobs are out keeps the anchors for a later close. A visit
+to a stream that was enabled again after its walk started keeps the
+anchors, which the stream's new jobs may have made. stream_drained_o is
+high when the stream is disabled, its bitmap is empty and it has no anchor.
+The register file refuses to enable a stream again until then. A completion
+that arrives for a stream after it was disabled releases the record and
+does not move the anchor.
 
 Stop and restart
 ~~~~~~~~~~~~~~~~
@@ -688,7 +699,10 @@ runs are listed below.
    ==================================  ==================================================
    16 streams, 50 per second, two      On-time, late, duplicate, future, past, bad-ns and
    seeds                               draining records, a stream drained and enabled
-                                       again, forward steps of 3 and 100 slots, a
+                                       again, the lowest quarter of the streams and
+                                       every second stream above it draining while
+                                       the others stay enabled, forward steps of 3 and
+                                       100 slots, a
                                        backward step of 2 slots, a stop with records
                                        in every ring position and a restart, an
                                        enable while the slot mappers derive with a
@@ -725,14 +739,19 @@ size is sent once, before its first job, only after the real-time jobs
 ahead were built and seg_idle_i was seen high, with fewer than eight
 segments owed and with a slack that covers the bound of section Lead bound
 (within 8 ns for the two cycles of the decision), that ctl_hold_o is high
-while segments are owed in the last 3,500 ns before a deadline, that no
-operation or job
+while segments are owed in the last 3,500 ns before a deadline and low while
+the slack reads zero, that the first job of each of three real-time closes
+walked while many streams drain ahead of and between the enabled ones is
+offered exactly 38 cycles after the close is taken, with the aligner idle
+and the close let through alone, that
+no operation or job
 names a free record and no count goes negative, that every record is free
 at the end, that some settled job had a later end, and every counter
 total. Each run logs the most settled segments owed at a cut (two to seven),
-the deepest settled close queue (30 or 31 after the step of 100 slots) and
-the cycles in which a real-time close waited for the settled walk on its
-ring position (69 to 10,098).
+the deepest settled close queue (30 to 32 after the step of 100 slots), the
+cycles in which a real-time close waited for the settled walk on its ring
+position (67 to 9,122) and the streams that drain ahead of and between the
+enabled ones (5 and 5 at 16 streams, 129 and 191 at 512).
 Concurrent assertions check the handshakes, the FIFOs, the close order of
 each kind and a count of outstanding holds, which must be zero whenever the
 aligner is idle and holds nothing.

@@ -638,8 +638,12 @@ checksums from sums kept for each destination, so they are ready four cycles
 after it is chosen, which is before the MAC needs them. The backup's lead
 leaves right behind the primary's on the wire.
 
-The latency from ``rt_deadline_i`` to the first beat of each destination's
-lead at the MAC port was measured in the unit testbench. Its builder model
+In the block the lead's first word comes from the builder about 100 cycles
+after the deadline, however many streams are draining, because the aligner
+issues the jobs of the enabled streams before it visits draining streams
+(aligner chapter, section Closing). The latency from ``rt_deadline_i`` to
+the first beat of each destination's lead at the MAC port was measured in
+the unit testbench. Its builder model
 delivers the lead 120 cycles after the deadline at one word per cycle, its
 sealing model returns the last tag word four cycles after the last word in,
 and the MAC accepts every beat. The results are given below in core cycles,
