@@ -743,7 +743,11 @@ while segments are owed in the last 3,500 ns before a deadline and low while
 the slack reads zero, that the first job of each of three real-time closes
 walked while many streams drain ahead of and between the enabled ones is
 offered exactly 38 cycles after the close is taken, with the aligner idle
-and the close let through alone, that
+and the close let through alone, that a real-time close taken once a
+settled walk has issued its last job, inside a segment, offers its first
+job while that walk still visits its draining streams (checked where 32 or
+more streams drain, at 64 and 512 streams, where that pass outlasts the
+close's way to its first job), that
 no operation or job
 names a free record and no count goes negative, that every record is free
 at the end, that some settled job had a later end, and every counter

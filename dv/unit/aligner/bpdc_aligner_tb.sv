@@ -1423,28 +1423,73 @@ module bpdc_aligner_tb;
     gate = 1'b1;
   endtask
 
-  // Streams below a quarter of the range drain ahead of the enabled ones,
-  // and above it every even stream drains between two odd ones. Each holds
-  // a record, or anchors from the traffic before. The walk visits them only
-  // after its last job, so every real-time close offers its first job as
-  // early as with none, FirstJobCycles after the close is taken.
-  task automatic drain_ahead();
-    logic [NumStreams-1:0] kept;
-    logic [NumStreams-1:0] lead;
-    int unsigned           budget;
-    int unsigned           ahead;
-    int unsigned           between;
-    int unsigned           first_lead;
-    int unsigned           offset;
-
-    kept = stream_en;
-    first_lead = NumStreams;
-    for (int s = NumStreams - 1; s >= 0; s--) begin
-      lead[s] = (s >= NumStreams / 4) && (s % 2 == 1);
-      if (lead[s]) first_lead = s;
+  // Hold a settled close at the wheel until the real-time close behind it is
+  // due, let the settled walk run without regard to the slack until it has
+  // issued its last job, then take the real-time close. The settled walk
+  // visits its draining streams after its last job, and the real-time walk
+  // must not wait for those visits. Returns the cycles from the real-time
+  // close to its first job and whether the settled walk was still walking.
+  task automatic first_job_beside_settled(output int unsigned offset, output bit beside);
+    bit found;
+    found  = 1'b0;
+    offset = 0;
+    beside = 1'b0;
+    while (!found) begin
+      @(negedge clk);
+      gate = 1'b0;
+      wait_walks();
+      while (dones.size() != 0 || anc_valid || job_valid || ref_valid
+             || u_dut.table_busy !== 1'b0)
+        @(posedge clk);
+      while (wheel_valid !== 1'b1) @(posedge clk);
+      found = close_evt.settled;
+      @(negedge clk);
+      if (!found) begin
+        gate = 1'b1;
+        @(posedge clk);
+        while (!(close_valid && close_ready)) @(posedge clk);
+        @(negedge clk);
+        gate = 1'b0;
+      end
     end
 
-    // Every stream that is to drain gets a record while the pool allows
+    while (rt_slack !== '0) @(posedge clk);
+    @(negedge clk);
+    release_walks = 1'b1;
+    gate = 1'b1;
+    @(posedge clk);
+    while (!(close_valid && close_ready)) @(posedge clk);
+    @(negedge clk);
+    gate = 1'b0;
+    for (int i = 0; i < 200_000; i++) begin
+      @(posedge clk);
+      if (u_dut.u_table.wctl[1] == bpdc_aligner_pkg::WCTL_WALK
+          && u_dut.u_table.step_valid[1] === 1'b1 && u_dut.u_table.jobs_left[1] === 1'b0)
+        break;
+    end
+
+    @(negedge clk);
+    gate = 1'b1;
+    @(posedge clk);
+    while (!(close_valid && close_ready)) @(posedge clk);
+    @(negedge clk);
+    gate = 1'b0;
+    do begin
+      @(posedge clk);
+      offset++;
+    end while (!(job_valid && job.first && !job.settled) && offset < 4000);
+    beside = (u_dut.u_table.wctl[1] == bpdc_aligner_pkg::WCTL_WALK);
+    wait_walks();
+    @(negedge clk);
+    gate = 1'b1;
+  endtask
+
+  // Enable every stream, give each stream that is to drain a record while
+  // the pool allows, and disable them again
+  task automatic start_draining(input logic [NumStreams-1:0] lead, output int unsigned ahead,
+                                output int unsigned between);
+    int unsigned budget;
+    int unsigned first_lead;
     set_enables('1);
     @(negedge clk);
     gate = 1'b0;
@@ -1461,6 +1506,10 @@ module bpdc_aligner_tb;
     gate = 1'b1;
     set_enables(lead);
 
+    first_lead = NumStreams;
+    for (int s = NumStreams - 1; s >= 0; s--) begin
+      if (lead[s]) first_lead = s;
+    end
     ahead   = 0;
     between = 0;
     for (int s = 0; s < NumStreams; s++) begin
@@ -1473,7 +1522,30 @@ module bpdc_aligner_tb;
              ahead, between);
     check(ahead != 0 && between != 0, $sformatf(
           "%0d streams draining ahead and %0d between, want some of each", ahead, between));
+  endtask
 
+  task automatic wait_drained(input logic [NumStreams-1:0] lead);
+    for (int i = 0; i < 60 && (~lead & ~drained) != '0; i++) traffic(1, 70);
+    check((~lead & ~drained) == '0, $sformatf("streams not drained %h", ~lead & ~drained));
+  endtask
+
+  // Streams below a quarter of the range drain ahead of the enabled ones,
+  // and above it every even stream drains between two odd ones. Each holds
+  // a record, or anchors from the traffic before. The walk visits them only
+  // after its last job, so every real-time close offers its first job as
+  // early as with none, FirstJobCycles after the close is taken.
+  task automatic drain_ahead();
+    logic [NumStreams-1:0] kept;
+    logic [NumStreams-1:0] lead;
+    int unsigned           ahead;
+    int unsigned           between;
+    int unsigned           offset;
+    bit                    beside;
+
+    kept = stream_en;
+    for (int s = 0; s < NumStreams; s++) lead[s] = (s >= NumStreams / 4) && (s % 2 == 1);
+
+    start_draining(lead, ahead, between);
     for (int i = 0; i < 3; i++) begin
       first_job_offset(offset);
       $display("first real-time job %0d cycles after its close", offset);
@@ -1481,10 +1553,21 @@ module bpdc_aligner_tb;
             "first real-time job %0d cycles after its close with streams draining, want %0d",
             offset, FirstJobCycles));
     end
+    wait_drained(lead);
+
+    // A real-time walk beside the settled walk's visits to draining streams.
+    // Only a long second pass is sure to outlast the real-time close's way
+    // to its first job.
+    start_draining(lead, ahead, between);
+    first_job_beside_settled(offset, beside);
+    $display("first real-time job %0d cycles after its close, settled walk %s", offset,
+             beside ? "still walking" : "ended");
+    if (ahead + between >= 32)
+      check(beside, $sformatf(
+            "real-time walk waited for the settled walk's %0d draining streams", ahead + between));
+    wait_drained(lead);
 
     // Enable the streams again only once they have drained
-    for (int i = 0; i < 60 && (~lead & ~drained) != '0; i++) traffic(1, 70);
-    check((~lead & ~drained) == '0, $sformatf("streams not drained %h", ~lead & ~drained));
     set_enables(kept);
   endtask
 
