@@ -627,7 +627,7 @@ counted. The cost is one cycle per visited stream and per held position,
 one per 64-stream group and about 14 per position, so at 512 streams with
 every entry held the sweep takes about 17,000 cycles (36 us). That figure is
 computed from these costs. ``make test-aligner`` logs the length of every
-sweep it runs, for example 850 cycles for 388 records of 12 streams.
+sweep it runs, for example 850 cycles for 386 records of 13 streams.
 
 The anchors are kept, so the first substitutes after a restart can come from
 records held before the stop. They are released later by the rules of the
@@ -752,10 +752,11 @@ no operation or job
 names a free record and no count goes negative, that every record is free
 at the end, that some settled job had a later end, and every counter
 total. Each run logs the most settled segments owed at a cut (two to seven),
-the deepest settled close queue (30 to 32 after the step of 100 slots), the
+the deepest settled close queue (30 or 31 after the step of 100 slots), the
 cycles in which a real-time close waited for the settled walk on its ring
-position (67 to 9,122) and the streams that drain ahead of and between the
-enabled ones (5 and 5 at 16 streams, 129 and 191 at 512).
+position (92 to 9,247), the streams that drain ahead of and between the
+enabled ones (5 and 5 at 16 streams, 129 and 191 at 512) and the first job
+of the real-time close beside the settled walk (38 or 39 cycles).
 Concurrent assertions check the handshakes, the FIFOs, the close order of
 each kind and a count of outstanding holds, which must be zero whenever the
 aligner is idle and holds nothing.
