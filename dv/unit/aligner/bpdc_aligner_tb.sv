@@ -1560,8 +1560,8 @@ module bpdc_aligner_tb;
     // to its first job.
     start_draining(lead, ahead, between);
     first_job_beside_settled(offset, beside);
-    $display("first real-time job %0d cycles after its close, settled walk %s", offset,
-             beside ? "still walking" : "ended");
+    if (beside) $display("first real-time job %0d cycles after its close, settled walk on", offset);
+    else $display("first real-time job %0d cycles after its close, settled walk ended", offset);
     if (ahead + between >= 32)
       check(beside, $sformatf(
             "real-time walk waited for the settled walk's %0d draining streams", ahead + between));
