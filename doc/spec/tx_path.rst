@@ -407,10 +407,13 @@ start in that time anyway. Nor is one offered while ``ctl_hold_i`` is high,
 which the aligner raises in the last 3,500 ns before a deadline while
 settled segments that it has issued are not yet sealed (aligner chapter,
 section Lead bound), so those are sealed before the deadline without
-control headers between them. An offer already standing is still taken. A
-control header can therefore wait up to 3,500 ns before a deadline, where
-without the hold a control frame could still start until the wire guard
-closes about 270 ns before it, and then the lead hold.
+control headers between them. The aligner lowers it once the slack reads
+zero, and the lead hold follows the deadline pulse. An offer already
+standing is still taken. A control header can therefore wait up to 3,500
+ns before a deadline, where without the hold a control frame could still
+start until the wire guard closes about 270 ns before it, and then the lead
+hold. The NAK bound to the wire counts both holds and the last lead copy
+in its lead window (receive transport chapter).
 
 Scheduler
 ~~~~~~~~~
@@ -635,8 +638,12 @@ checksums from sums kept for each destination, so they are ready four cycles
 after it is chosen, which is before the MAC needs them. The backup's lead
 leaves right behind the primary's on the wire.
 
-The latency from ``rt_deadline_i`` to the first beat of each destination's
-lead at the MAC port was measured in the unit testbench. Its builder model
+In the block the lead's first word comes from the builder about 100 cycles
+after the deadline, however many streams are draining, because the aligner
+issues the jobs of the enabled streams before it visits draining streams
+(aligner chapter, section Closing). The latency from ``rt_deadline_i`` to
+the first beat of each destination's lead at the MAC port was measured in
+the unit testbench. Its builder model
 delivers the lead 120 cycles after the deadline at one word per cycle, its
 sealing model returns the last tag word four cycles after the last word in,
 and the MAC accepts every beat. The results are given below in core cycles,
