@@ -29,10 +29,14 @@ export ADDITIONAL_LEFS  = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(ma
 export ADDITIONAL_LIBS  = $(foreach macro,$(PNR_MACROS),$(PNR_LIB_DIR)/$(macro).lib)
 export GDS_ALLOW_EMPTY  = fake.*
 
-# The macro placer keeps 2 um around each tile. The record store and the
-# receive transport, the units that keep the macro placer, route with no
-# violation at that halo.
+# The macro placer keeps 2 um around each tile, which the receive
+# transport routes with. The record store's two free-list tiles were
+# packed 2 um apart beside the record array, and 342 violations were left
+# at the pin edge of one of them, so its halo is wider.
 export MACRO_PLACE_HALO = 2 2
+ifeq ($(DESIGN_NAME),bpdc_record_store)
+export MACRO_PLACE_HALO = 5 5
+endif
 
 # The macro placer packs register file tiles a few um apart, with pin edges
 # facing each other or the back of the next tile. Their 212 pins, 0.144 um
