@@ -157,15 +157,50 @@ module bpdc_tx_retx
   // A read does not hold ring words. An append that reaches words a read has
   // still to fetch cuts that read instead, so the builder never waits.
   assign ring_free = empty ? (RingAddrW + 1)'(RingWords) : {1'b0, ring_tail - ring_head_q};
+
+  // An allocation counts descriptors from the tail of READ_LATENCY - 1 cycles
+  // ago. A resend read of a slot's previous entry can be issued up to a cycle
+  // after that entry is freed, and it must have landed before the slot is
+  // allocated again.
+  localparam int unsigned TailLag = READ_LATENCY - 1;
+
+  logic [CountW-1:0] tail_seen;
+  logic [CountW-1:0] used_seen;
+
+  if (TailLag == 0) begin : g_tail_now
+    assign tail_seen = CountW'(tail_q);
+  end else begin : g_tail_lag
+    logic [CountW-1:0] tail_lag_q[TailLag];
+
+    always_ff @(posedge clk_i or negedge rst_n_i) begin
+      if (!rst_n_i) begin
+        for (int i = 0; i < TailLag; i++) tail_lag_q[i] <= '0;
+      end else begin
+        tail_lag_q[0] <= CountW'(tail_q);
+        for (int i = 1; i < TailLag; i++) tail_lag_q[i] <= tail_lag_q[i-1];
+      end
+    end
+
+    assign tail_seen = tail_lag_q[TailLag-1];
+  end
+
+  assign used_seen = CountW'(head_q) - tail_seen;
+
   // Room and busy are registered to keep the pointers off the grant. A value
-  // one cycle old is safe: an allocation, a commit and the walk each set busy
-  // in the cycle they happen, and room only grows between them.
+  // one cycle old is safe: an allocation and a commit set busy in the cycle
+  // they happen, and room only grows between them while the walk and the
+  // tail run.
+  logic desc_free;
+  logic ring_room;
   logic room;
   logic busy;
+  logic hold;
   logic room_q;
   logic busy_q;
 
-  assign room = !filling_q && (32'(used) < TX_ENTRIES) && (32'(ring_free) >= MaxFrameSlots);
+  assign desc_free = (32'(used_seen) < TX_ENTRIES);
+  assign ring_room = (32'(ring_free) >= MaxFrameSlots);
+  assign room      = !filling_q && desc_free && ring_room;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -173,7 +208,31 @@ module bpdc_tx_retx
       busy_q <= 1'b1;
     end else begin
       room_q <= room && !taken;
-      busy_q <= busy || taken || done_valid_i || epoch_wr_i;
+      busy_q <= busy || taken || done_valid_i;
+    end
+  end
+
+  // Room wait after the writes
+  //
+  // The abandon rule and the tail run beside the grant. A grant waits for
+  // ring room at most RoomWait cycles after the writes of the previous
+  // commit and is skipped after that, so no walk of the rule or of the tail
+  // holds it longer. The abandon rule keeps a second maximum frame in
+  // reserve, so the room is normally there at once. A skip takes an entry,
+  // so a grant always waits for a free descriptor, which the walk frees
+  // while the previous entry fills.
+  localparam int unsigned RoomWait = 7;
+  localparam int unsigned RoomWaitW = $clog2(RoomWait + 1);
+
+  logic [RoomWaitW-1:0] room_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      room_wait_q <= '0;
+    end else if (hold || taken) begin
+      room_wait_q <= '0;
+    end else if (!ring_room && (32'(room_wait_q) != RoomWait)) begin
+      room_wait_q <= room_wait_q + RoomWaitW'(1);
     end
   end
 
@@ -254,7 +313,6 @@ module bpdc_tx_retx
       .clk_i        (clk_i),
       .rst_n_i      (rst_n_i),
       .alloc_i      (taken),
-      .hole_i       (skip_i),
       .done_valid_i (done_valid_i),
       .epoch_wr_i   (epoch_wr_i),
       .head_i       (head_q),
@@ -262,7 +320,6 @@ module bpdc_tx_retx
       .tail_i       (tail_q),
       .tail_move_i  (tail_move),
       .filling_i    (filling_q),
-      .fill_base_i  (fill_base_q),
       .ring_head_i  (ring_head_q),
       .force_until_i(force_until),
       .drop_live_i  (live_q[slot_of(drop)]),
@@ -346,9 +403,8 @@ module bpdc_tx_retx
   // A slot changes occupant only when it is allocated, so a held resend
   // descriptor of that slot is dropped there. Kept, it would pass the flag
   // check as soon as the new occupant is marked. A read still in the RAM
-  // pipeline never meets the allocation of its slot: the slot's last entry
-  // is freed and passed by drop before the abandon rule ends its walk, and
-  // the walk holds the grant for longer than the read takes.
+  // pipeline never meets the allocation of its slot, because room counts
+  // the descriptors from a tail that lags by the read.
   assign alloc_slot = slot_of(head_q);
   assign rs_load    = desc_pipe_q[READ_LATENCY-1] && !desc_kind_q[READ_LATENCY-1];
   assign rs_stale   = taken && rs_valid_q && (alloc_slot == rs_slot_q);
@@ -603,9 +659,10 @@ module bpdc_tx_retx
   // The tail stops at a live entry and at send
   assign tail_move = (tail_q != send_q) && !tail_live;
 
-  // A settled grant waits while the buffer is still making room after the
-  // last commit, so it is skipped only for a read that holds the ring
-  assign busy = filling_q || flushing || walk_busy || tail_move;
+  // A settled grant waits for the writes of the previous commit and for a
+  // descriptor, and for ring room only while the room wait lasts
+  assign hold = filling_q || flushing;
+  assign busy = hold || !desc_free || (!ring_room && (32'(room_wait_q) != RoomWait));
 
   // The next head is kept in a register, so the allocation, which comes
   // from the request port in its own cycle, only selects it. The newest
@@ -708,6 +765,29 @@ module bpdc_tx_retx
   `BPDC_ASSERT(a_resend_read_current, !(taken && resend_read_hit), clk_i, rst_n_i)
 `endif
 
+  // A grant comes by the 13th cycle after a commit: three held-word writes,
+  // the registers of room and busy, and the room wait
+`ifndef BPDC_NO_SVA
+  localparam int unsigned GrantWait = 13;
+
+  logic [3:0] since_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      since_q <= '0;
+    end else if (done_valid_i || taken) begin
+      since_q <= 4'd1;
+    end else if (since_q != 4'hF) begin
+      since_q <= since_q + 4'd1;
+    end
+  end
+
+  `BPDC_ASSERT(a_grant_wait, !busy_q || filling_q || (32'(since_q) < GrantWait), clk_i, rst_n_i)
+`endif
+
+  `BPDC_COVER(c_grant_beside_walk, taken && walk_busy, clk_i, rst_n_i)
+  `BPDC_COVER(c_grant_beside_tail, taken && tail_move, clk_i, rst_n_i)
+  `BPDC_COVER(c_room_wait, !hold && !ring_room && (room_wait_q != '0), clk_i, rst_n_i)
   `BPDC_COVER(c_abandon, walk_abandon, clk_i, rst_n_i)
   `BPDC_COVER(c_giveup, exp_giveup, clk_i, rst_n_i)
   `BPDC_COVER(c_abandon_reading, walk_abandon && reading && read_slot_q == slot_of(drop), clk_i,

@@ -20,7 +20,6 @@ module bpdc_tx_retx_walk
 
     // An entry is allocated, a skipped sequence's own included
     input logic                 alloc_i,
-    input logic                 hole_i,
     input logic                 done_valid_i,
     input logic                 epoch_wr_i,
     input logic [         31:0] head_i,
@@ -28,7 +27,6 @@ module bpdc_tx_retx_walk
     input logic [         31:0] tail_i,
     input logic                 tail_move_i,
     input logic                 filling_i,
-    input logic [RingAddrW-1:0] fill_base_i,
     input logic [RingAddrW-1:0] ring_head_i,
     input logic [         31:0] force_until_i,
     input logic                 drop_live_i,
@@ -156,15 +154,15 @@ module bpdc_tx_retx_walk
   // Abandon rule
   // ===========================================================================
 
-  // Room counted as if everything before drop were already reclaimed. A
-  // filling entry may still take a whole maximum frame.
+  // Room counted as if everything before drop were already reclaimed. The
+  // ring head does not move while an entry fills, so a filling entry counts
+  // inside the reserve, and the room of the grant after its commit is kept.
   assign drop_used = CountW'(head_i - drop_q);
-  assign drop_free = {1'b0, drop_base_q - (filling_i ? fill_base_i : ring_head_i)};
+  assign drop_free = {1'b0, drop_base_q - ring_head_i};
   assign force_walk = (force_until_i != drop_q) && ((force_until_i - drop_q) <= 32'(TX_ENTRIES));
   assign walk_more  = (drop_q != head_i) && !(filling_i && (drop_q == head_last_i))
                     && (force_walk || (32'(drop_used) >= TX_ENTRIES)
-                        || (32'(drop_free) < (filling_i ? ReserveSlots + MaxFrameSlots
-                                                        : ReserveSlots)));
+                        || (32'(drop_free) < ReserveSlots));
   assign walk_abandon = (walk_q == WALK_DECIDE) && walk_more && drop_live_i;
 
   // The tail's lead over drop is counted in a register, so that the drop
@@ -173,9 +171,11 @@ module bpdc_tx_retx_walk
   // by one or to the tail.
   logic drop_step;
   logic drop_catch;
+  logic base_stale;
 
-  assign drop_step  = (walk_q == WALK_DECIDE) && walk_more;
+  assign drop_step = (walk_q == WALK_DECIDE) && walk_more;
   assign drop_catch = (gap_q <= 32'(TX_ENTRIES)) && (gap_q != '0) && (walk_q != WALK_DECIDE);
+  assign base_stale = alloc_i && (drop_q == head_i) && ((walk_q == WALK_READ) || (walk_q == WALK_WAIT));
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -194,9 +194,9 @@ module bpdc_tx_retx_walk
       drop_q      <= '0;
       drop_base_q <= '0;
     end else begin
-      // A skipped sequence's entry takes a descriptor, so the rule runs
-      // after it as after a commit
-      if (done_valid_i || hole_i || epoch_wr_i) begin
+      // The rule also runs at every allocation, so the descriptor of the
+      // next grant is freed while this entry fills
+      if (done_valid_i || alloc_i || epoch_wr_i) begin
         walk_req_q <= 1'b1;
       end
 
@@ -223,6 +223,12 @@ module bpdc_tx_retx_walk
           end
         end
       endcase
+
+      // A base read of the head's slot is stale once the head is allocated,
+      // so it is read again
+      if (base_stale) begin
+        walk_q <= WALK_READ;
+      end
 
       // Drop never falls behind the tail
       if (drop_catch) begin
