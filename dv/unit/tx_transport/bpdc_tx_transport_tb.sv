@@ -249,6 +249,17 @@ module bpdc_tx_transport_tb
     model_tail(d);
   endfunction
 
+  // A second epoch write abandons every live entry of the oldest epoch
+  function automatic void model_renew(input int unsigned d, input logic [31:0] epoch);
+    foreach (ent[d][i]) begin
+      if (ent[d][i].epoch == epoch && ent[d][i].live) begin
+        ent[d][i].live       = 0;
+        ent[d][i].abandon_at = cycles;
+        abandons_m++;
+      end
+    end
+  endfunction
+
   function automatic int model_find(input int unsigned d, input logic [31:0] epoch,
                                     input logic [31:0] seq);
     for (int i = ent[d].size() - 1; i >= 0; i--) begin
@@ -627,6 +638,76 @@ module bpdc_tx_transport_tb
     end
     return 0;
   endfunction
+
+  // ===========================================================================
+  // Settled grant wait
+  // ===========================================================================
+
+  // A settled request is granted by the 13th cycle after the commit of its
+  // destination's previous frame, or in its first cycle when it comes later.
+  // A cycle in which another rule refuses every grant restarts the wait.
+  localparam int GrantWait = 13;
+
+  int clk_n = 0;
+  int req_at = -1;
+  int req_dest = 0;
+  int commit_at[NumDest] = '{-1000, -1000};
+  int wait_max[NumDest] = '{0, 0};
+  int grants_timed[NumDest] = '{0, 0};
+  int beside_walk[NumDest] = '{0, 0};
+  int beside_tail[NumDest] = '{0, 0};
+  int late_grants = 0;
+  int wait_worst = 0;
+  string wait_worst_case = "none";
+
+  function automatic void clear_waits();
+    wait_max     = '{0, 0};
+    grants_timed = '{0, 0};
+    beside_walk  = '{0, 0};
+    beside_tail  = '{0, 0};
+  endfunction
+
+  always @(posedge clk) begin
+    int d;
+    int waited;
+    bit walking;
+    bit tail_moving;
+    clk_n++;
+    d = int'(seq_req.dest);
+    if (!rst_n || !seq_req_valid || !seq_req.settled || !cfg_glb.tx_en
+        || !cfg_epoch.epoch_valid || epoch_wr || dut.stopped_q || !dut.alive_q
+        || (req_at >= 0 && d != req_dest)) begin
+      req_at = -1;
+    end
+    if (rst_n && seq_req_valid && seq_req.settled && req_at < 0 && cfg_glb.tx_en
+        && cfg_epoch.epoch_valid && !epoch_wr && !dut.stopped_q && dut.alive_q) begin
+      req_at   = clk_n;
+      req_dest = d;
+    end
+    if (req_at >= 0 && seq_gnt) begin
+      // Measured from the commit when the request came within the bound
+      waited = (req_at <= commit_at[d] + GrantWait) ? clk_n - commit_at[d] : clk_n - req_at;
+      if (clk_n > req_at && clk_n > commit_at[d] + GrantWait) begin
+        late_grants++;
+        $error("FAIL %s: d%0d settled grant %0d cycles after the commit", current, d,
+               clk_n - commit_at[d]);
+      end
+      walking     = (d == 0) ? dut.g_dest[0].u_retx.walk_busy : dut.g_dest[1].u_retx.walk_busy;
+      tail_moving = (d == 0) ? dut.g_dest[0].u_retx.tail_move : dut.g_dest[1].u_retx.tail_move;
+      if (waited > wait_max[d]) wait_max[d] = waited;
+      if (waited > wait_worst) begin
+        wait_worst      = waited;
+        wait_worst_case = current;
+      end
+      grants_timed[d]++;
+      beside_walk[d] += int'(walking);
+      beside_tail[d] += int'(tail_moving);
+      req_at = -1;
+    end
+    for (int k = 0; k < NumDest; k++) begin
+      if (rst_n && done_valid[k]) commit_at[k] = clk_n;
+    end
+  end
 
   // ===========================================================================
   // Sequence and epoch helpers
@@ -1822,6 +1903,109 @@ module bpdc_tx_transport_tb
   endtask
 
   // ===========================================================================
+  // Cases: settled grant wait
+  // ===========================================================================
+
+  // Destination 1's center never acks, so its table holds live entries of
+  // the first epoch. Two epoch writes then force them out one walk step at a
+  // time, and grants of both destinations go on beside that walk.
+  task automatic case_grant_forced_walk();
+    bit stored;
+    int events_prior;
+    int model_prior;
+    int skips_prior;
+    int forced;
+    current = "grants beside a forced walk";
+    restart(32'h0000_1000, Entries);
+    sched_on = 1;
+    append_many(1, Entries + 8, 64);
+    wait_sends(3000);
+    write_epoch(32'h0000_1001);
+    append_many(1, 4, 64);
+    wait_sends(300);
+    forced = 0;
+    foreach (ent[1][i]) forced += int'(ent[1][i].live && ent[1][i].epoch == 32'h0000_1000);
+    check(forced >= Entries - 8, $sformatf("%0d live entries of the first epoch", forced));
+
+    events_prior = events[CNT_TT_ABANDON];
+    model_prior  = abandons_m;
+    skips_prior  = events[CNT_TT_BUF_FULL];
+    write_epoch(32'h0000_1002);
+    model_renew(1, 32'h0000_1000);
+    clear_waits();
+    for (int i = 0; i < 8; i++) begin
+      append(1, 64 + 96 * (i % 3), stored);
+      check(stored, "destination 1 stored beside the walk");
+      append(1, 64, stored);
+      check(stored, "destination 1 stored beside the walk");
+      append(0, 234, stored);
+      check(stored, "destination 0 stored beside the walk");
+      append(0, 64, stored);
+      check(stored, "destination 0 stored beside the walk");
+    end
+    check(beside_walk[1] > 0, $sformatf("%0d of %0d grants of destination 1 beside the walk",
+                                        beside_walk[1], grants_timed[1]));
+    check(wait_max[0] <= GrantWait && wait_max[1] <= GrantWait, $sformatf(
+          "grant waits up to %0d and %0d cycles, bound %0d", wait_max[0], wait_max[1], GrantWait));
+    $display("grants beside a forced walk of %0d entries: waits up to %0d (d0) and %0d (d1) cycles, %0d of %0d grants of d1 beside the walk",
+             forced, wait_max[0], wait_max[1], beside_walk[1], grants_timed[1]);
+    wait_sends(Entries * (READ_LATENCY + 2) + 2000);
+    check(events[CNT_TT_BUF_FULL] == skips_prior, "no skip beside the walk");
+    check(events[CNT_TT_ABANDON] - events_prior == abandons_m - model_prior, $sformatf(
+          "abandons %0d want %0d", events[CNT_TT_ABANDON] - events_prior,
+          abandons_m - model_prior));
+    stop_sends();
+  endtask
+
+  // One ack frees 120 entries, and the tail passes them at one a cycle.
+  // Grants of both destinations go on while it moves.
+  task automatic case_grant_tail_run();
+    bit          stored;
+    int          skips_prior;
+    int          abandons_prior;
+    int          sent_prior;
+    logic [31:0] high;
+    current = "grants beside a long tail run";
+    restart(32'h0000_1100, Entries);
+    sched_on = 1;
+    append_many(0, Entries - 8, 64);
+    wait_sends(3000);
+    check(count_sent(0, 0) == Entries - 8, $sformatf("first sends %0d", count_sent(0, 0)));
+
+    high = ref_seq[0][1] - 32'd1;
+    foreach (ent[0][i]) ent[0][i].live = 0;
+    skips_prior    = events[CNT_TT_BUF_FULL];
+    abandons_prior = events[CNT_TT_ABANDON];
+    sent_prior     = count_sent(0, 0);
+    send_ctl(0, PTYPE_ACK, cfg_dest[0].settled_stream, ctl_epoch[0], ctl_seq_next[0],
+             32'h0000_1100, high, one_range(0, Entries - 8), 1'b0);
+    ctl_seq_next[0]++;
+    clear_waits();
+    for (int i = 0; i < 4; i++) begin
+      append(0, 64, stored);
+      check(stored, "destination 0 stored beside the tail run");
+      append(0, 64, stored);
+      check(stored, "destination 0 stored beside the tail run");
+      append(1, 64, stored);
+      check(stored, "destination 1 stored beside the tail run");
+      append(1, 64, stored);
+      check(stored, "destination 1 stored beside the tail run");
+    end
+    check(beside_tail[0] > 0, $sformatf("%0d of %0d grants of destination 0 beside the tail run",
+                                        beside_tail[0], grants_timed[0]));
+    check(wait_max[0] <= GrantWait && wait_max[1] <= GrantWait, $sformatf(
+          "grant waits up to %0d and %0d cycles, bound %0d", wait_max[0], wait_max[1], GrantWait));
+    $display("grants beside a tail run of %0d entries: waits up to %0d (d0) and %0d (d1) cycles, %0d of %0d grants of d0 beside the tail run",
+             Entries - 8, wait_max[0], wait_max[1], beside_tail[0], grants_timed[0]);
+    wait_sends(3000);
+    check(events[CNT_TT_BUF_FULL] == skips_prior, "no skip beside the tail run");
+    check(events[CNT_TT_ABANDON] == abandons_prior, "nothing abandoned");
+    check(count_sent(0, 0) - sent_prior == 8, $sformatf("the eight new entries sent, %0d",
+                                                        count_sent(0, 0) - sent_prior));
+    stop_sends();
+  endtask
+
+  // ===========================================================================
   // Run
   // ===========================================================================
 
@@ -1880,6 +2064,13 @@ module bpdc_tx_transport_tb
     case_abandon_in_flight();
     case_reserve_hold();
     case_reset_gather();
+    case_grant_forced_walk();
+    case_grant_tail_run();
+
+    current = "settled grant wait";
+    check(late_grants == 0, $sformatf("%0d settled grants later than %0d cycles after the commit",
+                                      late_grants, GrantWait));
+    $display("settled grant wait: longest %0d cycles, in %s", wait_worst, wait_worst_case);
 
     current = "reset";
     @(negedge clk);
