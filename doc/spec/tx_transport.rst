@@ -48,9 +48,10 @@ No request is granted while any of the following holds:
 * the transmit side is stopped by the packet limit,
 * ``epoch_wr_i`` is asserted in that cycle,
 * the unit is in reset or in the first cycle after it,
-* the request is settled and its destination's buffer is filling an entry,
-  or is still making room after its last commit (the abandon rule is running
-  or the tail can move), which lasts a few cycles.
+* the request is settled and its destination's buffer is filling an entry
+  or writing the held header words of its last commit, has no free
+  descriptor, or has less than one maximum frame of ring free while the
+  room wait lasts (see Settled grant wait).
 
 A request that is not granted may be held, and it is granted in the first
 cycle in which none of these holds. All four sequence counters restart at 0
@@ -58,20 +59,69 @@ when software writes the epoch. The refusal in the cycle of the write keeps a
 packet from pairing the new epoch with a sequence of the old one.
 
 A settled grant also allocates the next descriptor of that destination's
-table for the packet (the entry is filling). If the ring has less than one
-maximum frame (282 ring words) free, the grant carries ``seq_skip_o``: the
-sequence is used up, the transmit path discards that copy, and
-CNT_TT_BUF_FULL counts it. The skipped sequence still takes the next entry,
-which holds no ring words and is never live, so every sequence of an epoch
-has an entry of its own. The abandon rule below keeps a descriptor and that
-ring room free after every append and every skip, and a read holds no ring
-words (see Cut reads), so a skip is not expected in operation. This rests
-on reasoning, because the proof that every settled grant finds room is not
-decided (Formal proofs, section Not proved). A settled
-copy therefore waits only for the commit of its destination's previous
-frame (its writer finishes about 35 cycles after the last tag word), the
-write of its held header words and the few cycles above, never for room in
-the buffer.
+table for the packet (the entry is filling). If the ring still has less
+than one maximum frame (282 ring words) free when the room wait ends, the
+grant carries ``seq_skip_o``: the sequence is used up, the transmit path
+discards that copy, and CNT_TT_BUF_FULL counts it. The skipped sequence
+still takes the next entry, which holds no ring words and is never live, so
+every sequence of an epoch has an entry of its own. For the same reason a
+grant is never given without a free descriptor. The abandon rule below
+keeps the room of the next grant free, and a read holds no ring words (see
+Cut reads), so a skip is not expected in operation. This rests on
+reasoning, because the proof that every settled grant finds room is not
+decided (Formal proofs, section Not proved).
+
+Settled grant wait
+~~~~~~~~~~~~~~~~~~
+
+The abandon rule and the tail run beside the grants. A settled request
+waits for the commit of its destination's previous entry (its writer
+finishes about 35 cycles after the last tag word) and the writes of the
+held header words, and it is granted, or skipped, at most 13 cycles after
+that commit, whatever the abandon rule and the tail are doing. The same
+bound holds after a cancel or a skip. The steps are listed below in
+cycles after the commit.
+
+.. table:: Settled grant after a commit
+
+   ======================================  ================================
+   Step                                    Cycles after the commit
+   ======================================  ================================
+   Last write of the held header words     4, or 3 without a partly filled
+                                           gather register
+   Earliest grant, behind the registered   6, or 5
+   busy flag
+   Latest grant or skip, after the room    13, or 12
+   wait of 7 cycles
+   ======================================  ================================
+
+The room wait counts the cycles after the writes in which less than one
+maximum frame of ring is free, and the grant that follows its seventh such
+cycle is skipped. Room is normally there when the writes end. The abandon
+rule keeps two maximum frames free beyond the newest committed entry, so
+one stays free after the next commit, and the walk makes up the second one
+while the next frame is written. It frees at least two ring words (one
+60-byte frame) every READ_LATENCY + 2 cycles, unless it passes skipped or
+cancelled entries, which hold none, and the transmit path writes at most one
+ring word every four cycles. The room wait covers the tail and its read of
+the first ring word of its entry, which follow an abandon by up to
+READ_LATENCY + 4 cycles.
+
+A request also waits while no descriptor is free, without a limit, because
+a skip takes an entry too. The abandon rule runs at every allocation and
+frees the next descriptor while the entry fills, and a grant finds it free
+from the (2 × READ_LATENCY + 5)th cycle after the allocation, the 13th at
+the default latency. A frame has at least 8 words, so this is before its
+commit and held-word writes are done, and after a cancel or a skip the wait
+ends within the bound above.
+
+A forced walk after a second epoch write covers up to TX_ENTRIES entries
+(TX_ENTRIES × (READ_LATENCY + 2) cycles, 6,144 at the default size), and
+an ack that frees many entries sends the tail past them at one entry a
+cycle. Both only add room, and both go on beside the grants of both
+destinations. An assertion in every simulation checks that the buffer's
+busy flag is low by the 13th cycle after each commit, cancel or skip, and
+the unit testbench measures every settled grant against the bound.
 
 The real-time and settled stream numbers of a destination must differ,
 because both streams are sealed with the destination's key. An assertion
@@ -250,10 +300,11 @@ entry of its table slot. When the slot is allocated to a new entry, the held
 resend descriptor of that slot is dropped in that cycle, and the search loads
 the new entry's descriptor once the entry is marked for resend. A read of the
 slot's descriptor that is still in the descriptor RAM never meets that
-allocation. The slot's previous entry lies TX_ENTRIES behind head, so the
-abandon rule has passed it before the walk that follows the last commit
-ends, and that walk holds the grant for longer than a read takes. An
-assertion checks this in every simulation. Taking an offer sets sent, clears resend
+allocation. A resend read of the slot's previous entry is issued at most one
+cycle after that entry is freed, and a grant counts the free descriptors
+from the tail as it stood READ_LATENCY − 1 cycles earlier, so the read has
+landed before the slot is allocated. An assertion checks this in every
+simulation. Taking an offer sets sent, clears resend
 and starts the read, and the entry stays pinned until its last word has been
 read. A resend of an entry that is already being read is taken after that read
 ends.
@@ -311,9 +362,11 @@ taken is replaced by a newer one of the same destination.
 Abandon rule
 ~~~~~~~~~~~~
 
-After every commit and every skip, the destination's oldest entries are
-abandoned until a descriptor is free and two maximum frames (564 ring words)
-of ring are free.
+After every allocation, skip and commit, the destination's oldest entries
+are abandoned until a descriptor is free and two maximum frames (564 ring
+words) of ring are free beyond the newest committed entry. A filling entry
+takes its words inside that reserve, because the ring head moves only at
+its commit. The rule runs beside the grants (see Settled grant wait).
 The rule works on the drop pointer: while ``head - drop`` is TX_ENTRIES or
 more, or fewer than 564 ring words lie between the ring end of head and
 the first ring word of drop, the entry at drop is abandoned if it is still
@@ -325,7 +378,9 @@ tail passes it, and an append that then reaches its ring words cuts the
 read. An abandoned entry is never sent again.
 The rule looks at one entry every READ_LATENCY + 2 cycles, because it reads
 the first ring word of each entry from the descriptor RAM. The freed space is available
-to the next grant as soon as the tail has passed it.
+to the next grant as soon as the tail has passed it. When drop stands at
+head, an allocation writes the first ring word that the rule may be reading,
+and the rule then reads it again.
 
 Buffer sizing
 ~~~~~~~~~~~~~
@@ -643,7 +698,21 @@ from a random register state (``make test-tx_transport``).
    Reset with a half-full       A core reset with six words in the gather
    gather register              register leaves no write pending, and the next
                                 frames are sent byte for byte
+   Grants beside a forced walk  Destination 1's table holds 123 live entries of
+                                the first epoch, two epoch writes force them out,
+                                and 32 grants of both destinations meanwhile come
+                                within 13 cycles of the previous commit, with no
+                                skip and as many abandons as the model
+   Grants beside a tail run     One ack frees 120 entries, and 16 grants of both
+                                destinations while the tail passes them come
+                                within 13 cycles of the previous commit, with no
+                                skip and no abandon
    ===========================  ===================================================
+
+A monitor in the testbench measures every settled grant of every case. It
+fails a grant that comes later than the 13th cycle after the previous commit
+of its destination, or later than the first cycle of a request presented
+after that.
 
 A second testbench drives one retransmit buffer alone, at a RAM read latency
 of 1 and 2. A resend offer of a reused slot must carry the new entry's
