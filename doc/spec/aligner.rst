@@ -358,9 +358,11 @@ timing of the units on the path, in core cycles as below.
    Each copy                    Grant behind the commit of the destination's previous   106 + 16 n
                                 copy: the tag 42 after the last word (keystream at the
                                 guaranteed share, 32, and the tag, 10), the frame
-                                writer 40, the commit and the buffer's room 13. Then
-                                the sealer's intake 5, the header words 6 and the
-                                record words
+                                writer 40, and the grant at most 13 after the commit,
+                                whatever the abandon rule and the tail are doing
+                                (transmit transport chapter, section Settled grant
+                                wait). Then the sealer's intake 5, the header words 6
+                                and the record words
    ===========================  ======================================================  ============
 
 Each control frame that leaves the port, at most one in 36 cycles, makes
