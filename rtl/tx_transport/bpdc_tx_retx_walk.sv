@@ -177,13 +177,23 @@ module bpdc_tx_retx_walk
   assign drop_catch = (gap_q <= 32'(TX_ENTRIES)) && (gap_q != '0) && (walk_q != WALK_DECIDE);
   assign base_stale = alloc_i && (drop_q == head_i) && ((walk_q == WALK_READ) || (walk_q == WALK_WAIT));
 
+  // The step of drop comes late from the abandon rule, so it selects between
+  // sums formed from the register alone
+  logic [31:0] gap_up;
+  logic [31:0] gap_down;
+
+  assign gap_up   = gap_q + 32'd1;
+  assign gap_down = gap_q - 32'd1;
+
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       gap_q <= '0;
     end else if (drop_catch) begin
       gap_q <= 32'(tail_move_i);
-    end else begin
-      gap_q <= gap_q + 32'(tail_move_i) - 32'(drop_step);
+    end else if (tail_move_i && !drop_step) begin
+      gap_q <= gap_up;
+    end else if (drop_step && !tail_move_i) begin
+      gap_q <= gap_down;
     end
   end
 
