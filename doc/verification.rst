@@ -887,119 +887,149 @@ Limit and load tests
 --------------------
 
 The tests below are in the default set, in ``dv/tests/bpdc_tests_limits.py``,
-``dv/tests/bpdc_tests_lead.py`` and ``dv/tests/bpdc_tests_load.py``. They
-hold register values and times at the edges of the rules of the block
-interface, and every frame is compared with the model.
+``dv/tests/bpdc_tests_lead.py``, ``dv/tests/bpdc_tests_load.py`` and
+``dv/tests/bpdc_tests_queue.py``. They hold register values and times at the
+edges of the rules of the block interface, and every frame is compared with
+the model.
 
 .. table:: Limit and load tests
 
-   ========================  ========================================================  ==========
-   Test                      Checked                                                   Status
-   ========================  ========================================================  ==========
-   watchdog_period           One sealed stream, TICK_DIV 48, a 10 µs period,           passes
-                             ARRIVAL_ALLOW 64 ticks, alignment off, eight packets
-                             one period apart: no tail NAK while they keep to the
-                             period, exactly one 164 ticks (within 2 ticks) after
-                             the last, naming the stream, its epoch and its last
-                             sequence
-   watchdog_period_reset     The same at the reset TICK_DIV and ARRIVAL_ALLOW with a   passes
-                             100 µs period: one tail NAK 5,100 ticks after the last
-                             packet
-   sec_wrap                  PHC set 60 µs before the end of second 0xEC93_FFFF_FFFF,  passes
-                             five streams, 10 µs slots, real-time frames of two
-                             segments, 14 slots across the crossing: every
-                             real-time and settled frame as the model predicts,
-                             CNT_OB_RT_DROP 0
-   sec_wrap_low              The same across the end of second 0x0000_FFFF_FFFF        passes
-   segment_cap               MTU 9,216 with 100 of 128 streams, the primary's          passes
-                             real-time and settled streams, two slots: no data
-                             packet over 69 records, frames as the model predicts
-   segment_cap_16000         The same at MTU 16,000                                    passes
-   epoch_half                A sealed packet of the stream's epoch plus 2^31 and       passes
-                             1,000 sequences ahead: CNT_RXT_STALE up by one, no
-                             accept and no ack for it, the station's next packet
-                             accepted in order
-   lead_poison               Six streams, 10 µs slots, both destinations, none to      passes
-                             four lead records poisoned through ECC_INJECT MODE 2
-                             in each of ten slots: both leads within 480 cycles,
-                             substitutes, codes and counters as the model predicts
-   lead_shift                Streams 1 to 4 in the lead, then stream 0 enabled so      passes
-                             they move one position down, three and then four lead
-                             records poisoned in the next three closes, every
-                             anchor with a one-bit error: both leads within 480
-                             cycles, substitutes, codes and counters (corrected
-                             words included) as the model predicts. Stream 0
-                             disabled, stream 4 back in the lead with its record
-                             poisoned and no cached anchor
-   lead_egress_load          Ten stations at MTU 240, both streams to both centers,    passes
-                             egress about 85 % of the port: both leads within 480
-                             cycles in every slot, every real-time and settled
-                             frame as the model predicts, DEST_TX_COUNT read after
-                             the closes stop
-   lead_join_poison          Sixteen streams, 10 µs slots, both centers with           fails
-                             real-time and settled streams. In three rounds the four
-                             lowest streams are disabled 2 µs before a real-time
-                             close while one, two and then four of the next four
-                             send records poisoned through ECC_INJECT MODE 2, so
-                             those records lead the close from anchors read outside
-                             the lead: both leads within 480 cycles in every slot,
-                             real-time and settled frames and counters as the model
-                             predicts
-   lead_poison_outside       Stream 15, and then streams 12 to 15, moved out of the    fails
-                             lead by streams enabled below them and back in by their
-                             disable, once with clean and once with poisoned records
-                             on the return, every anchor with a one-bit error: both
-                             leads within 480 cycles and at most 3 cycles after the
-                             same close with clean records, every record and counter
-                             (corrected words included) as the model predicts
-   lead_poison_takeover      A stream enabled below the lead while the three lowest    fails
-                             lead streams are disabled, so that it takes the lead
-                             cache entry of the highest lead stream, which leads at
-                             position 1, once with clean records and once with that
-                             stream's record poisoned: the same checks
-   lead_poison_back_to_back  One stream, a forward PHC step that makes the real-time   passes
-                             closes of two slots due at once, the record of the
-                             second clean and then poisoned: both leads within 480
-                             cycles of the step, the poisoned close at most 3 cycles
-                             after the clean one, corrected words as the model
-                             predicts
-   lead_load_one_dest        The primary alone with both its streams at MTU 240        fails
-                             (one record a segment), 10 µs slots of a 200 µs base,
-                             deadline 23 µs, horizon 47 µs, LEAD_RECORDS 4, 18
-                             stations each sending one sealed record a slot 1 to
-                             2.5 µs into it for 12 slots, no loss, ``tx_tready_i``
-                             always high: every lead within 480 cycles, no
-                             real-time copy dropped or cut, every frame and counter
-                             as the model predicts, and each settled frame on the
-                             wire before the settled close of the next slot plus
-                             one period
-   lead_load_long            The same over 24 slots                                    fails
-   lead_load_one_dest_20     The same with 20 stations                                 fails
-   lead_load_two_dest        The same with both destinations and 11 stations           passes
-   lead_load_mtu576          The same at MTU 576 (three records a segment) with 24     passes
-                             stations
-   lead_load_jumbo           The same at MTU 9,000 with 113 stations, so settled       passes
-                             segments of 69 and 44 records, in 40 µs slots of a
-                             1 ms base, deadline and horizon scaled with the
-                             period
-   lead_drain_ahead          64 of 128 streams at MTU 1,500 and LEAD_RECORDS 4,        fails
-                             both centers with real-time and settled streams, 40 µs
-                             slots of a 1 ms base (deadline 100 µs, horizon 188
-                             µs), one sealed record a station 1 to 2 µs into each
-                             slot. After three slots streams 0 to 59 are disabled
-                             from 2 µs before a real-time close, so the next five
-                             real-time walks visit 60 draining streams before the
-                             four lead streams: every lead within 480 cycles, no
-                             real-time copy dropped, every frame and counter as the
-                             model predicts, and DRAINED of every disabled stream
-                             as the model gives it, read twice a slot until two
-                             slots after all have drained
-   lead_drain_ahead_ip6      The same with an IPv6 primary and an IPv4 backup          fails
-   lead_drain_between        The same with 40 streams and the even ones disabled,      passes
-                             so draining streams come before and between the lead
-                             streams 1, 3, 5 and 7
-   lead_drain_between_ip6    The same with an IPv6 primary and an IPv4 backup          passes
-   ========================  ========================================================  ==========
+   ============================  ========================================================  ==========
+   Test                          Checked                                                   Status
+   ============================  ========================================================  ==========
+   watchdog_period               One sealed stream, TICK_DIV 48, a 10 µs period,           passes
+                                 ARRIVAL_ALLOW 64 ticks, alignment off, eight packets
+                                 one period apart: no tail NAK while they keep to the
+                                 period, exactly one 164 ticks (within 2 ticks) after
+                                 the last, naming the stream, its epoch and its last
+                                 sequence
+   watchdog_period_reset         The same at the reset TICK_DIV and ARRIVAL_ALLOW with a   passes
+                                 100 µs period: one tail NAK 5,100 ticks after the last
+                                 packet
+   sec_wrap                      PHC set 60 µs before the end of second 0xEC93_FFFF_FFFF,  passes
+                                 five streams, 10 µs slots, real-time frames of two
+                                 segments, 14 slots across the crossing: every
+                                 real-time and settled frame as the model predicts,
+                                 CNT_OB_RT_DROP 0
+   sec_wrap_low                  The same across the end of second 0x0000_FFFF_FFFF        passes
+   segment_cap                   MTU 9,216 with 100 of 128 streams, the primary's          passes
+                                 real-time and settled streams, two slots: no data
+                                 packet over 69 records, frames as the model predicts
+   segment_cap_16000             The same at MTU 16,000                                    passes
+   epoch_half                    A sealed packet of the stream's epoch plus 2^31 and       passes
+                                 1,000 sequences ahead: CNT_RXT_STALE up by one, no
+                                 accept and no ack for it, the station's next packet
+                                 accepted in order
+   lead_poison                   Six streams, 10 µs slots, both destinations, none to      passes
+                                 four lead records poisoned through ECC_INJECT MODE 2
+                                 in each of ten slots: both leads within 480 cycles,
+                                 substitutes, codes and counters as the model predicts
+   lead_shift                    Streams 1 to 4 in the lead, then stream 0 enabled so      passes
+                                 they move one position down, three and then four lead
+                                 records poisoned in the next three closes, every
+                                 anchor with a one-bit error: both leads within 480
+                                 cycles, substitutes, codes and counters (corrected
+                                 words included) as the model predicts. Stream 0
+                                 disabled, stream 4 back in the lead with its record
+                                 poisoned and no cached anchor
+   lead_egress_load              Ten stations at MTU 240, both streams to both centers,    passes
+                                 egress about 85 % of the port: both leads within 480
+                                 cycles in every slot, every real-time and settled
+                                 frame as the model predicts, DEST_TX_COUNT read after
+                                 the closes stop
+   lead_join_poison              Sixteen streams, 10 µs slots, both centers with           fails
+                                 real-time and settled streams. In three rounds the four
+                                 lowest streams are disabled 2 µs before a real-time
+                                 close while one, two and then four of the next four
+                                 send records poisoned through ECC_INJECT MODE 2, so
+                                 those records lead the close from anchors read outside
+                                 the lead: both leads within 480 cycles in every slot,
+                                 real-time and settled frames and counters as the model
+                                 predicts
+   lead_poison_outside           Stream 15, and then streams 12 to 15, moved out of the    fails
+                                 lead by streams enabled below them and back in by their
+                                 disable, once with clean and once with poisoned records
+                                 on the return, every anchor with a one-bit error: both
+                                 leads within 480 cycles and at most 3 cycles after the
+                                 same close with clean records, every record and counter
+                                 (corrected words included) as the model predicts
+   lead_poison_takeover          A stream enabled below the lead while the three lowest    fails
+                                 lead streams are disabled, so that it takes the lead
+                                 cache entry of the highest lead stream, which leads at
+                                 position 1, once with clean records and once with that
+                                 stream's record poisoned: the same checks
+   lead_poison_back_to_back      One stream, a forward PHC step that makes the real-time   passes
+                                 closes of two slots due at once, the record of the
+                                 second clean and then poisoned: both leads within 480
+                                 cycles of the step, the poisoned close at most 3 cycles
+                                 after the clean one, corrected words as the model
+                                 predicts
+   lead_load_one_dest            The primary alone with both its streams at MTU 240        fails
+                                 (one record a segment), 10 µs slots of a 200 µs base,
+                                 deadline 23 µs, horizon 47 µs, LEAD_RECORDS 4, 18
+                                 stations each sending one sealed record a slot 1 to
+                                 2.5 µs into it for 12 slots, no loss, ``tx_tready_i``
+                                 always high: every lead within 480 cycles, no
+                                 real-time copy dropped or cut, every frame and counter
+                                 as the model predicts, and each settled frame on the
+                                 wire before the settled close of the next slot plus
+                                 one period
+   lead_load_long                The same over 24 slots                                    fails
+   lead_load_one_dest_20         The same with 20 stations                                 fails
+   lead_load_one_dest_20_long    The same over 40 slots: the largest settled trail (from   fails
+                                 the settled close to the last beat of the frame) of the
+                                 last ten slots at most one period above that of the
+                                 first ten
+   lead_load_two_dest            The same with both destinations and 11 stations           passes
+   lead_load_mtu576              The same at MTU 576 (three records a segment) with 24     passes
+                                 stations
+   lead_load_jumbo               The same at MTU 9,000 with 113 stations, so settled       passes
+                                 segments of 69 and 44 records, in 40 µs slots of a
+                                 1 ms base, deadline and horizon scaled with the
+                                 period
+   lead_drain_ahead              64 of 128 streams at MTU 1,500 and LEAD_RECORDS 4,        fails
+                                 both centers with real-time and settled streams, 40 µs
+                                 slots of a 1 ms base (deadline 100 µs, horizon 188
+                                 µs), one sealed record a station 1 to 2 µs into each
+                                 slot. After three slots streams 0 to 59 are disabled
+                                 from 2 µs before a real-time close, so the next five
+                                 real-time walks visit 60 draining streams before the
+                                 four lead streams: every lead within 480 cycles, no
+                                 real-time copy dropped, every frame and counter as the
+                                 model predicts, and DRAINED of every disabled stream
+                                 as the model gives it, read twice a slot until two
+                                 slots after all have drained
+   lead_drain_ahead_ip6          The same with an IPv6 primary and an IPv4 backup          fails
+   lead_drain_between            The same with 40 streams and the even ones disabled,      passes
+                                 so draining streams come before and between the lead
+                                 streams 1, 3, 5 and 7
+   lead_drain_between_ip6        The same with an IPv6 primary and an IPv4 backup          passes
+   lead_queue_step               Four stations, both centers with both streams at MTU      fails
+                                 240, 10 µs slots, the settled close 1.5 µs before a
+                                 deadline. A forward PHC step of about 100 periods
+                                 while a settled walk is in hand, and one of about 94
+                                 periods while a second settled close waits behind it:
+                                 both kinds close again, every settled frame reaches
+                                 both centers within 20 periods, frames and counters
+                                 as the model predicts, real-time copies missing only
+                                 where counted, and both leads within 480 cycles
+                                 outside the steps and their backlog
+   settled_lag_reuse             Six stations, both centers, deadline 5 µs, horizon        fails
+                                 305 µs and future window 4 µs (1.1 periods to ring
+                                 reuse), ``tx_tready_i`` low for five periods from
+                                 just before a settled close, each record sent only
+                                 once the settled frame of the slot 32 below has left:
+                                 every settled frame whole at both centers, so no
+                                 real-time close passes a queued settled close of its
+                                 ring position, frames, counters and leads as above
+   align_stop_queued             Six stations in the slots of lead_queue_step, the MAC     fails
+                                 stalled for three periods so that three settled
+                                 closes wait behind a walk, then ALIGN_EN cleared alone
+                                 and, in a second round, with TX_EN: ALIGN_SWEEP set
+                                 and clear within 36 µs, ALIGN_EN accepted again, the
+                                 frame of every settled close taken before the stop
+                                 received, frames, counters and leads as above
+   ============================  ========================================================  ==========
 
 Neither the requirements nor the specification bound the time from a settled
 close to its frame on the wire. The ``lead_load`` tests therefore take their
@@ -1011,6 +1041,26 @@ every slot closed until then. Each prints every lead, the time from each
 settled close to its frame's last beat, and the egress from the fourth
 real-time close of the run to the twelfth, counted with FCS, preamble and
 gap. The load tests run at 128 streams, also in the coverage build.
+``lead_load_one_dest_20_long`` takes its own limit for the growth of that
+time over 40 slots, for the same reason.
+
+The tests of the settled close queue check the leads of every slot whose
+deadline lies outside a disturbed window. The window runs from the first
+step until a period after the last settled frame of the backlog has left
+in ``lead_queue_step``, from a period before the stall until a period after
+every settled frame is back within a period of its close in
+``settled_lag_reuse``, and from the stall until the enable in
+``align_stop_queued``. Inside a window a real-time close can wait for the
+settled walk on its own ring position, and its copies can be dropped at the
+next deadline, so every copy on the wire is compared with the model and the
+missing ones with CNT_OB_RT_DROP. ``lead_queue_step`` applies the tracker
+restart of the timer wheel chapter to the model. When the closes have not
+been walked 20 periods after a step, it stops the aligner, compares only the
+closes taken up to the step and leaves the counters out, and its target
+ends any run at 2,000,000 cycles. The register interface gives a time only
+for the release sweep itself (about 36 µs at 512 streams), and
+``align_stop_queued`` takes that time from the CTRL write, which includes
+the walks of the closes still queued.
 
 Unit testbenches
 ----------------
