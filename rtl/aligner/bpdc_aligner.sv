@@ -45,6 +45,8 @@ module bpdc_aligner
     input  logic                               record_built_i,
     input  logic                               seg_idle_i,
     input  logic                               seg_sealed_i,
+    input  logic             [    NumDest-1:0] st_dest_en_i,
+    output logic                               st_unbound_o,
     output logic                               cut_valid_o,
     output logic             [  RecCountW-1:0] cut_records_o,
     output logic                               ctl_hold_o,
@@ -365,6 +367,7 @@ module bpdc_aligner
   logic                    close_mapped;
   logic                    st_mapped;
   logic                    rt_pending_q;
+  logic                    rt_lapped_q;
   logic       [15:0]       rt_number_q;
   logic       [ 1:0]       walk_valid;
   logic       [ 1:0]       walk_ready;
@@ -379,18 +382,54 @@ module bpdc_aligner
   assign close_mapped = mapped_valid && (mapped_tag.kind == EV_CLOSE);
   assign st_mapped    = close_mapped && mapped_tag.settled;
 
-  // A settled close takes its segment size, and the bound of a segment of
-  // that size, from the MTU when it is mapped. Its walk holds both to its
-  // end, so the walk's cuts, its bound and the sizes sent to the builder
-  // all come from one MTU. The bound follows the MTU four cycles late, and
-  // the size that goes with it is delayed to match.
+  // Largest segment whose bound, with nothing owed and two copies, fits
+  // three quarters of the slot period. A scan over every size keeps it
+  // current, one size a cycle, so it settles within 150 cycles of a change
+  // of the period.
+  logic [RecCountW-1:0] scan_q;
+  logic [RecCountW-1:0] scan_size_q   [3];
+  logic [         12:0] scan_read_q;
+  logic [         12:0] scan_copy_q;
+  logic [         13:0] scan_cycles_q;
+  logic [         23:0] scan_ns_q;
+  logic [RecCountW-1:0] scan_fit_q;
+  logic [RecCountW-1:0] cap_records_q;
+  logic [         23:0] cap_ns_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      scan_q        <= RecCountW'(1);
+      scan_fit_q    <= '0;
+      cap_records_q <= RecCountW'(1);
+    end else begin
+      scan_q <= (scan_q == RecCountW'(MaxSegRecords)) ? RecCountW'(1) : scan_q + RecCountW'(1);
+      if (scan_size_q[2] == RecCountW'(1)) begin
+        scan_fit_q <= RecCountW'(scan_ns_q <= cap_ns_q);
+      end else begin
+        scan_fit_q <= scan_fit_q + RecCountW'(scan_ns_q <= cap_ns_q);
+      end
+      if (scan_size_q[2] == RecCountW'(MaxSegRecords)) begin
+        cap_records_q <= (scan_fit_q == '0) ? RecCountW'(1) : scan_fit_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    scan_size_q[0] <= scan_q;
+    scan_read_q <= 13'(scan_q) * 13'(ReadCycles) + 13'(BehindCycles);
+    scan_copy_q <= 13'(scan_q) * 13'(RecordWords) + 13'(CopyCycles);
+    scan_size_q[1] <= scan_size_q[0];
+    scan_cycles_q  <= 14'((scan_read_q > scan_copy_q) ? scan_read_q : scan_copy_q)
+                    + 14'(scan_copy_q);
+    scan_size_q[2] <= scan_size_q[1];
+    scan_ns_q <= FixedNs + 24'(slack_ns(32'(scan_cycles_q)));
+  end
+
+  // A settled close takes its segment size from the MTU when it is mapped,
+  // no larger than the cap above, and its walk holds it to its end
   logic [RecCountW-1:0] mtu_records;
+  logic [RecCountW-1:0] mtu_records_q;
   logic [RecCountW-1:0] size_records_q;
-  logic [RecCountW-1:0] size_records_d_q[3];
-  logic [         12:0] size_read_q;
-  logic [         12:0] size_copy_q;
-  logic [         12:0] size_cycles_q;
-  logic [         15:0] size_ns_q;
 
   always_comb begin
     if (mtu_q < MtuW'(SegOverhead + RecordBytes)) begin
@@ -403,14 +442,8 @@ module bpdc_aligner
   end
 
   always_ff @(posedge clk_i) begin
-    size_records_d_q[0] <= mtu_records;
-    size_read_q         <= 13'(size_records_d_q[0]) * 13'(ReadCycles) + 13'(BehindCycles);
-    size_copy_q         <= 13'(size_records_d_q[0]) * 13'(RecordWords) + 13'(CopyCycles);
-    size_records_d_q[1] <= size_records_d_q[0];
-    size_cycles_q       <= ((size_read_q > size_copy_q) ? size_read_q : size_copy_q) + size_copy_q;
-    size_records_d_q[2] <= size_records_d_q[1];
-    size_ns_q           <= 16'(slack_ns(32'(size_cycles_q)));
-    size_records_q      <= size_records_d_q[2];
+    mtu_records_q  <= mtu_records;
+    size_records_q <= (mtu_records_q > cap_records_q) ? cap_records_q : mtu_records_q;
   end
 
   // Settled closes in the mapping pipeline take their slots in order from
@@ -422,7 +455,6 @@ module bpdc_aligner
     logic [15:0]          number;
     bpdc_slot_t           slot;
     logic [RecCountW-1:0] records;
-    logic [15:0]          bound_ns;
   } st_close_t;
 
   bpdc_slot_t                           st_slot_head;
@@ -475,19 +507,15 @@ module bpdc_aligner
       .count_o(st_count)
   );
 
-  assign st_push = '{
-          number: mapped_number,
-          slot: st_slot_head,
-          records: size_records_q,
-          bound_ns: size_ns_q
-      };
+  assign st_push = '{number: mapped_number, slot: st_slot_head, records: size_records_q};
   assign st_room = (32'(st_count) + 32'(st_mapping_q) < CloseDepth) && !st_slot_full;
 
   // A walk starts once every job of earlier closes of its kind is complete,
   // so the anchors that its jobs name are still held when they are read. A
   // close is offered only to an idle walk, because a walk in hand still
   // adds jobs.
-  assign walk_valid[KindRt] = rt_pending_q && (jobs_out_q[KindRt] == '0) && walk_ready[KindRt];
+  assign walk_valid[KindRt] = rt_pending_q && (jobs_out_q[KindRt] == '0) && walk_ready[KindRt]
+      && !rt_lapped_q;
   assign walk_valid[KindSt] = !st_empty && (jobs_out_q[KindSt] == '0) && walk_ready[KindSt];
   assign walk_start = walk_valid & walk_ready;
   assign walk_number = {st_head.number, rt_number_q};
@@ -531,51 +559,78 @@ module bpdc_aligner
   // Settled issue
   // ===========================================================================
 
-  // The walk holds its close's size and bound to its end. The sum of the
-  // bounds below takes three cycles to follow them.
+  // The walk holds its close's size to its end. The bound of a segment of
+  // that size follows four cycles later, for one copy and for two, and the
+  // copies counted are those of the destinations that take settled frames.
   logic [RecCountW-1:0] settled_segment_q;
+  logic [          2:0] size_age_q;
+  logic [         12:0] seg_read_q;
+  logic [         12:0] seg_copy_q;
+  logic [         13:0] one_cycles_q;
+  logic [         13:0] two_cycles_q;
+  logic [         15:0] one_ns_q;
+  logic [         15:0] two_ns_q;
+  logic [  NumDest-1:0] st_dest_q;
   logic [         15:0] segment_ns_q;
-  logic [          1:0] size_age_q;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       settled_segment_q <= RecCountW'(1);
-      segment_ns_q      <= '1;
       size_age_q        <= '0;
     end else if (walk_start[KindSt]) begin
       settled_segment_q <= st_head.records;
-      segment_ns_q      <= st_head.bound_ns;
       size_age_q        <= '0;
     end else if (size_age_q != '1) begin
-      size_age_q <= size_age_q + 2'd1;
+      size_age_q <= size_age_q + 3'd1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    seg_read_q   <= 13'(settled_segment_q) * 13'(ReadCycles) + 13'(BehindCycles);
+    seg_copy_q   <= 13'(settled_segment_q) * 13'(RecordWords) + 13'(CopyCycles);
+    one_cycles_q <= 14'((seg_read_q > seg_copy_q) ? seg_read_q : seg_copy_q);
+    two_cycles_q <= 14'((seg_read_q > seg_copy_q) ? seg_read_q : seg_copy_q) + 14'(seg_copy_q);
+    one_ns_q     <= 16'(slack_ns(32'(one_cycles_q)));
+    two_ns_q     <= 16'(slack_ns(32'(two_cycles_q)));
+    st_dest_q    <= st_dest_en_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      segment_ns_q <= '1;
+    end else begin
+      segment_ns_q <= (st_dest_q == '1) ? two_ns_q : one_ns_q;
     end
   end
 
   assign cut_records_o = settled_segment_q;
 
-  // Bound of each settled segment issued and not yet sealed, in issue order.
-  // The transmit path seals segments in that order, and each cut becomes
+  // Bound of each settled segment issued and not yet sealed, in issue order,
+  // with a flag for a segment issued without heeding the slack. The
+  // transmit path seals segments in that order, and each cut becomes
   // exactly one segment. The cut is registered first to keep the table's
   // step decision off the sum.
   logic                           cut_q;
+  logic                           cut_unheeded_q;
   logic                           sealed_q;
   logic                           owed_empty;
   logic                           owed_full;
-  logic [                   15:0] owed_head;
+  logic [                   16:0] owed_head;
   logic [                   23:0] owed_ns_q;
+  logic [$clog2(OwedDepth+1)-1:0] unbound_q;
   // Occupancy is read through empty_o and full_o
   /* verilator lint_off UNUSEDSIGNAL */
   logic [$clog2(OwedDepth+1)-1:0] owed_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   bpdc_fifo_sync #(
-      .WIDTH(16),
+      .WIDTH(17),
       .DEPTH(OwedDepth)
   ) u_owed_fifo (
       .clk_i  (clk_i),
       .rst_n_i(rst_n_i),
       .push_i (cut_q),
-      .wdata_i(segment_ns_q),
+      .wdata_i({cut_unheeded_q, segment_ns_q}),
       .full_o (owed_full),
       .pop_i  (sealed_q),
       .rdata_o(owed_head),
@@ -583,30 +638,42 @@ module bpdc_aligner
       .count_o(owed_count)
   );
 
+  logic unheeded_q;
+
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      cut_q     <= 1'b0;
-      sealed_q  <= 1'b0;
-      owed_ns_q <= '0;
+      cut_q          <= 1'b0;
+      cut_unheeded_q <= 1'b0;
+      sealed_q       <= 1'b0;
+      owed_ns_q      <= '0;
+      unbound_q      <= '0;
     end else begin
       cut_q <= cut_valid_o;
+      cut_unheeded_q <= unheeded_q;
       sealed_q <= seg_sealed_i;
-      owed_ns_q <= owed_ns_q + (cut_q ? 24'(segment_ns_q) : 24'd0)
-                 - ((sealed_q && !owed_empty) ? 24'(owed_head) : 24'd0);
+      owed_ns_q      <= owed_ns_q + (cut_q ? 24'(segment_ns_q) : 24'd0)
+                      - ((sealed_q && !owed_empty) ? 24'(owed_head[15:0]) : 24'd0);
+      unbound_q <= unbound_q + $bits(
+          unbound_q
+      )'(cut_q && cut_unheeded_q) - $bits(
+          unbound_q
+      )'(sealed_q && !owed_empty && owed_head[16]);
     end
   end
+
+  // The checks of the lead leave out deadlines at which such a segment is owed
+  assign st_unbound_o = (unbound_q != '0) || (cut_q && cut_unheeded_q);
 
   // A settled segment is issued only while the slack covers the bound of
   // every segment owed and of this one. Where even one segment's bound
   // exceeds three quarters of the slot period, one segment at a time starts
   // from that slack, so settled segments still find a start in every period.
   logic [NsW-1:0] pause_period_q;
-  logic [   23:0] cap_ns_q;
   logic [   23:0] need_ns_q;
   logic [   23:0] held_need_ns_q;
   logic           ctl_hold_q;
-  logic           short_q;
   logic           behind;
+  logic           bounded;
   logic           settled_go;
   logic           rt_on_settled;
   logic           rt_held;
@@ -619,22 +686,52 @@ module bpdc_aligner
     cap_ns_q       <= (pause_period_q > NsW'(24'hFF_FFFF)) ? '1 : 24'(pause_period_q);
     need_ns_q      <= FixedNs + owed_ns_q + 24'(segment_ns_q);
     held_need_ns_q <= HeldFixedNs + 24'(((32'(owed_ns_q) + 32'(segment_ns_q)) * 200) >> 8);
-    short_q        <= (FixedNs + 24'(segment_ns_q)) > cap_ns_q;
   end
 
-  // A real-time close held back by the settled walk on its ring position
+  // A real-time close is not walked while its position still serves a
+  // settled close that has not walked, in hand or queued, so a settled frame
+  // is never overtaken. Pending settled closes are in slot order, so the
+  // test is against the oldest one, whose number the walk in hand holds.
+  logic [15:0] st_hand_q;
+  logic [15:0] st_oldest;
+  logic [15:0] rt_next;
+  logic [15:0] rt_lead;
+
+  always_ff @(posedge clk_i) begin
+    if (walk_start[KindSt]) begin
+      st_hand_q <= walk_number[KindSt];
+    end
+  end
+
+  assign st_oldest = walk_ready[KindSt] ? st_head.number : st_hand_q;
+  assign rt_next   = (close_mapped && !mapped_tag.settled) ? mapped_number : rt_number_q;
+  assign rt_lead   = rt_next - st_oldest;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      rt_lapped_q <= 1'b0;
+    end else begin
+      rt_lapped_q <= (!walk_ready[KindSt] || !st_empty) && !rt_lead[15]
+          && (rt_lead >= 16'(RingSlots));
+    end
+  end
+
+  // A real-time close held back by a settled close on its ring position
   // waits for that walk to end, so the walk goes on without heeding the
-  // slack. This happens only when the settled walk lags by a whole ring.
-  assign rt_held = rt_pending_q && rt_on_settled;
+  // slack. This happens only when the settled walks lag by a whole ring.
+  assign rt_held = rt_pending_q && (rt_on_settled || rt_lapped_q);
   assign rt_waits = rt_busy_q && !rt_held;
 
-  // Where the period is too short for the bound, settled closes that queue
-  // up behind the walk in hand let it go on without heeding the slack
-  assign behind = short_q && (st_count > 1);
+  // Settled closes that queue up behind the walk in hand let it go on
+  // without heeding the slack at every period. A settled close that waits
+  // at the timer wheel for room in the queue is behind as well, so real-time
+  // closes never stall behind a full queue.
+  assign behind = (st_count > 1);
 
-  assign settled_go = !owed_full && ((rt_slack_q >= need_ns_q)
+  assign bounded = (rt_slack_q >= need_ns_q)
       || ((rt_slack_q < HoldNs) && (rt_slack_q >= held_need_ns_q))
-      || (owed_empty && (rt_slack_q >= cap_ns_q)) || rt_held || behind);
+      || (owed_empty && (rt_slack_q >= cap_ns_q));
+  assign settled_go = !owed_full && (bounded || rt_held || behind);
 
   // The hold starts in the cycle after a cut at the latest. It ends when the
   // slack reads zero, where the lead hold of the transmit path takes over,
@@ -656,10 +753,12 @@ module bpdc_aligner
     if (!rst_n_i) begin
       cut_seen_q      <= 1'b0;
       settled_pause_q <= 1'b1;
+      unheeded_q      <= 1'b0;
     end else begin
       cut_seen_q <= cut_q;
       settled_pause_q <= rt_waits || !settled_go || cut_valid_o || cut_q || cut_seen_q
           || (size_age_q != '1);
+      unheeded_q <= !bounded;
     end
   end
 
@@ -945,5 +1044,7 @@ module bpdc_aligner
   `BPDC_COVER(c_settled_queued, st_mapped && !walk_ready[KindSt] && !st_empty, clk_i, rst_n_i)
   `BPDC_COVER(c_settled_pipelined, cut_q && !owed_empty, clk_i, rst_n_i)
   `BPDC_COVER(c_real_time_held, rt_held, clk_i, rst_n_i)
+  `BPDC_COVER(c_real_time_lapped, rt_pending_q && rt_lapped_q && walk_ready[KindSt], clk_i, rst_n_i)
+  `BPDC_ASSERT_NO_OVERFLOW(a_unbound, cut_q && cut_unheeded_q, unbound_q == '1, clk_i, rst_n_i)
 
 endmodule

@@ -43,13 +43,15 @@ module bpdc_align_path
     input  bpdc_close_t close_i,
 
     // Output segments
-    output logic           seg_valid_o,
-    input  logic           seg_ready_i,
-    output bpdc_seg_beat_t seg_beat_o,
-    output bpdc_seg_meta_t seg_meta_o,
-    input  logic           seg_idle_i,
-    input  logic           seg_sealed_i,
-    output logic           ctl_hold_o,
+    output logic                         seg_valid_o,
+    input  logic                         seg_ready_i,
+    output bpdc_seg_beat_t               seg_beat_o,
+    output bpdc_seg_meta_t               seg_meta_o,
+    input  logic                         seg_idle_i,
+    input  logic                         seg_sealed_i,
+    output logic                         ctl_hold_o,
+    input  logic           [NumDest-1:0] st_dest_en_i,
+    output logic                         st_unbound_o,
 
     // Error injection and events
     input  logic [         1:0] ecc_mode_i,
@@ -160,6 +162,8 @@ module bpdc_align_path
       .record_built_i  (record_built),
       .seg_idle_i      (seg_idle_i),
       .seg_sealed_i    (seg_sealed_i),
+      .st_dest_en_i    (st_dest_en_i),
+      .st_unbound_o    (st_unbound_o),
       .ctl_hold_o      (ctl_hold_o),
       .cut_valid_o     (cut_valid),
       .cut_records_o   (cut_records),

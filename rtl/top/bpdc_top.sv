@@ -406,13 +406,21 @@ module bpdc_top
   // Record store, aligner, substitution and output builder
   // ===========================================================================
 
-  logic           seg_valid;
-  logic           seg_ready;
-  bpdc_seg_beat_t seg_beat;
-  bpdc_seg_meta_t seg_meta;
-  logic           seg_idle;
-  logic           seg_sealed;
-  logic           ctl_hold;
+  logic                         seg_valid;
+  logic                         seg_ready;
+  bpdc_seg_beat_t               seg_beat;
+  bpdc_seg_meta_t               seg_meta;
+  logic                         seg_idle;
+  logic                         seg_sealed;
+  logic                         ctl_hold;
+  logic                         st_unbound;
+  logic           [NumDest-1:0] st_dest_en;
+
+  always_comb begin
+    for (int d = 0; d < NumDest; d++) begin
+      st_dest_en[d] = cfg_dest[d].enable && cfg_dest[d].settled_en;
+    end
+  end
 
   bpdc_align_path #(
       .NUM_STREAMS(NUM_STREAMS),
@@ -449,6 +457,8 @@ module bpdc_top
       .seg_idle_i          (seg_idle),
       .seg_sealed_i        (seg_sealed),
       .ctl_hold_o          (ctl_hold),
+      .st_dest_en_i        (st_dest_en),
+      .st_unbound_o        (st_unbound),
       .ecc_mode_i          (ecc_mode),
       .ecc_word_i          (ecc_word),
       .ecc_inject_done_o   (ecc_done),
@@ -558,6 +568,7 @@ module bpdc_top
       .seg_idle_o       (seg_idle),
       .seg_sealed_o     (seg_sealed),
       .ctl_hold_i       (ctl_hold),
+      .st_unbound_i     (st_unbound),
       .seq_req_valid_o  (seq_req_valid),
       .seq_req_o        (seq_req),
       .seq_gnt_i        (seq_gnt),

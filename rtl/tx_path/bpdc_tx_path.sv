@@ -33,6 +33,7 @@ module bpdc_tx_path
     output logic           seg_idle_o,
     output logic           seg_sealed_o,
     input  logic           ctl_hold_i,
+    input  logic           st_unbound_i,
 
     // Sequence allocation
     output logic          seq_req_valid_o,
@@ -641,7 +642,8 @@ module bpdc_tx_path
 
   // Every settled copy is in the sealer by a deadline that the slack counted
   // down to, so none enters from there to the lead's first word. A deadline
-  // reached by a clock step or an enable is not checked.
+  // reached by a clock step or an enable is not checked, nor one at which a
+  // settled segment issued without heeding the slack is still owed.
   localparam int unsigned NearNs = 64;
   localparam int unsigned WatchCycles = 1024;
 
@@ -664,7 +666,7 @@ module bpdc_tx_path
         near_age_q <= near_age_q + 5'd1;
       end
       if (rt_deadline_i) begin
-        lead_watch_q   <= (near_age_q < 5'd16);
+        lead_watch_q   <= (near_age_q < 5'd16) && !st_unbound_i;
         watch_cycles_q <= '0;
       end else if (lead_in || 32'(watch_cycles_q) == WatchCycles - 1) begin
         lead_watch_q <= 1'b0;

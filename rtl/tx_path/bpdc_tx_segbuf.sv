@@ -215,9 +215,11 @@ module bpdc_tx_segbuf
     // Real-time deadline, which settled segments ignore. While a deadline is
     // due and its close not yet taken, the builder can only be finishing the
     // slot before it, so its segments other than the leads are dropped too.
-    if (rt_deadline_i || rt_due_i) begin
+    // While tx_en is 0 nothing is sealed, and segments of both kinds are
+    // dropped, so the settled walks and the sweep after a stop still end.
+    if (rt_deadline_i || rt_due_i || (alive_q && !tx_en_i)) begin
       for (int h = 0; h < NumHalves; h++) begin
-        if (settled_d[h] || (!rt_deadline_i && lead_d[h])) begin
+        if (tx_en_i && (settled_d[h] || (!rt_deadline_i && lead_d[h]))) begin
           continue;
         end else if (state_d[h] == HALF_FULL && !(sealing && read_half_q == 1'(h))) begin
           drop_deadline = drop_deadline + {1'b0, copies(pending_d[h])};

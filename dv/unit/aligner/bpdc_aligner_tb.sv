@@ -15,6 +15,7 @@ module bpdc_aligner_tb;
   parameter int unsigned Mtu = 1500;
   parameter int unsigned Quiet = 1500;
   parameter bit WantPasses = 1'b0;
+  parameter logic [1:0] Dests = 2'b11;
 
   localparam int unsigned NumRecords = 1024;
   localparam int unsigned WatchdogCycles = 3_000_000;
@@ -22,7 +23,7 @@ module bpdc_aligner_tb;
   localparam longint unsigned Period = BaseLen / Rate;
   localparam longint unsigned Guard = 64'd600;
   localparam int unsigned Enabled = NumStreams * 3 / 4;
-  localparam int unsigned SegmentRecords = (Mtu < 240) ? 1 :
+  localparam int unsigned MtuRecords = (Mtu < 240) ? 1 :
       ((Mtu - 112) / 128 > MaxSegRecords) ? MaxSegRecords : (Mtu - 112) / 128;
   // Bound of the settled segments, as the aligner chapter gives it, with the
   // control queue and under the control hold near a deadline
@@ -30,6 +31,27 @@ module bpdc_aligner_tb;
   localparam longint unsigned HeldFixedNs = 378;
   localparam longint unsigned HoldNs = 3500;
   localparam int unsigned OwedMax = 8;
+  localparam int unsigned Copies = (Dests == 2'b11) ? 2 : 1;
+
+  // Bound of one segment of n records with the given copies, in ns
+  function automatic longint unsigned bound_ns(input int unsigned n, input int unsigned copies);
+    longint unsigned reads;
+    longint unsigned copy;
+    reads = longint'(n) * 52 + 7;
+    copy  = longint'(n) * 16 + 106;
+    return ((((reads > copy) ? reads : copy) + (copies == 2 ? copy : 0)) * 2744 + 1023) / 1024;
+  endfunction
+
+  // Largest segment whose bound with two copies fits three quarters of the
+  // period
+  function automatic int unsigned period_cap();
+    int unsigned n;
+    n = 1;
+    while (n < MaxSegRecords && FixedNs + bound_ns(n + 1, 2) <= Period / 2 + Period / 4) n++;
+    return n;
+  endfunction
+
+  localparam int unsigned SegmentRecords = (MtuRecords > period_cap()) ? period_cap() : MtuRecords;
   // First real-time job after its close, as the aligner chapter gives it
   localparam int unsigned FirstJobCycles = 38;
 
@@ -86,6 +108,7 @@ module bpdc_aligner_tb;
   logic                              seg_idle;
   logic                              seg_sealed;
   logic                              ctl_hold;
+  logic                              st_unbound;
   logic                              cut_valid;
   logic             [ RecCountW-1:0] cut_records;
   logic             [    NumCnt-1:0] cnt_evt;
@@ -169,6 +192,8 @@ module bpdc_aligner_tb;
       .record_built_i  (record_built),
       .seg_idle_i      (seg_idle),
       .seg_sealed_i    (seg_sealed),
+      .st_dest_en_i    (Dests),
+      .st_unbound_o    (st_unbound),
       .ctl_hold_o      (ctl_hold),
       .cut_valid_o     (cut_valid),
       .cut_records_o   (cut_records),
@@ -635,11 +660,7 @@ module bpdc_aligner_tb;
   // them, and only while the slack covers the bound of the segments owed and
   // of this one
   function automatic longint unsigned segment_ns();
-    longint unsigned reads;
-    longint unsigned copy;
-    reads = longint'(SegmentRecords) * 52 + 7;
-    copy  = longint'(SegmentRecords) * 16 + 106;
-    return ((((reads > copy) ? reads : copy) + copy) * 2744 + 1023) / 1024;
+    return bound_ns(SegmentRecords, Copies);
   endfunction
 
   always @(posedge clk) begin

@@ -22,7 +22,8 @@ ALIGNER_FULL  := $(ALIGNER_FLAGS) $(addprefix $(ALIGNER_ROOT)/,rtl/aligner/bpdc_
                  rtl/aligner/bpdc_aligner_table.sv rtl/aligner/bpdc_aligner.sv \
                  rtl/timer_wheel/bpdc_close_track.sv rtl/timer_wheel/bpdc_tmr_buckets.sv \
                  rtl/timer_wheel/bpdc_timer_wheel.sv dv/unit/aligner/bpdc_aligner_tb.sv)
-ALIGNER_FAST  := -G Rate=240 -G Deadline=3000 -G Horizon=11000 -G Future=6000 -G Tolerance=300
+ALIGNER_FAST  := -G Rate=240 -G Deadline=3000 -G Horizon=11000 -G Future=6000 -G Tolerance=300 \
+                 -G Dests=1
 ALIGNER_SLOW  := -G Rate=10 -G Deadline=20000 -G Horizon=100000 -G Future=50000 -G Tolerance=1000 \
                  -G NumStreams=64
 ALIGNER_PAUSE := -G NumStreams=64 -G Horizon=43500 -G Mtu=496 -G Quiet=12000 -G WantPasses=1

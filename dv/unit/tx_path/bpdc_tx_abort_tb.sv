@@ -141,6 +141,7 @@ module bpdc_tx_abort_tb;
       .seg_ready_o      (seg_ready),
       .seg_beat_i       ('0),
       .seg_meta_i       ('0),
+      .st_unbound_i     (1'b0),
       .seq_req_valid_o  (seq_req_valid),
       .seq_req_o        (seq_req),
       .seq_gnt_i        (1'b0),

@@ -95,6 +95,7 @@ module bpdc_tx_path_tb;
   logic                             rd_ready;
   logic [NumDest-1:0]               dest_sent;
   logic                             seg_sealed;
+  logic                             seg_idle;
   logic                             ctl_hold = 1'b0;
   int                               held_offers = 0;
 
@@ -112,8 +113,10 @@ module bpdc_tx_path_tb;
       .seg_ready_o     (seg_ready),
       .seg_beat_i      (seg_beat),
       .seg_meta_i      (seg_meta),
+      .seg_idle_o      (seg_idle),
       .seg_sealed_o    (seg_sealed),
       .ctl_hold_i      (ctl_hold),
+      .st_unbound_i    (1'b0),
       .seq_req_valid_o (seq_req_valid),
       .seq_req_o       (seq_req),
       .seq_gnt_i       (seq_gnt),
@@ -300,7 +303,7 @@ module bpdc_tx_path_tb;
         int copies;
         copies = 0;
         for (int d = 0; d < NumDest; d++) begin
-          if (cfg_dest[d].enable && cfg_dest[d].settled_en) copies++;
+          if (cfg_dest[d].enable && cfg_dest[d].settled_en && cfg_glb.tx_en) copies++;
         end
         st_copies.push_back(copies);
         st_taken++;
@@ -1961,6 +1964,35 @@ module bpdc_tx_path_tb;
               ids[2].kind, guard_deadline - ids[2].t_first));
       end
       guard_check = 1'b0;
+    end
+
+    // -------------------------------------------------------------------------
+    // Segments while tx_en is 0
+    // -------------------------------------------------------------------------
+    phase = "segments dropped while tx_en is 0";
+    begin
+      int taken_prior;
+      wait_frames(0, phase);
+      frames.delete();
+      prior = cnt;
+      taken_prior = st_taken;
+      @(negedge clk_core);
+      cfg_glb.tx_en = 1'b0;
+      send_segment(20, 0, 3, 1'b0, 1'b0, 1'b1);
+      send_segment(20, 1, 2, 1'b0, 1'b1, 1'b1);
+      send_segment(21, 0, 2, 1'b1, 1'b1);
+      idle_core(200);
+      check(seg_idle === 1'b1, "segment buffer idle with tx_en 0");
+      check(st_taken - taken_prior == 2 && st_sealed == st_taken, $sformatf(
+            "settled segments reported while tx_en is 0 (%0d of %0d)", st_sealed, st_taken));
+      check(cnt[CNT_OB_RT_DROP] - prior[CNT_OB_RT_DROP] == 6, $sformatf(
+            "every copy counted as dropped, %0d", cnt[CNT_OB_RT_DROP] - prior[CNT_OB_RT_DROP]));
+      check(frames.size() == 0, "nothing sent while tx_en is 0");
+      @(negedge clk_core);
+      cfg_glb.tx_en = 1'b1;
+      send_segment(22, 0, 2, 1'b1, 1'b1);
+      take_frames(2, "real-time copies after tx_en is set again", ids);
+      check(st_report_errors == 0, "settled reports in order");
     end
 
     // -------------------------------------------------------------------------
