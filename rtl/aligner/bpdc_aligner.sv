@@ -77,9 +77,9 @@ module bpdc_aligner
   localparam int unsigned MarginCycles = 30;
 
   // Control frames leave at most one in 36 cycles, and the control header
-  // that each one makes room for takes 8 cycles of the sealer, so every
-  // cycle of the bound is 2.084 x 36 / 28 ns of slack, taken as 2,744 / 1,024
-  localparam int unsigned SlackScale = 2744;
+  // that each one makes room for takes 10 cycles of the sealer, so every
+  // cycle of the bound is 2.084 x 36 / 26 ns of slack, taken as 2,955 / 1,024
+  localparam int unsigned SlackScale = 2955;
 
   function automatic int unsigned slack_ns(input int unsigned cycles);
     return (cycles * SlackScale + 1023) >> 10;
@@ -89,11 +89,11 @@ module bpdc_aligner
 
   // In the last 3,500 ns before a deadline the transmit path takes no
   // control header into the sealer while settled segments are owed. That
-  // is the bound of one segment of up to six records, so small segments
-  // pass from the bound above to the held one without a gap. A segment
-  // issued there is bounded without the control queue, with 50 cycles for
-  // the headers already in the sealer, at 2.084 ns a cycle, and the owed
-  // bounds are scaled back by 200 / 256, above 28 / 36.
+  // covers the bound of one segment of up to four records, so small
+  // segments pass from the bound above to the held one without a gap. A
+  // segment issued there is bounded without the control queue, with 50
+  // cycles for the headers already in the sealer, at 2.084 ns a cycle, and
+  // the owed bounds are scaled back by 200 / 256, above 26 / 36.
   localparam logic [23:0] HoldNs = 24'd3500;
   localparam int unsigned InSealerCycles = 50;
   localparam logic [23:0] HeldFixedNs = 24'(((PassCycles + InSealerCycles + MarginCycles) * 2084

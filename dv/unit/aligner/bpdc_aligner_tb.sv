@@ -27,7 +27,7 @@ module bpdc_aligner_tb;
       ((Mtu - 112) / 128 > MaxSegRecords) ? MaxSegRecords : (Mtu - 112) / 128;
   // Bound of the settled segments, as the aligner chapter gives it, with the
   // control queue and under the control hold near a deadline
-  localparam longint unsigned FixedNs = 2067;
+  localparam longint unsigned FixedNs = 2225;
   localparam longint unsigned HeldFixedNs = 378;
   localparam longint unsigned HoldNs = 3500;
   localparam int unsigned OwedMax = 8;
@@ -39,7 +39,7 @@ module bpdc_aligner_tb;
     longint unsigned copy;
     reads = longint'(n) * 52 + 7;
     copy  = longint'(n) * 16 + 106;
-    return ((((reads > copy) ? reads : copy) + (copies == 2 ? copy : 0)) * 2744 + 1023) / 1024;
+    return ((((reads > copy) ? reads : copy) + (copies == 2 ? copy : 0)) * 2955 + 1023) / 1024;
   endfunction
 
   // Largest segment whose bound with two copies fits three quarters of the
