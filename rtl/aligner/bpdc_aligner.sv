@@ -409,7 +409,8 @@ module bpdc_aligner
         scan_fit_q <= scan_fit_q + RecCountW'(scan_ns_q <= cap_ns_q);
       end
       if (scan_size_q[2] == RecCountW'(MaxSegRecords)) begin
-        cap_records_q <= (scan_fit_q == '0) ? RecCountW'(1) : scan_fit_q;
+        cap_records_q <= (scan_fit_q == '0) ? RecCountW'(1)
+                                            : scan_fit_q + RecCountW'(scan_ns_q <= cap_ns_q);
       end
     end
   end

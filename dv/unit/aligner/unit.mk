@@ -25,7 +25,7 @@ ALIGNER_FULL  := $(ALIGNER_FLAGS) $(addprefix $(ALIGNER_ROOT)/,rtl/aligner/bpdc_
 ALIGNER_FAST  := -G Rate=240 -G Deadline=3000 -G Horizon=11000 -G Future=6000 -G Tolerance=300 \
                  -G Dests=1
 ALIGNER_SLOW  := -G Rate=10 -G Deadline=20000 -G Horizon=100000 -G Future=50000 -G Tolerance=1000 \
-                 -G NumStreams=64
+                 -G NumStreams=64 -G Mtu=9000
 ALIGNER_PAUSE := -G NumStreams=64 -G Horizon=43500 -G Mtu=496 -G Quiet=12000 -G WantPasses=1
 ALIGNER_LOGS  := map_1.log map_2.log map_rand_3.log aligner_1.log aligner_2.log \
                  aligner_s4_3.log aligner_s512_4.log aligner_r240_5.log \
