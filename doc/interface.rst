@@ -217,7 +217,9 @@ Output streams
 
 Each slot closes twice, and each close produces one frame per enabled
 destination. The real-time frame is sent once at the real-time deadline. The
-settled frame is sent on the reliable transport at the settled horizon.
+settled frame is sent on the reliable transport after the settled horizon,
+usually within a period of it. Under a load near the port's rate its frames
+can trail the horizon by several periods.
 Every enabled stream contributes exactly one record to each frame, in stream
 index order. A frame is split into segments, each a data packet of its own.
 
@@ -245,15 +247,22 @@ given below.
 
 A segment holds as many records as fit in an IP packet of the configured MTU,
 counting a 40-byte IP header, so that one segmentation serves IPv4 and IPv6
-destinations, but never more than 69 and never fewer than one. The first real-time segment of a slot, the lead segment, holds
+destinations, but never more than 69 and never fewer than one. A settled
+segment also holds no more than the cap of the slot period: the largest
+number of records whose sealing bound, with two copies, takes at most three
+quarters of the period (aligner chapter, section Lead bound). The cap is 69
+records from a period of 21,456 ns and 25 records at 10 µs. Below a period
+of 3,908 ns settled segments hold one record, and the lead's latency is not
+promised. The first real-time segment of a slot, the lead segment, holds
 at most the configured lead size (4 records by default). The lead segment is
 sent to the primary destination and then to the backup, before any other
 segment of the slot.
 
 A write to MTU or LEAD_RECORDS during a real-time frame takes effect at the
 next segment of that frame. A settled frame is cut with the MTU that held
-when its settled close was taken, about 35 core cycles after the close
-time, so a later write takes effect from the next settled close.
+36 core cycles after the aligner took its settled close, which is 3 cycles
+after the close time unless 32 settled closes are already waiting, so a
+later write takes effect from the next settled close.
 
 Frames on the wire
 ------------------

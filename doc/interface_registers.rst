@@ -69,8 +69,14 @@ transport a one-cycle ``epoch_wr`` pulse.
 
 ALIGN_SWEEP is set from the cycle after a write that clears ALIGN_EN until
 the aligner has released every record still held in its slot ring. The
-sweep starts once the closes taken before the stop have been issued, and
-takes up to about 36 µs at 512 streams. A write that sets ALIGN_EN while
+sweep starts once the closes taken before the stop have been walked, and
+then takes up to about 36 µs at 512 streams. Up to 32 settled closes can
+be queued at the stop. With TX_EN set each still sends its frame, about
+110 µs at 512 streams and MTU 240 with one destination, so ALIGN_SWEEP can
+stay set for up to about 3.5 ms. With TX_EN clear, also when CTRL clears
+both bits in one write, the frames are dropped and the queued closes take
+up to about 0.6 ms at 512 streams. In either case ALIGN_SWEEP clears
+without another register write. A write that sets ALIGN_EN while
 ALIGN_SWEEP is 1 completes with PSLVERR and changes nothing. Software polls
 STATUS before it enables the aligner again. Slot registers can be written
 during the sweep.

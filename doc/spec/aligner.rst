@@ -41,8 +41,13 @@ The unit's ports are listed below. Every port runs on the core clock.
    rt_slack_ns_i                       in         ns to the next real-time close
    cfg_out_i                           in         MTU, for the settled walk's segments
    seg_idle_i                          in         Transmit path holds no segment to seal
-   seg_sealed_i                        in         A settled segment is sealed for every
-                                                  destination or dropped
+   seg_sealed_i                        in         Every copy of a settled segment has entered
+                                                  the sealing service, or the segment was
+                                                  dropped
+   st_dest_en_i                        in         Destinations that take settled frames
+                                                  (enable and settled_en)
+   st_unbound_o                        out        A settled segment issued without heeding
+                                                  the slack is owed
    ctl_hold_o                          out        Transmit path takes no control header into
                                                   the sealer
    cut_valid_o, cut_records_o          out        Size of a settled segment, with its first job
@@ -120,7 +125,10 @@ input register and run the same slot mapper from the same reset, so after a
 change of those registers both mappers are ready in the same cycle. An
 enable, even one while the mappers derive, therefore starts both units from
 the PHC of the same cycle, and the wheel's first real-time close is that of
-n0. A settled close of slot k retags its position to k + 32. A record is accepted only for the slot that its position serves,
+n0. A settled close of slot k retags its position to k + 32 when its walk
+ends, and a releasing real-time close (section Closes after a clock step)
+retags its position to its own slot when its walk starts. A record is
+accepted only for the slot that its position serves,
 which is always less than 32 slots above the oldest slot not yet closed by
 its settled close. A record for a later slot is never placed over an older
 slot's entry, even after a long forward step of the PHC.
@@ -146,6 +154,11 @@ applies in the table below decides the outcome.
    Real-time close of the slot already taken                 Placed late  0      CNT_AL_LATE
    Otherwise                                                 Placed       +1
    ========================================================  ===========  =====  ==================
+
+A position is under a close from the start of that close's walk until its
+end. A settled close that waits in the queue does not hold its position, so
+a record that passes the horizon test meanwhile, for example after a
+backward step of the PHC, is placed and sent in that close's frame.
 
 CNT_AL_RECORDS counts placed records, late or not, and CNT_AL_OFFNOM the
 placed records flagged off-nominal. The future test uses the PHC of the
@@ -267,47 +280,69 @@ is not released before this close's completions are in.
 Real-time and settled closes together
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A real-time close always passes a settled walk. A settled close is taken
-from the wheel whenever the settled queue has room, so a settled close that
-waits for the settled walk in hand never holds the wheel's output, and the
-real-time close behind it, in normal operation. The queue holds 32 mapped
-closes, one for each ring position, and the settled walks take them in
-order. With horizon_ns at or above deadline_ns, the real-time close of slot
-k + 32 comes before the settled close of slot k + 32 and retags the ring
-position of slot k. A settled close with 32 others ahead of it has
-therefore lost its position, and the settled queue fills only when 32
-settled closes have been taken and none of their walks has started. That
-takes a settled walk in hand that has not ended 31 periods after the next
-settled close was taken, as with a stalled output path, or a forward step
-of the PHC that closes up to 32 settled slots at once while others wait.
-The next settled close then waits at the wheel, and the real-time closes
-behind it wait with it until the walk in hand ends.
+Settled closes are taken from the wheel whenever the settled queue has
+room, so a settled close that waits for the settled walk in hand does not
+hold the wheel's output, or the real-time close behind it. The queue holds
+32 mapped closes, and the settled walks take them in order. A settled walk
+is in hand from the cycle its close leaves the queue until its walk ends,
+including any pause before its first segment. The settled closes in hand
+or queued are pending, and the oldest of them is the one in hand, or the
+queue head while no walk is in hand.
+
+A real-time close passes a settled walk, except where its ring position
+still serves a pending settled close. Its walk does not start while
+
+* the settled walk in hand is on the same ring position, or
+* its slot number minus that of the oldest pending settled close, modulo
+  2^16, is at least 32 and below 2^15.
+
+The second test is registered. It takes the number of a real-time close
+from the cycle in which the close leaves the slot mapper, so it holds from
+the first cycle in which the close could start. A settled frame is
+therefore never overtaken by the real-time close that reuses its position,
+however long the settled walks lag. The real-time close then waits for the
+settled walks, and the settled walks stop heeding the slack (below).
 
 The settled walk is cut into the segments that the output builder will
-make of its frame, using the segment size of the output builder chapter.
-The size is taken from the MTU register when the settled close is mapped,
-about 35 cycles after its close cycle, is kept with the close in the queue
-and is held until its walk ends. With the first job of each segment the
-aligner pulses cut_valid_o with that size on cut_records_o, and the builder
-cuts the frame with it. A write to the MTU register therefore changes
-nothing in the frame of a settled close that has been mapped, even one that
-still waits in the queue, and it takes effect from the next settled close.
+make of its frame, using the segment size of the output builder chapter,
+capped as in section Lead bound. The size is taken from the MTU register as
+it reads 36 cycles after the close is taken from the wheel, is kept with
+the close in the queue and is held until its walk ends. With the first job
+of each segment the aligner pulses cut_valid_o with that size on
+cut_records_o, and the builder cuts the frame with it. A write to the MTU
+register therefore changes nothing in the frame of a settled close that has
+been taken, even one that still waits in the queue, and it takes effect
+from the next settled close.
 
 Settled segments follow each other through the output path. The aligner
 keeps the bound of each segment issued and not yet reported on
-seg_sealed_i, which the transmit path pulses once for each settled segment
-when its last copy has entered the sealing service, in the order the
-segments were issued. Before the first job of each segment the walk pauses
-while any of the following holds:
+seg_sealed_i, which the transmit path pulses once for each settled segment,
+in the order the segments were issued, when every copy has entered the
+sealing service or the segment was dropped. Before the first job of each
+segment the walk pauses while any of the following holds:
 
 * a real-time close has been taken and its walk has not started, unless it
-  waits for this settled walk (section Closes after a clock step),
+  waits for a pending settled close as above,
 * a real-time walk is in hand,
 * a real-time job issued before is not yet built, or seg_idle_i has not
   been seen high since the last such job was built,
 * eight settled segments are owed,
-* rt_slack_ns_i is below the bound of the segments owed and of this one
-  (section Lead bound).
+* the segment is not bounded (section Lead bound) and neither exemption
+  below applies.
+
+Two exemptions let the walk go on without heeding the slack, at every slot
+period:
+
+* more than one settled close waits in the queue behind the walk in hand,
+  which is the case whenever a settled close waits at the wheel for room,
+* a real-time close waits for a pending settled close as above.
+
+The first exemption keeps the settled walks from falling further behind
+once the walk in hand trails its close by about two periods, and it ends
+the stall in which a full queue holds the real-time closes at the wheel
+while the slack reads zero. The second lets the walks that a real-time
+close waits for end. A segment issued under an exemption is flagged, and
+st_unbound_o is high while such a segment is owed.
 
 A job counts as built once the output builder has taken the last word of
 its record, sent or dropped, which the builder reports on record_built_i.
@@ -320,30 +355,63 @@ has issued its last job, and the settled walk's visits to draining streams
 then take only the table cycles that the real-time walk leaves. They open
 no segment and do not pause.
 
+Lag of the settled walks
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The settled close of slot k is taken at its horizon, t_k + H, and its
+ring position is next needed by slot k + 32, whose records may arrive from
+t_k + 32P - F and whose real-time close comes at t_k + 32P + D. The lag
+of a settled walk is the time from its close to its end. Nothing is lost
+while every lag stays below 32P - H - F, which the configuration rules keep
+at one period or more. Beyond it the following happens, and each loss is
+counted.
+
+.. table:: Settled lag
+
+   ====================================  ====================================  ===================
+   Lag of the walk of slot k             Outcome                               Counter
+   ====================================  ====================================  ===================
+   Above 32P - H - F                     Records of slot k + 32 that arrive    CNT_AL_FUTURE
+                                         before the walk ends are dropped
+   Above 32P + D - H                     The real-time close of slot k + 32    none, the frame
+                                         waits for the walk, and its frame     is sent late
+                                         leaves late
+   About two periods                     The settled walks stop heeding the
+                                         slack until the queue holds one close
+   ====================================  ====================================  ===================
+
+No settled frame is lost for its ring position, and every record that a
+lag costs is counted as CNT_AL_FUTURE.
+
 Lead bound
 ~~~~~~~~~~
 
 At a real-time deadline that the slack counted down to, every settled copy
-issued before it is already in the sealing service. The lead's first word
-reaches the transmit path about 100 cycles after the deadline and finds the
-segment buffer and the sealer free, and settled copies need no slot of the
-sealed buffer, so the egress load does not lengthen the lead's path and its
+issued before it is already in the sealing service, unless a segment issued
+under an exemption is still owed. The lead's first word reaches the
+transmit path about 100 cycles after the deadline and finds the segment
+buffer and the sealer free, and settled copies need no slot of the sealed
+buffer, so the egress load does not lengthen the lead's path and its
 latency is that of an idle path at any load (transmit path chapter, section
 Latency).
 
-A settled segment is issued only while the slack covers a bound of the time
+A settled segment is bounded while the slack covers a bound of the time
 from its first job until the last copy of every owed segment and of itself
 is in the sealing service:
 
    B = F + sum of c(n) over the owed segments and the new one
 
-   c(n) = max(52 n + 7, 106 + 16 n) + 106 + 16 n cycles
+   c(n) = max(52 n + 7, 106 + 16 n) + (q - 1) × (106 + 16 n) cycles
 
-where n is the segment size of each. A segment's first copy follows the
-builder seven words behind, so a segment costs the longer of its reads and
-its first copy, and then its second copy. Two copies are always counted,
-whichever destinations are enabled. The terms come from the specified
-timing of the units on the path, in core cycles as below.
+where n is the segment size of each and q its copies. A segment's first
+copy follows the builder seven words behind, so a segment costs the longer
+of its reads and its first copy, and then its second copy if it has one.
+q is 2 while both destinations have enable and settled_en set and 1
+otherwise, as st_dest_en_i reads five cycles before the decision. The
+transmit path fixes a segment's destinations at its first word, later
+still, so a destination that is given settled_en while segments are owed
+can make one of them cost a copy more than its bound. The terms come from
+the specified timing of the units on the path, in core cycles as below.
 
 .. table:: Terms of the settled bound
 
@@ -357,9 +425,7 @@ timing of the units on the path, in core cycles as below.
                                 Latency), 17 for its 16 words, the builder and the
                                 segment buffer 3
    Control headers              A full queue of 64 control headers taken before the     640, in F
-                                copies, 10 cycles each, because the sealer holds four
-                                packets at a time and a header's tag returns about 30
-                                cycles after its last word
+                                copies, 10 cycles of the sealer each
    Margin                                                                               30, in F
    Reads of a record            48 words of a poisoned record with an anchor and a      52 n
                                 later end, and two lost read slots
@@ -371,51 +437,69 @@ timing of the units on the path, in core cycles as below.
                                 record words
    ===========================  ======================================================  ============
 
+A control header is counted as 10 cycles of the sealer throughout: the
+sealer takes it in at least 7 cycles (transmit path chapter, section
+Control packets), and the rest is margin for the gaps between headers.
 Each control frame that leaves the port, at most one in 36 cycles, makes
-room for one more control header, which takes 8 cycles of the sealer.
-Every cycle of the bound is therefore stretched by 36 / 28 and counted as
-2.084 ns, which allows the PHC to run up to 320 ppm fast. The aligner uses
-2,744 / 1,024 ns a cycle, just above that product, rounded up. Then
-F = 2,067 ns, and c(n) is 654 ns at one record, 2,125 ns at ten and
-12,876 ns at 69, so one segment with nothing owed needs 2,721 ns, 4,192 ns
-and 14,943 ns.
+room for one more control header. Every cycle of the bound is therefore
+stretched by 36 / 26 and counted as 2.084 ns, which allows the PHC to run
+up to 320 ppm fast. The aligner uses 2,955 / 1,024 ns a cycle, just above
+that product. F is rounded up to 2,225 ns once, and the term c(n) of each
+segment is rounded up to whole ns on its own and kept with the segment, so
+B is the sum of these rounded terms. With two copies c(n) is 705 ns at one
+record, 2,289 ns at ten and 13,866 ns at 69, so one segment with nothing
+owed needs 2,930 ns, 4,514 ns and 16,091 ns. With one copy it is 353 ns,
+1,521 ns and 10,375 ns.
 
-In the last 3,500 ns before a deadline, while any settled segment is owed,
-the aligner raises ctl_hold_o and the transmit path takes no control header
-into the sealer (transmit path chapter, section Control packets). The hold
-follows the slack two cycles late and ends once the slack reads zero, where
-the transmit path's lead hold takes over, so a real-time close that waits at
-the timer wheel does not prolong it. A segment issued in that time is
-bounded without the control queue and its rate:
+A segment is bounded when, in the cycle of the decision, any of the
+following holds, where the slack is rt_slack_ns_i of two cycles before and
+every comparison is at or above:
 
-   B_held = 378 ns + (200 / 256) × sum of c(n) over the owed segments and
-   the new one
+* the slack is at or above B,
+* the slack is below 3,500 ns and at or above B_held,
+* no segment is owed and the slack is at or above 3P/4, taken as
+  floor(P / 2) + floor(P / 4) for P = period_ns.
 
-The fixed 378 ns are the passage, the margin and 50 cycles for the control
-headers already in the sealer when the hold starts, at 2.084 ns a cycle.
-The factor 200 / 256 lies above 28 / 36, which removes the stretch for
-control frames. The 3,500 ns are the bound of one segment of up to six
-records, so a walk of small segments passes from B to B_held without a
-gap. A control header therefore waits at most 3,500 ns before a deadline,
-and then the lead hold, while settled segments are owed. The NAK bound
-counts this wait in its lead window (receive transport chapter, section NAK
-bound to the wire).
+In the last 3,500 ns before a deadline, while any settled segment is owed
+or a cut has just been made, the aligner raises ctl_hold_o and the
+transmit path offers no new control header to the sealer (transmit path
+chapter, section Control packets). ctl_hold_o is high in the cycle after
+rt_slack_ns_i was below 3,500 ns and not zero, two cycles late, and low
+once the slack reads zero, where the transmit path's lead hold takes over,
+so a real-time close that waits at the timer wheel does not prolong it. A
+segment issued in that time is bounded without the control queue and its
+rate:
 
-The bound needs a slot period of at least 4/3 of the bound of one segment,
-19,924 ns for segments of 69 records, 5,589 ns for ten and 3,628 ns for
-one, which every period of a 10^9 ns base meets. With a shorter period a
-segment starts with nothing owed once the slack reaches 3P/4 for a slot
-period P, and the walk does not heed the slack while more than one
-settled close waits in the queue behind it, so the settled frames still
-keep up. A lead can then wait for the settled segments issued before its
-deadline. The slack is also not heeded while the real-time close waits for
-the settled walk on its own ring position (section Closes after a clock
-step).
+   B_held = 378 ns + floor(200 × S / 256)
+
+where S is the sum of the rounded terms c(n) of the owed segments and the
+new one. The fixed 378 ns are the passage, the margin and 50 cycles for the
+control headers already in the sealer when the hold starts, at 2.084 ns a
+cycle. The factor 200 / 256 lies above 26 / 36, which removes the stretch
+for control frames. The 3,500 ns are at or above the bound of one segment
+of up to four records, so a walk of small segments passes from B to B_held
+without a gap. A control header therefore waits at most 3,500 ns before a
+deadline, and then the lead hold, while settled segments are owed. The NAK
+bound counts this wait in its lead window (receive transport chapter,
+section NAK bound to the wire).
+
+Each settled close's segment size is capped at the largest n for which
+4/3 of the bound of one segment of n records with two copies and nothing
+owed fits the slot period, that is F + c(n) <= floor(P / 2) + floor(P /
+4). The cap is found by a scan over every size, one a cycle, and settles
+within 150 cycles of a change of period_ns. It is 69 records from a period
+of 21,456 ns, 25 records at 10 µs and one record from 3,908 ns, and with
+it one segment always starts by the third rule above. Below a period of
+3,908 ns even one record exceeds the cap, the segment size is one record, and the
+lead bound is not promised: a lead can then wait for the settled segments
+issued before its deadline.
 
 An assertion in every simulation checks that no settled copy enters the
 sealer from a deadline that the slack counted down to until the lead
-segment's first word. The leads measured under egress load are given
-below.
+segment's first word. It leaves out deadlines that the slack did not count
+down to, after a clock step or an enable, and deadlines at which
+st_unbound_o is high, because a segment issued under an exemption is
+owed. The leads measured under egress load are given below.
 
 .. table:: Leads under egress load
 
@@ -428,14 +512,19 @@ below.
    The same with 20 stations                    178 to 180             ``top-lead_load_one_dest_20``
    Both destinations, MTU 240, 11 stations      178 to 183, 270 to     ``top-lead_load_two_dest``
                                                 275
-   Primary alone, MTU 576, 24 stations          210 to 213             ``top-lead_load_mtu576``
+   Primary alone, MTU 576, 24 stations          LEAD576                ``top-lead_load_mtu576``
    Primary alone, MTU 9,000, 113 stations in    226 to 229             ``top-lead_load_jumbo``
    40 µs slots
    Both destinations, MTU 240, 10 stations      178 to 180, 270 to     ``top-lead_egress_load``
                                                 273
-   Both destinations, 69-record segments        226 to 229, 466 to     ``top-lead_settled_copies``
-   issued 5.8 µs before the deadline            468
+   Both destinations, MTU 9,000, 72 streams,    226 to 229, 466 to     ``top-lead_settled_copies``
+   each settled walk starting 5.8 µs before a   468
+   deadline
    ===========================================  =====================  ============================
+
+In the last row the first segment of each walk, 69 records, is not bounded
+at 5.8 µs, so it waits through the deadline and the real-time walk and
+is issued once the slack of the next deadline covers B.
 
 Settled progress
 ~~~~~~~~~~~~~~~~
@@ -451,10 +540,8 @@ the commit of its own destination.
 
 Settled segments are sealed between the time the real-time frame of the
 slot has left the segment buffer, which the port sets, and the point where
-the slack no longer covers B_held. With one-record segments that point is
-about 890 ns before the deadline, and the last segment is sealed about 260
-ns after it starts. The pace measured is given below as the time from each
-settled close to the last beat of its frame on the port.
+the slack no longer covers B_held. The pace measured is given below as the
+time from each settled close to the last beat of its frame on the port.
 
 .. table:: Settled pace under egress load
 
@@ -464,18 +551,27 @@ settled close to the last beat of its frame on the port.
    ============================================  =======================  ============================
    Primary alone, MTU 240, 18 stations           0.44 to 0.51             ``top-lead_load_one_dest``
    The same over 24 slots                        0.44 to 0.51             ``top-lead_load_long``
-   Primary alone, MTU 240, 20 stations           0.57 to 1.57             ``top-lead_load_one_dest_20``
+   Primary alone, MTU 240, 20 stations           0.49 to 1.37             ``top-lead_load_one_dest_20``
    Both destinations, MTU 240, 11 stations       0.47 to 0.57             ``top-lead_load_two_dest``
-   Primary alone, MTU 576, 24 stations           0.38 to 0.46             ``top-lead_load_mtu576``
+   Primary alone, MTU 576, 24 stations           PACE576                  ``top-lead_load_mtu576``
    Primary alone, MTU 9,000, 113 stations in     0.37 to 0.38             ``top-lead_load_jumbo``
    40 µs slots
    ============================================  =======================  ============================
 
-At 20 stations with one destination a period of 10 µs holds the real-time
-frame's passage through the segment buffer, about 2,500 cycles, and the
-settled copies at 104 cycles each, about 2,100 cycles, close to its 4,800
-cycles, so the settled frames keep up but trail their closes by up to 1.6
-periods.
+The settled trail stays bounded with one destination at MTU 240 and 10 µs
+slots up to 18 stations. Over 44 slots of traffic at 18 stations the port
+carried 90.7 % of its rate and each settled frame left 0.44 to 0.51
+periods after its close, with no growth. At 20 stations the port carried
+98.7 % of its rate, and the trail grew by about one settled copy a period,
+from 1.24 to 3.21 periods over 44 slots, with the leads at 178 to 180
+cycles throughout. The real-time and settled frames of 20 stations, with
+the acks and the gaps between frames, then fill the port, so the limit is
+the port and not the sealing. Sealing settled segments ahead of a
+real-time segment that waits for a sealed-buffer slot would not raise it.
+A load of 20 stations or more with one destination at MTU 240 in 10 µs
+slots is therefore beyond the settled pace, and the trail grows until the
+exemptions of section Real-time and settled closes together and the
+losses of section Lag of the settled walks apply.
 
 Closes after a clock step
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -489,14 +585,12 @@ else. Records for a position that arrive while such a releasing close
 walks are dropped as past. CNT_AL_RT_CLOSE and CNT_AL_ST_CLOSE count each
 close as its walk starts.
 
-A real-time walk is not started while the settled walk in hand is on the
-same ring position. A settled walk that lags by a whole ring, after a
-forward step or while the output path is stalled, could otherwise release
-the position's entries and retag it under the real-time walk. The settled
-walk then goes on without heeding the slack, because the real-time close
-waits for it, and the real-time walk starts when it ends. A settled close
-that starts after the real-time walk has retagged its position finds it
-serving a later slot, and its frame is lost.
+A real-time walk is not started while its ring position still serves a
+pending settled close (section Real-time and settled closes together). A
+settled walk that lags by a whole ring, after a forward step or while the
+output path is stalled, could otherwise have its position's entries
+released and retagged under it. A releasing real-time close retags its
+position to its own slot when its walk starts.
 
 A real-time close finds its position serving a later slot only when the
 settled close of that slot, or of a later slot at the same position, came
@@ -568,11 +662,13 @@ operations keep the count equal to the number of holders listed below.
    ==================  =================================  ==========================================
    Real-time slot      Placement on time (+1)             Completion of its real-time job, a
                                                           close that sends no job for the entry,
-                                                          or the sweep after a stop
+                                                          a releasing close of either kind, or
+                                                          the sweep after a stop
    Settled slot        Arrival (the store's initial 1)    Completion of its settled job, a
                                                           settled close that sends no job for the
-                                                          entry (draining or after a clock step),
-                                                          or the sweep after a stop
+                                                          entry (draining), a releasing close of
+                                                          either kind (after a clock step), or
+                                                          the sweep after a stop
    Real-time anchor    Clean real-time completion         Next clean real-time completion, or a
                        (from the slot)                    close that visits the stream while it
                                                           drains
@@ -618,7 +714,15 @@ Stop and restart
 Clearing align_en stops the closes, and the aligner then releases every ring
 entry that still holds a record. This release sweep starts once the closes
 taken before the stop have walked, which can wait for the completions of
-earlier jobs. It takes one ring position at a time, lowest first, and visits
+earlier jobs. The wheel is off after the stop, so the slack reads its
+maximum and the walks do not pause for it. With tx_en set each settled
+close still sends its frame, which takes its segments' time on the port,
+about 104 cycles a record with one destination at MTU 240. At 512 streams
+that is about 110 µs a close, so 32 settled closes queued at the stop
+delay the sweep by up to about 3.5 ms. With tx_en clear the transmit path
+drops every segment (transmit path chapter, section Segments), and a close
+then takes about 17 cycles a record, the pace of the substitution datapath,
+or about 0.6 ms for 32 closes at 512 streams. It takes one ring position at a time, lowest first, and visits
 the streams that hold entries in stream index order, one stream per cycle.
 A visit to a stream that holds a record there clears its presence bit and
 releases its slot holds: two for a record placed on time whose real-time
@@ -715,8 +819,12 @@ runs are listed below.
                                        mid-traffic with an arrival in the first cycle
                                        after it, wind-down to zero holds
    4 and 512 streams                   The same at the ends of NUM_STREAMS
-   240 per second                      The same with a period that is not whole ns
-   10 per second, 64 streams           The same with the longest period
+   240 per second                      The same with a period that is not whole ns,
+                                       one destination taking settled frames and
+                                       the segment size capped at two records by
+                                       the period
+   10 per second, 64 streams           The same with the longest period and MTU
+                                       9,000, so segments of 69 records
    64 streams, settled close 1,500 ns  The same with three records per segment, so
    before a real-time deadline         real-time frames pass settled frames mid-walk
                                        (at least one such pass is required)
@@ -735,10 +843,12 @@ is walked with a job for every enabled stream, that every real-time close is ski
 the horizon is below the deadline,
 that a real-time frame starts inside a settled frame
 only after a whole number of settled segments, that each settled segment's
-size is sent once, before its first job, only after the real-time jobs
-ahead were built and seg_idle_i was seen high, with fewer than eight
-segments owed and with a slack that covers the bound of section Lead bound
-(within 8 ns for the two cycles of the decision), that ctl_hold_o is high
+size is sent once, before its first job, equal to the MTU's size capped by
+the period, only after the real-time jobs ahead were built and seg_idle_i
+was seen high, with fewer than eight segments owed and, unless an
+exemption applies, with a slack that covers the bound of section Lead
+bound with the copies of the destinations driven (within 8 ns for the two
+cycles of the decision), that ctl_hold_o is high
 while segments are owed in the last 3,500 ns before a deadline and low while
 the slack reads zero, that the first job of each of three real-time closes
 walked while many streams drain ahead of and between the enabled ones is
@@ -751,10 +861,10 @@ close's way to its first job), that
 no operation or job
 names a free record and no count goes negative, that every record is free
 at the end, that some settled job had a later end, and every counter
-total. Each run logs the most settled segments owed at a cut (two to seven),
+total. Each run logs the most settled segments owed at a cut (two to eight),
 the deepest settled close queue (30 or 31 after the step of 100 slots), the
-cycles in which a real-time close waited for the settled walk on its ring
-position (92 to 9,247), the streams that drain ahead of and between the
+cycles in which a real-time close waited for a pending settled close of its
+ring position (87 to 15,063), the streams that drain ahead of and between the
 enabled ones (5 and 5 at 16 streams, 129 and 191 at 512) and the first job
 of the real-time close beside the settled walk (38 or 39 cycles).
 Concurrent assertions check the handshakes, the FIFOs, the close order of

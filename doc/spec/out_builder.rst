@@ -75,8 +75,13 @@ A real-time segment takes its size from the MTU and lead size registers at
 its first word, so a write during a real-time frame takes effect at the
 next segment of that frame. A settled segment takes its size from the
 aligner, which sends the size of each settled segment on cut_valid_i and
-cut_records_i with the segment's first job, from the MTU at the settled
-close (aligner chapter, section Real-time and settled closes together). The
+cut_records_i with the segment's first job. That size comes from the MTU
+at the settled close and is capped by the slot period: it is the largest
+number of records whose sealing bound with two copies fits three quarters
+of the period, 25 records at 10 µs and 69 from 21,456 ns (aligner chapter,
+sections Real-time and settled closes together and Lead bound). A settled
+segment can therefore hold fewer records than a real-time segment of the
+same MTU. The
 sizes wait in a FIFO of eight entries, and the first word of each settled
 segment takes one. The aligner has at most eight settled segments issued
 and not yet sealed, so the FIFO never overflows, and an assertion reports a
@@ -166,7 +171,8 @@ segment's last word is taken.
    Counter          Pulse
    ===============  ====================================================
    CNT_OB_SEGMENTS  One per segment sent
-   CNT_OB_RT_DROP   One per segment discarded from a late frame
+   CNT_OB_RT_DROP   One per segment discarded from a late frame. The
+                    transmit path adds one per copy that it drops.
    ===============  ====================================================
 
 Verification

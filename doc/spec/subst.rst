@@ -274,8 +274,8 @@ flight or queued can belong to at most 5 records, counting one that is
 partly emitted and one that is partly sent, so the credits never run out at
 these sizes. A proof and an assertion in every simulation check that bound. Real-time jobs run at one word per cycle. Settled jobs of present
 records can run slightly slower (64 words in 68 cycles), which the settled
-build guard covers because settled jobs with substitutes take 32 cycles of
-reads each.
+bound of the aligner covers because it counts 52 cycles of reads for each
+record of a settled segment.
 
 Anchor copies
 ~~~~~~~~~~~~~

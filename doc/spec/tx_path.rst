@@ -31,12 +31,12 @@ same value up to the last. A segment of either kind is written into the next
 half of the segment buffer (2 × 9,216 bytes), so the builder can fill one
 half while the other is sealed. ``seg_ready_o`` is low only while both halves
 hold segments that are still to be sealed. ``seg_idle_o`` is high while both
-halves are free and no copy is being sealed, that is while every segment
-taken has been sealed for every destination or dropped. ``seg_sealed_o``
-pulses once for each settled segment, in the order the segments arrived,
-when its half is freed: once every copy has entered the sealing service or
-been skipped (``seq_skip_i``), or with its last word when no destination
-takes it.
+halves are free and no copy is being sealed, that is while every copy of
+every segment taken has entered the sealing service or been dropped.
+``seg_sealed_o`` pulses once for each settled segment, in the order the
+segments arrived, when its half is freed: once every copy has entered the
+sealing service or been skipped (``seq_skip_i``), with its last word when
+no destination takes it, or when it is dropped while ``tx_en`` is 0.
 Two halves freed in one cycle give two pulses in successive cycles. The
 aligner issues a settled segment only after the real-time segments ahead
 of it have left the buffer, as seen on ``seg_idle_o``, and only while the
@@ -48,12 +48,23 @@ sealing service before the next real-time deadline, and the lead finds both
 halves free and the sealer idle. An assertion in every simulation checks
 that no word of a settled copy enters the sealing service from a deadline
 that ``rt_slack_ns_i`` counted down to until the first word of that slot's
-lead segment, or 1,024 cycles if none comes.
+lead segment, or 1,024 cycles if none comes. A deadline at which
+``st_unbound_i`` is high is not checked, because the aligner then has a
+segment owed that it issued without heeding the slack.
+
+While ``tx_en`` is 0 no copy is requested, and every segment of either kind
+is dropped: a whole segment in the buffer at once, one still being written
+at its last word, and the rest of a copy already being sealed when its tag
+arrives. Each dropped copy counts as below, and a settled segment is
+reported on ``seg_sealed_o`` when its half is freed. The settled walks of
+the aligner, and its sweep after a stop, therefore end even when
+``tx_en`` is cleared together with ``align_en``.
 
 A real-time segment is sealed once for each destination *d* that has
 ``enable`` and ``rt_en`` set at its first word, and a settled segment once
 for each destination with ``enable`` and ``settled_en`` set, destination 0
-first. Segments are sealed in
+first. The copies are fixed at the first word, so a destination disabled
+after it still receives its copy. Segments are sealed in
 the order they arrive, so the copies to a destination carry consecutive
 sequence numbers in segment order. Sealing does not wait for the last word.
 For each copy the path requests a sequence {d, kind}, then streams the
@@ -390,8 +401,9 @@ The sealer takes a waiting control header before its next data packet
 when a data packet has been sealed are all sealed before the next one. A
 data packet of 1,127 words holds the sealer for about 1,130 cycles, in which
 the MAC port can take 31 IPv4 control frames of 12 beats. The sealer then
-takes a control header in at least 7 cycles and returns its tag about 30
-cycles after the header's last word, while a control frame leaves in 37. About 40 sealed packets
+takes a control header in at least 7 cycles, which the aligner's bound
+counts as 10, and returns its tag about 30 cycles after the header's last
+word, while a control frame leaves in 37. About 40 sealed packets
 therefore keep control frames back to back across a data packet, and the
 queues are 64 deep, the next power of two. Control frames have priority over
 every data frame at the scheduler, so at each frame boundary the sealed
@@ -403,7 +415,7 @@ wire).
 
 No control header is offered to the sealer while the lead hold is set, so a
 lead segment never waits behind control headers there. No control frame may
-start in that time anyway. Nor is one offered while ``ctl_hold_i`` is high,
+start in that time anyway. Nor is a new one offered from the cycle in which ``ctl_hold_i`` is high,
 which the aligner raises in the last 3,500 ns before a deadline while
 settled segments that it has issued are not yet sealed (aligner chapter,
 section Lead bound), so those are sealed before the deadline without
@@ -533,8 +545,11 @@ being sealed, which are dropped when their tag arrives. A segment still being
 written by the builder at the deadline is dropped when it is complete. If its
 first copy was already being sealed, that copy is sealed to the end and
 dropped when its tag arrives. Each
-dropped copy adds one to ``CNT_OB_RT_DROP``, and ``IRQ_RT_DROP`` pulses in
-every cycle in which copies are dropped. A copy already being framed is sent
+dropped copy, at a deadline or while ``tx_en`` is 0, adds one to
+``CNT_OB_RT_DROP``, and ``IRQ_RT_DROP`` pulses in every cycle in which
+copies are dropped. The output builder adds one to the same counter for
+each segment that it discards from a late frame, which never reaches this
+path. A copy already being framed is sent
 whole.
 
 MAC side
@@ -728,7 +743,8 @@ domain.
    * - ``CNT_TX_ABORT``
      - The MAC side aborted a frame cut by a core reset
    * - ``CNT_OB_RT_DROP``
-     - Once for each real-time copy dropped at a deadline
+     - Once for each real-time copy dropped at a deadline, and for each copy
+       of either kind dropped while ``tx_en`` is 0
    * - ``IRQ_RT_DROP``
      - Copies were dropped in that cycle
 
@@ -749,7 +765,8 @@ The ports are listed below. Ports in the MAC clock domain are marked.
      - Description
    * - ``cfg_glb_i``, ``cfg_net_i``, ``cfg_dest_i``
      - in
-     - Configuration (``tx_en`` gates sealing)
+     - Configuration (``tx_en`` gates sealing, and segments are dropped
+       while it is 0)
    * - ``rt_deadline_i``, ``rt_slack_ns_i``
      - in
      - Real-time deadline pulse and ns to the next deadline
@@ -761,10 +778,15 @@ The ports are listed below. Ports in the MAC clock domain are marked.
      - No segment is held to be sealed
    * - ``seg_sealed_o``
      - out
-     - A settled segment has been sealed for every destination
+     - Every copy of a settled segment has entered the sealing service, or
+       the segment was dropped
    * - ``ctl_hold_i``
      - in
-     - No control header is taken into the sealer
+     - No new control header is offered to the sealer
+   * - ``st_unbound_i``
+     - in
+     - A settled segment that the aligner issued without heeding the slack
+       is owed, for the lead check
    * - ``seq_req_valid_o``, ``seq_req_o``, ``seq_gnt_i``, ``seq_rsp_i``,
        ``seq_skip_i``
      - out, out, in, in, in
