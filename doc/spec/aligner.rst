@@ -371,17 +371,19 @@ counted.
    ====================================  ====================================  ===================
    Lag of the walk of slot k             Outcome                               Counter
    ====================================  ====================================  ===================
-   Above 32P - H - F                     Records of slot k + 32 that arrive    CNT_AL_FUTURE
-                                         before the walk ends are dropped
+   Two periods or more                   The settled walks stop heeding the    none
+                                         slack while more than one close is
+                                         queued
+   Above 32P - H - F                     Records of slot k + 32 that arrive    CNT_AL_FUTURE,
+                                         before the walk ends are dropped      CNT_AL_PAST while
+                                                                               the walk runs
    Above 32P + D - H                     The real-time close of slot k + 32    none, the frame
                                          waits for the walk, and its frame     is sent late
                                          leaves late
-   About two periods                     The settled walks stop heeding the
-                                         slack until the queue holds one close
    ====================================  ====================================  ===================
 
 No settled frame is lost for its ring position, and every record that a
-lag costs is counted as CNT_AL_FUTURE.
+lag costs is counted as CNT_AL_FUTURE or CNT_AL_PAST.
 
 Lead bound
 ~~~~~~~~~~
@@ -407,7 +409,8 @@ where n is the segment size of each and q its copies. A segment's first
 copy follows the builder seven words behind, so a segment costs the longer
 of its reads and its first copy, and then its second copy if it has one.
 q is 2 while both destinations have enable and settled_en set and 1
-otherwise, as st_dest_en_i reads five cycles before the decision. The
+otherwise, as st_dest_en_i reads four cycles before the segment's first
+job. The
 transmit path fixes a segment's destinations at its first word, later
 still, so a destination that is given settled_en while segments are owed
 can make one of them cost a copy more than its bound. The terms come from
@@ -451,9 +454,8 @@ record, 2,289 ns at ten and 13,866 ns at 69, so one segment with nothing
 owed needs 2,930 ns, 4,514 ns and 16,091 ns. With one copy it is 353 ns,
 1,521 ns and 10,375 ns.
 
-A segment is bounded when, in the cycle of the decision, any of the
-following holds, where the slack is rt_slack_ns_i of two cycles before and
-every comparison is at or above:
+A segment is bounded when any of the following holds, where the slack is
+rt_slack_ns_i as it read two cycles before the segment's first job:
 
 * the slack is at or above B,
 * the slack is below 3,500 ns and at or above B_held,
@@ -463,9 +465,10 @@ every comparison is at or above:
 In the last 3,500 ns before a deadline, while any settled segment is owed
 or a cut has just been made, the aligner raises ctl_hold_o and the
 transmit path offers no new control header to the sealer (transmit path
-chapter, section Control packets). ctl_hold_o is high in the cycle after
-rt_slack_ns_i was below 3,500 ns and not zero, two cycles late, and low
-once the slack reads zero, where the transmit path's lead hold takes over,
+chapter, section Control packets). ctl_hold_o follows rt_slack_ns_i two
+cycles late: it is high while that slack was above zero and below 3,500 ns
+and a segment is owed or was cut in the cycle before, and low once the
+slack reads zero, where the transmit path's lead hold takes over,
 so a real-time close that waits at the timer wheel does not prolong it. A
 segment issued in that time is bounded without the control queue and its
 rate:
@@ -512,7 +515,7 @@ owed. The leads measured under egress load are given below.
    The same with 20 stations                    178 to 180             ``top-lead_load_one_dest_20``
    Both destinations, MTU 240, 11 stations      178 to 183, 270 to     ``top-lead_load_two_dest``
                                                 275
-   Primary alone, MTU 576, 24 stations          LEAD576                ``top-lead_load_mtu576``
+   Primary alone, MTU 576, 24 stations          210 to 213             ``top-lead_load_mtu576``
    Primary alone, MTU 9,000, 113 stations in    226 to 229             ``top-lead_load_jumbo``
    40 µs slots
    Both destinations, MTU 240, 10 stations      178 to 180, 270 to     ``top-lead_egress_load``
@@ -553,7 +556,7 @@ time from each settled close to the last beat of its frame on the port.
    The same over 24 slots                        0.44 to 0.51             ``top-lead_load_long``
    Primary alone, MTU 240, 20 stations           0.49 to 1.37             ``top-lead_load_one_dest_20``
    Both destinations, MTU 240, 11 stations       0.47 to 0.57             ``top-lead_load_two_dest``
-   Primary alone, MTU 576, 24 stations           PACE576                  ``top-lead_load_mtu576``
+   Primary alone, MTU 576, 24 stations           0.38 to 0.46             ``top-lead_load_mtu576``
    Primary alone, MTU 9,000, 113 stations in     0.37 to 0.38             ``top-lead_load_jumbo``
    40 µs slots
    ============================================  =======================  ============================
