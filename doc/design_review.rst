@@ -511,8 +511,8 @@ a top-level test after the mends (RD-14).
    * - RD-3
      - medium
      - One to four poisoned lead records each cost an anchor read of about 20 cycles, and the backup's lead reached 510 to 512 cycles
-     - The substitution unit keeps the anchors of the four lead jobs of a close, and the record store tags their positions, so a poisoned lead record is replaced without an anchor read
-     - test-subst, test-record_store (cached anchor, dropped tag), top-lead_poison
+     - A poisoned real-time record is replaced from the substitution unit's copy of its stream's anchor, with no read of the anchor (MD-1)
+     - test-subst, test-record_store, top-lead_poison
    * - RD-4
      - high
      - At an MTU of 9,072 bytes or more the builder and the aligner cut segments of more than 69 records, which overran the segment buffer and the ring's largest frame
@@ -526,7 +526,7 @@ a top-level test after the mends (RD-14).
    * - RD-6
      - high
      - At 85 % egress load the settled walk issued a whole frame of jobs, a settled segment was held by the builder's guard until the deadline, and the real-time lead followed about 1,000 cycles late
-     - A settled segment is issued only when every earlier job is built, and the builder holds a settled segment whose build would not end before the next deadline
+     - Settled segments are issued only while the slack covers the sealing bound of every settled segment owed (MD-2), and the builder never holds one
      - test-aligner, test-out_builder, top-lead_egress_load
    * - RD-7
      - high
@@ -541,23 +541,23 @@ a top-level test after the mends (RD-14).
    * - RD-9
      - high
      - A settled segment of 69 interpolated records issued 5.6 µs before a deadline was built in time, but its second destination's copy was sealed after the deadline, so the leads started about 860 and 1,100 cycles after it. With measured records the sealer fell behind the builder across segments by a whole copy each
-     - A settled segment is issued only while the segment buffer holds no segment to seal, and the pause threshold and guard allow 110 ns a record and 1,000 ns for the build and both copies
+     - The sealing bound counts the build or first copy, then the second copy, of every settled segment owed (MD-2)
      - test-aligner (transmit path model), top-lead_settled_copies
    * - RD-10
      - high
      - An MTU write between a settled walk's first job and the builder's first word made the builder cut the frame at another size than the aligner, so a real-time lead reached an open settled segment and the output hung
-     - The aligner takes the MTU at the settled close and sends each settled segment's size to the builder with its first job, and the builder's cut and guard use it
+     - The aligner takes the MTU at the settled close and sends each settled segment's size to the builder with its first job, and the builder's cut uses it
      - test-out_builder (MTU write after a segment's size), top-mtu_mid_walk
    * - RD-11
      - low
      - The lead cache was tagged by position, so when a stream enabled below the lead moved the lead streams one position down, their poisoned lead records found no anchor at their new positions and read it. The backup's lead left at 491 to 493 cycles with three such records
-     - Each lead stream owns one of the four entries at any position. A stream without one takes a free entry, else the one whose stream the close reaches last after its own, and a job does not use an entry while an earlier read may refill it
-     - top-lead_shift, test-record_store (lead anchors across closes), test-subst (lead streams moved)
+     - Every stream's real-time anchor has its copy whatever its lead position (MD-1)
+     - top-lead_shift, test-subst (streams joining the lead)
    * - RD-12
      - low
      - After a PHC forward step of 31 slots at a 1 ms period, a due real-time close waits in the timer wheel behind a settled close that the aligner takes only when the walk in hand ends, so the lead is hundreds of µs late
-     - None. The backlog of a forward step is paced by the output path, which the known issues state
-     - None
+     - Settled closes wait in a queue in the aligner (MD-2), so a due real-time close is taken at once unless its ring position still serves a pending settled close
+     - top-lead_queue_step, test-aligner
    * - RD-13
      - low
      - No rule of the receive transport chapter cleared tail_pend, so read literally every later NAK of a stream would carry the tail flag
@@ -568,6 +568,104 @@ a top-level test after the mends (RD-14).
      - With real-time slots shorter than the port can carry, the slack reached zero and rose again without a deadline pulse, and the builder sent later segments of a frame whose middle segments the transmit path had dropped
      - A slack of zero cuts the real-time frame in the builder as a deadline pulse does
      - test-out_builder (slack of zero inside a frame), top-cover_tx_rt_overrun
+
+Defects of the mends
+====================
+
+The cases below were found in the mended release by driving its ports with
+legal input (MD-1 to MD-3), and by two reviews of the specification of the
+fixes by reviewers who had only the requirements and the specification (AC
+rows for the anchor copies, SQ rows for the settled close queue).
+
+.. list-table:: Defects of the mends and findings on their fixes
+   :header-rows: 1
+   :widths: 6 8 30 30 26
+
+   * - Id
+     - Severity
+     - Failing case
+     - Fix
+     - Covered by
+   * - MD-1
+     - high
+     - With the four lowest streams disabled 2 µs before a real-time close, the next four streams led with one, two or four poisoned records, whose anchors no lead entry held, and the backup's lead reached 491 to 521 cycles
+     - The substitution unit keeps a copy of every stream's real-time anchor, written from every clean real-time read and read for every real-time job with a present record and an anchor, so a poisoned real-time record never reads its anchor from the record store
+     - test-subst, test-record_store, top-lead_join_poison, top-lead_join_poison_ip6, top-lead_poison_outside, top-lead_poison_takeover, top-lead_poison_back_to_back, a_copy_tag and a_copy_job_ends in every run
+   * - MD-2
+     - high
+     - With the primary alone at MTU 240 and 18 stations, each one-record settled segment waited for the path to empty, the settled frames fell behind their closes, a settled close waiting at the timer wheel held the real-time close behind it, and the leads grew to 611 cycles (2,569 with 20 stations, where a real-time frame was cut)
+     - Settled closes wait in a queue of 32 in the aligner. Settled segments follow each other through the output path while the slack covers the sealing bound of every settled segment owed, the transmit path reports each one sealed, and control headers are held off the sealer in the last 3,500 ns before a deadline while segments are owed
+     - test-aligner, test-tx_path, test-out_builder, top-lead_load_one_dest, top-lead_load_long, top-lead_load_one_dest_20, top-lead_load_two_dest, top-lead_load_mtu576, top-lead_load_jumbo, a_settled_before_lead in every run
+   * - MD-3
+     - medium
+     - The placed top missed 480 MHz by 87.85 ps on the lead cache of the substitution unit, and by 43.35, 23.52 and 1.33 ps in the time unit, the timer wheel and the receive transport
+     - Carry-select halves in the time unit's snapshot and seconds adders, the receive transport's stage 2 distances and the timer wheel's slack, 8-bit digits in the timer wheel's slot map, a registered back step offset, and the anchor copies in place of the lead cache
+     - make synth-place, synth-place-unit-time, synth-place-unit-timer_wheel, synth-place-unit-rx_transport
+   * - AC-1
+     - high
+     - With streams 0 to 59 disabled 2 µs before a close while 60 to 63 led, the real-time walk visited the 60 draining streams first, and the backup's lead reached 528 to 636 cycles until they had drained
+     - The walk issues every job first and visits the draining streams after its last job, so they cost the lead no cycle
+     - test-aligner (first job 38 cycles after the close with streams draining ahead of and between the enabled ones), top-lead_drain_ahead, top-lead_drain_ahead_ip6, top-lead_drain_between, top-lead_drain_between_ip6
+   * - AC-2
+     - low
+     - A single-bit error in a copy was corrected without a count, and an uncorrectable one showed only as a no-data code
+     - A copy that a job uses counts its corrected words on CNT_SB_CORRECTED and its uncorrectable words on CNT_SB_POISON with IRQ_POISON. ECC_INJECT does not reach the copies
+     - test-subst (copy errors counted only when used)
+   * - AC-3
+     - low
+     - The storage section's macro counts mixed whole-top and unit synthesis without saying so
+     - Each count names the run it comes from
+     - make synth-place, make pnr
+   * - AC-4
+     - low
+     - The lead table gave no IP version, and the IPv6 primary, whose lead copy is two beats longer, was not measured with poisoned records
+     - Each row names its destinations, and the IPv6 primary is measured
+     - top-lead_join_poison_ip6
+   * - AC-5
+     - low
+     - The row order of copy writes and reads, the phase of the copy RAM, the jobs that read a copy and the end of such a job were not stated
+     - The substitution chapter states them, and an assertion checks that a job using a copy ends at its record
+     - test-subst, a_copy_job_ends in every run
+   * - SQ-1
+     - high
+     - After a forward step with one settled close queued, a real-time close of the same ring position overtook the queued settled close, released its records and lost its settled frame without a count
+     - A real-time walk waits while its ring position still serves any pending settled close, in hand or queued. Records of a position reused while its settled close lags more than 32P - H - F are counted on CNT_AL_FUTURE or CNT_AL_PAST
+     - top-lead_queue_step, top-settled_lag_reuse, test-aligner
+   * - SQ-2
+     - high
+     - With the queue full after a forward step of about 100 slots, the next settled close waited at the wheel with the real-time closes behind it, the slack read zero and every walk paused for good
+     - The settled walk does not heed the slack while more than one settled close is queued behind it, at every period
+     - top-lead_queue_step
+   * - SQ-3
+     - high
+     - A second epoch write or an ack freeing 512 entries kept settled grants back for up to about 6,100 or 512 cycles while the abandon rule or the tail ran, past the 13 cycles of the sealing bound
+     - Grants run beside the abandon walk and the tail run and are given by the 13th cycle after the destination's previous commit
+     - test-tx_transport (grants beside a forced walk and beside a tail run), a_grant_wait in every run
+   * - SQ-4
+     - high
+     - The bound charged two copies to one destination, and with 20 stations at MTU 240 the settled trail grew by about 0.1 frame a period
+     - The bound counts the copies of the destinations that take the segment. The trail stays bounded up to 18 stations (90.7 % of the port) and grows at 20, where the port is nearly full (Known issues of the README)
+     - top-lead_load_one_dest, top-lead_load_one_dest_20_long (fails, listed)
+   * - SQ-5
+     - medium
+     - The NAK bound to the wire did not count the control hold, and the hold stayed set while the slack read zero
+     - The lead window L of the NAK bound counts the hold (6,175 cycles), and the hold ends when the slack reads zero
+     - formal-nak_bound-prove, the bound's assertion in every top-level run
+   * - SQ-6
+     - medium
+     - The sealing bound holds only for periods of at least 4/3 of one segment's bound, which MTU writes and short periods could break
+     - Each settled close's segment size is capped so that one segment's bound fits 3/4 of the period (25 records at 10 µs, 69 from 21,456 ns), and below 3,908 ns no lead bound is promised
+     - test-aligner (caps of 2 and 69 records), top-lead_settled_copies, top-mtu_mid_walk
+   * - SQ-7
+     - medium
+     - CTRL written 0 with settled closes queued left a settled segment unsealed for good, so ALIGN_SWEEP stayed set and ALIGN_EN could not be set again
+     - While tx_en is 0, segments of both kinds are dropped and counted and still reported sealed. The interface gives the sweep time with closes queued
+     - top-align_stop_queued, test-tx_path (tx_en cleared)
+   * - SQ-8
+     - low
+     - The control header's cost differed between chapters, a lead table row could not occur under the bound, the assertion of the bound had no exemption for the walks that may ignore the slack, and the holder table lacked a release
+     - One figure (10 sealer cycles a header), the row names the rule that issues its segments, the assertion skips deadlines while a segment issued without the bound is owed, and the table lists the release
+     - top-settled_lag_reuse, a_settled_before_lead in every run
 
 Model counterexamples
 =====================
@@ -645,8 +743,9 @@ runs that CI does not make.
    ``test-reset-spacing``                              LR-24
    ``test-top-long`` (``top-outage_512``,              RR-9, RR-14
    ``topend-streams512-slot_map_all``)
-   ``synth-place``, ``synth-place-unit-ctrl``,         LR-20, RR-6, RR-7, RR-8
-   ``synth-place-unit-tx_transport``
-   ``pnr-unit-NAME``                                   RR-17, RR-23, RD-8
+   ``synth-place``, ``synth-place-unit-ctrl``,         LR-20, RR-6, RR-7, RR-8, MD-3
+   ``synth-place-unit-tx_transport`` and the other
+   units
+   ``pnr-unit-NAME``                                   RR-17, RR-23, RD-8, AC-3
    ``pnr-gate``                                        RR-18
    ==================================================  ==========================================
