@@ -43,6 +43,11 @@ RING_SLOTS = 32
 MAX_PACKET_RECORDS = 69
 CORE_MHZ = 480
 
+# Settled sealing bound of the aligner, in core cycles stretched to
+# 2,955 / 1,024 ns: passage 101, control headers 640, margin 30
+BOUND_NS_PER_CYCLE = Fraction(2955, 1024)
+BOUND_FIXED_CYCLES = 101 + 640 + 30
+
 # STATUS bit of the aligner release sweep
 STATUS_ALIGN_SWEEP = 1 << 5
 
@@ -1109,9 +1114,14 @@ class Model:
         return result
 
 
+    def settled_records_per_segment(self):
+        """Records of a settled segment: those of the MTU, capped by the
+        slot period."""
+        return min(self.records_per_segment(), settled_cap(self.period_ns))
+
     def settled_segments(self, records):
         """Settled frames have no lead segment."""
-        per = self.records_per_segment()
+        per = self.settled_records_per_segment()
         return [(records[k].stream, records[k:k + per], k + per >= len(records))
                 for k in range(0, len(records), per)]
 
@@ -1144,6 +1154,20 @@ class Model:
                                         slot_index=mapping.slot_index(slot))
                 result[index].append((header, segment, chunk, dest.ipv6))
         return result
+
+
+def bound_term_ns(records, copies):
+    """Rounded term c(n) of one settled segment in the aligner's bound."""
+    cycles = max(52 * records + 7, 106 + 16 * records) + (copies - 1) * (106 + 16 * records)
+    return math.ceil(cycles * BOUND_NS_PER_CYCLE)
+
+
+def settled_cap(period_ns):
+    """Largest settled segment whose bound with two copies and nothing owed
+    fits three quarters of the period, one record when none does."""
+    room = period_ns // 2 + period_ns // 4 - math.ceil(BOUND_FIXED_CYCLES * BOUND_NS_PER_CYCLE)
+    fits = [n for n in range(1, MAX_PACKET_RECORDS + 1) if bound_term_ns(n, 2) <= room]
+    return max(fits, default=1)
 
 
 class ControlTimers:
