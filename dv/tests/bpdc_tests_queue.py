@@ -113,20 +113,25 @@ def close_counts(bench):
                      f"{model[bm.COUNTER_INDEX[name]]})" for name in ("al_rt_close", "al_st_close"))
 
 
-def finish(env, bench, dests):
+def finish(env, bench, dests, droppable=()):
     """Stop the aligner once the settled frames are less than a period
-    behind their closes, then let every frame leave and every ack return."""
+    behind their closes, then let every frame leave and every ack return.
+    Slots in droppable may lose settled copies and are not waited for."""
     period = cycles(PERIOD_NS)
+
+    def pending(closed_by=None):
+        return [slot for slot in bench.backlog(dests, closed_by) if slot not in droppable]
+
     limit = bench.bridge.cycle + DRAIN_PERIODS * period
-    while bench.backlog(dests, bench.bridge.cycle - period) and bench.bridge.cycle < limit:
+    while pending(bench.bridge.cycle - period) and bench.bridge.cycle < limit:
         bench.advance_to(bench.bridge.cycle + cycles(DRAIN_STEP_NS))
-    env.expect_eq(bench.backlog(dests, bench.bridge.cycle - period), [],
+    env.expect_eq(pending(bench.bridge.cycle - period), [],
                   "settled frames more than a period behind their close before the stop")
     if bench.model.align_en:
         bench.quiet_point()
         bench.control(align=False)
     limit = bench.bridge.cycle + DRAIN_PERIODS * period
-    while bench.backlog(dests) and bench.bridge.cycle < limit:
+    while pending() and bench.bridge.cycle < limit:
         bench.advance_to(bench.bridge.cycle + cycles(DRAIN_STEP_NS))
     bench.advance_to(bench.bridge.cycle + cycles(ACK_WAIT_NS))
     last_close = max(expect["close_cycle"] for expect in bench.settled_expected.values())
@@ -148,13 +153,15 @@ def leads_on_wire(bench, observed):
     return leads, slots
 
 
-def check_real_time(env, bench, dests, disturbed):
+def check_real_time(env, bench, dests, disturbed, compared=False):
     """Every real-time copy on the wire against the model, copies missing
     only where the transmit path dropped and counted them, no frame of a
     slot that never closed, and both leads within the latency limit for
     every slot whose deadline lies outside the disturbed windows, given as
-    (first, last) cycles. Leads inside them are logged."""
-    compare_with_drops(env, bench, leads=False)
+    (first, last) cycles. Leads inside them are logged. With compared the
+    caller has already compared the copies."""
+    if not compared:
+        compare_with_drops(env, bench, leads=False)
     leads, slots = leads_on_wire(bench, bench.observed())
     env.expect_eq(sorted(slots - set(bench.expected)), [],
                   "real-time frames of slots the model never closed")
@@ -469,8 +476,10 @@ STOP_STALL_TO_SLOT = 8
 STOP_STALL_TO_NS = 7_500
 STOP_AFTER_STALL_NS = 300
 
-# ALIGN_SWEEP time that the register interface states
+# ALIGN_SWEEP time that the register interface states. With TX_EN clear
+# the queued closes take up to 0.6 ms before the sweep of 36 us.
 SWEEP_LIMIT_NS = 36_000
+SWEEP_LIMIT_TX_OFF_NS = 600_000 + SWEEP_LIMIT_NS
 SWEEP_POLL_CYCLES = 16
 SWEEP_WAIT_NS = 200_000
 
@@ -492,8 +501,9 @@ def poll_sweep(env, bench, since, limit_ns):
 
 
 def stop_round(env, bench, keep_tx):
-    """One round of align_stop_queued. Returns the disturbed window, and
-    False once the aligner could not be enabled again."""
+    """One round of align_stop_queued. Returns the disturbed window, False
+    once the aligner could not be enabled again, and the cycle of the
+    stop."""
     mapping = bench.mapping()
     name = "ALIGN_EN cleared alone" if keep_tx else "CTRL written 0"
     first = traffic_start(bench)
@@ -516,11 +526,13 @@ def stop_round(env, bench, keep_tx):
     bench.control(align=False, tx=keep_tx)
     stop = env.bridge.cycle_of_last_access
     bench.model.sweep(True)
-    elapsed, shown = poll_sweep(env, bench, stop, SWEEP_WAIT_NS)
+    limit_ns = SWEEP_LIMIT_NS if keep_tx else SWEEP_LIMIT_TX_OFF_NS
+    wait_ns = max(SWEEP_WAIT_NS, limit_ns)
+    elapsed, shown = poll_sweep(env, bench, stop, wait_ns)
     env.check(shown, f"{name}: STATUS.ALIGN_SWEEP set after the stop")
-    limit = cycles(SWEEP_LIMIT_NS)
+    limit = cycles(limit_ns)
     if elapsed is None:
-        env.check(False, f"{name}: STATUS.ALIGN_SWEEP still set {SWEEP_WAIT_NS} ns after the "
+        env.check(False, f"{name}: STATUS.ALIGN_SWEEP still set {wait_ns} ns after the "
                          f"stop (limit {limit} cycles)")
         if not keep_tx:
             bench.control(align=False, tx=True)
@@ -528,7 +540,7 @@ def stop_round(env, bench, keep_tx):
             elapsed, _ = poll_sweep(env, bench, again, SWEEP_WAIT_NS)
             if env.check(elapsed is not None, f"{name}: STATUS.ALIGN_SWEEP clear once TX_EN "
                                               f"is set again"):
-                env.notes.append(f"{name}: ALIGN_SWEEP still set {SWEEP_WAIT_NS} ns after the "
+                env.notes.append(f"{name}: ALIGN_SWEEP still set {wait_ns} ns after the "
                                  f"stop, clear {elapsed} cycles after TX_EN was set again")
                 bench.model.sweep(False)
     else:
@@ -540,13 +552,46 @@ def stop_round(env, bench, keep_tx):
 
     err = bench.control(expect_err=0)
     if not env.expect_eq(err, 0, f"{name}: ALIGN_EN set again"):
-        return (stall, 1 << 62), False
+        return (stall, 1 << 62), False, stop
     enabled = env.bridge.cycle_of_last_access
     after = traffic_start(bench)
     for slot in range(after, after + STOP_AFTER_SLOTS):
         bench.send_spread(slot)
     bench.advance_to(bench.pace_bound(after + STOP_AFTER_SLOTS - 1))
-    return (stall, enabled), True
+    return (stall, enabled), True, stop
+
+
+def settled_drops(env, bench, dests, stop):
+    """Settled copies of the closes taken before a stop that cleared TX_EN.
+    The copies on the wire must be a prefix of the sealing order (close by
+    close, segment by segment, destination 0 first), and the rest were
+    dropped. The dropped copies leave the model's frames, so the frames are
+    compared as far as they were sent. Returns the number dropped."""
+    frames = {dest: bench.received_frames(dest) for dest in dests}
+    order = []
+    for slot, expect in sorted(bench.settled_expected.items()):
+        if expect["close_cycle"] >= stop:
+            continue
+        packets = expect["packets"]
+        segments = sorted({packet[1].seg_index for dest in dests
+                           for packet in packets.get(dest, [])})
+        for seg_index in segments:
+            for dest in dests:
+                if any(packet[1].seg_index == seg_index for packet in packets.get(dest, [])):
+                    order.append((slot, seg_index, dest))
+    present = [seg_index in frames[dest].get(slot, {}) for slot, seg_index, dest in order]
+    cut = present.index(False) if False in present else len(present)
+    env.expect_eq([copy for copy, shown in zip(order[cut:], present[cut:]) if shown], [],
+                  "settled copies on the wire after the first copy dropped at the stop")
+    dropped = [copy for copy, shown in zip(order, present) if not shown]
+    for slot, seg_index, dest in dropped:
+        packets = bench.settled_expected[slot]["packets"]
+        packets[dest] = [packet for packet in packets[dest] if packet[1].seg_index != seg_index]
+    slots = sorted({slot for slot, _, _ in dropped})
+    env.notes.append(f"CTRL written 0: {len(dropped)} settled copies of slots {slots} dropped "
+                     f"at the stop, {cut} of the {len(order)} copies closed before it on the "
+                     f"wire")
+    return len(dropped)
 
 
 def test_align_stop_queued(env):
@@ -556,23 +601,36 @@ def test_align_stop_queued(env):
     settled closes wait behind it, and 0.3 us after the stall ALIGN_EN is
     cleared, first alone (CTRL = TX_EN) and in a second round together
     with TX_EN (CTRL = 0). STATUS.ALIGN_SWEEP must be set after the write
-    and clear within the 36 us that the register interface gives, after
-    which ALIGN_EN must be accepted again and the next slots must close
-    normally. Where the sweep does not clear with TX_EN off, TX_EN is set
-    again and the time until it clears is reported. Every settled close
-    taken before a stop must give its frame, frames and counters are
-    compared with the model, real-time copies may be dropped only where
-    counted, and both leads must start within 480 cycles outside the time
-    from the stall until the enable."""
+    and clear within the 36 us that the register interface gives, or with
+    TX_EN clear within 0.6 ms and 36 us, after which ALIGN_EN must be
+    accepted again and the next slots must close normally. Where the sweep
+    does not clear with TX_EN off, TX_EN is set again and the time until it
+    clears is reported. With TX_EN kept every settled close taken before
+    the stop must give its frame. With CTRL = 0 the settled copies on the
+    wire must be a prefix of their sealing order, and each copy missing
+    counts once in CNT_OB_RT_DROP. Frames and counters are compared with
+    the model, real-time copies may be dropped only where counted, and
+    both leads must start within 480 cycles outside the time from the stall
+    until the enable."""
     bench = queue_bench(env, STOP_STATIONS)
     disturbed = []
+    tx_stop = None
     for keep_tx in (True, False):
-        window, enabled = stop_round(env, bench, keep_tx)
+        window, enabled, stop = stop_round(env, bench, keep_tx)
         disturbed.append(window)
+        if not keep_tx:
+            tx_stop = stop
         if not enabled:
             break
-    finish(env, bench, [0, 1])
-    check_real_time(env, bench, [0, 1], disturbed)
+    droppable = [] if tx_stop is None else \
+        [slot for slot, expect in bench.settled_expected.items() if expect["close_cycle"] < tx_stop]
+    finish(env, bench, [0, 1], droppable)
+
+    # Settled copies dropped at the stop count in CNT_OB_RT_DROP ahead of
+    # the real-time copies
+    dropped = 0 if tx_stop is None else settled_drops(env, bench, [0, 1], tx_stop)
+    compare_with_drops(env, bench, leads=False, counted_before=dropped)
+    check_real_time(env, bench, [0, 1], disturbed, compared=True)
     check_settled(env, bench, [0, 1])
     check_totals(env, bench)
 
@@ -606,3 +664,26 @@ def test_lead_load_one_dest_20_long(env):
                   f"settled trail of the last ten slots up to {max(late) / period:.2f} periods, "
                   f"of the first ten up to {max(early) / period:.2f} (limit the first ten's "
                   f"plus one period)")
+
+
+# =============================================================================
+# Settled segment cap of a 10 us period
+# =============================================================================
+
+CAP_STATIONS = 30
+CAP_MTU = 9_000
+CAP_RECORDS = 25
+
+
+def test_settled_cap_10us(env):
+    """The primary alone at MTU 9,000 with 30 stations in 10 us slots. A
+    real-time segment holds up to 69 records, while the settled segments
+    are capped at 25 records by the slot period, so each settled frame is a
+    segment of 25 records and one of 5. Every lead within 480 cycles, no
+    copy dropped, and every frame and counter as the model predicts."""
+    bench = load_run(env, CAP_STATIONS, mtu=CAP_MTU)
+    env.expect_eq(bench.model.settled_records_per_segment(), CAP_RECORDS,
+                  "model: settled segment size at 10 us")
+    sizes = sorted({len(records) for expect in bench.settled_expected.values()
+                    for packets in expect["packets"].values() for _, _, records, _ in packets})
+    env.expect_eq(sizes, [CAP_STATIONS - CAP_RECORDS, CAP_RECORDS], "model: settled segment sizes")
