@@ -87,16 +87,19 @@ TOP_LOAD_CASES := lead_load_one_dest lead_load_long lead_load_one_dest_20 \
 TOP_CASES += $(TOP_LOAD_CASES)
 
 # Settled close queue after a long PHC step, behind a stalled MAC and at a
-# stop, and the settled trail of 20 stations over 40 slots
-TOP_QUEUE_CASES := lead_queue_step settled_lag_reuse align_stop_queued lead_load_one_dest_20_long
+# stop, the settled trail of 20 stations over 40 slots, and settled segments
+# capped by a 10 us period
+TOP_QUEUE_CASES := lead_queue_step settled_lag_reuse align_stop_queued lead_load_one_dest_20_long \
+                   settled_cap_10us
 TOP_CASES += $(TOP_QUEUE_CASES)
 
 # The step test runs about 700,000 cycles and stops itself 20 periods into
 # a hang, so a hang it misses ends here
 top-lead_queue_step vl-lead_queue_step: TOP_EXTRA = +max_cycles=2000000
 
-# The long load test runs 20 stations like the other load tests
-top-lead_load_one_dest_20_long: TOP_PARAMS = $(TOP_PARAMS_STREAMS128)
+# The long load test and the settled cap test run 20 and 30 stations like
+# the other load tests
+top-lead_load_one_dest_20_long top-settled_cap_10us: TOP_PARAMS = $(TOP_PARAMS_STREAMS128)
 
 # The 50-slot outage at 512 streams runs for about half an hour
 TOP_LONG_CASES := slot_map_full outage_512

@@ -31,7 +31,8 @@ VL_BINARY_STREAMS128 := $(VL_BUILD)/streams128/Vbpdc_tb
 
 VL_CASES_WINDOW16    := window_horizon
 VL_CASES_STREAMS128  := records_full segment_cap segment_cap_16000 lead_settled_copies mtu_mid_walk \
-                        $(TOP_LOAD_CASES) $(TOP_DRAIN_CASES) lead_load_one_dest_20_long
+                        $(TOP_LOAD_CASES) $(TOP_DRAIN_CASES) lead_load_one_dest_20_long \
+                        settled_cap_10us
 
 VL_ALL_CASES         := $(TOP_CASES)
 VL_CASES             := $(filter-out $(VL_CASES_WINDOW16) $(VL_CASES_STREAMS128),$(VL_ALL_CASES))
