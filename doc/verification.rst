@@ -979,7 +979,7 @@ the model.
    lead_load_one_dest_20_long    The same over 40 slots: the largest settled trail (from   fails
                                  the settled close to the last beat of the frame) of the
                                  last ten slots at most one period above that of the
-                                 first ten
+                                 first ten. The trail grows from 1.24 to 2.53 periods
    lead_load_two_dest            The same with both destinations and 11 stations           passes
    lead_load_mtu576              The same at MTU 576 (three records a segment) with 24     passes
                                  stations
@@ -1004,7 +1004,7 @@ the model.
                                  so draining streams come before and between the lead
                                  streams 1, 3, 5 and 7
    lead_drain_between_ip6        The same with an IPv6 primary and an IPv4 backup          passes
-   lead_queue_step               Four stations, both centers with both streams at MTU      fails
+   lead_queue_step               Four stations, both centers with both streams at MTU      passes
                                  240, 10 µs slots, the settled close 1.5 µs before a
                                  deadline. A forward PHC step of about 100 periods
                                  while a settled walk is in hand, and one of about 94
@@ -1021,14 +1021,26 @@ the model.
                                  once the settled frame of the slot 32 below has left:
                                  every settled frame whole at both centers, so no
                                  real-time close passes a queued settled close of its
-                                 ring position, frames, counters and leads as above
-   align_stop_queued             Six stations in the slots of lead_queue_step, the MAC     fails
+                                 ring position, frames, counters and leads as above.
+                                 The lead bound assertion of the transmit path fires at
+                                 the deadlines inside the stall
+   align_stop_queued             Six stations in the slots of lead_queue_step, the MAC     passes
                                  stalled for three periods so that three settled
                                  closes wait behind a walk, then ALIGN_EN cleared alone
-                                 and, in a second round, with TX_EN: ALIGN_SWEEP set
-                                 and clear within 36 µs, ALIGN_EN accepted again, the
-                                 frame of every settled close taken before the stop
-                                 received, frames, counters and leads as above
+                                 and, in a second round, with TX_EN. ALIGN_SWEEP set and
+                                 clear within 36 µs, or 636 µs with TX_EN cleared, and
+                                 ALIGN_EN accepted again. With TX_EN kept the frame of
+                                 every settled close taken before the stop is received.
+                                 With CTRL written 0 the settled copies on the wire are
+                                 a prefix of their sealing order and each missing copy
+                                 counts once in CNT_OB_RT_DROP. Frames, counters and
+                                 leads as above
+   settled_cap_10us              The primary alone at MTU 9,000 with 30 stations in the    passes
+                                 slots of lead_load_one_dest: real-time segments of up
+                                 to 69 records, settled segments of 25 and 5 records by
+                                 the cap of the 10 µs period, every lead within 480
+                                 cycles, no copy dropped, every frame and counter as
+                                 the model predicts
    ============================  ========================================================  ==========
 
 Neither the requirements nor the specification bound the time from a settled
@@ -1053,14 +1065,19 @@ every settled frame is back within a period of its close in
 ``align_stop_queued``. Inside a window a real-time close can wait for the
 settled walk on its own ring position, and its copies can be dropped at the
 next deadline, so every copy on the wire is compared with the model and the
-missing ones with CNT_OB_RT_DROP. ``lead_queue_step`` applies the tracker
+missing ones with CNT_OB_RT_DROP. Settled copies dropped while TX_EN is
+clear are counted in CNT_OB_RT_DROP as well, so ``align_stop_queued``
+subtracts them, one count each, before it holds the counter against the
+missing real-time copies. ``lead_queue_step`` applies the tracker
 restart of the timer wheel chapter to the model. When the closes have not
 been walked 20 periods after a step, it stops the aligner, compares only the
 closes taken up to the step and leaves the counters out, and its target
-ends any run at 2,000,000 cycles. The register interface gives a time only
-for the release sweep itself (about 36 µs at 512 streams), and
-``align_stop_queued`` takes that time from the CTRL write, which includes
-the walks of the closes still queued.
+ends any run at 2,000,000 cycles. With TX_EN kept, ``align_stop_queued``
+takes the 36 µs of the release sweep itself from the CTRL write, which
+includes the walks of the closes still queued. This is its own limit, well
+below the 3.5 ms that the register interface allows at 512 streams. With
+TX_EN cleared it takes the 0.6 ms that the register interface gives for the
+queued closes plus the 36 µs of the sweep.
 
 Unit testbenches
 ----------------
