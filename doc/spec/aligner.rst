@@ -47,7 +47,8 @@ The unit's ports are listed below. Every port runs on the core clock.
    st_dest_en_i                        in         Destinations that take settled frames
                                                   (enable and settled_en)
    st_unbound_o                        out        A settled segment issued without heeding
-                                                  the slack is owed
+                                                  the slack is owed, or a real-time close
+                                                  waits for a pending settled close
    ctl_hold_o                          out        Transmit path takes no control header into
                                                   the sealer
    cut_valid_o, cut_records_o          out        Size of a settled segment, with its first job
@@ -342,7 +343,10 @@ once the walk in hand trails its close by about two periods, and it ends
 the stall in which a full queue holds the real-time closes at the wheel
 while the slack reads zero. The second lets the walks that a real-time
 close waits for end. A segment issued under an exemption is flagged, and
-st_unbound_o is high while such a segment is owed.
+st_unbound_o is high while such a segment is owed. st_unbound_o is also
+high from the cycle after a real-time close is found waiting for a pending
+settled close until its walk starts, because the settled walks then go
+ahead of that close's lead by design.
 
 A job counts as built once the output builder has taken the last word of
 its record, sent or dropped, which the builder reports on record_built_i.
@@ -503,8 +507,12 @@ An assertion in every simulation checks that no settled copy enters the
 sealer from a deadline that the slack counted down to until the lead
 segment's first word. It leaves out deadlines that the slack did not count
 down to, after a clock step or an enable, and deadlines at which
-st_unbound_o is high, because a segment issued under an exemption is
-owed. The leads measured under egress load are given below.
+st_unbound_o is high, because a segment issued under an exemption is owed.
+The check of a deadline also ends when st_unbound_o rises before the lead.
+This happens when the deadline's real-time close waits for a pending
+settled close, whose walk issues segments against the slack of the next
+deadline and whose copies enter the sealer ahead of the late lead. The
+leads measured under egress load are given below.
 
 .. table:: Leads under egress load
 

@@ -662,9 +662,6 @@ module bpdc_aligner
     end
   end
 
-  // The checks of the lead leave out deadlines at which such a segment is owed
-  assign st_unbound_o = (unbound_q != '0) || (cut_q && cut_unheeded_q);
-
   // A settled segment is issued only while the slack covers the bound of
   // every segment owed and of this one. Where even one segment's bound
   // exceeds three quarters of the slot period, one segment at a time starts
@@ -722,6 +719,22 @@ module bpdc_aligner
   // slack. This happens only when the settled walks lag by a whole ring.
   assign rt_held = rt_pending_q && (rt_on_settled || rt_lapped_q);
   assign rt_waits = rt_busy_q && !rt_held;
+
+  // The checks of the lead leave out deadlines at which an unheeded segment
+  // is owed, and deadlines whose real-time close waits for a settled walk,
+  // because that walk goes ahead of the lead by design. The held flag is
+  // registered to keep the walks' compare off the transmit path.
+  logic rt_held_q;
+
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      rt_held_q <= 1'b0;
+    end else begin
+      rt_held_q <= rt_held;
+    end
+  end
+
+  assign st_unbound_o = (unbound_q != '0) || (cut_q && cut_unheeded_q) || rt_held_q;
 
   // Settled closes that queue up behind the walk in hand let it go on
   // without heeding the slack at every period. A settled close that waits

@@ -627,6 +627,9 @@ module bpdc_aligner_tb;
   int unsigned     held_cycles;
   int unsigned     sealed_due   [$];
   longint unsigned owed_ns      [$];
+  int unsigned     owed_kind    [$];
+  longint unsigned sealed_ns    [$];
+  int unsigned     sealed_at    [$];
   logic            rt_built_idle;
   logic            cut_recent;
   longint unsigned slack_before [2];
@@ -663,10 +666,53 @@ module bpdc_aligner_tb;
     return bound_ns(SegmentRecords, Copies);
   endfunction
 
+  // Whether the aligner counts a segment as bounded at a slack of s
+  function automatic bit bounded_at(input longint signed s, input longint unsigned full_need,
+                                    input longint unsigned held_need, input bit none_owed);
+    return (s >= longint'(full_need)) || (s < longint'(HoldNs) && s >= longint'(held_need))
+        || (none_owed && s >= longint'(Period * 3 / 4));
+  endfunction
+
+  // Kind of a segment for st_unbound_o. It is bounded or not at every slack
+  // within 8 ns of the last three, or it may be flagged either way. The
+  // aligner's bound still holds a segment for four cycles after its seal, so
+  // the bound is also taken with the segments sealed in the last five.
+  localparam int unsigned KindBounded = 0;
+  localparam int unsigned KindUnbounded = 1;
+  localparam int unsigned KindEither = 2;
+
+  function automatic int unsigned segment_kind(input longint unsigned full_need,
+                                               input longint unsigned held_need,
+                                               input bit none_owed);
+    longint signed   samples[3];
+    longint unsigned recent;
+    int unsigned     yes;
+    int unsigned     no;
+    samples = '{longint'(dut_slack), longint'(slack_before[0]), longint'(slack_before[1])};
+    recent  = 0;
+    foreach (sealed_ns[i]) if (sealed_at[i] + 5 >= cycle) recent += sealed_ns[i];
+    yes = 0;
+    no  = 0;
+    foreach (samples[i]) begin
+      for (longint signed d = -8; d <= 8; d += 8) begin
+        if (bounded_at(samples[i] + d, full_need, held_need, none_owed)) yes++;
+        else no++;
+        if (bounded_at(samples[i] + d, full_need + recent, held_need + recent * 200 / 256,
+                       none_owed && recent == 0))
+          yes++;
+        else no++;
+      end
+    end
+    if (no == 0) return KindBounded;
+    if (yes == 0) return KindUnbounded;
+    return KindEither;
+  endfunction
+
   always @(posedge clk) begin
     if (rst_n && cut_valid) begin
       longint unsigned need;
       longint unsigned held_need;
+      longint unsigned full_need;
       cuts_ahead++;
       check(rt_built_idle, "settled segment issued behind a real-time frame");
       check(32'(cut_records) == SegmentRecords, $sformatf(
@@ -677,19 +723,30 @@ module bpdc_aligner_tb;
       foreach (owed_ns[i]) need += owed_ns[i];
       held_need = HeldFixedNs + need * 200 / 256;
       need += FixedNs;
+      full_need = need;
       if (dut_slack < HoldNs + 8 && need > held_need) need = held_need;
       if (owed_ns.size() == 0 && need > Period * 3 / 4) need = Period * 3 / 4;
       // The aligner decides on the slack of two cycles before
       if (u_dut.rt_held !== 1'b1 && u_dut.behind !== 1'b1)
         check(longint'(dut_slack) + 8 >= need, $sformatf(
               "settled segment issued at a slack of %0d ns, bound %0d ns", dut_slack, need));
+      owed_kind.push_back(segment_kind(full_need, held_need, owed_ns.size() == 0));
+      if (owed_kind[$] == KindUnbounded) unbound_cuts++;
       owed_ns.push_back(segment_ns());
       cuts_total++;
       if (owed_ns.size() > owed_most) owed_most = owed_ns.size();
     end
     if (rst_n && seg_sealed) begin
       if (owed_ns.size() == 0) check(1'b0, "segment sealed with none owed");
-      else void'(owed_ns.pop_front());
+      else begin
+        sealed_ns.push_back(owed_ns.pop_front());
+        sealed_at.push_back(cycle);
+        void'(owed_kind.pop_front());
+      end
+    end
+    while (sealed_at.size() != 0 && sealed_at[0] + 5 < cycle) begin
+      void'(sealed_ns.pop_front());
+      void'(sealed_at.pop_front());
     end
     // Control headers are held while segments are owed near a deadline, and
     // never once the slack reads zero. The aligner sees the slack two cycles
@@ -705,6 +762,39 @@ module bpdc_aligner_tb;
     slack_before[0] <= longint'(dut_slack);
     if (job_valid && job_ready && !job.settled) rt_built_idle <= 1'b0;
     else if (builds.size() == 0 && seg_idle) rt_built_idle <= 1'b1;
+  end
+
+  // st_unbound_o is high while a segment issued unbounded is owed and from
+  // the cycle after a real-time close is held by a settled walk, and low
+  // otherwise. The flag leaves a cycle after the seal that the model counts.
+  int unsigned unbound_cuts;
+  int unsigned unbound_misses;
+  int unsigned unbound_extra;
+  int unsigned held_flagged;
+  bit          owes_unbound_q;
+  bit          may_unbound_q;
+  bit          held_q;
+
+  always @(negedge clk) begin
+    bit owes_unbound;
+    bit may_unbound;
+    owes_unbound = 1'b0;
+    may_unbound  = 1'b0;
+    foreach (owed_kind[i]) begin
+      if (owed_kind[i] == KindUnbounded) owes_unbound = 1'b1;
+      if (owed_kind[i] != KindBounded) may_unbound = 1'b1;
+    end
+    if (rst_n) begin
+      if ((owes_unbound && owes_unbound_q) || held_q) begin
+        if (st_unbound !== 1'b1) unbound_misses++;
+        else if (held_q) held_flagged++;
+      end else if (!may_unbound && !may_unbound_q && st_unbound !== 1'b0) begin
+        unbound_extra++;
+      end
+    end
+    owes_unbound_q = rst_n && owes_unbound;
+    may_unbound_q  = rst_n && may_unbound;
+    held_q         = rst_n && (u_dut.rt_held === 1'b1);
   end
 
   always @(negedge clk) begin
@@ -1078,6 +1168,9 @@ module bpdc_aligner_tb;
     st_segs.delete();
     sealed_due.delete();
     owed_ns.delete();
+    owed_kind.delete();
+    sealed_ns.delete();
+    sealed_at.delete();
     cuts_ahead = 0;
     want_jobs[0].delete();
     want_jobs[1].delete();
@@ -1667,6 +1760,10 @@ module bpdc_aligner_tb;
     cut_recent       = 1'b0;
     hold_misses      = 0;
     hold_at_zero     = 0;
+    unbound_cuts     = 0;
+    unbound_misses   = 0;
+    unbound_extra    = 0;
+    held_flagged     = 0;
     job_ready        = 1'b1;
     ref_ready        = 1'b1;
     stream_en        = '0;
@@ -1826,6 +1923,13 @@ module bpdc_aligner_tb;
           hold_misses));
     check(hold_at_zero == 0, $sformatf("%0d cycles of control hold at a slack of zero",
                                        hold_at_zero));
+    $display("unbound settled segments %0d, cycles flagged for a held real-time close %0d",
+             unbound_cuts, held_flagged);
+    check(held_flagged > 0, "no real-time close was held by a settled walk");
+    check(unbound_misses == 0, $sformatf("st_unbound_o low in %0d cycles where it is due",
+                                         unbound_misses));
+    check(unbound_extra == 0, $sformatf("st_unbound_o high in %0d cycles where it is not due",
+                                        unbound_extra));
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "failures");
     $finish;
