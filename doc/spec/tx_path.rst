@@ -50,7 +50,9 @@ that no word of a settled copy enters the sealing service from a deadline
 that ``rt_slack_ns_i`` counted down to until the first word of that slot's
 lead segment, or 1,024 cycles if none comes. A deadline at which
 ``st_unbound_i`` is high is not checked, because the aligner then has a
-segment owed that it issued without heeding the slack.
+segment owed that it issued without heeding the slack or holds the slot's
+real-time close behind a settled walk. The check also ends when
+``st_unbound_i`` rises before the lead.
 
 While ``tx_en`` is 0 no copy is requested, and every segment of either kind
 is dropped: a whole segment in the buffer at once, one still being written
@@ -786,7 +788,8 @@ The ports are listed below. Ports in the MAC clock domain are marked.
    * - ``st_unbound_i``
      - in
      - A settled segment that the aligner issued without heeding the slack
-       is owed, for the lead check
+       is owed, or a real-time close waits for a settled walk, for the lead
+       check
    * - ``seq_req_valid_o``, ``seq_req_o``, ``seq_gnt_i``, ``seq_rsp_i``,
        ``seq_skip_i``
      - out, out, in, in, in

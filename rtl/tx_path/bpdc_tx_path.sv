@@ -643,7 +643,9 @@ module bpdc_tx_path
   // Every settled copy is in the sealer by a deadline that the slack counted
   // down to, so none enters from there to the lead's first word. A deadline
   // reached by a clock step or an enable is not checked, nor one at which a
-  // settled segment issued without heeding the slack is still owed.
+  // settled segment issued without heeding the slack is still owed. The
+  // watch also ends once the aligner flags the deadline's real-time close as
+  // waiting for a settled walk, which then goes ahead of the lead.
   localparam int unsigned NearNs = 64;
   localparam int unsigned WatchCycles = 1024;
 
@@ -668,7 +670,7 @@ module bpdc_tx_path
       if (rt_deadline_i) begin
         lead_watch_q   <= (near_age_q < 5'd16) && !st_unbound_i;
         watch_cycles_q <= '0;
-      end else if (lead_in || 32'(watch_cycles_q) == WatchCycles - 1) begin
+      end else if (lead_in || st_unbound_i || 32'(watch_cycles_q) == WatchCycles - 1) begin
         lead_watch_q <= 1'b0;
       end else begin
         watch_cycles_q <= watch_cycles_q + 11'd1;
