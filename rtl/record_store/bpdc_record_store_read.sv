@@ -246,42 +246,55 @@ module bpdc_record_store_read
   // Decode
   // ===========================================================================
 
-  logic       [  DataW-1:0] data_lo;
-  logic       [  DataW-1:0] data_hi;
-  logic                     single_lo;
-  logic                     single_hi;
-  logic                     double_lo;
-  logic                     double_hi;
+  logic       [  DataW-1:0] dec_data_lo_q;
+  logic       [  DataW-1:0] dec_data_hi_q;
+  logic                     dec_single_lo_q;
+  logic                     dec_single_hi_q;
+  logic                     dec_double_lo_q;
+  logic                     dec_double_hi_q;
   logic                     read_row;
   logic                     row_double;
   logic                     record_poison;
   logic                     poison_q;
   row_entry_t               entry_in;
 
-  logic       [2*CodeW-1:0] ram_rdata_q;
+  logic       [  DataW-1:0] data_lo;
+  logic       [  DataW-1:0] data_hi;
+  logic                     single_lo;
+  logic                     single_hi;
+  logic                     double_lo;
+  logic                     double_hi;
 
-  always_ff @(posedge clk_i) begin
-    ram_rdata_q <= ram_rdata_i;
-  end
-
+  // The rows are decoded as they leave the array and the results are
+  // registered, so the squash decision starts from flops and not from the
+  // check bits' parity trees, whose inputs arrive from across the array
   bpdc_secded_dec u_dec_lo (
-      .code_i  (ram_rdata_q[CodeW-1:0]),
+      .code_i  (ram_rdata_i[CodeW-1:0]),
       .data_o  (data_lo),
       .single_o(single_lo),
       .double_o(double_lo)
   );
 
   bpdc_secded_dec u_dec_hi (
-      .code_i  (ram_rdata_q[2*CodeW-1:CodeW]),
+      .code_i  (ram_rdata_i[2*CodeW-1:CodeW]),
       .data_o  (data_hi),
       .single_o(single_hi),
       .double_o(double_hi)
   );
 
+  always_ff @(posedge clk_i) begin
+    dec_data_lo_q   <= data_lo;
+    dec_data_hi_q   <= data_hi;
+    dec_single_lo_q <= single_lo;
+    dec_single_hi_q <= single_hi;
+    dec_double_lo_q <= double_lo;
+    dec_double_hi_q <= double_hi;
+  end
+
   // Rows of the no-data source are never read, so their stale RAM output
   // must not reach the words or the error counts.
   assign read_row      = decode_valid && (decode.src != RSRC_NONE);
-  assign row_double    = read_row && (double_lo || double_hi);
+  assign row_double    = read_row && (dec_double_lo_q || dec_double_hi_q);
   assign record_poison = ((decode.row != '0) && poison_q) || row_double;
 
   // Squash and anchor
@@ -304,8 +317,8 @@ module bpdc_record_store_read
   end
 
   always_comb begin
-    entry_in.data_lo = read_row ? data_lo : '0;
-    entry_in.data_hi = read_row ? data_hi : '0;
+    entry_in.data_lo = read_row ? dec_data_lo_q : '0;
+    entry_in.data_hi = read_row ? dec_data_hi_q : '0;
     entry_in.row = decode.row;
     entry_in.src = decode.src;
     entry_in.poison = (decode.row == LastRow) && record_poison;
@@ -440,11 +453,11 @@ module bpdc_record_store_read
       double_hi_q  <= 1'b0;
       double_hi_qq <= 1'b0;
     end else begin
-      single_lo_q  <= read_row && single_lo;
-      single_hi_q  <= read_row && single_hi;
+      single_lo_q  <= read_row && dec_single_lo_q;
+      single_hi_q  <= read_row && dec_single_hi_q;
       single_hi_qq <= single_hi_q;
-      double_lo_q  <= read_row && double_lo;
-      double_hi_q  <= read_row && double_hi;
+      double_lo_q  <= read_row && dec_double_lo_q;
+      double_hi_q  <= read_row && dec_double_hi_q;
       double_hi_qq <= double_hi_q;
     end
   end
