@@ -29,14 +29,10 @@ export ADDITIONAL_LEFS  = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(ma
 export ADDITIONAL_LIBS  = $(foreach macro,$(PNR_MACROS),$(PNR_LIB_DIR)/$(macro).lib)
 export GDS_ALLOW_EMPTY  = fake.*
 
-# The macro placer keeps 2 um around each tile, which the receive
-# transport routes with. The record store's two free-list tiles were
-# packed 2 um apart beside the record array, and 342 violations were left
-# at the pin edge of one of them, so its halo is wider.
+# The macro placer keeps 2 um around each tile. The receive transport, the
+# one unit that keeps the macro placer, routes with no violation at that
+# halo.
 export MACRO_PLACE_HALO = 2 2
-ifeq ($(DESIGN_NAME),bpdc_record_store)
-export MACRO_PLACE_HALO = 5 5
-endif
 
 # The macro placer packs register file tiles a few um apart, with pin edges
 # facing each other or the back of the next tile. Their 212 pins, 0.144 um
@@ -44,8 +40,11 @@ endif
 # edge. These units have their macros placed in a ring at the core edge
 # instead, with a channel free of rows beside every pin edge. The timer
 # wheel joined them after the placer put an M5 track across the pins of
-# one of its tiles, which left 290 violations there.
-PNR_RING_UNITS = aligner tx_path ctrl crypto tx_transport timer_wheel
+# one of its tiles, which left 290 violations there. The record store
+# joined them when the placer packed its two free-list tiles beside the
+# record array and left 281 to 486 violations at their pin edges, at halos
+# of 2 to 8 um.
+PNR_RING_UNITS = aligner tx_path ctrl crypto tx_transport timer_wheel record_store
 
 ifneq ($(filter $(patsubst bpdc_%,%,$(DESIGN_NAME)),$(PNR_RING_UNITS)),)
 export MACRO_PLACEMENT_TCL = $(abspath $(PNR_CONFIG_DIR)macro_place.tcl)
@@ -99,6 +98,9 @@ export CORE_UTILIZATION = 28
 endif
 ifeq ($(DESIGN_NAME),bpdc_tx_transport)
 export CORE_UTILIZATION = 8
+endif
+ifeq ($(DESIGN_NAME),bpdc_record_store)
+export CORE_UTILIZATION = 22
 endif
 
 # -----------------------------------------------------------------------------
