@@ -931,13 +931,13 @@ the model.
                                  cycles, substitutes, codes and counters (corrected
                                  words included) as the model predicts. Stream 0
                                  disabled, stream 4 back in the lead with its record
-                                 poisoned and no cached anchor
+                                 poisoned
    lead_egress_load              Ten stations at MTU 240, both streams to both centers,    passes
                                  egress about 85 % of the port: both leads within 480
                                  cycles in every slot, every real-time and settled
                                  frame as the model predicts, DEST_TX_COUNT read after
                                  the closes stop
-   lead_join_poison              Sixteen streams, 10 µs slots, both centers with           fails
+   lead_join_poison              Sixteen streams, 10 µs slots, both centers with           passes
                                  real-time and settled streams. In three rounds the four
                                  lowest streams are disabled 2 µs before a real-time
                                  close while one, two and then four of the next four
@@ -946,14 +946,15 @@ the model.
                                  the lead: both leads within 480 cycles in every slot,
                                  real-time and settled frames and counters as the model
                                  predicts
-   lead_poison_outside           Stream 15, and then streams 12 to 15, moved out of the    fails
+   lead_join_poison_ip6          The same with an IPv6 primary and an IPv4 backup          passes
+   lead_poison_outside           Stream 15, and then streams 12 to 15, moved out of the    passes
                                  lead by streams enabled below them and back in by their
                                  disable, once with clean and once with poisoned records
                                  on the return, every anchor with a one-bit error: both
                                  leads within 480 cycles and at most 3 cycles after the
                                  same close with clean records, every record and counter
                                  (corrected words included) as the model predicts
-   lead_poison_takeover          A stream enabled below the lead while the three lowest    fails
+   lead_poison_takeover          A stream enabled below the lead while the three lowest    passes
                                  lead streams are disabled, so that it takes the lead
                                  cache entry of the highest lead stream, which leads at
                                  position 1, once with clean records and once with that
@@ -964,7 +965,7 @@ the model.
                                  cycles of the step, the poisoned close at most 3 cycles
                                  after the clean one, corrected words as the model
                                  predicts
-   lead_load_one_dest            The primary alone with both its streams at MTU 240        fails
+   lead_load_one_dest            The primary alone with both its streams at MTU 240        passes
                                  (one record a segment), 10 µs slots of a 200 µs base,
                                  deadline 23 µs, horizon 47 µs, LEAD_RECORDS 4, 18
                                  stations each sending one sealed record a slot 1 to
@@ -974,8 +975,8 @@ the model.
                                  as the model predicts, and each settled frame on the
                                  wire before the settled close of the next slot plus
                                  one period
-   lead_load_long                The same over 24 slots                                    fails
-   lead_load_one_dest_20         The same with 20 stations                                 fails
+   lead_load_long                The same over 24 slots                                    passes
+   lead_load_one_dest_20         The same with 20 stations                                 passes
    lead_load_one_dest_20_long    The same over 40 slots: the largest settled trail (from   fails
                                  the settled close to the last beat of the frame) of the
                                  last ten slots at most one period above that of the
@@ -987,7 +988,7 @@ the model.
                                  segments of 69 and 44 records, in 40 µs slots of a
                                  1 ms base, deadline and horizon scaled with the
                                  period
-   lead_drain_ahead              64 of 128 streams at MTU 1,500 and LEAD_RECORDS 4,        fails
+   lead_drain_ahead              64 of 128 streams at MTU 1,500 and LEAD_RECORDS 4,        passes
                                  both centers with real-time and settled streams, 40 µs
                                  slots of a 1 ms base (deadline 100 µs, horizon 188
                                  µs), one sealed record a station 1 to 2 µs into each
@@ -999,7 +1000,7 @@ the model.
                                  model predicts, and DRAINED of every disabled stream
                                  as the model gives it, read twice a slot until two
                                  slots after all have drained
-   lead_drain_ahead_ip6          The same with an IPv6 primary and an IPv4 backup          fails
+   lead_drain_ahead_ip6          The same with an IPv6 primary and an IPv4 backup          passes
    lead_drain_between            The same with 40 streams and the even ones disabled,      passes
                                  so draining streams come before and between the lead
                                  streams 1, 3, 5 and 7
@@ -1014,7 +1015,7 @@ the model.
                                  as the model predicts, real-time copies missing only
                                  where counted, and both leads within 480 cycles
                                  outside the steps and their backlog
-   settled_lag_reuse             Six stations, both centers, deadline 5 µs, horizon        fails
+   settled_lag_reuse             Six stations, both centers, deadline 5 µs, horizon        passes
                                  305 µs and future window 4 µs (1.1 periods to ring
                                  reuse), ``tx_tready_i`` low for five periods from
                                  just before a settled close, each record sent only
@@ -1512,8 +1513,6 @@ The substitution figures below name the target that measured them.
    poisoned, primary and backup (sealed)           to 468 core cycles
    The same with the lead streams moved one        226 to 229 and 466   ``top-lead_shift``
    position down by a stream enabled below them    to 468 core cycles
-   One poisoned lead record at position 3 with     230 and 469 core     ``top-lead_shift``
-   no cached anchor, primary and backup            cycles
    ==============================================  ===================  ===========================
 
 At seed 1 the default set passes except the tests listed in

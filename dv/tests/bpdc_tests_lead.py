@@ -290,7 +290,7 @@ def test_lead_shift(env):
     """Streams 1 to 4 hold the four lead positions for two slots. Stream 0
     is then enabled and sends the record of the slot still open, so at the
     next close streams 1 to 3 move up one lead position, stream 4 leaves
-    the lead and stream 0 takes an entry of the lead cache. The lead
+    the lead and stream 0 joins it at position 0. The lead
     records of streams 1 to 3 are poisoned in that close and all four in
     the two closes after it, and both leads start within the latency limit
     in every one of them. Stream 0 is then disabled, so stream 4 returns to
@@ -711,9 +711,8 @@ def test_lead_poison_outside(env):
 def test_lead_poison_takeover(env):
     """Streams 5 to 8 lead and 9 to 12 follow. A stream is enabled below
     the lead while the three lowest lead streams are disabled, so the
-    joining stream takes the lead cache entry of the highest lead stream,
-    which then leads at position 1 from an entry that a disabled stream
-    left. The move is made once with clean records and once more, from
+    joining stream leads at position 0 and the highest lead stream moves
+    to position 1, into the place that a disabled stream left. The move is made once with clean records and once more, from
     the new lead, with the record at position 1 poisoned. Streams 13 and 14
     are enabled between the two, so both moved closes hold six streams.
     The anchor at position 1 carries a one-bit error, so its read counts a
