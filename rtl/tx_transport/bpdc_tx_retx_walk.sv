@@ -105,10 +105,14 @@ module bpdc_tx_retx_walk
   logic                     walk_read_newer;
   logic  [   RingAddrW-1:0] ring_tail_q;
   logic  [   RingAddrW-1:0] drop_base_q;
+  logic  [   RingAddrW-1:0] drop_low_q;
+  logic                     drop_wrap_q;
+  logic  [            31:0] force_reach_q;
+  logic                     force_wrap_q;
   logic                     walk_abandon;
   logic                     walk_more;
   logic  [      CountW-1:0] drop_used;
-  logic  [     RingAddrW:0] drop_free;
+  logic                     ring_short;
   logic                     force_walk;
 
   assign tail_read_due   = !empty && (tail_read_q != tail_i);
@@ -157,12 +161,19 @@ module bpdc_tx_retx_walk
   // Room counted as if everything before drop were already reclaimed. The
   // ring head does not move while an entry fills, so a filling entry counts
   // inside the reserve, and the room of the grant after its commit is kept.
-  assign drop_used = CountW'(head_i - drop_q);
-  assign drop_free = {1'b0, drop_base_q - ring_head_i};
-  assign force_walk = (force_until_i != drop_q) && ((force_until_i - drop_q) <= 32'(TX_ENTRIES));
+  //
+  // The rule is read only in WALK_DECIDE, so both distances are tested as
+  // intervals against bounds kept in registers, and no subtraction of a
+  // pointer lies ahead of the drop step. The ring is short when the ring head
+  // lies within ReserveSlots - 1 words behind the base of drop's entry, and
+  // drop is forced when force_until lies in (drop, drop + TX_ENTRIES].
+  assign drop_used  = CountW'(head_i - drop_q);
+  assign ring_short = drop_wrap_q ? ((ring_head_i >= drop_low_q) || (ring_head_i <= drop_base_q))
+                                  : ((ring_head_i >= drop_low_q) && (ring_head_i <= drop_base_q));
+  assign force_walk = force_wrap_q ? ((force_until_i > drop_q) || (force_until_i <= force_reach_q))
+                                   : ((force_until_i > drop_q) && (force_until_i <= force_reach_q));
   assign walk_more  = (drop_q != head_i) && !(filling_i && (drop_q == head_last_i))
-                    && (force_walk || (32'(drop_used) >= TX_ENTRIES)
-                        || (32'(drop_free) < ReserveSlots));
+                    && (force_walk || (32'(drop_used) >= TX_ENTRIES) || ring_short);
   assign walk_abandon = (walk_q == WALK_DECIDE) && walk_more && drop_live_i;
 
   // The tail's lead over drop is counted in a register, so that the drop
@@ -177,23 +188,41 @@ module bpdc_tx_retx_walk
   assign drop_catch = (gap_q <= 32'(TX_ENTRIES)) && (gap_q != '0) && (walk_q != WALK_DECIDE);
   assign base_stale = alloc_i && (drop_q == head_i) && ((walk_q == WALK_READ) || (walk_q == WALK_WAIT));
 
-  // The step of drop comes late from the abandon rule, so it selects between
-  // sums formed from the register alone
-  logic [31:0] gap_up;
-  logic [31:0] gap_down;
-
-  assign gap_up   = gap_q + 32'd1;
-  assign gap_down = gap_q - 32'd1;
+  // The step of drop comes late from the abandon rule. The gap one up and
+  // one down are held in registers of their own, so the step only selects
+  // among registers and sums of a single register. A shared adder with a
+  // late operand would otherwise put a carry chain behind the rule.
+  logic [31:0] gap_up_q;
+  logic [31:0] gap_down_q;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      gap_q <= '0;
+      gap_q      <= '0;
+      gap_up_q   <= 32'd1;
+      gap_down_q <= '1;
     end else if (drop_catch) begin
-      gap_q <= 32'(tail_move_i);
+      gap_q      <= 32'(tail_move_i);
+      gap_up_q   <= tail_move_i ? 32'd2 : 32'd1;
+      gap_down_q <= tail_move_i ? 32'd0 : '1;
     end else if (tail_move_i && !drop_step) begin
-      gap_q <= gap_up;
+      gap_q      <= gap_up_q;
+      gap_up_q   <= gap_up_q + 32'd1;
+      gap_down_q <= gap_q;
     end else if (drop_step && !tail_move_i) begin
-      gap_q <= gap_down;
+      gap_q      <= gap_down_q;
+      gap_up_q   <= gap_q;
+      gap_down_q <= gap_down_q - 32'd1;
+    end
+  end
+
+  // Drop never moves in the cycle before WALK_DECIDE, so the force bound
+  // follows drop a cycle behind
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      force_reach_q <= 32'(TX_ENTRIES);
+      force_wrap_q  <= 1'b0;
+    end else begin
+      {force_wrap_q, force_reach_q} <= {1'b0, drop_q} + 33'(TX_ENTRIES);
     end
   end
 
@@ -203,6 +232,8 @@ module bpdc_tx_retx_walk
       walk_req_q  <= 1'b0;
       drop_q      <= '0;
       drop_base_q <= '0;
+      drop_low_q  <= '0;
+      drop_wrap_q <= 1'b0;
     end else begin
       // The rule also runs at every allocation, so the descriptor of the
       // next grant is freed while this entry fills
@@ -221,6 +252,8 @@ module bpdc_tx_retx_walk
         WALK_WAIT: begin
           if (base_walk_q[READ_LATENCY-1] && !walk_read_newer) begin
             drop_base_q <= base_rdata;
+            drop_low_q  <= base_rdata - RingAddrW'(ReserveSlots - 1);
+            drop_wrap_q <= base_rdata < RingAddrW'(ReserveSlots - 1);
             walk_q      <= WALK_DECIDE;
           end
         end
@@ -263,9 +296,28 @@ module bpdc_tx_retx_walk
   `BPDC_ASSERT_KNOWN(a_drop_known, drop_q, clk_i, rst_n_i)
   `BPDC_ASSERT(a_abandon_decided, !walk_abandon || (walk_q == WALK_DECIDE), clk_i, rst_n_i)
   `BPDC_ASSERT(a_gap, gap_q == tail_i - drop_q, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_gap_up, gap_up_q == gap_q + 32'd1, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_gap_down, gap_down_q == gap_q - 32'd1, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_force_reach,
+               walk_q != WALK_DECIDE || force_reach_q == drop_q + 32'(TX_ENTRIES), clk_i, rst_n_i)
+  `BPDC_ASSERT(a_force_walk,
+               walk_q != WALK_DECIDE
+               || force_walk == (force_until_i != drop_q && force_until_i - drop_q <= 32'(TX_ENTRIES)),
+               clk_i, rst_n_i)
+
+`ifndef BPDC_NO_SVA
+  // Ring room as a distance
+  logic [RingAddrW-1:0] ring_gap;
+
+  assign ring_gap = drop_base_q - ring_head_i;
+
+  // The base of an entry never allocated is unknown, and the rule does not
+  // read it then
+  `BPDC_ASSERT(a_ring_short,
+               walk_q != WALK_DECIDE || drop_q == head_i
+               || ring_short == (32'(ring_gap) < ReserveSlots), clk_i, rst_n_i)
 
   // Slot of each walk read, so the base taken for a decision is drop's own
-`ifndef BPDC_NO_SVA
   logic [SlotW-1:0] walk_slot_q[READ_LATENCY];
 
   always_ff @(posedge clk_i) begin
