@@ -717,7 +717,7 @@ module bpdc_aligner
   // A real-time close held back by a settled close on its ring position
   // waits for that walk to end, so the walk goes on without heeding the
   // slack. This happens only when the settled walks lag by a whole ring.
-  assign rt_held = rt_pending_q && (rt_on_settled || rt_lapped_q);
+  assign rt_held  = rt_pending_q && (rt_on_settled || rt_lapped_q);
   assign rt_waits = rt_busy_q && !rt_held;
 
   // The checks of the lead leave out deadlines at which an unheeded segment

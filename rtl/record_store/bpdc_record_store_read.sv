@@ -246,24 +246,24 @@ module bpdc_record_store_read
   // Decode
   // ===========================================================================
 
-  logic       [  DataW-1:0] dec_data_lo_q;
-  logic       [  DataW-1:0] dec_data_hi_q;
-  logic                     dec_single_lo_q;
-  logic                     dec_single_hi_q;
-  logic                     dec_double_lo_q;
-  logic                     dec_double_hi_q;
-  logic                     read_row;
-  logic                     row_double;
-  logic                     record_poison;
-  logic                     poison_q;
-  row_entry_t               entry_in;
+  logic       [DataW-1:0] dec_data_lo_q;
+  logic       [DataW-1:0] dec_data_hi_q;
+  logic                   dec_single_lo_q;
+  logic                   dec_single_hi_q;
+  logic                   dec_double_lo_q;
+  logic                   dec_double_hi_q;
+  logic                   read_row;
+  logic                   row_double;
+  logic                   record_poison;
+  logic                   poison_q;
+  row_entry_t             entry_in;
 
-  logic       [  DataW-1:0] data_lo;
-  logic       [  DataW-1:0] data_hi;
-  logic                     single_lo;
-  logic                     single_hi;
-  logic                     double_lo;
-  logic                     double_hi;
+  logic       [DataW-1:0] data_lo;
+  logic       [DataW-1:0] data_hi;
+  logic                   single_lo;
+  logic                   single_hi;
+  logic                   double_lo;
+  logic                   double_hi;
 
   // The rows are decoded as they leave the array and the results are
   // registered, so the squash decision starts from flops and not from the

@@ -167,7 +167,7 @@ module bpdc_tx_retx_walk
   // pointer lies ahead of the drop step. The ring is short when the ring head
   // lies within ReserveSlots - 1 words behind the base of drop's entry, and
   // drop is forced when force_until lies in (drop, drop + TX_ENTRIES].
-  assign drop_used  = CountW'(head_i - drop_q);
+  assign drop_used = CountW'(head_i - drop_q);
   assign ring_short = drop_wrap_q ? ((ring_head_i >= drop_low_q) || (ring_head_i <= drop_base_q))
                                   : ((ring_head_i >= drop_low_q) && (ring_head_i <= drop_base_q));
   assign force_walk = force_wrap_q ? ((force_until_i > drop_q) || (force_until_i <= force_reach_q))
@@ -298,12 +298,12 @@ module bpdc_tx_retx_walk
   `BPDC_ASSERT(a_gap, gap_q == tail_i - drop_q, clk_i, rst_n_i)
   `BPDC_ASSERT(a_gap_up, gap_up_q == gap_q + 32'd1, clk_i, rst_n_i)
   `BPDC_ASSERT(a_gap_down, gap_down_q == gap_q - 32'd1, clk_i, rst_n_i)
-  `BPDC_ASSERT(a_force_reach,
-               walk_q != WALK_DECIDE || force_reach_q == drop_q + 32'(TX_ENTRIES), clk_i, rst_n_i)
-  `BPDC_ASSERT(a_force_walk,
-               walk_q != WALK_DECIDE
-               || force_walk == (force_until_i != drop_q && force_until_i - drop_q <= 32'(TX_ENTRIES)),
+  `BPDC_ASSERT(a_force_reach, walk_q != WALK_DECIDE || force_reach_q == drop_q + 32'(TX_ENTRIES),
                clk_i, rst_n_i)
+  `BPDC_ASSERT(
+      a_force_walk,
+      walk_q != WALK_DECIDE || force_walk == (force_until_i != drop_q && force_until_i - drop_q <= 32'(TX_ENTRIES)),
+      clk_i, rst_n_i)
 
 `ifndef BPDC_NO_SVA
   // Ring room as a distance
@@ -313,9 +313,10 @@ module bpdc_tx_retx_walk
 
   // The base of an entry never allocated is unknown, and the rule does not
   // read it then
-  `BPDC_ASSERT(a_ring_short,
-               walk_q != WALK_DECIDE || drop_q == head_i
-               || ring_short == (32'(ring_gap) < ReserveSlots), clk_i, rst_n_i)
+  `BPDC_ASSERT(
+      a_ring_short,
+      walk_q != WALK_DECIDE || drop_q == head_i || ring_short == (32'(ring_gap) < ReserveSlots),
+      clk_i, rst_n_i)
 
   // Slot of each walk read, so the base taken for a decision is drop's own
   logic [SlotW-1:0] walk_slot_q[READ_LATENCY];
