@@ -338,13 +338,9 @@ array.
 
 The table below lists every RAM with its macro kind and tile count at the
 default sizes (``rtl/bpdc_default.f``) and at the layout sizes
-(``rtl/bpdc_layout.f``). The default counts come from the synthesis of the
-whole top at the default sizes (``make synth-place``, commit 33eff78), which
-holds the anchor copies. Until the layout run of the final RTL gives them,
-the layout counts come from earlier synthesis runs at the layout sizes:
-those of the anchor copies from the substitution datapath alone at
-NUM_STREAMS = 64, and the others from the whole top on commit 1dbb655,
-which had no anchor copies.
+(``rtl/bpdc_layout.f``). The counts come from the synthesis of the whole
+top at each size on commit 373a4d0 (``make synth-place`` and the synthesis
+of ``make pnr-gate``).
 
 .. table:: RAMs and their macros
 
