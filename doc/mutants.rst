@@ -52,7 +52,7 @@ The table lists every drawn mutant and its last result.
    25, "rx_transport", "rtl/rx_transport/bpdc_rxt_rules.sv:64", "assign behind_in  = behind_i < 32'(WINDOW);", "assign behind_in  = behind_i <= 32'(WINDOW);", "test-rx_transport", "killed"
    26, "rx_parser", "rtl/rx_parser/bpdc_rx_header.sv:378", "&& ((payload_len[2:0] != '0) \|\| (payload_len < 16'(MinTransportPayload))));", "\|\| ((payload_len[2:0] != '0) \|\| (payload_len < 16'(MinTransportPayload))));", "test-rx_parser", "killed"
    27, "timer_wheel", "rtl/timer_wheel/bpdc_timer_wheel.sv:251", "assign found_skip = !(found_sec_gt_q \|\| (found_sec_eq_q", "assign found_skip = (found_sec_gt_q \|\| (found_sec_eq_q", "test-timer_wheel", "line gone"
-   28, "record_store", "rtl/record_store/bpdc_record_store_read.sv:380", "double_lo_q  <= read_row && double_lo;", "double_lo_q  <= read_row \|\| double_lo;", "test-record_store", "killed"
+   28, "record_store", "rtl/record_store/bpdc_record_store_read.sv:380", "double_lo_q  <= read_row && double_lo;", "double_lo_q  <= read_row \|\| double_lo;", "test-record_store", "line gone"
    29, "rx_transport", "rtl/rx_transport/bpdc_rx_transport.sv:449", "verdict_o.accept <= (s4_class_q == CLS_ACCEPT) && s4_granted;", "verdict_o.accept <= (s4_class_q == CLS_ACCEPT) \|\| s4_granted;", "test-rx_transport", "killed"
    30, "rx_transport", "rtl/rx_transport/bpdc_rx_transport.sv:177", "init_addr_q <= init_addr_q + AddrW'(1);", "init_addr_q <= init_addr_q - AddrW'(1);", "test-rx_transport", "killed"
    31, "crypto", "rtl/crypto/bpdc_crypto_ghash.sv:112", "flush_pending_q <= 1'b0;", "flush_pending_q <= 1'b1;", "test-crypto", "equivalent: sequential proof mutant-equiv-31 (dv/formal/eqy/bpdc_mutant_31.sby), k-induction from one reset on a miter of the original and the mutated copy. The flag's reset value shows only while no packet is open, where it issues nothing and is cleared at the next edge"
@@ -72,6 +72,6 @@ The table lists every drawn mutant and its last result.
    45, "tx_path", "rtl/tx_path/bpdc_tx_framer.sv:554", "assign idle_o         = (state_q == FR_IDLE);", "assign idle_o         = (state_q != FR_IDLE);", "test-tx_path", "killed"
    46, "tx_path", "rtl/tx_path/bpdc_tx_framer.sv:241", "ip_len_q <= {1'b0, words, 3'd0} + 16'd28;", "ip_len_q <= {1'b1, words, 3'd0} + 16'd28;", "test-tx_path", "killed"
    47, "out_builder", "rtl/out_builder/bpdc_out_builder.sv:129", "assign sub_take = sub_valid_i && sub_ready_o;", "assign sub_take = sub_valid_i \|\| sub_ready_o;", "test-out_builder", "killed"
-   48, "aligner", "rtl/aligner/bpdc_aligner.sv:518", "close_busy_q[k] <= 1'b1;", "close_busy_q[k] <= 1'b0;", "test-aligner", "killed"
+   48, "aligner", "rtl/aligner/bpdc_aligner.sv:518", "close_busy_q[k] <= 1'b1;", "close_busy_q[k] <= 1'b0;", "test-aligner", "line gone"
    49, "common", "rtl/common/bpdc_fifo_async.sv:91", "assign wr_held = wr_hold_q == WrHoldW'(WR_HOLD);", "assign wr_held = 1'b1;", "test-common", "killed"
    50, "common", "rtl/common/bpdc_fifo_async.sv:92", "assign rd_held = rd_hold_q == RdHoldW'(RD_HOLD);", "assign rd_held = 1'b1;", "test-common", "killed"

@@ -1716,7 +1716,7 @@ Figures
 -------
 
 The figures below were measured by ``make coverage`` within ``.ci/run`` on
-a clean clone of commit 863d5be, over the tests of the default set, the
+a clean clone of commit 9fe6741, over the tests of the default set, the
 merged points of the three builds and the point files of the seven unit
 testbenches on the list.
 
@@ -1725,17 +1725,15 @@ testbenches on the list.
    ==================================  ==============================  ======
    Points                              Reached                         Target
    ==================================  ==============================  ======
-   Line                                90.8 % (2,846 of 3,136)         90 %
-   Branch                              94.6 % (4,682 of 4,950)         90 %
-   User, one per module copy           62.6 % (134 of 214)             none
-   Cover points, by module and label   108 of 111, the other 3 listed  all
+   Line                                92.3 % (3,184 of 3,450)         90 %
+   Branch                              95.2 % (5,094 of 5,350)         90 %
+   User, one per module copy           67.1 % (163 of 243)             none
+   Cover points, by module and label   122 of 126, the other 4 listed  all
    ==================================  ==============================  ======
 
-In that run the top-level runs passed 1,287,598 checks and the unit runs
-1,126,509. The 128-stream build adds module copies whose points are partly
+In that run the top-level runs passed 2,033,009 checks and the unit runs
+1,437,716. The 128-stream build adds module copies whose points are partly
 reached, so line coverage is lower than that of the two other builds alone.
 
-On a clean build folder, ``make -j8 VL_JOBS=8 coverage`` took 1,843 s on 8
-cores, shared in its second half with another CI run: 11 minutes for the
-three top-level builds and the unit build, and the rest for the runs and
-the check.
+In that ``.ci/run``, which took 33 minutes on 8 cores, coverage ran on
+four of them from the start, beside the other checks, and ended last.
