@@ -1736,4 +1736,4 @@ In that run the top-level runs passed 2,033,009 checks and the unit runs
 reached, so line coverage is lower than that of the two other builds alone.
 
 In that ``.ci/run``, which took 33 minutes on 8 cores, coverage ran on
-four of them from the start, beside the other checks, and ended last.
+four of them from the start, beside the other checks.
