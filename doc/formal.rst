@@ -430,6 +430,13 @@ The concurrent form of ``a_job_words`` and ``a_job_span`` is in the unit,
 and the bind file ``bpdc_subst_credit_sva.sv`` holds those of
 ``a_credit_idle`` and the two helpers.
 
+Both substitution proofs run at four streams. The SECDED decoder of the
+anchor copies is replaced in them by a stand-in whose outputs are free in
+every cycle (``bpdc_secded_dec_free.sv``), because the proof front end
+does not read the real decoder's one-hot test. Neither property depends on
+a decoded value, and a property that holds with free outputs holds with
+the real decoder.
+
 Covers
 ------
 
