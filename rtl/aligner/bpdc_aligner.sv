@@ -85,6 +85,23 @@ module bpdc_aligner
     return (cycles * SlackScale + 1023) >> 10;
   endfunction
 
+  // Cycles of one settled segment of a size: its reads ahead of the builder
+  // and one sealed copy. The cap scan and the bound of each issued segment
+  // both take them from here, so the cap fits the bound that is charged.
+  function automatic logic [12:0] segment_read_cycles(input logic [RecCountW-1:0] records);
+    return 13'(records) * 13'(ReadCycles) + 13'(BehindCycles);
+  endfunction
+
+  function automatic logic [12:0] segment_copy_cycles(input logic [RecCountW-1:0] records);
+    return 13'(records) * 13'(RecordWords) + 13'(CopyCycles);
+  endfunction
+
+  // The longer of the reads and the first copy, then the second copy
+  function automatic logic [13:0] two_copy_cycles(input logic [12:0] read_cycles,
+                                                  input logic [12:0] copy_cycles);
+    return 14'((read_cycles > copy_cycles) ? read_cycles : copy_cycles) + 14'(copy_cycles);
+  endfunction
+
   localparam logic [23:0] FixedNs = 24'(slack_ns(PassCycles + ControlCycles + MarginCycles));
 
   // In the last 3,500 ns before a deadline the transmit path takes no
@@ -417,11 +434,10 @@ module bpdc_aligner
 
   always_ff @(posedge clk_i) begin
     scan_size_q[0] <= scan_q;
-    scan_read_q <= 13'(scan_q) * 13'(ReadCycles) + 13'(BehindCycles);
-    scan_copy_q <= 13'(scan_q) * 13'(RecordWords) + 13'(CopyCycles);
+    scan_read_q <= segment_read_cycles(scan_q);
+    scan_copy_q <= segment_copy_cycles(scan_q);
     scan_size_q[1] <= scan_size_q[0];
-    scan_cycles_q  <= 14'((scan_read_q > scan_copy_q) ? scan_read_q : scan_copy_q)
-                    + 14'(scan_copy_q);
+    scan_cycles_q <= two_copy_cycles(scan_read_q, scan_copy_q);
     scan_size_q[2] <= scan_size_q[1];
     scan_ns_q <= FixedNs + 24'(slack_ns(32'(scan_cycles_q)));
   end
@@ -587,10 +603,10 @@ module bpdc_aligner
   end
 
   always_ff @(posedge clk_i) begin
-    seg_read_q   <= 13'(settled_segment_q) * 13'(ReadCycles) + 13'(BehindCycles);
-    seg_copy_q   <= 13'(settled_segment_q) * 13'(RecordWords) + 13'(CopyCycles);
+    seg_read_q   <= segment_read_cycles(settled_segment_q);
+    seg_copy_q   <= segment_copy_cycles(settled_segment_q);
     one_cycles_q <= 14'((seg_read_q > seg_copy_q) ? seg_read_q : seg_copy_q);
-    two_cycles_q <= 14'((seg_read_q > seg_copy_q) ? seg_read_q : seg_copy_q) + 14'(seg_copy_q);
+    two_cycles_q <= two_copy_cycles(seg_read_q, seg_copy_q);
     one_ns_q     <= 16'(slack_ns(32'(one_cycles_q)));
     two_ns_q     <= 16'(slack_ns(32'(two_cycles_q)));
     st_dest_q    <= st_dest_en_i;
