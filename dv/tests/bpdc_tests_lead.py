@@ -137,15 +137,7 @@ def test_lead_egress_load(env):
     model."""
     bench = SettledBench(env, streams=10, rate=RATE, deadline_ns=DEADLINE_NS,
                          horizon_ns=HORIZON_NS, future_ns=FUTURE_NS)
-    bench.network()
-    bench.set_phc()
-    bench.slots()
-    bench.timers()
-    bench.destinations()
-    bench.enable_streams()
-    env.write(Reg.MTU, 240)
-    env.write(Reg.EPOCH, 0x10)
-    bench.control()
+    bench.bring_up(writes=[(Reg.MTU, 240)])
     env.expect_eq(bench.model.records_per_segment(), 1, "model: one record a segment")
     mapping = bench.mapping()
     first = bench.first_slot() + 1
@@ -203,15 +195,7 @@ def wide_bench(env, mtu, **kwargs):
                          deadline_ns=WIDE_DEADLINE_NS, horizon_ns=WIDE_HORIZON_NS,
                          future_ns=20_000, offnom_ns=5_000,
                          timers={"ARRIVAL_ALLOW": 0xFFFFFF}, **kwargs)
-    bench.network()
-    bench.set_phc()
-    bench.slots()
-    bench.timers()
-    bench.destinations()
-    bench.enable_streams()
-    env.write(Reg.MTU, mtu)
-    env.write(Reg.EPOCH, 0x10)
-    bench.control()
+    bench.bring_up(writes=[(Reg.MTU, mtu)])
     return bench
 
 
@@ -864,16 +848,7 @@ def drain_bench(env, streams, dest_ipv6):
     if not env.expect_eq(bench.stream_count, streams,
                          f"streams of the build (NUM_STREAMS {bench.model.num_streams})"):
         return None
-    bench.network()
-    bench.set_phc()
-    bench.slots()
-    bench.timers()
-    bench.destinations()
-    bench.enable_streams()
-    env.write(Reg.MTU, DRAIN_MTU)
-    env.write(Reg.LEAD_RECORDS, DRAIN_LEAD_RECORDS)
-    env.write(Reg.EPOCH, 0x10)
-    bench.control()
+    bench.bring_up(writes=[(Reg.MTU, DRAIN_MTU), (Reg.LEAD_RECORDS, DRAIN_LEAD_RECORDS)])
     return bench
 
 

@@ -145,16 +145,7 @@ def load_bench(env, stations, mtu, dests, rate=RATE, base_ns=BASE_NS,
                       dests=dests, timers={"ARRIVAL_ALLOW": 0xFFFFFF})
     env.check(bench.stream_count == stations,
               f"build holds {stations} streams (NUM_STREAMS {bench.model.num_streams})")
-    bench.network()
-    bench.set_phc()
-    bench.slots()
-    bench.timers()
-    bench.destinations()
-    bench.enable_streams()
-    env.write(Reg.MTU, mtu)
-    env.write(Reg.LEAD_RECORDS, LEAD_RECORDS)
-    env.write(Reg.EPOCH, 0x10)
-    bench.control()
+    bench.bring_up(writes=[(Reg.MTU, mtu), (Reg.LEAD_RECORDS, LEAD_RECORDS)])
     return bench
 
 

@@ -153,13 +153,17 @@ class SettledBench(Bench):
                 self.rekey(station, 0)
             self.stations.append(station)
 
-    def bring_up(self, epoch=0x10, **station_args):
+    def bring_up(self, epoch=0x10, writes=(), **station_args):
+        """Bring-up to a running block. Each (register, value) of writes is
+        written once the streams are enabled, before EPOCH and CTRL."""
         self.network()
         self.set_phc()
         self.slots()
         self.timers()
         self.destinations()
         self.enable_streams(**station_args)
+        for register, value in writes:
+            self.env.write(register, value)
         self.env.write(Reg.EPOCH, epoch)
         self.control()
 

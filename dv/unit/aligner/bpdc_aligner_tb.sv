@@ -1505,6 +1505,18 @@ module bpdc_aligner_tb;
     check(want_cnt[CNT_AL_RECORDS] == seen_cnt[CNT_AL_RECORDS], "first lap records not placed");
   endtask
 
+  // Hold the closes at the wheel until the walks, the models and the table
+  // are idle and the wheel offers its next close
+  task automatic hold_until_idle();
+    @(negedge clk);
+    gate = 1'b0;
+    wait_walks();
+    while (dones.size() != 0 || anc_valid || job_valid || ref_valid
+           || u_dut.table_busy !== 1'b0)
+      @(posedge clk);
+    while (wheel_valid !== 1'b1) @(posedge clk);
+  endtask
+
   // Hold the closes until the aligner and the models are idle, passing
   // settled closes one at a time, then take the next real-time close alone
   // and return the cycles from its take to its first job
@@ -1512,13 +1524,7 @@ module bpdc_aligner_tb;
     bit taken;
     taken = 1'b0;
     while (!taken) begin
-      @(negedge clk);
-      gate = 1'b0;
-      wait_walks();
-      while (dones.size() != 0 || anc_valid || job_valid || ref_valid
-             || u_dut.table_busy !== 1'b0)
-        @(posedge clk);
-      while (wheel_valid !== 1'b1) @(posedge clk);
+      hold_until_idle();
       @(negedge clk);
       gate = 1'b1;
       @(posedge clk);
@@ -1549,13 +1555,7 @@ module bpdc_aligner_tb;
     offset = 0;
     beside = 1'b0;
     while (!found) begin
-      @(negedge clk);
-      gate = 1'b0;
-      wait_walks();
-      while (dones.size() != 0 || anc_valid || job_valid || ref_valid
-             || u_dut.table_busy !== 1'b0)
-        @(posedge clk);
-      while (wheel_valid !== 1'b1) @(posedge clk);
+      hold_until_idle();
       found = close_evt.settled;
       @(negedge clk);
       if (!found) begin
