@@ -30,7 +30,7 @@ pnr_quoted = $(subst ' ','$(comma) ',$(patsubst %,'%',$(1)))
 # $(call pnr_synth,TOP,FILELIST,SDC,OUTDIR,DEFINES,PARAMS)
 # As synth_run, with the inner stages kept in OUTDIR/stages for the proof.
 pnr_synth = mkdir -p $(4) && $(GATESYN) $(SYNTH_TCL) \
-  top=$(1) flist=$(2) sdc=$(3) out=$(4) "defines=$(5)" "params=$(6)" \
+  top=$(1) flist=$(2) "sdc=$(3)" out=$(4) "defines=$(5)" "params=$(6)" \
   "libs=$(SYNTH_LIBS)" "macro_libs=$(SYNTH_MACRO_LIBS)" \
   "dont_use=$(SYNTH_DONT_USE)" threads=$(PNR_SYNTH_JOBS) stages=$(4)/stages \
   > $(4)/synth.log 2>&1 || { tail -n 40 $(4)/synth.log; exit 1; }; \

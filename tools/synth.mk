@@ -37,7 +37,7 @@ ASAP7_MACRO_LEFS := $(patsubst $(ASAP7_LIB_DIR)/%.lib,$(ASAP7_DIR)/lef/%.lef,$(S
 # $(call synth_run,TOP,FILELIST,SDC,OUTDIR,DEFINES,PARAMS)
 # Writes netlist.v, timing.rpt, results.rpt and cells.rpt into OUTDIR.
 synth_run = mkdir -p $(4) && $(GATESYN) $(SYNTH_TCL) \
-  top=$(1) flist=$(2) sdc=$(3) out=$(4) "defines=$(5)" "params=$(6)" \
+  top=$(1) flist=$(2) "sdc=$(3)" out=$(4) "defines=$(5)" "params=$(6)" \
   "libs=$(SYNTH_LIBS)" "macro_libs=$(SYNTH_MACRO_LIBS)" \
   "dont_use=$(SYNTH_DONT_USE)" threads=$(SYNTH_JOBS) \
   > $(4)/synth.log 2>&1 || { tail -n 40 $(4)/synth.log; exit 1; }

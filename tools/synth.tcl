@@ -2,8 +2,8 @@
 # synth.tcl : gatesyn synthesis of the top or one unit on ASAP7
 # =============================================================================
 
-# Words are name=value: top, flist, sdc, out, libs, macro_libs, dont_use,
-# defines, params, threads, effort, stages.
+# Words are name=value: top, flist, sdc (one or more files), out, libs,
+# macro_libs, dont_use, defines, params, threads, effort, stages.
 
 # -----------------------------------------------------------------------------
 # Arguments
@@ -116,7 +116,10 @@ read_rtl {*}$read_args {*}$sources
 # Registers keep their polarity so that the netlist compares with the RTL
 set_design_rules -same_polarity
 
-read_sdc $opt(sdc)
+# The layout's constraints first, then any that only synthesis reads
+foreach sdc_file $opt(sdc) {
+  read_sdc $sdc_file
+}
 
 # -----------------------------------------------------------------------------
 # Synthesis and reports
