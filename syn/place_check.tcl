@@ -95,6 +95,20 @@ foreach end $ends {
   report_checks -to $end -format full >> $reports/place_units.rpt
 }
 
+# Every setup end of the core clock within the spread that unchanged RTL
+# shows between placements, one line each, with its start point
+set near_margin 250
+set channel [open $reports/place_near.rpt w]
+puts $channel [format "%-10s %s -> %s" "slack" "start" "end"]
+foreach path [find_timing_paths -path_delay max -slack_max $near_margin \
+                -group_path_count 100000 -endpoint_path_count 1] {
+  set start [get_property $path startpoint]
+  set end   [get_property $path endpoint]
+  puts $channel [format "%10.2f %s -> %s" [get_property $path slack] \
+    [get_full_name $start] [get_full_name $end]]
+}
+close $channel
+
 # Recovery ends of the unit release registers, or of the core reset port of
 # a unit alone. The input and read stages of the one-port arrays, which the
 # constraints give two cycles, are listed apart from every other end.

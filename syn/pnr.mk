@@ -45,7 +45,7 @@ pnr_unit_clocks = $(or $(PNR_CLOCKS_$(1)),$(PNR_CLOCKS))
 
 pnr-synth-unit-%:
 	@echo "pnr synth bpdc_$*"
-	@$(call pnr_synth,bpdc_$*,$(PNR_FILELIST),$(SYNTH_SDC),$(PNR_OUT)/$*/synth,$(SYNTH_DEFINES),$(call pnr_unit_params,$*))
+	@$(call pnr_synth,bpdc_$*,$(PNR_FILELIST),$(SYNTH_SDC) $(SYNTH_MARGIN),$(PNR_OUT)/$*/synth,$(SYNTH_DEFINES),$(call pnr_unit_params,$*))
 	@$(call synth_summary,$(PNR_OUT)/$*/synth)
 
 pnr-flow-unit-%:
@@ -92,7 +92,7 @@ PNR_GATE_PARAMS := $(addprefix -G,$(PNR_SIZES))
 
 pnr-synth-top:
 	@echo "pnr synth bpdc_top"
-	@$(call pnr_synth,bpdc_top,$(PNR_FILELIST),$(SYNTH_SDC),$(PNR_GATE_OUT)/synth,$(SYNTH_DEFINES),)
+	@$(call pnr_synth,bpdc_top,$(PNR_FILELIST),$(SYNTH_SDC) $(SYNTH_MARGIN),$(PNR_GATE_OUT)/synth,$(SYNTH_DEFINES),)
 	@$(call synth_summary,$(PNR_GATE_OUT)/synth)
 
 # A run passes when the test ends with its pass line and every control

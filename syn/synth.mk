@@ -15,6 +15,7 @@ endif
 
 SYNTH_OUT      = $(BUILD)/syn
 SYNTH_SDC     := syn/constraints.sdc
+SYNTH_MARGIN  := syn/synth_margin.sdc
 SYNTH_PLACE   := syn/place_check.tcl
 SYNTH_FILELIST ?= rtl/bpdc_default.f
 SYNTH_DEFINES := BPDC_MACROS BPDC_NO_SVA
@@ -35,7 +36,7 @@ SYNTH_UNITS := rx_parser time crypto rx_transport timer_wheel record_store align
 
 synth:
 	@echo "synth bpdc_top"
-	@$(call synth_run,bpdc_top,$(SYNTH_FILELIST),$(SYNTH_SDC),$(SYNTH_OUT)/bpdc_top,$(SYNTH_DEFINES),)
+	@$(call synth_run,bpdc_top,$(SYNTH_FILELIST),$(SYNTH_SDC) $(SYNTH_MARGIN),$(SYNTH_OUT)/bpdc_top,$(SYNTH_DEFINES),)
 	@$(call synth_summary,$(SYNTH_OUT)/bpdc_top)
 
 synth-place: synth
@@ -48,7 +49,7 @@ synth-place: synth
 
 synth-unit-%:
 	@echo "synth bpdc_$*"
-	@$(call synth_run,bpdc_$*,$(SYNTH_FILELIST),$(SYNTH_SDC),$(SYNTH_OUT)/bpdc_$*,$(SYNTH_DEFINES),)
+	@$(call synth_run,bpdc_$*,$(SYNTH_FILELIST),$(SYNTH_SDC) $(SYNTH_MARGIN),$(SYNTH_OUT)/bpdc_$*,$(SYNTH_DEFINES),)
 	@$(call synth_summary,$(SYNTH_OUT)/bpdc_$*)
 
 synth-place-unit-%: synth-unit-%
