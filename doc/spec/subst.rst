@@ -352,10 +352,16 @@ The real-time pipeline sets the part of the lead latency that this unit
 owns. Every job of a real-time close has the same latency from its last
 word, and a poisoned real-time record ends its job at its own word 15
 whatever position it holds in the close, so the lead leaves at the same time
-whether its records are measured, extrapolated or poisoned. No case remains
-in which a poisoned real-time record reads its anchor. The lead latencies
-measured with the seal are given below with the IP version of the primary
-and of the backup (limit 480 core cycles).
+whether its records are measured, extrapolated or poisoned. A poisoned
+real-time record never reads its anchor from the record store.
+
+The lead latencies measured with the seal are given below with the IP
+version of the primary and of the backup (limit 480 core cycles). The
+top-level testbench counts each from the first core cycle at which its PHC
+model reaches the real-time deadline to the core cycle count sampled at the
+MAC clock edge that takes the first beat of the lead segment. The count
+therefore moves in steps of one MAC cycle (3.07 core cycles), and a
+measurement taken at the ports can differ from it by a cycle or two.
 
 .. table:: Lead latency with substitutes
 
@@ -369,25 +375,13 @@ and of the backup (limit 480 core cycles).
    None to four records poisoned, the lead   IPv4, IPv4    226 to 229, 466 to 468    ``make top-lead_shift``
    streams moved one position down by a
    stream enabled below them
-   One, two and four poisoned records of     IPv4, IPv4    226 to 235, 466 to 475    ``make top-lead_join_poison``
+   One, two and four poisoned records of     IPv4, IPv4    226 to 229, 466 to 468    ``make top-lead_join_poison``
    streams joining the lead, 16 streams
-   The same                                  IPv6, IPv4    226 to 235, 472 to 481    ``make top-lead_join_poison_ip6``
+   The same                                  IPv6, IPv4    226 to 229, 472 to 475    ``make top-lead_join_poison_ip6``
    ========================================  ============  ========================  ===================================
 
 The last close of ``make top-lead_shift``, in which stream 0 drains and the
 record at position 3 is poisoned, gives leads of 230 and 469 cycles.
-
-``make top-lead_join_poison_ip6`` fails the limit by one cycle. Its backup's
-lead was 481 cycles in the close of four poisoned records and 480 in that of
-two, and 472 to 478 in the other closes. Two causes add up, and neither lies
-in this unit. The primary's IPv6 lead holds the port two beats longer than
-an IPv4 lead (transmit path chapter, section Latency), about 6 cycles. In
-both closes the aligner's real-time walk also visited eight disabled
-streams below the lead that still held entries or anchors, one cycle each
-(aligner chapter, section Closing), so the first job left the aligner 46
-cycles after the close instead of 38 with stream 0 in the lead. From the first job on, every
-close of the test took 57 cycles to this unit's first output word, with or
-without poisoned records.
 
 Completions
 ~~~~~~~~~~~
