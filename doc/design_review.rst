@@ -644,7 +644,7 @@ rows for the anchor copies, SQ rows for the settled close queue).
    * - SQ-4
      - high
      - The bound charged two copies to one destination, and with 20 stations at MTU 240 the settled trail grew by about 0.1 frame a period
-     - The bound counts the copies of the destinations that take the segment. The trail stays bounded up to 18 stations (90.7 % of the port) and grows at 20, where the port is nearly full (Known issues of the README)
+     - The bound counts the copies of the destinations that take the segment. The trail stays bounded up to 18 stations and grows at 20, whose frames with an ack for every packet need more than the port carries (aligner chapter, section Settled progress)
      - top-lead_load_one_dest, top-lead_load_one_dest_20_long (fails, listed)
    * - SQ-5
      - medium

@@ -562,29 +562,28 @@ time from each settled close to the last beat of its frame on the port.
    Load                                          Settled frame after its  Target
                                                  close (periods)
    ============================================  =======================  ============================
-   Primary alone, MTU 240, 18 stations           0.44 to 0.51             ``top-lead_load_one_dest``
-   The same over 24 slots                        0.44 to 0.51             ``top-lead_load_long``
-   Primary alone, MTU 240, 20 stations           0.49 to 1.37             ``top-lead_load_one_dest_20``
+   Primary alone, MTU 240, 18 stations           0.43 to 0.50             ``top-lead_load_one_dest``
+   The same over 24 slots                        0.43 to 0.50             ``top-lead_load_long``
+   Primary alone, MTU 240, 20 stations, 12       0.47 to 1.37, growing    ``top-lead_load_one_dest_20``
+   slots
    Both destinations, MTU 240, 11 stations       0.47 to 0.57             ``top-lead_load_two_dest``
    Primary alone, MTU 576, 24 stations           0.38 to 0.46             ``top-lead_load_mtu576``
    Primary alone, MTU 9,000, 113 stations in     0.37 to 0.38             ``top-lead_load_jumbo``
    40 µs slots
    ============================================  =======================  ============================
 
-The settled trail stays bounded with one destination at MTU 240 and 10 µs
-slots up to 18 stations. Over 44 slots of traffic at 18 stations the port
-carried 90.7 % of its rate and each settled frame left 0.44 to 0.51
-periods after its close, with no growth. At 20 stations the port carried
-98.7 % of its rate, and the trail grew by about one settled copy a period,
-from 1.24 to 3.21 periods over 44 slots, with the leads at 178 to 180
-cycles throughout. The real-time and settled frames of 20 stations, with
-the acks and the gaps between frames, then fill the port, so the limit is
-the port and not the sealing. Sealing settled segments ahead of a
-real-time segment that waits for a sealed-buffer slot would not raise it.
-A load of 20 stations or more with one destination at MTU 240 in 10 µs
-slots is therefore beyond the settled pace, and the trail grows until the
-exemptions of section Real-time and settled closes together and the
-losses of section Lag of the settled walks apply.
+The settled frames keep pace while the frames of a slot, with the control
+frames, fit the port within the period. With one destination over IPv4 at
+MTU 240, each station adds a real-time and a settled frame of 234 bytes
+and, with an ack for every packet, a control frame of 90 bytes, or 630
+bytes a slot on the wire with FCS, preamble and gap. A 10 µs period carries
+12,500 bytes, so 20 stations need 100.8 % of the port and the trail grows
+until the exemptions of section Real-time and settled closes together and
+the losses of section Lag of the settled walks apply. An ACK_DELAY longer
+than the period lets each ack cover several packets, which leaves more of
+the port to the settled frames. The limit is the port and not the sealing,
+so sealing settled segments ahead of a real-time segment that waits for a
+sealed-buffer slot would not raise it.
 
 Closes after a clock step
 ~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -81,7 +81,7 @@ TOP_DRAIN_CASES := lead_drain_ahead lead_drain_ahead_ip6 lead_drain_between \
                    lead_drain_between_ip6
 TOP_CASES += $(TOP_DRAIN_CASES)
 
-# Leads and settled pace at 85 to 95 % of the port, one or two destinations
+# Leads and settled pace under egress load, one or two destinations
 TOP_LOAD_CASES := lead_load_one_dest lead_load_long lead_load_one_dest_20 \
                   lead_load_two_dest lead_load_mtu576 lead_load_jumbo
 TOP_CASES += $(TOP_LOAD_CASES)
