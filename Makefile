@@ -52,6 +52,7 @@ UNIT_DIRS := common rx_parser time crypto rx_transport timer_wheel record_store 
              subst out_builder tx_transport tx_path ctrl
 include $(addprefix dv/unit/,$(addsuffix /unit.mk,$(UNIT_DIRS)))
 include dv/tb/top.mk
+include dv/lockstep/lockstep.mk
 include dv/formal/sby/formal.mk
 include dv/formal/murphi/model.mk
 include scripts/mutants.mk

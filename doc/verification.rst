@@ -1646,6 +1646,119 @@ streams enabled (80 s), so on eight cores the set should take well under a
 minute longer. bringup enabled 508 streams before, and its earlier time was
 not measured apart.
 
+Lockstep against a reference commit
+-----------------------------------
+
+The lockstep run checks that a change to the RTL keeps the behaviour at the
+ports of the top exactly as it was. The top-level testbench drives the top of
+the working tree as usual, and the top of a reference commit is elaborated
+beside it in the same simulation and driven by the same inputs. The checker
+``bpdc_lockstep`` (``dv/lockstep/bpdc_lockstep.sv``) is bound into
+``bpdc_top``, so the hierarchical names that the testbench forces and reads
+and the assertions that it binds into the top still reach the top of the
+working tree. The checker holds the reference top and compares the signals
+below on the rising and the falling edge of their clock.
+
+.. table:: Signals compared in the lockstep run
+
+   ===============================================  ==========  ================================
+   Signal                                           Clock       Note
+   ===============================================  ==========  ================================
+   tx_tvalid_o, tx_tdata_o, tx_tkeep_o,             clk_mac_i   Every bit, also without
+   tx_tlast_o, tx_tuser_o                                       tx_tvalid_o
+   prdata_o, pready_o, pslverr_o, irq_o, pps_o      clk_core_i  Every bit, also outside an
+                                                                access
+   rst_unit_n (release registers of the top)        clk_core_i  The testbench reads its width
+   ===============================================  ==========  ================================
+
+Two values are equal only when they agree in every bit, with X and Z
+compared as values, so a bit that is unknown in one top and known in the
+other is a mismatch. The first mismatch is reported as an error with the
+signal, the time, the edge and both values, and it ends the test as a
+failure. At the end of each run the checker prints the count of checks and
+mismatches (``lockstep: N checks against REF ...``).
+
+The reference copy is made by ``dv/lockstep/lockstep_ref.py``. It exports
+``rtl/`` at the commit given by ``REF`` with ``git archive`` into
+``$(BUILD)/lockstep/ref-REF`` and prefixes with ``ref_`` every module,
+package, interface and program of the copy, every macro that the copy
+defines (include guards among them) and every file that it includes, and
+rewrites the imports, macro uses and include lines to match. Macros given
+on the command line, such as ``BPDC_NO_SVA``, keep their names and act on
+both tops. The file list of the copy is taken from ``rtl/bpdc_src.f`` of the
+commit. Both tops take the sizes of the top-level test that runs, and the
+reference must have the port list and parameters of the top.
+The reference is the last laid-out RTL (commit 69da0d7) unless ``REF`` is
+given. The assertions that the testbench binds by module name apply to the
+top of the working tree alone. The checker turns off the reference's own
+assertions at time zero, because a reference older than the fix of an
+internal assertion would otherwise fail runs whose ports agree.
+
+Both tops start from X, not from the random state of the other top-level
+runs, because the simulator draws the random start of each instance apart
+and the data registers without a reset would differ at the ports while
+their valid signals are low. Until the first edge of its clock, each reset
+synchronizer and release register of the reference follows the register of
+the same name in the top, which the testbench forces high until the pins
+fall, so both tops leave power-on reset on the same edge. A reference whose
+top lacks these registers, or has another count of release registers, is
+reported at time zero.
+
+Each case runs through the rule of its own top-level test, with that test's
+sizes and plusargs, and passes only if the test passes its own checks and
+the log holds a lockstep count with no mismatch. The lockstep run is not
+part of ``.ci/run``. The targets and variables are listed below.
+
+.. table:: Lockstep targets and variables
+
+   ========================  ======================================================
+   Target or variable        Meaning
+   ========================  ======================================================
+   ``lockstep``              Every case of ``LOCKSTEP_TESTS``, then the summary in
+                             ``results/lockstep.log``
+   ``lockstep-NAME``         One top-level test in lockstep, its log in
+                             ``lockstep/run-REF/top-NAME.log``
+   ``lockstep-ref``          The prefixed copy of the reference RTL
+   ``lockstep-check``        sealed with ``tx_tvalid_o`` of the reference delayed
+                             by one MAC cycle (``+lockstep_plant=PORT``), which
+                             passes only when the run stops on that port
+   ``REF``                   Commit of the reference (69da0d7)
+   ``LOCKSTEP_TESTS``        bringup, sealed, settled_frames, lead_join_poison,
+                             lead_load_one_dest, settled_lag_reuse,
+                             align_stop_queued, recovery, slot_map, reset_core,
+                             reset_mac, close_coincide and line_rate
+   ``LOCKSTEP_EXTRA``        Plusargs added to every case
+   ========================  ======================================================
+
+The results below were measured with ``make -j2 lockstep`` at seed 1 on the
+working tree, whose RTL is that of commit 69da0d7, against ``REF=69da0d7``.
+The run took 6 min 38 s on the shared machine. Every test passed its own
+checks with no lockstep mismatch.
+
+.. table:: Lockstep run against 69da0d7
+
+   ======================  ============  ================
+   Test                    Test checks   Lockstep checks
+   ======================  ============  ================
+   ``bringup``             289           176,178
+   ``sealed``              2,804         726,338
+   ``settled_frames``      14,518        2,564,712
+   ``lead_join_poison``    11,937        1,832,240
+   ``lead_load_one_dest``  23,622        1,972,343
+   ``settled_lag_reuse``   38,250        4,740,337
+   ``align_stop_queued``   26,736        3,711,557
+   ``recovery``            359,989       24,750,396
+   ``slot_map``            12,693        44,361,516
+   ``reset_core``          3,070         1,283,041
+   ``reset_mac``           3,425         872,662
+   ``close_coincide``      40,355        18,965,821
+   ``line_rate``           32,419        3,648,160
+   ======================  ============  ================
+
+``make lockstep-check`` stops the sealed test at the first rise of
+``tx_tvalid_o``, on the falling MAC edge after it (core cycle 14,670), with
+the top at 1 and the delayed reference at 0.
+
 Coverage
 ========
 
