@@ -15,8 +15,11 @@ module bpdc_aligner_walk #(
     input  logic                   rst_n_i,
     /* verilator lint_on SYNCASYNCNET */
     input  logic                   start_i,
-    input  logic [NUM_STREAMS-1:0] visit_mask_i,
+    input  logic                   start_jobs_i,
+    input  logic                   start_sweep_i,
     input  logic [NUM_STREAMS-1:0] job_mask_i,
+    input  logic [NUM_STREAMS-1:0] drain_mask_i,
+    input  logic [NUM_STREAMS-1:0] sweep_mask_i,
     output logic                   busy_o,
     output logic                   step_valid_o,
     input  logic                   step_ready_i,
@@ -49,13 +52,38 @@ module bpdc_aligner_walk #(
   logic [ Groups-1:0] start_job_groups;
   logic [ Groups-1:0] start_drain_groups;
 
-  assign start_job   = PaddedW'(visit_mask_i & job_mask_i);
-  assign start_drain = PaddedW'(visit_mask_i & ~job_mask_i);
+  logic [PaddedW-1:0] job_bits;
+  logic [PaddedW-1:0] drain_bits;
+  logic [PaddedW-1:0] sweep_bits;
+  logic [ Groups-1:0] job_any;
+  logic [ Groups-1:0] drain_any;
+  logic [ Groups-1:0] sweep_any;
 
+  assign job_bits   = PaddedW'(job_mask_i);
+  assign drain_bits = PaddedW'(drain_mask_i);
+  assign sweep_bits = PaddedW'(sweep_mask_i);
+
+  // The group flags are reduced from the masks before the walk mode gates
+  // them, so that the mode decision does not lead a 64-input reduction.
   always_comb begin
     for (int g = 0; g < Groups; g++) begin
-      start_job_groups[g]   = |start_job[g*GroupW+:GroupW];
-      start_drain_groups[g] = |start_drain[g*GroupW+:GroupW];
+      job_any[g]   = |job_bits[g*GroupW+:GroupW];
+      drain_any[g] = |drain_bits[g*GroupW+:GroupW];
+      sweep_any[g] = |sweep_bits[g*GroupW+:GroupW];
+    end
+  end
+
+  always_comb begin
+    start_job          = start_jobs_i ? job_bits : '0;
+    start_job_groups   = start_jobs_i ? job_any : '0;
+    start_drain        = '0;
+    start_drain_groups = '0;
+    if (start_jobs_i) begin
+      start_drain        = drain_bits;
+      start_drain_groups = drain_any;
+    end else if (start_sweep_i) begin
+      start_drain        = sweep_bits;
+      start_drain_groups = sweep_any;
     end
   end
 
@@ -166,8 +194,9 @@ module bpdc_aligner_walk #(
   // Job count
   // ===========================================================================
 
-  // The count is taken from the same masks as the walk, three stages deep,
-  // and is ready in the cycle the first step reaches the table's second stage
+  // The count is taken from the job mask registered at the start, two
+  // stages deep, and is ready in the cycle the first step reaches the
+  // table's second stage
   localparam int unsigned ChunkW = 16;
   localparam int unsigned Chunks = (NUM_STREAMS + ChunkW - 1) / ChunkW;
   localparam int unsigned ChunksPerPart = 8;
@@ -176,15 +205,15 @@ module bpdc_aligner_walk #(
   localparam int unsigned PartCountW = $clog2(ChunkW * ChunksPerPart + 1);
 
   logic [Chunks*ChunkW-1:0]                  count_bits;
-  logic [       Chunks-1:0][ChunkCountW-1:0] chunk_count_q;
+  logic [       Chunks-1:0][ChunkCountW-1:0] chunk_count;
   logic [        Parts-1:0][ PartCountW-1:0] part_count_q;
   logic [              1:0]                  count_busy_q;
 
-  assign count_bits = (Chunks * ChunkW)'(visit_mask_i & job_mask_i);
+  assign count_bits = (Chunks * ChunkW)'(job_q);
 
-  always_ff @(posedge clk_i) begin
+  always_comb begin
     for (int c = 0; c < Chunks; c++) begin
-      chunk_count_q[c] <= ChunkCountW'($countones(count_bits[c*ChunkW+:ChunkW]));
+      chunk_count[c] = ChunkCountW'($countones(count_bits[c*ChunkW+:ChunkW]));
     end
   end
 
@@ -192,7 +221,7 @@ module bpdc_aligner_walk #(
     for (int p = 0; p < Parts; p++) begin
       automatic logic [PartCountW-1:0] sum = '0;
       for (int c = p * ChunksPerPart; c < (p + 1) * ChunksPerPart && c < Chunks; c++) begin
-        sum = sum + PartCountW'(chunk_count_q[c]);
+        sum = sum + PartCountW'(chunk_count[c]);
       end
       part_count_q[p] <= sum;
     end

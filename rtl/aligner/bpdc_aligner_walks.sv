@@ -93,8 +93,9 @@ module bpdc_aligner_walks
   walk_mode_e                   start_mode     [        2];
   logic       [      RingW-1:0] start_pos      [        2];
   logic       [            1:0] walk_busy;
-  logic       [NUM_STREAMS-1:0] visit_mask     [        2];
-  logic       [NUM_STREAMS-1:0] job_mask       [        2];
+  logic       [            1:0] start_jobs;
+  logic       [            1:0] start_sweep;
+  logic       [NUM_STREAMS-1:0] drain_mask;
   logic       [            1:0] walk_finish;
   logic                         sweep_q;
   logic                         sweep_take;
@@ -127,32 +128,30 @@ module bpdc_aligner_walks
     end
   end
 
+  // Streams visited without a job
+  assign drain_mask = (has_entries_i | has_anchor_i) & ~stream_en_i;
+
   for (genvar k = 0; k < 2; k++) begin : g_walk
-    logic sweep_walk;
+    logic                   sweep_walk;
+    logic       [RingW-1:0] number_pos;
+    walk_mode_e             number_mode;
 
     assign sweep_walk   = (k == WalkRt) && sweep_q;
-    assign start_pos[k] = sweep_walk ? sweep_pos : walk_number_q[k][RingW-1:0];
+    assign number_pos   = walk_number_q[k][RingW-1:0];
+    assign start_pos[k] = sweep_walk ? sweep_pos : number_pos;
 
+    // The tag is compared at the close's own position, not at start_pos,
+    // which keeps the sweep's search out of the mode decision.
     always_comb begin
-      start_mode[k] = WALK_NORMAL;
-      if (sweep_walk) begin
-        start_mode[k] = WALK_SWEEP;
-      end else if (tag_q[start_pos[k]] != walk_number_q[k]) begin
-        start_mode[k] = number_after(tag_q[start_pos[k]], walk_number_q[k]) ? WALK_SKIP :
-            WALK_STALE;
+      number_mode = WALK_NORMAL;
+      if (tag_q[number_pos] != walk_number_q[k]) begin
+        number_mode = number_after(tag_q[number_pos], walk_number_q[k]) ? WALK_SKIP : WALK_STALE;
       end
     end
 
-    always_comb begin
-      visit_mask[k] = stream_en_i | has_entries_i | has_anchor_i;
-      job_mask[k]   = stream_en_i;
-      if (start_mode[k] == WALK_SKIP) begin
-        visit_mask[k] = '0;
-      end else if (start_mode[k] == WALK_SWEEP) begin
-        visit_mask[k] = has_entries_i;
-        job_mask[k]   = '0;
-      end
-    end
+    assign start_mode[k]  = sweep_walk ? WALK_SWEEP : number_mode;
+    assign start_jobs[k]  = !sweep_walk && (number_mode != WALK_SKIP);
+    assign start_sweep[k] = sweep_walk;
 
     bpdc_aligner_walk #(
         .NUM_STREAMS(NUM_STREAMS)
@@ -160,8 +159,11 @@ module bpdc_aligner_walks
         .clk_i           (clk_i),
         .rst_n_i         (rst_n_i),
         .start_i         (walk_start[k]),
-        .visit_mask_i    (visit_mask[k]),
-        .job_mask_i      (job_mask[k]),
+        .start_jobs_i    (start_jobs[k]),
+        .start_sweep_i   (start_sweep[k]),
+        .job_mask_i      (stream_en_i),
+        .drain_mask_i    (drain_mask),
+        .sweep_mask_i    (has_entries_i),
         .busy_o          (walk_busy[k]),
         .step_valid_o    (step_valid_o[k]),
         .step_ready_i    (step_ready_i[k]),
