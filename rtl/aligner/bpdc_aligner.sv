@@ -115,6 +115,11 @@ module bpdc_aligner
   localparam int unsigned InSealerCycles = 50;
   localparam logic [23:0] HeldFixedNs = 24'(((PassCycles + InSealerCycles + MarginCycles) * 2084
                                              + 999) / 1000);
+  // Held bound of one segment before the shift, with the fixed part
+  function automatic logic [31:0] held_share(input logic [15:0] segment_ns);
+    return 32'(segment_ns) * 200 + (32'(HeldFixedNs) << 8);
+  endfunction
+
   localparam int unsigned SegOverhead = 40 + 8 + ThdrBytes + SegHdrBytes + TagBytes;
   localparam int unsigned LimitMtu = SegOverhead + (MaxSegRecords + 1) * RecordBytes;
   localparam int unsigned KindRt = 0;
@@ -612,11 +617,20 @@ module bpdc_aligner
     st_dest_q    <= st_dest_en_i;
   end
 
+  // The segment's share of the held bound is scaled as the segment bound is
+  // registered, which keeps one add off the path into held_need_ns_q.
+  logic [15:0] segment_ns;
+  logic [31:0] segment_held_q;
+
+  assign segment_ns = (st_dest_q == '1) ? two_ns_q : one_ns_q;
+
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      segment_ns_q <= '1;
+      segment_ns_q   <= '1;
+      segment_held_q <= held_share(16'hFFFF);
     end else begin
-      segment_ns_q <= (st_dest_q == '1) ? two_ns_q : one_ns_q;
+      segment_ns_q   <= segment_ns;
+      segment_held_q <= held_share(segment_ns);
     end
   end
 
@@ -655,6 +669,15 @@ module bpdc_aligner
       .count_o(owed_count)
   );
 
+  // Every outcome of the owed time is formed before the FIFO's empty flag
+  // selects one, to keep the flag off the carry chains.
+  logic [3:0][23:0] owed_next;
+
+  assign owed_next[0] = owed_ns_q;
+  assign owed_next[1] = owed_ns_q - 24'(owed_head[15:0]);
+  assign owed_next[2] = owed_ns_q + 24'(segment_ns_q);
+  assign owed_next[3] = owed_ns_q + 24'(segment_ns_q) - 24'(owed_head[15:0]);
+
   logic unheeded_q;
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
@@ -668,8 +691,7 @@ module bpdc_aligner
       cut_q <= cut_valid_o;
       cut_unheeded_q <= unheeded_q;
       sealed_q <= seg_sealed_i;
-      owed_ns_q      <= owed_ns_q + (cut_q ? 24'(segment_ns_q) : 24'd0)
-                      - ((sealed_q && !owed_empty) ? 24'(owed_head[15:0]) : 24'd0);
+      owed_ns_q <= owed_next[{cut_q, sealed_q&&!owed_empty}];
       unbound_q <= unbound_q + $bits(
           unbound_q
       )'(cut_q && cut_unheeded_q) - $bits(
@@ -695,11 +717,35 @@ module bpdc_aligner
   logic           cut_seen_q;
   logic           settled_pause_q;
 
+  // The owed time times 200 and the segment's share are reduced in carry-save
+  // form and added once, in two halves with the upper one formed for both
+  // carries, as chained adds leave too little of the cycle.
+  logic [   31:0] held_owed;
+  logic [   31:0] held_sum1;
+  logic [   31:0] held_carry1;
+  logic [   31:0] held_sum2;
+  logic [   31:0] held_carry2;
+  logic [   16:0] held_low;
+  logic [   15:0] held_high;
+  logic [   23:0] held_need;
+
+  assign held_owed = 32'(owed_ns_q);
+  assign held_sum1 = (held_owed << 7) ^ (held_owed << 6) ^ (held_owed << 3);
+  assign held_carry1 = (((held_owed << 7) & (held_owed << 6)) | ((held_owed << 7) & (held_owed << 3))
+      | ((held_owed << 6) & (held_owed << 3))) << 1;
+  assign held_sum2 = held_sum1 ^ held_carry1 ^ segment_held_q;
+  assign held_carry2 = ((held_sum1 & held_carry1) | (held_sum1 & segment_held_q)
+      | (held_carry1 & segment_held_q)) << 1;
+  assign held_low = {1'b0, held_sum2[15:0]} + {1'b0, held_carry2[15:0]};
+  assign held_high = held_low[16] ? (held_sum2[31:16] + held_carry2[31:16] + 16'd1)
+      : (held_sum2[31:16] + held_carry2[31:16]);
+  assign held_need = 24'({held_high, held_low[15:0]} >> 8);
+
   always_ff @(posedge clk_i) begin
     pause_period_q <= (cfg_slot_q.period_ns >> 1) + (cfg_slot_q.period_ns >> 2);
     cap_ns_q       <= (pause_period_q > NsW'(24'hFF_FFFF)) ? '1 : 24'(pause_period_q);
     need_ns_q      <= FixedNs + owed_ns_q + 24'(segment_ns_q);
-    held_need_ns_q <= HeldFixedNs + 24'(((32'(owed_ns_q) + 32'(segment_ns_q)) * 200) >> 8);
+    held_need_ns_q <= held_need;
   end
 
   // A real-time close is not walked while its position still serves a
