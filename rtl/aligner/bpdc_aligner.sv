@@ -140,6 +140,10 @@ module bpdc_aligner
   logic           [    23:0] rt_slack_q;
   logic                      seg_idle_q;
 
+  // These registers copy registers of other units, which load the same
+  // values in the same cycles. The keep attribute stops synthesis from
+  // merging each copy into its source across the die, so it is placed here.
+  (* keep *)
   always_ff @(posedge clk_i) begin
     phc_q      <= phc_i;
     cfg_slot_q <= cfg_slot_i;

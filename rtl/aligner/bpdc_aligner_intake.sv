@@ -54,10 +54,17 @@ module bpdc_aligner_intake
     end
   end
 
+  // The time unit holds the same PHC in a register of its own. The keep
+  // attribute stops synthesis from merging this copy into it across the
+  // die, so the subtracts below start from a register placed here.
+  (* keep *)
   always_ff @(posedge clk_i) begin
     e1_phc_sec_q <= phc_i.sec;
     e1_phc_ns_q  <= phc_i.ns;
-    e1_tag_q     <= '0;
+  end
+
+  always_ff @(posedge clk_i) begin
+    e1_tag_q <= '0;
     if (take_close_i) begin
       e1_tag_q.kind    <= EV_CLOSE;
       e1_tag_q.settled <= close_i.settled;
