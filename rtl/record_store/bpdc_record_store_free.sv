@@ -45,6 +45,8 @@ module bpdc_record_store_free
   // ===========================================================================
 
   logic              init_busy_q;
+  logic              init_busy_resv_q;
+  logic              init_busy_out_q;
   logic [  IdxW-1:0] init_index_q;
   logic [  IdxW-1:0] head_q;
   logic [  IdxW-1:0] head_next_q;
@@ -74,8 +76,9 @@ module bpdc_record_store_free
   /* verilator lint_on UNUSEDSIGNAL */
   logic              fits;
   logic              fits_up;
+  logic              init_last;
 
-  assign init_done_o  = !init_busy_q;
+  assign init_done_o  = !init_busy_out_q;
   // A push is added to the free count one cycle late (push_q), so that a
   // release from the count RAM never reaches the carry chains. avail_now is
   // the count as seen by a reservation, so the late add is not visible.
@@ -90,7 +93,7 @@ module bpdc_record_store_free
   assign fit_up_diff  = DiffW'(avail_up_q) - DiffW'(resv_count_i);
   assign fits         = (fit_diff[DiffW-1:CountW] == '0);
   assign fits_up      = (fit_up_diff[DiffW-1:CountW] == '0);
-  assign resv_ok_o    = !init_busy_q && (push_q ? fits_up : fits);
+  assign resv_ok_o    = !init_busy_resv_q && (push_q ? fits_up : fits);
   assign resv_take    = resv_valid_i && resv_ok_o;
 
   assign push         = init_busy_q || release_push;
@@ -117,6 +120,8 @@ module bpdc_record_store_free
 
   // Every index is pushed once after reset, so the list needs no initial
   // contents and a reservation waits for the sweep to end.
+  assign init_last = (32'(init_index_q) == NUM_RECORDS - 1);
+
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       init_busy_q  <= 1'b1;
@@ -136,7 +141,7 @@ module bpdc_record_store_free
 
       if (init_busy_q) begin
         init_index_q <= next_index(init_index_q);
-        if (32'(init_index_q) == NUM_RECORDS - 1) begin
+        if (init_last) begin
           init_busy_q <= 1'b0;
         end
       end
@@ -157,6 +162,21 @@ module bpdc_record_store_free
       end
       avail_q    <= resv_take ? avail_diff[CountW-1:0] : avail_now;
       avail_up_q <= resv_take ? avail_now_up - CountW'(resv_count_i) : avail_now_up;
+    end
+  end
+
+  // The sweep flag drives the free RAM across its tiles. The reservation
+  // answer and the ready outputs read copies of it with few loads each, to
+  // keep that spread net out of their cycle. The keep attribute stops
+  // synthesis from merging the copies back into init_busy_q.
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      init_busy_resv_q <= 1'b1;
+      init_busy_out_q  <= 1'b1;
+    end else begin
+      init_busy_resv_q <= init_busy_resv_q && !init_last;
+      init_busy_out_q  <= init_busy_out_q && !init_last;
     end
   end
 
@@ -184,7 +204,7 @@ module bpdc_record_store_free
 
   // A new record takes the write port only in a cycle with no update landing,
   // so updates stall for the cycle after it is queued.
-  assign ref_ready_o = !init_busy_q && !set_pending_q;
+  assign ref_ready_o = !init_busy_out_q && !set_pending_q;
   assign ref_take    = ref_valid_i && ref_ready_o;
 
   bpdc_ram_1r1w #(
@@ -264,6 +284,8 @@ module bpdc_record_store_free
   `BPDC_ASSERT(a_count_overflow, !op_valid_q || (sum <= 7), clk_i, rst_n_i)
   `BPDC_ASSERT(a_pop_reserved, !pop_i || (free_count_q > avail_now), clk_i, rst_n_i)
   `BPDC_ASSERT(a_pop_init, !pop_i || !init_busy_q, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_init_copies, {init_busy_resv_q, init_busy_out_q} == {2{init_busy_q}}, clk_i,
+               rst_n_i)
   `BPDC_ASSERT(a_push_room, !push || (32'(free_count_q) < NUM_RECORDS), clk_i, rst_n_i)
   `BPDC_ASSERT(a_avail_le_free, avail_now <= free_count_q, clk_i, rst_n_i)
   `BPDC_ASSERT(a_avail_up, avail_up_q == avail_q + CountW'(1), clk_i, rst_n_i)

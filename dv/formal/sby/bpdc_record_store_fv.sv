@@ -249,6 +249,7 @@ module bpdc_record_store_fv
       h_list : assert (list_ok);
       h_counts : assert (counts_ok);
       h_init : assert (init_ok);
+      h_init_copies : assert ({u_dut.init_busy_resv_q, u_dut.init_busy_out_q} == {2{init_busy}});
     end
   end
 
