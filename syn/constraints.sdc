@@ -82,7 +82,7 @@ set mac_port_names {
 # works where a query returns whole buses and where it returns bits. The
 # reset ports get delays of their own below.
 set clock_names {clk_core_i clk_i clk_mac_i}
-set core_reset_names {rst_core_n_i rst_n_i}
+set core_reset_names {rst_core_n_i rst_n_i rst_array_n_i}
 set mac_reset_names  {rst_mac_n_i}
 set core_inputs  {}
 set core_outputs {}
@@ -230,7 +230,7 @@ if {[llength $pps_port] > 0} {
 # en_i, which bpdc_ram_sp asserts is low in that cycle, and the group read
 # flags load the read flag, which is still held in reset. A register whose
 # release arrives late therefore keeps its reset value. Hold stays on the
-# launch edge. A unit alone takes the release from its core reset port.
+# launch edge. A unit alone takes the release from its core reset ports.
 set group_release_ends [get_pins -quiet {
   *.u_macro.g_group*.g_in_stage.en_q*/RESETN
   *.u_macro.g_group*.g_mux_stage.any_read_q*/RESETN

@@ -14,6 +14,8 @@ module bpdc_record_store
     /* verilator lint_off SYNCASYNCNET */
     input logic rst_n_i,
     /* verilator lint_on SYNCASYNCNET */
+    // Release of the record array's group stages, on the same edge as rst_n_i
+    input logic rst_array_n_i,
 
     // Reservation
     input  logic                 resv_valid_i,
@@ -233,14 +235,15 @@ module bpdc_record_store
 
   // The array spans most of the die at the largest size. Its inputs are
   // registered at each group of rows, its read mux after each group and
-  // again after the last mux.
+  // again after the last mux. Its stages take their release from a register
+  // of their own, so that the reset net of the logic above stays compact.
   bpdc_ram_sp #(
       .DEPTH       (NUM_RECORDS * 8),
       .WIDTH       (RowW),
       .READ_LATENCY(RamLatency)
   ) u_record_ram (
       .clk_i  (clk_i),
-      .rst_n_i(rst_n_i),
+      .rst_n_i(rst_array_n_i),
       .en_i   (row_write || rd_re),
       .we_i   (row_write),
       .addr_i (row_write ? row_addr : rd_addr),
@@ -269,6 +272,7 @@ module bpdc_record_store
   `BPDC_ASSERT_HANDSHAKE(a_ref_hs, ref_valid_i, ref_ready_o, ref_i, clk_i, rst_n_i)
   `BPDC_ASSERT_HANDSHAKE(a_in_hs, in_valid_q, in_ready, in_word_q, clk_i, rst_n_i)
   `BPDC_ASSERT(a_no_take_while_full, !(spare_valid_q && in_ready_q), clk_i, rst_n_i)
+  `BPDC_ASSERT(a_array_released, rst_array_n_i || !rst_n_i, clk_i, rst_n_i)
   `BPDC_ASSERT(a_write_on_slot, !row_write || !rd_re, clk_i, rst_n_i)
   `BPDC_ASSERT(a_wr_known, !rec_wr_valid_i || !$isunknown(rec_wr_i), clk_i, rst_n_i)
   `BPDC_ASSERT_KNOWN(a_ready_known, {rec_wr_ready_o, job_ready_o, ref_ready_o}, clk_i, rst_n_i)

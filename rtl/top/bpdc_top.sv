@@ -92,6 +92,8 @@ module bpdc_top
   // One release register per unit behind the core synchronizer. Every unit
   // leaves reset on the same edge, one cycle after the synchronizer, and the
   // release reaches each unit from a register placed among its own loads.
+  // The record array's group stages spread across the die and get a register
+  // of their own, apart from the record store's logic.
   localparam int unsigned RstTime = 0;
   localparam int unsigned RstRxParser = 1;
   localparam int unsigned RstCrypto = 2;
@@ -104,7 +106,8 @@ module bpdc_top
   localparam int unsigned RstTxTransport = 9;
   localparam int unsigned RstTxPath = 10;
   localparam int unsigned RstCtrl = 11;
-  localparam int unsigned RstUnits = 12;
+  localparam int unsigned RstRecordArray = 12;
+  localparam int unsigned RstUnits = 13;
 
   logic [RstUnits-1:0] rst_unit_n;
 
@@ -429,6 +432,7 @@ module bpdc_top
   ) u_align_path (
       .clk_i               (clk_core_i),
       .rst_record_store_n_i(rst_unit_n[RstRecordStore]),
+      .rst_record_array_n_i(rst_unit_n[RstRecordArray]),
       .rst_aligner_n_i     (rst_unit_n[RstAligner]),
       .rst_subst_n_i       (rst_unit_n[RstSubst]),
       .rst_out_builder_n_i (rst_unit_n[RstOutBuilder]),
