@@ -257,6 +257,16 @@ module bpdc_tx_ctlbuf
     end
   end
 
+  // The total is a carry-select add, with both upper sums formed while the
+  // lower half settles, to keep the accumulators and the add in one cycle.
+  logic [16:0] total_low;
+  logic [15:0] total_high_plain;
+  logic [15:0] total_high_carry;
+
+  assign total_low        = {1'b0, part[0][15:0]} + {1'b0, part[1][15:0]};
+  assign total_high_plain = part[0][31:16] + part[1][31:16];
+  assign total_high_carry = part[0][31:16] + part[1][31:16] + 16'd1;
+
   always_ff @(posedge clk_i) begin
     if (tag_taken) begin
       feed_pkt_q <= flight_head;
@@ -266,7 +276,7 @@ module bpdc_tx_ctlbuf
       fin_pkt_q <= feed_pkt_q;
       fin_tag_q <= feed_tag_q;
     end
-    total_q <= part[0] + part[1];
+    total_q <= {total_low[16] ? total_high_carry : total_high_plain, total_low[15:0]};
   end
 
   for (genvar k = 0; k < 2; k++) begin : g_csum
