@@ -82,6 +82,10 @@ module bpdc_ctrl_stream
   logic [   KeySlotW-1:0]       key_slot_q;
   logic                         key_phase_q;
 
+  // Enable of the selected stream, written with sel_q and with that enable
+  // bit, so the access check reads it without the wide select
+  logic                         sel_enabled_q;
+
   // ===========================================================================
   // Access rules
   // ===========================================================================
@@ -97,7 +101,7 @@ module bpdc_ctrl_stream
 
   assign sel_index = sel_q[SelW-1:0];
 
-  assign sel_enabled = enabled_q[sel_index];
+  assign sel_enabled = sel_enabled_q;
   assign sel_drained = stream_drained_i[sel_index];
   assign records_ok = !align_en_i || (streams_on_q < StreamLimit[span_i]);
   assign in_stage = (addr_i >= RegKeyStage) && (32'(addr_i) < 32'(RegKeyStage) + 4 * KeyWords)
@@ -149,6 +153,7 @@ module bpdc_ctrl_stream
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       sel_q          <= '0;
+      sel_enabled_q  <= 1'b0;
       enabled_q      <= '0;
       tx_phase_q     <= '0;
       streams_on_q   <= '0;
@@ -175,16 +180,21 @@ module bpdc_ctrl_stream
 
       if (wr) begin
         unique case (addr_i)
-          RegStreamSel: sel_q <= wdata_i[StreamW-1:0];
+          RegStreamSel: begin
+            sel_q         <= wdata_i[StreamW-1:0];
+            sel_enabled_q <= enabled_q[wdata_i[SelW-1:0]];
+          end
           RegStreamCtrl: begin
             tx_phase_q[sel_index] <= wdata_i[TxPhase];
             if (enable_req) begin
               enabled_q[sel_index] <= 1'b1;
+              sel_enabled_q        <= 1'b1;
               streams_on_q         <= streams_on_q + 1'b1;
               reset_valid_q        <= 1'b1;
               reset_stream_q       <= sel_q;
             end else if (disable_req) begin
               enabled_q[sel_index] <= 1'b0;
+              sel_enabled_q        <= 1'b0;
               streams_on_q         <= streams_on_q - 1'b1;
             end
           end
@@ -195,7 +205,7 @@ module bpdc_ctrl_stream
               key_phase_q <= wdata_i[KeyPhase];
             end
           end
-          default:      ;
+          default: ;
         endcase
       end
     end
@@ -217,6 +227,7 @@ module bpdc_ctrl_stream
 
   `BPDC_ASSERT(a_streams_on, 32'(streams_on_q) == $countones(enabled_q), clk_i, rst_n_i)
   `BPDC_ASSERT(a_sel_range, 32'(sel_q) < NUM_STREAMS, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_sel_enabled_copy, sel_enabled_q == enabled_q[sel_index], clk_i, rst_n_i)
   `BPDC_ASSERT(a_reset_pulse, reset_valid_q |=> !reset_valid_q, clk_i, rst_n_i)
   `BPDC_ASSERT(a_key_pulse, key_valid_q |=> !key_valid_q, clk_i, rst_n_i)
   `BPDC_ASSERT(a_key_slot, key_valid_q |-> 32'(key_slot_q) < KeySlots, clk_i, rst_n_i)
