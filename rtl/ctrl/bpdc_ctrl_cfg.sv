@@ -330,6 +330,35 @@ module bpdc_ctrl_cfg
     end
   end
 
+  // Target in two carry-select halves, to keep the adds from the wide
+  // configuration register to the span engine in one cycle
+  logic [  AccW/2:0] span_sum_low;
+  logic [AccW/2-1:0] span_sum_high_plain;
+  logic [AccW/2-1:0] span_sum_high_carry;
+  logic [AccW/2-1:0] span_sum_high;
+
+  assign span_sum_low = (AccW / 2 + 1)'(slot_q.horizon_ns[AccW/2-1:0])
+                      + (AccW / 2 + 1)'(slot_q.future_ns[AccW/2-1:0]);
+  assign span_sum_high_plain = (AccW / 2)'(slot_q.horizon_ns[NsW-1:AccW/2])
+                             + (AccW / 2)'(slot_q.future_ns[NsW-1:AccW/2]);
+  assign span_sum_high_carry = (AccW / 2)'(slot_q.horizon_ns[NsW-1:AccW/2])
+                             + (AccW / 2)'(slot_q.future_ns[NsW-1:AccW/2]) + (AccW / 2)'(1);
+  assign span_sum_high = span_sum_low[AccW/2] ? span_sum_high_carry : span_sum_high_plain;
+
+  // Running total in two carry-select halves too
+  logic [  AccW/2:0] span_acc_low;
+  logic [AccW/2-1:0] span_acc_high_plain;
+  logic [AccW/2-1:0] span_acc_high_carry;
+  logic [AccW/2-1:0] span_acc_high;
+
+  assign span_acc_low = {1'b0, span_acc_q[AccW/2-1:0]}
+                      + (AccW / 2 + 1)'(slot_q.period_ns[AccW/2-1:0]);
+  assign span_acc_high_plain = span_acc_q[AccW-1:AccW/2]
+                             + (AccW / 2)'(slot_q.period_ns[NsW-1:AccW/2]);
+  assign span_acc_high_carry = span_acc_q[AccW-1:AccW/2]
+                             + (AccW / 2)'(slot_q.period_ns[NsW-1:AccW/2]) + (AccW / 2)'(1);
+  assign span_acc_high = span_acc_low[AccW/2] ? span_acc_high_carry : span_acc_high_plain;
+
   // The target is below 2^31 and the period below 2^30, and the run stops
   // one add after the total reaches the target, so 32 bits cannot overflow.
   // The operands are loaded in every idle cycle to keep span_start_i, which
@@ -337,11 +366,11 @@ module bpdc_ctrl_cfg
   // registered there too, so that it stays off the PSLVERR path.
   always_ff @(posedge clk_i) begin
     if (span_state_q == SPAN_IDLE) begin
-      span_sum_q      <= AccW'(slot_q.horizon_ns) + AccW'(slot_q.future_ns);
+      span_sum_q      <= {span_sum_high, span_sum_low[AccW/2-1:0]};
       span_acc_q      <= '0;
       horizon_short_q <= slot_q.horizon_ns < slot_q.deadline_ns;
     end else if (span_state_q == SPAN_RUN) begin
-      span_acc_q <= span_acc_q + AccW'(slot_q.period_ns);
+      span_acc_q <= {span_acc_high, span_acc_low[AccW/2-1:0]};
     end
   end
 
