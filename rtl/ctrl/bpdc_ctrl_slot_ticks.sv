@@ -119,18 +119,49 @@ module bpdc_ctrl_slot_ticks
   // takes the quotient bits as the dividend shifts out.
   assign tick_length = (tick_q < MinTick) ? MinTick : tick_q;
   assign trial       = {rem_q, num_q[NumW-1]};
-  assign fits        = (trial >= {1'b0, den_q});
+
+  // Trial subtract as two carry-select halves of trial + ~den + 1, to keep the
+  // step in one cycle
+  localparam int unsigned LowW = (DenW + 1) / 2;
+  localparam int unsigned HighW = DenW + 1 - LowW;
+
+  logic [ DenW:0] den_inverse;
+  logic [ LowW:0] low_sum;
+  logic [HighW:0] high_plain;
+  logic [HighW:0] high_carry;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [HighW:0] high_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign den_inverse = ~{1'b0, den_q};
+  assign low_sum     = {1'b0, trial[LowW-1:0]} + {1'b0, den_inverse[LowW-1:0]} + (LowW + 1)'(1);
+  assign high_plain  = {1'b0, trial[DenW:LowW]} + {1'b0, den_inverse[DenW:LowW]};
+  assign high_carry  = {1'b0, trial[DenW:LowW]} + {1'b0, den_inverse[DenW:LowW]} + (HighW + 1)'(1);
+  assign high_sum    = low_sum[LowW] ? high_carry : high_plain;
+  assign fits        = high_sum[HighW];
+
+  // The numerator is 4 x (ceil + 2 x ceil), added in two carry-select halves
+  // to keep the product in one cycle.
+  logic [16:0] triple_low;
+  logic [15:0] triple_high_plain;
+  logic [15:0] triple_high_carry;
+  logic [15:0] triple_high;
+
+  assign triple_low        = {1'b0, ceil_q[15:0]} + {1'b0, ceil_q[14:0], 1'b0};
+  assign triple_high_plain = {1'b0, ceil_q[30:16]} + ceil_q[30:15];
+  assign triple_high_carry = {1'b0, ceil_q[30:16]} + ceil_q[30:15] + 16'd1;
+  assign triple_high       = triple_low[16] ? triple_high_carry : triple_high_plain;
 
   always_ff @(posedge clk_i) begin
     if (step_q == StepScale) begin
       ceil_q <= (NsW + 1)'(period_q) + (NsW + 1)'(frac_q);
       den_q  <= DenW'(tick_length) * DenW'(CoreNs);
     end else if (step_q == StepNumerator) begin
-      num_q <= NumW'(ceil_q) * NumW'(CoreCycles);
+      num_q <= {triple_high, triple_low[15:0], 2'b00};
       rem_q <= '0;
     end else if (step_q >= StepDivide && step_q < StepRound) begin
       num_q <= {num_q[NumW-2:0], fits};
-      rem_q <= fits ? DenW'(trial - {1'b0, den_q}) : trial[DenW-1:0];
+      rem_q <= fits ? {high_sum[HighW-2:0], low_sum[LowW-1:0]} : trial[DenW-1:0];
     end
   end
 
