@@ -201,17 +201,22 @@ module bpdc_tx_ctlbuf
   // Two accumulators take the eight chunks in pairs, so a packet is summed in
   // four cycles, faster than the sealer takes control headers. A packet whose
   // key phase holds no key is dropped at its tag; the crypto unit counts it.
-  bpdc_ctl_pkt_t               feed_pkt_q;
-  logic          [127:0]       feed_tag_q;
-  logic          [  1:0]       pair_q;
-  logic                        feed_last;
-  logic          [  1:0][63:0] pair;
-  logic          [  1:0]       part_valid;
-  logic          [  1:0][31:0] part;
-  bpdc_ctl_pkt_t               fin_pkt_q;
-  logic          [127:0]       fin_tag_q;
-  logic                        total_valid_q;
-  logic          [ 31:0]       total_q;
+  // Each part holds four chunks below 2^18, so only its low 20 bits are
+  // added, which keeps the carry chain of the total short.
+  localparam int unsigned PartW = 20;
+  localparam int unsigned TotalW = PartW + 1;
+
+  bpdc_ctl_pkt_t                    feed_pkt_q;
+  logic          [     127:0]       feed_tag_q;
+  logic          [       1:0]       pair_q;
+  logic                             feed_last;
+  logic          [       1:0][63:0] pair;
+  logic          [       1:0]       part_valid;
+  logic          [       1:0][31:0] part;
+  bpdc_ctl_pkt_t                    fin_pkt_q;
+  logic          [     127:0]       fin_tag_q;
+  logic                             total_valid_q;
+  logic          [TotalW-1:0]       total_q;
 
   function automatic logic [63:0] chunk_of(input bpdc_ctl_pkt_t pkt, input logic [127:0] tag,
                                            input logic [2:0] index);
@@ -257,16 +262,6 @@ module bpdc_tx_ctlbuf
     end
   end
 
-  // The total is a carry-select add, with both upper sums formed while the
-  // lower half settles, to keep the accumulators and the add in one cycle.
-  logic [16:0] total_low;
-  logic [15:0] total_high_plain;
-  logic [15:0] total_high_carry;
-
-  assign total_low        = {1'b0, part[0][15:0]} + {1'b0, part[1][15:0]};
-  assign total_high_plain = part[0][31:16] + part[1][31:16];
-  assign total_high_carry = part[0][31:16] + part[1][31:16] + 16'd1;
-
   always_ff @(posedge clk_i) begin
     if (tag_taken) begin
       feed_pkt_q <= flight_head;
@@ -276,7 +271,7 @@ module bpdc_tx_ctlbuf
       fin_pkt_q <= feed_pkt_q;
       fin_tag_q <= feed_tag_q;
     end
-    total_q <= {total_low[16] ? total_high_carry : total_high_plain, total_low[15:0]};
+    total_q <= {1'b0, part[0][PartW-1:0]} + {1'b0, part[1][PartW-1:0]};
   end
 
   for (genvar k = 0; k < 2; k++) begin : g_csum
@@ -302,7 +297,7 @@ module bpdc_tx_ctlbuf
   logic    sealed_full;
   logic    sealed_empty;
 
-  assign sealed_in   = '{pkt: fin_pkt_q, sum: total_q, tag: fin_tag_q};
+  assign sealed_in   = '{pkt: fin_pkt_q, sum: 32'(total_q), tag: fin_tag_q};
   assign sealed_push = total_valid_q;
 
   bpdc_fifo_sync #(
@@ -343,6 +338,9 @@ module bpdc_tx_ctlbuf
       seal_taken && stage_pop && stage_q.hdr.ptype == PTYPE_ACK && wait_head.hdr.ptype == PTYPE_NAK,
       clk_i, rst_n_i)
   `BPDC_ASSERT(a_parts_together, part_valid[0] == part_valid[1], clk_i, rst_n_i)
+  `BPDC_ASSERT(a_parts_narrow,
+               part_valid[0] |-> (part[0][31:PartW] == '0) && (part[1][31:PartW] == '0), clk_i,
+               rst_n_i)
   `BPDC_ASSERT(a_fin_ready, !part_valid[0] || fin_valid_q, clk_i, rst_n_i)
 
 endmodule
