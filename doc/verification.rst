@@ -1701,8 +1701,10 @@ their valid signals are low. Until the first edge of its clock, each reset
 synchronizer and release register of the reference follows the register of
 the same name in the top, which the testbench forces high until the pins
 fall, so both tops leave power-on reset on the same edge. A reference whose
-top lacks these registers, or has another count of release registers, is
-reported at time zero.
+top lacks these registers fails at elaboration. Where the two tops have
+different counts of release registers (a unit's reset split over two), the
+registers that both hold are compared, and the counts are printed at time
+zero.
 
 Each case runs through the rule of its own top-level test, with that test's
 sizes and plusargs, and passes only if the test passes its own checks and
