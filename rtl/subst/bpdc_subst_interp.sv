@@ -55,6 +55,24 @@ module bpdc_subst_interp #(
   logic signed [     31:0] step_q;
   logic signed [DiffW-1:0] gap_q;
   logic        [     31:0] weight_q;
+  logic        [     31:0] step_bits;
+  logic        [     30:0] step_carries;
+  logic        [     31:0] step;
+
+  // The step is summed as aB + ~aA + ~R + 2, a row of full adders and then
+  // the carry-select adder, to shorten the path from the context read
+  assign step_bits = angle_b_i ^ ~angle_a_i ^ ~rot_i;
+  assign step_carries = (angle_b_i[30:0] & ~angle_a_i[30:0]) | (angle_b_i[30:0] & ~rot_i[30:0])
+                      | (~angle_a_i[30:0] & ~rot_i[30:0]);
+
+  bpdc_subst_add #(
+      .WIDTH(32)
+  ) u_step_add (
+      .a_i    (step_bits),
+      .b_i    ({step_carries, 1'b1}),
+      .carry_i(1'b1),
+      .sum_o  (step)
+  );
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -70,7 +88,7 @@ module bpdc_subst_interp #(
     carry_q.mag_a  <= mag_a_i;
     carry_q.base   <= angle_a_i + (interp_i ? weighted_rot_i : theta_i);
     carry_q.side   <= side_i;
-    step_q         <= angle_b_i - angle_a_i - rot_i;
+    step_q         <= step;
     gap_q          <= DiffW'(mag_b_i) - DiffW'(mag_a_i);
     weight_q       <= interp_i ? weight_i : '0;
   end
