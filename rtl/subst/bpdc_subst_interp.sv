@@ -157,9 +157,20 @@ module bpdc_subst_interp #(
   // Result
   // ===========================================================================
 
-  carry_t last;
+  carry_t        last;
+  logic   [31:0] angle;
 
   assign last = carry_d[MulLatency];
+
+  // The sum is taken in carry-select halves to shorten the path into angle_o
+  bpdc_subst_add #(
+      .WIDTH(32)
+  ) u_angle_add (
+      .a_i    (last.base),
+      .b_i    (step_late_q),
+      .carry_i(1'b0),
+      .sum_o  (angle)
+  );
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -174,7 +185,7 @@ module bpdc_subst_interp #(
     data_o   <= last.data;
     side_o   <= last.side;
     mag_o    <= signed'(last.mag_a) + gap_product[WIDTH+31:32];
-    angle_o  <= last.base + step_late_q;
+    angle_o  <= angle;
   end
 
 endmodule
