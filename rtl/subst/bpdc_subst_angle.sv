@@ -48,6 +48,18 @@ module bpdc_subst_angle
   logic        [      31:0] sec_d1_q;
   logic signed [      32:0] ns_d1_q;
   logic        [ConstW-1:0] turns_d1_q;
+  logic        [      31:0] sec_diff;
+
+  // The seconds are subtracted in carry-select halves, because the request
+  // mux in front already takes much of the cycle
+  bpdc_subst_add #(
+      .WIDTH(32)
+  ) u_sec_sub (
+      .a_i    (late_i.sec),
+      .b_i    (~early_i.sec),
+      .carry_i(1'b1),
+      .sum_o  (sec_diff)
+  );
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -60,7 +72,7 @@ module bpdc_subst_angle
   always_ff @(posedge clk_i) begin
     tag_d1_q   <= tag_i;
     freq_d1_q  <= FreqW'(freq_a_i) + FreqW'(freq_b_i);
-    sec_d1_q   <= late_i.sec - early_i.sec;
+    sec_d1_q   <= sec_diff;
     ns_d1_q    <= {1'b0, late_i.ns} - {1'b0, early_i.ns};
     turns_d1_q <= turns_i;
   end
