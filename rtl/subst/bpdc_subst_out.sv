@@ -142,11 +142,12 @@ module bpdc_subst_out
   localparam int unsigned JobAddrW = $clog2(JOB_DEPTH);
   localparam int unsigned JobCountW = $clog2(JOB_DEPTH + 1);
 
-  bpdc_job_t                 jobs_q       [JOB_DEPTH];
+  bpdc_job_t                 jobs_q        [JOB_DEPTH];
   bpdc_job_t                 job_head_q;
   logic      [ JobAddrW-1:0] jobs_wr_q;
   logic      [ JobAddrW-1:0] jobs_rd_q;
   logic      [ JobAddrW-1:0] jobs_rd_next;
+  logic      [ JobAddrW-1:0] jobs_rd_after;
   logic      [JobCountW-1:0] jobs_count_q;
   logic                      jobs_pop;
   logic                      jobs_do_push;
@@ -156,12 +157,13 @@ module bpdc_subst_out
     $error("JOB_DEPTH must be a power of two");
   end
 
-  assign jobs_pop     = sub_take && out_index_q == LastWord;
-  assign jobs_full    = (jobs_count_q == JobCountW'(JOB_DEPTH));
-  assign jobs_empty   = (jobs_count_q == '0);
-  assign jobs_do_push = job_push_i && !jobs_full;
-  assign jobs_do_pop  = jobs_pop && !jobs_empty;
-  assign jobs_rd_next = jobs_rd_q + JobAddrW'(jobs_do_pop);
+  assign jobs_pop      = sub_take && out_index_q == LastWord;
+  assign jobs_full     = (jobs_count_q == JobCountW'(JOB_DEPTH));
+  assign jobs_empty    = (jobs_count_q == '0);
+  assign jobs_do_push  = job_push_i && !jobs_full;
+  assign jobs_do_pop   = jobs_pop && !jobs_empty;
+  assign jobs_rd_next  = jobs_rd_q + JobAddrW'(jobs_do_pop);
+  assign jobs_rd_after = jobs_rd_q + JobAddrW'(1);
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -179,10 +181,14 @@ module bpdc_subst_out
     if (jobs_do_push) begin
       jobs_q[jobs_wr_q] <= job_i;
     end
+    // The pop picks between two entries read ahead, because sub_ready_i comes
+    // late from the output builder
     if (jobs_do_push && jobs_wr_q == jobs_rd_next) begin
       job_head_q <= job_i;
+    end else if (jobs_do_pop) begin
+      job_head_q <= jobs_q[jobs_rd_after];
     end else begin
-      job_head_q <= jobs_q[jobs_rd_next];
+      job_head_q <= jobs_q[jobs_rd_q];
     end
   end
 
