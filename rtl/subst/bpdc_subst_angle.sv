@@ -11,11 +11,14 @@ module bpdc_subst_angle
     input logic clk_i,
     input logic rst_n_i,
 
-    // Angle = (freq_a + freq_b) x (late - early) x turns x 2^-93, in turns
+    // Angle = (freq_a + freq_b) x (late - early) x turns x 2^-93, in turns,
+    // late being late_a_i when pick_a_i is set and late_b_i otherwise
     input logic                        issue_i,
     input logic signed    [      31:0] freq_a_i,
     input logic signed    [      31:0] freq_b_i,
-    input bpdc_rec_time_t              late_i,
+    input bpdc_rec_time_t              late_a_i,
+    input bpdc_rec_time_t              late_b_i,
+    input logic                        pick_a_i,
     input bpdc_rec_time_t              early_i,
     input logic           [ConstW-1:0] turns_i,
     input logic           [ TAG_W-1:0] tag_i,
@@ -48,18 +51,17 @@ module bpdc_subst_angle
   logic        [      31:0] sec_d1_q;
   logic signed [      32:0] ns_d1_q;
   logic        [ConstW-1:0] turns_d1_q;
-  logic        [      31:0] sec_diff;
+  logic        [      31:0] sec_diff_a;
+  logic        [      31:0] sec_diff_b;
+  logic signed [      32:0] ns_diff_a;
+  logic signed [      32:0] ns_diff_b;
 
-  // The seconds are subtracted in carry-select halves, because the request
-  // mux in front already takes much of the cycle
-  bpdc_subst_add #(
-      .WIDTH(32)
-  ) u_sec_sub (
-      .a_i    (late_i.sec),
-      .b_i    (~early_i.sec),
-      .carry_i(1'b1),
-      .sum_o  (sec_diff)
-  );
+  // Both late times are subtracted and the result picked after, because
+  // pick_a_i follows the record handshake and comes late in the cycle
+  assign sec_diff_a = late_a_i.sec - early_i.sec;
+  assign sec_diff_b = late_b_i.sec - early_i.sec;
+  assign ns_diff_a  = {1'b0, late_a_i.ns} - {1'b0, early_i.ns};
+  assign ns_diff_b  = {1'b0, late_b_i.ns} - {1'b0, early_i.ns};
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -72,8 +74,8 @@ module bpdc_subst_angle
   always_ff @(posedge clk_i) begin
     tag_d1_q   <= tag_i;
     freq_d1_q  <= FreqW'(freq_a_i) + FreqW'(freq_b_i);
-    sec_d1_q   <= sec_diff;
-    ns_d1_q    <= {1'b0, late_i.ns} - {1'b0, early_i.ns};
+    sec_d1_q   <= pick_a_i ? sec_diff_a : sec_diff_b;
+    ns_d1_q    <= pick_a_i ? ns_diff_a : ns_diff_b;
     turns_d1_q <= turns_i;
   end
 

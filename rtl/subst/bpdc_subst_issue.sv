@@ -128,7 +128,7 @@ module bpdc_subst_issue
   angle_tag_t                issue_tag;
   logic signed    [    31:0] issue_freq_a;
   logic signed    [    31:0] issue_freq_b;
-  bpdc_rec_time_t            issue_late;
+  bpdc_rec_time_t            theta_late;
   bpdc_rec_time_t            slot_time;
   logic signed    [    31:0] freq_in;
   bpdc_rec_time_t            early;
@@ -149,17 +149,16 @@ module bpdc_subst_issue
   assign issue_theta   = copy_valid_i || anchor_theta;
   assign issue_rot     = take_i && (rd_i.word == FreqWord) && (rd_i.src == RSRC_NEXT);
   assign issue         = issue_theta || issue_rot || weighted_pending_q;
+  assign theta_late    = copy_valid_i ? copy_slot_i : slot_time;
 
   always_comb begin
     issue_kind   = AngleWeightedRot;
     issue_freq_a = anchor_freq_q;
     issue_freq_b = next_freq_q;
-    issue_late   = next_time_q;
     if (issue_theta) begin
       issue_kind   = AngleTheta;
       issue_freq_a = freq_in;
       issue_freq_b = '0;
-      issue_late   = copy_valid_i ? copy_slot_i : slot_time;
     end else if (issue_rot) begin
       issue_kind   = AngleRot;
       issue_freq_b = freq_in;
@@ -176,7 +175,9 @@ module bpdc_subst_issue
       .issue_i      (issue),
       .freq_a_i     (issue_freq_a),
       .freq_b_i     (issue_freq_b),
-      .late_i       (issue_late),
+      .late_a_i     (theta_late),
+      .late_b_i     (next_time_q),
+      .pick_a_i     (issue_theta),
       .early_i      (early),
       .turns_i      (turns_of(issue_kind, gap_len_q, gap_pos_q)),
       .tag_i        (issue_tag),
