@@ -7,6 +7,7 @@
 module bpdc_fifo_sync #(
     parameter  int unsigned WIDTH  = 32,
     parameter  int unsigned DEPTH  = 16,
+    parameter  bit          HEAD_Q = 1'b0,
     localparam int unsigned CountW = $clog2(DEPTH + 1)
 ) (
     input  logic              clk_i,
@@ -56,6 +57,10 @@ module bpdc_fifo_sync #(
     end
   end
 
+  if (HEAD_Q && WIDTH * DEPTH > MaxBits) begin : g_bad_head
+    $error("HEAD_Q needs register storage");
+  end
+
   if (WIDTH * DEPTH <= MaxBits) begin : g_flops
 
     // =========================================================================
@@ -79,8 +84,37 @@ module bpdc_fifo_sync #(
       end
     end
 
-    assign rdata_o = mem_q[rd_addr_q];
     assign empty_o = (count_q == '0);
+
+    if (HEAD_Q) begin : g_head
+
+      // The head is copied into a register every cycle, so rdata_o leaves a
+      // flop and the reader sees no read mux. Both candidate entries are read
+      // ahead and the late pop picks between them.
+      logic [WIDTH-1:0] head_q;
+      logic [AddrW-1:0] rd_next;
+
+      assign rd_next = do_pop ? next_addr(rd_addr_q) : rd_addr_q;
+
+      always_ff @(posedge clk_i) begin
+        if (do_push && wr_addr_q == rd_next) begin
+          head_q <= wdata_i;
+        end else if (do_pop) begin
+          head_q <= mem_q[next_addr(rd_addr_q)];
+        end else begin
+          head_q <= mem_q[rd_addr_q];
+        end
+      end
+
+      assign rdata_o = head_q;
+
+      `BPDC_ASSERT(a_head, empty_o || head_q == mem_q[rd_addr_q], clk_i, rst_n_i)
+
+    end else begin : g_read
+
+      assign rdata_o = mem_q[rd_addr_q];
+
+    end
 
   end else begin : g_ram
 

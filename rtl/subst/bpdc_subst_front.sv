@@ -163,23 +163,13 @@ module bpdc_subst_front
   // ===========================================================================
 
   // The context is read while the job's words leave the vectoring CORDICs and
-  // popped with its word 15. The entry under the next read pointer is copied
-  // into a register every cycle, so the interpolation sees no read mux.
-  localparam int unsigned ContextAddrW = $clog2(ContextDepth);
-  localparam int unsigned ContextCountW = $clog2(ContextDepth + 1);
-
-  context_t                     context_in;
-  context_t                     job_context_q;
-  context_t                     context_q       [ContextDepth];
-  logic     [ ContextAddrW-1:0] context_wr_q;
-  logic     [ ContextAddrW-1:0] context_rd_q;
-  logic     [ ContextAddrW-1:0] context_rd_next;
-  logic     [ContextCountW-1:0] context_count_q;
-  logic                         context_full;
-  logic                         context_empty;
-  logic                         context_pop;
-  logic                         context_do_push;
-  logic                         context_do_pop;
+  // popped with its word 15. Its head is held in a register, so the
+  // interpolation starts from a flop.
+  context_t context_in;
+  context_t job_context;
+  logic     context_full;
+  logic     context_empty;
+  logic     context_pop;
 
   always_comb begin
     context_in.interp       = interp_i;
@@ -189,35 +179,23 @@ module bpdc_subst_front
     context_in.weighted_rot = weighted_rot_i;
   end
 
-  assign context_full    = (context_count_q == ContextCountW'(ContextDepth));
-  assign context_empty   = (context_count_q == '0);
-  assign context_do_push = push_i && !context_full;
-  assign context_do_pop  = context_pop && !context_empty;
-  assign context_rd_next = context_rd_q + ContextAddrW'(context_do_pop);
-
-  always_ff @(posedge clk_i or negedge rst_n_i) begin
-    if (!rst_n_i) begin
-      context_count_q <= '0;
-      context_wr_q    <= '0;
-      context_rd_q    <= '0;
-    end else begin
-      context_count_q <= context_count_q + ContextCountW'(context_do_push)
-                       - ContextCountW'(context_do_pop);
-      context_wr_q <= context_wr_q + ContextAddrW'(context_do_push);
-      context_rd_q <= context_rd_next;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (context_do_push) begin
-      context_q[context_wr_q] <= context_in;
-    end
-    if (context_do_push && context_wr_q == context_rd_next) begin
-      job_context_q <= context_in;
-    end else begin
-      job_context_q <= context_q[context_rd_next];
-    end
-  end
+  bpdc_fifo_sync #(
+      .WIDTH ($bits(context_t)),
+      .DEPTH (ContextDepth),
+      .HEAD_Q(1'b1)
+  ) u_context_fifo (
+      .clk_i  (clk_i),
+      .rst_n_i(rst_n_i),
+      .push_i (push_i),
+      .wdata_i(context_in),
+      .full_o (context_full),
+      .pop_i  (context_pop),
+      .rdata_o(job_context),
+      .empty_o(context_empty),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count_o()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
 
   assign context_pop = vec_a_valid && (vec_a_word == LastWord);
 
@@ -239,11 +217,11 @@ module bpdc_subst_front
       .mag_b_i       (vec_b_mag),
       .angle_b_i     (vec_b_angle),
       .side_i        (vec_a_word),
-      .interp_i      (job_context_q.interp),
-      .weight_i      (job_context_q.weight),
-      .theta_i       (job_context_q.theta),
-      .rot_i         (job_context_q.rot),
-      .weighted_rot_i(job_context_q.weighted_rot),
+      .interp_i      (job_context.interp),
+      .weight_i      (job_context.weight),
+      .theta_i       (job_context.theta),
+      .rot_i         (job_context.rot),
+      .weighted_rot_i(job_context.weighted_rot),
       .valid_o       (valid_o),
       .bypass_o      (bypass_o),
       .data_o        (data_o),
@@ -257,9 +235,6 @@ module bpdc_subst_front
   // ===========================================================================
 
   `BPDC_ASSERT_NO_OVERFLOW(a_context_room, push_i, context_full, clk_i, rst_n_i)
-  `BPDC_ASSERT_NO_OVERFLOW(a_context_pop, context_pop, context_empty, clk_i, rst_n_i)
-  `BPDC_ASSERT(a_context_head, context_empty || job_context_q == context_q[context_rd_q], clk_i,
-               rst_n_i)
   `BPDC_ASSERT(a_context_ready, !vec_a_valid || vec_a_bypass || !context_empty, clk_i, rst_n_i)
   `BPDC_ASSERT(a_ends_together, vec_a_valid == vec_b_valid, clk_i, rst_n_i)
 

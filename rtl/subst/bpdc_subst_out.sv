@@ -136,63 +136,26 @@ module bpdc_subst_out
       .count_o(out_count_o)
   );
 
-  // Jobs leave the queue below when their word 15 leaves on sub_o. The entry
-  // under the next read pointer is copied into a register every cycle, so
-  // sub_o.job leaves a flop and the output builder sees no read mux.
-  localparam int unsigned JobAddrW = $clog2(JOB_DEPTH);
-  localparam int unsigned JobCountW = $clog2(JOB_DEPTH + 1);
-
-  bpdc_job_t                 jobs_q        [JOB_DEPTH];
-  bpdc_job_t                 job_head_q;
-  logic      [ JobAddrW-1:0] jobs_wr_q;
-  logic      [ JobAddrW-1:0] jobs_rd_q;
-  logic      [ JobAddrW-1:0] jobs_rd_next;
-  logic      [ JobAddrW-1:0] jobs_rd_after;
-  logic      [JobCountW-1:0] jobs_count_q;
-  logic                      jobs_pop;
-  logic                      jobs_do_push;
-  logic                      jobs_do_pop;
-
-  if (JOB_DEPTH < 2 || (JOB_DEPTH & (JOB_DEPTH - 1)) != 0) begin : g_bad_job_depth
-    $error("JOB_DEPTH must be a power of two");
-  end
-
-  assign jobs_pop      = sub_take && out_index_q == LastWord;
-  assign jobs_full     = (jobs_count_q == JobCountW'(JOB_DEPTH));
-  assign jobs_empty    = (jobs_count_q == '0);
-  assign jobs_do_push  = job_push_i && !jobs_full;
-  assign jobs_do_pop   = jobs_pop && !jobs_empty;
-  assign jobs_rd_next  = jobs_rd_q + JobAddrW'(jobs_do_pop);
-  assign jobs_rd_after = jobs_rd_q + JobAddrW'(1);
-
-  always_ff @(posedge clk_i or negedge rst_n_i) begin
-    if (!rst_n_i) begin
-      jobs_count_q <= '0;
-      jobs_wr_q    <= '0;
-      jobs_rd_q    <= '0;
-    end else begin
-      jobs_count_q <= jobs_count_q + JobCountW'(jobs_do_push) - JobCountW'(jobs_do_pop);
-      jobs_wr_q    <= jobs_wr_q + JobAddrW'(jobs_do_push);
-      jobs_rd_q    <= jobs_rd_next;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (jobs_do_push) begin
-      jobs_q[jobs_wr_q] <= job_i;
-    end
-    // The pop picks between two entries read ahead, because sub_ready_i comes
-    // late from the output builder
-    if (jobs_do_push && jobs_wr_q == jobs_rd_next) begin
-      job_head_q <= job_i;
-    end else if (jobs_do_pop) begin
-      job_head_q <= jobs_q[jobs_rd_after];
-    end else begin
-      job_head_q <= jobs_q[jobs_rd_q];
-    end
-  end
-
-  assign sub_o.job = job_head_q;
+  // Jobs leave the queue below when their word 15 leaves on sub_o. Its head
+  // is held in a register, so sub_o.job leaves a flop towards the output
+  // builder.
+  bpdc_fifo_sync #(
+      .WIDTH ($bits(bpdc_job_t)),
+      .DEPTH (JOB_DEPTH),
+      .HEAD_Q(1'b1)
+  ) u_out_jobs (
+      .clk_i  (clk_i),
+      .rst_n_i(rst_n_i),
+      .push_i (job_push_i),
+      .wdata_i(job_i),
+      .full_o (jobs_full),
+      .pop_i  (sub_take && out_index_q == LastWord),
+      .rdata_o(sub_o.job),
+      .empty_o(jobs_empty),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count_o()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
 
   assign sub_valid_o = !out_empty;
   assign sub_take    = sub_valid_o && sub_ready_i;
@@ -228,8 +191,6 @@ module bpdc_subst_out
   `BPDC_ASSERT(a_back_one_source, !(front_valid_i && direct_in), clk_i, rst_n_i)
   `BPDC_ASSERT_NO_OVERFLOW(a_jobs_room, job_push_i, jobs_full, clk_i, rst_n_i)
   `BPDC_ASSERT(a_jobs_ready, !sub_valid_o || !jobs_empty, clk_i, rst_n_i)
-  `BPDC_ASSERT_NO_OVERFLOW(a_jobs_pop, jobs_pop, jobs_empty, clk_i, rst_n_i)
-  `BPDC_ASSERT(a_jobs_head, jobs_empty || job_head_q == jobs_q[jobs_rd_q], clk_i, rst_n_i)
   `BPDC_ASSERT(a_words_in_order, out_word_q_valid, clk_i, rst_n_i)
 
 endmodule

@@ -7,9 +7,11 @@ module bpdc_fifo_sync_tb;
   localparam int unsigned Width = 64;
   localparam int unsigned Cycles = 40000;
 
-  // Register storage, an odd depth, and RAM storage
-  localparam int unsigned NumDut = 3;
-  localparam int unsigned Depths[NumDut] = '{16, 12, 128};
+  // Register storage, an odd depth and RAM storage, then register storage
+  // with the head in a register at both depths
+  localparam int unsigned NumDut = 5;
+  localparam int unsigned Depths[NumDut] = '{16, 12, 128, 16, 12};
+  localparam bit HeadQ[NumDut] = '{1'b0, 1'b0, 1'b0, 1'b1, 1'b1};
 
   int unsigned passed;
   int unsigned failed;
@@ -40,8 +42,9 @@ module bpdc_fifo_sync_tb;
     logic [CountW-1:0] dut_count;
 
     bpdc_fifo_sync #(
-        .WIDTH(Width),
-        .DEPTH(Depths[i])
+        .WIDTH (Width),
+        .DEPTH (Depths[i]),
+        .HEAD_Q(HeadQ[i])
     ) u_dut (
         .clk_i  (clk),
         .rst_n_i(rst_n),
