@@ -50,8 +50,12 @@ module bpdc_timer_wheel
   // mappers see a write in the same cycle and become ready together. An
   // enable then starts both units from the same PHC sample. Fields that the
   // wheel does not read are left unused.
+  //
+  // The register is kept so that synthesis does not merge the aligner's equal
+  // copy into it. Merged, the aligner's slot mapper would read the slot
+  // settings from here, across the die, straight into its digit products.
   /* verilator lint_off UNUSEDSIGNAL */
-  bpdc_cfg_slot_t cfg_slot_q;
+  (* keep *) bpdc_cfg_slot_t cfg_slot_q;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk_i) begin
