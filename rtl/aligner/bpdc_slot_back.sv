@@ -36,6 +36,25 @@ module bpdc_slot_back
   assign ring_frac = cfg_slot_i.period_frac << 5;
 
   // ===========================================================================
+  // Split differences
+  // ===========================================================================
+
+  // The difference a + ~b + carry is built in two halves, the upper half
+  // with and without the carry, and the lower half's carry picks one. The
+  // ring span comes from the slot registers, and one ripple chain over the
+  // whole word leaves no room for the wires of placement.
+  function automatic logic [35:0] diff_split(input logic [35:0] a, input logic [35:0] b,
+                                             input logic carry);
+    logic [18:0] low;
+    logic [17:0] high;
+    logic [17:0] high_carry;
+    low        = {1'b0, a[17:0]} + {1'b0, ~b[17:0]} + 19'(carry);
+    high       = a[35:18] + ~b[35:18];
+    high_carry = a[35:18] + ~b[35:18] + 18'd1;
+    return {low[18] ? high_carry : high, low[17:0]};
+  endfunction
+
+  // ===========================================================================
   // Subtract in five steps
   // ===========================================================================
 
@@ -101,10 +120,10 @@ module bpdc_slot_back
         borrow_q <= ring_q && (sample_q.frac < ring_frac);
       end
       BACK_NS: begin
-        ns_q <= 36'(sample_q.ns) - 36'(offset_ns_i) - 36'(borrow_q);
+        ns_q <= signed'(diff_split(36'(sample_q.ns), 36'(offset_ns_i), !borrow_q));
       end
       BACK_RING: begin
-        ns_q <= ns_q - (ring_q ? 36'(ring_ns) : '0);
+        ns_q <= signed'(diff_split(ns_q, ring_q ? 36'(ring_ns) : '0, 1'b1));
       end
       BACK_COUNT: begin
         seconds_q <= seconds;
