@@ -86,6 +86,42 @@ module bpdc_close_track
   assign ready_o = (state_q == TRK_READY);
 
   // ===========================================================================
+  // Split sums
+  // ===========================================================================
+
+  // Wide sums are built in two halves, the upper half with and without the
+  // carry, and the lower half's carry picks one. Synthesis would otherwise
+  // size one ripple chain to its own estimate, which leaves no room for the
+  // wires of placement.
+  function automatic logic [33:0] add_split(input logic [33:0] a, input logic [33:0] b,
+                                            input logic carry);
+    logic [17:0] low;
+    logic [16:0] high;
+    logic [16:0] high_carry;
+    low        = {1'b0, a[16:0]} + {1'b0, b[16:0]} + 18'(carry);
+    high       = a[33:17] + b[33:17];
+    high_carry = a[33:17] + b[33:17] + 17'd1;
+    return {low[17] ? high_carry : high, low[16:0]};
+  endfunction
+
+  // A step of the seconds is added in three parts of 16 bits, and a part
+  // above the lowest is either itself or its increment
+  function automatic logic [SecW-1:0] sec_add_split(input logic [SecW-1:0] sec,
+                                                    input logic [2:0] step);
+    logic [16:0] low;
+    logic [15:0] mid_carry;
+    logic [15:0] high_carry;
+    logic        mid_full;
+    low        = {1'b0, sec[15:0]} + 17'(step);
+    mid_carry  = sec[31:16] + 16'd1;
+    high_carry = sec[47:32] + 16'd1;
+    mid_full   = &sec[31:16];
+    return {
+      (low[16] && mid_full) ? high_carry : sec[47:32], low[16] ? mid_carry : sec[31:16], low[15:0]
+    };
+  endfunction
+
+  // ===========================================================================
   // Slot state
   // ===========================================================================
 
@@ -110,9 +146,11 @@ module bpdc_close_track
     end else begin
       unique case (state_q)
         TRK_STEP_FRAC: begin
-          {frac_carry_q, frac_sum_q} <= {1'b0, offset_frac_q} + {1'b0, cfg_slot_i.period_frac};
-          slot_next_q                <= {1'b0, slot_q} + 9'd1;
-          base_next_q                <= {1'b0, base_ns_q} + {1'b0, cfg_slot_i.base_ns};
+          {frac_carry_q, frac_sum_q} <= (FracW + 1)'(add_split(
+              34'(offset_frac_q), 34'(cfg_slot_i.period_frac), 1'b0
+          ));
+          slot_next_q <= {1'b0, slot_q} + 9'd1;
+          base_next_q <= (NsW + 1)'(add_split(34'(base_ns_q), 34'(cfg_slot_i.base_ns), 1'b0));
         end
         TRK_STEP_NS: begin
           // The base period restarts from its exact start, so rounding in
@@ -123,17 +161,19 @@ module bpdc_close_track
             offset_frac_q <= '0;
             if (base_next_q >= (NsW + 1)'(NsPerSec)) begin
               base_ns_q <= '0;
-              sec_q     <= sec_q + SecW'(1);
+              sec_q     <= sec_add_split(sec_q, 3'd1);
             end else begin
               base_ns_q <= base_next_q[NsW-1:0];
             end
           end else begin
-            slot_q        <= slot_next_q[7:0];
-            offset_ns_q   <= offset_ns_q + cfg_slot_i.period_ns + NsW'(frac_carry_q);
+            slot_q <= slot_next_q[7:0];
+            offset_ns_q <= NsW'(add_split(
+                34'(offset_ns_q), 34'(cfg_slot_i.period_ns), frac_carry_q
+            ));
             offset_frac_q <= frac_sum_q;
           end
         end
-        TRK_SLOT: slot_ns_q <= base_ns_q + offset_ns_q;
+        TRK_SLOT: slot_ns_q <= NsW'(add_split(34'(base_ns_q), 34'(offset_ns_q), 1'b0));
         default:  ;
       endcase
     end
@@ -175,26 +215,27 @@ module bpdc_close_track
 
   always_ff @(posedge clk_i) begin
     unique case (state_q)
-      TRK_CLOSE: close_sum_q <= {1'b0, slot_ns_q} + {1'b0, offset_ns_i};
+      TRK_CLOSE: close_sum_q <= (NsW + 1)'(add_split(34'(slot_ns_q), 34'(offset_ns_i), 1'b0));
       TRK_NORM: begin
         close_q.frac <= offset_frac_q;
         if (close_wrapped < 0) begin
           close_q.sec <= sec_q;
           close_q.ns  <= close_sum_q[NsW-1:0];
         end else begin
-          close_q.sec <= sec_q + SecW'(1);
+          close_q.sec <= sec_add_split(sec_q, 3'd1);
           close_q.ns  <= close_wrapped[NsW-1:0];
         end
       end
       TRK_JUMP_FRAC: begin
-        {jump_carry_q, jump_q.frac} <= {1'b0, close_q.frac} + {1'b0, ring_frac};
+        {jump_carry_q, jump_q.frac} <=
+            (FracW + 1)'(add_split(34'(close_q.frac), 34'(ring_frac), 1'b0));
       end
       TRK_JUMP_NS: begin
-        jump_ns_q <= 34'(close_q.ns) + 34'(ring_ns) + 34'(jump_carry_q);
+        jump_ns_q <= add_split(34'(close_q.ns), 34'(ring_ns), jump_carry_q);
       end
       TRK_JUMP_SEC: jump_sec_q <= jump_seconds;
       TRK_JUMP_FIX: begin
-        jump_q.sec <= close_q.sec + SecW'(jump_sec_q);
+        jump_q.sec <= sec_add_split(close_q.sec, jump_sec_q);
         jump_q.ns  <= NsW'(jump_ns_q - 34'(jump_sec_q) * 34'd1_000_000_000);
       end
       default: ;
