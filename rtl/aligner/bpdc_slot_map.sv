@@ -8,7 +8,7 @@ module bpdc_slot_map
   import bpdc_pkg::*;
 #(
     parameter int unsigned TAG_W   = 1,
-    parameter int unsigned DIGIT_W = 16
+    parameter int unsigned DIGIT_W = 8
 ) (
     input  logic                           clk_i,
     // The assertions' disable iff reads the reset as data
@@ -56,6 +56,36 @@ module bpdc_slot_map
   assign period   = {cfg_slot_i.period_ns, cfg_slot_i.period_frac};
 
   // ===========================================================================
+  // Split sums
+  // ===========================================================================
+
+  // Wide sums and differences are built in two halves, the upper half with
+  // and without the carry, and the lower half's carry picks one. Synthesis
+  // would otherwise size one ripple chain to its own estimate, which leaves
+  // no room for the wires of placement. Differences are written as sums of
+  // the inverted word, because synthesis joins a - b and a - b - 1 into one
+  // chain again.
+  function automatic logic [31:0] add_split(input logic [31:0] a, input logic [31:0] b);
+    logic [16:0] low;
+    logic [15:0] high;
+    logic [15:0] high_carry;
+    low        = {1'b0, a[15:0]} + {1'b0, b[15:0]};
+    high       = a[31:16] + b[31:16];
+    high_carry = a[31:16] + b[31:16] + 16'd1;
+    return {low[16] ? high_carry : high, low[15:0]};
+  endfunction
+
+  function automatic logic [31:0] diff_split(input logic [31:0] a, input logic [31:0] b);
+    logic [16:0] low;
+    logic [15:0] high;
+    logic [15:0] high_carry;
+    low        = {1'b0, a[15:0]} + {1'b0, ~b[15:0]} + 17'd1;
+    high       = a[31:16] + ~b[31:16];
+    high_carry = a[31:16] + ~b[31:16] + 16'd1;
+    return {low[16] ? high_carry : high, low[15:0]};
+  endfunction
+
+  // ===========================================================================
   // Derived constants
   // ===========================================================================
 
@@ -88,7 +118,14 @@ module bpdc_slot_map
 
   localparam logic [31:0] Dividend = 32'(NsPerSec);
 
+  // Bit 31 of the difference is set when the shifted remainder is below L,
+  // and bit 30 is then never read
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [31:0] derive_diff;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   assign remainder_shift = {remainder_q, Dividend[derive_step_q[4:0]]};
+  assign derive_diff     = diff_split(32'(remainder_shift), 32'(base_len));
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -110,8 +147,8 @@ module bpdc_slot_map
       derive_done_q <= 1'b0;
     end else if (!derive_done_q) begin
       if (derive_step_q < 6'(DivSteps)) begin
-        if (remainder_shift >= {1'b0, base_len}) begin
-          remainder_q <= 30'(remainder_shift - {1'b0, base_len});
+        if (!derive_diff[31]) begin
+          remainder_q <= derive_diff[29:0];
           quotient_q  <= quotient_q | (NsW'(1) << derive_step_q[4:0]);
         end else begin
           remainder_q <= remainder_shift[29:0];
@@ -343,8 +380,8 @@ module bpdc_slot_map
   logic [   NsW-1:0] ns_s4_q;
 
   always_ff @(posedge clk_i) begin
-    count_rem_q      <= twice_low_s2 - count_back[31:0];
-    base_rem_q       <= {2'b00, ns_s2} - base_back[31:0];
+    count_rem_q      <= diff_split(twice_low_s2, count_back[31:0]);
+    base_rem_q       <= diff_split({2'b00, ns_s2}, base_back[31:0]);
     count_plus_one_q <= CountW'(({1'b0, count_est_s2} + (CountW + 1)'(1)) >> 1);
     count_plus_two_q <= CountW'(({1'b0, count_est_s2} + (CountW + 1)'(2)) >> 1);
     base_est_q       <= base_est_s2;
@@ -524,7 +561,7 @@ module bpdc_slot_map
   logic [       31:0] ns_adjusted_s9_q;
 
   always_ff @(posedge clk_i) begin
-    slot_ns_q        <= base_start_d[NsW-1:0] + offset[FracW+:NsW];
+    slot_ns_q        <= NsW'(add_split(32'(base_start_d[NsW-1:0]), 32'(offset[FracW+:NsW])));
     slot_frac_q      <= offset[FracW-1:0];
     number_q         <= number_high_d[15:0] + in_second_s8[15:0];
     base_ns_q        <= base_start_d[NsW-1:0];
@@ -552,7 +589,7 @@ module bpdc_slot_map
   logic                      offnom_q;
 
   always_ff @(posedge clk_i) begin
-    error_q         <= ns_adjusted_s9_q - {2'b00, slot_ns_q};
+    error_q         <= diff_split(ns_adjusted_s9_q, {2'b00, slot_ns_q});
     slot_ns_s10_q   <= slot_ns_q;
     slot_frac_s10_q <= slot_frac_q;
     number_s10_q    <= number_q;
