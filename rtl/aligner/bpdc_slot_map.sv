@@ -59,30 +59,31 @@ module bpdc_slot_map
   // Split sums
   // ===========================================================================
 
-  // Wide sums and differences are built in two halves, the upper half with
-  // and without the carry, and the lower half's carry picks one. Synthesis
-  // would otherwise size one ripple chain to its own estimate, which leaves
-  // no room for the wires of placement. Differences are written as sums of
-  // the inverted word, because synthesis joins a - b and a - b - 1 into one
-  // chain again.
-  function automatic logic [31:0] add_split(input logic [31:0] a, input logic [31:0] b);
-    logic [16:0] low;
-    logic [15:0] high;
-    logic [15:0] high_carry;
-    low        = {1'b0, a[15:0]} + {1'b0, b[15:0]};
-    high       = a[31:16] + b[31:16];
-    high_carry = a[31:16] + b[31:16] + 16'd1;
-    return {low[16] ? high_carry : high, low[15:0]};
+  // Wide sums and differences are built in three parts of 11, 11 and 10
+  // bits. The upper two are added with and without a carry, and the carry
+  // of the part below picks one. Synthesis would otherwise size one ripple
+  // chain to its own estimate, which leaves no room for the wires of
+  // placement. Differences are written as sums of the inverted word, because
+  // synthesis joins a - b and a - b - 1 into one chain again.
+  function automatic logic [31:0] add_split(input logic [31:0] a, input logic [31:0] b,
+                                            input logic carry);
+    logic [11:0] low;
+    logic [11:0] mid;
+    logic [11:0] mid_carry;
+    logic [11:0] mid_picked;
+    logic [ 9:0] high;
+    logic [ 9:0] high_carry;
+    low        = {1'b0, a[10:0]} + {1'b0, b[10:0]} + 12'(carry);
+    mid        = {1'b0, a[21:11]} + {1'b0, b[21:11]};
+    mid_carry  = {1'b0, a[21:11]} + {1'b0, b[21:11]} + 12'd1;
+    high       = a[31:22] + b[31:22];
+    high_carry = a[31:22] + b[31:22] + 10'd1;
+    mid_picked = low[11] ? mid_carry : mid;
+    return {mid_picked[11] ? high_carry : high, mid_picked[10:0], low[10:0]};
   endfunction
 
   function automatic logic [31:0] diff_split(input logic [31:0] a, input logic [31:0] b);
-    logic [16:0] low;
-    logic [15:0] high;
-    logic [15:0] high_carry;
-    low        = {1'b0, a[15:0]} + {1'b0, ~b[15:0]} + 17'd1;
-    high       = a[31:16] + ~b[31:16];
-    high_carry = a[31:16] + ~b[31:16] + 16'd1;
-    return {low[16] ? high_carry : high, low[15:0]};
+    return add_split(a, ~b, 1'b1);
   endfunction
 
   // ===========================================================================
@@ -104,6 +105,7 @@ module bpdc_slot_map
   logic [   NsW-1:0] quotient_q;
   logic [ QuotW-1:0] per_second_q;
   logic              derive_done_q;
+  logic              dividend_bit_q;
   logic [      30:0] remainder_shift;
   logic [       8:0] rate_twice;
   logic [ScaleW-1:0] scale;
@@ -124,27 +126,31 @@ module bpdc_slot_map
   logic [31:0] derive_diff;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign remainder_shift = {remainder_q, Dividend[derive_step_q[4:0]]};
+  // The dividend bit of each step is looked up a cycle ahead, which keeps
+  // the decode of the step number off the compare.
+  assign remainder_shift = {remainder_q, dividend_bit_q};
   assign derive_diff     = diff_split(32'(remainder_shift), 32'(base_len));
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      snap_rate_q   <= '0;
-      snap_base_q   <= '0;
-      snap_recip_q  <= '0;
-      derive_step_q <= 6'(DivSteps - 1);
-      remainder_q   <= '0;
-      quotient_q    <= '0;
-      per_second_q  <= '0;
-      derive_done_q <= 1'b0;
+      snap_rate_q    <= '0;
+      snap_base_q    <= '0;
+      snap_recip_q   <= '0;
+      derive_step_q  <= 6'(DivSteps - 1);
+      dividend_bit_q <= Dividend[DivSteps-1];
+      remainder_q    <= '0;
+      quotient_q     <= '0;
+      per_second_q   <= '0;
+      derive_done_q  <= 1'b0;
     end else if (cfg_changed) begin
-      snap_rate_q   <= rate;
-      snap_base_q   <= base_len;
-      snap_recip_q  <= cfg_slot_i.recip;
-      derive_step_q <= 6'(DivSteps - 1);
-      remainder_q   <= '0;
-      quotient_q    <= '0;
-      derive_done_q <= 1'b0;
+      snap_rate_q    <= rate;
+      snap_base_q    <= base_len;
+      snap_recip_q   <= cfg_slot_i.recip;
+      derive_step_q  <= 6'(DivSteps - 1);
+      dividend_bit_q <= Dividend[DivSteps-1];
+      remainder_q    <= '0;
+      quotient_q     <= '0;
+      derive_done_q  <= 1'b0;
     end else if (!derive_done_q) begin
       if (derive_step_q < 6'(DivSteps)) begin
         if (!derive_diff[31]) begin
@@ -154,6 +160,7 @@ module bpdc_slot_map
           remainder_q <= remainder_shift[29:0];
         end
         derive_step_q <= (derive_step_q == '0) ? 6'(DivSteps + SettleCycles) : derive_step_q - 6'd1;
+        dividend_bit_q <= Dividend[5'(derive_step_q-6'd1)];
       end else if (derive_step_q == 6'(DivSteps)) begin
         per_second_q  <= quotient_q[QuotW-1:0];
         derive_done_q <= 1'b1;
@@ -561,7 +568,7 @@ module bpdc_slot_map
   logic [       31:0] ns_adjusted_s9_q;
 
   always_ff @(posedge clk_i) begin
-    slot_ns_q        <= NsW'(add_split(32'(base_start_d[NsW-1:0]), 32'(offset[FracW+:NsW])));
+    slot_ns_q        <= NsW'(add_split(32'(base_start_d[NsW-1:0]), 32'(offset[FracW+:NsW]), 1'b0));
     slot_frac_q      <= offset[FracW-1:0];
     number_q         <= number_high_d[15:0] + in_second_s8[15:0];
     base_ns_q        <= base_start_d[NsW-1:0];
@@ -619,9 +626,17 @@ module bpdc_slot_map
   // Checks
   // ===========================================================================
 
+  // A step reads the dividend bit
+  logic dividend_bit_read;
+
+  assign dividend_bit_read = !cfg_changed && !derive_done_q && (derive_step_q < 6'(DivSteps));
+
   `BPDC_ASSERT_KNOWN(a_in_valid_known, in_valid_i, clk_i, rst_n_i)
   `BPDC_ASSERT(a_in_ns_range, !in_valid_i || (32'(in_ns_i) < NsPerSec), clk_i, rst_n_i)
   `BPDC_ASSERT(a_slot_range, !checked_q[15] || (slot_q <= {1'b0, rate}), clk_i, rst_n_i)
   `BPDC_ASSERT(a_base_range, !checked_q[16] || (base_index_s7_q < per_second_q), clk_i, rst_n_i)
+  `BPDC_ASSERT(a_dividend_bit,
+               !dividend_bit_read || (dividend_bit_q == Dividend[derive_step_q[4:0]]), clk_i,
+               rst_n_i)
 
 endmodule
