@@ -50,6 +50,12 @@ The unit's ports are listed below. Every port runs on the core clock.
 Reset and free list
 ~~~~~~~~~~~~~~~~~~~
 
+The unit has two core reset inputs, rst_n_i for its own logic and
+rst_array_n_i for the input and read stages of the record array, whose
+groups spread over the die. At the top each is driven by a release register
+of its own, and both release on the same edge. rst_n_i must not be
+high while rst_array_n_i is low.
+
 After reset the unit writes every index into the free list, one per cycle,
 so the sweep takes NUM_RECORDS cycles. During the sweep resv_ok_o is low and
 rec_wr_ready_o and ref_ready_o are deasserted. Jobs are taken from the
