@@ -19,6 +19,9 @@ module bpdc_mul_pipe #(
   localparam int unsigned MaxAddW = 32;
   localparam int unsigned AddW = (P_W + ADD_STAGES - 1) / ADD_STAGES;
   localparam int unsigned SumW = ADD_STAGES * AddW;
+  localparam int unsigned PartW = 8;
+  localparam int unsigned Parts = (AddW + PartW - 1) / PartW;
+  localparam int unsigned PadW = Parts * PartW;
   localparam int unsigned MagW = SIGNED_A ? A_W - 1 : A_W;
   localparam int unsigned DigitsA = (MagW + DIGIT_W - 1) / DIGIT_W;
   localparam int unsigned DigitsB = (B_W + DIGIT_W - 1) / DIGIT_W;
@@ -125,11 +128,33 @@ module bpdc_mul_pipe #(
   assign stage_out[0]   = '0;
   assign stage_cin[0]   = 1'b0;
 
+  // Each part of a chunk is added with a carry-in of 0 and of 1 at once, and
+  // the carry from below selects one, so a stage ripples over one part only.
   for (genvar c = 0; c < ADD_STAGES; c++) begin : g_chunk
-    logic [AddW:0] chunk_total;
+    logic [PadW-1:0] chunk_sum;
+    logic [PadW-1:0] chunk_carry;
+    logic [PadW-1:0] chunk_out;
+    logic [ Parts:0] part_cin;
+    logic [  AddW:0] chunk_total;
 
-    assign chunk_total = {1'b0, stage_sum[c][AddW*c+:AddW]} + {1'b0, stage_carry[c][AddW*c+:AddW]}
-                       + (AddW + 1)'(stage_cin[c]);
+    assign chunk_sum   = PadW'(stage_sum[c][AddW*c+:AddW]);
+    assign chunk_carry = PadW'(stage_carry[c][AddW*c+:AddW]);
+    assign part_cin[0] = stage_cin[c];
+
+    for (genvar j = 0; j < Parts; j++) begin : g_part
+      logic [PartW:0] total_zero;
+      logic [PartW:0] total_one;
+
+      assign total_zero = {1'b0, chunk_sum[PartW*j+:PartW]} + {1'b0, chunk_carry[PartW*j+:PartW]};
+      assign total_one  = {1'b0, chunk_sum[PartW*j+:PartW]} + {1'b0, chunk_carry[PartW*j+:PartW]}
+                        + (PartW + 1)'(1);
+
+      assign chunk_out[PartW*j+:PartW] = part_cin[j] ? total_one[PartW-1:0] : total_zero[PartW-1:0];
+      assign part_cin[j+1] = part_cin[j] ? total_one[PartW] : total_zero[PartW];
+    end
+
+    // The carry-out of a zero-padded chunk lands at bit AddW of its sum
+    assign chunk_total = (AddW + 1)'({part_cin[Parts], chunk_out});
 
     always_ff @(posedge clk_i) begin
       stage_sum[c+1]               <= stage_sum[c];
