@@ -23,9 +23,11 @@ module bpdc_mul_pipe #(
   localparam int unsigned Parts = (AddW + PartW - 1) / PartW;
   localparam int unsigned PadW = Parts * PartW;
   localparam int unsigned MagW = SIGNED_A ? A_W - 1 : A_W;
-  localparam int unsigned DigitsA = (MagW + DIGIT_W - 1) / DIGIT_W;
-  localparam int unsigned DigitsB = (B_W + DIGIT_W - 1) / DIGIT_W;
-  localparam int unsigned ProductW = 2 * DIGIT_W;
+  localparam int unsigned MaxDigitW = 8;
+  localparam int unsigned DigitW = DIGIT_W > MaxDigitW ? (DIGIT_W + 1) / 2 : DIGIT_W;
+  localparam int unsigned DigitsA = (MagW + DigitW - 1) / DigitW;
+  localparam int unsigned DigitsB = (B_W + DigitW - 1) / DigitW;
+  localparam int unsigned ProductW = 2 * DigitW;
   localparam int unsigned SignRows = SIGNED_A ? 2 : 0;
   localparam int unsigned Rows = 2 * DigitsB + SignRows;
 
@@ -41,17 +43,19 @@ module bpdc_mul_pipe #(
   // Partial products
   // ===========================================================================
 
-  logic [DIGIT_W*DigitsA-1:0] a_wide;
-  logic [DIGIT_W*DigitsB-1:0] b_wide;
-  logic [       ProductW-1:0] partial_q[DigitsA*DigitsB];
+  // A digit wider than 8 bits is split in two, because the product of two
+  // 16-bit digits and the wire into this stage do not fit one cycle.
+  logic [DigitW*DigitsA-1:0] a_wide;
+  logic [DigitW*DigitsB-1:0] b_wide;
+  logic [      ProductW-1:0] partial_q[DigitsA*DigitsB];
 
-  assign a_wide = (DIGIT_W * DigitsA)'(a_i[MagW-1:0]);
-  assign b_wide = (DIGIT_W * DigitsB)'(b_i);
+  assign a_wide = (DigitW * DigitsA)'(a_i[MagW-1:0]);
+  assign b_wide = (DigitW * DigitsB)'(b_i);
 
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < DigitsA; i++) begin
       for (int k = 0; k < DigitsB; k++) begin
-        partial_q[i*DigitsB+k] <= a_wide[DIGIT_W*i+:DIGIT_W] * b_wide[DIGIT_W*k+:DIGIT_W];
+        partial_q[i*DigitsB+k] <= a_wide[DigitW*i+:DigitW] * b_wide[DigitW*k+:DigitW];
       end
     end
   end
@@ -89,7 +93,7 @@ module bpdc_mul_pipe #(
     end
     for (int k = 0; k < DigitsB; k++) begin
       for (int i = 0; i < DigitsA; i++) begin
-        rows[2*k+(i%2)] = rows[2*k+(i%2)] | (SumW'(partial_q[i*DigitsB+k]) << (DIGIT_W * (i + k)));
+        rows[2*k+(i%2)] = rows[2*k+(i%2)] | (SumW'(partial_q[i*DigitsB+k]) << (DigitW * (i + k)));
       end
     end
     if (SIGNED_A) begin
