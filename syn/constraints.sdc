@@ -82,7 +82,7 @@ set mac_port_names {
 # works where a query returns whole buses and where it returns bits. The
 # reset ports get delays of their own below.
 set clock_names {clk_core_i clk_i clk_mac_i}
-set core_reset_names {rst_core_n_i rst_n_i rst_array_n_i}
+set core_reset_names {rst_core_n_i rst_n_i rst_free_n_i rst_array_n_i}
 set mac_reset_names  {rst_mac_n_i}
 set core_inputs  {}
 set core_outputs {}

@@ -114,7 +114,7 @@ close $channel
 # constraints give two cycles, are listed apart from every other end.
 set release_starts [get_cells -quiet {*.u_rst_stage.stage_q*}]
 if {[llength $release_starts] == 0} {
-  set release_starts [get_ports -quiet {rst_n_i rst_core_n_i rst_array_n_i}]
+  set release_starts [get_ports -quiet {rst_n_i rst_core_n_i rst_free_n_i rst_array_n_i}]
 }
 set group_release_ends [get_pins -quiet {
   *.u_macro.g_group*.g_in_stage.en_q*/RESETN

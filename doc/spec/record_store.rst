@@ -50,11 +50,11 @@ The unit's ports are listed below. Every port runs on the core clock.
 Reset and free list
 ~~~~~~~~~~~~~~~~~~~
 
-The unit has two core reset inputs, rst_n_i for its own logic and
+The unit has three core reset inputs, rst_free_n_i for the free list,
 rst_array_n_i for the input and read stages of the record array, whose
-groups spread over the die. At the top each is driven by a release register
-of its own, and both release on the same edge. rst_n_i must not be
-high while rst_array_n_i is low.
+groups spread over the die, and rst_n_i for the rest. At the top each is
+driven by a release register of its own, and all three release on the same
+edge. rst_n_i must not be high while either of the others is low.
 
 After reset the unit writes every index into the free list, one per cycle,
 so the sweep takes NUM_RECORDS cycles. During the sweep resv_ok_o is low and

@@ -14,7 +14,9 @@ module bpdc_record_store
     /* verilator lint_off SYNCASYNCNET */
     input logic rst_n_i,
     /* verilator lint_on SYNCASYNCNET */
-    // Release of the record array's group stages, on the same edge as rst_n_i
+    // Releases of the free list and of the record array's group stages, on
+    // the same edge as rst_n_i
+    input logic rst_free_n_i,
     input logic rst_array_n_i,
 
     // Reservation
@@ -97,7 +99,7 @@ module bpdc_record_store
       .NUM_RECORDS(NUM_RECORDS)
   ) u_free (
       .clk_i       (clk_i),
-      .rst_n_i     (rst_n_i),
+      .rst_n_i     (rst_free_n_i),
       .init_done_o (init_done),
       .resv_valid_i(resv_valid_i),
       .resv_count_i(resv_count_i),
@@ -273,6 +275,7 @@ module bpdc_record_store
   `BPDC_ASSERT_HANDSHAKE(a_in_hs, in_valid_q, in_ready, in_word_q, clk_i, rst_n_i)
   `BPDC_ASSERT(a_no_take_while_full, !(spare_valid_q && in_ready_q), clk_i, rst_n_i)
   `BPDC_ASSERT(a_array_released, rst_array_n_i || !rst_n_i, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_free_released, rst_free_n_i || !rst_n_i, clk_i, rst_n_i)
   `BPDC_ASSERT(a_write_on_slot, !row_write || !rd_re, clk_i, rst_n_i)
   `BPDC_ASSERT(a_wr_known, !rec_wr_valid_i || !$isunknown(rec_wr_i), clk_i, rst_n_i)
   `BPDC_ASSERT_KNOWN(a_ready_known, {rec_wr_ready_o, job_ready_o, ref_ready_o}, clk_i, rst_n_i)

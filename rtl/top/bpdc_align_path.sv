@@ -12,6 +12,7 @@ module bpdc_align_path
     // Clock and unit releases
     input logic clk_i,
     input logic rst_record_store_n_i,
+    input logic rst_record_free_n_i,
     input logic rst_record_array_n_i,
     input logic rst_aligner_n_i,
     input logic rst_subst_n_i,
@@ -95,6 +96,7 @@ module bpdc_align_path
   ) u_record_store (
       .clk_i            (clk_i),
       .rst_n_i          (rst_record_store_n_i),
+      .rst_free_n_i     (rst_record_free_n_i),
       .rst_array_n_i    (rst_record_array_n_i),
       .resv_valid_i     (resv_valid_i),
       .resv_count_i     (resv_count_i),

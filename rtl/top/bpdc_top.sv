@@ -92,8 +92,9 @@ module bpdc_top
   // One release register per unit behind the core synchronizer. Every unit
   // leaves reset on the same edge, one cycle after the synchronizer, and the
   // release reaches each unit from a register placed among its own loads.
-  // The record array's group stages spread across the die and get a register
-  // of their own, apart from the record store's logic.
+  // The record store's free list and its record array's group stages lie
+  // far apart on the die, so each gets a register of its own, apart from the
+  // record store's other logic.
   localparam int unsigned RstTime = 0;
   localparam int unsigned RstRxParser = 1;
   localparam int unsigned RstCrypto = 2;
@@ -107,7 +108,8 @@ module bpdc_top
   localparam int unsigned RstTxPath = 10;
   localparam int unsigned RstCtrl = 11;
   localparam int unsigned RstRecordArray = 12;
-  localparam int unsigned RstUnits = 13;
+  localparam int unsigned RstRecordFree = 13;
+  localparam int unsigned RstUnits = 14;
 
   logic [RstUnits-1:0] rst_unit_n;
 
@@ -432,6 +434,7 @@ module bpdc_top
   ) u_align_path (
       .clk_i               (clk_core_i),
       .rst_record_store_n_i(rst_unit_n[RstRecordStore]),
+      .rst_record_free_n_i (rst_unit_n[RstRecordFree]),
       .rst_record_array_n_i(rst_unit_n[RstRecordArray]),
       .rst_aligner_n_i     (rst_unit_n[RstAligner]),
       .rst_subst_n_i       (rst_unit_n[RstSubst]),
