@@ -12,14 +12,20 @@ module bpdc_subst_angle
     input logic rst_n_i,
 
     // Angle = (freq_a + freq_b) x (late - early) x turns x 2^-93, in turns,
-    // late being late_a_i when pick_a_i is set and late_b_i otherwise
+    // the times being the copy pair when pick_theta_i and pick_copy_i are
+    // set, the read pair when pick_theta_i alone is set, and the rotation
+    // pair otherwise
     input logic                        issue_i,
     input logic signed    [      31:0] freq_a_i,
     input logic signed    [      31:0] freq_b_i,
-    input bpdc_rec_time_t              late_a_i,
-    input bpdc_rec_time_t              late_b_i,
-    input logic                        pick_a_i,
-    input bpdc_rec_time_t              early_i,
+    input bpdc_rec_time_t              copy_late_i,
+    input bpdc_rec_time_t              copy_early_i,
+    input bpdc_rec_time_t              read_late_i,
+    input bpdc_rec_time_t              read_early_i,
+    input bpdc_rec_time_t              rot_late_i,
+    input bpdc_rec_time_t              rot_early_i,
+    input logic                        pick_theta_i,
+    input logic                        pick_copy_i,
     input logic           [ConstW-1:0] turns_i,
     input logic           [ TAG_W-1:0] tag_i,
 
@@ -51,17 +57,22 @@ module bpdc_subst_angle
   logic        [      31:0] sec_d1_q;
   logic signed [      32:0] ns_d1_q;
   logic        [ConstW-1:0] turns_d1_q;
-  logic        [      31:0] sec_diff_a;
-  logic        [      31:0] sec_diff_b;
-  logic signed [      32:0] ns_diff_a;
-  logic signed [      32:0] ns_diff_b;
+  logic        [      31:0] sec_diff_copy;
+  logic        [      31:0] sec_diff_read;
+  logic        [      31:0] sec_diff_rot;
+  logic signed [      32:0] ns_diff_copy;
+  logic signed [      32:0] ns_diff_read;
+  logic signed [      32:0] ns_diff_rot;
 
-  // Both late times are subtracted and the result picked after, because
-  // pick_a_i follows the record handshake and comes late in the cycle
-  assign sec_diff_a = late_a_i.sec - early_i.sec;
-  assign sec_diff_b = late_b_i.sec - early_i.sec;
-  assign ns_diff_a  = {1'b0, late_a_i.ns} - {1'b0, early_i.ns};
-  assign ns_diff_b  = {1'b0, late_b_i.ns} - {1'b0, early_i.ns};
+  // Every pair is subtracted and the result picked after, because the picks
+  // follow the record handshake and the anchor copy queue and come late in
+  // the cycle
+  assign sec_diff_copy = copy_late_i.sec - copy_early_i.sec;
+  assign sec_diff_read = read_late_i.sec - read_early_i.sec;
+  assign sec_diff_rot  = rot_late_i.sec - rot_early_i.sec;
+  assign ns_diff_copy  = {1'b0, copy_late_i.ns} - {1'b0, copy_early_i.ns};
+  assign ns_diff_read  = {1'b0, read_late_i.ns} - {1'b0, read_early_i.ns};
+  assign ns_diff_rot   = {1'b0, rot_late_i.ns} - {1'b0, rot_early_i.ns};
 
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -72,10 +83,18 @@ module bpdc_subst_angle
   end
 
   always_ff @(posedge clk_i) begin
-    tag_d1_q   <= tag_i;
-    freq_d1_q  <= FreqW'(freq_a_i) + FreqW'(freq_b_i);
-    sec_d1_q   <= pick_a_i ? sec_diff_a : sec_diff_b;
-    ns_d1_q    <= pick_a_i ? ns_diff_a : ns_diff_b;
+    tag_d1_q  <= tag_i;
+    freq_d1_q <= FreqW'(freq_a_i) + FreqW'(freq_b_i);
+    if (!pick_theta_i) begin
+      sec_d1_q <= sec_diff_rot;
+      ns_d1_q  <= ns_diff_rot;
+    end else if (pick_copy_i) begin
+      sec_d1_q <= sec_diff_copy;
+      ns_d1_q  <= ns_diff_copy;
+    end else begin
+      sec_d1_q <= sec_diff_read;
+      ns_d1_q  <= ns_diff_read;
+    end
     turns_d1_q <= turns_i;
   end
 

@@ -128,10 +128,8 @@ module bpdc_subst_issue
   angle_tag_t                issue_tag;
   logic signed    [    31:0] issue_freq_a;
   logic signed    [    31:0] issue_freq_b;
-  bpdc_rec_time_t            theta_late;
   bpdc_rec_time_t            slot_time;
   logic signed    [    31:0] freq_in;
-  bpdc_rec_time_t            early;
   logic                      span_valid;
   // The span result names its kind, its slot being the current one
   /* verilator lint_off UNUSEDSIGNAL */
@@ -143,13 +141,11 @@ module bpdc_subst_issue
 
   assign anchor_theta  = take_i && (rd_i.word == FreqWord) && (rd_i.src == RSRC_ANCHOR);
   assign freq_in       = copy_valid_i ? copy_freq_i : rd_i.data[63:32];
-  assign early         = copy_valid_i ? copy_time_i : anchor_time_q;
   assign slot_time.sec = rd_i.job.slot.sec;
   assign slot_time.ns  = 32'(rd_i.job.slot.ns);
   assign issue_theta   = copy_valid_i || anchor_theta;
   assign issue_rot     = take_i && (rd_i.word == FreqWord) && (rd_i.src == RSRC_NEXT);
   assign issue         = issue_theta || issue_rot || weighted_pending_q;
-  assign theta_late    = copy_valid_i ? copy_slot_i : slot_time;
 
   always_comb begin
     issue_kind   = AngleWeightedRot;
@@ -175,10 +171,14 @@ module bpdc_subst_issue
       .issue_i      (issue),
       .freq_a_i     (issue_freq_a),
       .freq_b_i     (issue_freq_b),
-      .late_a_i     (theta_late),
-      .late_b_i     (next_time_q),
-      .pick_a_i     (issue_theta),
-      .early_i      (early),
+      .copy_late_i  (copy_slot_i),
+      .copy_early_i (copy_time_i),
+      .read_late_i  (slot_time),
+      .read_early_i (anchor_time_q),
+      .rot_late_i   (next_time_q),
+      .rot_early_i  (anchor_time_q),
+      .pick_theta_i (issue_theta),
+      .pick_copy_i  (copy_valid_i),
       .turns_i      (turns_of(issue_kind, gap_len_q, gap_pos_q)),
       .tag_i        (issue_tag),
       .span_valid_o (span_valid),
