@@ -285,9 +285,12 @@ module bpdc_out_builder
   logic [1:0] out_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // The head is held in a register, because the segment port reaches the
+  // transmit path and the control unit across the die
   bpdc_fifo_sync #(
-      .WIDTH($bits(out_entry_t)),
-      .DEPTH(2)
+      .WIDTH ($bits(out_entry_t)),
+      .DEPTH (2),
+      .HEAD_Q(1'b1)
   ) u_out_fifo (
       .clk_i  (clk_i),
       .rst_n_i(rst_n_i),

@@ -27,7 +27,11 @@ module bpdc_tx_framer
     // Sealed real-time packet
     input  logic [DestW-1:0] rt_dest_i,
     input  logic [     11:0] rt_words_i,
-    input  logic [     31:0] rt_sum_i,
+    // The packet's sum is rt_sum_new_i when rt_sum_pick_new_i is set, and
+    // rt_sum_held_i otherwise
+    input  logic [     31:0] rt_sum_new_i,
+    input  logic [     31:0] rt_sum_held_i,
+    input  logic             rt_sum_pick_new_i,
     input  logic             rt_pay_valid_i,
     output logic             rt_pay_ready_o,
     input  logic [DataW-1:0] rt_pay_data_i,
@@ -295,9 +299,17 @@ module bpdc_tx_framer
     end
   end
 
+  // Both candidate sums of a real-time packet are added to the base and the
+  // result picked after, because the sealed buffer's pick comes late
+  logic [31:0] rt_base_new;
+  logic [31:0] rt_base_held;
+
+  assign rt_base_new  = rt_sum_new_i + rt_udp_base_q[rt_dest_i];
+  assign rt_base_held = rt_sum_held_i + rt_udp_base_q[rt_dest_i];
+
   always_ff @(posedge clk_i) begin
     if (start_rt_i) begin
-      udp_base_q <= rt_sum_i + rt_udp_base_q[rt_dest_i];
+      udp_base_q <= rt_sum_pick_new_i ? rt_base_new : rt_base_held;
       ip_base_q  <= rt_ip_base_q[rt_dest_i];
     end else if (ctl_step_q[1]) begin
       udp_base_q <= ctl_udp_q + {14'd0, ctl_ports_q};

@@ -36,7 +36,11 @@ module bpdc_tx_sealbuf
     output logic             head_lead_o,
     output logic             head_last_copy_o,
     output logic [     11:0] head_words_o,
-    output logic [     31:0] head_sum_o,
+    // The head's sum is head_sum_new_o when head_sum_pick_new_o is set, and
+    // head_sum_held_o otherwise
+    output logic [     31:0] head_sum_new_o,
+    output logic [     31:0] head_sum_held_o,
+    output logic             head_sum_pick_new_o,
     input  logic             take_i,
 
     // Words of the packet being framed
@@ -252,7 +256,9 @@ module bpdc_tx_sealbuf
   assign head_lead_o = lead_q[head_q];
   assign head_last_copy_o = last_copy_q[head_q];
   assign head_words_o = words_q[head_q];
-  assign head_sum_o = sum_at_head ? sum : sum_q[head_q];
+  assign head_sum_new_o = sum;
+  assign head_sum_held_o = sum_q[head_q];
+  assign head_sum_pick_new_o = sum_at_head;
   assign drop_o = drop_sealed + drop_deadline;
 
   // ===========================================================================
