@@ -519,8 +519,9 @@ module bpdc_aligner
   logic      [$clog2(CloseDepth+1)-1:0] st_count;
 
   bpdc_fifo_sync #(
-      .WIDTH($bits(st_close_t)),
-      .DEPTH(CloseDepth)
+      .WIDTH ($bits(st_close_t)),
+      .DEPTH (CloseDepth),
+      .HEAD_Q(1'b1)
   ) u_close_fifo (
       .clk_i  (clk_i),
       .rst_n_i(rst_n_i),
@@ -659,8 +660,9 @@ module bpdc_aligner
   /* verilator lint_on UNUSEDSIGNAL */
 
   bpdc_fifo_sync #(
-      .WIDTH(17),
-      .DEPTH(OwedDepth)
+      .WIDTH (17),
+      .DEPTH (OwedDepth),
+      .HEAD_Q(1'b1)
   ) u_owed_fifo (
       .clk_i  (clk_i),
       .rst_n_i(rst_n_i),
@@ -868,8 +870,9 @@ module bpdc_aligner
   end
 
   bpdc_fifo_sync #(
-      .WIDTH($bits(arrival_t)),
-      .DEPTH(ArrDepth)
+      .WIDTH ($bits(arrival_t)),
+      .DEPTH (ArrDepth),
+      .HEAD_Q(1'b1)
   ) u_arr_fifo (
       .clk_i  (clk_i),
       .rst_n_i(rst_n_i),

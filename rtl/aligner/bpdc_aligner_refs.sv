@@ -45,8 +45,9 @@ module bpdc_aligner_refs
   logic        [1:0] ref_pick;
 
   bpdc_fifo_sync #(
-      .WIDTH($bits(ref_bundle_t)),
-      .DEPTH(DEPTH)
+      .WIDTH ($bits(ref_bundle_t)),
+      .DEPTH (DEPTH),
+      .HEAD_Q(1'b1)
   ) u_ref_fifo (
       .clk_i  (clk_i),
       .rst_n_i(rst_n_i),

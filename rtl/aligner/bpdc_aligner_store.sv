@@ -129,27 +129,35 @@ module bpdc_aligner_store
   // Occupancy of the stream read
   // The flags are taken with the read, so the word and its flag come from
   // the same cycle. A write of the same stream in that cycle is forwarded.
-  logic rd_has_entries_q;
-  logic rd_has_anchor_q;
+  // The presence flag gates a word whose bits come from tiles across the
+  // die, so it is held in one kept copy for each part of the word.
+  localparam int unsigned FlagCopies = 4;
+  localparam int unsigned PartW = (RingSlots + FlagCopies - 1) / FlagCopies;
 
+  logic [FlagCopies-1:0] rd_has_entries_q;
+  logic                  rd_has_anchor_q;
+
+  (* keep *)
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
-      rd_has_entries_q <= 1'b0;
+      rd_has_entries_q <= '0;
       rd_has_anchor_q  <= 1'b0;
     end else if (rd_i) begin
-      rd_has_entries_q <= rd_has_entries_i;
+      rd_has_entries_q <= {FlagCopies{rd_has_entries_i}};
       rd_has_anchor_q  <= rd_has_anchor_i;
     end
   end
 
   // The RAMs are not reset, so a stream that holds nothing reads as empty
   always_comb begin
-    if (presence_fwd_q) begin
-      presence_o = presence_fwd_data_q;
-    end else if (rd_has_entries_q) begin
-      presence_o = presence_rd;
-    end else begin
-      presence_o = '0;
+    for (int unsigned bit_index = 0; bit_index < RingSlots; bit_index++) begin
+      if (presence_fwd_q) begin
+        presence_o[bit_index] = presence_fwd_data_q[bit_index];
+      end else if (rd_has_entries_q[bit_index/PartW]) begin
+        presence_o[bit_index] = presence_rd[bit_index];
+      end else begin
+        presence_o[bit_index] = 1'b0;
+      end
     end
     if (anchors_fwd_q) begin
       anchors_o = anchors_fwd_data_q;
