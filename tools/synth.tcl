@@ -3,7 +3,7 @@
 # =============================================================================
 
 # Words are name=value: top, flist, sdc (one or more files), out, libs,
-# macro_libs, dont_use, defines, params, threads, effort, stages.
+# macro_libs, dont_use, defines, params, threads, effort, seed, stages.
 
 # -----------------------------------------------------------------------------
 # Arguments
@@ -16,6 +16,7 @@ array set opt {
   dont_use   {}
   threads    8
   effort     medium
+  seed       0
   stages     {}
 }
 foreach word $argv {
@@ -129,9 +130,9 @@ file mkdir $opt(out)
 if {$opt(stages) ne ""} {
   # Inner stages guide the equivalence check of the netlist
   file mkdir $opt(stages)
-  synthesize -effort $opt(effort) -stages $opt(stages)
+  synthesize -effort $opt(effort) -seed $opt(seed) -stages $opt(stages)
 } else {
-  synthesize -effort $opt(effort)
+  synthesize -effort $opt(effort) -seed $opt(seed)
 }
 
 write_netlist $opt(out)/netlist.v
