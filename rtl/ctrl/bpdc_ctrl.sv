@@ -144,6 +144,20 @@ module bpdc_ctrl
     end
   end
 
+  // Each block reads its registers from a kept copy of the address, loaded
+  // with addr_q, so that the read decode of every block starts from a
+  // register beside it rather than from one register across the unit
+  logic [NumBlocks-1:0][ApbAddrW-1:0] raddr_q;
+
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_n_i) begin
+    if (!rst_n_i) begin
+      raddr_q <= '0;
+    end else if (capture) begin
+      raddr_q <= {NumBlocks{paddr_i}};
+    end
+  end
+
   // Transfer state
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
@@ -230,7 +244,7 @@ module bpdc_ctrl
       .clk_i        (clk_i),
       .rst_n_i      (rst_n_i),
       .addr_i       (addr_q),
-      .raddr_i      (addr_q),
+      .raddr_i      (raddr_q[0]),
       .write_i      (write_q),
       .wdata_i      (wdata_q),
       .span_start_i (span_start_q),
@@ -271,7 +285,7 @@ module bpdc_ctrl
       .clk_i               (clk_i),
       .rst_n_i             (rst_n_i),
       .addr_i              (addr_q),
-      .raddr_i             (addr_q),
+      .raddr_i             (raddr_q[1]),
       .write_i             (write_q),
       .wdata_i             (wdata_q),
       .commit_i            (commit),
@@ -295,7 +309,7 @@ module bpdc_ctrl
       .clk_i          (clk_i),
       .rst_n_i        (rst_n_i),
       .addr_i         (addr_q),
-      .raddr_i        (addr_q),
+      .raddr_i        (raddr_q[2]),
       .write_i        (write_q),
       .wdata_i        (wdata_q),
       .check_i        (check_q),
@@ -319,7 +333,7 @@ module bpdc_ctrl
       .clk_i          (clk_i),
       .rst_n_i        (rst_n_i),
       .addr_i         (addr_q),
-      .raddr_i        (addr_q),
+      .raddr_i        (raddr_q[3]),
       .write_i        (write_q),
       .wdata_i        (wdata_q),
       .commit_i       (commit),
@@ -339,7 +353,7 @@ module bpdc_ctrl
       .clk_i      (clk_i),
       .rst_n_i    (rst_n_i),
       .addr_i     (addr_q),
-      .raddr_i    (addr_q),
+      .raddr_i    (raddr_q[4]),
       .write_i    (write_q),
       .check_i    (check_q),
       .commit_i   (commit),
@@ -356,7 +370,7 @@ module bpdc_ctrl
       .clk_i      (clk_i),
       .rst_n_i    (rst_n_i),
       .addr_i     (addr_q),
-      .raddr_i    (addr_q),
+      .raddr_i    (raddr_q[5]),
       .write_i    (write_q),
       .wdata_i    (wdata_q),
       .check_i    (check_q),
@@ -376,6 +390,7 @@ module bpdc_ctrl
 
   `BPDC_ASSERT(a_one_block, $onehot0(hit), clk_i, rst_n_i)
   `BPDC_ASSERT(a_penable_after_setup, psel_i && !penable_i |=> psel_i && penable_i, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_raddr_copies, raddr_q == {NumBlocks{addr_q}}, clk_i, rst_n_i)
   `BPDC_ASSERT(a_apb_stable, psel_i && penable_i && !pready_o |=> $stable({paddr_i, pwrite_i,
                                                                            pwdata_i, pstrb_i}),
                clk_i, rst_n_i)
