@@ -217,7 +217,7 @@ module bpdc_tb
   // gives its loads a falling edge, as the reset level would in silicon. The
   // gate-level netlist starts from X, whose fall is already an edge.
 `ifndef BPDC_GATE_NUM_STREAMS
-  localparam int RstUnits = 14;
+  localparam int RstUnits = 16;
 
   initial begin
     if ($bits(u_dut.rst_unit_n) != RstUnits) fail("release register count differs");

@@ -9,15 +9,15 @@ module bpdc_record_store
 #(
     parameter int unsigned NUM_RECORDS = 16384
 ) (
-    input logic clk_i,
+    input logic       clk_i,
     // The assertions' disable iff reads the reset as data
     /* verilator lint_off SYNCASYNCNET */
-    input logic rst_n_i,
+    input logic       rst_n_i,
     /* verilator lint_on SYNCASYNCNET */
-    // Releases of the free list and of the record array's group stages, on
-    // the same edge as rst_n_i
-    input logic rst_free_n_i,
-    input logic rst_array_n_i,
+    // Releases of the free list's sweep, pointers and counts, and of the
+    // record array's group stages, on the same edge as rst_n_i
+    input logic [2:0] rst_free_n_i,
+    input logic       rst_array_n_i,
 
     // Reservation
     input  logic                 resv_valid_i,
@@ -98,17 +98,19 @@ module bpdc_record_store
   bpdc_record_store_free #(
       .NUM_RECORDS(NUM_RECORDS)
   ) u_free (
-      .clk_i       (clk_i),
-      .rst_n_i     (rst_free_n_i),
-      .init_done_o (init_done),
-      .resv_valid_i(resv_valid_i),
-      .resv_count_i(resv_count_i),
-      .resv_ok_o   (resv_ok_o),
-      .pop_i       (pop),
-      .pop_index_o (pop_index),
-      .ref_valid_i (ref_valid_i),
-      .ref_ready_o (ref_ready_o),
-      .ref_i       (ref_i)
+      .clk_i        (clk_i),
+      .rst_n_i      (rst_free_n_i[0]),
+      .rst_list_n_i (rst_free_n_i[1]),
+      .rst_count_n_i(rst_free_n_i[2]),
+      .init_done_o  (init_done),
+      .resv_valid_i (resv_valid_i),
+      .resv_count_i (resv_count_i),
+      .resv_ok_o    (resv_ok_o),
+      .pop_i        (pop),
+      .pop_index_o  (pop_index),
+      .ref_valid_i  (ref_valid_i),
+      .ref_ready_o  (ref_ready_o),
+      .ref_i        (ref_i)
   );
 
   // ===========================================================================
@@ -275,7 +277,7 @@ module bpdc_record_store
   `BPDC_ASSERT_HANDSHAKE(a_in_hs, in_valid_q, in_ready, in_word_q, clk_i, rst_n_i)
   `BPDC_ASSERT(a_no_take_while_full, !(spare_valid_q && in_ready_q), clk_i, rst_n_i)
   `BPDC_ASSERT(a_array_released, rst_array_n_i || !rst_n_i, clk_i, rst_n_i)
-  `BPDC_ASSERT(a_free_released, rst_free_n_i || !rst_n_i, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_free_released, (&rst_free_n_i) || !rst_n_i, clk_i, rst_n_i)
   `BPDC_ASSERT(a_write_on_slot, !row_write || !rd_re, clk_i, rst_n_i)
   `BPDC_ASSERT(a_wr_known, !rec_wr_valid_i || !$isunknown(rec_wr_i), clk_i, rst_n_i)
   `BPDC_ASSERT_KNOWN(a_ready_known, {rec_wr_ready_o, job_ready_o, ref_ready_o}, clk_i, rst_n_i)

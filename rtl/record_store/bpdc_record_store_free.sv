@@ -15,6 +15,10 @@ module bpdc_record_store_free
     /* verilator lint_off SYNCASYNCNET */
     input  logic rst_n_i,
     /* verilator lint_on SYNCASYNCNET */
+    // Releases of the list pointers, beside the free RAM, and of the counts,
+    // beside the reservation port, on the same edge as rst_n_i
+    input  logic rst_list_n_i,
+    input  logic rst_count_n_i,
     output logic init_done_o,
 
     // Reservation
@@ -122,30 +126,31 @@ module bpdc_record_store_free
   // contents and a reservation waits for the sweep to end.
   assign init_last = (32'(init_index_q) == NUM_RECORDS - 1);
 
+  // The sweep, the list pointers and the counts lie apart on the die, so
+  // each group takes its release from a register of its own
   always_ff @(posedge clk_i or negedge rst_n_i) begin
     if (!rst_n_i) begin
       init_busy_q  <= 1'b1;
       init_index_q <= '0;
-      head_q       <= '0;
-      head_next_q  <= IdxW'(1);
-      tail_q       <= '0;
-      tail_next_q  <= IdxW'(1);
-      free_count_q <= '0;
-      avail_q      <= '0;
-      avail_up_q   <= CountW'(1);
       pop_q        <= 1'b0;
-      push_q       <= 1'b0;
     end else begin
-      pop_q  <= pop_i;
-      push_q <= push;
-
+      pop_q <= pop_i;
       if (init_busy_q) begin
         init_index_q <= next_index(init_index_q);
         if (init_last) begin
           init_busy_q <= 1'b0;
         end
       end
+    end
+  end
 
+  always_ff @(posedge clk_i or negedge rst_list_n_i) begin
+    if (!rst_list_n_i) begin
+      head_q      <= '0;
+      head_next_q <= IdxW'(1);
+      tail_q      <= '0;
+      tail_next_q <= IdxW'(1);
+    end else begin
       if (push) begin
         tail_q      <= tail_next_q;
         tail_next_q <= next_index(tail_next_q);
@@ -154,7 +159,17 @@ module bpdc_record_store_free
         head_q      <= head_next_q;
         head_next_q <= next_index(head_next_q);
       end
+    end
+  end
 
+  always_ff @(posedge clk_i or negedge rst_count_n_i) begin
+    if (!rst_count_n_i) begin
+      free_count_q <= '0;
+      avail_q      <= '0;
+      avail_up_q   <= CountW'(1);
+      push_q       <= 1'b0;
+    end else begin
+      push_q <= push;
       if (push && !pop_i) begin
         free_count_q <= free_up;
       end else if (pop_i && !push) begin
@@ -170,8 +185,8 @@ module bpdc_record_store_free
   // keep that spread net out of their cycle. The keep attribute stops
   // synthesis from merging the copies back into init_busy_q.
   (* keep *)
-  always_ff @(posedge clk_i or negedge rst_n_i) begin
-    if (!rst_n_i) begin
+  always_ff @(posedge clk_i or negedge rst_count_n_i) begin
+    if (!rst_count_n_i) begin
       init_busy_resv_q <= 1'b1;
       init_busy_out_q  <= 1'b1;
     end else begin
@@ -284,6 +299,7 @@ module bpdc_record_store_free
   `BPDC_ASSERT(a_count_overflow, !op_valid_q || (sum <= 7), clk_i, rst_n_i)
   `BPDC_ASSERT(a_pop_reserved, !pop_i || (free_count_q > avail_now), clk_i, rst_n_i)
   `BPDC_ASSERT(a_pop_init, !pop_i || !init_busy_q, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_group_released, rst_list_n_i && rst_count_n_i, clk_i, rst_n_i)
   `BPDC_ASSERT(a_init_copies, {init_busy_resv_q, init_busy_out_q} == {2{init_busy_q}}, clk_i,
                rst_n_i)
   `BPDC_ASSERT(a_push_room, !push || (32'(free_count_q) < NUM_RECORDS), clk_i, rst_n_i)

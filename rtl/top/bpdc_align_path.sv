@@ -12,7 +12,7 @@ module bpdc_align_path
     // Clock and unit releases
     input logic clk_i,
     input logic rst_record_store_n_i,
-    input logic rst_record_free_n_i,
+    input logic [2:0] rst_record_free_n_i,
     input logic rst_record_array_n_i,
     input logic rst_aligner_n_i,
     input logic rst_subst_n_i,

@@ -92,9 +92,9 @@ module bpdc_top
   // One release register per unit behind the core synchronizer. Every unit
   // leaves reset on the same edge, one cycle after the synchronizer, and the
   // release reaches each unit from a register placed among its own loads.
-  // The record store's free list and its record array's group stages lie
-  // far apart on the die, so each gets a register of its own, apart from the
-  // record store's other logic.
+  // The record array's group stages and the free list's sweep, pointers and
+  // counts lie far apart on the die, so each group gets a register of its
+  // own, apart from the record store's other logic.
   localparam int unsigned RstTime = 0;
   localparam int unsigned RstRxParser = 1;
   localparam int unsigned RstCrypto = 2;
@@ -109,7 +109,8 @@ module bpdc_top
   localparam int unsigned RstCtrl = 11;
   localparam int unsigned RstRecordArray = 12;
   localparam int unsigned RstRecordFree = 13;
-  localparam int unsigned RstUnits = 14;
+  localparam int unsigned RstRecordFreeW = 3;
+  localparam int unsigned RstUnits = 16;
 
   logic [RstUnits-1:0] rst_unit_n;
 
@@ -434,7 +435,7 @@ module bpdc_top
   ) u_align_path (
       .clk_i               (clk_core_i),
       .rst_record_store_n_i(rst_unit_n[RstRecordStore]),
-      .rst_record_free_n_i (rst_unit_n[RstRecordFree]),
+      .rst_record_free_n_i (rst_unit_n[RstRecordFree+:RstRecordFreeW]),
       .rst_record_array_n_i(rst_unit_n[RstRecordArray]),
       .rst_aligner_n_i     (rst_unit_n[RstAligner]),
       .rst_subst_n_i       (rst_unit_n[RstSubst]),

@@ -30,8 +30,10 @@ module bpdc_record_store_fv
       .NUM_RECORDS(NUM_RECORDS)
   ) u_dut (
       .clk_i       (clk_i),
-      .rst_n_i     (rst_n_i),
-      .init_done_o (init_done),
+      .rst_n_i      (rst_n_i),
+      .rst_list_n_i (rst_n_i),
+      .rst_count_n_i(rst_n_i),
+      .init_done_o  (init_done),
       .resv_valid_i(resv_valid_i),
       .resv_count_i(resv_count_i),
       .resv_ok_o   (resv_ok),

@@ -52,7 +52,7 @@ module bpdc_record_store_tb
   ) dut (
       .clk_i            (clk),
       .rst_n_i          (rst_n),
-      .rst_free_n_i     (rst_n),
+      .rst_free_n_i     ({3{rst_n}}),
       .rst_array_n_i    (rst_n),
       .resv_valid_i     (resv_valid),
       .resv_count_i     (resv_count),
