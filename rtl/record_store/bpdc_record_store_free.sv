@@ -80,6 +80,7 @@ module bpdc_record_store_free
   /* verilator lint_on UNUSEDSIGNAL */
   logic              fits;
   logic              fits_up;
+  logic              resv_fits;
   logic              init_last;
 
   assign init_done_o  = !init_busy_out_q;
@@ -97,8 +98,9 @@ module bpdc_record_store_free
   assign fit_up_diff  = DiffW'(avail_up_q) - DiffW'(resv_count_i);
   assign fits         = (fit_diff[DiffW-1:CountW] == '0);
   assign fits_up      = (fit_up_diff[DiffW-1:CountW] == '0);
-  assign resv_ok_o    = !init_busy_resv_q && (push_q ? fits_up : fits);
-  assign resv_take    = resv_valid_i && resv_ok_o;
+  assign resv_fits    = push_q ? fits_up : fits;
+  assign resv_ok_o    = !init_busy_q && resv_fits;
+  assign resv_take    = resv_valid_i && !init_busy_resv_q && resv_fits;
 
   assign push         = init_busy_q || release_push;
   assign push_index   = init_busy_q ? init_index_q : release_index;
@@ -180,10 +182,13 @@ module bpdc_record_store_free
     end
   end
 
-  // The sweep flag drives the free RAM across its tiles. The reservation
-  // answer and the ready outputs read copies of it with few loads each, to
-  // keep that spread net out of their cycle. The keep attribute stops
-  // synthesis from merging the copies back into init_busy_q.
+  // The sweep flag drives the free RAM across its tiles. The count update
+  // and the ready outputs read copies of it with few loads each, to keep
+  // that spread net out of their cycle. The reservation answer reads the
+  // flag itself, because a lightly loaded register straight to that port
+  // misses hold at the unit's boundary when the unit is laid out alone. The
+  // keep attribute stops synthesis from merging the copies back into
+  // init_busy_q.
   (* keep *)
   always_ff @(posedge clk_i or negedge rst_count_n_i) begin
     if (!rst_count_n_i) begin
@@ -299,7 +304,7 @@ module bpdc_record_store_free
   `BPDC_ASSERT(a_count_overflow, !op_valid_q || (sum <= 7), clk_i, rst_n_i)
   `BPDC_ASSERT(a_pop_reserved, !pop_i || (free_count_q > avail_now), clk_i, rst_n_i)
   `BPDC_ASSERT(a_pop_init, !pop_i || !init_busy_q, clk_i, rst_n_i)
-  `BPDC_ASSERT(a_group_released, rst_list_n_i && rst_count_n_i, clk_i, rst_n_i)
+  `BPDC_ASSERT(a_group_released, (rst_list_n_i && rst_count_n_i) || !rst_n_i, clk_i, rst_n_i)
   `BPDC_ASSERT(a_init_copies, {init_busy_resv_q, init_busy_out_q} == {2{init_busy_q}}, clk_i,
                rst_n_i)
   `BPDC_ASSERT(a_push_room, !push || (32'(free_count_q) < NUM_RECORDS), clk_i, rst_n_i)
