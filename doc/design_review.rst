@@ -667,6 +667,56 @@ rows for the anchor copies, SQ rows for the settled close queue).
      - One figure (10 sealer cycles a header), the row names the rule that issues its segments, the assertion skips deadlines while a segment issued without the bound is owed, and the table lists the release
      - top-settled_lag_reuse, a_settled_before_lead in every run
 
+Placement spread
+================
+
+The placement check of the whole top missed 480 MHz on an end whose RTL had
+not changed, and each mend of the worst end moved the miss to the next.
+The rows below give the causes found in the placed top's reports and their
+fixes. Every fix keeps the value of every register in every cycle, which
+``make lockstep`` checks at the top's ports against the RTL before the
+fixes.
+
+.. list-table:: Causes of the placement spread and their fixes
+   :header-rows: 1
+   :widths: 6 8 30 30 26
+
+   * - Id
+     - Severity
+     - Finding
+     - Fix
+     - Test or run
+   * - PS-1
+     - high
+     - Synthesis sized each path to its own estimate of the layout, so long carry chains ended within a few ps of the clock by the estimate, and the placed top lost 100 to 330 ps on ends whose RTL had not changed
+     - Synthesis alone reads a setup margin of 300 ps on the core clock. Placement and sign-off time the stated clocks
+     - make synth-place at synthesis seeds 0, 1 and 2
+   * - PS-2
+     - high
+     - Carry-propagate adds of 32 bits in the multipliers and in the slot map, close tracker, back step, divider steps and checksum totals were built as ripple chains of full adders, 60 to 65 ps a bit (the step multiplier missed by 79.71 ps)
+     - Every multiplier add stage in carry-select parts of 8 bits and every digit product at most 8 by 8 bits. Carry-select halves or thirds in the slot map, close tracker, back step, control divider and span sums. The control checksum adds the 20 low bits of its parts
+     - test-mul_pipe, test-aligner, test-timer_wheel, test-ctrl, test-tx_path, make synth-place
+   * - PS-3
+     - high
+     - Registers that copy another unit's register (the aligner's PHC and slot configuration) load the same value in every cycle, and synthesis merged them into their source, so subtracts and digit products started across the die
+     - The copies carry the keep attribute, as the release registers do
+     - make synth-place (the copies are in the netlist)
+   * - PS-4
+     - medium
+     - Late picks and FIFO reads ahead of adds: the anchor copy queue choosing the operands of the angle subtract, the sealed buffer choosing the checksum of the framer's base, and flop FIFO read muxes into the interpolation, the output builder and the aligner
+     - Every candidate is added or subtracted and the result picked after. FIFOs whose readers need a flop hold their head in a register (HEAD_Q of bpdc_fifo_sync)
+     - test-subst, test-subst-accuracy, test-tx_path, test-out_builder, test-aligner, test-common
+   * - PS-5
+     - medium
+     - One register fed loads spread over the die: the walk's job count from the walk masks, the aligner's presence flag, the control unit's read address
+     - The job count is taken from the registered job mask, the presence flag and the read address are held in kept copies for each group of loads
+     - test-aligner, test-ctrl, make synth-place
+   * - PS-6
+     - medium
+     - The record store's one release register reached its free list, its control and its array stages across the die through up to 50 repair buffers (recovery +287.78, +33.69, +65.01 and -66.27 ps in four placements)
+     - The record store takes five release registers of the top: its control, the free list's sweep, pointers and counts, and the array's group stages, all loaded on the same edge
+     - test-record_store, top-reset_core, top-recovery, a_free_released and a_array_released in every run, make synth-place
+
 Model counterexamples
 =====================
 
@@ -743,9 +793,10 @@ runs that CI does not make.
    ``test-reset-spacing``                              LR-24
    ``test-top-long`` (``top-outage_512``,              RR-9, RR-14
    ``topend-streams512-slot_map_all``)
-   ``synth-place``, ``synth-place-unit-ctrl``,         LR-20, RR-6, RR-7, RR-8, MD-3
-   ``synth-place-unit-tx_transport`` and the other
+   ``synth-place``, ``synth-place-unit-ctrl``,         LR-20, RR-6, RR-7, RR-8, MD-3, PS-1 to
+   ``synth-place-unit-tx_transport`` and the other     PS-6
    units
    ``pnr-unit-NAME``                                   RR-17, RR-23, RD-8, AC-3
    ``pnr-gate``                                        RR-18
+   ``lockstep``                                        PS-1 to PS-6
    ==================================================  ==========================================

@@ -73,8 +73,9 @@ Verilator the coverage runs start every variable at zero
 (``+verilator+rand+reset+0``).
 
 The testbench gives the top a power-on reset. The two reset synchronizers
-(``u_rst_sync_core`` and ``u_rst_sync_mac``) and the twelve unit release
-registers (``g_rst_unit[*].u_rst_stage``) are forced high at time zero and
+(``u_rst_sync_core`` and ``u_rst_sync_mac``) and the 32 release registers
+of the units (``g_rst_unit[*].u_rst_hop`` and ``g_rst_unit[*].u_rst_stage``)
+are forced high at time zero and
 released at 1 ps, when both reset pins fall. Every asynchronous reset net of
 the top therefore falls at 1 ps and clears its loads before the first clock
 edge, as the reset level would hold them in silicon. Without the force, a
@@ -1698,13 +1699,15 @@ Both tops start from X, not from the random state of the other top-level
 runs, because the simulator draws the random start of each instance apart
 and the data registers without a reset would differ at the ports while
 their valid signals are low. Until the first edge of its clock, each reset
-synchronizer and release register of the reference follows the register of
-the same name in the top, which the testbench forces high until the pins
-fall, so both tops leave power-on reset on the same edge. A reference whose
-top lacks these registers fails at elaboration. Where the two tops have
-different counts of release registers (a unit's reset split over two), the
-registers that both hold are compared, and the counts are printed at time
-zero.
+synchronizer of the reference follows the register of the same name in the
+top, which the testbench forces high until the pins fall. Each unit release
+register of the reference (``g_rst_unit[*].u_rst_stage``) follows the top's
+register of the same index for the whole run, so both tops' units leave
+every reset on the same edge even where the reset distribution differs (a
+register more on the way to each unit). A reference whose top lacks these
+registers fails at elaboration. Where the two tops have different counts of
+release registers (a unit's reset split over several), the registers that
+both hold are compared, and the counts are printed at time zero.
 
 Each case runs through the rule of its own top-level test, with that test's
 sizes and plusargs, and passes only if the test passes its own checks and

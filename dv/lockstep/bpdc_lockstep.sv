@@ -123,6 +123,10 @@ module bpdc_lockstep
   // the simulator gives the force and the pin edge.
   // A top that splits a unit's reset has more release registers than the
   // reference. All load the same value, so the ones both hold are compared.
+  // The reference's release registers follow the top's for the whole run,
+  // so a change in the reset distribution alone (a register more on the way
+  // to each unit) moves both tops' units out of reset on the same edge, and
+  // the units are compared cycle for cycle.
   localparam int TopRstUnits = $bits(bpdc_top.rst_unit_n);
   localparam int RefRstUnits = $bits(u_ref.rst_unit_n);
   localparam int RstUnits = (TopRstUnits < RefRstUnits) ? TopRstUnits : RefRstUnits;
@@ -147,8 +151,6 @@ module bpdc_lockstep
     initial begin
       force u_ref.g_rst_unit[unit].u_rst_stage.stage_q =
           bpdc_top.g_rst_unit[unit].u_rst_stage.stage_q;
-      @(posedge clk_core_i);
-      release u_ref.g_rst_unit[unit].u_rst_stage.stage_q;
     end
   end
 

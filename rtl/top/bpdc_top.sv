@@ -89,12 +89,13 @@ module bpdc_top
       .rst_n_o(rst_mac_n)
   );
 
-  // One release register per unit behind the core synchronizer. Every unit
-  // leaves reset on the same edge, one cycle after the synchronizer, and the
-  // release reaches each unit from a register placed among its own loads.
-  // The record array's group stages and the free list's sweep, pointers and
-  // counts lie far apart on the die, so each group gets a register of its
-  // own, apart from the record store's other logic.
+  // Two release registers per unit behind the core synchronizer. The first
+  // is placed on the way to the unit and the second among the unit's own
+  // loads, so the release crosses the die in two cycles. Every unit leaves
+  // reset on the same edge, two cycles after the synchronizer. The record
+  // array's group stages and the free list's sweep, pointers and counts lie
+  // far apart on the die, so each group gets registers of its own, apart
+  // from the record store's other logic.
   localparam int unsigned RstTime = 0;
   localparam int unsigned RstRxParser = 1;
   localparam int unsigned RstCrypto = 2;
@@ -115,9 +116,17 @@ module bpdc_top
   logic [RstUnits-1:0] rst_unit_n;
 
   for (genvar u = 0; u < RstUnits; u++) begin : g_rst_unit
-    bpdc_rst_stage u_rst_stage (
+    logic hop_n;
+
+    bpdc_rst_stage u_rst_hop (
         .clk_i  (clk_core_i),
         .rst_n_i(rst_core_n),
+        .rst_n_o(hop_n)
+    );
+
+    bpdc_rst_stage u_rst_stage (
+        .clk_i  (clk_core_i),
+        .rst_n_i(hop_n),
         .rst_n_o(rst_unit_n[u])
     );
   end
