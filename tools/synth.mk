@@ -9,6 +9,9 @@ SYNTH_JOBS  ?= 8
 # Another draw of the same netlist's cells, which moves its placement too
 SYNTH_SEED  ?= 0
 
+# Share of the period kept free on paths whose wires cross much of the die
+SYNTH_DIE_MARGIN ?= 0.2
+
 # -----------------------------------------------------------------------------
 # ASAP7 slow corner
 # -----------------------------------------------------------------------------
@@ -42,7 +45,7 @@ ASAP7_MACRO_LEFS := $(patsubst $(ASAP7_LIB_DIR)/%.lib,$(ASAP7_DIR)/lef/%.lef,$(S
 synth_run = mkdir -p $(4) && $(GATESYN) $(SYNTH_TCL) \
   top=$(1) flist=$(2) "sdc=$(3)" out=$(4) "defines=$(5)" "params=$(6)" \
   "libs=$(SYNTH_LIBS)" "macro_libs=$(SYNTH_MACRO_LIBS)" \
-  "dont_use=$(SYNTH_DONT_USE)" threads=$(SYNTH_JOBS) seed=$(SYNTH_SEED) \
+  "dont_use=$(SYNTH_DONT_USE)" threads=$(SYNTH_JOBS) seed=$(SYNTH_SEED) die_margin=$(SYNTH_DIE_MARGIN) \
   > $(4)/synth.log 2>&1 || { tail -n 40 $(4)/synth.log; exit 1; }
 
 # $(call synth_summary,OUTDIR): cells, worst setup slack, worst path ends,

@@ -3,7 +3,8 @@
 # =============================================================================
 
 # Words are name=value: top, flist, sdc (one or more files), out, libs,
-# macro_libs, dont_use, defines, params, threads, effort, seed, stages.
+# macro_libs, dont_use, defines, params, threads, effort, seed, die_margin,
+# stages.
 
 # -----------------------------------------------------------------------------
 # Arguments
@@ -17,6 +18,7 @@ array set opt {
   threads    8
   effort     medium
   seed       0
+  die_margin 0
   stages     {}
 }
 foreach word $argv {
@@ -125,6 +127,12 @@ foreach sdc_file $opt(sdc) {
 # -----------------------------------------------------------------------------
 # Synthesis and reports
 # -----------------------------------------------------------------------------
+
+# Paths whose wires cross much of the die keep up to this share of the
+# period free for what placement adds to them
+if {$opt(die_margin) > 0} {
+  set_layout_estimate -figures [list margin_die $opt(die_margin)]
+}
 
 file mkdir $opt(out)
 if {$opt(stages) ne ""} {
