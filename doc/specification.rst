@@ -175,12 +175,12 @@ accepts a transfer while the logic behind it is in reset.
 
 Both resets assert asynchronously. The MAC reset is released by a two-flop
 synchronizer. The core reset is released by a two-flop synchronizer and then
-by two release registers in series for each unit, the second placed among
-that unit's logic (five pairs for the record store, whose free list and
-array stages lie apart on the die), so the release crosses the die in two
-cycles and every core unit leaves reset on the same edge. That is the
-fourth rising edge of ``clk_core_i`` after ``rst_core_n_i`` rises, or the
-fifth where the release falls close to an edge.
+by three release registers in series for each unit, the last placed among
+that unit's logic (five such chains for the record store, whose free list
+and array stages lie apart on the die), so the release crosses the die in
+three cycles and every core unit leaves reset on the same edge. That is the
+fifth rising edge of ``clk_core_i`` after ``rst_core_n_i`` rises, or the
+sixth where the release falls close to an edge.
 
 .. table:: Effect of a reset of one domain
 

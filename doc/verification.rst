@@ -73,8 +73,9 @@ Verilator the coverage runs start every variable at zero
 (``+verilator+rand+reset+0``).
 
 The testbench gives the top a power-on reset. The two reset synchronizers
-(``u_rst_sync_core`` and ``u_rst_sync_mac``) and the 32 release registers
-of the units (``g_rst_unit[*].u_rst_hop`` and ``g_rst_unit[*].u_rst_stage``)
+(``u_rst_sync_core`` and ``u_rst_sync_mac``) and the 48 release registers
+of the units (``u_rst_hop``, ``u_rst_mid`` and ``u_rst_stage`` of each
+``g_rst_unit``)
 are forced high at time zero and
 released at 1 ps, when both reset pins fall. Every asynchronous reset net of
 the top therefore falls at 1 ps and clears its loads before the first clock

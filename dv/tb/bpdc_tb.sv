@@ -231,9 +231,11 @@ module bpdc_tb
   for (genvar unit = 0; unit < RstUnits; unit++) begin : g_power_on
     initial begin
       force u_dut.g_rst_unit[unit].u_rst_hop.stage_q = 1'b1;
+      force u_dut.g_rst_unit[unit].u_rst_mid.stage_q = 1'b1;
       force u_dut.g_rst_unit[unit].u_rst_stage.stage_q = 1'b1;
       #1;
       release u_dut.g_rst_unit[unit].u_rst_hop.stage_q;
+      release u_dut.g_rst_unit[unit].u_rst_mid.stage_q;
       release u_dut.g_rst_unit[unit].u_rst_stage.stage_q;
     end
   end

@@ -89,10 +89,10 @@ module bpdc_top
       .rst_n_o(rst_mac_n)
   );
 
-  // Two release registers per unit behind the core synchronizer. The first
-  // is placed on the way to the unit and the second among the unit's own
-  // loads, so the release crosses the die in two cycles. Every unit leaves
-  // reset on the same edge, two cycles after the synchronizer. The record
+  // Three release registers per unit behind the core synchronizer. The
+  // first two are placed on the way to the unit and the last among the
+  // unit's own loads, so the release crosses the die in three cycles. Every
+  // unit leaves reset on the same edge, three cycles after the synchronizer. The record
   // array's group stages and the free list's sweep, pointers and counts lie
   // far apart on the die, so each group gets registers of its own, apart
   // from the record store's other logic.
@@ -117,6 +117,7 @@ module bpdc_top
 
   for (genvar u = 0; u < RstUnits; u++) begin : g_rst_unit
     logic hop_n;
+    logic mid_n;
 
     bpdc_rst_stage u_rst_hop (
         .clk_i  (clk_core_i),
@@ -124,9 +125,15 @@ module bpdc_top
         .rst_n_o(hop_n)
     );
 
-    bpdc_rst_stage u_rst_stage (
+    bpdc_rst_stage u_rst_mid (
         .clk_i  (clk_core_i),
         .rst_n_i(hop_n),
+        .rst_n_o(mid_n)
+    );
+
+    bpdc_rst_stage u_rst_stage (
+        .clk_i  (clk_core_i),
+        .rst_n_i(mid_n),
         .rst_n_o(rst_unit_n[u])
     );
   end
