@@ -1736,29 +1736,31 @@ part of ``.ci/run``. The targets and variables are listed below.
    ``LOCKSTEP_EXTRA``        Plusargs added to every case
    ========================  ======================================================
 
-The results below were measured with ``make -j2 lockstep`` at seed 1 on the
-working tree, whose RTL is that of commit 69da0d7, against ``REF=69da0d7``.
-The run took 6 min 38 s on the shared machine. Every test passed its own
-checks with no lockstep mismatch.
+The results below were measured with ``make -j3 lockstep`` at seed 1 on the
+RTL of commit b3c241c, with every timing mend of this release, against
+``REF=69da0d7``, the RTL before them. The reference's release registers
+follow the top's, whose units leave reset two cycles later after the
+pins than the reference's own would. Every test passed its own checks with
+no lockstep mismatch.
 
-.. table:: Lockstep run against 69da0d7
+.. table:: Lockstep run of b3c241c against 69da0d7
 
    ======================  ============  ================
    Test                    Test checks   Lockstep checks
    ======================  ============  ================
-   ``bringup``             289           176,178
-   ``sealed``              2,804         726,338
-   ``settled_frames``      14,518        2,564,712
-   ``lead_join_poison``    11,937        1,832,240
-   ``lead_load_one_dest``  23,622        1,972,343
-   ``settled_lag_reuse``   38,250        4,740,337
-   ``align_stop_queued``   26,736        3,711,557
-   ``recovery``            359,989       24,750,396
-   ``slot_map``            12,693        44,361,516
-   ``reset_core``          3,070         1,283,041
-   ``reset_mac``           3,425         872,662
-   ``close_coincide``      40,355        18,965,821
-   ``line_rate``           32,419        3,648,160
+   ``bringup``             289           176,207
+   ``sealed``              2,804         726,367
+   ``settled_frames``      14,518        2,564,741
+   ``lead_join_poison``    11,937        1,832,274
+   ``lead_load_one_dest``  23,622        1,972,372
+   ``settled_lag_reuse``   38,250        4,740,366
+   ``align_stop_queued``   26,736        3,711,591
+   ``recovery``            359,990       24,750,425
+   ``slot_map``            12,693        44,361,550
+   ``reset_core``          3,070         1,283,133
+   ``reset_mac``           3,425         872,691
+   ``close_coincide``      40,355        18,965,850
+   ``line_rate``           32,419        3,648,189
    ======================  ============  ================
 
 ``make lockstep-check`` stops the sealed test at the first rise of
