@@ -673,9 +673,11 @@ Placement spread
 The placement check of the whole top missed 480 MHz on an end whose RTL had
 not changed, and each mend of the worst end moved the miss to the next.
 The rows below give the causes found in the placed top's reports and their
-fixes. Every fix keeps the value of every register in every cycle, which
-``make lockstep`` checks at the top's ports against the RTL before the
-fixes.
+fixes. Every fix but PS-7 keeps the value of every register in every
+cycle, which ``make lockstep`` checks at the top's ports against the RTL
+before the fixes. PS-7 releases every unit two cycles later after the reset
+pin, and the lockstep run holds the reference's release registers to the
+top's, so the units of both are still compared cycle for cycle.
 
 .. list-table:: Causes of the placement spread and their fixes
    :header-rows: 1
@@ -714,8 +716,13 @@ fixes.
    * - PS-6
      - medium
      - The record store's one release register reached its free list, its control and its array stages across the die through up to 50 repair buffers (recovery +287.78, +33.69, +65.01 and -66.27 ps in four placements)
-     - The record store takes five release registers of the top: its control, the free list's sweep, pointers and counts, and the array's group stages, all loaded on the same edge
+     - The record store takes five release chains of the top: its control, the free list's sweep, pointers and counts, and the array's group stages, all released on the same edge
      - test-record_store, top-reset_core, top-recovery, a_free_released and a_array_released in every run, make synth-place
+   * - PS-7
+     - medium
+     - The core reset synchronizer sits near the reset pin at one edge of the die, and its path to the release registers of the units on the far side missed recovery by 161.61 ps, and by 231.30 ps with two registers in series
+     - Each unit's release passes three registers in series behind the synchronizer, so it crosses the die in three cycles. Every unit still leaves reset on the same edge, the fifth rising edge after the pin rises (or the sixth). The default placement of the final RTL still misses by 2.76 ps on this path (Known issues of the README)
+     - top-reset_core, top-reset_spacing, test-reset-spacing, make synth-place at seeds 0, 1 and 2, make lockstep
 
 Model counterexamples
 =====================
@@ -794,9 +801,9 @@ runs that CI does not make.
    ``test-top-long`` (``top-outage_512``,              RR-9, RR-14
    ``topend-streams512-slot_map_all``)
    ``synth-place``, ``synth-place-unit-ctrl``,         LR-20, RR-6, RR-7, RR-8, MD-3, PS-1 to
-   ``synth-place-unit-tx_transport`` and the other     PS-6
+   ``synth-place-unit-tx_transport`` and the other     PS-7
    units
    ``pnr-unit-NAME``                                   RR-17, RR-23, RD-8, AC-3
    ``pnr-gate``                                        RR-18
-   ``lockstep``                                        PS-1 to PS-6
+   ``lockstep``                                        PS-1 to PS-7
    ==================================================  ==========================================

@@ -341,7 +341,7 @@ array.
 The table below lists every RAM with its macro kind and tile count at the
 default sizes (``rtl/bpdc_default.f``) and at the layout sizes
 (``rtl/bpdc_layout.f``). The counts come from the synthesis of the whole
-top at each size on commit 373a4d0 (``make synth-place`` and the synthesis
+top at each size on commit b3c241c (``make synth-place`` and the synthesis
 of ``make pnr-gate``).
 
 .. table:: RAMs and their macros

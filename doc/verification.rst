@@ -539,21 +539,21 @@ of slots that close too late to be compared, which are not counted. A run
 that counts fewer than 200 fails. ``make top-recovery`` takes about 100 s.
 
 The settled figures below were measured with sealed packets on the RTL of
-this release at seed 1, the long recovery run on commit 77b41f8.
+this release (commit b3c241c) at seed 1.
 
 .. table:: Settled stream figures
 
    ==============================================  ==============================  ======================
    Figure                                          Result                          Make target
    ==============================================  ==============================  ======================
-   Lost records unflagged in the settled stream    2,094 of 2,097 (99.86 %), the   ``test-recovery``
+   Lost records unflagged in the settled stream    2,087 of 2,090 (99.86 %), the   ``test-recovery``
    (2 % loss and bursts of eight both ways, round  other 3 interpolated
    trip a quarter of the horizon)
-   Lead latency with both closes together at 25,   226 to 230 (primary), 466 to    ``top-close_coincide``
-   50, 100 and 200 per second, core cycles         470 (backup)
-   Lead latency with the backup not acking, core   226 to 228 and 466 to 467       ``top-dest_stops_acking``
+   Lead latency with both closes together at 25,   227 to 230 (primary), 466 to    ``top-close_coincide``
+   50, 100 and 200 per second, core cycles         469 (backup)
+   Lead latency with the backup not acking, core   227 to 229 and 467 to 468       ``top-dest_stops_acking``
    cycles, MTU 1500
-   Lead latency with both streams at MTU 240 and   178 to 180 (primary), 270 to    ``top-lead_egress_load``
+   Lead latency with both streams at MTU 240 and   178 to 181 (primary), 271 to    ``top-lead_egress_load``
    85 % of the port in use, core cycles            273 (backup)
    ==============================================  ==============================  ======================
 
@@ -1482,14 +1482,14 @@ Section Coverage gives the coverage figures.
    ==============================================  ===============================
    Lead latency, primary (IPv4, 4 records,         226 to 229 core cycles
    sealed, seeds 1 to 5)
-   Lead latency, backup (IPv4, 4 records,          466 to 469 core cycles
+   Lead latency, backup (IPv4, 4 records,          466 to 468 core cycles
    sealed, seeds 1 to 5)
-   Ingress stamp minus PHC at the first beat       1.0 to 7.0 ns
-   Egress stamp minus PHC at the first beat        -7.9 to -7.2 ns
+   Ingress stamp minus PHC at the first beat       1.0 to 5.9 ns
+   Egress stamp minus PHC at the first beat        -7.7 to -7.0 ns
    Sealed receive at 10 Gb/s, 512 streams          1,024 one-record packets and 64
                                                    control packets, none dropped
    64 key commits under line-rate sealed traffic   5,380 core cycles, none dropped
-   Lead latency with a 9,000-byte MTU, 128         227 to 229 (primary) and 467 to
+   Lead latency with a 9,000-byte MTU, 128         227 to 228 (primary) and 466 to
    streams (``gcm_jumbo``)                         468 (backup) core cycles
    Default set, six jobs in parallel               65 s, 198 s of processor time
    ==============================================  ===============================
@@ -1509,11 +1509,11 @@ The substitution figures below name the target that measured them.
    Worst phasor error in the real-time stream      243 LSB              ``top-subst_extrap``
    Worst phasor error over gaps of up to ten       285 LSB              ``top-subst_extrap_long_gap``
    slots
-   Lead latency with every lead record             226 to 228 and 466   ``top-subst_latency``
-   extrapolated, primary and backup (sealed)       to 467 core cycles
-   Lead latency with none to four lead records     226 to 229 and 466   ``top-lead_poison``
+   Lead latency with every lead record             227 to 229 and 467   ``top-subst_latency``
+   extrapolated, primary and backup (sealed)       to 468 core cycles
+   Lead latency with none to four lead records     226 to 228 and 466   ``top-lead_poison``
    poisoned, primary and backup (sealed)           to 468 core cycles
-   The same with the lead streams moved one        226 to 229 and 466   ``top-lead_shift``
+   The same with the lead streams moved one        226 to 228 and 466   ``top-lead_shift``
    position down by a stream enabled below them    to 468 core cycles
    ==============================================  ===================  ===========================
 

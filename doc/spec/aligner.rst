@@ -519,18 +519,18 @@ leads measured under egress load are given below.
    ===========================================  =====================  ============================
    Load                                         Lead, cycles           Target
    ===========================================  =====================  ============================
-   Primary alone, MTU 240, 18 stations in 10    178 to 180             ``top-lead_load_one_dest``
+   Primary alone, MTU 240, 18 stations in 10    178 to 181             ``top-lead_load_one_dest``
    µs slots, 12 slots
-   The same over 24 slots                       178 to 180             ``top-lead_load_long``
-   The same with 20 stations                    178 to 180             ``top-lead_load_one_dest_20``
-   Both destinations, MTU 240, 11 stations      178 to 183, 270 to     ``top-lead_load_two_dest``
-                                                275
-   Primary alone, MTU 576, 24 stations          210 to 213             ``top-lead_load_mtu576``
-   Primary alone, MTU 9,000, 113 stations in    226 to 229             ``top-lead_load_jumbo``
+   The same over 24 slots                       178 to 181             ``top-lead_load_long``
+   The same with 20 stations                    178 to 181             ``top-lead_load_one_dest_20``
+   Both destinations, MTU 240, 11 stations      178 to 182, 271 to     ``top-lead_load_two_dest``
+                                                274
+   Primary alone, MTU 576, 24 stations          210 to 212             ``top-lead_load_mtu576``
+   Primary alone, MTU 9,000, 113 stations in    227                    ``top-lead_load_jumbo``
    40 µs slots
-   Both destinations, MTU 240, 10 stations      178 to 180, 270 to     ``top-lead_egress_load``
+   Both destinations, MTU 240, 10 stations      178 to 181, 271 to     ``top-lead_egress_load``
                                                 273
-   Both destinations, MTU 9,000, 72 streams,    226 to 229, 466 to     ``top-lead_settled_copies``
+   Both destinations, MTU 9,000, 72 streams,    227 to 229, 466 to     ``top-lead_settled_copies``
    each settled walk starting 5.8 µs before a   468
    deadline
    ===========================================  =====================  ============================

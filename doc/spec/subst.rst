@@ -368,20 +368,20 @@ measurement taken at the ports can differ from it by a cycle or two.
    ========================================  ============  ========================  ===================================
    Lead records                              Destinations  Primary, backup (cycles)  Test
    ========================================  ============  ========================  ===================================
-   Every record extrapolated (missing)       IPv4, IPv4    226 to 228, 466 to 467    ``make top-subst_latency``
-   None to four records poisoned             IPv4, IPv4    226 to 229, 466 to 468    ``make top-lead_poison``
+   Every record extrapolated (missing)       IPv4, IPv4    227 to 229, 467 to 468    ``make top-subst_latency``
+   None to four records poisoned             IPv4, IPv4    226 to 228, 466 to 468    ``make top-lead_poison``
    (ECC_INJECT MODE 2), six streams, 10 µs
    slots
-   None to four records poisoned, the lead   IPv4, IPv4    226 to 229, 466 to 468    ``make top-lead_shift``
+   None to four records poisoned, the lead   IPv4, IPv4    226 to 228, 466 to 468    ``make top-lead_shift``
    streams moved one position down by a
    stream enabled below them
-   One, two and four poisoned records of     IPv4, IPv4    226 to 229, 466 to 468    ``make top-lead_join_poison``
+   One, two and four poisoned records of     IPv4, IPv4    226 to 228, 466 to 468    ``make top-lead_join_poison``
    streams joining the lead, 16 streams
-   The same                                  IPv6, IPv4    226 to 229, 472 to 475    ``make top-lead_join_poison_ip6``
+   The same                                  IPv6, IPv4    226 to 230, 472 to 476    ``make top-lead_join_poison_ip6``
    ========================================  ============  ========================  ===================================
 
 The last close of ``make top-lead_shift``, in which stream 0 drains and the
-record at position 3 is poisoned, gives leads of 230 and 469 cycles.
+record at position 3 is poisoned, gives leads of 228 and 467 cycles.
 
 Completions
 ~~~~~~~~~~~
