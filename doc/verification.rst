@@ -1837,7 +1837,7 @@ Figures
 -------
 
 The figures below were measured by ``make coverage`` within ``.ci/run`` on
-a clean clone of commit 9fe6741, over the tests of the default set, the
+a clean clone of commit 8f70b39, over the tests of the default set, the
 merged points of the three builds and the point files of the seven unit
 testbenches on the list.
 
@@ -1846,15 +1846,16 @@ testbenches on the list.
    ==================================  ==============================  ======
    Points                              Reached                         Target
    ==================================  ==============================  ======
-   Line                                92.3 % (3,184 of 3,450)         90 %
-   Branch                              95.2 % (5,094 of 5,350)         90 %
-   User, one per module copy           67.1 % (163 of 243)             none
+   Line                                92.3 % (3,150 of 3,412)         90 %
+   Branch                              95.4 % (5,202 of 5,450)         90 %
+   User, one per module copy           67.5 % (164 of 243)             none
    Cover points, by module and label   122 of 126, the other 4 listed  all
    ==================================  ==============================  ======
 
-In that run the top-level runs passed 2,033,009 checks and the unit runs
+In that run the top-level runs passed 2,033,011 checks and the unit runs
 1,437,716. The 128-stream build adds module copies whose points are partly
 reached, so line coverage is lower than that of the two other builds alone.
 
-In that ``.ci/run``, which took 33 minutes on 8 cores, coverage ran on
+In that ``.ci/run``, which took 44 minutes on 8 cores shared with the long
+runs, coverage ran on
 four of them from the start, beside the other checks.
