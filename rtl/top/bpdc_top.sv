@@ -92,10 +92,10 @@ module bpdc_top
   // Three release registers per unit behind the core synchronizer. The
   // first two are placed on the way to the unit and the last among the
   // unit's own loads, so the release crosses the die in three cycles. Every
-  // unit leaves reset on the same edge, three cycles after the synchronizer. The record
-  // array's group stages and the free list's sweep, pointers and counts lie
-  // far apart on the die, so each group gets registers of its own, apart
-  // from the record store's other logic.
+  // unit leaves reset on the same edge, three cycles after the synchronizer.
+  // The record array's group stages and the free list's sweep, pointers and
+  // counts lie far apart on the die, so each group gets registers of its
+  // own, apart from the record store's other logic.
   localparam int unsigned RstTime = 0;
   localparam int unsigned RstRxParser = 1;
   localparam int unsigned RstCrypto = 2;
