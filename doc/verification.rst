@@ -1688,7 +1688,9 @@ defines (include guards among them) and every file that it includes, and
 rewrites the imports, macro uses and include lines to match. Macros given
 on the command line, such as ``BPDC_NO_SVA``, keep their names and act on
 both tops. The file list of the copy is taken from ``rtl/bpdc_src.f`` of the
-commit. Both tops take the sizes of the top-level test that runs, and the
+commit and written last, as ``ref.f``. The copy is made once for each
+``REF`` as written and shared by every case of a run, so a branch name given
+as ``REF`` that has since moved needs its folder removed. Both tops take the sizes of the top-level test that runs, and the
 reference must have the port list and parameters of the top.
 The reference is the last laid-out RTL (commit 69da0d7) unless ``REF`` is
 given. The assertions that the testbench binds by module name apply to the

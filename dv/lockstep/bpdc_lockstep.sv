@@ -225,26 +225,40 @@ module bpdc_lockstep
     bpdc_tb.fail($sformatf("lockstep mismatch on %s", PortName[port]));
   endtask
 
+  // Ports of the MAC clock come first in port_e, then those of the core clock
+  task automatic compare_range(port_e first, port_e last, bit rising);
+    for (int port = first; port <= last; port++) begin
+      compare(port_e'(port), top_value(port_e'(port)), reference_value(port_e'(port)), rising);
+    end
+  endtask
+
   task automatic compare_core(bit rising);
-    compare(PortPrdata, value_t'(prdata_o), value_t'(ref_prdata), rising);
-    compare(PortPready, value_t'(pready_o), value_t'(ref_pready), rising);
-    compare(PortPslverr, value_t'(pslverr_o), value_t'(ref_pslverr), rising);
-    compare(PortIrq, value_t'(irq_o), value_t'(ref_irq), rising);
-    compare(PortPps, value_t'(pps_o), value_t'(ref_pps), rising);
-    compare(PortRstUnit, value_t'(bpdc_top.rst_unit_n[RstUnits-1:0]),
-            value_t'(u_ref.rst_unit_n[RstUnits-1:0]), rising);
+    compare_range(PortPrdata, PortRstUnit, rising);
   endtask
 
   task automatic compare_mac(bit rising);
-    compare(PortTxTvalid, value_t'(tx_tvalid_o), value_t'(ref_tx_tvalid), rising);
-    compare(PortTxTdata, value_t'(tx_tdata_o), value_t'(ref_tx_tdata), rising);
-    compare(PortTxTkeep, value_t'(tx_tkeep_o), value_t'(ref_tx_tkeep), rising);
-    compare(PortTxTlast, value_t'(tx_tlast_o), value_t'(ref_tx_tlast), rising);
-    compare(PortTxTuser, value_t'(tx_tuser_o), value_t'(ref_tx_tuser), rising);
+    compare_range(PortTxTvalid, PortTxTuser, rising);
   endtask
 
-  // Delayed copy of the planted port, taken at each rising edge of its clock
-  // after that edge's comparison
+  function automatic value_t top_value(port_e port);
+    case (port)
+      PortTxTvalid: return value_t'(tx_tvalid_o);
+      PortTxTdata:  return value_t'(tx_tdata_o);
+      PortTxTkeep:  return value_t'(tx_tkeep_o);
+      PortTxTlast:  return value_t'(tx_tlast_o);
+      PortTxTuser:  return value_t'(tx_tuser_o);
+      PortPrdata:   return value_t'(prdata_o);
+      PortPready:   return value_t'(pready_o);
+      PortPslverr:  return value_t'(pslverr_o);
+      PortIrq:      return value_t'(irq_o);
+      PortPps:      return value_t'(pps_o);
+      PortRstUnit:  return value_t'(bpdc_top.rst_unit_n[RstUnits-1:0]);
+      default:      return '0;
+    endcase
+  endfunction
+
+  // Also the source of the planted port's delayed copy, taken at each
+  // rising edge of its clock after that edge's comparison
   function automatic value_t reference_value(port_e port);
     case (port)
       PortTxTvalid: return value_t'(ref_tx_tvalid);

@@ -21,7 +21,13 @@ LOCKSTEP_SOURCES = $(TOP_SOURCES) -f $(LOCKSTEP_REF)/ref.f dv/lockstep/bpdc_lock
 
 .PHONY: lockstep lockstep-ref
 
-lockstep-ref:
+# The copy of a commit never changes, so it is made once, and a run of
+# several cases under make -j, or beside lockstep-check, shares it. The
+# script removes ref.f first and writes it last. The folder is named by REF
+# as given, so a branch name that has moved needs its folder removed.
+lockstep-ref: $(LOCKSTEP_REF)/ref.f
+
+$(LOCKSTEP_REF)/ref.f:
 	@mkdir -p $(LOCKSTEP_BUILD)
 	@$(PYTHON) dv/lockstep/lockstep_ref.py --ref $(REF) --out $(LOCKSTEP_REF)
 
@@ -29,7 +35,7 @@ lockstep-ref:
 # test's sizes and plusargs, with the reference and the comparison added.
 # Both tops start from X in place of the random start, which the simulator
 # draws for each instance apart, so unreset data registers would differ.
-lockstep-%: lockstep-ref
+lockstep-%: $(LOCKSTEP_REF)/ref.f
 	@mkdir -p $(LOCKSTEP_DIR)
 	@$(MAKE) --no-print-directory top-$* TOP_BUILD=$(LOCKSTEP_DIR) \
 	  TOP_SOURCES="$(LOCKSTEP_SOURCES)" SUMMARIZED=$(SUMMARIZED) \
@@ -58,7 +64,7 @@ LOCKSTEP_PLANT_TEST ?= sealed
 LOCKSTEP_PLANT_PORT ?= tx_tvalid_o
 
 .PHONY: lockstep-check
-lockstep-check:
+lockstep-check: $(LOCKSTEP_REF)/ref.f
 	@mkdir -p $(LOCKSTEP_BUILD)/plant $(RESULTS)
 	@rm -f $(LOCKSTEP_BUILD)/plant/top-$(LOCKSTEP_PLANT_TEST).log
 	-@$(MAKE) --no-print-directory lockstep-$(LOCKSTEP_PLANT_TEST) SUMMARIZED=1 \

@@ -112,6 +112,7 @@ def main() -> int:
 
     root = pathlib.Path(__file__).resolve().parents[2]
     out = args.out.resolve()
+    (out / "ref.f").unlink(missing_ok=True)
     if (out / "rtl").exists():
         subprocess.run(["rm", "-rf", str(out / "rtl")], check=True)
     out.mkdir(parents=True, exist_ok=True)
